@@ -1,0 +1,383 @@
+// Shared parameters, types and encodings of the atomics and synchronization unit
+
+package asu_pkg;
+
+  // Sizes of one instance
+  parameter int unsigned NumTrackers = 32;
+  parameter int unsigned NumOwnedLines = 8;
+  parameter int unsigned NumObjects = 256;
+  parameter int unsigned NumWaiters = 64;
+  parameter int unsigned NumMonitors = 32;
+  parameter int unsigned FilterBits = 1024;
+  parameter int unsigned NumSources = 32;
+
+  // Reduced sizes for the layout run
+  parameter int unsigned NumObjectsReduced = 64;
+  parameter int unsigned NumMonitorsReduced = 8;
+
+  // Core channel widths
+  parameter int unsigned AddrWidth = 40;
+  parameter int unsigned DataWidth = 64;
+  parameter int unsigned SourceWidth = 5;
+  parameter int unsigned TagWidth = 6;
+  parameter int unsigned ArgWidth = 8;
+
+  // Line and word geometry
+  parameter int unsigned LineBytes = 64;
+  parameter int unsigned WordBytes = 8;
+  parameter int unsigned WordsPerLine = LineBytes / WordBytes;
+  parameter int unsigned LineOffsetWidth = $clog2(LineBytes);
+  parameter int unsigned WordIdxWidth = $clog2(WordsPerLine);
+  parameter int unsigned LineAddrWidth = AddrWidth - LineOffsetWidth;
+
+  // Internal index widths
+  parameter int unsigned TrackerIdxWidth = $clog2(NumTrackers);
+  parameter int unsigned SlotIdxWidth = $clog2(NumOwnedLines);
+  parameter int unsigned ObjIdxWidth = $clog2(NumObjects);
+  parameter int unsigned WaiterIdxWidth = $clog2(NumWaiters);
+  parameter int unsigned MonIdxWidth = $clog2(NumMonitors);
+  parameter int unsigned FilterIdxWidth = $clog2(FilterBits);
+  parameter int unsigned HomeIdWidth = 5;
+  parameter int unsigned QuotaWidth = TrackerIdxWidth + 1;
+
+  // Object window: one 8-byte doorbell word per object
+  parameter int unsigned ObjStrideBytes = 8;
+  parameter int unsigned ObjWindowBytes = NumObjects * ObjStrideBytes;
+  parameter int unsigned ObjWindowOffsetWidth = $clog2(ObjWindowBytes);
+  parameter int unsigned CountWidth = 32;
+
+  // AXI4 doorbell port
+  parameter int unsigned AxiIdWidth = 4;
+  parameter int unsigned AxiAddrWidth = AddrWidth;
+  parameter int unsigned AxiDataWidth = 64;
+  parameter int unsigned AxiStrbWidth = AxiDataWidth / 8;
+
+  // APB4 configuration port
+  parameter int unsigned ApbAddrWidth = 12;
+  parameter int unsigned ApbDataWidth = 32;
+
+  // Identification register value, "ASU" and version 1.0
+  parameter logic [31:0] AsuIdValue = 32'h4153_5510;
+
+  // Response queue of the ALU, sized to cover every slot acquiring at once
+  parameter int unsigned AluRspDepth = 12;
+
+  // Register reset values
+  parameter int unsigned QuotaReset = 4;
+  parameter int unsigned TickDivReset = 64;
+
+  // Register offsets of the APB4 configuration port
+  parameter logic [ApbAddrWidth-1:0] RegId = 12'h000;
+  parameter logic [ApbAddrWidth-1:0] RegConfig = 12'h004;
+  parameter logic [ApbAddrWidth-1:0] RegCtrl = 12'h008;
+  parameter logic [ApbAddrWidth-1:0] RegStatus = 12'h00c;
+  parameter logic [ApbAddrWidth-1:0] RegMemBaseLo = 12'h010;
+  parameter logic [ApbAddrWidth-1:0] RegMemBaseHi = 12'h014;
+  parameter logic [ApbAddrWidth-1:0] RegMemMaskLo = 12'h018;
+  parameter logic [ApbAddrWidth-1:0] RegMemMaskHi = 12'h01c;
+  parameter logic [ApbAddrWidth-1:0] RegObjBaseLo = 12'h020;
+  parameter logic [ApbAddrWidth-1:0] RegObjBaseHi = 12'h024;
+  parameter logic [ApbAddrWidth-1:0] RegQuota = 12'h028;
+  parameter logic [ApbAddrWidth-1:0] RegTickDiv = 12'h02c;
+  parameter logic [ApbAddrWidth-1:0] RegParityInject = 12'h030;
+  parameter logic [ApbAddrWidth-1:0] RegErrInfo = 12'h040;
+  parameter logic [ApbAddrWidth-1:0] RegErrAddrLo = 12'h044;
+  parameter logic [ApbAddrWidth-1:0] RegErrAddrHi = 12'h048;
+  parameter logic [ApbAddrWidth-1:0] RegErrCount = 12'h04c;
+  parameter logic [ApbAddrWidth-1:0] RegIrqStatus = 12'h050;
+  parameter logic [ApbAddrWidth-1:0] RegIrqEnable = 12'h054;
+  parameter logic [ApbAddrWidth-1:0] RegObjIndex = 12'h060;
+  parameter logic [ApbAddrWidth-1:0] RegObjMode = 12'h064;
+  parameter logic [ApbAddrWidth-1:0] RegObjCount = 12'h068;
+  parameter logic [ApbAddrWidth-1:0] RegObjLimit = 12'h06c;
+  parameter logic [ApbAddrWidth-1:0] RegObjThreshold = 12'h070;
+  parameter logic [ApbAddrWidth-1:0] RegObjCmd = 12'h074;
+  parameter logic [ApbAddrWidth-1:0] RegThreshPend0 = 12'h100;
+  parameter int unsigned NumThreshPendRegs = NumObjects / 32;
+
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [DataWidth-1:0] data_t;
+  typedef logic [SourceWidth-1:0] source_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [ArgWidth-1:0] arg_t;
+  typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [WordIdxWidth-1:0] word_idx_t;
+  typedef logic [TrackerIdxWidth-1:0] trk_idx_t;
+  typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [ObjIdxWidth-1:0] obj_idx_t;
+  typedef logic [HomeIdWidth-1:0] home_id_t;
+  typedef logic [QuotaWidth-1:0] quota_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // Request opcodes, see doc/interface.rst for each operation
+  typedef enum logic [4:0] {
+    OP_AMO_SWAP = 5'h00,
+    OP_AMO_ADD = 5'h01,
+    OP_AMO_XOR = 5'h02,
+    OP_AMO_AND = 5'h03,
+    OP_AMO_OR = 5'h04,
+    OP_AMO_MIN = 5'h05,
+    OP_AMO_MAX = 5'h06,
+    OP_AMO_MINU = 5'h07,
+    OP_AMO_MAXU = 5'h08,
+    OP_CAS = 5'h09,
+    OP_CAS_NEW = 5'h0a,
+    OP_ARM = 5'h0b,
+    OP_OBJ_POST = 5'h10,
+    OP_OBJ_TAKE = 5'h11,
+    OP_OBJ_TRY_TAKE = 5'h12,
+    OP_OBJ_SET = 5'h13,
+    OP_OBJ_CLEAR = 5'h14,
+    OP_OBJ_WAIT = 5'h15,
+    OP_OBJ_ARRIVE = 5'h16,
+    OP_OBJ_READ = 5'h17
+  } opcode_e;
+
+  typedef enum logic {
+    SIZE_32 = 1'b0,
+    SIZE_64 = 1'b1
+  } size_e;
+
+  typedef enum logic [2:0] {
+    ST_OK = 3'd0,
+    ST_FAIL = 3'd1,
+    ST_RETRY = 3'd2,
+    ST_TIMEOUT = 3'd3,
+    ST_ERROR = 3'd4
+  } status_e;
+
+  // Core request and response beats
+  typedef struct packed {
+    opcode_e opcode;
+    size_e size;
+    addr_t addr;
+    data_t data;
+    arg_t arg;
+    source_t source;
+    tag_t tag;
+  } core_req_t;
+
+  typedef struct packed {
+    data_t data;
+    status_e status;
+    source_t source;
+    tag_t tag;
+  } core_rsp_t;
+
+  // Operations carried by the tracker and the ALU
+  typedef enum logic [3:0] {
+    ALU_SWAP = 4'h0,
+    ALU_ADD = 4'h1,
+    ALU_XOR = 4'h2,
+    ALU_AND = 4'h3,
+    ALU_OR = 4'h4,
+    ALU_MIN = 4'h5,
+    ALU_MAX = 4'h6,
+    ALU_MINU = 4'h7,
+    ALU_MAXU = 4'h8,
+    ALU_CAS = 4'h9,
+    ALU_CMP_READ = 4'ha
+  } alu_op_e;
+
+  typedef enum logic {
+    KIND_ATOMIC = 1'b0,
+    KIND_ARM = 1'b1
+  } trk_kind_e;
+
+  // Decoded memory request from ingress to the tracker. For CAS the
+  // compare value is in compare and the new value in data, both aligned
+  // to bit 0. For an arm, data holds the expected value and arg the timeout.
+  typedef struct packed {
+    trk_kind_e kind;
+    alu_op_e op;
+    size_e size;
+    line_t line;
+    word_idx_t word;
+    logic upper;
+    data_t data;
+    data_t compare;
+    arg_t arg;
+    source_t source;
+    tag_t tag;
+  } trk_req_t;
+
+  // Operation issued from the tracker into the ALU
+  typedef struct packed {
+    trk_idx_t entry;
+    slot_idx_t slot;
+    trk_kind_e kind;
+    alu_op_e op;
+    size_e size;
+    line_t line;
+    word_idx_t word;
+    logic upper;
+    data_t data;
+    data_t compare;
+    arg_t arg;
+    source_t source;
+    tag_t tag;
+  } alu_issue_t;
+
+  // Home port messages
+  typedef enum logic {
+    HREQ_ACQUIRE = 1'b0,
+    HREQ_READ = 1'b1
+  } home_req_type_e;
+
+  typedef struct packed {
+    home_req_type_e kind;
+    line_t line;
+    word_idx_t word;
+    home_id_t id;
+  } home_req_t;
+
+  typedef enum logic {
+    HREL_RELEASE = 1'b0,
+    HREL_RECALL_ACK = 1'b1
+  } home_rel_type_e;
+
+  typedef struct packed {
+    home_rel_type_e kind;
+    line_t line;
+    word_idx_t word;
+    logic has_data;
+    data_t data;
+  } home_rel_t;
+
+  typedef enum logic [1:0] {
+    HRSP_GRANT = 2'd0,
+    HRSP_READ_DATA = 2'd1,
+    HRSP_RECALL = 2'd2
+  } home_rsp_type_e;
+
+  typedef struct packed {
+    home_rsp_type_e kind;
+    home_id_t id;
+    line_t line;
+    data_t data;
+  } home_rsp_t;
+
+  typedef struct packed {
+    line_t line;
+  } home_notice_t;
+
+  // Sync objects
+  typedef enum logic [1:0] {
+    MODE_OFF = 2'd0,
+    MODE_CREDIT = 2'd1,
+    MODE_FLAG = 2'd2,
+    MODE_BARRIER = 2'd3
+  } obj_mode_e;
+
+  // One 128-bit object record as stored in the SRAM macro
+  typedef struct packed {
+    logic [1:0] parity;
+    logic [5:0] reserved;
+    obj_mode_e mode;
+    logic generation;
+    logic list_valid;
+    logic [WaiterIdxWidth-1:0] head;
+    logic [WaiterIdxWidth-1:0] tail;
+    count_t count;
+    count_t limit;
+    count_t threshold;
+  } obj_record_t;
+
+  // Error log codes
+  typedef enum logic [3:0] {
+    ERR_NONE = 4'h0,
+    ERR_ADDR = 4'h1,
+    ERR_ALIGN = 4'h2,
+    ERR_OPCODE = 4'h3,
+    ERR_WINDOW = 4'h4,
+    ERR_CAS_BEAT = 4'h5,
+    ERR_UNSUPPORTED = 4'h6,
+    ERR_OBJ_OFF = 4'h7,
+    ERR_OBJ_MODE = 4'h8,
+    ERR_OBJ_LIMIT = 4'h9,
+    ERR_OBJ_AMOUNT = 4'ha,
+    ERR_PARITY = 4'hb,
+    ERR_RECONFIG = 4'hc,
+    ERR_DOORBELL = 4'hd
+  } err_code_e;
+
+  typedef struct packed {
+    err_code_e code;
+    source_t source;
+    tag_t tag;
+    addr_t addr;
+  } err_event_t;
+
+  // Configuration from the register block
+  typedef struct packed {
+    addr_t mem_base;
+    addr_t mem_mask;
+    addr_t obj_base;
+    quota_t quota;
+    logic [15:0] tick_div;
+  } csr_cfg_t;
+
+  // AXI4 channels
+  typedef logic [AxiIdWidth-1:0] axi_id_t;
+
+  typedef enum logic [1:0] {
+    AXI_BURST_FIXED = 2'b00,
+    AXI_BURST_INCR = 2'b01,
+    AXI_BURST_WRAP = 2'b10
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY = 2'b00,
+    AXI_RESP_EXOKAY = 2'b01,
+    AXI_RESP_SLVERR = 2'b10,
+    AXI_RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  typedef struct packed {
+    axi_id_t id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    axi_burst_e burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic last;
+  } axi_w_t;
+
+  typedef struct packed {
+    axi_id_t id;
+    axi_resp_e resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    axi_id_t id;
+    logic [AxiDataWidth-1:0] data;
+    axi_resp_e resp;
+    logic last;
+  } axi_r_t;
+
+  // APB4
+  typedef struct packed {
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [ApbAddrWidth-1:0] paddr;
+    logic [ApbDataWidth-1:0] pwdata;
+    logic [ApbDataWidth/8-1:0] pstrb;
+    logic [2:0] pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic [ApbDataWidth-1:0] prdata;
+    logic pready;
+    logic pslverr;
+  } apb_rsp_t;
+
+endpackage
