@@ -1,0 +1,533 @@
+Yeppoon-ASU interface specification
+===================================
+
+The ASU sits beside one cluster's directory home node and owns the atomics and
+synchronization of that home's slice of shared SRAM. Cores send atomics,
+sync-object operations and monitor arms on one request channel and receive
+every answer, including the wake of a parked request, on one response channel.
+The home node and the ASU exchange ownership of lines through the home port.
+DMA channels ring object doorbells through an AXI4 subordinate port, and
+software configures the block through APB4.
+
+This document describes what is seen at the ports and registers. It is the
+reference for the testbench and the reference model. Types and encodings are
+defined once in ``rtl/asu_pkg.sv`` and repeated here by name and value.
+
+Clock, reset and parameters
+---------------------------
+
+The whole block runs on ``clk_i`` (533 MHz target). ``rst_ni`` is an
+active-low asynchronous reset. It is synchronized inside the block, so the
+internal reset is released two clock edges after ``rst_ni`` rises.
+
+=================  ======  =============  ==========================================
+Parameter          Full    pnr reduced    Meaning
+=================  ======  =============  ==========================================
+NumTrackers        32      32             atomic requests in flight
+NumOwnedLines      8       8              lines held at once
+NumObjects         256     64             credit, flag and barrier objects
+NumWaiters         64      64             waiter pool entries
+NumMonitors        32      8              exact wait-on-address monitors
+FilterBits         1024    1024           overflow filter bits
+NumSources         32      32             request sources (5-bit source field)
+=================  ======  =============  ==========================================
+
+Lines are 64 bytes and words 8 bytes. A line address is ``addr[39:6]`` and
+the word index within the line is ``addr[5:3]``. Data is little-endian.
+
+Ports
+-----
+
+Every channel except APB is a valid/ready channel. A transfer happens in a
+cycle where valid and ready are both high. A sender holds valid and the
+payload stable until the transfer. The payload types are packed structs of
+``asu_pkg``.
+
+=====================  =====  ===============  ======================================
+Port                   Dir    Type             Content
+=====================  =====  ===============  ======================================
+core_req_*             in     core_req_t       core request beats
+core_rsp_*             out    core_rsp_t       responses and wakes
+home_req_*             out    home_req_t       ACQUIRE and READ
+home_rel_*             out    home_rel_t       RELEASE and RECALL_ACK
+home_rsp_*             in     home_rsp_t       GRANT, READ_DATA and RECALL, one ordered channel
+home_notice_*          in     home_notice_t    NOTICE, one per grant and write in the slice
+axi_aw/w/b/ar/r_*      mixed  axi_*_t          AXI4 doorbell subordinate, 64-bit data, 4-bit ID
+apb_i, apb_o           mixed  apb_req_t/rsp_t  APB4 configuration, 12-bit address
+irq_error_o            out    logic            error interrupt, level
+irq_threshold_o        out    logic            threshold interrupt, level
+=====================  =====  ===============  ======================================
+
+Core request channel
+--------------------
+
+A request beat (``core_req_t``) carries an opcode, a size, a 40-bit address,
+64-bit data, an 8-bit argument, a 5-bit source and a 6-bit tag. Every request
+is answered by exactly one response (``core_rsp_t``) with the request's
+source and tag, 64-bit data and a status. A 64-bit compare-and-swap is one
+request made of two beats.
+
+Sizes are ``SIZE_32`` (0) and ``SIZE_64`` (1).
+
+Opcodes
+~~~~~~~
+
+=====  ===============  ======  ==================================================
+Code   Opcode           Window  Operation
+=====  ===============  ======  ==================================================
+0x00   OP_AMO_SWAP      memory  write data, return old value
+0x01   OP_AMO_ADD       memory  add data
+0x02   OP_AMO_XOR       memory  bitwise xor
+0x03   OP_AMO_AND       memory  bitwise and
+0x04   OP_AMO_OR        memory  bitwise or
+0x05   OP_AMO_MIN       memory  signed minimum
+0x06   OP_AMO_MAX       memory  signed maximum
+0x07   OP_AMO_MINU      memory  unsigned minimum
+0x08   OP_AMO_MAXU      memory  unsigned maximum
+0x09   OP_CAS           memory  compare-and-swap (32-bit, or first beat of 64-bit)
+0x0A   OP_CAS_NEW       memory  second beat of a 64-bit compare-and-swap
+0x0B   OP_ARM           memory  monitor arm (wait on address)
+0x10   OP_OBJ_POST      object  post credits
+0x11   OP_OBJ_TAKE      object  blocking take of credits
+0x12   OP_OBJ_TRY_TAKE  object  non-blocking take
+0x13   OP_OBJ_SET       object  set a flag
+0x14   OP_OBJ_CLEAR     object  clear a flag
+0x15   OP_OBJ_WAIT      object  wait until a flag is set
+0x16   OP_OBJ_ARRIVE    object  arrive at a barrier
+0x17   OP_OBJ_READ      object  read the object state
+=====  ===============  ======  ==================================================
+
+Every other opcode value is answered ERROR.
+
+Statuses
+~~~~~~~~
+
+=====  ==========  ========================================================
+Code   Status      Meaning
+=====  ==========  ========================================================
+0      ST_OK       done; data as given for the operation
+1      ST_FAIL     a try-take found too few credits, or a non-empty queue
+2      ST_RETRY    no resource now (source quota, waiter pool, monitors); nothing was done
+3      ST_TIMEOUT  a monitor arm timed out
+4      ST_ERROR    the request was refused or failed; nothing was done
+=====  ==========  ========================================================
+
+RETRY and ERROR responses carry data 0.
+
+Address decode
+~~~~~~~~~~~~~~
+
+Two windows are programmed through APB. The object window is checked first:
+it is hit when ``addr[39:11] == OBJ_BASE[39:11]``. The object at index ``i``
+is at ``OBJ_BASE + 8 * i``, so the object index is ``addr[10:3]`` (the
+reduced instance with 64 objects uses ``addr[8:3]`` and answers ERROR for an
+index of 64 or more). Otherwise the memory window is hit when
+``((addr ^ MEM_BASE) & MEM_MASK) == 0``. After reset the memory window holds
+every address, and the object window is the top 2 KiB of the address space.
+
+A request is checked in this order, and the first failing check decides its
+error code (``err_code_e``), which is logged:
+
+1. The opcode is not in the table: ``ERR_OPCODE``.
+2. The address hits neither window: ``ERR_ADDR``.
+3. An object opcode in the memory window, or a memory opcode in the object
+   window: ``ERR_WINDOW``.
+4. A 32-bit operation with ``addr[1:0] != 0``, a 64-bit operation with
+   ``addr[2:0] != 0``, or an object operation that is not ``SIZE_64``:
+   ``ERR_ALIGN``.
+5. A broken 64-bit compare-and-swap pair (below): ``ERR_CAS_BEAT``.
+
+Memory atomics
+~~~~~~~~~~~~~~
+
+An atomic operates on the aligned 32- or 64-bit location at ``addr``. A
+32-bit location with ``addr[2] == 1`` is the upper half of its 8-byte word.
+The ALU semantics are those of the RISC-V A extension and Zacas: the location
+is read, the new value is computed from the old value and ``data`` (the low
+32 bits of ``data`` for a 32-bit operation), written back, and the old value
+is returned. A 32-bit old value is returned sign-extended to 64 bits, for
+every opcode. The other half of the word is never changed by a 32-bit
+operation.
+
+Compare-and-swap writes the new value only when the old value equals the
+compare value, and always returns the old value, so software sees the outcome
+by comparing the two. The status is OK either way.
+
+* A 32-bit CAS is one beat with ``data[31:0]`` = compare value and
+  ``data[63:32]`` = new value.
+* A 64-bit CAS is an ``OP_CAS`` beat with ``SIZE_64`` and ``data`` = compare
+  value, followed in the very next transfer on the channel by an
+  ``OP_CAS_NEW`` beat with the same address, size, source and tag and
+  ``data`` = new value. It gets one response.
+* If the transfer after a first beat is anything else, the first beat is
+  answered ERROR (``ERR_CAS_BEAT``) and the other beat is then handled on its
+  own. An ``OP_CAS_NEW`` beat that does not follow a first beat is answered
+  ERROR (``ERR_CAS_BEAT``).
+
+Atomics and monitor arms to one line complete in their arrival order at the
+request port. The response of each atomic therefore returns the value left by
+the previous operation on that location in arrival order, unless a write by a
+caching core took place between them at the home (see the home port). No
+ordering holds between different lines. aq and rl ordering stays in the core.
+
+Source quota
+~~~~~~~~~~~~
+
+Each source may hold at most ``QUOTA`` requests on the atomic path (atomics
+and arms not yet answered, or arms not yet armed). A memory request from a
+source that holds ``QUOTA`` or more is answered RETRY at once and takes
+nothing. RETRY is not logged. The core is expected to send it again later.
+Object operations do not count against the quota.
+
+Monitor arms
+~~~~~~~~~~~~
+
+An arm (``OP_ARM``) carries an address, a size, the expected value in
+``data`` and a timeout in ``arg``, counted in ticks of the TICK_DIV divider
+(0 means no timeout). The arm is ordered with the atomics to its line. It
+first compares the current value at the address with the expected value.
+
+* If they differ, or if a write notice for the line arrived while the value
+  was being read, the arm is answered OK at once with the current value
+  (sign-extended for 32 bits).
+* Otherwise it is armed and answered later: OK with data 0 on the next write
+  notice for its line, or TIMEOUT with data 0 when its timeout expires. The
+  timeout fires after between ``arg - 1`` and ``arg`` ticks.
+* If every exact monitor is busy and the source's overflow slot is busy too,
+  the arm is answered RETRY.
+
+A write notice is any NOTICE from the home for the line, or a write-back of
+an atomic on the line by the ASU itself. Spurious wakes are allowed (a wake
+with no change of the value, or an overflow wake caused by another line with
+the same filter hash). A lost wake is never allowed: every armed monitor
+whose line is written is woken.
+
+Sync objects
+~~~~~~~~~~~~
+
+Each object has a mode (``obj_mode_e``: off, credit, flag, barrier), a
+generation bit, a 32-bit count, a 32-bit limit, a 32-bit interrupt threshold
+and a FIFO list of parked waiters. Software configures objects through the
+APB object window. Cores operate on an object with object opcodes at its
+address, with ``data[31:0]`` as the amount where one is used. DMA channels
+ring it through the doorbell port.
+
+In flag mode the count is the flag (0 clear, 1 set). In barrier mode the
+count is the number of arrivals in the current generation and the limit is
+the number of arrivals that releases it.
+
+=================  ==========================================  ===================  ================================
+Operation          Credit                                      Flag                 Barrier
+=================  ==========================================  ===================  ================================
+POST               count += amount; ERROR if count + amount    ERROR                ERROR
+                   would pass the limit
+TRY_TAKE           take amount; FAIL if count < amount or      ERROR                ERROR
+                   waiters are parked
+TAKE               take amount, or park (below); ERROR if      ERROR                ERROR
+                   amount is 0 or above the limit
+SET, CLEAR         ERROR                                       count = 1 (SET) or   ERROR
+                                                               0; SET wakes every
+                                                               waiter
+WAIT               ERROR                                       OK at once if set,   ERROR
+                                                               else park
+ARRIVE             ERROR                                       ERROR                count += 1; on reaching the limit
+                                                                                    wake every waiter, count = 0,
+                                                                                    flip generation; a core arrival
+                                                                                    that does not release parks
+READ               OK                                          OK                   OK
+=================  ==========================================  ===================  ================================
+
+Any operation on an off object is answered ERROR (``ERR_OBJ_OFF``). An
+operation not allowed in the mode is answered ERROR (``ERR_OBJ_MODE``). A post
+past the limit is ERROR (``ERR_OBJ_LIMIT``), and a take of 0 or above the limit
+is ERROR (``ERR_OBJ_AMOUNT``). An ERROR leaves the object unchanged.
+
+Response data:
+
+* POST, TRY_TAKE, and a TAKE granted at once return the count before the
+  operation. A FAIL returns the count.
+* SET and CLEAR return the flag before the operation. WAIT answered at once
+  returns 1.
+* ARRIVE returns the generation of the phase it joined in ``data[0]``, both
+  for the arrival that releases the barrier and for the parked arrivals it
+  wakes.
+* A wake of a parked TAKE or WAIT returns data 0.
+* READ returns ``count`` in ``data[31:0]``, the generation in ``data[32]``,
+  the mode in ``data[34:33]`` and 1 in ``data[35]`` when waiters are parked.
+
+Waiters of one object are served first in, first out. When an object has a
+parked waiter, a new TAKE parks behind it and a TRY_TAKE answers FAIL,
+whatever the count, so a large take at the head is never passed. A post lets
+the head take its amount when the count allows it, then the next, until the
+head's amount is more than the count. A post and the wakes it causes are one
+operation for the object: no other operation on that object sees a state
+between them. A SET or a barrier release wakes every parked waiter of the
+object. Arrivals of the next generation join an empty list while the old
+generation's waiters are still being answered.
+
+A request that must park while the 64-entry waiter pool is full is answered
+RETRY and has no effect (a barrier arrival answered RETRY is not counted).
+Parked requests take no tracker entry and do not count against the quota.
+
+When the count passes the threshold upward (count before the operation below
+the threshold, count after at or above it), the object's THRESH_PEND bit is
+set. A threshold of 0 never fires.
+
+After reset the engine writes every object record as off with an empty list
+before it accepts any object operation. STATUS.INIT_BUSY is high during this
+sweep (about two cycles per object). Core object operations are answered
+RETRY, the doorbell port accepts nothing, and an APB OBJ_CMD write waits
+until the sweep ends.
+
+The object engine serves the doorbell port and continuation passes ahead of
+core and APB operations, but never for more than four operations in a row
+while a core or APB operation waits. It then serves one core or APB
+operation, alternating between the two. A waiting core object operation is
+therefore served within a bounded number of cycles, whatever the doorbell
+traffic.
+
+Reconfiguring an object (OBJ_CMD WRITE) replaces its record and answers every
+parked waiter of the object with ERROR (``ERR_RECONFIG``). A parity error on
+a record read fails the operation with ERROR (``ERR_PARITY``), turns the object
+off and answers its parked waiters with ERROR.
+
+Responses
+~~~~~~~~~
+
+Responses leave in the order in which they became ready inside the block.
+Within one line this is the arrival order of atomics and arms. Wakes of the
+waiters of one object leave in list order. Nothing else is ordered. The block
+holds reserved space for every response it has committed to, so a stalled
+response channel never loses one. It backs up into the request channel and
+the doorbell port instead.
+
+The response channel never depends on the request channel: a core must be
+able to take responses while its requests are not accepted.
+
+Home port
+---------
+
+The ASU acts toward the home as a caching agent that may hold up to
+``NumOwnedLines`` lines exclusively. It stores only one 8-byte word of each
+line it holds. The rest of the line stays at the home, and the home must
+merge the returned word into the line.
+
+Messages
+~~~~~~~~
+
+==============  =============  =============================================
+Message         Channel        Fields
+==============  =============  =============================================
+ACQUIRE         home_req       line, word, id (slot index 0 to 7)
+READ            home_req       line, word, id (tracker entry 0 to 31)
+RELEASE         home_rel       line, word, has_data = 1, data (the held word)
+RECALL_ACK      home_rel       line, word, has_data, data
+GRANT           home_rsp       id of the ACQUIRE, data = current value of the word
+READ_DATA       home_rsp       id of the READ, data = current value of the word
+RECALL          home_rsp       line
+NOTICE          home_notice    line
+==============  =============  =============================================
+
+Rules
+~~~~~
+
+* The home answers ACQUIRE with GRANT only after it has invalidated or
+  recalled every other copy of the line, and it sends a NOTICE for the grant.
+* READ returns the current word without giving the ASU ownership and sends no
+  notice. Before answering, the home downgrades any writable copy to shared,
+  so the next store by a core needs a grant and raises a notice. The ASU sends
+  READ only for a line it does not hold.
+* GRANT, READ_DATA and RECALL share one ordered channel, so a RECALL never
+  overtakes the GRANT it follows.
+* A RECALL for a line that the ASU does not hold, or holds only as acquiring,
+  is stale: it crossed a RELEASE. The ASU answers it with RECALL_ACK with
+  ``has_data = 0``. The home treats a RELEASE of a line it is recalling as the
+  recall's data, and the RECALL_ACK without data that follows closes the
+  recall.
+* Every GRANT lets the operation that asked for it complete before a RECALL
+  of that line is honoured. The ASU then stops further operations on the line,
+  waits for the last write-back and answers with RECALL_ACK with
+  ``has_data = 1`` and the final word. A RECALL therefore may wait for one
+  operation, and that operation never waits on the core response channel,
+  because its response space was reserved before the ACQUIRE.
+* The home must accept the release channel without waiting on the request
+  channel, and it applies an accepted RELEASE before any later request for
+  the same line. The ASU sends no request for a line whose RELEASE has not
+  yet been accepted.
+* The ASU never stalls the response channel or the notice channel outside
+  reset: ``home_rsp_ready_o`` and ``home_notice_ready_o`` are high in every
+  cycle after reset. A notice is never dropped.
+
+Ownership in the ASU
+~~~~~~~~~~~~~~~~~~~~
+
+A line stays held after use until it is recalled, evicted or flushed. The
+ASU evicts the least recently used idle line when it needs a place, sending
+RELEASE. An atomic on another word of a held line releases the line with its
+word and acquires it again for the new word. A flush (CTRL.FLUSH) releases
+every held line. None of these orders is visible to the cores, apart from the
+home's serial order of core stores and ASU epochs.
+
+The serial order of one word is therefore: the atomics of one ownership epoch
+of the ASU (from a GRANT to the RELEASE or RECALL_ACK with data) apply in
+arrival order to the value carried by the GRANT, and the data returned at the
+end of the epoch is the value after the last of them. Core stores at the home
+fall between epochs.
+
+Doorbell port
+-------------
+
+The doorbell port is an AXI4 subordinate with 64-bit data and 4-bit IDs,
+shared by the DMA channels. Addresses are the same 40-bit physical addresses
+as on the request channel, and only the object window is mapped.
+
+Each write beat is one doorbell on the object at the beat's address
+(``addr[10:3]``). It acts by mode:
+
+=======  ================================================================
+Mode     Doorbell write
+=======  ================================================================
+credit   post ``wdata[31:0]`` credits, wakes parked takes as a core post does
+flag     set when ``wdata[0]`` is 1, clear when 0
+barrier  arrive; a doorbell arrival never parks
+off      beat fails
+=======  ================================================================
+
+A beat applies when ``wstrb[3:0]`` is all ones. A beat with ``wstrb[3:0]``
+all zero is ignored and does not fail. Any other strobe on the low word fails
+the beat. A beat also fails for every case in which the same core operation
+would be answered ERROR. A failed beat is not applied and is logged
+(``ERR_DOORBELL``, source and tag 0). The other beats of the burst still take
+effect.
+
+Bursts of type INCR advance by the beat size. FIXED bursts repeat the same
+object. AWSIZE and ARSIZE may be 2 (4 bytes) or 3 (8 bytes). WRAP bursts,
+and any other size, apply no beat and answer SLVERR. A burst whose start
+address is outside the object window applies no beat and answers DECERR.
+An INCR burst cannot leave the 2 KiB-aligned object window without crossing
+a 4 KiB boundary, which AXI forbids.
+
+The write response is sent after every beat of the burst has been applied or
+has failed. It is SLVERR when any beat failed. Several bursts may be
+outstanding on any IDs. B responses come in the order of the AW requests, and
+R data comes in the order of the AR requests.
+
+A read beat returns the object's state in the format of OP_OBJ_READ with
+RRESP OKAY (SLVERR for WRAP or a bad size, DECERR outside the window, with
+data 0).
+
+Configuration registers
+-----------------------
+
+The APB4 port has a 12-bit byte address and 32-bit registers. Offsets are the
+``Reg*`` constants of ``asu_pkg`` and the defines of ``sw/asu_regs.h``. A write
+changes only the bytes whose PSTRB bit is set. PPROT is ignored. PREADY is
+high in the access phase of every transfer, except an OBJ_CMD write, which is
+held until the object engine has done it. An unmapped offset reads 0 and
+answers PSLVERR, and so does a write to a read-only register.
+
+======  ==============  =======  ===========  =================================================
+Offset  Register        Access   Reset        Fields
+======  ==============  =======  ===========  =================================================
+0x000   ID              RO       0x41535510   identification
+0x004   CONFIG          RO       see fields   [7:0] NumTrackers, [15:8] NumWaiters,
+                                              [23:16] NumMonitors, [27:24] log2 NumObjects,
+                                              [31:28] log2 NumOwnedLines
+0x008   CTRL            RW       0            [0] FLUSH: write 1 to release every held line,
+                                              reads 1 while the flush runs
+0x00C   STATUS          RO                    [0] IDLE, [1] FLUSH_BUSY, [2] INIT_BUSY
+0x010   MEM_BASE_LO     RW       0            [31:6] memory window base bits 31:6
+0x014   MEM_BASE_HI     RW       0            [7:0] base bits 39:32
+0x018   MEM_MASK_LO     RW       0            [31:6] mask bits 31:6
+0x01C   MEM_MASK_HI     RW       0            [7:0] mask bits 39:32
+0x020   OBJ_BASE_LO     RW       0xFFFFF800   [31:11] object window base bits 31:11
+0x024   OBJ_BASE_HI     RW       0xFF         [7:0] base bits 39:32
+0x028   QUOTA           RW       4            [5:0] atomic-path requests per source,
+                                              values above 32 act as 32
+0x02C   TICK_DIV        RW       64           [15:0] monitor tick period in cycles, 0 stops it
+0x030   PARITY_INJECT   RW       0            [0] ARM: the next record the object engine writes
+                                              gets bad parity; clears after that write
+0x040   ERR_INFO        RW1C     0            [0] VALID (write 1 clears), [7:4] CODE,
+                                              [12:8] SOURCE, [21:16] TAG
+0x044   ERR_ADDR_LO     RO       0            address bits 31:0 of the captured error
+0x048   ERR_ADDR_HI     RO       0            [7:0] address bits 39:32
+0x04C   ERR_COUNT       RW       0            [15:0] errors logged, saturating; a write clears it
+0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO)
+0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD
+0x060   OBJ_INDEX       RW       0            [7:0] object selected for OBJ_CMD
+0x064   OBJ_MODE        RW       0            [1:0] mode; [4] generation and [5] waiters
+                                              parked (RO, loaded by READ)
+0x068   OBJ_COUNT       RW       0            count
+0x06C   OBJ_LIMIT       RW       0            limit
+0x070   OBJ_THRESHOLD   RW       0            threshold
+0x074   OBJ_CMD         WO                    1 READ the selected object into OBJ_MODE to
+                                              OBJ_THRESHOLD, 2 WRITE it from them
+0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
++ 4k                                          k = 0 to 7
+======  ==============  =======  ===========  =================================================
+
+STATUS.IDLE is 1 when no request is in flight on the atomic path, no line is
+held, no home message waits to be sent and no response is queued. To compare
+memory with the home after traffic, software sets CTRL.FLUSH and waits for
+STATUS.IDLE.
+
+ERR_INFO holds the first error logged since VALID was last cleared, and
+ERR_ADDR its request address. Every logged error increments ERR_COUNT and sets
+IRQ_STATUS.ERROR. When several units log in one cycle, each error counts and
+the capture takes one of them.
+
+An OBJ_CMD WRITE answers PSLVERR and changes nothing when the mode is credit
+or barrier with a limit of 0, or credit with a count above the limit. Any
+command value other than 1 and 2 answers PSLVERR.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_error_o`` is IRQ_STATUS.ERROR and IRQ_ENABLE.ERROR. ``irq_threshold_o``
+is IRQ_STATUS.THRESHOLD and IRQ_ENABLE.THRESHOLD. Both are registered levels.
+
+Reset
+-----
+
+While ``rst_ni`` is low, and until the internal reset is released two clock
+edges after it rises, no port accepts a transfer: every ready output and every
+valid output is low. A request presented in the first cycle after the
+internal reset ends is accepted and answered normally.
+
+A reset loses every request in flight, every parked request, every armed
+monitor and every owned word without an answer. The home must therefore be
+reset with the ASU, or software sets CTRL.FLUSH and waits for STATUS.IDLE
+before it resets the ASU alone. After reset every object is off with an empty
+waiter list (see the sweep above), and the registers hold their reset values.
+
+Where requests meet
+-------------------
+
+=================================================  ===============================================
+Requests that meet                                 Outcome
+=================================================  ===============================================
+atomics and arms on one line                       arrival order at the request port
+two 32-bit atomics on the two halves of one word   arrival order, each sees the other's result
+atomics on different lines                         free order
+a caching core's store and ASU atomics on a line   the home's ownership order; every ASU epoch is
+                                                   whole (see the home port)
+object operations on one object from one port      arrival order
+object operations on one object from two ports     order of the object engine's arbitration, free
+a post and the wakes it causes                     one operation for the object
+waiters of one object                              first in, first out
+an arm and a notice for its line                   a notice in or after the cycle the arm reads
+                                                   its value wakes it (at once or later)
+responses                                          order in which they became ready
+AXI B and R                                        AW order and AR order
+two APB masters                                    not supported; APB has one master
+=================================================  ===============================================
+
+Not built yet
+-------------
+
+The monitor unit, the object engine, the waiter pool and the doorbell port
+are specified above but not yet in the design. Until they are, OP_ARM and
+every object opcode that passes the decode checks are answered ERROR
+(``ERR_UNSUPPORTED``), the doorbell port keeps every ready low, STATUS.INIT_BUSY
+reads 0, an OBJ_CMD write answers PSLVERR and the THRESH_PEND registers read 0.
+The README lists these as known issues.
