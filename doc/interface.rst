@@ -358,6 +358,44 @@ Rules
   reset: ``home_rsp_ready_o`` and ``home_notice_ready_o`` are high in every
   cycle after reset. A notice is never dropped.
 
+Rules settled by the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home port was model-checked with rumur before the home agent was
+trusted (``make model``, see ``dv/model/README.rst``). The models forced
+these rules, which both sides must keep.
+
+* The home sends a NOTICE for every grant of write permission, to a core or
+  to the ASU, no later than the grant itself. A read grant to a core and a
+  READ raise none. Notices may be merged but never dropped.
+* The home sends at most one RECALL for a line until it receives that
+  recall's RECALL_ACK, and it recalls only lines it has granted to the ASU
+  and not yet received back. Every RECALL gets exactly one RECALL_ACK. The
+  home keeps the recall open until the ack arrives, even after it has
+  accepted a RELEASE of the line. The ASU queues at most
+  ``NumOwnedLines`` plus its release queue depth stale acks, which covers
+  every recall such a home can have open.
+* The home expects a RECALL_ACK without data exactly when it accepted a
+  RELEASE of the line in or after the cycle in which it sent the RECALL. A
+  RECALL that reaches a slot in the cycle the ASU gives the slot up (a
+  RELEASE for an eviction, forced release or word switch) is stale too.
+* RELEASE and RECALL_ACK share one channel and are taken in the order sent,
+  so an ack is never taken ahead of an earlier RELEASE of the same line. The
+  home accepts the release channel in every state, also while it has a recall
+  open for the line and while the request channel is stalled.
+* The ASU sends no ACQUIRE or READ for a line while a RELEASE or a
+  RECALL_ACK with data for that line waits on the release channel. The
+  request goes out in the cycle after that handshake at the earliest.
+* A word switch waits until no operation on the slot is in flight, then
+  sends RELEASE with the written-back word, then ACQUIRE for the new word.
+* An arm's compare-read on an owned word changes nothing and raises no
+  notice. An arm whose word is not the one held releases the line first and
+  reads the word through READ. The monitor is pending before READ leaves, so
+  a notice that reaches the ASU ahead of READ_DATA marks it hit.
+* For any one line, at most one GRANT or READ_DATA and one RECALL are on the
+  response channel, and at most one RELEASE and one RECALL_ACK on the release
+  channel.
+
 Ownership in the ASU
 ~~~~~~~~~~~~~~~~~~~~
 
