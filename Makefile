@@ -1,0 +1,168 @@
+# Yeppoon-ASU build and sign-off targets
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+
+BUILD    ?= build
+NPROC    := $(shell nproc)
+TOP      := asu_top
+FILELIST := rtl/asu_top.f
+
+# The macro's simulation model resolves the RAM wrapper wherever the RTL is elaborated
+MACRO       := fakeram_256x128
+MACRO_MODEL := dv/models/$(MACRO).sv
+
+# Shipped builds, each with its top-level parameters (NAME=VALUE) and macros (NAME)
+BUILDS       := full
+PARAMS_full  :=
+DEFINES_full :=
+
+build_options = $(addprefix -G,$(PARAMS_$(1))) $(addprefix -D,$(DEFINES_$(1)))
+
+LINT_WAIVERS := lint/verilator.vlt
+SLANG_OPTS   := lint/slang.f
+
+SIM_OPT ?= -O0
+
+MODELS        := $(basename $(notdir $(wildcard dv/model/*.m)))
+MODEL_TIMEOUT ?= 300
+
+FLOW_CONFIG := $(CURDIR)/syn/config.mk
+FLOW_WORK   := $(abspath $(BUILD))/synth
+FLOW_RUN    := $(FLOW_WORK)/results/asap7/$(TOP)/base
+FLOW_REPORT := $(FLOW_WORK)/reports/asap7/$(TOP)/base
+FLOW        := env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_WORK) NUM_CORES=$(NPROC)
+
+need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
+need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
+
+LINT_TARGETS  := $(addprefix lint-,$(BUILDS))
+MODEL_TARGETS := $(addprefix model-,$(MODELS))
+
+.PHONY: all lint lint-waivers $(LINT_TARGETS) test elab synth model rumur $(MODEL_TARGETS) clean
+
+all: lint test elab
+
+# Lint
+
+lint: $(LINT_TARGETS)
+	@echo "lint: builds $(BUILDS) have no unwaived warning"
+
+# A waiver is a lint_off, -Wno- or --suppress line. Its reason is a comment on the same
+# line or directly above its group of waivers.
+lint-waivers:
+	@$(call need_file,$(LINT_WAIVERS))
+	@$(call need_file,$(SLANG_OPTS))
+	@awk 'FNR == 1 { reason = 0 } \
+	     /^[ \t]*$$/ { reason = 0; next } \
+	     /^[ \t]*(\/\/|#)/ { reason = 1; next } \
+	     /lint_off|^[ \t]*-Wno-|^[ \t]*--suppress/ && !reason && !/\/\// { \
+	       printf "%s:%d: waiver without a reason\n", FILENAME, FNR; bad = 1 } \
+	     END { exit bad }' $(LINT_WAIVERS) $(SLANG_OPTS)
+
+# The assertion macros use the reset in disable iff, which Verilator counts as a
+# synchronous use (SYNCASYNCNET). We check that rule in a second pass with the
+# assertions compiled out.
+$(LINT_TARGETS): lint-%: lint-waivers
+	@$(call need,verilator)
+	@$(call need,slang)
+	@$(call need_file,$(MACRO_MODEL))
+	@mkdir -p $(BUILD)/lint
+	@echo "lint $*: verilator -Wall"
+	@verilator --lint-only -Wall -Wno-SYNCASYNCNET $(LINT_WAIVERS) -f $(FILELIST) $(MACRO_MODEL) \
+	  --top-module $(TOP) $(call build_options,$*) 2>&1 | tee $(BUILD)/lint/verilator-$*.log
+	@echo "lint $*: verilator SYNCASYNCNET without assertions"
+	@verilator --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET -DSYNTHESIS $(LINT_WAIVERS) \
+	  -f $(FILELIST) $(MACRO_MODEL) --top-module $(TOP) $(call build_options,$*) \
+	  2>&1 | tee $(BUILD)/lint/verilator-reset-$*.log
+	@echo "lint $*: slang"
+	@slang -f $(SLANG_OPTS) -f $(FILELIST) $(MACRO_MODEL) --top $(TOP) $(call build_options,$*) \
+	  2>&1 | tee $(BUILD)/lint/slang-$*.log
+	@grep -q '^Build succeeded: 0 errors, 0 warnings$$' $(BUILD)/lint/slang-$*.log || \
+	  { echo "error: slang did not report a clean build of $*" >&2; exit 1; }
+
+# Simulation
+
+test:
+	@$(call need,python3)
+	@$(call need,verilator)
+	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))
+
+# Elaboration checks
+
+ELAB_LATCHES := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH_* t:$$_DLATCHSR_* t:$$_SR_*
+
+ELAB_SCRIPT := \
+  read_slang --top $(TOP) -f $(FILELIST) $(MACRO_MODEL) --blackboxed-module $(MACRO) \
+    $(call build_options,full); \
+  hierarchy -check -top $(TOP); \
+  proc; \
+  flatten; \
+  select -assert-none $(ELAB_LATCHES); \
+  check -assert; \
+  tee -q -o $(BUILD)/elab/stat.txt stat
+
+# read_slang turns a latch inferred in always_comb into a feedback loop, which
+# check -assert reports as a logic loop.
+elab:
+	@$(call need,yosys)
+	@$(call need_file,$(MACRO_MODEL))
+	@mkdir -p $(BUILD)/elab
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)' >/dev/null || \
+	  { grep -E -i -A4 'warning|error' $(BUILD)/elab/yosys.log >&2; \
+	    echo "error: elaboration checks failed, see $(BUILD)/elab/yosys.log" >&2; exit 1; }
+	@cells=$$(awk '/ cells$$/ && NF == 2 { print $$1; exit }' $(BUILD)/elab/stat.txt); \
+	  test -n "$$cells" || { echo "error: no cell count in $(BUILD)/elab/stat.txt" >&2; exit 1; }; \
+	  echo "elab: $(TOP) read by read_slang from $(FILELIST), $(MACRO) as a black box"; \
+	  echo "elab: hierarchy complete, processes lowered, flattened to $$cells cells"; \
+	  echo 'elab: no latch cell ($(ELAB_LATCHES))'; \
+	  echo "elab: no logic loop, undriven net or input, or multiply driven net (check -assert)"
+
+# Synthesis on ASAP7, outside CI
+
+synth:
+	@$(call need,yosys)
+	@$(call need,openroad)
+	@$(call need,sta)
+	@$(call need,python3)
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME does not point at the OpenROAD flow" >&2; exit 1; }
+	@mkdir -p $(FLOW_WORK)
+	rm -f $(FLOW_RUN)/1_* $(FLOW_REPORT)/synth_* $(FLOW_WORK)/timing.rpt $(FLOW_WORK)/summary.txt
+	TMPDIR=/tmp $(FLOW) synth 2>&1 | tee $(FLOW_WORK)/flow.log
+	@libs=$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: *//p'); \
+	  test -n "$$libs" || { echo "error: the flow reported no LIB_FILES" >&2; exit 1; }; \
+	  LIB_FILES="$$libs" NETLIST=$(FLOW_RUN)/1_2_yosys.v SDC_FILE=syn/constraints.sdc TOP=$(TOP) \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(FLOW_WORK)/timing.rpt 2>&1 || \
+	  { tail -n 20 $(FLOW_WORK)/timing.rpt >&2; echo "error: timing run failed" >&2; exit 1; }
+	@macro_lib=$$($(FLOW) -s print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: *//p'); \
+	  python3 syn/synth_report.py $(FLOW_REPORT)/synth_stat.txt $(FLOW_WORK)/timing.rpt $$macro_lib \
+	  | tee $(FLOW_WORK)/summary.txt
+
+# Protocol models, outside CI
+
+model: $(MODEL_TARGETS)
+	@test -n "$(MODELS)" || { echo "error: no model found in dv/model" >&2; exit 1; }
+	@echo "model: $(MODELS) found no error"
+
+rumur:
+	@command -v rumur >/dev/null 2>&1 || \
+	  { apt-get update && DEBIAN_FRONTEND=noninteractive apt-get install -y rumur; }
+	@$(call need,rumur)
+	@$(call need,cc)
+
+$(MODEL_TARGETS): model-%: rumur
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c dv/model/$*.m
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	@status=0; timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* >$(BUILD)/model/$*.log 2>&1 || status=$$?; \
+	  tail -n 12 $(BUILD)/model/$*.log; \
+	  if [ $$status -eq 124 ]; then echo "error: model $* ran past $(MODEL_TIMEOUT) s" >&2; exit 1; fi; \
+	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD)/model/$*.log; then \
+	    echo "error: model $* failed, see $(BUILD)/model/$*.log" >&2; exit 1; fi
+
+clean:
+	rm -rf $(BUILD)

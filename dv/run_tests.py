@@ -1,0 +1,338 @@
+#!/usr/bin/env python3
+"""Build every testbench with Verilator and run the tests in its tests.list."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import math
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).absolute().parents[1]
+
+BUILD_TIMEOUT = 1800
+
+TEST_NAME = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
+METRIC = re.compile(
+    r"^METRIC\s+(?P<name>\S+)\s+(?P<value>\S+)\s+(?P<unit>\S+)\s+target\s+"
+    r"(?P<op><=|>=|==|<|>)\s+(?P<target>\S+)\s+(?P<verdict>PASS|FAIL)$"
+)
+PASSED = re.compile(r"\bTEST PASSED\b")
+FAILED = re.compile(r"\bTEST FAILED\b")
+SIM_ERROR = re.compile(r"%Error|%Fatal|Assertion failed")
+
+COMPARE = {
+    "<=": lambda value, target: value <= target,
+    ">=": lambda value, target: value >= target,
+    "==": lambda value, target: value == target,
+    "<": lambda value, target: value < target,
+    ">": lambda value, target: value > target,
+}
+
+
+@dataclass
+class Test:
+    bench: str
+    name: str
+    seed: int
+    xfail: bool = False
+    plusargs: list = field(default_factory=list)
+    result: str = ""
+    reason: str = ""
+    seconds: float = 0.0
+    metrics: list = field(default_factory=list)
+
+
+@dataclass
+class Bench:
+    name: str
+    folder: Path
+    top: str
+    tests: list
+    errors: list
+
+
+def shown(path):
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def find_benches():
+    benches = []
+    if (ROOT / "dv" / "tb").is_dir():
+        benches.append(("top", ROOT / "dv" / "tb"))
+    unit_root = ROOT / "dv" / "unit"
+    if unit_root.is_dir():
+        benches += [(folder.name, folder) for folder in sorted(unit_root.iterdir()) if folder.is_dir()]
+    names = [name for name, _ in benches]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit(f"error: bench names used twice: {' '.join(duplicates)}")
+    return benches
+
+
+def parse_tests_list(bench, path):
+    tests = []
+    errors = []
+    seen = set()
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        where = f"{shown(path)}:{number}"
+        if len(words) < 2:
+            errors.append(f"{where}: expected '<test-name> <seed> [xfail] [+plusarg ...]'")
+            continue
+        name, seed, rest = words[0], words[1], words[2:]
+        xfail = bool(rest) and rest[0] == "xfail"
+        if xfail:
+            rest = rest[1:]
+        if not TEST_NAME.match(name):
+            errors.append(f"{where}: bad test name '{name}'")
+        elif not seed.isdigit() or not 0 < int(seed) < 2**31:
+            # Verilator draws a random seed for +verilator+seed+0
+            errors.append(f"{where}: seed '{seed}' is not an integer from 1 to 2^31-1")
+        elif any(not word.startswith("+") for word in rest):
+            errors.append(f"{where}: '{' '.join(rest)}' is not 'xfail' followed by plusargs")
+        elif (name, int(seed)) in seen:
+            errors.append(f"{where}: test '{name}' with seed {seed} is listed twice")
+        else:
+            seen.add((name, int(seed)))
+            tests.append(Test(bench, name, int(seed), xfail, rest))
+    return tests, errors
+
+
+def load_bench(name, folder):
+    errors = []
+    tests = []
+    if not (folder / "files.f").is_file():
+        errors.append(f"{shown(folder)}/files.f is missing")
+    tests_list = folder / "tests.list"
+    if tests_list.is_file():
+        tests, list_errors = parse_tests_list(name, tests_list)
+        errors += list_errors
+        if not tests and not list_errors:
+            errors.append(f"{shown(tests_list)} lists no test")
+    else:
+        errors.append(f"{shown(tests_list)} is missing")
+    top = "tb_top" if name == "top" else f"tb_{name}"
+    return Bench(name, folder, top, tests, errors)
+
+
+def build_bench(bench, build, jobs, opt):
+    out = build / bench.name
+    out.mkdir(parents=True, exist_ok=True)
+    command = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Irtl", "-f", shown(bench.folder / "files.f"),
+        "--top-module", bench.top, "--Mdir", str(out / "obj"), "-j", str(jobs),
+        "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}",
+    ]
+    log = out / "build.log"
+    start = time.monotonic()
+    with log.open("w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            status = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=BUILD_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            return f"build ran past {BUILD_TIMEOUT} s, see {shown(log)}"
+    if status != 0 or not (out / "obj" / f"V{bench.top}").is_file():
+        return f"bench did not build (status {status}), see {shown(log)}"
+    print(f"built {bench.name} in {time.monotonic() - start:.0f} s", flush=True)
+    return ""
+
+
+def check_metric(line):
+    match = METRIC.match(line)
+    if not match:
+        return f"cannot parse '{line}'"
+    try:
+        value = float(match["value"])
+        target = float(match["target"])
+    except ValueError:
+        return f"non-numeric value in '{line}'"
+    met = COMPARE[match["op"]](value, target)
+    if met != (match["verdict"] == "PASS"):
+        return f"METRIC {match['name']} says {match['verdict']} for {value} {match['op']} {target}"
+    return "" if met else f"METRIC {match['name']} FAIL"
+
+
+def judge(test, status, output):
+    lines = output.splitlines()
+    problems = []
+    errors = [line.strip() for line in lines if SIM_ERROR.search(line)]
+    if errors:
+        problems.append(errors[0][:120])
+    if any(FAILED.search(line) for line in lines):
+        problems.append("TEST FAILED")
+    if status != 0:
+        problems.append(f"exit status {status}")
+    for line in lines:
+        if line.strip().startswith("METRIC"):
+            test.metrics.append(line.strip())
+            problem = check_metric(line.strip())
+            if problem:
+                problems.append(problem)
+    if not any(PASSED.search(line) for line in lines):
+        problems.append("no TEST PASSED")
+    return problems
+
+
+def settle(test, problems):
+    if test.xfail:
+        test.result = "XFAIL" if problems else "XPASS"
+    else:
+        test.result = "FAIL" if problems else "PASS"
+    test.reason = "; ".join(problems)
+
+
+def run_test(test, top, build, timeout):
+    command = [
+        str(build / test.bench / "obj" / f"V{top}"), f"+test={test.name}", f"+seed={test.seed}",
+        f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2", *test.plusargs,
+    ]
+    start = time.monotonic()
+    try:
+        done = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL, timeout=timeout)
+        output = done.stdout.decode(errors="replace")
+        problems = judge(test, done.returncode, output)
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace")
+        problems = [f"killed after {timeout} s"]
+    test.seconds = time.monotonic() - start
+    log = build / "test" / f"{test.bench}.{test.name}.{test.seed}.log"
+    log.write_text(" ".join(command) + "\n" + output)
+    settle(test, problems)
+
+
+def print_table(tests):
+    header = ("bench", "test", "seed", "result", "time", "reason")
+    rows = [(t.bench, t.name, str(t.seed or "-"), t.result, f"{t.seconds:.1f}", t.reason)
+            for t in tests]
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(5)]
+    for row in [header] + rows:
+        print("  ".join([row[i].ljust(widths[i]) for i in range(5)] + [row[5]]).rstrip())
+
+
+def select(items, patterns, name):
+    wanted = patterns.split(",")
+    return [item for item in items if any(fnmatch.fnmatchcase(name(item), p) for p in wanted)]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build", help="build folder")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--bench", help="bench names or patterns, comma separated")
+    parser.add_argument("--test", help="test names or patterns, comma separated")
+    # g++ takes minutes to optimize the large coroutines of a timing testbench, while the
+    # tests run for seconds, so benches are compiled without optimization by default.
+    parser.add_argument("--opt", default="-O0", help="C++ optimization level of the benches")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("ASU_TEST_TIMEOUT", "600")),
+                        help="seconds before a test is killed and failed")
+    args = parser.parse_args()
+
+    build = (ROOT / args.build).resolve()
+    (build / "test").mkdir(parents=True, exist_ok=True)
+    for old in (build / "test").glob("*.log"):
+        old.unlink()
+
+    found = find_benches()
+    if not found:
+        sys.exit("error: no testbench found in dv/tb or dv/unit")
+    if args.bench:
+        found = select(found, args.bench, lambda bench: bench[0])
+        if not found:
+            sys.exit(f"error: no bench matches '{args.bench}'")
+    benches = [load_bench(name, folder) for name, folder in found]
+    if args.test:
+        for bench in benches:
+            bench.tests = select(bench.tests, args.test, lambda test: test.name)
+        if not any(bench.tests for bench in benches):
+            sys.exit(f"error: no test matches '{args.test}'")
+        benches = [bench for bench in benches if bench.tests]
+
+    # Missing files and unreadable list lines count as failed entries
+    tests = []
+    for bench in benches:
+        for error in bench.errors:
+            print(f"error: {bench.name}: {error}", file=sys.stderr, flush=True)
+            tests.append(Test(bench.name, "(bench)", 0, result="FAIL", reason=error))
+        tests += bench.tests
+
+    runnable = [bench for bench in benches if bench.tests and (bench.folder / "files.f").is_file()]
+    for bench in benches:
+        if bench not in runnable:
+            for test in bench.tests:
+                test.result, test.reason = "FAIL", "bench has no files.f"
+    build_jobs = max(1, math.ceil(args.jobs / max(1, len(runnable))))
+    lock = threading.Lock()
+
+    def run_and_report(test, top):
+        run_test(test, top, build, args.timeout)
+        with lock:
+            print(f"{test.result:5}  {test.bench}/{test.name} seed {test.seed}  "
+                  f"{test.seconds:.1f} s  {test.reason}".rstrip(), flush=True)
+
+    # Tests of a bench start as soon as that bench is built
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runnable))) as build_pool:
+        builds = {build_pool.submit(build_bench, bench, build, build_jobs, args.opt): bench
+                  for bench in runnable}
+        running = []
+        for finished in concurrent.futures.as_completed(builds):
+            bench = builds[finished]
+            problem = finished.result()
+            if problem:
+                print(f"error: {bench.name}: {problem}", file=sys.stderr, flush=True)
+                for test in bench.tests:
+                    test.result, test.reason = "FAIL", problem
+            else:
+                running += [test_pool.submit(run_and_report, test, bench.top) for test in bench.tests]
+        for future in running:
+            future.result()
+
+    with (build / "test" / "metrics.txt").open("w") as handle:
+        for test in tests:
+            for metric in test.metrics:
+                handle.write(f"{test.bench} {test.name} {test.seed} {metric}\n")
+
+    print()
+    print_table(tests)
+
+    metrics = [(test, metric) for test in tests for metric in test.metrics]
+    if metrics:
+        print()
+        print("Metrics:")
+        for test, metric in metrics:
+            print(f"  {test.bench}/{test.name} seed {test.seed}: {metric}")
+
+    known = [test for test in tests if test.result in ("XFAIL", "XPASS")]
+    if known:
+        print()
+        print(f"Known issues ({len(known)} xfail, not counted below):")
+        for test in known:
+            note = test.reason if test.result == "XFAIL" else "passed, so the xfail mark can go"
+            print(f"  {test.result}  {test.bench}/{test.name} seed {test.seed}: {note}")
+
+    passed = sum(test.result == "PASS" for test in tests)
+    failed = sum(test.result == "FAIL" for test in tests)
+    print()
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not passed + len(known) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
