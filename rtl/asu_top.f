@@ -5,6 +5,7 @@ rtl/asu_rst_sync.sv
 rtl/asu_ram_sp.sv
 rtl/asu_ingress.sv
 rtl/asu_tracker_pick.sv
+rtl/asu_tracker_mux.sv
 rtl/asu_tracker_select.sv
 rtl/asu_tracker.sv
 rtl/asu_own_age.sv

@@ -1,0 +1,9 @@
+rtl/asu_pkg.sv
+rtl/asu_tracker_pick.sv
+rtl/asu_tracker_mux.sv
+rtl/asu_tracker_select.sv
+rtl/asu_tracker.sv
+dv/unit/tracker/tb_tracker_own.sv
+dv/unit/tracker/tb_tracker_alu.sv
+dv/unit/tracker/tb_tracker_scoreboard.sv
+dv/unit/tracker/tb_tracker.sv

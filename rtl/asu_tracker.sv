@@ -1,0 +1,544 @@
+// Request tracker of the far-atomic path. Every accepted request takes an entry,
+// and requests to one line are linked into a chain in arrival order. The head of a
+// chain reserves a response place, looks up a slot in asu_own and issues to the ALU
+// once the slot is ready. Its successor takes the slot over without a lookup.
+
+`include "asu_assert.svh"
+
+module asu_tracker
+  import asu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests from ingress
+    input  logic     alloc_valid_i,
+    output logic     alloc_ready_o,
+    input  trk_req_t alloc_req_i,
+    output logic     src_release_valid_o,
+    output source_t  src_release_source_o,
+
+    // Slot lookup in asu_own
+    output logic      lookup_valid_o,
+    output line_t     lookup_line_o,
+    output word_idx_t lookup_word_o,
+    output trk_idx_t  lookup_entry_o,
+    input  logic      lookup_ack_i,
+    input  slot_idx_t lookup_slot_i,
+
+    // Slot state from asu_own
+    input  logic      [NumOwnedLines-1:0] slot_ready_i,
+    input  word_idx_t [NumOwnedLines-1:0] slot_word_i,
+    input  logic      [NumOwnedLines-1:0] slot_clear_i,
+    output logic      [NumOwnedLines-1:0] slot_held_o,
+
+    // ALU
+    output logic       issue_valid_o,
+    output alu_issue_t issue_o,
+    input  logic       done_valid_i,
+    input  trk_idx_t   done_entry_i,
+    input  logic       rsp_credit_i,
+
+    output logic idle_o
+);
+
+  localparam int unsigned CreditWidth = $clog2(AluRspDepth + 1);
+
+  // A head without a reservation may look up only while two credits are left,
+  // so that an issue in the same cycle still finds one.
+  localparam int unsigned LookupCreditMin = 2;
+
+  typedef logic [NumTrackers-1:0] entry_vec_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+
+  function automatic trk_idx_t entry_index(input entry_vec_t onehot);
+    trk_idx_t index;
+    for (int unsigned k = 0; k < TrackerIdxWidth; k++) begin
+      entry_vec_t with_bit;
+      for (int unsigned i = 0; i < NumTrackers; i++) begin
+        with_bit[i] = onehot[i] & i[k];
+      end
+      index[k] = |with_bit;
+    end
+    return index;
+  endfunction
+
+  // Entry state
+  entry_vec_t                   valid_q;
+  entry_vec_t                   valid_d;
+  entry_vec_t                   head_q;
+  entry_vec_t                   head_d;
+  entry_vec_t                   tail_q;
+  entry_vec_t                   tail_d;
+  entry_vec_t                   issued_q;
+  entry_vec_t                   issued_d;
+  entry_vec_t                   slot_valid_q;
+  entry_vec_t                   slot_valid_d;
+  entry_vec_t                   reserved_q;
+  entry_vec_t                   reserved_d;
+  slot_idx_t  [NumTrackers-1:0] slot_q;
+  slot_idx_t  [NumTrackers-1:0] slot_d;
+  trk_idx_t   [NumTrackers-1:0] next_q;
+  trk_req_t   [NumTrackers-1:0] req_q;
+
+  credit_t                      credits_q;
+  credit_t                      credits_d;
+
+  // Output registers
+  logic                         alloc_ready_q;
+  logic                         lookup_valid_q;
+  line_t                        lookup_line_q;
+  word_idx_t                    lookup_word_q;
+  trk_idx_t                     lookup_entry_q;
+  logic                         issue_valid_q;
+  alu_issue_t                   issue_q;
+  logic                         src_release_valid_q;
+  source_t                      src_release_source_q;
+
+  // Allocation
+  entry_vec_t                   free_first;
+  entry_vec_t                   alloc_vec;
+  trk_idx_t                     alloc_index;
+  logic                         alloc_fire;
+
+  asu_tracker_pick #(
+      .Width(NumTrackers)
+  ) u_alloc_pick (
+      .request_i(~valid_q),
+      .grant_o  (free_first)
+  );
+
+  assign alloc_fire  = alloc_valid_i & alloc_ready_q;
+  assign alloc_vec   = alloc_fire ? free_first : '0;
+  assign alloc_index = entry_index(free_first);
+
+  // Link behind the tail of the line
+  entry_vec_t done_vec;
+  entry_vec_t tail_match;
+  logic       pred_found;
+  logic       pred_issued;
+  slot_idx_t  pred_slot;
+  word_idx_t  pred_word;
+  logic       new_head;
+  logic       new_slot_valid;
+
+  typedef struct packed {
+    slot_idx_t slot;
+    word_idx_t word;
+  } pred_t;
+
+  pred_t [NumTrackers-1:0] pred_rows;
+  pred_t                   pred;
+
+  assign done_vec = done_valid_i ? entry_vec_t'(1) << done_entry_i : '0;
+
+  // A tail freed in this cycle takes no successor. Its slot may be given to
+  // another line as soon as the write-back has landed, so the new entry starts
+  // a chain of its own and looks the line up again.
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      tail_match[i] = valid_q[i] & tail_q[i] & ~done_vec[i] & (req_q[i].line == alloc_req_i.line);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      pred_rows[i].slot = slot_q[i];
+      pred_rows[i].word = req_q[i].word;
+    end
+  end
+
+  asu_tracker_mux #(
+      .Rows (NumTrackers),
+      .Width($bits(pred_t))
+  ) u_pred_mux (
+      .select_i(tail_match),
+      .rows_i  (pred_rows),
+      .row_o   (pred)
+  );
+
+  assign pred_slot      = pred.slot;
+  assign pred_word      = pred.word;
+
+  // An issued entry keeps its slot until it is freed, because own gives a slot
+  // up only after its write-back, which comes with the done.
+  assign pred_found     = |tail_match;
+  assign pred_issued    = |(tail_match & issued_q);
+  assign new_head       = ~pred_found | pred_issued;
+  assign new_slot_valid = pred_issued & (pred_word == alloc_req_i.word);
+
+  // The successor of the entry shown on issue_o becomes head one cycle after the
+  // select. It can then be selected two cycles after its predecessor at the
+  // earliest, which is the forwarding distance of the ALU.
+  logic       handoff;
+  trk_idx_t   successor;
+  entry_vec_t handoff_vec;
+
+  assign handoff     = issue_valid_q & ~tail_q[issue_q.entry];
+  assign successor   = next_q[issue_q.entry];
+  assign handoff_vec = handoff ? entry_vec_t'(1) << successor : '0;
+
+  // Issue select
+  entry_vec_t                   slot_fit;
+  entry_vec_t                   issue_request;
+  entry_vec_t                   issue_grant;
+  logic                         issue_any;
+  logic                         issue_fresh;
+  alu_issue_t                   issue_payload;
+
+  alu_issue_t [NumTrackers-1:0] issue_rows;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      slot_fit[i] = slot_ready_i[slot_q[i]] & (slot_word_i[slot_q[i]] == req_q[i].word);
+    end
+  end
+
+  assign issue_request = valid_q & head_q & slot_valid_q & slot_fit &
+                         (reserved_q | {NumTrackers{credits_q != '0}});
+
+  asu_tracker_select #(
+      .Width(NumTrackers)
+  ) u_issue_select (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(issue_request),
+      .grant_o  (issue_grant),
+      .valid_o  (issue_any)
+  );
+
+  assign issue_fresh = issue_any & ~|(issue_grant & reserved_q);
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      issue_rows[i].entry   = trk_idx_t'(i);
+      issue_rows[i].slot    = slot_q[i];
+      issue_rows[i].kind    = req_q[i].kind;
+      issue_rows[i].op      = req_q[i].op;
+      issue_rows[i].size    = req_q[i].size;
+      issue_rows[i].line    = req_q[i].line;
+      issue_rows[i].word    = req_q[i].word;
+      issue_rows[i].upper   = req_q[i].upper;
+      issue_rows[i].data    = req_q[i].data;
+      issue_rows[i].compare = req_q[i].compare;
+      issue_rows[i].arg     = req_q[i].arg;
+      issue_rows[i].source  = req_q[i].source;
+      issue_rows[i].tag     = req_q[i].tag;
+    end
+  end
+
+  asu_tracker_mux #(
+      .Rows (NumTrackers),
+      .Width($bits(alu_issue_t))
+  ) u_issue_mux (
+      .select_i(issue_grant),
+      .rows_i  (issue_rows),
+      .row_o   (issue_payload)
+  );
+
+  // Lookup select
+  entry_vec_t lookup_busy;
+  entry_vec_t lookup_request;
+  entry_vec_t lookup_grant;
+  logic       lookup_any;
+  logic       lookup_fresh;
+  line_t      lookup_line;
+  word_idx_t  lookup_word;
+  logic       lookup_hit;
+
+  typedef struct packed {
+    line_t     line;
+    word_idx_t word;
+  } lookup_t;
+
+  lookup_t [NumTrackers-1:0] lookup_rows;
+  lookup_t                   lookup_pick;
+
+  // The entry on lookup_o is left out for a cycle, because its answer only lands
+  // at the end of this one.
+  assign lookup_busy = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
+  assign lookup_request = valid_q & head_q & ~slot_valid_q & ~lookup_busy &
+                          (reserved_q | {NumTrackers{credits_q >= credit_t'(LookupCreditMin)}});
+
+  asu_tracker_select #(
+      .Width(NumTrackers)
+  ) u_lookup_select (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(lookup_request),
+      .grant_o  (lookup_grant),
+      .valid_o  (lookup_any)
+  );
+
+  assign lookup_fresh = lookup_any & ~|(lookup_grant & reserved_q);
+  assign lookup_hit   = lookup_valid_q & lookup_ack_i;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      lookup_rows[i].line = req_q[i].line;
+      lookup_rows[i].word = req_q[i].word;
+    end
+  end
+
+  asu_tracker_mux #(
+      .Rows (NumTrackers),
+      .Width($bits(lookup_t))
+  ) u_lookup_mux (
+      .select_i(lookup_grant),
+      .rows_i  (lookup_rows),
+      .row_o   (lookup_pick)
+  );
+
+  assign lookup_line = lookup_pick.line;
+  assign lookup_word = lookup_pick.word;
+
+  // Entry update
+  always_comb begin
+    valid_d      = valid_q;
+    head_d       = head_q;
+    tail_d       = tail_q;
+    issued_d     = issued_q;
+    slot_valid_d = slot_valid_q;
+    reserved_d   = reserved_q;
+    slot_d       = slot_q;
+
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (slot_clear_i[slot_q[i]]) begin
+        slot_valid_d[i] = 1'b0;
+      end
+
+      // A clear in the cycle of the answer wins and the entry looks up again. This
+      // costs a lookup at worst and never leaves an entry on a slot given up.
+      if (lookup_hit && lookup_entry_q == trk_idx_t'(i)) begin
+        slot_d[i]       = lookup_slot_i;
+        slot_valid_d[i] = ~slot_clear_i[lookup_slot_i];
+      end
+
+      if (handoff_vec[i]) begin
+        head_d[i]       = 1'b1;
+        slot_d[i]       = issue_q.slot;
+        slot_valid_d[i] = req_q[i].word == issue_q.word;
+      end
+
+      if (issue_grant[i]) begin
+        head_d[i]     = 1'b0;
+        issued_d[i]   = 1'b1;
+        reserved_d[i] = 1'b0;
+      end
+
+      if (lookup_grant[i]) begin
+        reserved_d[i] = 1'b1;
+      end
+
+      if (alloc_fire && tail_match[i]) begin
+        tail_d[i] = 1'b0;
+      end
+
+      if (done_vec[i]) begin
+        valid_d[i] = 1'b0;
+      end
+
+      if (alloc_vec[i]) begin
+        valid_d[i]      = 1'b1;
+        head_d[i]       = new_head;
+        tail_d[i]       = 1'b1;
+        issued_d[i]     = 1'b0;
+        slot_valid_d[i] = new_slot_valid;
+        slot_d[i]       = pred_slot;
+        reserved_d[i]   = 1'b0;
+      end
+    end
+  end
+
+  // The three credit counts are formed ahead of the picks, which only select one.
+  credit_t credits_kept;
+  credit_t credits_less_one;
+  credit_t credits_less_two;
+
+  assign credits_kept     = credits_q + credit_t'(rsp_credit_i);
+  assign credits_less_one = credits_kept - credit_t'(1);
+  assign credits_less_two = credits_kept - credit_t'(2);
+
+  always_comb begin
+    if (issue_fresh && lookup_fresh) begin
+      credits_d = credits_less_two;
+    end else if (issue_fresh || lookup_fresh) begin
+      credits_d = credits_less_one;
+    end else begin
+      credits_d = credits_kept;
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q             <= '0;
+      head_q              <= '0;
+      tail_q              <= '0;
+      issued_q            <= '0;
+      slot_valid_q        <= '0;
+      reserved_q          <= '0;
+      credits_q           <= credit_t'(AluRspDepth);
+      alloc_ready_q       <= 1'b0;
+      lookup_valid_q      <= 1'b0;
+      issue_valid_q       <= 1'b0;
+      src_release_valid_q <= 1'b0;
+    end else begin
+      valid_q             <= valid_d;
+      head_q              <= head_d;
+      tail_q              <= tail_d;
+      issued_q            <= issued_d;
+      slot_valid_q        <= slot_valid_d;
+      reserved_q          <= reserved_d;
+      credits_q           <= credits_d;
+      alloc_ready_q       <= ~&valid_d;
+      lookup_valid_q      <= lookup_any;
+      issue_valid_q       <= issue_any;
+      src_release_valid_q <= done_valid_i;
+    end
+  end
+
+  // We load the issue, lookup and release payloads every cycle to save the enable
+  // muxes. They are zero or stale while their valid is low.
+  always_ff @(posedge clk_i) begin
+    slot_q <= slot_d;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (alloc_vec[i]) begin
+        req_q[i] <= alloc_req_i;
+      end
+      if (alloc_fire && tail_match[i]) begin
+        next_q[i] <= alloc_index;
+      end
+    end
+    lookup_line_q        <= lookup_line;
+    lookup_word_q        <= lookup_word;
+    lookup_entry_q       <= entry_index(lookup_grant);
+    issue_q              <= issue_payload;
+    src_release_source_q <= req_q[done_entry_i].source;
+  end
+
+  // Slots held by unissued entries
+  always_comb begin
+    for (int unsigned s = 0; s < NumOwnedLines; s++) begin
+      entry_vec_t holders;
+      for (int unsigned i = 0; i < NumTrackers; i++) begin
+        holders[i] = valid_q[i] & ~issued_q[i] & slot_valid_q[i] & (slot_q[i] == slot_idx_t'(s));
+      end
+      slot_held_o[s] = |holders;
+    end
+  end
+
+  assign alloc_ready_o        = alloc_ready_q;
+  assign lookup_valid_o       = lookup_valid_q;
+  assign lookup_line_o        = lookup_line_q;
+  assign lookup_word_o        = lookup_word_q;
+  assign lookup_entry_o       = lookup_entry_q;
+  assign issue_valid_o        = issue_valid_q;
+  assign issue_o              = issue_q;
+  assign src_release_valid_o  = src_release_valid_q;
+  assign src_release_source_o = src_release_source_q;
+  assign idle_o               = ~|valid_q & ~src_release_valid_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic                          tail_conflict;
+  logic      [NumOwnedLines-1:0] slot_shared;
+  logic      [NumOwnedLines-1:0] slot_ready_past_q;
+  word_idx_t [NumOwnedLines-1:0] slot_word_past_q;
+  logic                          issue_valid_past_q;
+  slot_idx_t                     issue_slot_past_q;
+  logic                          issue_slot_fit;
+  logic                          lookup_entry_waiting;
+
+  always_comb begin
+    tail_conflict = 1'b0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      for (int unsigned j = i + 1; j < NumTrackers; j++) begin
+        if (valid_q[i] && tail_q[i] && valid_q[j] && tail_q[j] &&
+            req_q[i].line == req_q[j].line) begin
+          tail_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [NumOwnedLines-1:0] seen;
+    seen        = '0;
+    slot_shared = '0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (valid_q[i] && !issued_q[i] && slot_valid_q[i]) begin
+        slot_shared[slot_q[i]] = slot_shared[slot_q[i]] | seen[slot_q[i]];
+        seen[slot_q[i]]        = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_past_q <= 1'b0;
+    end else begin
+      issue_valid_past_q <= issue_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_ready_past_q <= slot_ready_i;
+    slot_word_past_q  <= slot_word_i;
+    issue_slot_past_q <= issue_o.slot;
+  end
+
+  assign issue_slot_fit = slot_ready_past_q[issue_o.slot] &
+                          (slot_word_past_q[issue_o.slot] == issue_o.word);
+  assign lookup_entry_waiting = valid_q[lookup_entry_o] & head_q[lookup_entry_o] &
+                                ~slot_valid_q[lookup_entry_o] & reserved_q[lookup_entry_o];
+
+  `ASU_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
+  `ASU_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
+  `ASU_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
+  `ASU_ASSERT_KNOWN(ReleaseValidKnown, src_release_valid_o)
+  `ASU_ASSERT_KNOWN(SlotHeldKnown, slot_held_o)
+  `ASU_ASSERT_KNOWN(IdleKnown, idle_o)
+  `ASU_ASSERT(IssueKnown, issue_valid_o |-> !$isunknown(issue_o))
+  `ASU_ASSERT(LookupKnown, lookup_valid_o |-> !$isunknown({lookup_line_o, lookup_word_o,
+                                                           lookup_entry_o}))
+  `ASU_ASSERT(ReleaseKnown, src_release_valid_o |-> !$isunknown(src_release_source_o))
+
+  `ASU_ASSERT_HANDSHAKE(AllocHandshake, alloc_valid_i, alloc_ready_o, alloc_req_i)
+
+  // Chains
+  `ASU_ASSERT_NEVER(TailPerLine, tail_conflict)
+  `ASU_ASSERT_NEVER(SlotSharedByHeads, |slot_shared)
+  `ASU_ASSERT(HandoffToValid, handoff |-> valid_q[successor] && !head_q[successor])
+  `ASU_ASSERT_NEVER(IssuedHoldsSlot, |(valid_q & issued_q & ~slot_valid_q))
+
+  // Issue
+  `ASU_ASSERT(IssueSlotReady, issue_valid_o |-> issue_slot_fit)
+  `ASU_ASSERT(IssueEntryIssued, issue_valid_o |-> valid_q[issue_o.entry] && issued_q[issue_o.entry])
+  `ASU_ASSERT(IssueSlotSpacing,
+              issue_valid_o && issue_valid_past_q |-> issue_o.slot != issue_slot_past_q)
+  `ASU_ASSERT_NEVER(IssueWithoutCredit, issue_fresh && credits_q == '0)
+
+  // Credits
+  `ASU_ASSERT(CreditsBounded, credits_q <= credit_t'(AluRspDepth))
+  `ASU_ASSERT(CreditsCovered, $countones(reserved_q) + int'(credits_q) <= int'(AluRspDepth))
+  `ASU_ASSERT_NEVER(CreditsUnderflow,
+                    int'(credits_q) + int'(rsp_credit_i) < int'(issue_fresh) + int'(lookup_fresh))
+  `ASU_ASSERT_NEVER(ReservedNotHead, |(reserved_q & ~(valid_q & head_q)))
+
+  // Lookup and slot state
+  `ASU_ASSERT(LookupFromHead, lookup_valid_o |-> lookup_entry_waiting)
+  `ASU_ASSERT_NEVER(ClearOfReadySlot, |(slot_clear_i & slot_ready_i))
+
+  // Allocation and done
+  `ASU_ASSERT(DoneIssued, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
+  `ASU_ASSERT(ReadyMeansFree, alloc_ready_o |-> free_first != '0)
+
+  `ASU_COVER(HandoffSeen, handoff && slot_valid_d[successor])
+  `ASU_COVER(AllocBehindIssued, alloc_fire && pred_found && pred_issued)
+  `ASU_COVER(AllocOnFreedTail, alloc_fire && |(done_vec & valid_q & tail_q))
+  `ASU_COVER(LookupNack, lookup_valid_o && !lookup_ack_i)
+  `ASU_COVER(CreditsEmpty, credits_q == '0)
+`endif
+
+endmodule
