@@ -1,0 +1,4 @@
+rtl/asu_pkg.sv
+rtl/asu_csr.sv
+dv/unit/csr/tb_csr.sv
+dv/unit/csr/tb_csr_header.cpp

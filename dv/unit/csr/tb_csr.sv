@@ -1,0 +1,1266 @@
+// Unit testbench of asu_csr
+
+module tb_csr;
+  import asu_pkg::*;
+
+  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned MaxReportedErrors = 20;
+
+  // Offsets and values as the register map gives them
+  localparam logic [11:0] OffId = 12'h000;
+  localparam logic [11:0] OffConfig = 12'h004;
+  localparam logic [11:0] OffCtrl = 12'h008;
+  localparam logic [11:0] OffStatus = 12'h00c;
+  localparam logic [11:0] OffMemBaseLo = 12'h010;
+  localparam logic [11:0] OffMemBaseHi = 12'h014;
+  localparam logic [11:0] OffMemMaskLo = 12'h018;
+  localparam logic [11:0] OffMemMaskHi = 12'h01c;
+  localparam logic [11:0] OffObjBaseLo = 12'h020;
+  localparam logic [11:0] OffObjBaseHi = 12'h024;
+  localparam logic [11:0] OffQuota = 12'h028;
+  localparam logic [11:0] OffTickDiv = 12'h02c;
+  localparam logic [11:0] OffParityInject = 12'h030;
+  localparam logic [11:0] OffErrInfo = 12'h040;
+  localparam logic [11:0] OffErrAddrLo = 12'h044;
+  localparam logic [11:0] OffErrAddrHi = 12'h048;
+  localparam logic [11:0] OffErrCount = 12'h04c;
+  localparam logic [11:0] OffIrqStatus = 12'h050;
+  localparam logic [11:0] OffIrqEnable = 12'h054;
+  localparam logic [11:0] OffObjIndex = 12'h060;
+  localparam logic [11:0] OffObjMode = 12'h064;
+  localparam logic [11:0] OffObjCount = 12'h068;
+  localparam logic [11:0] OffObjLimit = 12'h06c;
+  localparam logic [11:0] OffObjThreshold = 12'h070;
+  localparam logic [11:0] OffObjCmd = 12'h074;
+  localparam logic [11:0] OffThreshPend = 12'h100;
+  localparam int unsigned ThreshPendRegs = 8;
+
+  // 32 trackers, 64 waiters, 32 monitors, 256 objects, 8 lines
+  localparam logic [31:0] ConfigExpected = 32'h3820_4020;
+  localparam logic [31:0] IdExpected = 32'h4153_5510;
+
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } plain_reg_t;
+
+  // Plain read-write registers: offset, writable bits, reset value
+  localparam int unsigned NumPlainRegs = 15;
+  plain_reg_t plain_regs[NumPlainRegs] = '{
+      '{OffMemBaseLo, 32'hffff_ffc0, 32'h0},
+      '{OffMemBaseHi, 32'h0000_00ff, 32'h0},
+      '{OffMemMaskLo, 32'hffff_ffc0, 32'h0},
+      '{OffMemMaskHi, 32'h0000_00ff, 32'h0},
+      '{OffObjBaseLo, 32'hffff_f800, 32'hffff_f800},
+      '{OffObjBaseHi, 32'h0000_00ff, 32'h0000_00ff},
+      '{OffQuota, 32'h0000_003f, 32'h4},
+      '{OffTickDiv, 32'h0000_ffff, 32'd64},
+      '{OffParityInject, 32'h0000_0001, 32'h0},
+      '{OffIrqEnable, 32'h0000_0003, 32'h0},
+      '{OffObjIndex, 32'h0000_00ff, 32'h0},
+      '{OffObjMode, 32'h0000_0003, 32'h0},
+      '{OffObjCount, 32'hffff_ffff, 32'h0},
+      '{OffObjLimit, 32'hffff_ffff, 32'h0},
+      '{OffObjThreshold, 32'hffff_ffff, 32'h0}
+  };
+
+  import "DPI-C" function int asu_header_value(
+    input string name,
+    output int unsigned value
+  );
+  import "DPI-C" function int asu_header_entries();
+
+  // DUT ports
+  logic                           clk;
+  logic                           rst_n;
+  apb_req_t                       apb;
+  apb_rsp_t                       apb_rsp;
+  csr_cfg_t                       cfg;
+  logic                           flush;
+  logic                           flush_busy;
+  logic                           idle;
+  logic       [NumErrSources-1:0] err_valid;
+  err_event_t [NumErrSources-1:0] err_events;
+  logic                           irq_error;
+  logic                           irq_threshold;
+
+  asu_csr #(
+      .NumErrSources(NumErrSources)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .apb_i          (apb),
+      .apb_o          (apb_rsp),
+      .cfg_o          (cfg),
+      .flush_o        (flush),
+      .flush_busy_i   (flush_busy),
+      .idle_i         (idle),
+      .err_valid_i    (err_valid),
+      .err_i          (err_events),
+      .irq_error_o    (irq_error),
+      .irq_threshold_o(irq_threshold)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  string              test_name;
+  int unsigned        seed;
+  int                 error_count;
+  longint             cycle;
+
+  // Stimulus knobs
+  int unsigned        err_pct;
+  int unsigned        idle_pct;
+  int unsigned        busy_pct;
+  bit                 err_random;
+
+  // Reference model of the register map
+  logic        [31:0] m_plain          [NumPlainRegs];
+  bit                 m_err_valid;
+  err_event_t         m_err_event;
+  int                 m_err_count;
+  bit                 m_irq_error;
+  bit                 m_flush;
+  bit                 m_setup_seen;
+  logic        [31:0] m_read_expect;
+  bit                 m_slverr_expect;
+  int                 flush_pulses;
+  int                 flush_busy_left;
+  bit                 flush_busy_extra;
+
+  // Reports
+
+  function automatic void fail(string msg);
+    error_count++;
+    if (error_count <= MaxReportedErrors) begin
+      $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WatchdogCycles)) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Reference model
+
+  function automatic int plain_index(logic [11:0] offset);
+    foreach (plain_regs[i]) if (plain_regs[i].offset == offset) return i;
+    return -1;
+  endfunction
+
+  function automatic bit is_thresh_pend(logic [11:0] offset);
+    return offset >= OffThreshPend && offset < OffThreshPend + 12'(4 * ThreshPendRegs) &&
+        offset[1:0] == 2'b00;
+  endfunction
+
+  function automatic bit is_read_only(logic [11:0] offset);
+    return offset inside {OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi};
+  endfunction
+
+  function automatic bit is_mapped(logic [11:0] offset);
+    return plain_index(offset) >= 0 || is_read_only(offset) || is_thresh_pend(offset) ||
+        offset inside {OffCtrl, OffErrInfo, OffErrCount, OffIrqStatus, OffObjCmd};
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] offset);
+    int index;
+    index = plain_index(offset);
+    if (index >= 0) return m_plain[index];
+    case (offset)
+      OffId: return IdExpected;
+      OffConfig: return ConfigExpected;
+      OffCtrl: return {31'b0, flush_busy};
+      OffStatus: return {29'b0, 1'b0, flush_busy, idle};
+      OffErrInfo: begin
+        return {
+          10'b0, m_err_event.tag, 3'b0, m_err_event.source, 4'(m_err_event.code), 3'b0, m_err_valid
+        };
+      end
+      OffErrAddrLo: return m_err_event.addr[31:0];
+      OffErrAddrHi: return {24'b0, m_err_event.addr[39:32]};
+      OffErrCount: return 32'(m_err_count);
+      OffIrqStatus: return {30'b0, 1'b0, m_irq_error};
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit model_error(bit write, logic [11:0] offset);
+    if (!is_mapped(offset)) return 1'b1;
+    return write && (is_read_only(offset) || offset == OffObjCmd);
+  endfunction
+
+  function automatic logic [31:0] byte_mask(logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  function automatic void model_reset();
+    foreach (plain_regs[i]) m_plain[i] = plain_regs[i].reset;
+    m_err_valid  = 1'b0;
+    m_err_event  = '0;
+    m_err_count  = 0;
+    m_irq_error  = 1'b0;
+    m_flush      = 1'b0;
+    m_setup_seen = 1'b0;
+  endfunction
+
+  function automatic csr_cfg_t model_cfg();
+    csr_cfg_t c;
+    c.mem_base = {m_plain[1][7:0], m_plain[0]};
+    c.mem_mask = {m_plain[3][7:0], m_plain[2]};
+    c.obj_base = {m_plain[5][7:0], m_plain[4]};
+    c.quota    = quota_t'(m_plain[6]);
+    c.tick_div = m_plain[7][15:0];
+    return c;
+  endfunction
+
+  // Model and checks, one step per clock edge on the values of the ending cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold)) begin
+        fail("output asserted in reset");
+      end
+    end else begin
+      bit       clear_valid;
+      bit       clear_count;
+      bit       clear_irq;
+      bit       write_flush;
+      int       first;
+      int       number;
+      csr_cfg_t want_cfg;
+
+      want_cfg = model_cfg();
+      if (cfg != want_cfg) fail($sformatf("cfg %p, expected %p", cfg, want_cfg));
+      if (irq_error != (m_irq_error && m_plain[9][0])) fail("irq_error_o level");
+      if (irq_threshold) fail("irq_threshold_o without a pending threshold");
+      if (flush != m_flush) fail($sformatf("flush_o %0d, expected %0d", flush, m_flush));
+      if (apb_rsp.pready != (apb.psel && apb.penable)) begin
+        if (!(apb.psel && apb.penable && !m_setup_seen)) begin
+          fail($sformatf("PREADY %0d outside the first access cycle", apb_rsp.pready));
+        end
+      end
+
+      clear_valid = 1'b0;
+      clear_count = 1'b0;
+      clear_irq   = 1'b0;
+      write_flush = 1'b0;
+
+      // The slave samples a transfer at the end of its setup phase, or in the
+      // first access cycle of a transfer whose setup it missed in reset
+      if (apb.psel && (!apb.penable || !apb_rsp.pready)) begin
+        m_read_expect   = model_read(apb.paddr);
+        m_slverr_expect = model_error(apb.pwrite, apb.paddr);
+        m_setup_seen    = 1'b1;
+      end else if (apb.psel && apb.penable && apb_rsp.pready) begin
+        if (apb_rsp.pslverr != m_slverr_expect) begin
+          fail($sformatf(
+               "PSLVERR %0d at 0x%03h write %0d, expected %0d",
+               apb_rsp.pslverr,
+               apb.paddr,
+               apb.pwrite,
+               m_slverr_expect
+               ));
+        end
+        if (!apb.pwrite && apb_rsp.prdata != m_read_expect) begin
+          fail($sformatf(
+               "read 0x%03h returned 0x%08h, expected 0x%08h",
+               apb.paddr,
+               apb_rsp.prdata,
+               m_read_expect
+               ));
+        end
+        if (apb.pwrite && !m_slverr_expect) begin
+          int          index;
+          logic [31:0] mask;
+          mask  = byte_mask(apb.pstrb);
+          index = plain_index(apb.paddr);
+          if (index >= 0) begin
+            mask &= plain_regs[index].mask;
+            m_plain[index] = (m_plain[index] & ~mask) | (apb.pwdata & mask);
+          end
+          write_flush = apb.paddr == OffCtrl && apb.pstrb[0] && apb.pwdata[0];
+          clear_valid = apb.paddr == OffErrInfo && apb.pstrb[0] && apb.pwdata[0];
+          clear_irq   = apb.paddr == OffIrqStatus && apb.pstrb[0] && apb.pwdata[0];
+          clear_count = apb.paddr == OffErrCount && apb.pstrb != 0;
+        end
+        m_setup_seen = 1'b0;
+      end
+
+      // Error log: every event counts, the lowest producer is captured, and a
+      // new error wins over a clear in the same cycle
+      first  = -1;
+      number = 0;
+      for (int i = NumErrSources - 1; i >= 0; i--) begin
+        if (err_valid[i]) begin
+          first = i;
+          number++;
+        end
+      end
+      if (first >= 0 && (!m_err_valid || clear_valid)) begin
+        m_err_valid = 1'b1;
+        m_err_event = err_events[first];
+      end else if (clear_valid) begin
+        m_err_valid = 1'b0;
+      end
+      if (clear_count) m_err_count = 0;
+      m_err_count = m_err_count + number;
+      if (m_err_count > 16'hffff) m_err_count = 16'hffff;
+      m_irq_error = (first >= 0) || (m_irq_error && !clear_irq);
+      m_flush     = write_flush;
+    end
+  end
+
+  // Flush busy as the home agent drives it, from the request cycle to its end
+  assign flush_busy = flush || flush_busy_left != 0 || flush_busy_extra;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_busy_left <= 0;
+      flush_pulses    <= 0;
+    end else begin
+      if (flush) begin
+        flush_pulses    <= flush_pulses + 1;
+        flush_busy_left <= $urandom_range(12, 6);
+      end else if (flush_busy_left != 0) begin
+        flush_busy_left <= flush_busy_left - 1;
+      end
+    end
+  end
+
+  // Status inputs
+  always @(posedge clk) begin
+    idle             <= $urandom_range(99) < idle_pct;
+    flush_busy_extra <= $urandom_range(99) < busy_pct;
+  end
+
+  // Random error producers, run beside the APB traffic until err_random drops
+  task automatic random_errors();
+    while (err_random) begin
+      for (int i = 0; i < NumErrSources; i++) begin
+        err_valid[i]  = $urandom_range(99) < err_pct;
+        err_events[i] = random_event();
+      end
+      @(negedge clk);
+    end
+    err_valid = '0;
+  endtask
+
+  task automatic start_random_errors(int unsigned percent);
+    err_pct    = percent;
+    err_random = 1'b1;
+    fork
+      random_errors();
+    join_none
+  endtask
+
+  task automatic stop_random_errors();
+    err_random = 1'b0;
+    cycles(2);
+  endtask
+
+  function automatic err_event_t random_event();
+    err_event_t e;
+    e.code   = err_code_e'($urandom_range(15));
+    e.source = source_t'($urandom);
+    e.tag    = tag_t'($urandom);
+    e.addr   = addr_t'({$urandom, $urandom});
+    return e;
+  endfunction
+
+  // APB master. One always block owns the bus and runs the queued transfers,
+  // back to back when several are queued.
+  typedef struct {
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } apb_txn_t;
+
+  typedef struct {
+    logic [31:0] rdata;
+    bit          slverr;
+    int          waits;
+  } apb_result_t;
+
+  typedef enum {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS
+  } apb_phase_e;
+
+  apb_txn_t    apb_queue            [$];
+  apb_result_t apb_results          [$];
+  apb_phase_e  apb_phase = APB_IDLE;
+  int          apb_waits = 0;
+
+  function automatic apb_req_t idle_request();
+    apb_req_t req;
+    req.psel    = 1'b0;
+    req.penable = 1'b0;
+    req.pwrite  = 1'($urandom);
+    req.paddr   = 12'($urandom);
+    req.pwdata  = $urandom;
+    req.pstrb   = 4'($urandom);
+    req.pprot   = 3'($urandom);
+    return req;
+  endfunction
+
+  always @(posedge clk) begin
+    apb_req_t req;
+    req = (apb_phase == APB_IDLE) ? idle_request() : apb;
+    if (apb_phase == APB_SETUP) begin
+      req.penable = 1'b1;
+      apb_phase   = APB_ACCESS;
+      apb_waits   = 0;
+    end else if (apb_phase == APB_ACCESS) begin
+      if (apb_rsp.pready) begin
+        apb_results.push_back('{apb_rsp.prdata, apb_rsp.pslverr, apb_waits});
+        req       = idle_request();
+        apb_phase = APB_IDLE;
+      end else begin
+        apb_waits++;
+      end
+    end
+    if (apb_phase == APB_IDLE && apb_queue.size() != 0) begin
+      apb_txn_t txn;
+      txn         = apb_queue.pop_front();
+      req.psel    = 1'b1;
+      req.penable = 1'b0;
+      req.pwrite  = txn.write;
+      req.paddr   = txn.addr;
+      req.pwdata  = txn.write ? txn.wdata : $urandom;
+      req.pstrb   = txn.write ? txn.strb : 4'h0;
+      req.pprot   = 3'($urandom);
+      apb_phase   = APB_SETUP;
+    end
+    apb <= req;
+  end
+
+  // Test code runs between clock edges, on the falling edge
+  task automatic apb_transfer(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                              output logic [31:0] rdata, output bit slverr, input int gap = 0,
+                              input bit allow_wait = 1'b0);
+    apb_result_t result;
+    apb_queue.push_back('{write, addr, wdata, strb});
+    while (apb_results.size() == 0) begin
+      @(negedge clk);
+      if (apb_waits > 4) begin
+        fail($sformatf("no PREADY for the transfer at 0x%03h", addr));
+        $fatal(1, "APB hang");
+      end
+    end
+    result = apb_results.pop_front();
+    if (result.waits != 0 && !allow_wait) begin
+      fail($sformatf("%0d wait states at 0x%03h", result.waits, addr));
+    end
+    rdata  = result.rdata;
+    slverr = result.slverr;
+    repeat (gap) @(negedge clk);
+  endtask
+
+  // Several transfers queued at once run back to back
+  task automatic apb_back_to_back(apb_txn_t txns[$], output apb_result_t results[$]);
+    foreach (txns[i]) apb_queue.push_back(txns[i]);
+    while (apb_results.size() < txns.size()) @(negedge clk);
+    results = apb_results;
+    apb_results.delete();
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hf,
+                           bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit          slverr;
+    apb_transfer(1'b1, addr, data, strb, rdata, slverr);
+    if (slverr != expect_error) begin
+      fail($sformatf("write 0x%03h PSLVERR %0d, expected %0d", addr, slverr, expect_error));
+    end
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 0);
+    bit slverr;
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    if (slverr != expect_error) begin
+      fail($sformatf("read 0x%03h PSLVERR %0d, expected %0d", addr, slverr, expect_error));
+    end
+  endtask
+
+  task automatic read_expect(logic [11:0] addr, logic [31:0] expected, bit expect_error = 1'b0);
+    logic [31:0] data;
+    apb_read(addr, data, expect_error);
+    if (data !== expected) begin
+      fail($sformatf("read 0x%03h = 0x%08h, expected 0x%08h", addr, data, expected));
+    end
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(int length);
+    rst_n = 1'b0;
+    cycles(length);
+    rst_n = 1'b1;
+  endtask
+
+  // One cycle of error events from the given producers
+  task automatic raise_errors(logic [NumErrSources-1:0] valid, err_event_t events[NumErrSources]);
+    for (int i = 0; i < NumErrSources; i++) begin
+      err_valid[i]  = valid[i];
+      err_events[i] = events[i];
+    end
+    @(negedge clk);
+    err_valid = '0;
+  endtask
+
+  function automatic err_event_t make_event(err_code_e code, int source, int tag, addr_t addr);
+    err_event_t e;
+    e.code   = code;
+    e.source = source_t'(source);
+    e.tag    = tag_t'(tag);
+    e.addr   = addr;
+    return e;
+  endfunction
+
+  // Tests
+
+  task automatic test_reset_values();
+    if (cfg.mem_base != '0 || cfg.mem_mask != '0 || cfg.obj_base != 40'hff_ffff_f800 ||
+        cfg.quota != 6'd4 || cfg.tick_div != 16'd64) begin
+      fail($sformatf("configuration after reset %p", cfg));
+    end
+    idle_pct = 100;
+    busy_pct = 0;
+    cycles(2);
+    read_expect(OffId, IdExpected);
+    read_expect(OffConfig, ConfigExpected);
+    read_expect(OffCtrl, 32'h0);
+    read_expect(OffStatus, 32'h1);
+    read_expect(OffMemBaseLo, 32'h0);
+    read_expect(OffMemBaseHi, 32'h0);
+    read_expect(OffMemMaskLo, 32'h0);
+    read_expect(OffMemMaskHi, 32'h0);
+    read_expect(OffObjBaseLo, 32'hffff_f800);
+    read_expect(OffObjBaseHi, 32'h0000_00ff);
+    read_expect(OffQuota, 32'd4);
+    read_expect(OffTickDiv, 32'd64);
+    read_expect(OffParityInject, 32'h0);
+    read_expect(OffErrInfo, 32'h0);
+    read_expect(OffErrAddrLo, 32'h0);
+    read_expect(OffErrAddrHi, 32'h0);
+    read_expect(OffErrCount, 32'h0);
+    read_expect(OffIrqStatus, 32'h0);
+    read_expect(OffIrqEnable, 32'h0);
+    read_expect(OffObjIndex, 32'h0);
+    read_expect(OffObjMode, 32'h0);
+    read_expect(OffObjCount, 32'h0);
+    read_expect(OffObjLimit, 32'h0);
+    read_expect(OffObjThreshold, 32'h0);
+    read_expect(OffObjCmd, 32'h0);
+    for (int k = 0; k < ThreshPendRegs; k++) read_expect(OffThreshPend + 12'(4 * k), 32'h0);
+    idle_pct = 0;
+    cycles(2);
+    read_expect(OffStatus, 32'h0);
+  endtask
+
+  task automatic test_read_write();
+    foreach (plain_regs[i]) begin
+      logic [31:0] value;
+      apb_write(plain_regs[i].offset, 32'hffff_ffff);
+      read_expect(plain_regs[i].offset, plain_regs[i].mask);
+      apb_write(plain_regs[i].offset, 32'h0);
+      read_expect(plain_regs[i].offset, 32'h0);
+      repeat (4) begin
+        value = $urandom;
+        apb_write(plain_regs[i].offset, value);
+        read_expect(plain_regs[i].offset, value & plain_regs[i].mask);
+      end
+    end
+
+    // Field placement in the configuration
+    apb_write(OffMemBaseLo, 32'h1234_5678);
+    apb_write(OffMemBaseHi, 32'hffff_ffab);
+    apb_write(OffMemMaskLo, 32'hfff0_00ff);
+    apb_write(OffMemMaskHi, 32'h0000_00c0);
+    apb_write(OffObjBaseLo, 32'h8765_4fff);
+    apb_write(OffObjBaseHi, 32'h0000_0102);
+    apb_write(OffQuota, 32'h0000_00e5);
+    apb_write(OffTickDiv, 32'habcd_1234);
+    cycles(1);
+    if (cfg.mem_base != 40'hab_1234_5640 || cfg.mem_mask != 40'hc0_fff0_00c0 ||
+        cfg.obj_base != 40'h02_8765_4800 || cfg.quota != 6'h25 || cfg.tick_div != 16'h1234) begin
+      fail($sformatf("configuration fields %p", cfg));
+    end
+
+    // Back-to-back transfers
+    for (int i = 0; i < 20; i++) begin
+      apb_txn_t    txns[$];
+      apb_result_t results[$];
+      txns = '{
+          '{1'b1, OffObjCount, 32'(i), 4'hf},
+          '{1'b0, OffObjCount, 32'h0, 4'h0},
+          '{1'b1, OffObjLimit, 32'(i + 1), 4'hf},
+          '{1'b0, OffObjLimit, 32'h0, 4'h0}
+      };
+      apb_back_to_back(txns, results);
+      if (results[1].rdata != 32'(i) || results[3].rdata != 32'(i + 1)) begin
+        fail("back-to-back read after write");
+      end
+    end
+  endtask
+
+  task automatic test_strobes();
+    foreach (plain_regs[i]) begin
+      logic [31:0] value;
+      logic [31:0] data;
+      logic [ 3:0] strb;
+      value = $urandom;
+      apb_write(plain_regs[i].offset, value);
+      for (int b = 0; b < 16; b++) begin
+        strb = 4'(b);
+        data = $urandom;
+        apb_write(plain_regs[i].offset, data, strb);
+        value = (value & ~byte_mask(strb)) | (data & byte_mask(strb));
+        read_expect(plain_regs[i].offset, value & plain_regs[i].mask);
+      end
+    end
+
+    // A write clear needs the strobe of its byte
+    apb_write(OffIrqEnable, 32'h3);
+    raise_errors(3'b001, '{make_event(ERR_ADDR, 1, 2, 40'h10), '0, '0});
+    apb_write(OffErrInfo, 32'h1, 4'he);
+    apb_write(OffIrqStatus, 32'h1, 4'he);
+    apb_write(OffErrCount, 32'h0, 4'h0);
+    read_expect(OffErrInfo, 32'h0002_0111);
+    read_expect(OffIrqStatus, 32'h1);
+    read_expect(OffErrCount, 32'h1);
+    apb_write(OffErrCount, 32'h0, 4'h8);
+    read_expect(OffErrCount, 32'h0);
+    apb_write(OffErrInfo, 32'h1, 4'h1);
+    apb_write(OffIrqStatus, 32'h1, 4'h1);
+    read_expect(OffErrInfo, 32'h0002_0110);
+    read_expect(OffIrqStatus, 32'h0);
+    apb_write(OffCtrl, 32'h1, 4'he);
+    cycles(2);
+    if (flush_pulses != 0) fail("flush without the strobe of byte 0");
+  endtask
+
+  task automatic test_slverr();
+    logic [11:0] unmapped[$] = '{
+        12'h034,
+        12'h038,
+        12'h03c,
+        12'h058,
+        12'h05c,
+        12'h078,
+        12'h07c,
+        12'h0fc,
+        12'h120,
+        12'h124,
+        12'h200,
+        12'h7fc,
+        12'hffc,
+        12'h001,
+        12'h002,
+        12'h013,
+        12'h041,
+        12'h102,
+        12'h103
+    };
+    logic [11:0] read_only[$] = '{OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi};
+
+    foreach (plain_regs[i]) apb_write(plain_regs[i].offset, $urandom);
+    foreach (unmapped[i]) begin
+      read_expect(unmapped[i], 32'h0, 1'b1);
+      apb_write(unmapped[i], 32'hffff_ffff, 4'hf, 1'b1);
+    end
+    foreach (read_only[i]) begin
+      apb_write(read_only[i], 32'hffff_ffff, 4'hf, 1'b1);
+      apb_write(read_only[i], 32'h0, 4'h0, 1'b1);
+    end
+    read_expect(OffId, IdExpected);
+    read_expect(OffConfig, ConfigExpected);
+    for (int value = 0; value < 4; value++) apb_write(OffObjCmd, 32'(value), 4'hf, 1'b1);
+    apb_write(OffObjCmd, 32'hffff_ffff, 4'hf, 1'b1);
+    read_expect(OffObjCmd, 32'h0);
+    for (int k = 0; k < ThreshPendRegs; k++) begin
+      apb_write(OffThreshPend + 12'(4 * k), 32'hffff_ffff);
+      read_expect(OffThreshPend + 12'(4 * k), 32'h0);
+    end
+
+    // None of the refused writes changed a register, the model checks every read
+    foreach (plain_regs[i]) begin
+      logic [31:0] data;
+      apb_read(plain_regs[i].offset, data);
+    end
+  endtask
+
+  task automatic test_flush();
+    int                 pulses;
+    logic        [31:0] status;
+    apb_txn_t           txns   [$];
+    apb_result_t        results[$];
+    pulses = flush_pulses;
+    apb_write(OffCtrl, 32'h1);
+    if (!flush) fail("no flush pulse in the cycle after the write");
+    @(negedge clk);
+    if (flush) fail("flush pulse longer than one cycle");
+    if (flush_pulses != pulses + 1) fail("flush pulse count");
+    read_expect(OffCtrl, 32'h1);
+    apb_read(OffStatus, status);
+    if (status[2:1] != 2'b01) fail($sformatf("STATUS 0x%08h during a flush", status));
+    cycles(16);
+    read_expect(OffCtrl, 32'h0);
+
+    pulses = flush_pulses;
+    apb_write(OffCtrl, 32'h0);
+    apb_write(OffCtrl, 32'hffff_fffe);
+    apb_write(OffCtrl, 32'h1, 4'h0);
+    cycles(2);
+    if (flush_pulses != pulses) fail("flush without FLUSH written as 1");
+
+    // Back-to-back flush writes give one pulse each
+    pulses = flush_pulses;
+    txns = '{
+        '{1'b1, OffCtrl, 32'h1, 4'hf},
+        '{1'b1, OffCtrl, 32'h1, 4'hf},
+        '{1'b1, OffCtrl, 32'h1, 4'hf}
+    };
+    apb_back_to_back(txns, results);
+    cycles(2);
+    if (flush_pulses != pulses + 3) fail("back-to-back flush writes");
+
+    // Busy read from the input alone
+    busy_pct = 100;
+    cycles(2);
+    read_expect(OffCtrl, 32'h1);
+    busy_pct = 0;
+    cycles(16);
+    read_expect(OffCtrl, 32'h0);
+  endtask
+
+  task automatic test_error_log();
+    err_event_t none  [NumErrSources];
+    err_event_t events[NumErrSources];
+    foreach (none[i]) none[i] = '0;
+
+    apb_write(OffIrqEnable, 32'h1);
+    events[0] = make_event(ERR_ALIGN, 5, 33, 40'hab_cdef_0124);
+    raise_errors(3'b001, '{events[0], '0, '0});
+    if (!irq_error) fail("no error interrupt in the cycle after the error");
+    read_expect(OffErrInfo, 32'h0021_0521);
+    read_expect(OffErrAddrLo, 32'hcdef_0124);
+    read_expect(OffErrAddrHi, 32'h0000_00ab);
+    read_expect(OffErrCount, 32'h1);
+    read_expect(OffIrqStatus, 32'h1);
+
+    // Later errors count but keep the capture
+    raise_errors(3'b010, '{'0, make_event(ERR_OPCODE, 7, 1, 40'h1), '0});
+    raise_errors(3'b111,
+                 '{
+                     make_event(ERR_WINDOW, 1, 1, 40'h2),
+                     make_event(ERR_ADDR, 2, 2, 40'h3),
+                     make_event(ERR_CAS_BEAT, 3, 3, 40'h4)
+                 });
+    read_expect(OffErrInfo, 32'h0021_0521);
+    read_expect(OffErrCount, 32'h5);
+
+    // Clear and capture again, lowest producer first
+    apb_write(OffErrInfo, 32'h1);
+    read_expect(OffErrInfo, 32'h0021_0520);
+    raise_errors(3'b110,
+                 '{
+                     '0,
+                     make_event(ERR_UNSUPPORTED, 9, 10, 40'h77_0000_0008),
+                     make_event(ERR_DOORBELL, 11, 12, 40'h5)
+                 });
+    read_expect(OffErrInfo, 32'h000a_0961);
+    read_expect(OffErrAddrLo, 32'h0000_0008);
+    read_expect(OffErrAddrHi, 32'h0000_0077);
+    read_expect(OffErrCount, 32'h7);
+
+    // Interrupt clear and enable
+    apb_write(OffIrqStatus, 32'h1);
+    if (irq_error) fail("error interrupt after its clear");
+    read_expect(OffIrqStatus, 32'h0);
+    apb_write(OffIrqEnable, 32'h0);
+    raise_errors(3'b100, '{'0, '0, make_event(ERR_PARITY, 1, 1, 40'h8)});
+    cycles(2);
+    if (irq_error) fail("error interrupt while disabled");
+    read_expect(OffIrqStatus, 32'h1);
+    apb_write(OffIrqEnable, 32'h1);
+    if (!irq_error) fail("error interrupt after enable");
+    apb_write(OffIrqEnable, 32'h2);
+    if (irq_error || irq_threshold) fail("interrupt with its enable clear");
+    read_expect(OffIrqStatus, 32'h1);
+
+    // Count clear by any write
+    apb_write(OffErrCount, 32'h1234_5678);
+    read_expect(OffErrCount, 32'h0);
+
+    // Clears in the same cycle as new errors: the errors win
+    fork
+      apb_write(OffErrInfo, 32'h1);
+      begin
+        cycles(2);
+        raise_errors(3'b010, '{'0, make_event(ERR_RECONFIG, 4, 4, 40'h44), '0});
+      end
+    join
+    read_expect(OffErrInfo, 32'h0004_04c1);
+    fork
+      apb_write(OffErrCount, 32'h0);
+      begin
+        cycles(2);
+        raise_errors(3'b011,
+                     '{make_event(ERR_ADDR, 1, 1, 40'h1), make_event(ERR_ADDR, 1, 1, 40'h1), '0});
+      end
+    join
+    read_expect(OffErrCount, 32'h2);
+    fork
+      apb_write(OffIrqStatus, 32'h1);
+      begin
+        cycles(2);
+        raise_errors(3'b100, '{'0, '0, make_event(ERR_ADDR, 1, 1, 40'h1)});
+      end
+    join
+    read_expect(OffIrqStatus, 32'h1);
+
+    // Saturation
+    apb_write(OffErrCount, 32'h0);
+    err_valid = '1;
+    cycles(21844);
+    err_valid = '0;
+    read_expect(OffErrCount, 32'h0000_fffc);
+    raise_errors(3'b111, none);
+    read_expect(OffErrCount, 32'h0000_ffff);
+    raise_errors(3'b111, none);
+    raise_errors(3'b001, none);
+    read_expect(OffErrCount, 32'h0000_ffff);
+    apb_write(OffErrCount, 32'h0);
+    read_expect(OffErrCount, 32'h0);
+  endtask
+
+  task automatic test_interrupts();
+    // Threshold bits have no source yet but accept clears
+    apb_write(OffIrqEnable, 32'h3);
+    for (int k = 0; k < ThreshPendRegs; k++) begin
+      apb_write(OffThreshPend + 12'(4 * k), $urandom, 4'($urandom));
+      read_expect(OffThreshPend + 12'(4 * k), 32'h0);
+    end
+    cycles(2);
+    if (irq_threshold) fail("threshold interrupt without a pending bit");
+    read_expect(OffIrqStatus, {31'b0, m_irq_error});
+    apb_write(OffIrqStatus, 32'h3);
+    read_expect(OffIrqStatus, 32'h0);
+
+    // Error interrupt follows status and enable
+    for (int i = 0; i < 50; i++) begin
+      err_event_t events[NumErrSources];
+      foreach (events[j]) events[j] = random_event();
+      case ($urandom_range(
+          3
+      ))
+        0: raise_errors(3'($urandom), events);
+        1: apb_write(OffIrqStatus, $urandom);
+        2: apb_write(OffIrqEnable, $urandom);
+        default: cycles($urandom_range(3));
+      endcase
+    end
+  endtask
+
+  task automatic random_access(int gap);
+    logic [11:0] addr;
+    logic [31:0] rdata;
+    bit          slverr;
+    int          pick;
+    pick = $urandom_range(99);
+    if (pick < 60) addr = plain_regs[$urandom_range(NumPlainRegs-1)].offset;
+    else if (pick < 85) begin
+      logic [11:0] special[$] = '{
+          OffId,
+          OffConfig,
+          OffCtrl,
+          OffStatus,
+          OffErrInfo,
+          OffErrAddrLo,
+          OffErrAddrHi,
+          OffErrCount,
+          OffIrqStatus,
+          OffObjCmd,
+          OffThreshPend
+      };
+      addr = special[$urandom_range(special.size()-1)];
+    end else addr = 12'($urandom);
+    if ($urandom_range(3) != 0) addr[1:0] = 2'b00;
+    if (gap < 0) begin
+      apb_txn_t    txns[$];
+      apb_result_t results[$];
+      txns.push_back('{1'($urandom), addr, $urandom, 4'($urandom)});
+      txns.push_back('{1'($urandom), addr, $urandom, 4'($urandom)});
+      apb_back_to_back(txns, results);
+    end else begin
+      apb_transfer(1'($urandom), addr, $urandom, 4'($urandom), rdata, slverr, gap);
+    end
+  endtask
+
+  task automatic test_random();
+    start_random_errors(10);
+    for (int round = 0; round < 4; round++) begin
+      err_pct  = $urandom_range(30);
+      idle_pct = $urandom_range(100);
+      busy_pct = $urandom_range(20);
+      for (int i = 0; i < 1500; i++) random_access(int'($urandom_range(4)) - 1);
+    end
+    stop_random_errors();
+  endtask
+
+  task automatic test_reset_traffic();
+    logic [31:0] rdata;
+    bit          slverr;
+    start_random_errors(20);
+    idle_pct = 50;
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 200; i++) random_access($urandom_range(2));
+      apply_reset($urandom_range(3, 1));
+      // A transfer starting in the first cycle after reset
+      apb_transfer(1'b0, OffQuota, 32'h0, 4'h0, rdata, slverr);
+      if (rdata != 32'd4 || slverr) fail("first read after reset");
+    end
+
+    // A transfer whose setup phase falls in reset ends with one wait state
+    for (int round = 0; round < 4; round++) begin
+      apb_write(OffTickDiv, 32'h1111);
+      fork
+        apb_transfer(round[0], OffTickDiv, 32'h2222, 4'hf, rdata, slverr, 0, 1'b1);
+        apply_reset(round / 2 + 2);
+      join
+      if (slverr) fail("error on a transfer across reset");
+      if (!round[0] && rdata != 32'd64) fail("read across reset");
+      read_expect(OffTickDiv, round[0] ? 32'h2222 : 32'd64);
+    end
+    stop_random_errors();
+  endtask
+
+  task automatic check_header(string name, logic [31:0] expected);
+    int unsigned value;
+    if (asu_header_value(name, value) == 0) begin
+      fail($sformatf("header has no %s", name));
+    end else if (value != expected) begin
+      fail($sformatf("header %s = 0x%0h, expected 0x%0h", name, value, expected));
+    end
+  endtask
+
+  task automatic test_header();
+    int checked;
+    string names[$];
+    logic [31:0] values[$];
+
+    // Register map
+    names = '{
+        "REG_ID",
+        "REG_CONFIG",
+        "REG_CTRL",
+        "REG_STATUS",
+        "REG_MEM_BASE_LO",
+        "REG_MEM_BASE_HI",
+        "REG_MEM_MASK_LO",
+        "REG_MEM_MASK_HI",
+        "REG_OBJ_BASE_LO",
+        "REG_OBJ_BASE_HI",
+        "REG_QUOTA",
+        "REG_TICK_DIV",
+        "REG_PARITY_INJECT",
+        "REG_ERR_INFO",
+        "REG_ERR_ADDR_LO",
+        "REG_ERR_ADDR_HI",
+        "REG_ERR_COUNT",
+        "REG_IRQ_STATUS",
+        "REG_IRQ_ENABLE",
+        "REG_OBJ_INDEX",
+        "REG_OBJ_MODE",
+        "REG_OBJ_COUNT",
+        "REG_OBJ_LIMIT",
+        "REG_OBJ_THRESHOLD",
+        "REG_OBJ_CMD",
+        "REG_THRESH_PEND0",
+        "REG_THRESH_PEND7",
+        "THRESH_PEND_REGS",
+        "ID_VALUE"
+    };
+    values = '{
+        OffId,
+        OffConfig,
+        OffCtrl,
+        OffStatus,
+        OffMemBaseLo,
+        OffMemBaseHi,
+        OffMemMaskLo,
+        OffMemMaskHi,
+        OffObjBaseLo,
+        OffObjBaseHi,
+        OffQuota,
+        OffTickDiv,
+        OffParityInject,
+        OffErrInfo,
+        OffErrAddrLo,
+        OffErrAddrHi,
+        OffErrCount,
+        OffIrqStatus,
+        OffIrqEnable,
+        OffObjIndex,
+        OffObjMode,
+        OffObjCount,
+        OffObjLimit,
+        OffObjThreshold,
+        OffObjCmd,
+        OffThreshPend,
+        OffThreshPend + 12'h1c,
+        32'd8,
+        IdExpected
+    };
+
+    // Fields
+    names = {
+      names,
+      "CONFIG_TRACKERS_MASK",
+      "CONFIG_WAITERS_MASK",
+      "CONFIG_MONITORS_MASK",
+      "CONFIG_LOG2_OBJECTS_MASK",
+      "CONFIG_LOG2_LINES_MASK",
+      "CONFIG_TRACKERS_SHIFT",
+      "CONFIG_WAITERS_SHIFT",
+      "CONFIG_MONITORS_SHIFT",
+      "CONFIG_LOG2_OBJECTS_SHIFT",
+      "CONFIG_LOG2_LINES_SHIFT",
+      "CTRL_FLUSH_MASK",
+      "STATUS_IDLE_MASK",
+      "STATUS_FLUSH_BUSY_MASK",
+      "STATUS_INIT_BUSY_MASK",
+      "MEM_BASE_LO_MASK",
+      "MEM_BASE_HI_MASK",
+      "MEM_MASK_LO_MASK",
+      "MEM_MASK_HI_MASK",
+      "OBJ_BASE_LO_MASK",
+      "OBJ_BASE_HI_MASK",
+      "OBJ_STRIDE",
+      "OBJ_WINDOW_BYTES",
+      "QUOTA_MASK",
+      "QUOTA_MAX",
+      "TICK_DIV_MASK",
+      "PARITY_INJECT_ARM_MASK",
+      "ERR_INFO_VALID_MASK",
+      "ERR_INFO_CODE_MASK",
+      "ERR_INFO_CODE_SHIFT",
+      "ERR_INFO_SOURCE_MASK",
+      "ERR_INFO_SOURCE_SHIFT",
+      "ERR_INFO_TAG_MASK",
+      "ERR_INFO_TAG_SHIFT",
+      "ERR_ADDR_HI_MASK",
+      "ERR_COUNT_MASK",
+      "IRQ_ERROR_MASK",
+      "IRQ_THRESHOLD_MASK",
+      "OBJ_INDEX_MASK",
+      "OBJ_MODE_MODE_MASK",
+      "OBJ_MODE_GENERATION_MASK",
+      "OBJ_MODE_WAITERS_MASK",
+      "OBJ_CMD_READ",
+      "OBJ_CMD_WRITE",
+      "CTRL_FLUSH_SHIFT",
+      "STATUS_IDLE_SHIFT",
+      "STATUS_FLUSH_BUSY_SHIFT",
+      "STATUS_INIT_BUSY_SHIFT",
+      "QUOTA_SHIFT",
+      "TICK_DIV_SHIFT",
+      "PARITY_INJECT_ARM_SHIFT",
+      "ERR_INFO_VALID_SHIFT",
+      "ERR_COUNT_SHIFT",
+      "IRQ_ERROR_SHIFT",
+      "IRQ_THRESHOLD_SHIFT",
+      "OBJ_INDEX_SHIFT",
+      "OBJ_MODE_MODE_SHIFT",
+      "OBJ_MODE_GENERATION_SHIFT",
+      "OBJ_MODE_WAITERS_SHIFT"
+    };
+    values = {
+      values,
+      32'h0000_00ff,
+      32'h0000_ff00,
+      32'h00ff_0000,
+      32'h0f00_0000,
+      32'hf000_0000,
+      32'd0,
+      32'd8,
+      32'd16,
+      32'd24,
+      32'd28,
+      32'h1,
+      32'h1,
+      32'h2,
+      32'h4,
+      32'hffff_ffc0,
+      32'hff,
+      32'hffff_ffc0,
+      32'hff,
+      32'hffff_f800,
+      32'hff,
+      32'd8,
+      32'd2048,
+      32'h3f,
+      32'd32,
+      32'hffff,
+      32'h1,
+      32'h1,
+      32'hf0,
+      32'd4,
+      32'h1f00,
+      32'd8,
+      32'h3f_0000,
+      32'd16,
+      32'hff,
+      32'hffff,
+      32'h1,
+      32'h2,
+      32'hff,
+      32'h3,
+      32'h10,
+      32'h20,
+      32'd1,
+      32'd2,
+      32'd0,
+      32'd0,
+      32'd1,
+      32'd2,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd1,
+      32'd0,
+      32'd0,
+      32'd4,
+      32'd5
+    };
+
+    // Encodings shared with the package
+    names = {
+      names,
+      "MODE_OFF",
+      "MODE_CREDIT",
+      "MODE_FLAG",
+      "MODE_BARRIER",
+      "SIZE_32",
+      "SIZE_64",
+      "ST_OK",
+      "ST_FAIL",
+      "ST_RETRY",
+      "ST_TIMEOUT",
+      "ST_ERROR"
+    };
+    values = {
+      values,
+      32'(MODE_OFF),
+      32'(MODE_CREDIT),
+      32'(MODE_FLAG),
+      32'(MODE_BARRIER),
+      32'(SIZE_32),
+      32'(SIZE_64),
+      32'(ST_OK),
+      32'(ST_FAIL),
+      32'(ST_RETRY),
+      32'(ST_TIMEOUT),
+      32'(ST_ERROR)
+    };
+    for (int op = 0; op < 32; op++) begin
+      opcode_e code;
+      code = opcode_e'(op);
+      if (code.name() != "") begin
+        names.push_back(code.name());
+        values.push_back(32'(op));
+      end
+    end
+    for (int e = 0; e < 16; e++) begin
+      err_code_e code;
+      code = err_code_e'(e);
+      if (code.name() != "") begin
+        names.push_back(code.name());
+        values.push_back(32'(e));
+      end
+    end
+
+    // Package offsets agree with the map as well
+    if (RegId != OffId || RegConfig != OffConfig || RegCtrl != OffCtrl || RegStatus != OffStatus ||
+        RegErrInfo != OffErrInfo || RegObjCmd != OffObjCmd || RegThreshPend0 != OffThreshPend ||
+        NumThreshPendRegs != ThreshPendRegs || AsuIdValue != IdExpected) begin
+      fail("package register constants differ from the register map");
+    end
+
+    if (names.size() != values.size()) fail("name and value lists differ in length");
+    foreach (names[i]) check_header(names[i], values[i]);
+    checked = names.size();
+    if (checked != asu_header_entries()) begin
+      fail($sformatf("checked %0d header values of %0d", checked, asu_header_entries()));
+    end
+    $display("header values checked: %0d", checked);
+  endtask
+
+  task automatic finish_test();
+    cycles(4);
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+
+    error_count      = 0;
+    cycle            = 0;
+    err_random       = 1'b0;
+    err_pct          = 0;
+    idle_pct         = 50;
+    busy_pct         = 0;
+    flush_busy_extra = 1'b0;
+    idle             = 1'b0;
+    err_valid        = '0;
+    err_events       = '0;
+    rst_n            = 1'b0;
+    model_reset();
+
+    cycles(5);
+    rst_n = 1'b1;
+    cycles(1);
+
+    case (test_name)
+      "reset_values": test_reset_values();
+      "read_write": test_read_write();
+      "strobes": test_strobes();
+      "slverr": test_slverr();
+      "flush": test_flush();
+      "error_log": test_error_log();
+      "interrupts": test_interrupts();
+      "random": test_random();
+      "reset_traffic": test_reset_traffic();
+      "header": test_header();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/asu_pkg.sv
+rtl/asu_ingress.sv
+dv/unit/ingress/tb_ingress.sv

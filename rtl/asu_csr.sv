@@ -1,0 +1,491 @@
+// APB4 register block with the configuration, flush control, error log and
+// interrupts. Address decode and read data are registered in the setup phase,
+// so PREADY, PRDATA and PSLVERR all come from flops and a transfer ends in its
+// first access cycle. Read data is the register value at the end of the setup
+// phase, and a write takes effect at the end of the access cycle.
+
+`include "asu_assert.svh"
+
+module asu_csr
+  import asu_pkg::*;
+#(
+    parameter int unsigned NumErrSources = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration port
+    input  apb_req_t apb_i,
+    output apb_rsp_t apb_o,
+
+    // Block control and status
+    output csr_cfg_t cfg_o,
+    output logic     flush_o,
+    input  logic     flush_busy_i,
+    input  logic     idle_i,
+
+    // Error log producers
+    input logic       [NumErrSources-1:0] err_valid_i,
+    input err_event_t [NumErrSources-1:0] err_i,
+
+    output logic irq_error_o,
+    output logic irq_threshold_o
+);
+
+  localparam int unsigned StrbWidth = ApbDataWidth / 8;
+  localparam int unsigned AddrHiWidth = AddrWidth - ApbDataWidth;
+  localparam int unsigned ErrCountWidth = 16;
+  localparam int unsigned ErrSumWidth = ErrCountWidth + unsigned'($clog2(NumErrSources + 1));
+  localparam int unsigned ThreshPendIdxWidth = $clog2(NumThreshPendRegs);
+
+  typedef logic [ApbDataWidth-1:0] word_t;
+  typedef logic [ErrCountWidth-1:0] err_count_t;
+
+  localparam word_t ConfigValue = {
+    4'($clog2(NumOwnedLines)),
+    4'($clog2(NumObjects)),
+    8'(NumMonitors),
+    8'(NumWaiters),
+    8'(NumTrackers)
+  };
+
+  // Register fields
+  typedef struct packed {
+    logic [9:0] unused_31_22;
+    tag_t       tag;
+    logic [2:0] unused_15_13;
+    source_t    source;
+    err_code_e  code;
+    logic [2:0] unused_3_1;
+    logic       valid;
+  } err_info_reg_t;
+
+  typedef struct packed {
+    logic [25:0] unused_31_6;
+    logic        waiters;
+    logic        generation;
+    logic [1:0]  unused_3_2;
+    obj_mode_e   mode;
+  } obj_mode_reg_t;
+
+  // Address decode
+  typedef enum logic [4:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_CONFIG,
+    SEL_CTRL,
+    SEL_STATUS,
+    SEL_MEM_BASE_LO,
+    SEL_MEM_BASE_HI,
+    SEL_MEM_MASK_LO,
+    SEL_MEM_MASK_HI,
+    SEL_OBJ_BASE_LO,
+    SEL_OBJ_BASE_HI,
+    SEL_QUOTA,
+    SEL_TICK_DIV,
+    SEL_PARITY_INJECT,
+    SEL_ERR_INFO,
+    SEL_ERR_ADDR_LO,
+    SEL_ERR_ADDR_HI,
+    SEL_ERR_COUNT,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_OBJ_INDEX,
+    SEL_OBJ_MODE,
+    SEL_OBJ_COUNT,
+    SEL_OBJ_LIMIT,
+    SEL_OBJ_THRESHOLD,
+    SEL_OBJ_CMD,
+    SEL_THRESH_PEND
+  } reg_sel_e;
+
+  typedef logic [AddrWidth-1:LineOffsetWidth] mem_field_t;
+  typedef logic [AddrWidth-1:ObjWindowOffsetWidth] obj_field_t;
+  typedef logic [ErrSumWidth-1:0] err_sum_t;
+  typedef logic [ThreshPendIdxWidth-1:0] thresh_idx_t;
+  typedef logic [NumObjects-1:0] obj_bits_t;
+  typedef logic [1:0] irq_bits_t;
+  typedef logic [15:0] tick_div_t;
+  typedef word_t [NumThreshPendRegs-1:0] thresh_words_t;
+
+  reg_sel_e      reg_sel;
+  thresh_idx_t   thresh_index;
+  logic          read_only;
+  logic          apb_setup;
+  logic          apb_access;
+  logic          apb_decide;
+  logic          apb_error;
+  logic          write_en;
+  logic          write_bit0;
+  word_t         write_mask;
+  word_t         write_data;
+  word_t         read_data;
+
+  // APB response registers
+  logic          pready_q;
+  logic          pslverr_q;
+  word_t         prdata_q;
+
+  // Configuration registers
+  mem_field_t    mem_base_q;
+  mem_field_t    mem_mask_q;
+  obj_field_t    obj_base_q;
+  quota_t        quota_q;
+  tick_div_t     tick_div_q;
+  logic          parity_inject_q;
+  logic          flush_q;
+
+  // Object command window
+  obj_idx_t      obj_index_q;
+  obj_mode_e     obj_mode_q;
+  count_t        obj_count_q;
+  count_t        obj_limit_q;
+  count_t        obj_threshold_q;
+
+  // Error log
+  logic          err_any;
+  logic          err_capture;
+  logic          err_info_clear;
+  err_event_t    err_first;
+  err_sum_t      err_number;
+  err_sum_t      err_sum;
+  logic          err_count_clear;
+  err_count_t    err_count_base;
+  err_count_t    err_count_d;
+  err_count_t    err_count_q;
+  logic          err_valid_d;
+  logic          err_valid_q;
+  err_event_t    err_event_q;
+
+  // Interrupts
+  logic          irq_error_clear;
+  logic          irq_error_d;
+  logic          irq_error_q;
+  irq_bits_t     irq_enable_d;
+  irq_bits_t     irq_enable_q;
+  logic          irq_error_out_q;
+  logic          irq_threshold_out_q;
+  obj_bits_t     thresh_set;
+  obj_bits_t     thresh_clear;
+  obj_bits_t     thresh_pend_d;
+  obj_bits_t     thresh_pend_q;
+  thresh_words_t thresh_pend_words;
+
+  always_comb begin
+    reg_sel      = SEL_NONE;
+    thresh_index = '0;
+    case (apb_i.paddr)
+      RegId:           reg_sel = SEL_ID;
+      RegConfig:       reg_sel = SEL_CONFIG;
+      RegCtrl:         reg_sel = SEL_CTRL;
+      RegStatus:       reg_sel = SEL_STATUS;
+      RegMemBaseLo:    reg_sel = SEL_MEM_BASE_LO;
+      RegMemBaseHi:    reg_sel = SEL_MEM_BASE_HI;
+      RegMemMaskLo:    reg_sel = SEL_MEM_MASK_LO;
+      RegMemMaskHi:    reg_sel = SEL_MEM_MASK_HI;
+      RegObjBaseLo:    reg_sel = SEL_OBJ_BASE_LO;
+      RegObjBaseHi:    reg_sel = SEL_OBJ_BASE_HI;
+      RegQuota:        reg_sel = SEL_QUOTA;
+      RegTickDiv:      reg_sel = SEL_TICK_DIV;
+      RegParityInject: reg_sel = SEL_PARITY_INJECT;
+      RegErrInfo:      reg_sel = SEL_ERR_INFO;
+      RegErrAddrLo:    reg_sel = SEL_ERR_ADDR_LO;
+      RegErrAddrHi:    reg_sel = SEL_ERR_ADDR_HI;
+      RegErrCount:     reg_sel = SEL_ERR_COUNT;
+      RegIrqStatus:    reg_sel = SEL_IRQ_STATUS;
+      RegIrqEnable:    reg_sel = SEL_IRQ_ENABLE;
+      RegObjIndex:     reg_sel = SEL_OBJ_INDEX;
+      RegObjMode:      reg_sel = SEL_OBJ_MODE;
+      RegObjCount:     reg_sel = SEL_OBJ_COUNT;
+      RegObjLimit:     reg_sel = SEL_OBJ_LIMIT;
+      RegObjThreshold: reg_sel = SEL_OBJ_THRESHOLD;
+      RegObjCmd:       reg_sel = SEL_OBJ_CMD;
+      default: begin
+        for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
+          if (apb_i.paddr == RegThreshPend0 + ApbAddrWidth'(4 * k)) begin
+            reg_sel      = SEL_THRESH_PEND;
+            thresh_index = ThreshPendIdxWidth'(k);
+          end
+        end
+      end
+    endcase
+  end
+
+  assign read_only = reg_sel inside {SEL_ID, SEL_CONFIG, SEL_STATUS, SEL_ERR_ADDR_LO,
+                                     SEL_ERR_ADDR_HI};
+
+  // Object commands fail until the object engine takes them
+  assign apb_error = (reg_sel == SEL_NONE) ||
+      (apb_i.pwrite && (read_only || reg_sel == SEL_OBJ_CMD));
+
+  assign apb_setup = apb_i.psel & ~apb_i.penable;
+  assign apb_access = apb_i.psel & apb_i.penable;
+  assign write_en = apb_access & pready_q & apb_i.pwrite & ~pslverr_q;
+  assign write_bit0 = write_en & apb_i.pstrb[0] & apb_i.pwdata[0];
+
+  always_comb begin
+    for (int unsigned b = 0; b < StrbWidth; b++) begin
+      write_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
+    end
+  end
+
+  // The read value holds the current bits of the addressed register in place,
+  // so merging the enabled bytes over it gives the new value of every field.
+  assign write_data = (read_data & ~write_mask) | (apb_i.pwdata & write_mask);
+
+  // Read data
+  always_comb begin
+    for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
+      thresh_pend_words[k] = thresh_pend_q[ApbDataWidth*k+:ApbDataWidth];
+    end
+  end
+
+  always_comb begin
+    err_info_reg_t err_info;
+    obj_mode_reg_t obj_mode;
+
+    err_info        = '0;
+    err_info.valid  = err_valid_q;
+    err_info.code   = err_event_q.code;
+    err_info.source = err_event_q.source;
+    err_info.tag    = err_event_q.tag;
+
+    obj_mode        = '0;
+    obj_mode.mode   = obj_mode_q;
+
+    read_data       = '0;
+    case (reg_sel)
+      SEL_ID:            read_data = AsuIdValue;
+      SEL_CONFIG:        read_data = ConfigValue;
+      SEL_CTRL:          read_data[0] = flush_busy_i;
+      SEL_STATUS:        read_data[1:0] = {flush_busy_i, idle_i};
+      SEL_MEM_BASE_LO:   read_data[31:LineOffsetWidth] = mem_base_q[31:LineOffsetWidth];
+      SEL_MEM_BASE_HI:   read_data[AddrHiWidth-1:0] = mem_base_q[AddrWidth-1:32];
+      SEL_MEM_MASK_LO:   read_data[31:LineOffsetWidth] = mem_mask_q[31:LineOffsetWidth];
+      SEL_MEM_MASK_HI:   read_data[AddrHiWidth-1:0] = mem_mask_q[AddrWidth-1:32];
+      SEL_OBJ_BASE_LO:   read_data[31:ObjWindowOffsetWidth] = obj_base_q[31:ObjWindowOffsetWidth];
+      SEL_OBJ_BASE_HI:   read_data[AddrHiWidth-1:0] = obj_base_q[AddrWidth-1:32];
+      SEL_QUOTA:         read_data[QuotaWidth-1:0] = quota_q;
+      SEL_TICK_DIV:      read_data[15:0] = tick_div_q;
+      SEL_PARITY_INJECT: read_data[0] = parity_inject_q;
+      SEL_ERR_INFO:      read_data = err_info;
+      SEL_ERR_ADDR_LO:   read_data = err_event_q.addr[31:0];
+      SEL_ERR_ADDR_HI:   read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
+      SEL_ERR_COUNT:     read_data[ErrCountWidth-1:0] = err_count_q;
+      SEL_IRQ_STATUS:    read_data[1:0] = {|thresh_pend_q, irq_error_q};
+      SEL_IRQ_ENABLE:    read_data[1:0] = irq_enable_q;
+      SEL_OBJ_INDEX:     read_data[ObjIdxWidth-1:0] = obj_index_q;
+      SEL_OBJ_MODE:      read_data = obj_mode;
+      SEL_OBJ_COUNT:     read_data = obj_count_q;
+      SEL_OBJ_LIMIT:     read_data = obj_limit_q;
+      SEL_OBJ_THRESHOLD: read_data = obj_threshold_q;
+      SEL_THRESH_PEND:   read_data = thresh_pend_words[thresh_index];
+      default:           read_data = '0;
+    endcase
+  end
+
+  // APB response, decided in the setup phase. A transfer whose setup phase
+  // fell in our reset is decided in its first access cycle instead and ends
+  // one cycle later, so a reset of this block alone never hangs the bus.
+  assign apb_decide = apb_setup | (apb_access & ~pready_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q  <= apb_decide;
+      pslverr_q <= apb_decide & apb_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (apb_decide) begin
+      prdata_q <= apb_i.pwrite ? '0 : read_data;
+    end
+  end
+
+  assign apb_o.pready  = pready_q;
+  assign apb_o.pslverr = pslverr_q;
+  assign apb_o.prdata  = prdata_q;
+
+  // Configuration and object window registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_base_q      <= '0;
+      mem_mask_q      <= '0;
+      obj_base_q      <= '1;
+      quota_q         <= quota_t'(QuotaReset);
+      tick_div_q      <= tick_div_t'(TickDivReset);
+      parity_inject_q <= 1'b0;
+      obj_index_q     <= '0;
+      obj_mode_q      <= MODE_OFF;
+      obj_count_q     <= '0;
+      obj_limit_q     <= '0;
+      obj_threshold_q <= '0;
+    end else if (write_en) begin
+      case (reg_sel)
+        SEL_MEM_BASE_LO: mem_base_q[31:LineOffsetWidth] <= write_data[31:LineOffsetWidth];
+        SEL_MEM_BASE_HI: mem_base_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
+        SEL_MEM_MASK_LO: mem_mask_q[31:LineOffsetWidth] <= write_data[31:LineOffsetWidth];
+        SEL_MEM_MASK_HI: mem_mask_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
+        SEL_OBJ_BASE_LO: obj_base_q[31:ObjWindowOffsetWidth] <= write_data[31:ObjWindowOffsetWidth];
+        SEL_OBJ_BASE_HI: obj_base_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
+        SEL_QUOTA: quota_q <= write_data[QuotaWidth-1:0];
+        SEL_TICK_DIV: tick_div_q <= write_data[15:0];
+        SEL_PARITY_INJECT: parity_inject_q <= write_data[0];
+        SEL_OBJ_INDEX: obj_index_q <= write_data[ObjIdxWidth-1:0];
+        SEL_OBJ_MODE: obj_mode_q <= obj_mode_e'(write_data[1:0]);
+        SEL_OBJ_COUNT: obj_count_q <= write_data;
+        SEL_OBJ_LIMIT: obj_limit_q <= write_data;
+        SEL_OBJ_THRESHOLD: obj_threshold_q <= write_data;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign cfg_o.mem_base = {mem_base_q, LineOffsetWidth'(0)};
+  assign cfg_o.mem_mask = {mem_mask_q, LineOffsetWidth'(0)};
+  assign cfg_o.obj_base = {obj_base_q, ObjWindowOffsetWidth'(0)};
+  assign cfg_o.quota    = quota_q;
+  assign cfg_o.tick_div = tick_div_q;
+
+  // Flush request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= write_bit0 && reg_sel == SEL_CTRL;
+    end
+  end
+
+  assign flush_o = flush_q;
+
+  // Error capture, lowest producer first
+  always_comb begin
+    err_any    = 1'b0;
+    err_first  = err_i[0];
+    err_number = '0;
+    for (int i = NumErrSources - 1; i >= 0; i--) begin
+      if (err_valid_i[i]) begin
+        err_any   = 1'b1;
+        err_first = err_i[i];
+      end
+      err_number = err_number + ErrSumWidth'(err_valid_i[i]);
+    end
+  end
+
+  // A new error in the cycle VALID is cleared is captured, so none is missed
+  assign err_info_clear = write_bit0 && reg_sel == SEL_ERR_INFO;
+  assign err_capture    = err_any & (~err_valid_q | err_info_clear);
+  assign err_valid_d    = err_capture | (err_valid_q & ~err_info_clear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_event_q <= '0;
+    end else begin
+      err_valid_q <= err_valid_d;
+      if (err_capture) begin
+        err_event_q <= err_first;
+      end
+    end
+  end
+
+  // Error count, saturating, cleared by any write with a byte enabled
+  assign err_count_clear = write_en && reg_sel == SEL_ERR_COUNT && |apb_i.pstrb;
+  assign err_count_base = err_count_clear ? '0 : err_count_q;
+  assign err_sum = ErrSumWidth'(err_count_base) + err_number;
+  assign err_count_d     = (err_sum > ErrSumWidth'({ErrCountWidth{1'b1}})) ? '1 :
+      err_sum[ErrCountWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_count_q <= '0;
+    end else begin
+      err_count_q <= err_count_d;
+    end
+  end
+
+  // Interrupt status, a new error wins over a clear in the same cycle
+  assign irq_error_clear = write_bit0 && reg_sel == SEL_IRQ_STATUS;
+  assign irq_error_d = err_any | (irq_error_q & ~irq_error_clear);
+
+  always_comb begin
+    irq_enable_d = irq_enable_q;
+    if (write_en && reg_sel == SEL_IRQ_ENABLE) begin
+      irq_enable_d = write_data[1:0];
+    end
+  end
+
+  // Threshold bits are set by the object engine, which is not connected yet
+  assign thresh_set = '0;
+
+  always_comb begin
+    thresh_clear = '0;
+    if (write_en && reg_sel == SEL_THRESH_PEND) begin
+      thresh_clear[ApbDataWidth*32'(thresh_index)+:ApbDataWidth] = apb_i.pwdata & write_mask;
+    end
+  end
+
+  assign thresh_pend_d = thresh_set | (thresh_pend_q & ~thresh_clear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_error_q         <= 1'b0;
+      irq_enable_q        <= '0;
+      thresh_pend_q       <= '0;
+      irq_error_out_q     <= 1'b0;
+      irq_threshold_out_q <= 1'b0;
+    end else begin
+      irq_error_q         <= irq_error_d;
+      irq_enable_q        <= irq_enable_d;
+      thresh_pend_q       <= thresh_pend_d;
+      irq_error_out_q     <= irq_error_d & irq_enable_d[0];
+      irq_threshold_out_q <= |thresh_pend_d & irq_enable_d[1];
+    end
+  end
+
+  assign irq_error_o     = irq_error_out_q;
+  assign irq_threshold_o = irq_threshold_out_q;
+
+  logic unused_apb;
+  assign unused_apb = ^apb_i.pprot;
+
+`ifndef SYNTHESIS
+  // The disable iff of every assertion samples the reset as data
+  /* verilator lint_off SYNCASYNCNET */
+  logic apb_wait;
+  assign apb_wait = apb_setup | (apb_access & ~apb_o.pready);
+  logic apb_setup_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_setup_q <= 1'b0;
+    end else begin
+      apb_setup_q <= apb_setup;
+    end
+  end
+
+  // APB protocol
+  `ASU_ASSERT_NEVER(ApbEnableWithoutSelect, apb_i.penable && !apb_i.psel)
+  `ASU_ASSERT(ApbSetupThenAccess, apb_setup |=> apb_access)
+  `ASU_ASSERT(ApbAccessAfterSetup, apb_access |-> $past(apb_wait))
+  `ASU_ASSERT(ApbAddrStable, apb_access |-> $stable(apb_i.paddr) && $stable(apb_i.pwrite))
+  `ASU_ASSERT(ApbDataStable, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
+  `ASU_ASSERT(ApbNoWaitState, apb_access && apb_setup_q |-> apb_o.pready)
+  `ASU_ASSERT_NEVER(ApbErrorWithoutReady, apb_o.pslverr && !apb_o.pready)
+  `ASU_ASSERT_KNOWN(ApbReadyKnown, apb_o.pready)
+
+  // Log and control
+  `ASU_ASSERT_NEVER(ErrCountWrap, !err_count_clear && err_count_d < err_count_q)
+  `ASU_ASSERT(FlushPulse, flush_o |=> !flush_o)
+  `ASU_ASSERT(IrqErrorLevel, irq_error_o == (irq_error_q && irq_enable_q[0]))
+  `ASU_ASSERT(IrqThresholdLevel, irq_threshold_o == (|thresh_pend_q && irq_enable_q[1]))
+
+  `ASU_COVER(CoverErrCountSaturated, err_count_q == '1 && err_any)
+  `ASU_COVER(CoverCaptureOnClear, err_info_clear && err_any)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

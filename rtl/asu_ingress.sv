@@ -1,0 +1,403 @@
+// Front end of the core request channel. Every beat is registered first and
+// decoded in the next cycle against the opcode, the object and memory windows,
+// the size and alignment rules and its source's quota. Memory atomics go to the
+// tracker, and everything answered here (ERROR, RETRY) goes through a one-entry
+// response register together with its error-log event. We park the first beat
+// of a 64-bit CAS until its OP_CAS_NEW partner arrives and send the pair as one
+// tracker request.
+
+`include "asu_assert.svh"
+
+module asu_ingress
+  import asu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core requests
+    input  logic      core_req_valid_i,
+    output logic      core_req_ready_o,
+    input  core_req_t core_req_i,
+
+    // Configuration
+    input csr_cfg_t cfg_i,
+
+    // Tracker allocation and release
+    output logic     trk_valid_o,
+    input  logic     trk_ready_i,
+    output trk_req_t trk_req_o,
+    input  logic     src_release_valid_i,
+    input  source_t  src_release_source_i,
+
+    // Direct responses
+    output logic      rsp_valid_o,
+    input  logic      rsp_ready_i,
+    output core_rsp_t rsp_o,
+
+    // Error log
+    output logic       err_valid_o,
+    output err_event_t err_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned WordOffsetWidth = $clog2(WordBytes);
+  localparam int unsigned HalfWidth = DataWidth / 2;
+
+  typedef quota_t [NumSources-1:0] count_array_t;
+
+  // Input register
+  logic         accept_ready_q;
+  logic         beat_valid_d;
+  logic         beat_valid_q;
+  core_req_t    beat_q;
+  logic         beat_done;
+  logic         core_accept;
+
+  // First beat of a 64-bit CAS
+  logic         hold_valid_d;
+  logic         hold_valid_q;
+  addr_t        hold_addr_q;
+  source_t      hold_source_q;
+  tag_t         hold_tag_q;
+  data_t        hold_data_q;
+  logic         hold_set;
+  logic         hold_clear;
+
+  // Response register
+  logic         rsp_valid_d;
+  logic         rsp_valid_q;
+  status_e      rsp_status_q;
+  source_t      rsp_source_q;
+  tag_t         rsp_tag_q;
+  err_code_e    err_code_q;
+  addr_t        err_addr_q;
+  logic         err_valid_q;
+  logic         rsp_free;
+  logic         rsp_load;
+
+  // Per-source tracker entry counts
+  count_array_t count_d;
+  count_array_t count_q;
+  quota_t       quota_limit;
+  logic         over_quota;
+  logic         trk_alloc;
+
+  // Decode results
+  logic         opcode_known;
+  logic         amo_op;
+  logic         mem_op;
+  logic         obj_op;
+  logic         obj_hit;
+  logic         mem_hit;
+  logic         addr_aligned;
+  err_code_e    beat_error;
+  logic         pair_match;
+  logic         pair_break;
+  logic         pair_join;
+  logic         single_beat;
+  logic         single_error;
+  logic         single_hold;
+  logic         single_mem;
+  logic         trk_stall_q;
+  logic         to_tracker;
+  logic         to_retry;
+  logic         to_error;
+  alu_op_e      alu_op;
+
+  // Ready is held low through reset and for one cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_ready_q <= 1'b0;
+    end else begin
+      accept_ready_q <= 1'b1;
+    end
+  end
+
+  assign core_req_ready_o = accept_ready_q & (~beat_valid_q | beat_done);
+  assign core_accept      = core_req_valid_i & core_req_ready_o;
+  assign beat_valid_d     = core_accept | (beat_valid_q & ~beat_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= beat_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (core_accept) begin
+      beat_q <= core_req_i;
+    end
+  end
+
+  // Opcode classes
+  always_comb begin
+    opcode_known = 1'b1;
+    amo_op       = 1'b0;
+    obj_op       = 1'b0;
+    case (beat_q.opcode)
+      OP_AMO_SWAP, OP_AMO_ADD, OP_AMO_XOR, OP_AMO_AND, OP_AMO_OR,
+      OP_AMO_MIN, OP_AMO_MAX, OP_AMO_MINU, OP_AMO_MAXU: begin
+        amo_op = 1'b1;
+      end
+      OP_CAS, OP_CAS_NEW, OP_ARM: begin
+      end
+      OP_OBJ_POST, OP_OBJ_TAKE, OP_OBJ_TRY_TAKE, OP_OBJ_SET,
+      OP_OBJ_CLEAR, OP_OBJ_WAIT, OP_OBJ_ARRIVE, OP_OBJ_READ: begin
+        obj_op = 1'b1;
+      end
+      default: begin
+        opcode_known = 1'b0;
+      end
+    endcase
+  end
+
+  assign mem_op = amo_op | (beat_q.opcode inside {OP_CAS, OP_CAS_NEW, OP_ARM});
+
+  // Windows and alignment
+  assign obj_hit = beat_q.addr[AddrWidth-1:ObjWindowOffsetWidth] ==
+      cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth];
+  assign mem_hit = ((beat_q.addr ^ cfg_i.mem_base) & cfg_i.mem_mask) == '0;
+
+  always_comb begin
+    if (beat_q.size == SIZE_64) begin
+      addr_aligned = beat_q.addr[WordOffsetWidth-1:0] == '0;
+    end else begin
+      addr_aligned = beat_q.addr[WordOffsetWidth-2:0] == '0;
+    end
+  end
+
+  // Checks of a beat on its own, in priority order
+  always_comb begin
+    if (!opcode_known) begin
+      beat_error = ERR_OPCODE;
+    end else if (!obj_hit && !mem_hit) begin
+      beat_error = ERR_ADDR;
+    end else if (obj_hit ? !obj_op : !mem_op) begin
+      beat_error = ERR_WINDOW;
+    end else if (!addr_aligned || (obj_hit && beat_q.size != SIZE_64)) begin
+      beat_error = ERR_ALIGN;
+    end else if (obj_hit || beat_q.opcode == OP_ARM) begin
+      beat_error = ERR_UNSUPPORTED;
+    end else if (beat_q.opcode == OP_CAS_NEW) begin
+      beat_error = ERR_CAS_BEAT;
+    end else begin
+      beat_error = ERR_NONE;
+    end
+  end
+
+  // CAS pairing
+  assign pair_match = beat_q.opcode == OP_CAS_NEW && beat_q.size == SIZE_64 &&
+      beat_q.addr == hold_addr_q && beat_q.source == hold_source_q && beat_q.tag == hold_tag_q;
+
+  assign pair_break = beat_valid_q & hold_valid_q & ~pair_match;
+  assign pair_join = beat_valid_q & hold_valid_q & pair_match;
+  assign single_beat = beat_valid_q & ~hold_valid_q;
+  assign single_error = single_beat & (beat_error != ERR_NONE);
+  assign single_hold  = single_beat & (beat_error == ERR_NONE) &
+      (beat_q.opcode == OP_CAS) & (beat_q.size == SIZE_64);
+  assign single_mem = single_beat & (beat_error == ERR_NONE) & ~single_hold;
+
+  // Quota check, values above NumTrackers act as NumTrackers
+  assign quota_limit = (cfg_i.quota > quota_t'(NumTrackers)) ? quota_t'(NumTrackers) : cfg_i.quota;
+  assign over_quota = count_q[beat_q.source] >= quota_limit;
+
+  // A stalled tracker request stays up even if software rewrites the windows
+  // meanwhile, because its valid must not drop before the handshake.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_stall_q <= 1'b0;
+    end else begin
+      trk_stall_q <= trk_valid_o & ~trk_ready_i;
+    end
+  end
+
+  // Destination of the beat under decode
+  assign to_tracker   = trk_stall_q | ((single_mem | pair_join) & ~over_quota);
+  assign to_retry     = ~trk_stall_q & (single_mem | pair_join) & over_quota;
+  assign to_error     = ~trk_stall_q & (single_error | pair_break);
+
+  assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
+  assign rsp_load     = (to_retry | to_error) & rsp_free;
+  assign trk_alloc    = to_tracker & trk_ready_i;
+
+  // A broken pair answers the held beat only, the new beat stays for the next cycle
+  assign beat_done    = single_hold | trk_alloc | (rsp_load & ~pair_break);
+
+  // Held CAS beat
+  assign hold_set     = single_hold;
+  assign hold_clear   = (pair_break & rsp_free) | (pair_join & beat_done);
+  assign hold_valid_d = hold_set | (hold_valid_q & ~hold_clear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= hold_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_set) begin
+      hold_addr_q   <= beat_q.addr;
+      hold_source_q <= beat_q.source;
+      hold_tag_q    <= beat_q.tag;
+      hold_data_q   <= beat_q.data;
+    end
+  end
+
+  // Tracker request
+  always_comb begin
+    case (beat_q.opcode)
+      OP_AMO_ADD: alu_op = ALU_ADD;
+      OP_AMO_XOR: alu_op = ALU_XOR;
+      OP_AMO_AND: alu_op = ALU_AND;
+      OP_AMO_OR: alu_op = ALU_OR;
+      OP_AMO_MIN: alu_op = ALU_MIN;
+      OP_AMO_MAX: alu_op = ALU_MAX;
+      OP_AMO_MINU: alu_op = ALU_MINU;
+      OP_AMO_MAXU: alu_op = ALU_MAXU;
+      OP_CAS, OP_CAS_NEW: alu_op = ALU_CAS;
+      default: alu_op = ALU_SWAP;
+    endcase
+  end
+
+  always_comb begin
+    trk_req_o        = '0;
+    trk_req_o.kind   = KIND_ATOMIC;
+    trk_req_o.op     = alu_op;
+    trk_req_o.size   = beat_q.size;
+    trk_req_o.line   = beat_q.addr[AddrWidth-1:LineOffsetWidth];
+    trk_req_o.word   = beat_q.addr[LineOffsetWidth-1:WordOffsetWidth];
+    trk_req_o.upper  = beat_q.addr[WordOffsetWidth-1];
+    trk_req_o.arg    = beat_q.arg;
+    trk_req_o.source = beat_q.source;
+    trk_req_o.tag    = beat_q.tag;
+
+    // A 32-bit CAS carries compare and new value in one beat
+    if (hold_valid_q) begin
+      trk_req_o.data    = beat_q.data;
+      trk_req_o.compare = hold_data_q;
+    end else if (beat_q.opcode == OP_CAS) begin
+      trk_req_o.data = {{HalfWidth{beat_q.data[DataWidth-1]}}, beat_q.data[DataWidth-1:HalfWidth]};
+      trk_req_o.compare = {{HalfWidth{beat_q.data[HalfWidth-1]}}, beat_q.data[HalfWidth-1:0]};
+    end else begin
+      trk_req_o.data = beat_q.data;
+    end
+  end
+
+  assign trk_valid_o = to_tracker;
+
+  // Per-source counts
+  always_comb begin
+    count_d = count_q;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      if (trk_alloc && trk_req_o.source == source_t'(s)) begin
+        count_d[s] = count_d[s] + quota_t'(1);
+      end
+      if (src_release_valid_i && src_release_source_i == source_t'(s)) begin
+        count_d[s] = count_d[s] - quota_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  // Direct response and error event
+  assign rsp_valid_d = rsp_load | (rsp_valid_q & ~rsp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_d;
+      err_valid_q <= rsp_load & to_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_load) begin
+      rsp_status_q <= to_retry ? ST_RETRY : ST_ERROR;
+      if (pair_break) begin
+        rsp_source_q <= hold_source_q;
+        rsp_tag_q    <= hold_tag_q;
+        err_code_q   <= ERR_CAS_BEAT;
+        err_addr_q   <= hold_addr_q;
+      end else begin
+        rsp_source_q <= beat_q.source;
+        rsp_tag_q    <= beat_q.tag;
+        err_code_q   <= beat_error;
+        err_addr_q   <= beat_q.addr;
+      end
+    end
+  end
+
+  assign rsp_valid_o  = rsp_valid_q;
+  assign rsp_o.data   = '0;
+  assign rsp_o.status = rsp_status_q;
+  assign rsp_o.source = rsp_source_q;
+  assign rsp_o.tag    = rsp_tag_q;
+
+  assign err_valid_o  = err_valid_q;
+  assign err_o.code   = err_code_q;
+  assign err_o.source = rsp_source_q;
+  assign err_o.tag    = rsp_tag_q;
+  assign err_o.addr   = err_addr_q;
+
+  assign idle_o       = ~beat_valid_q & ~hold_valid_q & ~rsp_valid_q;
+
+  // Object base offset bits and the tick divider are not used here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.obj_base[ObjWindowOffsetWidth-1:0], cfg_i.tick_div};
+
+`ifndef SYNTHESIS
+  // The disable iff of every assertion samples the reset as data
+  /* verilator lint_off SYNCASYNCNET */
+  logic count_over_limit;
+  always_comb begin
+    count_over_limit = 1'b0;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      count_over_limit |= count_q[s] > quota_t'(NumTrackers);
+    end
+  end
+
+  // Channels
+  `ASU_ASSERT_HANDSHAKE(CoreReqStable, core_req_valid_i, core_req_ready_o, core_req_i)
+  `ASU_ASSERT_HANDSHAKE(TrkReqStable, trk_valid_o, trk_ready_i, trk_req_o)
+  `ASU_ASSERT_HANDSHAKE(RspStable, rsp_valid_o, rsp_ready_i, rsp_o)
+  `ASU_ASSERT_KNOWN(CoreReqReadyKnown, core_req_ready_o)
+  `ASU_ASSERT_KNOWN(TrkValidKnown, trk_valid_o)
+  `ASU_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
+  `ASU_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
+  `ASU_ASSERT(TrkReqKnown, trk_valid_o |-> !$isunknown(trk_req_o))
+  `ASU_ASSERT(RspKnown, rsp_valid_o |-> !$isunknown(rsp_o))
+
+  // Decode invariants
+  `ASU_ASSERT(ErrHasResponse, err_valid_o |-> rsp_valid_o && rsp_o.status == ST_ERROR)
+  `ASU_ASSERT_NEVER(OneDestination, to_tracker && (to_retry || to_error))
+  `ASU_ASSERT_NEVER(HoldOverwrite, hold_set && hold_valid_q)
+  `ASU_ASSERT_NEVER(TrkArmSent, trk_valid_o && trk_req_o.kind != KIND_ATOMIC)
+
+  // Quota counts
+  `ASU_ASSERT_NEVER(ReleaseUnderflow, src_release_valid_i && count_q[src_release_source_i] == '0)
+  `ASU_ASSERT_NEVER(CountOverLimit, count_over_limit)
+
+  `ASU_COVER(CoverCasJoined, pair_join && trk_alloc)
+  `ASU_COVER(CoverCasBroken, pair_break && rsp_free)
+  `ASU_COVER(CoverRetry, rsp_load && to_retry)
+  `ASU_COVER(CoverAllocRelease,
+             trk_alloc && src_release_valid_i && src_release_source_i == trk_req_o.source)
+  `ASU_COVER(CoverStallTracker, trk_valid_o && !trk_ready_i && rsp_valid_o)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

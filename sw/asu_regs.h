@@ -1,0 +1,179 @@
+/* Yeppoon-ASU registers and request encodings */
+
+#ifndef ASU_REGS_H
+#define ASU_REGS_H
+
+/* Register offsets on the APB4 port */
+#define ASU_REG_ID              0x000u
+#define ASU_REG_CONFIG          0x004u
+#define ASU_REG_CTRL            0x008u
+#define ASU_REG_STATUS          0x00Cu
+#define ASU_REG_MEM_BASE_LO     0x010u
+#define ASU_REG_MEM_BASE_HI     0x014u
+#define ASU_REG_MEM_MASK_LO     0x018u
+#define ASU_REG_MEM_MASK_HI     0x01Cu
+#define ASU_REG_OBJ_BASE_LO     0x020u
+#define ASU_REG_OBJ_BASE_HI     0x024u
+#define ASU_REG_QUOTA           0x028u
+#define ASU_REG_TICK_DIV        0x02Cu
+#define ASU_REG_PARITY_INJECT   0x030u
+#define ASU_REG_ERR_INFO        0x040u
+#define ASU_REG_ERR_ADDR_LO     0x044u
+#define ASU_REG_ERR_ADDR_HI     0x048u
+#define ASU_REG_ERR_COUNT       0x04Cu
+#define ASU_REG_IRQ_STATUS      0x050u
+#define ASU_REG_IRQ_ENABLE      0x054u
+#define ASU_REG_OBJ_INDEX       0x060u
+#define ASU_REG_OBJ_MODE        0x064u
+#define ASU_REG_OBJ_COUNT       0x068u
+#define ASU_REG_OBJ_LIMIT       0x06Cu
+#define ASU_REG_OBJ_THRESHOLD   0x070u
+#define ASU_REG_OBJ_CMD         0x074u
+#define ASU_REG_THRESH_PEND(k)  (0x100u + 4u * (unsigned)(k))
+#define ASU_THRESH_PEND_REGS    8u
+
+/* ID */
+#define ASU_ID_VALUE            0x41535510u
+
+/* CONFIG */
+#define ASU_CONFIG_TRACKERS_SHIFT       0u
+#define ASU_CONFIG_TRACKERS_MASK        0x000000FFu
+#define ASU_CONFIG_WAITERS_SHIFT        8u
+#define ASU_CONFIG_WAITERS_MASK         0x0000FF00u
+#define ASU_CONFIG_MONITORS_SHIFT       16u
+#define ASU_CONFIG_MONITORS_MASK        0x00FF0000u
+#define ASU_CONFIG_LOG2_OBJECTS_SHIFT   24u
+#define ASU_CONFIG_LOG2_OBJECTS_MASK    0x0F000000u
+#define ASU_CONFIG_LOG2_LINES_SHIFT     28u
+#define ASU_CONFIG_LOG2_LINES_MASK      0xF0000000u
+
+/* CTRL */
+#define ASU_CTRL_FLUSH_SHIFT    0u
+#define ASU_CTRL_FLUSH_MASK     0x00000001u
+
+/* STATUS */
+#define ASU_STATUS_IDLE_SHIFT        0u
+#define ASU_STATUS_IDLE_MASK         0x00000001u
+#define ASU_STATUS_FLUSH_BUSY_SHIFT  1u
+#define ASU_STATUS_FLUSH_BUSY_MASK   0x00000002u
+#define ASU_STATUS_INIT_BUSY_SHIFT   2u
+#define ASU_STATUS_INIT_BUSY_MASK    0x00000004u
+
+/* Windows: the LO registers hold address bits 31:0, the HI registers bits 39:32 */
+#define ASU_MEM_BASE_LO_MASK    0xFFFFFFC0u
+#define ASU_MEM_BASE_HI_MASK    0x000000FFu
+#define ASU_MEM_MASK_LO_MASK    0xFFFFFFC0u
+#define ASU_MEM_MASK_HI_MASK    0x000000FFu
+#define ASU_OBJ_BASE_LO_MASK    0xFFFFF800u
+#define ASU_OBJ_BASE_HI_MASK    0x000000FFu
+#define ASU_OBJ_STRIDE          8u
+#define ASU_OBJ_WINDOW_BYTES    2048u
+
+/* QUOTA, values above 32 act as 32 */
+#define ASU_QUOTA_SHIFT         0u
+#define ASU_QUOTA_MASK          0x0000003Fu
+#define ASU_QUOTA_MAX           32u
+
+/* TICK_DIV */
+#define ASU_TICK_DIV_SHIFT      0u
+#define ASU_TICK_DIV_MASK       0x0000FFFFu
+
+/* PARITY_INJECT */
+#define ASU_PARITY_INJECT_ARM_SHIFT  0u
+#define ASU_PARITY_INJECT_ARM_MASK   0x00000001u
+
+/* ERR_INFO */
+#define ASU_ERR_INFO_VALID_SHIFT     0u
+#define ASU_ERR_INFO_VALID_MASK      0x00000001u
+#define ASU_ERR_INFO_CODE_SHIFT      4u
+#define ASU_ERR_INFO_CODE_MASK       0x000000F0u
+#define ASU_ERR_INFO_SOURCE_SHIFT    8u
+#define ASU_ERR_INFO_SOURCE_MASK     0x00001F00u
+#define ASU_ERR_INFO_TAG_SHIFT       16u
+#define ASU_ERR_INFO_TAG_MASK        0x003F0000u
+
+/* ERR_ADDR_HI */
+#define ASU_ERR_ADDR_HI_MASK    0x000000FFu
+
+/* ERR_COUNT */
+#define ASU_ERR_COUNT_SHIFT     0u
+#define ASU_ERR_COUNT_MASK      0x0000FFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ASU_IRQ_ERROR_SHIFT      0u
+#define ASU_IRQ_ERROR_MASK       0x00000001u
+#define ASU_IRQ_THRESHOLD_SHIFT  1u
+#define ASU_IRQ_THRESHOLD_MASK   0x00000002u
+
+/* OBJ_INDEX */
+#define ASU_OBJ_INDEX_SHIFT     0u
+#define ASU_OBJ_INDEX_MASK      0x000000FFu
+
+/* OBJ_MODE */
+#define ASU_OBJ_MODE_MODE_SHIFT        0u
+#define ASU_OBJ_MODE_MODE_MASK         0x00000003u
+#define ASU_OBJ_MODE_GENERATION_SHIFT  4u
+#define ASU_OBJ_MODE_GENERATION_MASK   0x00000010u
+#define ASU_OBJ_MODE_WAITERS_SHIFT     5u
+#define ASU_OBJ_MODE_WAITERS_MASK      0x00000020u
+
+/* OBJ_CMD */
+#define ASU_OBJ_CMD_READ        1u
+#define ASU_OBJ_CMD_WRITE       2u
+
+/* Object modes */
+#define ASU_MODE_OFF            0u
+#define ASU_MODE_CREDIT         1u
+#define ASU_MODE_FLAG           2u
+#define ASU_MODE_BARRIER        3u
+
+/* Request opcodes */
+#define ASU_OP_AMO_SWAP         0x00u
+#define ASU_OP_AMO_ADD          0x01u
+#define ASU_OP_AMO_XOR          0x02u
+#define ASU_OP_AMO_AND          0x03u
+#define ASU_OP_AMO_OR           0x04u
+#define ASU_OP_AMO_MIN          0x05u
+#define ASU_OP_AMO_MAX          0x06u
+#define ASU_OP_AMO_MINU         0x07u
+#define ASU_OP_AMO_MAXU         0x08u
+#define ASU_OP_CAS              0x09u
+#define ASU_OP_CAS_NEW          0x0Au
+#define ASU_OP_ARM              0x0Bu
+#define ASU_OP_OBJ_POST         0x10u
+#define ASU_OP_OBJ_TAKE         0x11u
+#define ASU_OP_OBJ_TRY_TAKE     0x12u
+#define ASU_OP_OBJ_SET          0x13u
+#define ASU_OP_OBJ_CLEAR        0x14u
+#define ASU_OP_OBJ_WAIT         0x15u
+#define ASU_OP_OBJ_ARRIVE       0x16u
+#define ASU_OP_OBJ_READ         0x17u
+
+/* Request sizes */
+#define ASU_SIZE_32             0u
+#define ASU_SIZE_64             1u
+
+/* Response status */
+#define ASU_ST_OK               0u
+#define ASU_ST_FAIL             1u
+#define ASU_ST_RETRY            2u
+#define ASU_ST_TIMEOUT          3u
+#define ASU_ST_ERROR            4u
+
+/* Error codes in ERR_INFO.CODE */
+#define ASU_ERR_NONE            0x0u
+#define ASU_ERR_ADDR            0x1u
+#define ASU_ERR_ALIGN           0x2u
+#define ASU_ERR_OPCODE          0x3u
+#define ASU_ERR_WINDOW          0x4u
+#define ASU_ERR_CAS_BEAT        0x5u
+#define ASU_ERR_UNSUPPORTED     0x6u
+#define ASU_ERR_OBJ_OFF         0x7u
+#define ASU_ERR_OBJ_MODE        0x8u
+#define ASU_ERR_OBJ_LIMIT       0x9u
+#define ASU_ERR_OBJ_AMOUNT      0xAu
+#define ASU_ERR_PARITY          0xBu
+#define ASU_ERR_RECONFIG        0xCu
+#define ASU_ERR_DOORBELL        0xDu
+
+#endif /* ASU_REGS_H */
