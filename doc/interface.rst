@@ -137,6 +137,10 @@ error code (``err_code_e``), which is logged:
    ``ERR_ALIGN``.
 5. A broken 64-bit compare-and-swap pair (below): ``ERR_CAS_BEAT``.
 
+A request that passes these checks is then checked against its source's
+quota (below). A 64-bit CAS is checked once, when its two beats join, so a
+pair at quota gets one RETRY.
+
 Memory atomics
 ~~~~~~~~~~~~~~
 
@@ -159,6 +163,8 @@ by comparing the two. The status is OK either way.
   value, followed in the very next transfer on the channel by an
   ``OP_CAS_NEW`` beat with the same address, size, source and tag and
   ``data`` = new value. It gets one response.
+* The second beat joins the first only with the same address, size, source
+  and tag. A first beat waits for its partner as long as it takes.
 * If the transfer after a first beat is anything else, the first beat is
   answered ERROR (``ERR_CAS_BEAT``) and the other beat is then handled on its
   own. An ``OP_CAS_NEW`` beat that does not follow a first beat is answered
@@ -176,7 +182,9 @@ Source quota
 Each source may hold at most ``QUOTA`` requests on the atomic path (atomics
 and arms not yet answered, or arms not yet armed). A memory request from a
 source that holds ``QUOTA`` or more is answered RETRY at once and takes
-nothing. RETRY is not logged. The core is expected to send it again later.
+nothing. A request sees the count as it stood at the start of the cycle in
+which it is decoded, so an entry freed in that same cycle counts only for
+later requests. RETRY is not logged. The core is expected to send it again later.
 Object operations do not count against the quota.
 
 Monitor arms
