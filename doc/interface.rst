@@ -179,12 +179,19 @@ ordering holds between different lines. aq and rl ordering stays in the core.
 Source quota
 ~~~~~~~~~~~~
 
-Each source may hold at most ``QUOTA`` requests on the atomic path (atomics
-and arms not yet answered, or arms not yet armed). A memory request from a
-source that holds ``QUOTA`` or more is answered RETRY at once and takes
-nothing. A request sees the count as it stood at the start of the cycle in
-which it is decoded, so an entry freed in that same cycle counts only for
-later requests. RETRY is not logged. The core is expected to send it again later.
+Each source may have at most ``QUOTA`` memory requests in the block. A
+request counts from its acceptance until its response has been transferred
+on the response channel (an arm, once the monitor unit exists, until it is
+armed). Requests answered RETRY or ERROR at decode never count. A memory
+request from a source that already has ``QUOTA`` or more requests counted is
+answered RETRY and has no effect.
+
+The count is exact at the clock edge that accepts the request. For a request
+accepted at edge E it covers the source's earlier requests accepted before E
+whose responses were not transferred at or before E. This holds whenever the
+request is decoded in the cycle after it is accepted, which is always the
+case unless the request channel is stalled by a full tracker. A request that
+waits in ingress is checked with the count of its decode cycle. RETRY is not logged. The core is expected to send it again later.
 Object operations do not count against the quota.
 
 Monitor arms
@@ -535,10 +542,16 @@ is IRQ_STATUS.THRESHOLD and IRQ_ENABLE.THRESHOLD. Both are registered levels.
 Reset
 -----
 
-While ``rst_ni`` is low, and until the internal reset is released two clock
-edges after it rises, no port accepts a transfer: every ready output and every
-valid output is low. A request presented in the first cycle after the
-internal reset ends is accepted and answered normally.
+While ``rst_ni`` is low no port accepts a transfer, and every ready output
+and every valid output is low. The synchronizer releases the internal reset
+at the second rising clock edge after ``rst_ni`` rises, and every ready
+output rises just after the third edge. The first transfer on any port can
+therefore happen at the fourth rising edge, and ``home_rsp_ready_o`` and
+``home_notice_ready_o`` are high in every cycle from then on. A request
+presented from the first cycle after ``rst_ni`` rises is accepted at the
+fourth edge and answered normally. In simulation, ``rst_ni`` must fall once
+(or the clock must run) before the outputs are meaningful, because an
+asynchronous reset that is low from time zero has no edge to act on.
 
 A reset loses every request in flight, every parked request, every armed
 monitor and every owned word without an answer. The home must therefore be

@@ -25,6 +25,8 @@ module asu_resp
     input  logic      alu_valid_i,
     input  core_rsp_t alu_rsp_i,
     output logic      alu_pop_o,
+    output logic      alu_sent_o,
+    output source_t   alu_sent_source_o,
 
     input  logic      sobj_valid_i,
     output logic      sobj_ready_o,
@@ -145,6 +147,7 @@ module asu_resp
   logic           last;
   logic           send;
   logic           out_valid_q;
+  logic           out_alu_q;
   core_rsp_t      out_rsp_q;
   rsp_bits_t      selected;
 
@@ -177,12 +180,14 @@ module asu_resp
     if (!rst_ni) begin
       served_q    <= '0;
       out_valid_q <= 1'b0;
+      out_alu_q   <= 1'b0;
       alu_pop_q   <= 1'b0;
     end else begin
       served_q  <= served_d;
       alu_pop_q <= pop[ProducerAlu];
       if (!out_valid_q || core_rsp_ready_i) begin
         out_valid_q <= send;
+        out_alu_q   <= pop[ProducerAlu];
       end
     end
   end
@@ -193,13 +198,17 @@ module asu_resp
     end
   end
 
-  assign core_rsp_valid_o = out_valid_q;
-  assign core_rsp_o       = out_rsp_q;
-  assign idle_o           = order_empty && !out_valid_q;
+  assign core_rsp_valid_o  = out_valid_q;
+  assign core_rsp_o        = out_rsp_q;
+  assign idle_o            = order_empty && !out_valid_q;
 
   // The credit goes back a cycle after the pop, which is always safe for
   // the tracker and keeps alu_pop_o on a flop.
-  assign alu_pop_o        = alu_pop_q;
+  assign alu_pop_o         = alu_pop_q;
+
+  // An ALU response that leaves the block ends its source's quota charge
+  assign alu_sent_o        = out_valid_q && core_rsp_ready_i && out_alu_q;
+  assign alu_sent_source_o = out_rsp_q.source;
 
   // Assertions
   `ASU_ASSERT_HANDSHAKE(CoreRspStable_A, core_rsp_valid_o, core_rsp_ready_i, core_rsp_o)

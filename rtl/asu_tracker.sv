@@ -15,8 +15,6 @@ module asu_tracker
     input  logic     alloc_valid_i,
     output logic     alloc_ready_o,
     input  trk_req_t alloc_req_i,
-    output logic     src_release_valid_o,
-    output source_t  src_release_source_o,
 
     // Slot lookup in asu_own
     output logic      lookup_valid_o,
@@ -92,8 +90,6 @@ module asu_tracker
   trk_idx_t                     lookup_entry_q;
   logic                         issue_valid_q;
   alu_issue_t                   issue_q;
-  logic                         src_release_valid_q;
-  source_t                      src_release_source_q;
 
   // Allocation
   entry_vec_t                   free_first;
@@ -372,33 +368,31 @@ module asu_tracker
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q             <= '0;
-      head_q              <= '0;
-      tail_q              <= '0;
-      issued_q            <= '0;
-      slot_valid_q        <= '0;
-      reserved_q          <= '0;
-      credits_q           <= credit_t'(AluRspDepth);
-      alloc_ready_q       <= 1'b0;
-      lookup_valid_q      <= 1'b0;
-      issue_valid_q       <= 1'b0;
-      src_release_valid_q <= 1'b0;
+      valid_q        <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      issued_q       <= '0;
+      slot_valid_q   <= '0;
+      reserved_q     <= '0;
+      credits_q      <= credit_t'(AluRspDepth);
+      alloc_ready_q  <= 1'b0;
+      lookup_valid_q <= 1'b0;
+      issue_valid_q  <= 1'b0;
     end else begin
-      valid_q             <= valid_d;
-      head_q              <= head_d;
-      tail_q              <= tail_d;
-      issued_q            <= issued_d;
-      slot_valid_q        <= slot_valid_d;
-      reserved_q          <= reserved_d;
-      credits_q           <= credits_d;
-      alloc_ready_q       <= ~&valid_d;
-      lookup_valid_q      <= lookup_any;
-      issue_valid_q       <= issue_any;
-      src_release_valid_q <= done_valid_i;
+      valid_q        <= valid_d;
+      head_q         <= head_d;
+      tail_q         <= tail_d;
+      issued_q       <= issued_d;
+      slot_valid_q   <= slot_valid_d;
+      reserved_q     <= reserved_d;
+      credits_q      <= credits_d;
+      alloc_ready_q  <= ~&valid_d;
+      lookup_valid_q <= lookup_any;
+      issue_valid_q  <= issue_any;
     end
   end
 
-  // We load the issue, lookup and release payloads every cycle to save the enable
+  // We load the issue and lookup payloads every cycle to save the enable
   // muxes. They are zero or stale while their valid is low.
   always_ff @(posedge clk_i) begin
     slot_q <= slot_d;
@@ -410,11 +404,10 @@ module asu_tracker
         next_q[i] <= alloc_index;
       end
     end
-    lookup_line_q        <= lookup_line;
-    lookup_word_q        <= lookup_word;
-    lookup_entry_q       <= entry_index(lookup_grant);
-    issue_q              <= issue_payload;
-    src_release_source_q <= req_q[done_entry_i].source;
+    lookup_line_q  <= lookup_line;
+    lookup_word_q  <= lookup_word;
+    lookup_entry_q <= entry_index(lookup_grant);
+    issue_q        <= issue_payload;
   end
 
   // Slots held by unissued entries
@@ -428,16 +421,14 @@ module asu_tracker
     end
   end
 
-  assign alloc_ready_o        = alloc_ready_q;
-  assign lookup_valid_o       = lookup_valid_q;
-  assign lookup_line_o        = lookup_line_q;
-  assign lookup_word_o        = lookup_word_q;
-  assign lookup_entry_o       = lookup_entry_q;
-  assign issue_valid_o        = issue_valid_q;
-  assign issue_o              = issue_q;
-  assign src_release_valid_o  = src_release_valid_q;
-  assign src_release_source_o = src_release_source_q;
-  assign idle_o               = ~|valid_q & ~src_release_valid_q;
+  assign alloc_ready_o  = alloc_ready_q;
+  assign lookup_valid_o = lookup_valid_q;
+  assign lookup_line_o  = lookup_line_q;
+  assign lookup_word_o  = lookup_word_q;
+  assign lookup_entry_o = lookup_entry_q;
+  assign issue_valid_o  = issue_valid_q;
+  assign issue_o        = issue_q;
+  assign idle_o         = ~|valid_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -496,13 +487,11 @@ module asu_tracker
   `ASU_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
   `ASU_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
   `ASU_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
-  `ASU_ASSERT_KNOWN(ReleaseValidKnown, src_release_valid_o)
   `ASU_ASSERT_KNOWN(SlotHeldKnown, slot_held_o)
   `ASU_ASSERT_KNOWN(IdleKnown, idle_o)
   `ASU_ASSERT(IssueKnown, issue_valid_o |-> !$isunknown(issue_o))
   `ASU_ASSERT(LookupKnown, lookup_valid_o |-> !$isunknown({lookup_line_o, lookup_word_o,
                                                            lookup_entry_o}))
-  `ASU_ASSERT(ReleaseKnown, src_release_valid_o |-> !$isunknown(src_release_source_o))
 
   `ASU_ASSERT_HANDSHAKE(AllocHandshake, alloc_valid_i, alloc_ready_o, alloc_req_i)
 

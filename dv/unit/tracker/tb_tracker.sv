@@ -41,8 +41,6 @@ module tb_tracker;
       .alloc_valid_i       (alloc_valid),
       .alloc_ready_o       (alloc_ready),
       .alloc_req_i         (alloc_req),
-      .src_release_valid_o (src_release_valid),
-      .src_release_source_o(src_release_source),
       .lookup_valid_o      (lookup_valid),
       .lookup_line_o       (lookup_line),
       .lookup_word_o       (lookup_word),
@@ -122,6 +120,18 @@ module tb_tracker;
       .evict_count_o     (own_evicts),
       .release_count_o   (own_releases)
   );
+
+  // Each finished entry ends its source's charge in the cycle it is freed
+  source_t entry_source[NumTrackers];
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      entry_source[issue.entry] <= issue.source;
+    end
+  end
+
+  assign src_release_valid  = done_valid;
+  assign src_release_source = entry_source[done_entry];
 
   tb_tracker_alu u_alu (
       .clk_i         (clk),
