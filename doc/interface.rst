@@ -165,9 +165,13 @@ by comparing the two. The status is OK either way.
   ``data`` = new value. It gets one response.
 * The second beat joins the first only with the same address, size, source
   and tag. A first beat waits for its partner as long as it takes.
+* The checks of the decode list apply to the pair as a whole, with the first
+  beat's opcode, address and size, once both beats have arrived. A pair that
+  fails a check gets one ERROR with that check's code, and nothing else.
 * If the transfer after a first beat is anything else, the first beat is
-  answered ERROR (``ERR_CAS_BEAT``) and the other beat is then handled on its
-  own. An ``OP_CAS_NEW`` beat that does not follow a first beat is answered
+  answered ERROR and the other beat is then handled on its own. The code is
+  the first failing check of the first beat, or ``ERR_CAS_BEAT`` when it
+  passed them. An ``OP_CAS_NEW`` beat that does not follow a first beat is answered
   ERROR (``ERR_CAS_BEAT``).
 
 Atomics and monitor arms to one line complete in their arrival order at the

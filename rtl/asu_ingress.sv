@@ -61,6 +61,7 @@ module asu_ingress
   source_t      hold_source_q;
   tag_t         hold_tag_q;
   data_t        hold_data_q;
+  err_code_e    hold_error_q;
   logic         hold_set;
   logic         hold_clear;
 
@@ -95,6 +96,8 @@ module asu_ingress
   logic         pair_match;
   logic         pair_break;
   logic         pair_join;
+  logic         pair_good;
+  logic         pair_bad;
   logic         single_beat;
   logic         single_error;
   logic         single_hold;
@@ -195,10 +198,13 @@ module asu_ingress
   assign pair_break = beat_valid_q & hold_valid_q & ~pair_match;
   assign pair_join = beat_valid_q & hold_valid_q & pair_match;
   assign single_beat = beat_valid_q & ~hold_valid_q;
-  assign single_error = single_beat & (beat_error != ERR_NONE);
-  assign single_hold  = single_beat & (beat_error == ERR_NONE) &
-      (beat_q.opcode == OP_CAS) & (beat_q.size == SIZE_64);
+  // A first CAS beat is held even when it fails a check, so the pair gets one
+  // answer with the first failing check once its second beat arrives.
+  assign single_hold = single_beat & (beat_q.opcode == OP_CAS) & (beat_q.size == SIZE_64);
+  assign single_error = single_beat & (beat_error != ERR_NONE) & ~single_hold;
   assign single_mem = single_beat & (beat_error == ERR_NONE) & ~single_hold;
+  assign pair_good = pair_join & (hold_error_q == ERR_NONE);
+  assign pair_bad = pair_join & (hold_error_q != ERR_NONE);
 
   // Quota check, values above NumTrackers act as NumTrackers
   assign quota_limit = (cfg_i.quota > quota_t'(NumTrackers)) ? quota_t'(NumTrackers) : cfg_i.quota;
@@ -215,9 +221,9 @@ module asu_ingress
   end
 
   // Destination of the beat under decode
-  assign to_tracker   = trk_stall_q | ((single_mem | pair_join) & ~over_quota);
-  assign to_retry     = ~trk_stall_q & (single_mem | pair_join) & over_quota;
-  assign to_error     = ~trk_stall_q & (single_error | pair_break);
+  assign to_tracker   = trk_stall_q | ((single_mem | pair_good) & ~over_quota);
+  assign to_retry     = ~trk_stall_q & (single_mem | pair_good) & over_quota;
+  assign to_error     = ~trk_stall_q & (single_error | pair_break | pair_bad);
 
   assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
   assign rsp_load     = (to_retry | to_error) & rsp_free;
@@ -245,6 +251,7 @@ module asu_ingress
       hold_source_q <= beat_q.source;
       hold_tag_q    <= beat_q.tag;
       hold_data_q   <= beat_q.data;
+      hold_error_q  <= beat_error;
     end
   end
 
@@ -327,10 +334,10 @@ module asu_ingress
   always_ff @(posedge clk_i) begin
     if (rsp_load) begin
       rsp_status_q <= to_retry ? ST_RETRY : ST_ERROR;
-      if (pair_break) begin
+      if (pair_break || pair_bad) begin
         rsp_source_q <= hold_source_q;
         rsp_tag_q    <= hold_tag_q;
-        err_code_q   <= ERR_CAS_BEAT;
+        err_code_q   <= (hold_error_q == ERR_NONE) ? ERR_CAS_BEAT : hold_error_q;
         err_addr_q   <= hold_addr_q;
       end else begin
         rsp_source_q <= beat_q.source;

@@ -104,6 +104,7 @@ module tb_ingress;
   // Reference model state
   bit           ref_hold_valid;
   core_req_t    ref_hold;
+  err_code_e    ref_hold_code;
   count_array_t count_now;
   count_array_t count_prev;
   csr_cfg_t     cfg_prev;
@@ -192,30 +193,38 @@ module tb_ingress;
     e.outcome = OUT_NONE;
     while (beat_log.size() != 0) begin
       b = beat_log[0];
+      // A pair is answered once, with the first beat's own check first
       if (ref_hold_valid) begin
         ref_hold_valid = 1'b0;
         if (b.opcode == OP_CAS_NEW && b.size == SIZE_64 && b.addr == ref_hold.addr &&
             b.source == ref_hold.source && b.tag == ref_hold.tag) begin
           void'(beat_log.pop_front());
+          if (ref_hold_code != ERR_NONE) begin
+            e.outcome = OUT_ERROR;
+            e.code    = ref_hold_code;
+            e.beat    = ref_hold;
+            return e;
+          end
           return ref_memory(b, ref_hold, 1'b1, c, counts);
         end
         e.outcome = OUT_ERROR;
-        e.code    = ERR_CAS_BEAT;
+        e.code    = (ref_hold_code != ERR_NONE) ? ref_hold_code : ERR_CAS_BEAT;
         e.beat    = ref_hold;
         return e;
       end
       void'(beat_log.pop_front());
       code = ref_single(b, c);
+      if (b.opcode == OP_CAS && b.size == SIZE_64) begin
+        ref_hold_valid = 1'b1;
+        ref_hold       = b;
+        ref_hold_code  = code;
+        continue;
+      end
       if (code != ERR_NONE) begin
         e.outcome = OUT_ERROR;
         e.code    = code;
         e.beat    = b;
         return e;
-      end
-      if (b.opcode == OP_CAS && b.size == SIZE_64) begin
-        ref_hold_valid = 1'b1;
-        ref_hold       = b;
-        continue;
       end
       return ref_memory(b, b, 1'b0, c, counts);
     end
@@ -604,7 +613,9 @@ module tb_ingress;
                     ERR_ALIGN);
     end
     for (int op = int'(OP_AMO_SWAP); op <= int'(OP_ARM); op++) begin
-      expect_single("memory op in object window", make_beat(5'(op), SIZE_64, ObjBase + 40'h8),
+      // A 64-bit first CAS beat waits for its partner, so the single-beat check uses 32 bits
+      expect_single("memory op in object window",
+                    make_beat(5'(op), (op == int'(OP_CAS)) ? SIZE_32 : SIZE_64, ObjBase + 40'h8),
                     OUT_ERROR, ERR_WINDOW);
     end
 
