@@ -42,7 +42,7 @@ need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 LINT_TARGETS  := $(addprefix lint-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 
-.PHONY: all lint lint-waivers $(LINT_TARGETS) test elab synth model rumur $(MODEL_TARGETS) clean
+.PHONY: all lint lint-waivers $(LINT_TARGETS) test elab synth mutants model rumur $(MODEL_TARGETS) clean
 
 all: lint test elab
 
@@ -141,6 +141,13 @@ synth:
 	@macro_lib=$$($(FLOW) -s print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: *//p'); \
 	  python3 syn/synth_report.py $(FLOW_REPORT)/synth_stat.txt $(FLOW_WORK)/timing.rpt $$macro_lib \
 	  | tee $(FLOW_WORK)/summary.txt
+
+# Mutants: deliberate test bugs applied to copies of the tree
+
+mutants:
+	@$(call need,python3)
+	@$(call need,verilator)
+	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC)
 
 # Protocol models, outside CI
 

@@ -81,7 +81,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
+
+    global WORK
+    WORK = Path(args.work).resolve()
 
     rows = read_table(Path(args.table))
     if not rows:
