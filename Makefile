@@ -147,6 +147,7 @@ synth:
 mutants:
 	@$(call need,python3)
 	@$(call need,verilator)
+	@$(call need,eqy)
 	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC)
 
 # Protocol models, outside CI

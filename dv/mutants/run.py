@@ -36,7 +36,7 @@ def run_mutant(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(ROOT / folder, copy / folder,
                         ignore=shutil.ignore_patterns("mutants"))
 
@@ -74,7 +74,25 @@ def run_mutant(row):
     (copy / "sim.log").write_text(log)
     passed = (sim.returncode == 0 and "TEST PASSED" in log and "TEST FAILED" not in log
               and "%Error" not in log and "Assertion failed" not in log)
-    return name, "SURVIVED" if passed else "KILLED", ""
+    if not passed:
+        return name, "KILLED", ""
+    return name, prove_equivalent(row, copy), ""
+
+
+def prove_equivalent(row, copy):
+    """A survivor with an eqy script is checked against the unchanged file."""
+    script = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+    if not script.exists():
+        return "SURVIVED"
+    work = copy / "eqy"
+    work.mkdir()
+    shutil.copy(ROOT / row["file"], work / "gold.sv")
+    shutil.copy(copy / row["file"], work / "gate.sv")
+    shutil.copy(script, work / "proof.eqy")
+    proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True)
+    (work / "eqy.log").write_text(proof.stdout + proof.stderr)
+    proved = proof.returncode == 0 and "DONE (PASS" in proof.stdout + proof.stderr
+    return "EQUIVALENT" if proved else "SURVIVED"
 
 
 def main():
@@ -100,14 +118,15 @@ def main():
     killed = failed = 0
     for (name, verdict, _), row in zip(results, rows):
         note = ""
-        if verdict == "KILLED":
+        if verdict in ("KILLED", "EQUIVALENT"):
             killed += 1
         elif verdict == "SURVIVED" and name in waived:
             note = f"waived: {waived[name]}"
         else:
             failed += 1
         print(f"{name:4} {row['file']}:{row['line']:5} {row['test']:28} {verdict} {note}")
-    print(f"mutants: {killed} killed, {len(rows) - killed} not killed, {len(waived)} waived")
+    print(f"mutants: {killed} killed or proved equivalent, {len(rows) - killed} not, "
+          f"{len(waived)} waived")
     print(f"{killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported only faults they could show. A second review of the plan added
+R-13 to R-16. Each row gives the failing case, its severity, the fix that
+went into the plan or the specification, and the test or run that covers
+it. The last column says whether that test or run exists and passes today
+(``make test`` or ``make model``).
+
+Severity: critical means memory corruption, a lost wake or a hang. High means
+a wrong result or a missed target in a normal case. Medium means a timing or
+area risk. Recorded means a reading of the requirements rather than a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-1
+     - A core holds line L writable. A core arms on L, the ASU reads it
+       through READ and arms. The core stores in its own cache, no notice is
+       raised and the arm is never woken.
+     - critical
+     - Before answering READ the home downgrades any writable copy to shared,
+       so the next store needs a grant and raises a notice.
+     - ``make model`` (home_msg, no lost wake); top test of an arm against a
+       dirty core copy
+     - model passes; top test waits for the monitor unit
+   * - DR-2
+     - The home grants L and recalls it at once. Blocking issue before the
+       head runs deadlocks, and answering at once livelocks.
+     - critical
+     - Each GRANT lets the operation that asked for it complete before the
+       recall is honoured. Its response place is reserved before ACQUIRE.
+     - ``make model`` (both models); top test ``dr2_recall_after_grant``;
+       own unit test ``dr2_recall``
+     - see the README's results
+   * - DR-3
+     - The ASU evicts L while the home recalls it. The ASU acquires L again
+       and the stale recall waits on the acquiring slot for a grant the home
+       holds back.
+     - critical
+     - GRANT, READ_DATA and RECALL share one ordered channel. A recall for an
+       absent or acquiring line is stale and answered at once without data.
+     - ``make model`` (home_msg, both crossing orders); top test
+       ``dr3_release_crossing``; own unit tests ``dr3_early``, ``dr3_late``
+     - see the README's results
+   * - DR-4
+     - Two takes park on a credit object. A post of one pops the first, and
+       the walker follows its next pointer and wakes the second as well.
+     - critical
+     - Segments carry head and tail pointers, and a single pop is a segment
+       of one entry.
+     - top test posting one credit to an object with two parked takes
+     - not built yet (waiter pool)
+   * - DR-5
+     - An AMO on word 0 issues, then an AMO on word 1 of the same line
+       releases the line with the old word 0, and the first result is lost.
+     - high
+     - A word switch waits until nothing is in flight on the slot, then
+       releases the written-back word.
+     - ``make model`` (home_pipe); top test ``words_per_line``; own unit test
+       ``word_switch``
+     - see the README's results
+   * - DR-6
+     - The ASU holds word 0 of L. An arm on word 3 is compared with word 0.
+     - high
+     - Compare-read only when the slot holds the arm's word, otherwise release
+       the line and READ through the home.
+     - ``make model`` (home_msg); top test of an arm on another word of an
+       owned line
+     - model passes; top test waits for the monitor unit
+   * - DR-7
+     - A notice clears filter bit b while another source allocates an
+       overflow slot with hash b in the same cycle. Its bit ends clear and its
+       next notice wakes nothing.
+     - critical
+     - The wake takes every slot whose hash is b at the time of the wake, and
+       an allocation in the cycle of the clear sets the bit again.
+     - directed top test of that cycle and an assertion that every valid
+       overflow slot has its filter bit set
+     - not built yet (monitor unit)
+   * - DR-8
+     - A take above the limit parks at the head for ever and fills the pool.
+       A barrier with limit zero never releases.
+     - high
+     - A take of zero or above the limit is ERROR. A credit or barrier limit
+       of zero is refused at configuration.
+     - directed error tests
+     - not built yet (object engine)
+   * - DR-9
+     - The next head's slot lookup is registered before issue, so a chain
+       issues every third cycle.
+     - high
+     - The successor inherits the slot index and is chosen in its
+       predecessor's issue cycle.
+     - top test ``amo_hot_line`` (eight cores, one counter, 10,000
+       operations); tracker unit test ``hot_line``
+     - see the README's results
+   * - DR-10
+     - The object compute stage holds the bypass, a 64-to-1 amount mux, an
+       add and the pop gating, about 2.1 ns.
+     - medium
+     - The head waiter's amount and next pointer are read in the registered
+       read stage.
+     - ``make synth`` timing of the object engine
+     - not built yet (object engine)
+   * - DR-11
+     - A barrier that releases seven cores wakes the last one at about cycle
+       13.
+     - recorded
+     - The 10-cycle figure applies to the first waiter of an event with the
+       unit otherwise idle. Later waiters follow at one per cycle.
+     - wake-latency measurement with first and last waiter reported
+     - not built yet
+   * - DR-12
+     - The reduced pnr instance is still over 40,000 cells and the platform
+       has no 64-deep 128-bit macro.
+     - recorded
+     - The reduced instance keeps fakeram_256x128 with its top address bits
+       tied, and the README states the cell count and run time of the
+       instance that ``make pnr`` runs.
+     - ``make pnr``
+     - not run yet
+   * - R-13
+     - Object records survive reset while the waiter pool is cleared. A
+       stale record pops a pool entry that now belongs to another object.
+     - critical
+     - After reset the engine writes every record as off with an empty list.
+       Core object operations get RETRY, the doorbell port waits and OBJ_CMD
+       waits until the sweep ends (STATUS.INIT_BUSY).
+     - top test that resets with a waiter parked, then uses another object
+       and posts to the old one
+     - not built yet (object engine)
+   * - R-14
+     - Fixed doorbell priority keeps core and APB operations off the object
+       engine while DMA channels retry failing posts, so nothing frees the
+       ring and the shared request channel stalls.
+     - high
+     - At most four doorbell or continuation operations in a row while a core
+       or APB operation waits, then one of those, alternating.
+     - top test with back-to-back failing doorbells and a waiting core take
+       and OBJ_CMD
+     - not built yet (object engine)
+   * - R-15
+     - A second post slips between a post and its continuation pass, sees a
+       bypassed count and is refused at the limit, so credits are lost.
+     - high
+     - A post and all its continuations are one operation for the object.
+       Other operations on that object wait until the last continuation.
+     - top test with two back-to-back posts to an object with two parked
+       takes
+     - not built yet (object engine)
+   * - R-16
+     - Whether a new take may pass a parked waiter is not stated. If it may,
+       a large take at the head starves.
+     - high
+     - When waiters are parked, a new TAKE parks at the tail and a TRY_TAKE
+       answers FAIL, whatever the count. Written into the interface
+       specification and the reference model.
+     - top test with a take of 4 parked and a stream of takes of 1
+     - not built yet (object engine)
