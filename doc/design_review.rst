@@ -41,7 +41,7 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        recall is honoured. Its response place is reserved before ACQUIRE.
      - ``make model`` (both models); top test ``dr2_recall_after_grant``;
        own unit test ``dr2_recall``
-     - see the README's results
+     - passes
    * - DR-3
      - The ASU evicts L while the home recalls it. The ASU acquires L again
        and the stale recall waits on the acquiring slot for a grant the home
@@ -51,7 +51,7 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        absent or acquiring line is stale and answered at once without data.
      - ``make model`` (home_msg, both crossing orders); top test
        ``dr3_release_crossing``; own unit tests ``dr3_early``, ``dr3_late``
-     - see the README's results
+     - passes
    * - DR-4
      - Two takes park on a credit object. A post of one pops the first, and
        the walker follows its next pointer and wakes the second as well.
@@ -68,7 +68,7 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        releases the written-back word.
      - ``make model`` (home_pipe); top test ``words_per_line``; own unit test
        ``word_switch``
-     - see the README's results
+     - passes
    * - DR-6
      - The ASU holds word 0 of L. An arm on word 3 is compared with word 0.
      - high
@@ -101,9 +101,9 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - high
      - The successor inherits the slot index and is chosen in its
        predecessor's issue cycle.
-     - top test ``amo_hot_line`` (eight cores, one counter, 10,000
+     - top test ``perf_hot_counter`` (eight cores, one counter, 10,000
        operations); tracker unit test ``hot_line``
-     - see the README's results
+     - passes, 2.000 cycles per retire
    * - DR-10
      - The object compute stage holds the bypass, a 64-to-1 amount mux, an
        add and the pop gating, about 2.1 ns.

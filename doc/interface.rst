@@ -172,7 +172,8 @@ by comparing the two. The status is OK either way.
   answered ERROR and the other beat is then handled on its own. The code is
   the first failing check of the first beat, or ``ERR_CAS_BEAT`` when it
   passed them. An ``OP_CAS_NEW`` beat that does not follow a first beat is answered
-  ERROR (``ERR_CAS_BEAT``).
+  ERROR with the code of its first failing check, which is ``ERR_CAS_BEAT``
+  when it passes the others.
 
 Atomics and monitor arms to one line complete in their arrival order at the
 request port. The response of each atomic therefore returns the value left by
