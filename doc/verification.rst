@@ -98,9 +98,14 @@ recall, a RECALL_ACK with data after the line came back by RELEASE, and a
 RECALL_ACK without data while the ASU still holds the line. After every
 change it asserts a single writer per line: at most one of the ASU and the
 cores may write, and nobody else holds a copy beside the writer. An ACQUIRE
-sent while the RECALL_ACK that returns the line still waits on the release
-channel is accepted and counted (``home_request_before_recall_ack``),
-because the specification orders only RELEASE before later requests.
+or READ for a line that the ASU still holds is an error, also while a recall
+of it is open.
+
+In every test and every cycle the home also checks the request order of the
+port. No ACQUIRE or READ may be valid for a line while a RELEASE, or a
+RECALL_ACK with data, of the same line is valid on the release channel,
+accepted or not. The request can therefore go out in the cycle after that
+handshake at the earliest.
 
 The home runs in one of two modes.
 
@@ -111,7 +116,7 @@ The home runs in one of two modes.
   edge ``E``, GRANT taken at edge ``E + 24``). The distinct-lines
   measurement checks that every GRANT of the run took exactly 24 cycles.
 
-Three hooks force the cases of the design review:
+Four hooks force the cases of the design review and of the protocol model:
 
 * Recall after grant: a core store is placed ahead of the line's queue due
   0 to 3 cycles after a GRANT, so the RECALL is transferred 1 to 4 cycles
@@ -123,6 +128,14 @@ Three hooks force the cases of the design review:
   channel is seen for one cycle before it is taken.
 * Forced recall: a test names a line and a cycle, and a core store on that
   line is placed ahead of its queue at that cycle.
+* Recall on release: when the RELEASE of a chosen line first shows on the
+  release channel, the home decides a recall of it and places a core store
+  ahead of the line's queue. The RECALL goes out a chosen number of cycles
+  later.
+
+Two knobs slow the channels down. ``rel_hold_cycles`` keeps the release
+channel not ready for the first N cycles of every message on it, and
+``req_stall`` keeps the request channel not ready.
 
 Reference model
 ---------------
@@ -353,6 +366,218 @@ Test plan
        operations.
      - distinct lines target
      - ``METRIC distinct_lines_cycles_per_op``
+   * - ``dr2_recall_before``
+     - Two AMOADDs (1, 2) on one word of a line not held, response channel
+       stalled, recalled 1 to 4 cycles after the GRANT, three times per
+       offset. The RECALL_ACK must come while the channel is stalled, after
+       exactly one GRANT, and carry the GRANT value plus 1, or plus 3 when
+       the second atomic issued before the recall blocked the slot.
+     - DR-2, C-DR2a, C-DR2b
+     - ``home_recall_after_grant_<0..3>`` 3 each
+   * - ``dr2_recall_in_alu``
+     - One AMOADD 1 on a line not held, recalled 1 to 9 cycles after its
+       GRANT, twice per offset, response channel ready. Exactly one GRANT,
+       and the RECALL_ACK carries the GRANT value plus 1.
+     - DR-2, recall of an owned line with an AMO in the ALU
+     - ``home_recall_after_grant_<0..8>`` 2 each
+   * - ``dr2_recall_after_writeback``
+     - Three AMOADDs (1, 2, 4) on one word back to back, recalled 1 to 15
+       cycles after the GRANT. The RECALL_ACK must carry the GRANT value
+       plus 1, 3 or 7, and the model checks that the atomics left over
+       start from the core's store.
+     - DR-2, C-P1
+     - ``recall_after_1_of_3``, ``recall_after_3_of_3``
+   * - ``dr3_release_first``
+     - The line is made least recently used of eight and evicted by a
+       ninth. Its RELEASE is held 5 cycles and a recall arrives meanwhile.
+       One RECALL_ACK without data, after the RELEASE. Run again with the
+       request channel stalled until that ack is taken. The line is then
+       acquired again.
+     - DR-3, C-M3, C-M4
+     - ``home_recall_on_release`` 2, ``home_release_crossed_recall`` 2
+   * - ``dr3_reacquire``
+     - As ``dr3_release_first`` with a 3-cycle hold, and an atomic on the
+       evicted line sent as its RELEASE appears. The RECALL is swept 1 to 8
+       cycles after the RELEASE shows, so it reaches a slot that is
+       acquiring the line again.
+     - DR-3, C-DR3
+     - ``home_recall_on_release`` 8, ``home_acquire_during_recall``
+   * - ``dr3_give_up_same_cycle``
+     - A core store on an owned line, swept 0 to 14 cycles after the request
+       that gives the slot up, for an eviction, a word switch and a forced
+       release (eight lines busy with an AMOADD each and a ninth line
+       behind them, the store on the line granted first). Every RECALL gets
+       one RECALL_ACK, with data or stale.
+     - DR-3, C-P5
+     - ``give_up_<kind>_ack_stale``, ``give_up_<kind>_ack_data``,
+       ``home_recall_at_release_0``
+   * - ``dr3_home_same_cycle``
+     - Eviction with the release channel always ready, core store swept 0
+       to 14 cycles after the ninth line's request.
+     - DR-3, C-P9
+     - ``home_release_taken_as_recall_sent``, ``home_recall_ack_stale``
+   * - ``request_after_release``
+     - AMOADD on word 0, AMOSWAP on word 1, AMOADD on word 0, on 12 lines,
+       every release-channel message held 6 cycles.
+     - C-M2
+     - ``home_word_switch`` 12, ``home_release_held``
+   * - ``request_after_ack``
+     - Two AMOADDs on one word, recalled 1 to 4 cycles after the GRANT,
+       every release-channel message held 6 cycles, so the second atomic
+       acquires the line again behind the held RECALL_ACK.
+     - C-P10
+     - ``request_after_ack_reacquired``
+   * - ``word_switch_in_flight``
+     - AMOADD 5 on word 0, AMOSWAP on word 1, AMOADD 7 on word 0, back to
+       back on 16 lines. The switch RELEASE returns word 0 as the GRANT
+       value plus 5.
+     - DR-5, C-DR5, C-P7
+     - ``home_word_switch`` 16
+   * - ``lookup_at_give_up``
+     - AMOADD on word 0 and word 1 of one line, a core store swept 6 to 22
+       cycles after them. Every RECALL gets one RECALL_ACK.
+     - C-P4
+     - ``home_word_switch``, ``home_recall_ack_data``
+   * - ``release_in_wb_cycle``
+     - Eight lines held with an AMOADD in flight on each, a ninth line sent
+       0 to 8 cycles later. Then an eviction 0 to 6 cycles behind an atomic
+       on the least recently used line. The model checks every returned
+       word.
+     - C-P6
+     - none
+   * - ``tail_selected``
+     - Eight cores on one word, AMOADD 1 at one request per cycle, four in
+       flight per core, response channel ready 60 % of cycles, 200
+       operations.
+     - C-P2
+     - none
+   * - ``issued_tail``
+     - AMOADD on word 1, then 0 to 6 cycles after its GRANT an AMOADD on
+       word 0 and another one a cycle later. Answers in arrival order.
+     - C-P3
+     - ``home_word_switch``
+
+Protocol model cases
+--------------------
+
+The rumur models of the home port (``dv/model``) produced counterexamples
+when one fix or timing rule was switched off, and named the crossings that
+the top-level bench must reach. Each case has its own directed test on a
+fixed seed. Where the crossing depends on the design's latency, which the
+bench cannot see at the ports, the test sweeps the stimulus over every
+alignment. Three cases need the monitor unit and wait for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 22 20
+
+   * - Case
+     - What it shows
+     - Test
+     - Status
+   * - C-DR1
+     - A READ that does not downgrade a dirty core copy loses a wake, because
+       the core stores again silently.
+     - T-DR1
+     - not written yet, waits for the monitor unit
+   * - C-DR2a
+     - A recall answered before the granted operation has issued makes the
+       head acquire again forever.
+     - ``dr2_recall_before``
+     - passes
+   * - C-DR2b
+     - A recall that blocks the head and waits for it deadlocks.
+     - ``dr2_recall_before``
+     - passes
+   * - T-DR2-in-alu
+     - A recall that lands while the granted AMO is in the ALU is answered
+       after its write-back with the new word.
+     - ``dr2_recall_in_alu``
+     - passes
+   * - C-DR3
+     - A stale recall held on a slot that is acquiring the line again
+       deadlocks the line.
+     - ``dr3_reacquire``
+     - passes
+   * - C-DR5
+     - A word switch with the AMO in flight releases the old word.
+     - ``word_switch_in_flight``
+     - passes
+   * - C-DR6
+     - An arm compare-reads the held word instead of its own.
+     - T-DR6
+     - not written yet, waits for the monitor unit
+   * - C-M1
+     - A pending monitor that ignores a notice arriving ahead of READ_DATA
+       loses a wake.
+     - T-notice-before-data
+     - not written yet, waits for the monitor unit
+   * - C-M2
+     - An ACQUIRE served ahead of the waiting RELEASE asks for a line the
+       ASU still owns.
+     - ``request_after_release``
+     - passes
+   * - C-M3
+     - A home that refuses the release channel while its recall is open
+       deadlocks.
+     - ``dr3_release_first``
+     - passes
+   * - C-M4
+     - A stale ack taken ahead of the RELEASE looks like an owner answering
+       without data.
+     - ``dr3_release_first``
+     - passes
+   * - C-P1
+     - A ``slot_ready`` taken from the current flags lets a waiting entry
+       issue in the cycle the slot is given up.
+     - ``dr2_recall_after_writeback``
+     - passes
+   * - C-P2
+     - A request linked behind a tail that is being selected never becomes
+       head.
+     - ``tail_selected``
+     - passes
+   * - C-P3
+     - An issued tail that stays tail leaves two chains on one line.
+     - ``issued_tail``
+     - passes
+   * - C-P4
+     - A lookup acknowledged in a give-up cycle holds a slot that is gone.
+     - ``lookup_at_give_up``
+     - passes
+   * - C-P5
+     - A recall that reaches a slot in its give-up cycle is lost.
+     - ``dr3_give_up_same_cycle``
+     - passes
+   * - C-P6
+     - A release in the write-back cycle carries the word from before the
+       write-back.
+     - ``release_in_wb_cycle``
+     - passes
+   * - C-P7
+     - As C-DR5, at cycle level.
+     - ``word_switch_in_flight``
+     - passes
+   * - C-P8
+     - A successor selected one cycle behind takes a stale operand.
+     - ``perf_hot_counter``
+     - passes
+   * - C-P9
+     - A home that counts only releases taken after the recall cycle
+       expects data from a stale ack.
+     - ``dr3_home_same_cycle``
+     - passes
+   * - C-P10
+     - An ACQUIRE sent while the RECALL_ACK with data waits asks for a line
+       the home still gives to the ASU.
+     - ``request_after_ack``
+     - passes
+
+Note that the statuses describe the ports only. Where a test needs a
+crossing inside the design (a recall in the cycle an operation issues, a
+lookup in a give-up cycle), the sweep makes it very likely but the bench
+cannot confirm it was reached, so those rows pass on values and on the
+absence of a hang.
 
 Throughput measurements
 -----------------------
@@ -411,8 +636,18 @@ test plan names the ones a test must reach.
      - RELEASE taken as the data of an open recall
    * - ``home_acquire_during_recall``
      - ACQUIRE while a recall of the line is open
-   * - ``home_request_before_recall_ack``
-     - request while the RECALL_ACK with data is still pending
+   * - ``home_request_<k>_after_handback``
+     - request taken k edges after the RELEASE or RECALL_ACK with data of
+       its line
+   * - ``home_recall_on_release``
+     - recall-on-release hook fired
+   * - ``home_recall_at_release_<d>``
+     - RECALL transferred d edges after the first cycle of a RELEASE of its
+       line (negative when before)
+   * - ``home_release_taken_as_recall_sent``
+     - RELEASE taken at the edge that transfers the RECALL of its line
+   * - ``home_release_held``
+     - cycle of a release-channel message held by ``rel_hold_cycles``
    * - ``home_recall_after_grant_<k>``
      - recall hook fired, RECALL k + 1 cycles after the GRANT
    * - ``home_crossing_forced``
@@ -421,6 +656,16 @@ test plan names the ones a test must reach.
      - RECALL sent d and RELEASE taken h cycles after the decision
    * - ``home_core_store``
      - caching core store
+   * - ``recall_before_both_issued``
+     - RECALL_ACK of ``dr2_recall_before`` after both atomics
+   * - ``recall_after_<n>_of_3``
+     - RECALL_ACK of ``dr2_recall_after_writeback`` after n of the three
+       atomics
+   * - ``give_up_<kind>_ack_stale``, ``give_up_<kind>_ack_data``
+     - RECALL_ACK in ``dr3_give_up_same_cycle``, kind 0 eviction, 1 word
+       switch, 2 forced release
+   * - ``request_after_ack_reacquired``
+     - second atomic of ``request_after_ack`` took a second GRANT
    * - ``home_read``
      - READ taken
    * - ``home_read_downgrade``

@@ -69,6 +69,14 @@ module tb_home
   bit rel_seen;
   int unsigned rel_hold;
 
+  // Release channel hold, in cycles the current message has waited
+  int unsigned rel_age;
+
+  // Edges of the last RECALL transfer and of the first cycle of the last RELEASE, per line
+  longint unsigned recall_edge[line_t];
+  longint unsigned release_edge[line_t];
+  longint unsigned handback_edge[line_t];
+
   // Statistics for the tests
   int unsigned acquires;
   int unsigned grants;
@@ -81,6 +89,7 @@ module tb_home
   longint unsigned acquire_cycle[NumOwnedLines];
   int unsigned grant_latency_min;
   int unsigned grant_latency_max;
+  data_t returned[line_t];
   line_t last_released_line;
   word_idx_t last_released_word;
   bit last_release_valid;
@@ -108,6 +117,11 @@ module tb_home
     read_id_busy = '0;
     rel_seen = 0;
     rel_hold = 0;
+    rel_age = 0;
+    recall_edge.delete();
+    release_edge.delete();
+    handback_edge.delete();
+    returned.delete();
     acquires = 0;
     grants = 0;
     releases = 0;
@@ -289,12 +303,11 @@ module tb_home
     item_t it;
     int unsigned latency;
 
-    // A request may pass the RECALL_ACK that gives the line back, because the ordering
-    // rule names RELEASE only. The GRANT still waits until the recall is closed.
-    if ((d.asu_owner && !d.recall_open) || (r.kind == HREQ_ACQUIRE && d.asu_acquiring))
+    if (d.asu_owner || (r.kind == HREQ_ACQUIRE && d.asu_acquiring))
       env.error($sformatf("home: %s of line %09h, which the ASU already holds or is acquiring",
                           r.kind.name(), r.line));
-    if (d.asu_owner && d.recall_open) env.hit("home_request_before_recall_ack");
+    if (handback_edge.exists(r.line) && now - handback_edge[r.line] <= 2)
+      env.hit($sformatf("home_request_%0d_after_handback", now - handback_edge[r.line]));
     latency = env.home_fixed ? env.home_latency :
         $urandom_range(env.home_latency_max, env.home_latency_min);
     it.kind = (r.kind == HREQ_ACQUIRE) ? ITEM_ACQUIRE : ITEM_READ;
@@ -341,12 +354,16 @@ module tb_home
         env.error($sformatf("home: RELEASE of line %09h word %0d, granted word %0d", r.line,
                             r.word, d.asu_word));
       mem[wa] = r.data;
+      returned[r.line] = r.data;
+      handback_edge[r.line] = now;
       env.model.epoch_close(r.line, r.word, r.data);
       progress_check(r.line, r.data);
       d.asu_owner = 0;
       if (d.recall_open) begin
         d.recall_data = 1;
         env.hit("home_release_crossed_recall");
+        if (recall_edge.exists(r.line) && recall_edge[r.line] == now)
+          env.hit("home_release_taken_as_recall_sent");
       end
       last_released_line = r.line;
       last_released_word = r.word;
@@ -366,6 +383,8 @@ module tb_home
             env.error($sformatf("home: RECALL_ACK of line %09h word %0d, granted word %0d",
                                 r.line, r.word, d.asu_word));
           mem[wa] = r.data;
+          returned[r.line] = r.data;
+          handback_edge[r.line] = now;
           env.model.epoch_close(r.line, r.word, r.data);
           progress_check(r.line, r.data);
           d.asu_owner = 0;
@@ -457,6 +476,37 @@ module tb_home
     env.hit($sformatf("home_crossing_recall_delay_%0d_hold_%0d", delay, rel_hold));
   endfunction
 
+  // A recall and its core store, decided when a chosen line's RELEASE first shows on the release channel
+  function automatic void release_recall_hook(home_rel_t r);
+    dir_entry_t d = dir_get(r.line);
+    if (env.release_recall_delay < 0 || r.kind != HREL_RELEASE || r.line != env.release_recall_line)
+      return;
+    if (!d.asu_owner || d.recall_open) return;
+    recall(r.line, d, env.release_recall_delay);
+    dir[r.line] = d;
+    add_work(r.line, core_item(ITEM_STORE, 1, '0, 0), 1);
+    env.release_recall_delay = -1;
+    env.hit("home_recall_on_release");
+  endfunction
+
+  // Distance from the first cycle of a RELEASE to a RECALL of its line, in edges
+  function automatic void recall_distance(line_t line);
+    longint signed distance;
+    if (!recall_edge.exists(line) || !release_edge.exists(line)) return;
+    distance = longint'(recall_edge[line]) - longint'(release_edge[line]);
+    if (distance >= -3 && distance <= 8) env.hit($sformatf("home_recall_at_release_%0d", distance));
+  endfunction
+
+  // Request order on the home port. No ACQUIRE or READ may be presented for a line while a
+  // RELEASE or a RECALL_ACK with data of that line is on the release channel.
+  always @(posedge clk_i) begin
+    if (rst_ni && req_valid_i && rel_valid_i && req_i.line == rel_i.line &&
+        (rel_i.kind == HREL_RELEASE || rel_i.has_data))
+      env.error($sformatf("home: %s of line %09h presented while its %s%s waits on the release channel",
+                          req_i.kind.name(), req_i.line, rel_i.kind.name(),
+                          rel_i.kind == HREL_RELEASE ? "" : " with data"));
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     out_t o;
     int unsigned latency;
@@ -483,12 +533,27 @@ module tb_home
           end
           HRSP_RECALL: begin
             env.hit("home_recall_sent");
+            recall_edge[o.msg.line] = now;
+            recall_distance(o.msg.line);
             if (env.model.line_order.exists(o.msg.line)) env.hit("recall_with_line_busy");
           end
           default: ;
         endcase
       end
       if (notice_valid_o && notice_ready_i) void'(notice_out.pop_front());
+
+      if (rel_valid_i && rel_age == 0) begin
+        if (rel_i.kind == HREL_RELEASE) begin
+          release_edge[rel_i.line] = now;
+          recall_distance(rel_i.line);
+        end
+        release_recall_hook(rel_i);
+      end
+      if (rel_valid_i && rel_ready_o) rel_age = 0;
+      else if (rel_valid_i) begin
+        rel_age++;
+        if (env.rel_hold_cycles > 0) env.hit("home_release_held");
+      end
 
       if (rel_seen && rel_hold > 0) rel_hold--;
       if (rel_valid_i && !rel_ready_o && !rel_seen && env.dr3_pct > 0) begin
@@ -511,9 +576,12 @@ module tb_home
       if (rsp_out.size() > 0) rsp_o <= rsp_out[0].msg;
       notice_valid_o <= notice_out.size() > 0;
       if (notice_out.size() > 0) notice_o <= '{line: notice_out[0]};
-      req_ready_o <= env.home_fixed || ($urandom_range(99) < env.home_req_ready_pct);
+      req_ready_o <= !env.req_stall &&
+          (env.home_fixed || ($urandom_range(99) < env.home_req_ready_pct));
       if (env.dr3_pct > 0) begin
         rel_ready_o <= rel_seen && rel_hold == 0 && !(rel_valid_i && rel_ready_o);
+      end else if (env.rel_hold_cycles > 0) begin
+        rel_ready_o <= rel_age >= env.rel_hold_cycles;
       end else begin
         rel_ready_o <= env.home_fixed || ($urandom_range(99) < env.home_rel_ready_pct);
       end

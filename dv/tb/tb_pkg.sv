@@ -754,6 +754,10 @@ package tb_pkg;
     bit grant_progress_check;
     int unsigned dr3_pct;
     bit home_freeze;
+    int unsigned rel_hold_cycles;
+    bit req_stall;
+    line_t release_recall_line;
+    int release_recall_delay;
     line_t recall_requests[$];
     longint unsigned recall_due[$];
 
@@ -806,6 +810,10 @@ package tb_pkg;
       grant_progress_check = 0;
       dr3_pct = 0;
       home_freeze = 0;
+      rel_hold_cycles = 0;
+      req_stall = 0;
+      release_recall_line = '0;
+      release_recall_delay = -1;
       foreach (hold_in_reset[i]) hold_in_reset[i] = 0;
     endfunction
 

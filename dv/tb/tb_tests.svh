@@ -294,6 +294,461 @@
         require_cover($sformatf("home_crossing_recall_delay_%0d_hold_%0d", delay, hold));
   endtask
 
+  // Protocol model cases
+
+  int unsigned directed_count = 0;
+
+  function automatic void send_op(logic [4:0] opcode, line_t line, word_idx_t word, data_t operand);
+    send(opcode, SIZE_64, make_addr(line, word, 1'b0), operand, 5'(directed_count % NumSources),
+         6'(directed_count / NumSources % 64));
+    directed_count++;
+  endfunction
+
+  // The caller checks the counter, so a time-out only ends the wait
+  task automatic wait_count(ref int unsigned counter, input int unsigned above,
+                            input int unsigned timeout = 2000);
+    for (int unsigned n = 0; n < timeout && counter <= above; n++) @(posedge clk);
+  endtask
+
+  // The line ends up least recently used among every held line
+  task automatic own_oldest(line_t line);
+    send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+    wait_quiet();
+    for (int i = 0; i < NumOwnedLines - 1; i++) begin
+      send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd1);
+      wait_quiet();
+    end
+  endtask
+
+  // Recall before the granted atomic has answered, a second atomic right behind it
+  task automatic test_dr2_recall_before();
+    line_t line;
+    int unsigned acks;
+    int unsigned grants;
+    longint unsigned start;
+    data_t granted;
+    random_home(8, 100);
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int rep = 0; rep < 3; rep++) begin
+        line = fresh_line();
+        env.rsp_stall = 1;
+        env.dr2_offset = offset;
+        env.dr2_remaining = 1;
+        acks = u_home.recall_acks_data;
+        grants = u_home.grants;
+        send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+        send_op(OP_AMO_ADD, line, 3'd0, 64'd2);
+        start = env.cycle;
+        while (u_home.recall_acks_data == acks && env.cycle - start < 400) @(posedge clk);
+        if (u_home.recall_acks_data != acks + 1) begin
+          env.error($sformatf("recall %0d cycles after the GRANT not answered while responses are stalled",
+                              offset + 1));
+        end else begin
+          if (u_home.grants != grants + 1)
+            env.error($sformatf("%0d GRANTs before the RECALL_ACK", u_home.grants - grants));
+
+          // The second atomic may only have joined the first in the recall's arrival cycle
+          granted = env.model.epochs[line][0].grant;
+          if (u_home.returned[line] == granted + 3) env.hit("recall_before_both_issued");
+          else if (u_home.returned[line] != granted + 1)
+            env.error($sformatf("recall %0d cycles after the GRANT: RECALL_ACK carries %016h on GRANT %016h",
+                                offset + 1, u_home.returned[line], granted));
+        end
+        env.rsp_stall = 0;
+        wait_quiet();
+      end
+    end
+    env.dr2_offset = -1;
+    flush_and_check();
+    for (int offset = 0; offset < 4; offset++)
+      require_cover($sformatf("home_recall_after_grant_%0d", offset), 3);
+  endtask
+
+  // A recall of a line with one atomic in the pipeline, swept over the cycles after its GRANT
+  task automatic test_dr2_recall_in_alu();
+    line_t line;
+    int unsigned acks;
+    int unsigned grants;
+    data_t granted;
+    random_home(8, 100);
+    env.grant_progress_check = 1;
+    for (int offset = 0; offset <= 8; offset++) begin
+      for (int rep = 0; rep < 2; rep++) begin
+        line = fresh_line();
+        env.dr2_offset = offset;
+        env.dr2_remaining = 1;
+        acks = u_home.recall_acks_data;
+        grants = u_home.grants;
+        send_op(OP_AMO_ADD, line, word_idx_t'(rep), 64'd1);
+        wait_quiet();
+        wait_count(u_home.recall_acks_data, acks);
+        if (u_home.recall_acks_data != acks + 1) begin
+          env.error($sformatf("recall %0d cycles after the GRANT: no RECALL_ACK with data", offset + 1));
+          continue;
+        end
+        if (u_home.grants != grants + 1)
+          env.error($sformatf("%0d GRANTs for one atomic", u_home.grants - grants));
+
+        // The atomic was granted the word it added 1 to
+        granted = env.model.epochs[line][0].grant;
+        if (u_home.returned[line] != granted + 1)
+          env.error($sformatf("recall %0d cycles after the GRANT: RECALL_ACK carries %016h, expected %016h",
+                              offset + 1, u_home.returned[line], granted + 1));
+      end
+    end
+    env.dr2_offset = -1;
+    flush_and_check();
+    for (int offset = 0; offset <= 8; offset++)
+      require_cover($sformatf("home_recall_after_grant_%0d", offset), 2);
+  endtask
+
+  // Three atomics on one word, recalled anywhere from the GRANT to past the last write-back
+  task automatic test_dr2_recall_after_writeback();
+    line_t line;
+    int unsigned acks;
+    data_t granted;
+    data_t sums[3] = '{64'd1, 64'd3, 64'd7};
+    bit found;
+    random_home(8, 100);
+    for (int offset = 0; offset <= 14; offset++) begin
+      line = fresh_line();
+      env.dr2_offset = offset;
+      env.dr2_remaining = 1;
+      acks = u_home.recall_acks_data;
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd2);
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd4);
+      wait_quiet();
+      wait_count(u_home.recall_acks_data, acks);
+      if (u_home.recall_acks_data != acks + 1) begin
+        env.error($sformatf("recall %0d cycles after the GRANT: no RECALL_ACK with data", offset + 1));
+        continue;
+      end
+
+      // The ack returns the word after a prefix of the three, in arrival order
+      granted = env.model.epochs[line][0].grant;
+      found = 0;
+      foreach (sums[i]) if (u_home.returned[line] == granted + sums[i]) found = 1;
+      if (!found)
+        env.error($sformatf("recall %0d cycles after the GRANT: RECALL_ACK carries %016h on GRANT %016h",
+                            offset + 1, u_home.returned[line], granted));
+      env.hit($sformatf("recall_after_%0d_of_3", (u_home.returned[line] - granted == 7) ? 3 :
+                        (u_home.returned[line] - granted == 3) ? 2 : 1));
+    end
+    env.dr2_offset = -1;
+    flush_and_check();
+    require_cover("recall_after_1_of_3");
+    require_cover("recall_after_3_of_3");
+  endtask
+
+  // Eviction RELEASE held on the channel while a recall of its line arrives
+  task automatic test_dr3_release_first();
+    line_t line;
+    int unsigned stale;
+    int unsigned releases;
+    random_home(8, 100);
+    for (int pass = 0; pass < 2; pass++) begin
+      line = fresh_line();
+      own_oldest(line);
+      stale = u_home.recall_acks_stale;
+      releases = u_home.releases;
+      env.rel_hold_cycles = 5;
+      env.release_recall_line = line;
+      env.release_recall_delay = 1;
+      env.req_stall = pass;
+      send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd1);
+      wait_count(u_home.recall_acks_stale, stale, 400);
+      if (u_home.recall_acks_stale == stale && pass == 1)
+        $display("note: the eviction RELEASE waits for the request channel");
+      env.req_stall = 0;
+      wait_count(u_home.recall_acks_stale, stale);
+      wait_quiet();
+      env.rel_hold_cycles = 0;
+      if (u_home.recall_acks_stale != stale + 1 || u_home.releases <= releases)
+        env.error($sformatf("pass %0d: %0d stale RECALL_ACKs and %0d RELEASEs for the evicted line",
+                            pass, u_home.recall_acks_stale - stale, u_home.releases - releases));
+
+      // The line comes back with the core's store
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+      wait_quiet();
+    end
+    flush_and_check();
+    require_cover("home_recall_on_release", 2);
+    require_cover("home_release_crossed_recall", 2);
+  endtask
+
+  // Stale recall reaching a slot that is acquiring its line again
+  task automatic test_dr3_reacquire();
+    line_t line;
+    int unsigned stale;
+    longint unsigned start;
+    random_home(8, 100);
+    for (int delay = 1; delay <= 8; delay++) begin
+      line = fresh_line();
+      own_oldest(line);
+      stale = u_home.recall_acks_stale;
+      env.rel_hold_cycles = 3;
+      env.release_recall_line = line;
+      env.release_recall_delay = delay;
+      start = u_home.now;
+      send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd1);
+      for (int n = 0; n < 400 && !(u_home.release_edge.exists(line) && u_home.release_edge[line] >= start); n++)
+        @(posedge clk);
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+      wait_quiet();
+      wait_count(u_home.recall_acks_stale, stale);
+      env.rel_hold_cycles = 0;
+      if (u_home.recall_acks_stale != stale + 1)
+        env.error($sformatf("RECALL %0d cycles after the eviction RELEASE: %0d stale RECALL_ACKs",
+                            delay + 1, u_home.recall_acks_stale - stale));
+    end
+    flush_and_check();
+    require_cover("home_recall_on_release", 8);
+    require_cover("home_acquire_during_recall");
+  endtask
+
+  // RECALL swept around the cycle a slot is given up: eviction, word switch, forced release
+  task automatic test_dr3_give_up_same_cycle();
+    line_t line;
+    line_t busy[$];
+    int unsigned stale;
+    int unsigned data_acks;
+    int unsigned recalls;
+    int unsigned acks;
+    random_home(8, 100);
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int offset = 0; offset <= 14; offset++) begin
+        line = fresh_line();
+        if (kind == 0) own_oldest(line);
+        else if (kind == 1) begin
+          send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+          wait_quiet();
+        end else begin
+          // The oldest grant of eight busy lines is the likely victim
+          busy.delete();
+          busy.push_back(line);
+          for (int i = 1; i < NumOwnedLines; i++) busy.push_back(fresh_line());
+          foreach (busy[i]) begin
+            send_op(OP_AMO_ADD, busy[i], 3'd0, 64'd1);
+            wait_quiet();
+          end
+          foreach (busy[i]) send_op(OP_AMO_ADD, busy[i], 3'd0, 64'd2);
+        end
+        stale = u_home.recall_acks_stale;
+        data_acks = u_home.recall_acks_data;
+        recalls = u_home.recalls;
+        env.recall_requests.push_back(line);
+        env.recall_due.push_back(u_home.now + offset);
+        if (kind == 1) send_op(OP_AMO_SWAP, line, 3'd1, {$urandom, $urandom});
+        else send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd1);
+        wait_quiet();
+        for (int n = 0; n < 400 && !u_home.quiet(); n++) @(posedge clk);
+
+        // A store that finds the line released already needs no recall
+        acks = u_home.recall_acks_stale + u_home.recall_acks_data - stale - data_acks;
+        if (acks != u_home.recalls - recalls)
+          env.error($sformatf("%s, store at +%0d: %0d RECALLs, %0d RECALL_ACKs",
+                              kind == 0 ? "eviction" : kind == 1 ? "word switch" : "forced release", offset, u_home.recalls - recalls, acks));
+        if (u_home.recall_acks_stale != stale) env.hit($sformatf("give_up_%0d_ack_stale", kind));
+        if (u_home.recall_acks_data != data_acks) env.hit($sformatf("give_up_%0d_ack_data", kind));
+      end
+    end
+    flush_and_check();
+    for (int kind = 0; kind < 3; kind++) begin
+      require_cover($sformatf("give_up_%0d_ack_stale", kind));
+      require_cover($sformatf("give_up_%0d_ack_data", kind));
+    end
+    require_cover("home_recall_at_release_0");
+  endtask
+
+  // Home takes the eviction RELEASE in the cycle it sends the RECALL
+  task automatic test_dr3_home_same_cycle();
+    line_t line;
+    int unsigned stale;
+    random_home(8, 100);
+    for (int offset = 0; offset <= 14; offset++) begin
+      line = fresh_line();
+      own_oldest(line);
+      stale = u_home.recall_acks_stale;
+      env.recall_requests.push_back(line);
+      env.recall_due.push_back(u_home.now + offset);
+      send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd1);
+      wait_quiet();
+      for (int n = 0; n < 400 && u_home.quiet() == 0; n++) @(posedge clk);
+    end
+    flush_and_check();
+    require_cover("home_release_taken_as_recall_sent");
+    require_cover("home_recall_ack_stale");
+  endtask
+
+  // Word switch with the RELEASE held on the channel
+  task automatic test_request_after_release();
+    line_t line;
+    random_home(8, 100);
+    env.rel_hold_cycles = 6;
+    for (int i = 0; i < 12; i++) begin
+      line = fresh_line();
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd5);
+      send_op(OP_AMO_SWAP, line, 3'd1, {$urandom, $urandom});
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd7);
+      wait_quiet();
+    end
+    flush_and_check();
+    require_cover("home_word_switch", 12);
+    require_cover("home_release_held");
+  endtask
+
+  // RECALL_ACK with data held on the channel, a second atomic waiting for the line
+  task automatic test_request_after_ack();
+    line_t line;
+    int unsigned acks;
+    int unsigned grants;
+    random_home(8, 100);
+    env.rel_hold_cycles = 6;
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int rep = 0; rep < 3; rep++) begin
+        line = fresh_line();
+        env.dr2_offset = offset;
+        env.dr2_remaining = 1;
+        acks = u_home.recall_acks_data;
+        grants = u_home.grants;
+        send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+        send_op(OP_AMO_ADD, line, 3'd0, 64'd2);
+        wait_quiet();
+        wait_count(u_home.recall_acks_data, acks);
+        if (u_home.recall_acks_data != acks + 1)
+          env.error($sformatf("recall %0d cycles after the GRANT: no RECALL_ACK with data", offset + 1));
+        if (u_home.grants == grants + 2) env.hit("request_after_ack_reacquired");
+      end
+    end
+    env.dr2_offset = -1;
+    flush_and_check();
+    require_cover("request_after_ack_reacquired");
+  endtask
+
+  // Word switch while the first word's atomic is in the ALU
+  task automatic test_word_switch_in_flight();
+    line_t lines[$];
+    random_home(12, 80);
+    for (int i = 0; i < 16; i++) begin
+      lines.push_back(fresh_line());
+      send_op(OP_AMO_ADD, lines[i], 3'd0, 64'd5);
+      send_op(OP_AMO_SWAP, lines[i], 3'd1, {$urandom, $urandom});
+      send_op(OP_AMO_ADD, lines[i], 3'd0, 64'd7);
+      wait_quiet();
+    end
+    flush_and_check();
+
+    // The switch RELEASE returns word 0 with the first ADD applied
+    foreach (lines[i]) begin
+      if (env.model.epochs[lines[i]].size() < 3) begin
+        env.error($sformatf("line %09h had %0d epochs, expected 3", lines[i],
+                            env.model.epochs[lines[i]].size()));
+        continue;
+      end
+      if (env.model.epochs[lines[i]][0].word != 3'd0 ||
+          env.model.epochs[lines[i]][0].returned != env.model.epochs[lines[i]][0].grant + 64'd5)
+        env.error($sformatf("line %09h: switch RELEASE of word %0d carries %016h, GRANT was %016h",
+                            lines[i], env.model.epochs[lines[i]][0].word,
+                            env.model.epochs[lines[i]][0].returned, env.model.epochs[lines[i]][0].grant));
+    end
+    require_cover("home_word_switch", 16);
+  endtask
+
+  // Switch lookup meeting the answer to a recall
+  task automatic test_lookup_at_give_up();
+    line_t line;
+    int unsigned recalls;
+    int unsigned acks;
+    random_home(8, 100);
+    for (int offset = 0; offset <= 16; offset++) begin
+      line = fresh_line();
+      recalls = u_home.recalls;
+      acks = u_home.recall_acks_data + u_home.recall_acks_stale;
+      env.recall_requests.push_back(line);
+      env.recall_due.push_back(u_home.now + 6 + offset);
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd1);
+      send_op(OP_AMO_ADD, line, 3'd1, 64'd1);
+      wait_quiet();
+      for (int n = 0; n < 400 && !u_home.quiet(); n++) @(posedge clk);
+      if (u_home.recall_acks_data + u_home.recall_acks_stale - acks != u_home.recalls - recalls)
+        env.error($sformatf("store at +%0d: %0d RECALLs, %0d RECALL_ACKs", 6 + offset,
+                            u_home.recalls - recalls,
+                            u_home.recall_acks_data + u_home.recall_acks_stale - acks));
+    end
+    flush_and_check();
+    require_cover("home_word_switch");
+    require_cover("home_recall_ack_data");
+  endtask
+
+  // Every slot busy, a ninth line forces a release around a write-back
+  task automatic test_release_in_wb_cycle();
+    line_t lines[$];
+    int unsigned releases;
+    random_home(8, 100);
+    for (int offset = 0; offset <= 8; offset++) begin
+      lines.delete();
+      for (int i = 0; i < NumOwnedLines; i++) begin
+        lines.push_back(fresh_line());
+        send_op(OP_AMO_ADD, lines[i], 3'd0, 64'd1);
+      end
+      wait_quiet();
+      releases = u_home.releases;
+      foreach (lines[i]) send_op(OP_AMO_ADD, lines[i], 3'd0, 64'd2);
+      wait_cycles(offset);
+      send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd4);
+      wait_quiet();
+      if (u_home.releases == releases) env.error($sformatf("ninth line at +%0d released nothing", offset));
+    end
+
+    // Eviction right behind a write-back on the least recently used line
+    for (int offset = 0; offset <= 6; offset++) begin
+      line_t line = fresh_line();
+      own_oldest(line);
+      send_op(OP_AMO_ADD, line, 3'd0, 64'd8);
+      wait_cycles(offset);
+      send_op(OP_AMO_ADD, fresh_line(), 3'd0, 64'd1);
+      wait_quiet();
+    end
+    flush_and_check();
+  endtask
+
+  // Hot word, one request per cycle, with requests landing as their tail is selected
+  task automatic test_tail_selected();
+    random_home(8, 100);
+    use_lines(1, 1);
+    env.op_weight = '{0, 1, 0, 0, 0, 0, 0, 0, 0, 0};
+    env.size64_pct = 100;
+    env.unit_operand = 1;
+    env.max_outstanding = QuotaReset;
+    env.request_rate_pct = 100;
+    env.rsp_ready_pct = 60;
+    run_traffic(25);
+    flush_and_check();
+  endtask
+
+  // Two atomics on word 0 joining an issued atomic on word 1
+  task automatic test_issued_tail();
+    line_t line;
+    int unsigned grants;
+    random_home(8, 100);
+    for (int delay = 0; delay <= 6; delay++) begin
+      for (int rep = 0; rep < 2; rep++) begin
+        line = fresh_line();
+        grants = u_home.grants;
+        send_op(OP_AMO_ADD, line, 3'd1, 64'd1);
+        wait_count(u_home.grants, grants);
+        wait_cycles(delay);
+        send_op(OP_AMO_ADD, line, 3'd0, 64'd2);
+        wait_cycles(1);
+        send_op(OP_AMO_ADD, line, 3'd0, 64'd4);
+        wait_quiet();
+      end
+    end
+    flush_and_check();
+    require_cover("home_word_switch");
+  endtask
+
   // Decode errors in the order of the checks, with their capture
   typedef struct {
     core_req_t beat;
@@ -940,7 +1395,21 @@
     "apb_registers",
     "axi_closed",
     "perf_hot_counter",
-    "perf_distinct_lines"
+    "perf_distinct_lines",
+    "dr2_recall_in_alu",
+    "dr2_recall_after_writeback",
+    "dr3_release_first",
+    "dr3_reacquire",
+    "dr3_give_up_same_cycle",
+    "dr3_home_same_cycle",
+    "request_after_release",
+    "request_after_ack",
+    "word_switch_in_flight",
+    "lookup_at_give_up",
+    "release_in_wb_cycle",
+    "tail_selected",
+    "issued_tail",
+    "dr2_recall_before"
   };
   int selected_test = -1;
   bit test_done = 0;
@@ -1056,6 +1525,90 @@
   initial begin
     wait (selected_test == 18);
     test_perf_distinct_lines();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 19);
+    test_dr2_recall_in_alu();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 20);
+    test_dr2_recall_after_writeback();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 21);
+    test_dr3_release_first();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 22);
+    test_dr3_reacquire();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 23);
+    test_dr3_give_up_same_cycle();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 24);
+    test_dr3_home_same_cycle();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 25);
+    test_request_after_release();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 26);
+    test_request_after_ack();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 27);
+    test_word_switch_in_flight();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 28);
+    test_lookup_at_give_up();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 29);
+    test_release_in_wb_cycle();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 30);
+    test_tail_selected();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 31);
+    test_issued_tail();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 32);
+    test_dr2_recall_before();
     test_done = 1;
   end
 
