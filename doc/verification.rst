@@ -675,6 +675,78 @@ test plan names the ones a test must reach.
    * - ``reset_port_fault``
      - port active in the reset window (see above)
 
+Planned tests for units not built yet
+-------------------------------------
+
+These tests are planned with the object engine, the waiter pool, the monitor
+unit and the doorbell port. Their rules are already in the interface
+specification, and the reference model gets objects, waiters and monitors
+with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it does and checks
+     - Review row or case
+   * - ``obj_reset_sweep``
+     - Park a take on a credit object, reset the block with the home, then
+       configure another object, park a take on it and post to the first
+       object through the doorbell port. Every object must read as off after
+       reset, the post must fail, and the new waiter must stay parked.
+       STATUS.INIT_BUSY, RETRY for core object operations and a waiting
+       OBJ_CMD are checked during the sweep.
+     - R-13
+   * - ``obj_doorbell_starvation``
+     - Sixteen channels post back to back to credit objects at their limit
+       (every beat fails) while a core take and an OBJ_CMD wait. The core
+       take and the OBJ_CMD must complete within the arbitration bound.
+     - R-14
+   * - ``obj_post_continuation``
+     - Limit 2, count 0, two takes of 1 parked, then two doorbell posts of 2
+       back to back. Both posts succeed, both takes wake and the count ends
+       at 2. Repeated with a try-take in place of the second post.
+     - R-15
+   * - ``obj_fifo_no_pass``
+     - A take of 4 parked on a credit object with count 2, then a stream of
+       takes and try-takes of 1 and posts of 1. New takes park behind it,
+       try-takes answer FAIL, and the take of 4 wakes first.
+     - R-16
+   * - ``obj_single_pop``
+     - Two takes parked, one credit posted. Only the first wakes.
+     - DR-4
+   * - ``obj_errors``
+     - Take of 0 and above the limit, configuration with a credit or barrier
+       limit of 0, posts past the limit, operations not allowed in the mode,
+       off objects.
+     - DR-8
+   * - ``barrier_fast_core``
+     - A fast core reaches the next generation's barrier before the slow
+       cores of the last one are woken. It must park in the new generation.
+     - corner case
+   * - ``obj_reconfigure_parked``
+     - Reconfigure an object through APB with waiters parked. Each completes
+       with ERROR, none is lost.
+     - corner case
+   * - ``doorbell_burst_mixed``
+     - A burst whose beats post to several objects, one of them off. The
+       other beats take effect and the burst answers SLVERR.
+     - corner case
+   * - ``arm_notice_same_cycle``
+     - A notice in the cycle an arm reads its expected value, swept over the
+       cycles around the read. The arm is answered at once or woken, never
+       left armed.
+     - corner case, C-M1
+   * - ``overflow_filter_clear``
+     - An overflow allocation in the cycle of a filter hit on the same hash.
+     - DR-7
+   * - ``wake_latency``
+     - Posts and notices with the unit otherwise idle, reporting the first
+       and last waiter's latency as METRIC lines (target 10 cycles for the
+       first).
+     - DR-11
+
 Not covered yet
 ---------------
 
