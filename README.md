@@ -59,7 +59,7 @@ package, installed by `make model` when missing) and the OpenROAD flow in
 | `make mutants` | runs the mutant table of `dv/mutants/` |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
-elab test`. `make test BENCH=top TEST=amo_random` runs one bench or test.
+elab test mutants`. `make test BENCH=top TEST=amo_random` runs one bench or test.
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
 macro `fakeram_256x128`, whose simulation model is in `dv/models/`.
@@ -74,6 +74,8 @@ macro `fakeram_256x128`, whose simulation model is in `dv/models/`.
 | standard-cell area, full instance | at most 40,000 um2 plus the macro | 9,091 um2, 63,475 cells, no macro instantiated yet | `make synth` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +395 ps | `make synth` |
 | protocol models | no error | home_msg 1.8 million states, home_pipe 133,000 states, no error | `make model` |
+| unit and top-level tests | all pass | 122 pass, 1 known issue (below) | `make test` |
+| mutants of the atomic-path units | every one killed, at most two waived | 16 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 
 The synthesis figures are before placement, with ideal clocks and an
 unbuffered reset tree. The worst path runs from the home response port
@@ -92,7 +94,11 @@ through the recall line compare into the tracker's slot registers.
 - `make pnr` does not exist yet, and no layout, gate-level simulation from X
   or reduced pnr configuration has been run.
 - The coverage and formal targets do not exist yet. Only 18 of the 30
-  mutants are drawn, for the atomic-path units.
+  mutants are drawn, for the atomic-path units. Mutant M17 is waived because
+  the THRESH_PEND bits it touches cannot be set until the object engine
+  exists.
+- CI takes about 11 minutes on 8 cores, most of it in the mutant builds,
+  which is above the 10-minute aim.
 - The tracker test `hot_lines_fair` fails and is listed as a known issue
   (xfail). It asks that four hot lines each issue within 8 cycles of being
   ready, and the round robin over entries gives up to 10. The specification
