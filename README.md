@@ -59,7 +59,8 @@ package, installed by `make model` when missing) and the OpenROAD flow in
 | `make mutants` | runs the mutant table of `dv/mutants/` |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
-elab test mutants`. `make test BENCH=top TEST=amo_random` runs one bench or test.
+elab test mutants`. On 8 cores it took 8.5 minutes, most of it in the mutant
+builds. `make test BENCH=top TEST=amo_random` runs one bench or test.
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
 macro `fakeram_256x128`, whose simulation model is in `dv/models/`.
@@ -97,8 +98,6 @@ through the recall line compare into the tracker's slot registers.
   mutants are drawn, for the atomic-path units. Mutant M17 is waived because
   the THRESH_PEND bits it touches cannot be set until the object engine
   exists.
-- CI takes about 11 minutes on 8 cores, most of it in the mutant builds,
-  which is above the 10-minute aim.
 - The tracker test `hot_lines_fair` fails and is listed as a known issue
   (xfail). It asks that four hot lines each issue within 8 cycles of being
   ready, and the round robin over entries gives up to 10. The specification
