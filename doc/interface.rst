@@ -119,9 +119,9 @@ Address decode
 
 Two windows are programmed through APB. The object window is checked first:
 it is hit when ``addr[39:11] == OBJ_BASE[39:11]``. The object at index ``i``
-is at ``OBJ_BASE + 8 * i``, so the object index is ``addr[10:3]`` (the
-reduced instance with 64 objects uses ``addr[8:3]`` and answers ERROR for an
-index of 64 or more). Otherwise the memory window is hit when
+is at ``OBJ_BASE + 8 * i``, so the object index is ``addr[10:3]``. The
+reduced instance with 64 objects keeps the 2 KiB window and answers an index of
+64 or more with ERROR (``ERR_OBJ_OFF``). Otherwise the memory window is hit when
 ``((addr ^ MEM_BASE) & MEM_MASK) == 0``. After reset the memory window holds
 every address, and the object window is the top 2 KiB of the address space.
 
@@ -290,8 +290,11 @@ RETRY and has no effect (a barrier arrival answered RETRY is not counted).
 Parked requests take no tracker entry and do not count against the quota.
 
 When the count passes the threshold upward (count before the operation below
-the threshold, count after at or above it), the object's THRESH_PEND bit is
-set. A threshold of 0 never fires.
+the threshold, count after its increase at or above it), the object's
+THRESH_PEND bit is set. Only POST, SET and ARRIVE, from a core or a doorbell,
+increase a count, and the increase is taken before any take that the post
+frees and before a barrier release clears the count. A threshold of 0 never
+fires.
 
 After reset the engine writes every object record as off with an empty list
 before it accepts any object operation. STATUS.INIT_BUSY is high during this
@@ -306,10 +309,17 @@ operation, alternating between the two. A waiting core object operation is
 therefore served within a bounded number of cycles, whatever the doorbell
 traffic.
 
-Reconfiguring an object (OBJ_CMD WRITE) replaces its record and answers every
-parked waiter of the object with ERROR (``ERR_RECONFIG``). A parity error on
-a record read fails the operation with ERROR (``ERR_PARITY``), turns the object
-off and answers its parked waiters with ERROR.
+Reconfiguring an object (OBJ_CMD WRITE) replaces its record with the
+written mode, count, limit and threshold, generation 0 and an empty list, and
+answers every parked waiter of the object with ERROR. The command is logged
+once with ``ERR_RECONFIG`` (source and tag 0) when it found waiters parked.
+
+A parity error on a record read fails the operation with ERROR
+(``ERR_PARITY``, logged with the operation's source and tag, 0 for a doorbell
+beat or a command), turns the object off and answers its parked waiters with
+ERROR. A doorbell beat that meets it fails as any failed beat, and an OBJ_CMD
+READ loads the off state (every field 0). An OBJ_CMD WRITE does not depend on
+the old record and replaces it without an error.
 
 Responses
 ~~~~~~~~~
@@ -454,14 +464,16 @@ off      beat fails
 A beat applies when ``wstrb[3:0]`` is all ones. A beat with ``wstrb[3:0]``
 all zero is ignored and does not fail. Any other strobe on the low word fails
 the beat. A beat also fails for every case in which the same core operation
-would be answered ERROR. A failed beat is not applied and is logged
-(``ERR_DOORBELL``, source and tag 0). The other beats of the burst still take
-effect.
+would be answered ERROR, and for an object index of ``NumObjects`` or more. A
+failed beat is not applied and is logged (``ERR_DOORBELL``, source and tag 0,
+the beat's address). The other beats of the burst still take effect.
 
 Bursts of type INCR advance by the beat size. FIXED bursts repeat the same
 object. AWSIZE and ARSIZE may be 2 (4 bytes) or 3 (8 bytes). WRAP bursts,
 and any other size, apply no beat and answer SLVERR. A burst whose start
-address is outside the object window applies no beat and answers DECERR.
+address is outside the object window applies no beat and answers DECERR. Each
+such refused burst, read or write, is logged once (``ERR_DOORBELL``, its start
+address).
 An INCR burst cannot leave the 2 KiB-aligned object window without crossing
 a 4 KiB boundary, which AXI forbids.
 
@@ -525,7 +537,9 @@ Offset  Register        Access   Reset        Fields
 ======  ==============  =======  ===========  =================================================
 
 STATUS.IDLE is 1 when no request is in flight on the atomic path, no line is
-held, no home message waits to be sent and no response is queued. To compare
+held, no home message waits to be sent, no object operation, doorbell burst or
+wake is in progress and no response is queued. Parked waiters and armed
+monitors do not count, because they may wait indefinitely. To compare
 memory with the home after traffic, software sets CTRL.FLUSH and waits for
 STATUS.IDLE.
 

@@ -2,18 +2,25 @@
 
 package asu_pkg;
 
-  // Sizes of one instance
-  parameter int unsigned NumTrackers = 32;
-  parameter int unsigned NumOwnedLines = 8;
-  parameter int unsigned NumObjects = 256;
-  parameter int unsigned NumWaiters = 64;
-  parameter int unsigned NumMonitors = 32;
-  parameter int unsigned FilterBits = 1024;
-  parameter int unsigned NumSources = 32;
-
-  // Reduced sizes for the layout run
+  // Sizes of one instance. ASU_REDUCED selects the smaller build that the
+  // layout run takes, with the same macro.
+  parameter int unsigned NumObjectsFull = 256;
+  parameter int unsigned NumMonitorsFull = 32;
   parameter int unsigned NumObjectsReduced = 64;
   parameter int unsigned NumMonitorsReduced = 8;
+
+  parameter int unsigned NumTrackers = 32;
+  parameter int unsigned NumOwnedLines = 8;
+`ifdef ASU_REDUCED
+  parameter int unsigned NumObjects = NumObjectsReduced;
+  parameter int unsigned NumMonitors = NumMonitorsReduced;
+`else
+  parameter int unsigned NumObjects = NumObjectsFull;
+  parameter int unsigned NumMonitors = NumMonitorsFull;
+`endif
+  parameter int unsigned NumWaiters = 64;
+  parameter int unsigned FilterBits = 1024;
+  parameter int unsigned NumSources = 32;
 
   // Core channel widths
   parameter int unsigned AddrWidth = 40;
@@ -40,9 +47,11 @@ package asu_pkg;
   parameter int unsigned HomeIdWidth = 5;
   parameter int unsigned QuotaWidth = TrackerIdxWidth + 1;
 
-  // Object window: one 8-byte doorbell word per object
+  // Object window: one 8-byte doorbell word per object. The window keeps its
+  // full size in the reduced build, and indices past NumObjects are refused.
   parameter int unsigned ObjStrideBytes = 8;
-  parameter int unsigned ObjWindowBytes = NumObjects * ObjStrideBytes;
+  parameter int unsigned ObjWindowBytes = NumObjectsFull * ObjStrideBytes;
+  parameter int unsigned ObjWindowIdxWidth = $clog2(NumObjectsFull);
   parameter int unsigned ObjWindowOffsetWidth = $clog2(ObjWindowBytes);
   parameter int unsigned CountWidth = 32;
 
@@ -108,6 +117,10 @@ package asu_pkg;
   typedef logic [HomeIdWidth-1:0] home_id_t;
   typedef logic [QuotaWidth-1:0] quota_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [ObjWindowIdxWidth-1:0] obj_window_idx_t;
+  typedef logic [WaiterIdxWidth-1:0] waiter_idx_t;
+  typedef logic [MonIdxWidth-1:0] mon_idx_t;
+  typedef logic [FilterIdxWidth-1:0] filter_idx_t;
 
   // Request opcodes, see doc/interface.rst for each operation
   typedef enum logic [4:0] {
@@ -282,6 +295,66 @@ package asu_pkg;
     count_t limit;
     count_t threshold;
   } obj_record_t;
+
+  // Object state as OP_OBJ_READ, a doorbell read and OBJ_CMD READ report it
+  typedef struct packed {
+    obj_mode_e mode;
+    logic generation;
+    logic waiters;
+    count_t count;
+    count_t limit;
+    count_t threshold;
+  } obj_state_t;
+
+  // Core object operation from ingress. The amount is data[31:0] of the beat,
+  // and the flag value of SET and CLEAR follows from the opcode.
+  typedef struct packed {
+    opcode_e op;
+    obj_idx_t obj;
+    count_t amount;
+    source_t source;
+    tag_t tag;
+  } sobj_core_req_t;
+
+  // Doorbell beat from the AXI port: a write acts by mode with data as the
+  // credit amount or flag value, a read returns the object state.
+  typedef struct packed {
+    logic read;
+    obj_idx_t obj;
+    count_t data;
+  } sobj_dbl_req_t;
+
+  typedef struct packed {
+    logic fail;
+    data_t data;
+  } sobj_dbl_rsp_t;
+
+  // OBJ_CMD from the register block. A write replaces the record, with
+  // generation 0, and flushes the object's waiters.
+  typedef struct packed {
+    logic write;
+    obj_idx_t obj;
+    obj_mode_e mode;
+    count_t count;
+    count_t limit;
+    count_t threshold;
+  } obj_cmd_t;
+
+  // Monitors. A handle names an exact monitor, or with overflow set the
+  // overflow slot of a source.
+  parameter int unsigned MonSlotIdxWidth = (MonIdxWidth > SourceWidth) ? MonIdxWidth : SourceWidth;
+
+  typedef struct packed {
+    logic overflow;
+    logic [MonSlotIdxWidth-1:0] index;
+  } mon_handle_t;
+
+  typedef struct packed {
+    line_t line;
+    source_t source;
+    tag_t tag;
+    arg_t timeout;
+  } mon_alloc_t;
 
   // Error log codes
   typedef enum logic [3:0] {

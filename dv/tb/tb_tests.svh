@@ -1612,12 +1612,25 @@
     test_done = 1;
   end
 
+  // Tests of the object engine, the doorbell port and the monitor unit live in their own
+  // files. Each file lists its names and starts its test when selected_name matches.
+  string selected_name = "";
+
+  `include "tb_tests_obj.svh"
+  `include "tb_tests_dma.svh"
+  `include "tb_tests_mon.svh"
+
   task automatic run_test(string name);
+    bit found = 0;
     next_line = {2'b01, 32'($urandom)} & ~34'hff_ffff;
     foreach (test_names[i]) if (test_names[i] == name) selected_test = i;
-    if (selected_test < 0) begin
+    foreach (obj_test_names[i]) if (obj_test_names[i] == name) found = 1;
+    foreach (dma_test_names[i]) if (dma_test_names[i] == name) found = 1;
+    foreach (mon_test_names[i]) if (mon_test_names[i] == name) found = 1;
+    if (selected_test < 0 && !found) begin
       env.error($sformatf("no test named %s", name));
       return;
     end
+    if (found) selected_name = name;
     wait (test_done);
   endtask

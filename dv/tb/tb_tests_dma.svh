@@ -1,0 +1,3 @@
+// Tests of the doorbell port
+
+  string dma_test_names[] = '{""};

@@ -1,0 +1,3 @@
+// Tests of the monitor unit
+
+  string mon_test_names[] = '{""};

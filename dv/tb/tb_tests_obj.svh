@@ -1,0 +1,3 @@
+// Tests of the object engine and waiter pool
+
+  string obj_test_names[] = '{""};
