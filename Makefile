@@ -15,9 +15,11 @@ MACRO       := fakeram_256x128
 MACRO_MODEL := dv/models/$(MACRO).sv
 
 # Shipped builds, each with its top-level parameters (NAME=VALUE) and macros (NAME)
-BUILDS       := full
-PARAMS_full  :=
-DEFINES_full :=
+BUILDS          := full reduced
+PARAMS_full     :=
+DEFINES_full    :=
+PARAMS_reduced  :=
+DEFINES_reduced := ASU_REDUCED
 
 build_options = $(addprefix -G,$(PARAMS_$(1))) $(addprefix -D,$(DEFINES_$(1)))
 
@@ -29,12 +31,15 @@ SIM_OPT ?= -O0
 MODELS        := $(basename $(notdir $(wildcard dv/model/*.m)))
 MODEL_TIMEOUT ?= 300
 
+# Synthesis takes one shipped build, the full one unless SYNTH_BUILD names another
+SYNTH_BUILD ?= full
 FLOW_CONFIG := $(CURDIR)/syn/config.mk
-FLOW_WORK   := $(abspath $(BUILD))/synth
+FLOW_WORK   := $(abspath $(BUILD))/synth-$(SYNTH_BUILD)
 FLOW_RUN    := $(FLOW_WORK)/results/asap7/$(TOP)/base
 FLOW_REPORT := $(FLOW_WORK)/reports/asap7/$(TOP)/base
 FLOW        := env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_WORK) NUM_CORES=$(NPROC)
+  DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_WORK) NUM_CORES=$(NPROC) \
+  VERILOG_DEFINES="$(addprefix -D,$(DEFINES_$(SYNTH_BUILD)))"
 
 need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
@@ -42,7 +47,7 @@ need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 LINT_TARGETS  := $(addprefix lint-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 
-.PHONY: all lint lint-waivers $(LINT_TARGETS) test elab synth mutants model rumur $(MODEL_TARGETS) clean
+.PHONY: all lint lint-waivers $(LINT_TARGETS) test elab $(ELAB_TARGETS) synth mutants model rumur $(MODEL_TARGETS) clean
 
 all: lint test elab
 
@@ -95,31 +100,35 @@ test:
 
 ELAB_LATCHES := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH_* t:$$_DLATCHSR_* t:$$_SR_*
 
-ELAB_SCRIPT := \
+elab_script = \
   read_slang --top $(TOP) -f $(FILELIST) $(MACRO_MODEL) --blackboxed-module $(MACRO) \
-    $(call build_options,full); \
+    $(call build_options,$(1)); \
   hierarchy -check -top $(TOP); \
   proc; \
   flatten; \
   select -assert-none $(ELAB_LATCHES); \
   check -assert; \
-  tee -q -o $(BUILD)/elab/stat.txt stat
+  tee -q -o $(BUILD)/elab/stat-$(1).txt stat
+
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+elab: $(ELAB_TARGETS)
 
 # read_slang turns a latch inferred in always_comb into a feedback loop, which
 # check -assert reports as a logic loop.
-elab:
+$(ELAB_TARGETS): elab-%:
 	@$(call need,yosys)
 	@$(call need_file,$(MACRO_MODEL))
 	@mkdir -p $(BUILD)/elab
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)' >/dev/null || \
-	  { grep -E -i -A4 'warning|error' $(BUILD)/elab/yosys.log >&2; \
-	    echo "error: elaboration checks failed, see $(BUILD)/elab/yosys.log" >&2; exit 1; }
-	@cells=$$(awk '/ cells$$/ && NF == 2 { print $$1; exit }' $(BUILD)/elab/stat.txt); \
-	  test -n "$$cells" || { echo "error: no cell count in $(BUILD)/elab/stat.txt" >&2; exit 1; }; \
-	  echo "elab: $(TOP) read by read_slang from $(FILELIST), $(MACRO) as a black box"; \
-	  echo "elab: hierarchy complete, processes lowered, flattened to $$cells cells"; \
-	  echo 'elab: no latch cell ($(ELAB_LATCHES))'; \
-	  echo "elab: no logic loop, undriven net or input, or multiply driven net (check -assert)"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys-$*.log -p '$(call elab_script,$*)' >/dev/null || \
+	  { grep -E -i -A4 'warning|error' $(BUILD)/elab/yosys-$*.log >&2; \
+	    echo "error: elaboration checks of $* failed, see $(BUILD)/elab/yosys-$*.log" >&2; exit 1; }
+	@cells=$$(awk '/ cells$$/ && NF == 2 { print $$1; exit }' $(BUILD)/elab/stat-$*.txt); \
+	  test -n "$$cells" || { echo "error: no cell count in $(BUILD)/elab/stat-$*.txt" >&2; exit 1; }; \
+	  echo "elab $*: $(TOP) read by read_slang from $(FILELIST), $(MACRO) as a black box"; \
+	  echo "elab $*: hierarchy complete, processes lowered, flattened to $$cells cells"; \
+	  echo 'elab $*: no latch cell ($(ELAB_LATCHES))'; \
+	  echo "elab $*: no logic loop, undriven net or input, or multiply driven net (check -assert)"
 
 # Synthesis on ASAP7, outside CI
 
