@@ -469,8 +469,14 @@ failed beat is not applied and is logged (``ERR_DOORBELL``, source and tag 0,
 the beat's address). The other beats of the burst still take effect.
 
 Bursts of type INCR advance by the beat size. FIXED bursts repeat the same
-object. AWSIZE and ARSIZE may be 2 (4 bytes) or 3 (8 bytes). WRAP bursts,
-and any other size, apply no beat and answer SLVERR. A burst whose start
+object. A 4-byte beat carries its data on the byte lanes of its address, so a
+beat with ``addr[2] == 1`` uses lanes 7 to 4. Its ``wstrb[3:0]`` is then 0 and
+the beat is ignored, which makes an INCR burst of 4-byte beats ring each object
+once with its low word. A read beat of either size returns the whole 64-bit
+state on all lanes.
+
+AWSIZE and ARSIZE may be 2 (4 bytes) or 3 (8 bytes). WRAP bursts, and any
+other size, apply no beat and answer SLVERR. A burst whose start
 address is outside the object window applies no beat and answers DECERR. Each
 such refused burst, read or write, is logged once (``ERR_DOORBELL``, its start
 address).
