@@ -272,10 +272,15 @@ Response data:
   for the arrival that releases the barrier and for the parked arrivals it
   wakes.
 * A wake of a parked TAKE or WAIT returns data 0.
+* TRY_TAKE has no amount check: an amount of 0 takes nothing and answers OK,
+  and an amount above the limit answers FAIL.
+* A READ of an off object is answered ERROR like any other operation on it.
 * READ returns ``count`` in ``data[31:0]``, the generation in ``data[32]``,
   the mode in ``data[34:33]`` and 1 in ``data[35]`` when waiters are parked.
 
-Waiters of one object are served first in, first out. When an object has a
+Waiters of one object are served first in, first out, and the OK wakes of one
+object leave in list order. The ERROR wakes of a flush (reconfiguration or
+parity error) leave in any order. When an object has a
 parked waiter, a new TAKE parks behind it and a TRY_TAKE answers FAIL,
 whatever the count, so a large take at the head is never passed. A post lets
 the head take its amount when the count allows it, then the next, until the
@@ -320,6 +325,11 @@ beat or a command), turns the object off and answers its parked waiters with
 ERROR. A doorbell beat that meets it fails as any failed beat, and an OBJ_CMD
 READ loads the off state (every field 0). An OBJ_CMD WRITE does not depend on
 the old record and replaces it without an error.
+
+Every object operation writes its record back, a READ or a refused operation
+too, so PARITY_INJECT corrupts the record of the next operation of any kind
+that reaches the engine after the write that armed it. The sweep after reset
+does not consume it.
 
 Responses
 ~~~~~~~~~
@@ -480,8 +490,6 @@ other size, apply no beat and answer SLVERR. A burst whose start
 address is outside the object window applies no beat and answers DECERR. Each
 such refused burst, read or write, is logged once (``ERR_DOORBELL``, its start
 address).
-An INCR burst cannot leave the 2 KiB-aligned object window without crossing
-a 4 KiB boundary, which AXI forbids.
 
 The write response is sent after every beat of the burst has been applied or
 has failed. It is SLVERR when any beat failed. Several bursts may be
@@ -489,8 +497,17 @@ outstanding on any IDs. B responses come in the order of the AW requests, and
 R data comes in the order of the AR requests.
 
 A read beat returns the object's state in the format of OP_OBJ_READ with
-RRESP OKAY (SLVERR for WRAP or a bad size, DECERR outside the window, with
-data 0).
+RRESP OKAY. A read beat fails, with SLVERR and data 0, where a core READ would
+get ERROR (an off object, a parity error) and for an index of ``NumObjects`` or
+more. The other beats of the burst are not affected. A refused read burst
+returns ``ARLEN + 1`` beats of data 0 with SLVERR (WRAP or a bad size) or
+DECERR (outside the window). A burst that is both outside the window and of a
+refused type answers DECERR. WLAST and the beat count from AWLEN must agree,
+and the port counts beats by AWLEN.
+
+The 2 KiB window starts at a 2 KiB boundary, so with ``OBJ_BASE[11] = 0`` a
+legal INCR burst can run past the window's end. Each beat past the end fails
+and is logged with its address. No beat wraps to object 0.
 
 Configuration registers
 -----------------------
