@@ -472,7 +472,9 @@ off      beat fails
 =======  ================================================================
 
 A beat applies when ``wstrb[3:0]`` is all ones. A beat with ``wstrb[3:0]``
-all zero is ignored and does not fail. Any other strobe on the low word fails
+all zero is ignored and does not fail, unless it points at an index of
+``NumObjects`` or more or past the window's end (below), which fails it
+whatever its strobes. Any other strobe on the low word fails
 the beat. A beat also fails for every case in which the same core operation
 would be answered ERROR, and for an object index of ``NumObjects`` or more. A
 failed beat is not applied and is logged (``ERR_DOORBELL``, source and tag 0,
