@@ -1,0 +1,707 @@
+// Object engine for the credit, flag and barrier objects, which live in one
+// single-port SRAM. An operation is granted and reads its record, checks
+// parity and looks up the head waiter in the registered read stage, computes,
+// and writes the record back. The port alternates read and write slots, so one
+// operation completes every two cycles. A post that frees more than one waiter
+// queues continuation passes, and no other operation on that object is
+// accepted until the last pass has run.
+
+`include "asu_assert.svh"
+
+module asu_sobj
+  import asu_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input csr_cfg_t cfg_i,
+
+    // Core object operations
+    input  logic           core_valid_i,
+    output logic           core_ready_o,
+    input  sobj_core_req_t core_req_i,
+
+    // Doorbell beats
+    input  logic          dbl_valid_i,
+    output logic          dbl_ready_o,
+    input  sobj_dbl_req_t dbl_req_i,
+    output logic          dbl_rsp_valid_o,
+    output sobj_dbl_rsp_t dbl_rsp_o,
+
+    // OBJ_CMD
+    input  logic       cmd_valid_i,
+    output logic       cmd_ready_o,
+    input  obj_cmd_t   cmd_i,
+    output logic       cmd_done_o,
+    output obj_state_t cmd_state_o,
+
+    // Responses and wakes
+    output logic      rsp_valid_o,
+    input  logic      rsp_ready_i,
+    output core_rsp_t rsp_o,
+    output logic      wake_valid_o,
+    input  logic      wake_ready_i,
+    output core_rsp_t wake_o,
+
+    // Register block
+    input  logic       parity_inject_i,
+    output logic       parity_inject_done_o,
+    output logic       thresh_valid_o,
+    output obj_idx_t   thresh_obj_o,
+    output logic       init_busy_o,
+    output logic       err_valid_o,
+    output err_event_t err_o,
+    output logic       idle_o
+);
+
+  localparam int unsigned RecordWidth = $bits(obj_record_t);
+  localparam int unsigned PayloadWidth = RecordWidth - 2;
+  localparam int unsigned ContDepth = 4;
+  localparam int unsigned RspDepth = 2;
+  localparam int unsigned SegmentDepth = 4;
+  localparam int unsigned ContPtrWidth = $clog2(ContDepth);
+  localparam int unsigned ContCountWidth = $clog2(ContDepth + 1);
+  localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
+  localparam int unsigned SegmentCountWidth = $clog2(SegmentDepth + 1);
+
+  typedef logic [ContPtrWidth-1:0] cont_ptr_t;
+  typedef logic [ContCountWidth-1:0] cont_count_t;
+  typedef logic [RspCountWidth-1:0] rsp_count_t;
+
+  // Two parity bits, one over each half of the record
+  function automatic logic [1:0] record_parity(input logic [PayloadWidth-1:0] payload);
+    return {^payload[PayloadWidth-1:PayloadWidth/2], ^payload[PayloadWidth/2-1:0]};
+  endfunction
+
+  function automatic sobj_op_e core_op(input opcode_e opcode);
+    case (opcode)
+      OP_OBJ_POST:     return SOP_POST;
+      OP_OBJ_TAKE:     return SOP_TAKE;
+      OP_OBJ_TRY_TAKE: return SOP_TRY_TAKE;
+      OP_OBJ_SET:      return SOP_SET;
+      OP_OBJ_CLEAR:    return SOP_CLEAR;
+      OP_OBJ_WAIT:     return SOP_WAIT;
+      OP_OBJ_ARRIVE:   return SOP_ARRIVE;
+      OP_OBJ_READ:     return SOP_READ;
+      default:         return SOP_INVALID;
+    endcase
+  endfunction
+
+  // Reset sweep, one record every other cycle
+  logic     sweep_q;
+  logic     sweep_phase_q;
+  obj_idx_t sweep_idx_q;
+  logic     sweep_write;
+
+  assign sweep_write = sweep_q && !sweep_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q       <= 1'b1;
+      sweep_phase_q <= 1'b0;
+      sweep_idx_q   <= '0;
+    end else if (sweep_q) begin
+      sweep_phase_q <= !sweep_phase_q;
+      if (sweep_write) begin
+        sweep_idx_q <= sweep_idx_q + 1'b1;
+        if (sweep_idx_q == obj_idx_t'(NumObjects - 1)) begin
+          sweep_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign init_busy_o = sweep_q;
+
+  // Pipeline registers
+  logic                                s1_valid_q;
+  sobj_op_t                            s1_op_q;
+  logic                                s2_valid_q;
+  sobj_op_t                            s2_op_q;
+  sobj_pre_t                           s2_pre_q;
+  obj_record_t                         s2_record_q;
+  logic                                s3_valid_q;
+  obj_idx_t                            s3_obj_q;
+  obj_record_t                         s3_record_q;
+  logic                                s3_inject_q;
+  logic                                s3_cont_q;
+
+  // Continuation queue
+  obj_idx_t                            cont_obj_q   [ContDepth];
+  logic        [        ContDepth-1:0] cont_valid_q;
+  cont_ptr_t                           cont_write_q;
+  cont_ptr_t                           cont_read_q;
+  cont_count_t                         cont_count_q;
+  logic                                cont_push;
+  logic                                cont_pop;
+
+  // Room in the response and segment queues
+  rsp_count_t                          rsp_count_q;
+  logic                                rsp_push;
+  logic                                rsp_pop;
+  logic                                rsp_full;
+  logic                                rsp_empty;
+  core_rsp_t                           rsp_in;
+  logic        [SegmentCountWidth-1:0] segment_room;
+
+  // Arbitrate and read
+  logic                                s2_core;
+  sobj_op_t                            core_op_in;
+  sobj_op_t                            dbl_op_in;
+  sobj_op_t                            cmd_op_in;
+  sobj_op_t                            cont_op_in;
+  sobj_op_t                            grant_op;
+  logic                                slot;
+  logic                                segment_ok;
+  logic                                cont_ok;
+  logic                                rsp_ok;
+  logic                                dbl_blocked;
+  logic                                core_blocked;
+  logic                                cmd_blocked;
+  logic                                chain;
+  logic                                chained;
+  logic                                cont_req;
+  logic                                dbl_req;
+  logic                                core_req;
+  logic                                cmd_req;
+  logic                                grant;
+  sobj_src_e                           grant_src;
+
+  function automatic logic cont_blocks(input obj_idx_t obj, input logic [ContDepth-1:0] valid,
+                                       input obj_idx_t queued[ContDepth]);
+    logic blocked;
+    blocked = 1'b0;
+    for (int unsigned k = 0; k < ContDepth; k++) begin
+      blocked |= valid[k] && (queued[k] == obj);
+    end
+    return blocked;
+  endfunction
+
+  always_comb begin
+    core_op_in          = '0;
+    core_op_in.op       = core_op(core_req_i.op);
+    core_op_in.src      = SOBJ_SRC_CORE;
+    core_op_in.obj      = core_req_i.obj;
+    core_op_in.amount   = core_req_i.amount;
+    core_op_in.source   = core_req_i.source;
+    core_op_in.tag      = core_req_i.tag;
+
+    dbl_op_in           = '0;
+    dbl_op_in.op        = dbl_req_i.read ? SOP_DBL_READ : SOP_DBL_WRITE;
+    dbl_op_in.src       = SOBJ_SRC_DBL;
+    dbl_op_in.obj       = dbl_req_i.obj;
+    dbl_op_in.amount    = dbl_req_i.data;
+
+    cmd_op_in           = '0;
+    cmd_op_in.op        = cmd_i.write ? SOP_CMD_WRITE : SOP_CMD_READ;
+    cmd_op_in.src       = SOBJ_SRC_CMD;
+    cmd_op_in.obj       = cmd_i.obj;
+    cmd_op_in.amount    = cmd_i.count;
+    cmd_op_in.mode      = cmd_i.mode;
+    cmd_op_in.limit     = cmd_i.limit;
+    cmd_op_in.threshold = cmd_i.threshold;
+
+    cont_op_in          = '0;
+    cont_op_in.op       = SOP_CONT;
+    cont_op_in.src      = SOBJ_SRC_CONT;
+    cont_op_in.obj      = chain ? s2_op_q.obj : cont_obj_q[cont_read_q];
+  end
+
+  assign s2_core = s2_op_q.src == SOBJ_SRC_CORE;
+
+  // The queue room covers the operation in the compute stage, whose pushes
+  // land before this grant reaches that stage.
+  assign slot = !sweep_q && !s1_valid_q && !s3_valid_q;
+  assign segment_ok = segment_room > SegmentCountWidth'(s2_valid_q);
+  assign cont_ok = (cont_count_t'(ContDepth) - cont_count_q) > cont_count_t'(s2_valid_q);
+  assign rsp_ok = (rsp_count_t'(RspDepth) - rsp_count_q) > rsp_count_t'(s2_valid_q && s2_core);
+
+  assign dbl_blocked = cont_blocks(dbl_req_i.obj, cont_valid_q, cont_obj_q);
+  assign core_blocked = cont_blocks(core_req_i.obj, cont_valid_q, cont_obj_q);
+  assign cmd_blocked = cont_blocks(cmd_i.obj, cont_valid_q, cont_obj_q);
+
+  // A pass whose head fits is followed at once by a continuation pass for
+  // its object. A post gets one even when it turns out to fail or to leave
+  // no credit, and that pass then finds nothing to do.
+  assign chain = s2_valid_q && (s2_pre_q.act == ACT_POST || s2_pre_q.act == ACT_CONT) &&
+      s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_pre_q.head_fits &&
+      segment_ok;
+
+  assign cont_req = chain || ((cont_count_q != '0) && segment_ok);
+  assign dbl_req = dbl_valid_i && !dbl_blocked && segment_ok && cont_ok;
+  assign core_req = core_valid_i && !core_blocked && segment_ok && cont_ok && rsp_ok;
+  assign cmd_req = cmd_valid_i && !cmd_blocked && segment_ok && cont_ok;
+
+  asu_sobj_arb u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .slot_i     (slot),
+      .cont_i     (cont_req),
+      .dbl_i      (dbl_req),
+      .core_i     (core_req),
+      .cmd_i      (cmd_req),
+      .grant_o    (grant),
+      .grant_src_o(grant_src)
+  );
+
+  always_comb begin
+    case (grant_src)
+      SOBJ_SRC_CONT: grant_op = cont_op_in;
+      SOBJ_SRC_DBL:  grant_op = dbl_op_in;
+      SOBJ_SRC_CMD:  grant_op = cmd_op_in;
+      default:       grant_op = core_op_in;
+    endcase
+  end
+
+  assign chained  = grant && (grant_src == SOBJ_SRC_CONT) && chain;
+  assign cont_pop = grant && (grant_src == SOBJ_SRC_CONT) && !chain;
+
+  // Record SRAM
+  logic        [RecordWidth-1:0] ram_wdata;
+  logic        [RecordWidth-1:0] ram_rdata;
+  obj_idx_t                      ram_addr;
+  obj_record_t                   write_record;
+
+  always_comb begin
+    write_record        = s3_record_q;
+    write_record.parity = record_parity(s3_record_q[PayloadWidth-1:0]) ^ {1'b0, s3_inject_q};
+  end
+
+  assign ram_addr  = sweep_write ? sweep_idx_q : (s3_valid_q ? s3_obj_q : grant_op.obj);
+  assign ram_wdata = sweep_write ? '0 : write_record;
+
+  asu_ram_sp #(
+      .Depth(NumObjects),
+      .Width(RecordWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (sweep_write || s3_valid_q || grant),
+      .we_i   (sweep_write || s3_valid_q),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      s1_op_q <= grant_op;
+    end
+  end
+
+  // Registered read. The record written in this cycle is newer than the
+  // SRAM data, and its parity is good unless it carries the injection.
+  obj_record_t sram_record;
+  obj_record_t record;
+  logic        bypass;
+  logic        sram_parity_error;
+  logic        parity_error;
+  logic        squash;
+  logic        accept;
+  count_t      head_amount;
+  waiter_idx_t head_next;
+  sobj_pre_t   pre;
+
+  assign sram_record = obj_record_t'(ram_rdata);
+  assign bypass = s3_valid_q && (s3_obj_q == s1_op_q.obj);
+  assign record = bypass ? s3_record_q : sram_record;
+  assign sram_parity_error = record_parity(sram_record[PayloadWidth-1:0]) != sram_record.parity;
+  assign parity_error = bypass ? s3_inject_q : sram_parity_error;
+
+  // An operation that meets an unfinished post of its object is not
+  // accepted, and its port offers it again.
+  assign squash = bypass && s3_cont_q && (s1_op_q.src != SOBJ_SRC_CONT);
+  assign accept = s1_valid_q && !squash;
+
+  assign core_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CORE);
+  assign dbl_ready_o = accept && (s1_op_q.src == SOBJ_SRC_DBL);
+  assign cmd_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CMD);
+
+  always_comb begin
+    pre                 = '0;
+    pre.act             = ACT_FAIL;
+    pre.fail_code       = ERR_OBJ_MODE;
+    pre.may_park        = s1_op_q.src == SOBJ_SRC_CORE;
+    pre.head_next       = head_next;
+    pre.amount_invalid  = (s1_op_q.amount == '0) || (s1_op_q.amount > record.limit);
+    pre.count_set       = record.count != '0;
+    pre.below_threshold = record.count < record.threshold;
+    pre.threshold_zero  = record.threshold == '0;
+    pre.threshold_one   = record.threshold == count_t'(1);
+
+    if (parity_error && s1_op_q.op != SOP_CMD_WRITE) begin
+      pre.act = ACT_PARITY;
+    end else if (s1_op_q.op == SOP_CMD_READ) begin
+      pre.act = ACT_CMD_READ;
+    end else if (s1_op_q.op == SOP_CMD_WRITE) begin
+      pre.act = ACT_CMD_WRITE;
+    end else if (s1_op_q.op == SOP_CONT) begin
+      pre.act = ACT_CONT;
+      pre.sub = head_amount;
+    end else if (record.mode == MODE_OFF) begin
+      pre.fail_code = (s1_op_q.src == SOBJ_SRC_DBL) ? ERR_DOORBELL : ERR_OBJ_OFF;
+    end else begin
+      case (s1_op_q.op)
+        SOP_POST: begin
+          if (record.mode == MODE_CREDIT) begin
+            pre.act = ACT_POST;
+            pre.inc = s1_op_q.amount;
+            pre.sub = head_amount;
+          end
+        end
+        SOP_TAKE: begin
+          if (record.mode == MODE_CREDIT) begin
+            pre.act = ACT_TAKE;
+            pre.sub = s1_op_q.amount;
+          end
+        end
+        SOP_TRY_TAKE: begin
+          if (record.mode == MODE_CREDIT) begin
+            pre.act = ACT_TRY_TAKE;
+            pre.sub = s1_op_q.amount;
+          end
+        end
+        SOP_SET: begin
+          if (record.mode == MODE_FLAG) begin
+            pre.act = ACT_SET;
+          end
+        end
+        SOP_CLEAR: begin
+          if (record.mode == MODE_FLAG) begin
+            pre.act = ACT_CLEAR;
+          end
+        end
+        SOP_WAIT: begin
+          if (record.mode == MODE_FLAG) begin
+            pre.act = ACT_WAIT;
+          end
+        end
+        SOP_ARRIVE: begin
+          if (record.mode == MODE_BARRIER) begin
+            pre.act = ACT_ARRIVE;
+            pre.inc = count_t'(1);
+          end
+        end
+        SOP_READ, SOP_DBL_READ: begin
+          pre.act = ACT_READ;
+        end
+        SOP_DBL_WRITE: begin
+          case (record.mode)
+            MODE_CREDIT: begin
+              pre.act = ACT_POST;
+              pre.inc = s1_op_q.amount;
+              pre.sub = head_amount;
+            end
+            MODE_FLAG: begin
+              pre.act = s1_op_q.amount[0] ? ACT_SET : ACT_CLEAR;
+            end
+            default: begin
+              pre.act = ACT_ARRIVE;
+              pre.inc = count_t'(1);
+            end
+          endcase
+        end
+        default: begin
+          pre.fail_code = ERR_OPCODE;
+        end
+      endcase
+    end
+
+    // Whether the head waiter gets its amount in this pass, for the chain
+    pre.head_fits = ({1'b0, record.count} + {1'b0, pre.inc}) >= {1'b0, head_amount};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s2_op_q     <= s1_op_q;
+      s2_pre_q    <= pre;
+      s2_record_q <= record;
+    end
+  end
+
+  // Compute
+  obj_record_t exec_record;
+  logic        exec_rsp_valid;
+  status_e     exec_rsp_status;
+  data_t       exec_rsp_data;
+  logic        exec_dbl_fail;
+  data_t       exec_dbl_data;
+  obj_state_t  exec_state;
+  wait_req_t   exec_wait;
+  logic        exec_cont;
+  logic        exec_err_valid;
+  err_code_e   exec_err_code;
+  logic        exec_thresh;
+  count_t      exec_posted;
+  count_t      exec_granted;
+  wait_req_t   wait_req;
+  logic        free_valid;
+  waiter_idx_t free_idx;
+  logic        parked_any;
+  logic        wait_idle;
+
+  asu_sobj_exec u_exec (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (s2_valid_q),
+      .op_i        (s2_op_q),
+      .pre_i       (s2_pre_q),
+      .record_i    (s2_record_q),
+      .free_valid_i(free_valid),
+      .free_idx_i  (free_idx),
+      .parked_any_i(parked_any),
+      .record_o    (exec_record),
+      .rsp_valid_o (exec_rsp_valid),
+      .rsp_status_o(exec_rsp_status),
+      .rsp_data_o  (exec_rsp_data),
+      .dbl_fail_o  (exec_dbl_fail),
+      .dbl_data_o  (exec_dbl_data),
+      .state_o     (exec_state),
+      .wait_o      (exec_wait),
+      .cont_o      (exec_cont),
+      .err_valid_o (exec_err_valid),
+      .err_code_o  (exec_err_code),
+      .thresh_o    (exec_thresh),
+      .posted_o    (exec_posted),
+      .granted_o   (exec_granted)
+  );
+
+  always_comb begin
+    wait_req = exec_wait;
+    if (!s2_valid_q) begin
+      wait_req.cmd = WAIT_NONE;
+    end
+  end
+
+  asu_wait #(
+      .SegmentDepth(SegmentDepth)
+  ) u_wait (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_idx_i   (record.head),
+      .lookup_amount_o(head_amount),
+      .lookup_next_o  (head_next),
+      .obj_i          (s2_op_q.obj),
+      .req_i          (wait_req),
+      .parked_any_o   (parked_any),
+      .free_valid_o   (free_valid),
+      .free_idx_o     (free_idx),
+      .segment_room_o (segment_room),
+      .wake_valid_o   (wake_valid_o),
+      .wake_ready_i   (wake_ready_i),
+      .wake_o         (wake_o),
+      .idle_o         (wait_idle)
+  );
+
+  // Core responses
+  assign rsp_push = s2_valid_q && exec_rsp_valid;
+  assign rsp_pop  = rsp_valid_o && rsp_ready_i;
+
+  always_comb begin
+    rsp_in.data   = exec_rsp_data;
+    rsp_in.status = exec_rsp_status;
+    rsp_in.source = s2_op_q.source;
+    rsp_in.tag    = s2_op_q.tag;
+  end
+
+  asu_fifo #(
+      .Depth  (RspDepth),
+      .entry_t(core_rsp_t)
+  ) u_rsp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rsp_push),
+      .data_i (rsp_in),
+      .full_o (rsp_full),
+      .pop_i  (rsp_pop),
+      .data_o (rsp_o),
+      .empty_o(rsp_empty)
+  );
+
+  assign rsp_valid_o = !rsp_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_count_q <= '0;
+    end else if (rsp_push != rsp_pop) begin
+      rsp_count_q <= rsp_push ? rsp_count_q + 1'b1 : rsp_count_q - 1'b1;
+    end
+  end
+
+  // Continuation queue
+  assign cont_push = s2_valid_q && exec_cont && !chained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cont_valid_q <= '0;
+      cont_write_q <= '0;
+      cont_read_q  <= '0;
+      cont_count_q <= '0;
+    end else begin
+      if (cont_pop) begin
+        cont_valid_q[cont_read_q] <= 1'b0;
+        cont_read_q               <= cont_read_q + 1'b1;
+      end
+      if (cont_push) begin
+        cont_valid_q[cont_write_q] <= 1'b1;
+        cont_write_q               <= cont_write_q + 1'b1;
+      end
+      if (cont_push != cont_pop) begin
+        cont_count_q <= cont_push ? cont_count_q + 1'b1 : cont_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cont_push) begin
+      cont_obj_q[cont_write_q] <= s2_op_q.obj;
+    end
+  end
+
+  // Write stage and event outputs
+  logic          err_valid_q;
+  err_event_t    err_q;
+  logic          thresh_valid_q;
+  obj_idx_t      thresh_obj_q;
+  logic          dbl_rsp_valid_q;
+  sobj_dbl_rsp_t dbl_rsp_q;
+  logic          cmd_done_q;
+  obj_state_t    cmd_state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q      <= 1'b0;
+      s3_inject_q     <= 1'b0;
+      s3_cont_q       <= 1'b0;
+      err_valid_q     <= 1'b0;
+      thresh_valid_q  <= 1'b0;
+      dbl_rsp_valid_q <= 1'b0;
+      cmd_done_q      <= 1'b0;
+    end else begin
+      s3_valid_q      <= s2_valid_q;
+      s3_inject_q     <= s2_valid_q && parity_inject_i;
+      s3_cont_q       <= s2_valid_q && exec_cont;
+      err_valid_q     <= s2_valid_q && exec_err_valid;
+      thresh_valid_q  <= s2_valid_q && exec_thresh;
+      dbl_rsp_valid_q <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_DBL);
+      cmd_done_q      <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_CMD);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_obj_q <= s2_op_q.obj;
+      s3_record_q <= exec_record;
+      err_q.code <= exec_err_code;
+      err_q.source <= s2_core ? s2_op_q.source : '0;
+      err_q.tag <= s2_core ? s2_op_q.tag : '0;
+      err_q.addr <= {
+        cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth], obj_window_idx_t'(s2_op_q.obj), 3'b000
+      };
+      thresh_obj_q <= s2_op_q.obj;
+      dbl_rsp_q.fail <= exec_dbl_fail;
+      dbl_rsp_q.data <= exec_dbl_data;
+      cmd_state_q <= exec_state;
+    end
+  end
+
+  assign err_valid_o          = err_valid_q;
+  assign err_o                = err_q;
+  assign thresh_valid_o       = thresh_valid_q;
+  assign thresh_obj_o         = thresh_obj_q;
+  assign dbl_rsp_valid_o      = dbl_rsp_valid_q;
+  assign dbl_rsp_o            = dbl_rsp_q;
+  assign cmd_done_o           = cmd_done_q;
+  assign cmd_state_o          = cmd_state_q;
+  assign parity_inject_done_o = s3_valid_q && s3_inject_q;
+
+  // Only the object window base is needed, for error addresses
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div,
+                        cfg_i.obj_base[ObjWindowOffsetWidth-1:0]};
+
+  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && (cont_count_q == '0) &&
+                  rsp_empty && wait_idle;
+
+  // Assertions
+  `ASU_ASSERT_KNOWN(ReadyKnown_A, {core_ready_o, dbl_ready_o, cmd_ready_o})
+  `ASU_ASSERT_KNOWN(OutValidKnown_A, {rsp_valid_o, wake_valid_o, dbl_rsp_valid_o, cmd_done_o,
+                                      err_valid_o, thresh_valid_o, parity_inject_done_o})
+  `ASU_ASSERT_KNOWN(InValidKnown_A, {core_valid_i, dbl_valid_i, cmd_valid_i, rsp_ready_i,
+                                     wake_ready_i})
+  `ASU_ASSERT_HANDSHAKE(CoreStable_A, core_valid_i, core_ready_o, core_req_i)
+  `ASU_ASSERT_HANDSHAKE(DblStable_A, dbl_valid_i, dbl_ready_o, dbl_req_i)
+  `ASU_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
+  `ASU_ASSERT_HANDSHAKE(RspStable_A, rsp_valid_o, rsp_ready_i, rsp_o)
+  `ASU_ASSERT(CoreReadyValid_A, core_ready_o |-> core_valid_i)
+  `ASU_ASSERT(DblReadyValid_A, dbl_ready_o |-> dbl_valid_i)
+  `ASU_ASSERT(CmdReadyValid_A, cmd_ready_o |-> cmd_valid_i)
+  `ASU_ASSERT_NEVER(ReadySweep_A, sweep_q && (core_ready_o || dbl_ready_o || cmd_ready_o))
+  `ASU_ASSERT_NEVER(ReadInWriteSlot_A, grant && (s3_valid_q || sweep_write))
+  `ASU_ASSERT_NEVER(ContSquashed_A, s1_valid_q && squash && (s1_op_q.src == SOBJ_SRC_CONT))
+  `ASU_ASSERT_NEVER(CoreOpcode_A, core_valid_i && core_op(core_req_i.op) == SOP_INVALID)
+  `ASU_ASSERT_NEVER(RspOverflow_A, rsp_push && rsp_full)
+  `ASU_ASSERT_NEVER(ContOverflow_A,
+                    cont_push && !cont_pop && (cont_count_q == cont_count_t'(ContDepth)))
+  `ASU_ASSERT_NEVER(ContUnderflow_A, cont_pop && (cont_count_q == '0))
+  `ASU_ASSERT_NEVER(ContTwice_A, cont_push && cont_blocks(s2_op_q.obj, cont_valid_q, cont_obj_q))
+  `ASU_ASSERT(RspCount_A, rsp_empty == (rsp_count_q == '0))
+  `ASU_COVER(ContinuationPass_C, grant && (grant_src == SOBJ_SRC_CONT))
+  `ASU_COVER(ChainedPass_C, chained)
+  `ASU_COVER(QueuedPass_C, cont_pop)
+  `ASU_COVER(Bypass_C, s1_valid_q && bypass)
+  `ASU_COVER(Squash_C, s1_valid_q && squash)
+  `ASU_COVER(PoolFullRetry_C, rsp_push && (rsp_in.status == ST_RETRY))
+  `ASU_COVER(ParityError_C, s2_valid_q && (s2_pre_q.act == ACT_PARITY))
+  `ASU_COVER(ThresholdCrossed_C, thresh_valid_o)
+
+`ifndef SYNTHESIS
+  // Credit shadow per object: what was configured and posted against what
+  // was granted, to check that no count wraps and no grant is invented.
+  longint credit_in_q [NumObjects];
+  longint credit_out_q[NumObjects];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumObjects; i++) begin
+        credit_in_q[i]  <= 0;
+        credit_out_q[i] <= 0;
+      end
+    end else if (s2_valid_q) begin
+      if (s2_pre_q.act == ACT_CMD_WRITE || s2_pre_q.act == ACT_PARITY) begin
+        credit_in_q[s2_op_q.obj]  <= (s2_pre_q.act == ACT_CMD_WRITE) ? longint'(s2_op_q.amount) : 0;
+        credit_out_q[s2_op_q.obj] <= 0;
+      end else begin
+        credit_in_q[s2_op_q.obj]  <= credit_in_q[s2_op_q.obj] + longint'(exec_posted);
+        credit_out_q[s2_op_q.obj] <= credit_out_q[s2_op_q.obj] + longint'(exec_granted);
+      end
+    end
+  end
+
+  logic   s3_credit;
+  longint credit_balance;
+
+  assign s3_credit      = s3_valid_q && (s3_record_q.mode == MODE_CREDIT);
+  assign credit_balance = credit_in_q[s3_obj_q] - credit_out_q[s3_obj_q];
+
+  `ASU_ASSERT(GrantsCovered_A, s3_valid_q |-> credit_balance >= 0)
+  `ASU_ASSERT(CreditBalance_A, s3_credit |-> longint'(s3_record_q.count) == credit_balance)
+  `ASU_ASSERT(CreditWithinLimit_A, s3_credit |-> s3_record_q.count <= s3_record_q.limit)
+`endif
+
+endmodule

@@ -1,0 +1,84 @@
+// Port arbiter of the object engine.
+// Continuation passes and doorbells go first, but after MaxStreak of them in
+// a row while a core or APB operation waits, one core or APB operation is
+// served, alternating between the two.
+
+`include "asu_assert.svh"
+
+module asu_sobj_arb
+  import asu_pkg::*;
+#(
+    parameter int unsigned MaxStreak = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // A read slot is free this cycle
+    input logic slot_i,
+
+    input logic cont_i,
+    input logic dbl_i,
+    input logic core_i,
+    input logic cmd_i,
+
+    output logic      grant_o,
+    output sobj_src_e grant_src_o
+);
+
+  localparam int unsigned StreakWidth = $clog2(MaxStreak + 1);
+
+  typedef logic [StreakWidth-1:0] streak_t;
+
+  streak_t   streak_q;
+  logic      cmd_turn_q;
+  logic      fast_any;
+  logic      slow_any;
+  logic      slow_first;
+  logic      pick_cmd;
+  sobj_src_e src;
+
+  assign fast_any   = cont_i || dbl_i;
+  assign slow_any   = core_i || cmd_i;
+  assign slow_first = slow_any && (!fast_any || streak_q == streak_t'(MaxStreak));
+  assign pick_cmd   = cmd_i && (cmd_turn_q || !core_i);
+
+  always_comb begin
+    if (slow_first) begin
+      src = pick_cmd ? SOBJ_SRC_CMD : SOBJ_SRC_CORE;
+    end else if (cont_i) begin
+      src = SOBJ_SRC_CONT;
+    end else begin
+      src = SOBJ_SRC_DBL;
+    end
+  end
+
+  assign grant_o     = slot_i && (fast_any || slow_any);
+  assign grant_src_o = src;
+
+  // Streak and turn
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streak_q   <= '0;
+      cmd_turn_q <= 1'b0;
+    end else if (grant_o) begin
+      if (slow_first) begin
+        streak_q   <= '0;
+        cmd_turn_q <= !pick_cmd;
+      end else if (slow_any) begin
+        streak_q <= streak_q + 1'b1;
+      end else begin
+        streak_q <= '0;
+      end
+    end
+  end
+
+  // Assertions
+  `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, cont_i, dbl_i, core_i, cmd_i})
+  `ASU_ASSERT_NEVER(StreakBound_A, streak_q > streak_t'(MaxStreak))
+  `ASU_ASSERT_NEVER(SlowStarved_A,
+                    grant_o && slow_any && (streak_q == streak_t'(MaxStreak)) && !slow_first)
+  `ASU_COVER(StreakLimit_C, grant_o && fast_any && slow_first)
+  `ASU_COVER(AlternateCmd_C, grant_o && core_i && cmd_i && slow_first && pick_cmd)
+  `ASU_COVER(AlternateCore_C, grant_o && core_i && cmd_i && slow_first && !pick_cmd)
+
+endmodule

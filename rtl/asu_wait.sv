@@ -1,0 +1,287 @@
+// Waiter pool of the object engine. Parked requests sit in flop entries
+// linked into one FIFO list per object, whose head and tail live in the
+// object record. Released waiters are queued as segments, and a walker turns
+// one entry per cycle into a wake until it reaches the segment tail. A flush
+// finds the parked entries of an object by compare, without the list
+// pointers, and wakes them with ERROR when no segment is waiting.
+
+`include "asu_assert.svh"
+
+module asu_wait
+  import asu_pkg::*;
+#(
+    parameter int unsigned SegmentDepth = 4,
+    localparam int unsigned SegmentCountWidth = $clog2(SegmentDepth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Head lookup for the registered read stage
+    input  waiter_idx_t lookup_idx_i,
+    output count_t      lookup_amount_o,
+    output waiter_idx_t lookup_next_o,
+
+    // List command from the compute stage
+    input  obj_idx_t    obj_i,
+    input  wait_req_t   req_i,
+    output logic        parked_any_o,
+    output logic        free_valid_o,
+    output waiter_idx_t free_idx_o,
+
+    output logic [SegmentCountWidth-1:0] segment_room_o,
+
+    // Wakes
+    output logic      wake_valid_o,
+    input  logic      wake_ready_i,
+    output core_rsp_t wake_o,
+
+    output logic idle_o
+);
+
+  typedef logic [NumWaiters-1:0] waiter_vec_t;
+  typedef logic [SegmentCountWidth-1:0] segment_count_t;
+
+  function automatic waiter_idx_t lowest_index(input waiter_vec_t vec);
+    waiter_idx_t index;
+    index = '0;
+    for (int i = NumWaiters - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        index = waiter_idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Entries
+  waiter_state_e state_q      [NumWaiters];
+  waiter_state_e state_d      [NumWaiters];
+  source_t       source_q     [NumWaiters];
+  tag_t          tag_q        [NumWaiters];
+  obj_idx_t      obj_q        [NumWaiters];
+  count_t        amount_q     [NumWaiters];
+  waiter_idx_t   next_q       [NumWaiters];
+
+  waiter_vec_t   parked;
+  waiter_vec_t   match;
+  waiter_vec_t   flushed;
+  waiter_vec_t   free_next;
+
+  logic          free_valid_q;
+  waiter_idx_t   free_idx_q;
+
+  for (genvar i = 0; i < NumWaiters; i++) begin : gen_vec
+    assign parked[i]    = state_q[i] == WAITER_PARKED;
+    assign match[i]     = parked[i] && (obj_q[i] == obj_i);
+    assign flushed[i]   = state_q[i] == WAITER_FLUSHED;
+    assign free_next[i] = state_d[i] == WAITER_FREE;
+  end
+
+  assign parked_any_o    = |match;
+  assign lookup_amount_o = amount_q[lookup_idx_i];
+  assign lookup_next_o   = next_q[lookup_idx_i];
+
+  // Segment queue
+  logic           segment_push;
+  logic           segment_pop;
+  logic           segment_full;
+  logic           segment_empty;
+  wait_segment_t  segment_in;
+  wait_segment_t  segment_head;
+  segment_count_t segment_count_q;
+
+  assign segment_push = (req_i.cmd == WAIT_POP) || (req_i.cmd == WAIT_DETACH);
+
+  always_comb begin
+    segment_in.head       = req_i.head;
+    segment_in.tail       = (req_i.cmd == WAIT_POP) ? req_i.head : req_i.tail;
+    segment_in.generation = (req_i.cmd == WAIT_POP) ? 1'b0 : req_i.generation;
+  end
+
+  asu_fifo #(
+      .Depth  (SegmentDepth),
+      .entry_t(wait_segment_t)
+  ) u_segments (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (segment_push),
+      .data_i (segment_in),
+      .full_o (segment_full),
+      .pop_i  (segment_pop),
+      .data_o (segment_head),
+      .empty_o(segment_empty)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_count_q <= '0;
+    end else if (segment_push != segment_pop) begin
+      segment_count_q <= segment_push ? segment_count_q + 1'b1 : segment_count_q - 1'b1;
+    end
+  end
+
+  assign segment_room_o = segment_count_t'(SegmentDepth) - segment_count_q;
+
+  // Walker and flush scan. The walker continues an active segment or takes
+  // the queue head in the same cycle, and flushed entries go out only when
+  // no segment is waiting.
+  logic        walk_active_q;
+  waiter_idx_t walk_cur_q;
+  waiter_idx_t walk_tail_q;
+  logic        walk_generation_q;
+
+  logic        out_valid_q;
+  core_rsp_t   out_q;
+
+  logic        load;
+  logic        walk_take;
+  logic        flush_take;
+  waiter_idx_t walk_cur;
+  waiter_idx_t walk_tail;
+  logic        walk_generation;
+  waiter_idx_t flush_idx;
+  waiter_idx_t wake_idx;
+
+  assign load            = !out_valid_q || wake_ready_i;
+  assign walk_cur        = walk_active_q ? walk_cur_q : segment_head.head;
+  assign walk_tail       = walk_active_q ? walk_tail_q : segment_head.tail;
+  assign walk_generation = walk_active_q ? walk_generation_q : segment_head.generation;
+  assign walk_take       = load && (walk_active_q || !segment_empty);
+  assign flush_idx       = lowest_index(flushed);
+  assign flush_take      = load && !walk_take && (|flushed);
+  assign segment_pop     = walk_take && !walk_active_q;
+  assign wake_idx        = walk_take ? walk_cur : flush_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+    end else begin
+      if (walk_take) begin
+        walk_active_q <= walk_cur != walk_tail;
+      end
+      if (load) begin
+        out_valid_q <= walk_take || flush_take;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_take) begin
+      walk_cur_q        <= next_q[walk_cur];
+      walk_tail_q       <= walk_tail;
+      walk_generation_q <= walk_generation;
+    end
+    if (walk_take || flush_take) begin
+      out_q.data   <= walk_take ? data_t'(walk_generation) : '0;
+      out_q.status <= walk_take ? ST_OK : ST_ERROR;
+      out_q.source <= source_q[wake_idx];
+      out_q.tag    <= tag_q[wake_idx];
+    end
+  end
+
+  assign wake_valid_o = out_valid_q;
+  assign wake_o       = out_q;
+
+  // Entry states
+  always_comb begin
+    for (int unsigned i = 0; i < NumWaiters; i++) begin
+      state_d[i] = state_q[i];
+      case (req_i.cmd)
+        WAIT_DETACH: begin
+          if (match[i]) begin
+            state_d[i] = WAITER_WAKING;
+          end
+        end
+        WAIT_FLUSH: begin
+          if (match[i]) begin
+            state_d[i] = WAITER_FLUSHED;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    case (req_i.cmd)
+      WAIT_APPEND: state_d[free_idx_q] = WAITER_PARKED;
+      WAIT_POP:    state_d[req_i.head] = WAITER_WAKING;
+      default:     ;
+    endcase
+
+    if (walk_take || flush_take) begin
+      state_d[wake_idx] = WAITER_FREE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumWaiters; i++) begin
+        state_q[i] <= WAITER_FREE;
+      end
+      free_valid_q <= 1'b1;
+      free_idx_q   <= '0;
+    end else begin
+      state_q      <= state_d;
+      free_valid_q <= |free_next;
+      free_idx_q   <= lowest_index(free_next);
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_idx_o   = free_idx_q;
+
+  // Entry payload
+  always_ff @(posedge clk_i) begin
+    if (req_i.cmd == WAIT_APPEND) begin
+      source_q[free_idx_q] <= req_i.source;
+      tag_q[free_idx_q]    <= req_i.tag;
+      obj_q[free_idx_q]    <= obj_i;
+      amount_q[free_idx_q] <= req_i.amount;
+      if (req_i.linked) begin
+        next_q[req_i.tail] <= free_idx_q;
+      end
+    end
+  end
+
+  assign idle_o = segment_empty && !walk_active_q && !out_valid_q && !(|flushed);
+
+  // Assertions
+  `ASU_ASSERT_KNOWN(CmdKnown_A, req_i.cmd)
+  `ASU_ASSERT_KNOWN(WakeValidKnown_A, wake_valid_o)
+  `ASU_ASSERT_HANDSHAKE(WakeStable_A, wake_valid_o, wake_ready_i, wake_o)
+  `ASU_ASSERT_NEVER(AppendFull_A, (req_i.cmd == WAIT_APPEND) && !free_valid_q)
+  `ASU_ASSERT_NEVER(AppendTaken_A,
+                    (req_i.cmd == WAIT_APPEND) && (state_q[free_idx_q] != WAITER_FREE))
+  `ASU_ASSERT_NEVER(AppendTailStale_A,
+                    (req_i.cmd == WAIT_APPEND) && req_i.linked && !match[req_i.tail])
+  `ASU_ASSERT_NEVER(PopNotParked_A, (req_i.cmd == WAIT_POP) && !match[req_i.head])
+  `ASU_ASSERT_NEVER(DetachNotParked_A,
+                    (req_i.cmd == WAIT_DETACH) && !(match[req_i.head] && match[req_i.tail]))
+  `ASU_ASSERT_NEVER(SegmentOverflow_A, segment_push && segment_full)
+  `ASU_ASSERT_NEVER(SegmentCount_A, segment_count_q > segment_count_t'(SegmentDepth))
+  `ASU_ASSERT_NEVER(WalkNotWaking_A, walk_take && (state_q[walk_cur] != WAITER_WAKING))
+  `ASU_ASSERT(FreeIndexFree_A, free_valid_q |-> (state_q[free_idx_q] == WAITER_FREE))
+  `ASU_COVER(PoolFull_C, !free_valid_q)
+  `ASU_COVER(LongSegment_C, walk_take && walk_active_q)
+  `ASU_COVER(FlushWake_C, flush_take)
+  `ASU_COVER(FlushBehindWalk_C, load && walk_take && (|flushed))
+
+`ifndef SYNTHESIS
+  // Every entry that a segment holds is waking, so the waking entries cover
+  // the active segment and at least one entry per queued segment.
+  int unsigned waking_count;
+  int unsigned free_count;
+
+  always_comb begin
+    waking_count = 0;
+    free_count   = 0;
+    for (int unsigned i = 0; i < NumWaiters; i++) begin
+      waking_count += int'(state_q[i] == WAITER_WAKING);
+      free_count += int'(state_q[i] == WAITER_FREE);
+    end
+  end
+
+  `ASU_ASSERT(WakingCovered_A, waking_count >= int'(segment_count_q) + int'(walk_active_q))
+  `ASU_ASSERT(FreeFlag_A, free_valid_q == (free_count != 0))
+`endif
+
+endmodule
