@@ -5,6 +5,8 @@
 // the high half, selects the new word and drives write-back, done, response
 // and notice from its registers. A 32-bit operation runs on the half picked by
 // upper, extended to 64 bits, and its result is merged back into that half.
+// A monitor arm is a compare-read of its slot or of the word its READ returned,
+// and stage two resolves its monitor with the compare result.
 
 `include "asu_assert.svh"
 
@@ -28,6 +30,15 @@ module asu_alu
     output logic      rsp_valid_o,
     output core_rsp_t rsp_o,
 
+    // Monitor arms
+    output logic        mon_resolve_valid_o,
+    output mon_handle_t mon_resolve_handle_o,
+    output logic        mon_resolve_equal_o,
+    input  logic        mon_resolve_hit_i,
+    output logic        arm_release_valid_o,
+    output source_t     arm_release_source_o,
+    output logic        arm_credit_o,
+
     output logic  notice_valid_o,
     output line_t notice_line_o,
 
@@ -41,6 +52,9 @@ module asu_alu
   typedef struct packed {
     trk_idx_t entry;
     slot_idx_t slot;
+    trk_kind_e kind;
+    alu_src_e src;
+    mon_handle_t handle;
     alu_op_e op;
     size_e size;
     logic upper;
@@ -70,6 +84,9 @@ module asu_alu
   stage1_t   stage1_d;
 
   logic      out_valid_q;
+  logic      wb_valid_q;
+  logic      rsp_valid_q;
+  logic      armed_q;
   logic      notice_valid_q;
   slot_idx_t wb_slot_q;
   data_t     wb_data_q;
@@ -79,6 +96,7 @@ module asu_alu
 
   // Operand select
   logic      forward;
+  data_t     slot_word;
   data_t     old_word;
   half_t     old_low;
   logic      sign_extend;
@@ -87,8 +105,11 @@ module asu_alu
   data_t     operand;
   data_t     compare;
 
-  assign forward = out_valid_q && (wb_slot_q == issue_i.slot);
-  assign old_word = forward ? wb_data_q : slot_data_i[issue_i.slot];
+  // An arm that read its word through the home brings it in data, and a
+  // refused arm has no value at all.
+  assign forward = wb_valid_q && (wb_slot_q == issue_i.slot);
+  assign slot_word = forward ? wb_data_q : slot_data_i[issue_i.slot];
+  assign old_word = (issue_i.src == SRC_SLOT) ? slot_word : issue_i.data;
   assign old_low = pick_half(old_word, issue_i.size, issue_i.upper);
 
   // MINU and MAXU zero-extend a 32-bit operand. Every other operation
@@ -105,6 +126,9 @@ module asu_alu
   always_comb begin
     stage1_d.entry                     = issue_i.entry;
     stage1_d.slot                      = issue_i.slot;
+    stage1_d.kind                      = issue_i.kind;
+    stage1_d.src                       = issue_i.src;
+    stage1_d.handle                    = issue_i.handle;
     stage1_d.op                        = issue_i.op;
     stage1_d.size                      = issue_i.size;
     stage1_d.upper                     = issue_i.upper;
@@ -198,15 +222,31 @@ module asu_alu
 
   assign rsp_data = (stage1_q.size == SIZE_32) ? extend(old_half, 1'b1) : stage1_q.old_word;
 
-  // Every operation writes its slot back, a compare-read with the word
+  // Monitor resolution. An arm whose value equals the expected one and whose
+  // monitor saw no notice is armed and leaves no response here.
+  logic arm_resolve;
+  logic retry;
+  logic armed;
+
+  assign arm_resolve = stage1_valid_q && (stage1_q.kind == KIND_ARM) && (stage1_q.src != SRC_RETRY);
+  assign retry = stage1_q.src == SRC_RETRY;
+  assign armed = arm_resolve && match && !mon_resolve_hit_i;
+
+  // Every operation on a slot writes it back, a compare-read with the word
   // unchanged, because the home agent counts an operation in flight until its
   // write-back. Only a compare-read raises no notice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q    <= 1'b0;
+      wb_valid_q     <= 1'b0;
+      rsp_valid_q    <= 1'b0;
+      armed_q        <= 1'b0;
       notice_valid_q <= 1'b0;
     end else begin
       out_valid_q    <= stage1_valid_q;
+      wb_valid_q     <= stage1_valid_q && (stage1_q.src == SRC_SLOT);
+      rsp_valid_q    <= stage1_valid_q && !armed;
+      armed_q        <= armed;
       notice_valid_q <= stage1_valid_q && (stage1_q.op != ALU_CMP_READ);
     end
   end
@@ -215,33 +255,45 @@ module asu_alu
     wb_slot_q     <= stage1_q.slot;
     wb_data_q     <= new_word;
     done_entry_q  <= stage1_q.entry;
-    rsp_q.data    <= rsp_data;
-    rsp_q.status  <= ST_OK;
+    rsp_q.data    <= retry ? '0 : rsp_data;
+    rsp_q.status  <= retry ? ST_RETRY : ST_OK;
     rsp_q.source  <= stage1_q.source;
     rsp_q.tag     <= stage1_q.tag;
     notice_line_q <= stage1_q.line;
   end
 
   // Outputs
-  assign wb_valid_o     = out_valid_q;
-  assign wb_slot_o      = wb_slot_q;
-  assign wb_data_o      = wb_data_q;
-  assign done_valid_o   = out_valid_q;
-  assign done_entry_o   = done_entry_q;
-  assign rsp_valid_o    = out_valid_q;
-  assign rsp_o          = rsp_q;
-  assign notice_valid_o = notice_valid_q;
-  assign notice_line_o  = notice_line_q;
-  assign idle_o         = !stage1_valid_q && !out_valid_q;
+  assign wb_valid_o           = wb_valid_q;
+  assign wb_slot_o            = wb_slot_q;
+  assign wb_data_o            = wb_data_q;
+  assign done_valid_o         = out_valid_q;
+  assign done_entry_o         = done_entry_q;
+  assign rsp_valid_o          = rsp_valid_q;
+  assign rsp_o                = rsp_q;
+  assign notice_valid_o       = notice_valid_q;
+  assign notice_line_o        = notice_line_q;
+  assign idle_o               = !stage1_valid_q && !out_valid_q;
+
+  assign mon_resolve_valid_o  = arm_resolve;
+  assign mon_resolve_handle_o = stage1_q.handle;
+  assign mon_resolve_equal_o  = match;
+
+  // The reserved response place goes back to the tracker, and the source's
+  // quota charge ends, when an arm is armed
+  assign arm_release_valid_o  = armed_q;
+  assign arm_release_source_o = rsp_q.source;
+  assign arm_credit_o         = armed_q;
 
   // Fields that the ALU does not use
   logic unused_issue;
 
-  assign unused_issue = ^{issue_i.kind, issue_i.word, issue_i.arg};
+  assign unused_issue = ^issue_i.word;
 
   // Assertions
   logic op_legal;
+  logic slot_pair;
 
+  assign slot_pair = (issue_i.src == SRC_SLOT) && (stage1_q.src == SRC_SLOT);
   assign op_legal = issue_i.op inside {ALU_SWAP, ALU_ADD, ALU_XOR, ALU_AND, ALU_OR, ALU_MIN,
       ALU_MAX, ALU_MINU, ALU_MAXU, ALU_CAS, ALU_CMP_READ};
 
@@ -249,9 +301,31 @@ module asu_alu
   `ASU_ASSERT_KNOWN(IssueKnown_A, issue_valid_i ? issue_i : '0)
   `ASU_ASSERT_NEVER(IssueIllegalOp_A, issue_valid_i && !op_legal)
   `ASU_ASSERT_NEVER(SameSlotBackToBack_A,
-                    issue_valid_i && stage1_valid_q && (issue_i.slot == stage1_q.slot))
+                    issue_valid_i && stage1_valid_q && slot_pair && (issue_i.slot == stage1_q.slot))
   `ASU_ASSERT_KNOWN(OperandKnown_A, issue_valid_i ? old_word : '0)
   `ASU_COVER(ForwardUsed_C, issue_valid_i && forward)
   `ASU_COVER(BackToBack_C, issue_valid_i && stage1_valid_q)
+
+  // Arms: only arms read from the home or pass a RETRY, an arm leaves its word
+  // unchanged and raises no notice, and it either answers or is armed
+  `ASU_ASSERT_NEVER(NonSlotAtomic_A,
+                    issue_valid_i && (issue_i.src != SRC_SLOT) && (issue_i.kind != KIND_ARM))
+  `ASU_ASSERT_NEVER(ArmOpIsCompareRead_A,
+                    issue_valid_i && (issue_i.kind == KIND_ARM) && (issue_i.op != ALU_CMP_READ))
+  `ASU_ASSERT_NEVER(IllegalSource_A, issue_valid_i && (issue_i.src == 2'd3))
+  `ASU_ASSERT_NEVER(
+      ArmWritesWord_A,
+      stage1_valid_q && (stage1_q.kind == KIND_ARM) && (new_word != stage1_q.old_word))
+  `ASU_ASSERT_NEVER(ArmNotice_A,
+                    stage1_valid_q && (stage1_q.kind == KIND_ARM) && (stage1_q.op != ALU_CMP_READ))
+  `ASU_ASSERT_NEVER(ArmedAndAnswered_A, armed_q && rsp_valid_q)
+  `ASU_ASSERT_KNOWN(ResolveValidKnown_A, mon_resolve_valid_o)
+  `ASU_ASSERT_KNOWN(ResolveHitKnown_A, mon_resolve_valid_o ? mon_resolve_hit_i : 1'b0)
+  `ASU_ASSERT_KNOWN(ArmReleaseKnown_A, arm_release_valid_o)
+  `ASU_COVER(ArmArmed_C, armed)
+  `ASU_COVER(ArmHit_C, arm_resolve && match && mon_resolve_hit_i)
+  `ASU_COVER(ArmDiffers_C, arm_resolve && !match)
+  `ASU_COVER(ArmFromRead_C, arm_resolve && stage1_q.src == SRC_READ)
+  `ASU_COVER(ArmRetry_C, stage1_valid_q && retry)
 
 endmodule

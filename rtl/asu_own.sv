@@ -2,7 +2,9 @@
 // the one word in use, and tracker lookups are answered in the cycle they arrive. A miss takes
 // a free slot or evicts an idle one and sends ACQUIRE in the next cycle. Recalls, forced
 // releases, word switches and flushes wait for the grant's first operation and for every
-// write-back, then hand the word back through asu_own_release.
+// write-back, then hand the word back through asu_own_release. A monitor arm never allocates a
+// slot. It uses the slot that holds its word, gives up a slot that holds another word of its
+// line, and otherwise reads its word with a home READ.
 
 `include "asu_assert.svh"
 
@@ -17,8 +19,10 @@ module asu_own
     input  line_t     lookup_line_i,
     input  word_idx_t lookup_word_i,
     input  trk_idx_t  lookup_entry_i,
+    input  logic      lookup_arm_i,
     output logic      lookup_ack_o,
     output slot_idx_t lookup_slot_o,
+    output logic      lookup_read_o,
 
     // Slot state
     output logic      [NumOwnedLines-1:0] slot_ready_o,
@@ -143,6 +147,13 @@ module asu_own
 
   // Lookup
   logic                           lookup_take;
+  logic                           atomic_take;
+  logic                           arm_take;
+  logic                           arm_word_hit;
+  logic                           arm_drop;
+  logic                           load_read;
+  slot_vec_t                      word_match;
+  slot_vec_t                      drop_vec;
   logic                           hit_any;
   logic                           hit_refused;
   logic                           free_any;
@@ -191,10 +202,6 @@ module asu_own
   line_t                          accept_line;
   logic                           release_empty;
 
-  // The tracker entry index is not needed to pick a slot
-  logic                           unused_lookup_entry;
-  assign unused_lookup_entry = ^lookup_entry_i;
-
   // Per-slot status
   always_comb begin
     for (int unsigned s = 0; s < NumOwnedLines; s++) begin
@@ -211,6 +218,7 @@ module asu_own
       blocked[s] = ctrl_q[s].switching || (ctrl_q[s].first_done && release_due[s]);
       switch_only[s] = ctrl_q[s].switching && !release_due[s];
       lookup_hit[s] = in_use[s] && (line_q[s] == lookup_line_i);
+      word_match[s] = (ctrl_q[s].word == lookup_word_i) && !ctrl_q[s].switching;
       recall_hit[s] = in_use[s] && (line_q[s] == home_rsp_i.line);
       accept_hit[s] = accept_valid && (line_q[s] == accept_line);
       acquire_ready[s] = acquiring[s] && !ctrl_q[s].acquire_sent && !ctrl_q[s].release_wait;
@@ -248,18 +256,29 @@ module asu_own
   assign free_any = free_sel != '0;
   assign evict_any = evictable != '0;
 
-  assign ack_hit = lookup_take && hit_any && !hit_refused;
-  assign alloc_free = lookup_take && !hit_any && free_any;
-  assign alloc_evict = lookup_take && !hit_any && !free_any && evict_any && space_one;
-  assign force_mark = lookup_take && !hit_any && !free_any && !evict_any;
+  // An arm takes a slot only when it holds the arm's word. A slot of its line
+  // that holds another word is given up as a forced release once it is quiet,
+  // and an arm whose line is not held reads the word.
+  assign atomic_take = lookup_take && !lookup_arm_i;
+  assign arm_take = lookup_take && lookup_arm_i;
+  assign arm_word_hit = (lookup_hit & word_match) != '0;
+
+  assign ack_hit = lookup_take && hit_any && !hit_refused && (!lookup_arm_i || arm_word_hit);
+  assign alloc_free = atomic_take && !hit_any && free_any;
+  assign alloc_evict = atomic_take && !hit_any && !free_any && evict_any && space_one;
+  assign force_mark = atomic_take && !hit_any && !free_any && !evict_any;
+  assign arm_drop = arm_take && hit_any && !hit_refused && !arm_word_hit;
+  assign load_read = arm_take && !hit_any && req_free && (acquire_ready == '0) && !query_match;
 
   assign evict_vec = alloc_evict ? lru_oldest : '0;
   assign alloc_vec = alloc_free ? free_sel : evict_vec;
   assign ack_vec = ack_hit ? lookup_hit : alloc_vec;
   assign force_vec = force_mark ? lrg_oldest : '0;
+  assign drop_vec = arm_drop ? (lookup_hit & owned) : '0;
 
   assign lookup_ack_o = ack_hit || alloc_free || alloc_evict;
   assign lookup_slot_o = encode(ack_vec);
+  assign lookup_read_o = load_read;
 
   assign evict_idx = encode(lru_oldest);
 
@@ -332,6 +351,13 @@ module asu_own
       req_d.line  = lookup_line_i;
       req_d.word  = lookup_word_i;
       req_d.id    = home_id_t'(lookup_slot_o);
+    end else if (load_read) begin
+      req_valid_d = 1'b1;
+      req_d       = '0;
+      req_d.kind  = HREQ_READ;
+      req_d.line  = lookup_line_i;
+      req_d.word  = lookup_word_i;
+      req_d.id    = home_id_t'(lookup_entry_i);
     end
   end
 
@@ -362,7 +388,7 @@ module asu_own
       if (recall_valid && recall_keep[s]) begin
         ctrl_d[s].recall = 1'b1;
       end
-      if (force_vec[s]) begin
+      if (force_vec[s] || drop_vec[s]) begin
         ctrl_d[s].forced = 1'b1;
       end
 
@@ -501,7 +527,8 @@ module asu_own
       out_of_reset_q <= 1'b1;
       for (int unsigned s = 0; s < NumOwnedLines; s++) begin
         acquire_open_q[s] <= acquire_open_q[s] +
-            2'(home_req_valid_o && home_req_ready_i && (home_req_o.id == home_id_t'(s))) -
+            2'(home_req_valid_o && home_req_ready_i && (home_req_o.kind == HREQ_ACQUIRE) &&
+               (home_req_o.id == home_id_t'(s))) -
             2'(grant_hit[s]);
       end
     end
@@ -524,11 +551,27 @@ module asu_own
 
   // Home port rules
   `ASU_ASSERT(GrantIdInRange, !grant_valid || (home_rsp_i.id >> SlotIdxWidth) == '0)
-  `ASU_ASSERT_NEVER(NoReadData, home_rsp_valid_i && home_rsp_i.kind == HRSP_READ_DATA)
   `ASU_ASSERT_NEVER(RspKindKnown, home_rsp_valid_i && home_rsp_i.kind == 2'd3)
   `ASU_ASSERT(RspReadyHigh, !out_of_reset_q || home_rsp_ready_o)
   `ASU_ASSERT_HANDSHAKE(ReqHandshake, home_req_valid_o, home_req_ready_i, home_req_o)
   `ASU_ASSERT(ReqPayloadKnown, !home_req_valid_o || !$isunknown(home_req_o))
+
+  // READ goes out only for a line that no slot holds and that has no release
+  // waiting, and an arm lookup never takes or forces a slot of its own
+  slot_vec_t read_line_held;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumOwnedLines; s++) begin
+      read_line_held[s] = in_use[s] && (line_q[s] == home_req_o.line);
+    end
+  end
+
+  `ASU_ASSERT_NEVER(ReadForHeldLine,
+                    home_req_valid_o && home_req_o.kind == HREQ_READ && read_line_held != '0)
+  `ASU_ASSERT_NEVER(ReadBehindRelease, load_read && query_match)
+  `ASU_ASSERT_NEVER(ArmTakesSlot, lookup_arm_i && (alloc_free || alloc_evict || force_mark))
+  `ASU_ASSERT_NEVER(ArmAckOtherWord, arm_take && ack_hit && (ack_vec & ~word_match) != '0)
+  `ASU_ASSERT_NEVER(ReadDuringFlush, load_read && flush_busy_o)
 
   // Tracker interface
   `ASU_ASSERT_NEVER(AckCleared, lookup_ack_o && slot_clear_o[lookup_slot_o])
@@ -547,6 +590,9 @@ module asu_own
   `ASU_COVER(CoverSwitch, give_up_any && switch_only[give_up_idx])
   `ASU_COVER(CoverRecallBeforeFirst, recall_valid && (recall_keep & ~blocked) != '0)
   `ASU_COVER(CoverRecallStaleAcquiring, recall_valid && (recall_hit & acquiring) != '0)
+  `ASU_COVER(CoverArmRead, load_read)
+  `ASU_COVER(CoverArmDrop, drop_vec != '0)
+  `ASU_COVER(CoverArmReadBlocked, arm_take && !hit_any && query_match)
 `endif
 
 endmodule

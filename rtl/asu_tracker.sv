@@ -2,6 +2,9 @@
 // and requests to one line are linked into a chain in arrival order. The head of a
 // chain reserves a response place, looks up a slot in asu_own and issues to the ALU
 // once the slot is ready. Its successor takes the slot over without a lookup.
+// A monitor arm at the head first allocates its monitor through the lookup stage,
+// then reads its word from a slot it owns or through a home READ, and goes to the
+// ALU for the compare.
 
 `include "asu_assert.svh"
 
@@ -21,8 +24,20 @@ module asu_tracker
     output line_t     lookup_line_o,
     output word_idx_t lookup_word_o,
     output trk_idx_t  lookup_entry_o,
+    output logic      lookup_arm_o,
     input  logic      lookup_ack_i,
     input  slot_idx_t lookup_slot_i,
+    input  logic      lookup_read_i,
+
+    // READ_DATA on the home response channel
+    input logic      home_rsp_valid_i,
+    input home_rsp_t home_rsp_i,
+
+    // Monitor allocation
+    output logic        mon_alloc_valid_o,
+    output mon_alloc_t  mon_alloc_o,
+    input  logic        mon_alloc_ok_i,
+    input  mon_handle_t mon_alloc_handle_i,
 
     // Slot state from asu_own
     input  logic      [NumOwnedLines-1:0] slot_ready_i,
@@ -32,10 +47,12 @@ module asu_tracker
 
     // ALU
     output logic       issue_valid_o,
+    output logic       slot_issue_valid_o,
     output alu_issue_t issue_o,
     input  logic       done_valid_i,
     input  trk_idx_t   done_entry_i,
     input  logic       rsp_credit_i,
+    input  logic       arm_credit_i,
 
     output logic idle_o
 );
@@ -45,6 +62,8 @@ module asu_tracker
   // A head without a reservation may look up only while two credits are left,
   // so that an issue in the same cycle still finds one.
   localparam int unsigned LookupCreditMin = 2;
+
+  localparam int unsigned HandleWidth = $bits(mon_handle_t);
 
   typedef logic [NumTrackers-1:0] entry_vec_t;
   typedef logic [CreditWidth-1:0] credit_t;
@@ -74,6 +93,14 @@ module asu_tracker
   entry_vec_t                   slot_valid_d;
   entry_vec_t                   reserved_q;
   entry_vec_t                   reserved_d;
+  entry_vec_t                   mon_ok_q;
+  entry_vec_t                   mon_ok_d;
+  entry_vec_t                   refused_q;
+  entry_vec_t                   refused_d;
+  entry_vec_t                   reading_q;
+  entry_vec_t                   reading_d;
+  entry_vec_t                   value_q;
+  entry_vec_t                   value_d;
   slot_idx_t  [NumTrackers-1:0] slot_q;
   slot_idx_t  [NumTrackers-1:0] slot_d;
   trk_idx_t   [NumTrackers-1:0] next_q;
@@ -85,9 +112,14 @@ module asu_tracker
   // Output registers
   logic                         alloc_ready_q;
   logic                         lookup_valid_q;
+  logic                         lookup_alloc_q;
+  logic                         lookup_arm_q;
   line_t                        lookup_line_q;
   word_idx_t                    lookup_word_q;
   trk_idx_t                     lookup_entry_q;
+  source_t                      lookup_source_q;
+  tag_t                         lookup_tag_q;
+  arg_t                         lookup_timeout_q;
   logic                         issue_valid_q;
   alu_issue_t                   issue_q;
 
@@ -108,11 +140,36 @@ module asu_tracker
   assign alloc_vec   = alloc_fire ? free_first : '0;
   assign alloc_index = entry_index(free_first);
 
+  // An arm keeps its expected value in compare, so that data can take the
+  // word read from the home and the ALU compares as it does for CAS
+  trk_req_t alloc_stored;
+
+  always_comb begin
+    alloc_stored = alloc_req_i;
+    if (alloc_req_i.kind == KIND_ARM) begin
+      alloc_stored.compare = alloc_req_i.data;
+    end
+  end
+
+  // Arm state
+  entry_vec_t arm_vec;
+  entry_vec_t free_issue;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      arm_vec[i] = req_q[i].kind == KIND_ARM;
+    end
+  end
+
+  // Arms whose value is in data or that were refused a monitor issue without a slot
+  assign free_issue = arm_vec & (value_q | refused_q);
+
   // Link behind the tail of the line
   entry_vec_t done_vec;
   entry_vec_t tail_match;
   logic       pred_found;
   logic       pred_issued;
+  logic       pred_on_slot;
   slot_idx_t  pred_slot;
   word_idx_t  pred_word;
   logic       new_head;
@@ -160,17 +217,20 @@ module asu_tracker
   // up only after its write-back, which comes with the done.
   assign pred_found     = |tail_match;
   assign pred_issued    = |(tail_match & issued_q);
+  assign pred_on_slot   = |(tail_match & issued_q & slot_valid_q);
   assign new_head       = ~pred_found | pred_issued;
-  assign new_slot_valid = pred_issued & (pred_word == alloc_req_i.word);
+  assign new_slot_valid = pred_on_slot & (pred_word == alloc_req_i.word);
 
   // The successor of the entry shown on issue_o becomes head one cycle after the
   // select. It can then be selected two cycles after its predecessor at the
   // earliest, which is the forwarding distance of the ALU.
   logic       handoff;
+  logic       slot_issue;
   trk_idx_t   successor;
   entry_vec_t handoff_vec;
 
   assign handoff     = issue_valid_q & ~tail_q[issue_q.entry];
+  assign slot_issue  = issue_valid_q & (issue_q.src == SRC_SLOT);
   assign successor   = next_q[issue_q.entry];
   assign handoff_vec = handoff ? entry_vec_t'(1) << successor : '0;
 
@@ -190,7 +250,9 @@ module asu_tracker
     end
   end
 
-  assign issue_request = valid_q & head_q & slot_valid_q & slot_fit &
+  // An arm reads its slot only once its monitor is pending
+  assign issue_request = valid_q & head_q &
+                         ((slot_valid_q & slot_fit & ~(arm_vec & ~mon_ok_q)) | free_issue) &
                          (reserved_q | {NumTrackers{credits_q != '0}});
 
   asu_tracker_select #(
@@ -210,6 +272,7 @@ module asu_tracker
       issue_rows[i].entry   = trk_idx_t'(i);
       issue_rows[i].slot    = slot_q[i];
       issue_rows[i].kind    = req_q[i].kind;
+      issue_rows[i].src     = value_q[i] ? SRC_READ : (refused_q[i] ? SRC_RETRY : SRC_SLOT);
       issue_rows[i].op      = req_q[i].op;
       issue_rows[i].size    = req_q[i].size;
       issue_rows[i].line    = req_q[i].line;
@@ -217,7 +280,7 @@ module asu_tracker
       issue_rows[i].upper   = req_q[i].upper;
       issue_rows[i].data    = req_q[i].data;
       issue_rows[i].compare = req_q[i].compare;
-      issue_rows[i].arg     = req_q[i].arg;
+      issue_rows[i].handle  = mon_handle_t'(req_q[i].arg[HandleWidth-1:0]);
       issue_rows[i].source  = req_q[i].source;
       issue_rows[i].tag     = req_q[i].tag;
     end
@@ -234,6 +297,8 @@ module asu_tracker
 
   // Lookup select
   entry_vec_t lookup_busy;
+  entry_vec_t alloc_want;
+  entry_vec_t lookup_want;
   entry_vec_t lookup_request;
   entry_vec_t lookup_grant;
   logic       lookup_any;
@@ -241,10 +306,18 @@ module asu_tracker
   line_t      lookup_line;
   word_idx_t  lookup_word;
   logic       lookup_hit;
+  logic       lookup_read;
+  logic       alloc_taken;
+  entry_vec_t lookup_vec;
 
   typedef struct packed {
+    logic      alloc;
+    logic      arm;
     line_t     line;
     word_idx_t word;
+    source_t   source;
+    tag_t      tag;
+    arg_t      timeout;
   } lookup_t;
 
   lookup_t [NumTrackers-1:0] lookup_rows;
@@ -253,7 +326,12 @@ module asu_tracker
   // The entry on lookup_o is left out for a cycle, because its answer only lands
   // at the end of this one.
   assign lookup_busy = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
-  assign lookup_request = valid_q & head_q & ~slot_valid_q & ~lookup_busy &
+
+  // The lookup stage also carries the monitor allocation of an arm head. An arm
+  // looks its line up once the monitor is pending, and not again after READ.
+  assign alloc_want = arm_vec & ~mon_ok_q & ~refused_q;
+  assign lookup_want = ~slot_valid_q & ~(arm_vec & ~(mon_ok_q & ~reading_q & ~value_q));
+  assign lookup_request = valid_q & head_q & (alloc_want | lookup_want) & ~lookup_busy &
                           (reserved_q | {NumTrackers{credits_q >= credit_t'(LookupCreditMin)}});
 
   asu_tracker_select #(
@@ -267,12 +345,20 @@ module asu_tracker
   );
 
   assign lookup_fresh = lookup_any & ~|(lookup_grant & reserved_q);
-  assign lookup_hit   = lookup_valid_q & lookup_ack_i;
+  assign lookup_hit   = lookup_valid_o & lookup_ack_i;
+  assign lookup_read  = lookup_valid_o & lookup_read_i;
+  assign alloc_taken  = mon_alloc_valid_o & mon_alloc_ok_i;
+  assign lookup_vec   = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < NumTrackers; i++) begin
-      lookup_rows[i].line = req_q[i].line;
-      lookup_rows[i].word = req_q[i].word;
+      lookup_rows[i].alloc   = alloc_want[i];
+      lookup_rows[i].arm     = arm_vec[i];
+      lookup_rows[i].line    = req_q[i].line;
+      lookup_rows[i].word    = req_q[i].word;
+      lookup_rows[i].source  = req_q[i].source;
+      lookup_rows[i].tag     = req_q[i].tag;
+      lookup_rows[i].timeout = req_q[i].arg;
     end
   end
 
@@ -288,6 +374,18 @@ module asu_tracker
   assign lookup_line = lookup_pick.line;
   assign lookup_word = lookup_pick.word;
 
+  // READ_DATA names the entry that sent the READ
+  logic       read_data;
+  entry_vec_t read_vec;
+
+  assign read_data = home_rsp_valid_i & (home_rsp_i.kind == HRSP_READ_DATA);
+  assign read_vec  = read_data ? entry_vec_t'(1) << trk_idx_t'(home_rsp_i.id) : '0;
+
+  // READ_DATA carries no line that we need
+  logic unused_rsp_line;
+
+  assign unused_rsp_line = ^home_rsp_i.line;
+
   // Entry update
   always_comb begin
     valid_d      = valid_q;
@@ -296,6 +394,10 @@ module asu_tracker
     issued_d     = issued_q;
     slot_valid_d = slot_valid_q;
     reserved_d   = reserved_q;
+    mon_ok_d     = mon_ok_q;
+    refused_d    = refused_q;
+    reading_d    = reading_q;
+    value_d      = value_q;
     slot_d       = slot_q;
 
     for (int unsigned i = 0; i < NumTrackers; i++) begin
@@ -313,13 +415,31 @@ module asu_tracker
       if (handoff_vec[i]) begin
         head_d[i]       = 1'b1;
         slot_d[i]       = issue_q.slot;
-        slot_valid_d[i] = req_q[i].word == issue_q.word;
+        slot_valid_d[i] = slot_issue & (req_q[i].word == issue_q.word);
       end
 
+      // Monitor allocation, READ and READ_DATA of an arm
+      if (mon_alloc_valid_o && lookup_vec[i]) begin
+        mon_ok_d[i]  = mon_alloc_ok_i;
+        refused_d[i] = ~mon_alloc_ok_i;
+      end
+      if (lookup_read && lookup_vec[i]) begin
+        reading_d[i] = 1'b1;
+      end
+      if (read_vec[i]) begin
+        reading_d[i] = 1'b0;
+        value_d[i]   = 1'b1;
+      end
+
+      // An arm that issues without a slot drops the one it may have inherited,
+      // because own does not count it as in flight and may give the slot away.
       if (issue_grant[i]) begin
         head_d[i]     = 1'b0;
         issued_d[i]   = 1'b1;
         reserved_d[i] = 1'b0;
+        if (free_issue[i]) begin
+          slot_valid_d[i] = 1'b0;
+        end
       end
 
       if (lookup_grant[i]) begin
@@ -342,6 +462,10 @@ module asu_tracker
         slot_valid_d[i] = new_slot_valid;
         slot_d[i]       = pred_slot;
         reserved_d[i]   = 1'b0;
+        mon_ok_d[i]     = 1'b0;
+        refused_d[i]    = 1'b0;
+        reading_d[i]    = 1'b0;
+        value_d[i]      = 1'b0;
       end
     end
   end
@@ -351,7 +475,7 @@ module asu_tracker
   credit_t credits_less_one;
   credit_t credits_less_two;
 
-  assign credits_kept     = credits_q + credit_t'(rsp_credit_i);
+  assign credits_kept     = credits_q + credit_t'(rsp_credit_i) + credit_t'(arm_credit_i);
   assign credits_less_one = credits_kept - credit_t'(1);
   assign credits_less_two = credits_kept - credit_t'(2);
 
@@ -374,6 +498,10 @@ module asu_tracker
       issued_q       <= '0;
       slot_valid_q   <= '0;
       reserved_q     <= '0;
+      mon_ok_q       <= '0;
+      refused_q      <= '0;
+      reading_q      <= '0;
+      value_q        <= '0;
       credits_q      <= credit_t'(AluRspDepth);
       alloc_ready_q  <= 1'b0;
       lookup_valid_q <= 1'b0;
@@ -385,6 +513,10 @@ module asu_tracker
       issued_q       <= issued_d;
       slot_valid_q   <= slot_valid_d;
       reserved_q     <= reserved_d;
+      mon_ok_q       <= mon_ok_d;
+      refused_q      <= refused_d;
+      reading_q      <= reading_d;
+      value_q        <= value_d;
       credits_q      <= credits_d;
       alloc_ready_q  <= ~&valid_d;
       lookup_valid_q <= lookup_any;
@@ -393,21 +525,35 @@ module asu_tracker
   end
 
   // We load the issue and lookup payloads every cycle to save the enable
-  // muxes. They are zero or stale while their valid is low.
+  // muxes. They are zero or stale while their valid is low. Once an arm has
+  // its monitor, the timeout in arg is no longer needed and arg holds the
+  // handle instead.
   always_ff @(posedge clk_i) begin
     slot_q <= slot_d;
     for (int unsigned i = 0; i < NumTrackers; i++) begin
       if (alloc_vec[i]) begin
-        req_q[i] <= alloc_req_i;
+        req_q[i] <= alloc_stored;
+      end else begin
+        if (read_vec[i]) begin
+          req_q[i].data <= home_rsp_i.data;
+        end
+        if (alloc_taken && lookup_vec[i]) begin
+          req_q[i].arg[HandleWidth-1:0] <= mon_alloc_handle_i;
+        end
       end
       if (alloc_fire && tail_match[i]) begin
         next_q[i] <= alloc_index;
       end
     end
-    lookup_line_q  <= lookup_line;
-    lookup_word_q  <= lookup_word;
-    lookup_entry_q <= entry_index(lookup_grant);
-    issue_q        <= issue_payload;
+    lookup_alloc_q   <= lookup_pick.alloc;
+    lookup_arm_q     <= lookup_pick.arm;
+    lookup_line_q    <= lookup_line;
+    lookup_word_q    <= lookup_word;
+    lookup_entry_q   <= entry_index(lookup_grant);
+    lookup_source_q  <= lookup_pick.source;
+    lookup_tag_q     <= lookup_pick.tag;
+    lookup_timeout_q <= lookup_pick.timeout;
+    issue_q          <= issue_payload;
   end
 
   // Slots held by unissued entries
@@ -421,14 +567,26 @@ module asu_tracker
     end
   end
 
-  assign alloc_ready_o  = alloc_ready_q;
-  assign lookup_valid_o = lookup_valid_q;
-  assign lookup_line_o  = lookup_line_q;
-  assign lookup_word_o  = lookup_word_q;
-  assign lookup_entry_o = lookup_entry_q;
-  assign issue_valid_o  = issue_valid_q;
-  assign issue_o        = issue_q;
-  assign idle_o         = ~|valid_q;
+  assign alloc_ready_o      = alloc_ready_q;
+  assign lookup_valid_o     = lookup_valid_q & ~lookup_alloc_q;
+  assign lookup_line_o      = lookup_line_q;
+  assign lookup_word_o      = lookup_word_q;
+  assign lookup_entry_o     = lookup_entry_q;
+  assign lookup_arm_o       = lookup_arm_q;
+  assign issue_valid_o      = issue_valid_q;
+  assign slot_issue_valid_o = slot_issue;
+  assign issue_o            = issue_q;
+  assign idle_o             = ~|valid_q;
+
+  assign mon_alloc_valid_o  = lookup_valid_q & lookup_alloc_q;
+
+  always_comb begin
+    mon_alloc_o         = '0;
+    mon_alloc_o.line    = lookup_line_q;
+    mon_alloc_o.source  = lookup_source_q;
+    mon_alloc_o.tag     = lookup_tag_q;
+    mon_alloc_o.timeout = lookup_timeout_q;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -436,10 +594,22 @@ module asu_tracker
   logic      [NumOwnedLines-1:0] slot_shared;
   logic      [NumOwnedLines-1:0] slot_ready_past_q;
   word_idx_t [NumOwnedLines-1:0] slot_word_past_q;
-  logic                          issue_valid_past_q;
   slot_idx_t                     issue_slot_past_q;
   logic                          issue_slot_fit;
   logic                          lookup_entry_waiting;
+  logic                          alloc_entry_waiting;
+  logic                          arm_lookup_fit;
+  trk_idx_t                      read_entry;
+  logic                          issue_retry;
+  logic                          issue_read;
+  logic                          issue_arm_value;
+  logic                          issue_refused;
+  logic                          slot_issue_past_q;
+  logic                          handle_conflict;
+
+  if (HandleWidth > ArgWidth) begin : g_handle_check
+    $error("a monitor handle must fit in the arg field");
+  end
 
   always_comb begin
     tail_conflict = 1'b0;
@@ -465,30 +635,57 @@ module asu_tracker
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_past_q <= 1'b0;
-    end else begin
-      issue_valid_past_q <= issue_valid_o;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     slot_ready_past_q <= slot_ready_i;
     slot_word_past_q  <= slot_word_i;
     issue_slot_past_q <= issue_o.slot;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_issue_past_q <= 1'b0;
+    end else begin
+      slot_issue_past_q <= slot_issue_valid_o;
+    end
+  end
+
   assign issue_slot_fit = slot_ready_past_q[issue_o.slot] &
                           (slot_word_past_q[issue_o.slot] == issue_o.word);
   assign lookup_entry_waiting = valid_q[lookup_entry_o] & head_q[lookup_entry_o] &
                                 ~slot_valid_q[lookup_entry_o] & reserved_q[lookup_entry_o];
+  assign alloc_entry_waiting = valid_q[lookup_entry_o] & head_q[lookup_entry_o] &
+                               reserved_q[lookup_entry_o] & arm_vec[lookup_entry_o] &
+                               ~mon_ok_q[lookup_entry_o] & ~refused_q[lookup_entry_o];
+  assign arm_lookup_fit = arm_vec[lookup_entry_o] & mon_ok_q[lookup_entry_o] &
+                          ~reading_q[lookup_entry_o] & ~value_q[lookup_entry_o];
+  assign read_entry = trk_idx_t'(home_rsp_i.id);
+  assign issue_retry = issue_valid_o && issue_o.src == SRC_RETRY;
+  assign issue_read = issue_valid_o && issue_o.src == SRC_READ;
+  assign issue_arm_value = issue_valid_o && issue_o.kind == KIND_ARM && issue_o.src != SRC_RETRY;
+  assign issue_refused = issue_o.kind == KIND_ARM && refused_q[issue_o.entry] &&
+                         !mon_ok_q[issue_o.entry];
+
+  // Two entries never hold one monitor
+  always_comb begin
+    handle_conflict = 1'b0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      for (int unsigned j = i + 1; j < NumTrackers; j++) begin
+        if (valid_q[i] && mon_ok_q[i] && valid_q[j] && mon_ok_q[j] &&
+            req_q[i].arg[HandleWidth-1:0] == req_q[j].arg[HandleWidth-1:0]) begin
+          handle_conflict = 1'b1;
+        end
+      end
+    end
+  end
 
   `ASU_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
   `ASU_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
   `ASU_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
   `ASU_ASSERT_KNOWN(SlotHeldKnown, slot_held_o)
   `ASU_ASSERT_KNOWN(IdleKnown, idle_o)
+  `ASU_ASSERT_KNOWN(MonAllocValidKnown, mon_alloc_valid_o)
+  `ASU_ASSERT_KNOWN(SlotIssueValidKnown, slot_issue_valid_o)
+  `ASU_ASSERT(MonAllocKnown, mon_alloc_valid_o |-> !$isunknown(mon_alloc_o))
   `ASU_ASSERT(IssueKnown, issue_valid_o |-> !$isunknown(issue_o))
   `ASU_ASSERT(LookupKnown, lookup_valid_o |-> !$isunknown({lookup_line_o, lookup_word_o,
                                                            lookup_entry_o}))
@@ -499,13 +696,14 @@ module asu_tracker
   `ASU_ASSERT_NEVER(TailPerLine, tail_conflict)
   `ASU_ASSERT_NEVER(SlotSharedByHeads, |slot_shared)
   `ASU_ASSERT(HandoffToValid, handoff |-> valid_q[successor] && !head_q[successor])
-  `ASU_ASSERT_NEVER(IssuedHoldsSlot, |(valid_q & issued_q & ~slot_valid_q))
+  `ASU_ASSERT_NEVER(IssuedHoldsSlot, |(valid_q & issued_q & ~slot_valid_q & ~free_issue))
+  `ASU_ASSERT_NEVER(FreeIssueHoldsNoSlot, |(valid_q & issued_q & slot_valid_q & free_issue))
 
   // Issue
-  `ASU_ASSERT(IssueSlotReady, issue_valid_o |-> issue_slot_fit)
+  `ASU_ASSERT(IssueSlotReady, slot_issue_valid_o |-> issue_slot_fit)
   `ASU_ASSERT(IssueEntryIssued, issue_valid_o |-> valid_q[issue_o.entry] && issued_q[issue_o.entry])
   `ASU_ASSERT(IssueSlotSpacing,
-              issue_valid_o && issue_valid_past_q |-> issue_o.slot != issue_slot_past_q)
+              slot_issue_valid_o && slot_issue_past_q |-> issue_o.slot != issue_slot_past_q)
   `ASU_ASSERT_NEVER(IssueWithoutCredit, issue_fresh && credits_q == '0)
 
   // Credits
@@ -519,6 +717,23 @@ module asu_tracker
   `ASU_ASSERT(LookupFromHead, lookup_valid_o |-> lookup_entry_waiting)
   `ASU_ASSERT_NEVER(ClearOfReadySlot, |(slot_clear_i & slot_ready_i))
 
+  // Arms: one allocation each, the monitor pending before READ and before the
+  // value is read, one READ each, and READ_DATA only for an entry that sent READ
+  `ASU_ASSERT(AllocFromArmHead, mon_alloc_valid_o |-> alloc_entry_waiting)
+  `ASU_ASSERT(ArmLookupAllocated, lookup_valid_o && lookup_arm_o |-> arm_lookup_fit)
+  `ASU_ASSERT_NEVER(ReadWithoutArm, lookup_read_i && !(lookup_valid_o && lookup_arm_o))
+  `ASU_ASSERT_NEVER(ReadAndAck, lookup_read_i && lookup_ack_i)
+  `ASU_ASSERT(ReadDataExpected, read_data |-> valid_q[read_entry] && reading_q[read_entry])
+  `ASU_ASSERT(ArmIssueAllocated, issue_arm_value |-> mon_ok_q[issue_o.entry])
+  `ASU_ASSERT(RetryOnlyRefused, issue_retry |-> issue_refused)
+  `ASU_ASSERT(ReadIssueHasValue, issue_read |-> issue_o.kind == KIND_ARM && value_q[issue_o.entry])
+  `ASU_ASSERT_NEVER(AtomicArmState,
+                    |(valid_q & ~arm_vec & (mon_ok_q | refused_q | reading_q | value_q)))
+  `ASU_ASSERT_NEVER(
+      ArmStateExclusive,
+      |(mon_ok_q & refused_q) || |(reading_q & value_q) || |((reading_q | value_q) & ~mon_ok_q))
+  `ASU_ASSERT_NEVER(HandleUnique, handle_conflict)
+
   // Allocation and done
   `ASU_ASSERT(DoneIssued, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
   `ASU_ASSERT(ReadyMeansFree, alloc_ready_o |-> free_first != '0)
@@ -528,6 +743,10 @@ module asu_tracker
   `ASU_COVER(AllocOnFreedTail, alloc_fire && |(done_vec & valid_q & tail_q))
   `ASU_COVER(LookupNack, lookup_valid_o && !lookup_ack_i)
   `ASU_COVER(CreditsEmpty, credits_q == '0)
+  `ASU_COVER(ArmRefused, mon_alloc_valid_o && !mon_alloc_ok_i)
+  `ASU_COVER(ArmRead, lookup_read)
+  `ASU_COVER(ArmOnSlot, slot_issue_valid_o && issue_o.kind == KIND_ARM)
+  `ASU_COVER(ArmInheritsSlot, mon_alloc_valid_o && slot_valid_q[lookup_entry_o])
 `endif
 
 endmodule

@@ -18,6 +18,11 @@ module tb_alu;
     tag_t        tag;
     logic        notice;
     line_t       line;
+    alu_src_e    src;
+    logic        resolve;
+    logic        equal;
+    mon_handle_t handle;
+    logic        armed;
   } expect_t;
 
   // Clock and reset
@@ -40,6 +45,13 @@ module tb_alu;
   logic                           notice_valid;
   line_t                          notice_line;
   logic                           idle;
+  logic                           resolve_valid;
+  mon_handle_t                    resolve_handle;
+  logic                           resolve_equal;
+  logic                           resolve_hit = 1'b0;
+  logic                           arm_release_valid;
+  source_t                        arm_release_source;
+  logic                           arm_credit;
 
   asu_alu dut (
       .clk_i         (clk),
@@ -56,6 +68,13 @@ module tb_alu;
       .rsp_o         (rsp),
       .notice_valid_o(notice_valid),
       .notice_line_o (notice_line),
+      .mon_resolve_valid_o(resolve_valid),
+      .mon_resolve_handle_o(resolve_handle),
+      .mon_resolve_equal_o(resolve_equal),
+      .mon_resolve_hit_i(resolve_hit),
+      .arm_release_valid_o(arm_release_valid),
+      .arm_release_source_o(arm_release_source),
+      .arm_credit_o  (arm_credit),
       .idle_o        (idle)
   );
 
@@ -202,6 +221,10 @@ module tb_alu;
   int unsigned count_cas_hit;
   int unsigned count_cas_miss;
   int unsigned count_op           [           16] [2];
+  int unsigned count_arm_src      [            3];
+  int unsigned count_armed;
+  int unsigned count_arm_hit;
+  int unsigned count_arm_differ;
 
   task automatic fail(input string message);
     errors++;
@@ -215,6 +238,9 @@ module tb_alu;
     $display("forwarded %0d, gap three %0d, back to back %0d, CAS hit %0d miss %0d, ops %0d",
              count_forward, count_gap_three, count_back_to_back, count_cas_hit, count_cas_miss,
              issued);
+    $display("arms: %0d on a slot, %0d read, %0d retry, %0d armed, %0d hit, %0d differ",
+             count_arm_src[0], count_arm_src[1], count_arm_src[2], count_armed, count_arm_hit,
+             count_arm_differ);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -234,10 +260,25 @@ module tb_alu;
 
     if (expected.size() != 0 && expected[0].due == cycle) begin
       item = expected.pop_front();
-      if (!(wb_valid && done_valid && rsp_valid)) begin
-        fail($sformatf("valid missing: wb %b done %b rsp %b", wb_valid, done_valid, rsp_valid));
+      if (wb_valid !== (item.src == SRC_SLOT) || !done_valid || rsp_valid !== !item.armed ||
+          arm_release_valid !== item.armed || arm_credit !== item.armed) begin
+        fail($sformatf(
+             "valids: wb %b done %b rsp %b release %b credit %b for source %s armed %b",
+             wb_valid,
+             done_valid,
+             rsp_valid,
+             arm_release_valid,
+             arm_credit,
+             item.src.name(),
+             item.armed
+             ));
       end
-      if (wb_slot !== item.slot || wb_data !== item.new_word) begin
+      if (item.armed && arm_release_source !== item.source) begin
+        fail($sformatf("arm released source %0d, expected %0d", arm_release_source, item.source));
+      end
+      if (item.src != SRC_SLOT) begin
+        // no write-back to check
+      end else if (wb_slot !== item.slot || wb_data !== item.new_word) begin
         fail($sformatf(
              "write-back slot %0d data %h, expected slot %0d data %h",
              wb_slot,
@@ -249,8 +290,9 @@ module tb_alu;
       if (done_entry !== item.entry) begin
         fail($sformatf("done entry %0d, expected %0d", done_entry, item.entry));
       end
-      if (rsp.data !== item.rsp_data || rsp.status !== ST_OK || rsp.source !== item.source ||
-          rsp.tag !== item.tag) begin
+      if (!item.armed && (rsp.data !== item.rsp_data ||
+                          rsp.status !== (item.src == SRC_RETRY ? ST_RETRY : ST_OK) ||
+                          rsp.source !== item.source || rsp.tag !== item.tag)) begin
         fail($sformatf(
              "response %h %s %0d %0d, expected %h OK %0d %0d",
              rsp.data,
@@ -271,14 +313,40 @@ module tb_alu;
              item.line
              ));
       end
-    end else if (wb_valid || done_valid || rsp_valid || notice_valid) begin
+    end else if (wb_valid || done_valid || rsp_valid || notice_valid || arm_release_valid ||
+                 arm_credit) begin
       fail($sformatf(
-           "unexpected output: wb %b done %b rsp %b notice %b",
+           "unexpected output: wb %b done %b rsp %b notice %b release %b credit %b",
            wb_valid,
            done_valid,
            rsp_valid,
-           notice_valid
+           notice_valid,
+           arm_release_valid,
+           arm_credit
            ));
+    end
+
+    // Resolution of the arm in stage two, and the monitor's answer for the next edge
+    resolve_hit = 1'b0;
+    if (expected.size() != 0 && expected[0].due == cycle + 1 && expected[0].resolve) begin
+      if (!resolve_valid || resolve_handle !== expected[0].handle ||
+          resolve_equal !== expected[0].equal) begin
+        fail($sformatf(
+             "resolve %b handle %p equal %b, expected handle %p equal %b",
+             resolve_valid,
+             resolve_handle,
+             resolve_equal,
+             expected[0].handle,
+             expected[0].equal
+             ));
+      end
+      resolve_hit = chance(30);
+      expected[0].armed = expected[0].equal && !resolve_hit;
+      if (expected[0].armed) count_armed++;
+      else if (expected[0].equal) count_arm_hit++;
+      else count_arm_differ++;
+    end else if (resolve_valid) begin
+      fail("resolve without an arm in stage two");
     end
   endtask
 
@@ -300,15 +368,20 @@ module tb_alu;
     last_grant[slot] = int'(cycle);
   endtask
 
+  // An arm that read through the home brings its word in data, and a refused
+  // arm only passes through to its RETRY
   task automatic drive_issue(slot_idx_t slot, alu_op_e op, size_e size, logic upper, data_t data,
-                             data_t compare);
+                             data_t compare, alu_src_e src = SRC_SLOT);
     expect_t item;
     data_t   new_word;
     data_t   rsp_data;
+    data_t   word;
+    logic    equal;
 
     issue.entry   = trk_idx_t'(rand64());
     issue.slot    = slot;
     issue.kind    = (op == ALU_CMP_READ) ? KIND_ARM : KIND_ATOMIC;
+    issue.src     = src;
     issue.op      = op;
     issue.size    = size;
     issue.line    = model_line[slot];
@@ -316,12 +389,37 @@ module tb_alu;
     issue.upper   = upper;
     issue.data    = data;
     issue.compare = compare;
-    issue.arg     = arg_t'(rand64());
+    issue.handle  = mon_handle_t'(rand64());
     issue.source  = source_t'(rand64());
     issue.tag     = tag_t'(rand64());
     issue_valid   = 1'b1;
 
-    reference(op, size, upper, model_word[slot], data, compare, new_word, rsp_data);
+    word = (src == SRC_SLOT) ? model_word[slot] : data;
+    reference(op, size, upper, word, data, compare, new_word, rsp_data);
+    equal = (size == SIZE_64) ? word == compare :
+        (upper ? word[63:32] : word[31:0]) == compare[31:0];
+
+    if (op == ALU_CMP_READ) count_arm_src[int'(src)]++;
+    item.src     = src;
+    item.resolve = (op == ALU_CMP_READ) && src != SRC_RETRY;
+    item.equal   = equal;
+    item.handle  = issue.handle;
+    item.armed   = 1'b0;
+    if (src != SRC_SLOT) begin
+      item.due      = cycle + Latency;
+      item.entry    = issue.entry;
+      item.slot     = slot;
+      item.new_word = new_word;
+      item.rsp_data = (src == SRC_RETRY) ? '0 : rsp_data;
+      item.source   = issue.source;
+      item.tag      = issue.tag;
+      item.notice   = 1'b0;
+      item.line     = issue.line;
+      expected.push_back(item);
+      prev_issue_cycle = int'(cycle);
+      issued++;
+      return;
+    end
 
     if (int'(cycle) - last_issue[slot] == 2) begin
       count_forward++;
@@ -365,11 +463,20 @@ module tb_alu;
     data_t   near;
     data_t   data;
     data_t   compare;
+    data_t   read_word;
+    alu_src_e src;
 
     op    = alu_op_e'(rand_below(NumOps));
     size  = chance(50) ? SIZE_64 : SIZE_32;
     upper = chance(50);
     near  = model_word[slot];
+    src   = SRC_SLOT;
+    if (op == ALU_CMP_READ && chance(50)) begin
+      src  = chance(70) ? SRC_READ : SRC_RETRY;
+      near = rand64();
+      if (chance(20)) near = Corners[rand_below(NumCorners)];
+    end
+    read_word = near;
     if (size == SIZE_32) begin
       near = upper ? {32'h0, near[63:32]} : {32'h0, near[31:0]};
       near = {{32{near[31]}}, near[31:0]};
@@ -383,7 +490,8 @@ module tb_alu;
       compare[63:32] = rand32();
     end
 
-    drive_issue(slot, op, size, upper, data, compare);
+    if (src != SRC_SLOT) data = read_word;
+    drive_issue(slot, op, size, upper, data, compare, src);
   endtask
 
   // Random traffic with slot grants between operations
@@ -628,6 +736,10 @@ module tb_alu;
     end
     if (count_cas_hit == 0 || count_cas_miss == 0) begin
       fail("CAS outcome not exercised both ways");
+    end
+    if (test_name != "alu_corners" && (count_arm_src[0] == 0 || count_arm_src[1] == 0 ||
+        count_arm_src[2] == 0 || count_armed == 0 || count_arm_hit == 0 || count_arm_differ == 0)) begin
+      fail("an arm case was not exercised");
     end
     for (int unsigned op = 0; op < NumOps; op++) begin
       if (count_op[op][0] == 0 || count_op[op][1] == 0) begin

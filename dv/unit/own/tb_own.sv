@@ -23,8 +23,10 @@ module tb_own;
   line_t                           lookup_line;
   word_idx_t                       lookup_word;
   trk_idx_t                        lookup_entry;
+  logic                            lookup_arm;
   logic                            lookup_ack;
   slot_idx_t                       lookup_slot;
+  logic                            lookup_read;
   logic        [NumOwnedLines-1:0] slot_ready;
   word_idx_t   [NumOwnedLines-1:0] slot_word;
   data_t       [NumOwnedLines-1:0] slot_data;
@@ -37,6 +39,7 @@ module tb_own;
   data_t                           wb_data;
   line_t                           op_line;
   word_idx_t                       op_word;
+  logic                            op_arm;
   line_t                           wb_line;
   word_idx_t                       wb_word;
 
@@ -59,6 +62,8 @@ module tb_own;
   logic                            job_valid = 1'b0;
   line_t                           job_line = '0;
   word_idx_t   [       MaxOps-1:0] job_words = '0;
+  logic        [       MaxOps-1:0] job_arms = '0;
+  int unsigned                     arm_percent = 0;
   int unsigned                     job_count = 1;
   logic                            lookup_enable = 1'b1;
   int unsigned                     hold_min = 0;
@@ -83,6 +88,9 @@ module tb_own;
   int unsigned                     op_count;
   int unsigned                     nack_count;
   int unsigned                     clear_count;
+  int unsigned                     arm_slot_count;
+  int unsigned                     arm_read_count;
+  int unsigned                     read_count;
   longint                          last_op_cycle;
   int unsigned                     home_errors;
   int unsigned                     asu_lines;
@@ -106,8 +114,10 @@ module tb_own;
       .lookup_line_i   (lookup_line),
       .lookup_word_i   (lookup_word),
       .lookup_entry_i  (lookup_entry),
+      .lookup_arm_i    (lookup_arm),
       .lookup_ack_o    (lookup_ack),
       .lookup_slot_o   (lookup_slot),
+      .lookup_read_o   (lookup_read),
       .slot_ready_o    (slot_ready),
       .slot_word_o     (slot_word),
       .slot_data_o     (slot_data),
@@ -143,8 +153,12 @@ module tb_own;
       .lookup_line_o  (lookup_line),
       .lookup_word_o  (lookup_word),
       .lookup_entry_o (lookup_entry),
+      .lookup_arm_o   (lookup_arm),
       .lookup_ack_i   (lookup_ack),
       .lookup_slot_i  (lookup_slot),
+      .lookup_read_i  (lookup_read),
+      .home_rsp_valid_i(home_rsp_valid),
+      .home_rsp_i     (home_rsp),
       .slot_ready_i   (slot_ready),
       .slot_word_i    (slot_word),
       .slot_data_i    (slot_data),
@@ -157,11 +171,13 @@ module tb_own;
       .wb_data_o      (wb_data),
       .op_line_o      (op_line),
       .op_word_o      (op_word),
+      .op_arm_o       (op_arm),
       .wb_line_o      (wb_line),
       .wb_word_o      (wb_word),
       .job_valid_i    (job_valid),
       .job_line_i     (job_line),
       .job_words_i    (job_words),
+      .job_arms_i     (job_arms),
       .job_count_i    (job_count),
       .lookup_enable_i(lookup_enable),
       .hold_min_i     (hold_min),
@@ -172,6 +188,8 @@ module tb_own;
       .op_count_o     (op_count),
       .nack_count_o   (nack_count),
       .clear_count_o  (clear_count),
+      .arm_slot_count_o(arm_slot_count),
+      .arm_read_count_o(arm_read_count),
       .last_op_cycle_o(last_op_cycle)
   );
 
@@ -189,6 +207,7 @@ module tb_own;
       .home_rsp_ready_i       (home_rsp_ready),
       .home_rsp_o             (home_rsp),
       .op_valid_i             (issue_valid),
+      .op_arm_i               (op_arm),
       .op_slot_i              (issue_slot),
       .op_line_i              (op_line),
       .op_word_i              (op_word),
@@ -222,7 +241,8 @@ module tb_own;
       .stale_acquiring_count_o(stale_acquiring_count),
       .blocked_first_count_o  (blocked_first_count),
       .release_count_o        (release_count),
-      .core_count_o           (core_count)
+      .core_count_o           (core_count),
+      .read_count_o           (read_count)
   );
 
   // Line addresses spread over the whole line field
@@ -321,6 +341,7 @@ module tb_own;
     job_line  = line;
     job_words = words;
     job_count = count;
+    for (int unsigned k = 0; k < MaxOps; k++) job_arms[k] = $urandom_range(99) < arm_percent;
     @(negedge clk);
     job_valid = 1'b0;
   endtask
@@ -672,6 +693,45 @@ module tb_own;
     run_random(500, 16, 2, 1, 0);
   endtask
 
+  // Arms among the atomics: arms on the held word, arms on another word that give
+  // the line up, and arms that read a line not held, under recalls and crossings
+  task automatic test_arm_mix();
+    arm_percent       = 35;
+    grant_min         = 2;
+    grant_max         = 20;
+    rsp_delay_max     = 3;
+    recall_rate       = 20;
+    grant_recall_rate = 100;
+    cross_rate        = 200;
+    cross_delay       = 3;
+    core_rate         = 10;
+    req_ready_rate    = 700;
+    rel_ready_rate    = 600;
+    hold_max          = 3;
+    run_random(3000, 20, 3, 2, 2);
+    expect_at_least("arms on a held word", arm_slot_count, 100);
+    expect_at_least("arms that read", arm_read_count, 100);
+  endtask
+
+  // An arm on another word of a held line: RELEASE first, then READ
+  task automatic test_arm_other_word();
+    word_idx_t [MaxOps-1:0] words;
+    line_t                  released;
+    int unsigned            reads_before;
+    fill_slots(0);
+    reads_before = read_count;
+    arm_percent  = 100;
+    words        = '0;
+    words[0]     = 3'd5;
+    push_job(line_of(2), words, 1);
+    wait_release(1'b1, 1000, released);
+    if (released != line_of(2)) note_error($sformatf("released line %h, not the armed line", released));
+    wait_until_done(2000);
+    arm_percent = 0;
+    if (read_count != reads_before + 1) note_error("the arm did not read its word once");
+    if (arm_read_count != 1) note_error("the arm did not end with its READ_DATA");
+  endtask
+
   // Sequence
 
   initial begin
@@ -710,6 +770,8 @@ module tb_own;
       "flush":          test_flush();
       "backpressure":   test_backpressure();
       "reset_traffic":  test_reset_traffic();
+      "arm_mix":        test_arm_mix();
+      "arm_other_word": test_arm_other_word();
       default:          note_error($sformatf("unknown test %s", test));
     endcase
 
@@ -732,6 +794,8 @@ module tb_own;
     $display("tb_own: %0d grants recalled before their operation, %0d core stores",
              blocked_first_count, core_count);
     $display("tb_own: %0d refused lookups, %0d slot clears", nack_count, clear_count);
+    $display("tb_own: arms %0d on a held word, %0d read (%0d READs)", arm_slot_count, arm_read_count,
+             read_count);
     if (op_count == 0) note_error("no operation ran");
     if (bench_errors + driver_errors + home_errors == 0) begin
       $display("TEST PASSED");

@@ -15,8 +15,14 @@ module tb_own_driver
     output line_t     lookup_line_o,
     output word_idx_t lookup_word_o,
     output trk_idx_t  lookup_entry_o,
+    output logic      lookup_arm_o,
     input  logic      lookup_ack_i,
     input  slot_idx_t lookup_slot_i,
+    input  logic      lookup_read_i,
+
+    // READ_DATA for arms that read through the home
+    input logic      home_rsp_valid_i,
+    input home_rsp_t home_rsp_i,
 
     // Slot state
     input  logic      [NumOwnedLines-1:0] slot_ready_i,
@@ -35,6 +41,7 @@ module tb_own_driver
     // What each issue and write-back was meant for
     output line_t     op_line_o,
     output word_idx_t op_word_o,
+    output logic      op_arm_o,
     output line_t     wb_line_o,
     output word_idx_t wb_word_o,
 
@@ -42,6 +49,7 @@ module tb_own_driver
     input logic                     job_valid_i,
     input line_t                    job_line_i,
     input word_idx_t   [MaxOps-1:0] job_words_i,
+    input logic        [MaxOps-1:0] job_arms_i,
     input int unsigned              job_count_i,
     input logic                     lookup_enable_i,
     input int unsigned              hold_min_i,
@@ -53,12 +61,15 @@ module tb_own_driver
     output int unsigned op_count_o,
     output int unsigned nack_count_o,
     output int unsigned clear_count_o,
+    output int unsigned arm_slot_count_o,
+    output int unsigned arm_read_count_o,
     output longint      last_op_cycle_o
 );
 
   typedef struct packed {
     line_t                  line;
     word_idx_t [MaxOps-1:0] words;
+    logic      [MaxOps-1:0] arms;
     int unsigned            count;
   } job_t;
 
@@ -67,6 +78,7 @@ module tb_own_driver
     job_t        job;
     int unsigned index;
     bit          has_slot;
+    bit          reading;
     slot_idx_t   slot;
     bit          hold_armed;
     longint      hold_until;
@@ -78,18 +90,21 @@ module tb_own_driver
   agent_t                          agents           [NumAgents];
 
   logic                            lookup_valid_q;
+  logic                            lookup_arm_q;
   int unsigned                     lookup_agent_q;
   line_t                           lookup_line_q;
   word_idx_t                       lookup_word_q;
   int unsigned                     lookup_pointer_q;
 
   logic                            issue_valid_q;
+  logic                            issue_arm_q;
   slot_idx_t                       issue_slot_q;
   line_t                           issue_line_q;
   word_idx_t                       issue_word_q;
 
   // ALU stages
   logic                            stage_valid_q;
+  logic                            stage_arm_q;
   slot_idx_t                       stage_slot_q;
   data_t                           stage_data_q;
   line_t                           stage_line_q;
@@ -108,10 +123,28 @@ module tb_own_driver
   int unsigned                     ops = 0;
   int unsigned                     nacks = 0;
   int unsigned                     clears = 0;
+  int unsigned                     arm_slots = 0;
+  int unsigned                     arm_reads = 0;
   longint                          last_op = 0;
 
   function automatic word_idx_t agent_word(int unsigned a);
     return agents[a].job.words[agents[a].index];
+  endfunction
+
+  function automatic logic agent_arm(int unsigned a);
+    return agents[a].job.arms[agents[a].index];
+  endfunction
+
+  // The head moves on to its next operation, which keeps the slot only for the same word
+  function automatic void advance(int unsigned a);
+    agents[a].index++;
+    if (agents[a].index == agents[a].job.count) begin
+      agents[a].active   = 1'b0;
+      agents[a].has_slot = 1'b0;
+    end else if (agent_word(a) != agents[a].job.words[agents[a].index-1]) begin
+      agents[a].has_slot   = 1'b0;
+      agents[a].hold_armed = 1'b0;
+    end
   endfunction
 
   function automatic int unsigned hold_time();
@@ -156,15 +189,18 @@ module tb_own_driver
         agents[a] = '{default: '0};
       end
       lookup_valid_q   <= 1'b0;
+      lookup_arm_q     <= 1'b0;
       lookup_agent_q   <= 0;
       lookup_line_q    <= '0;
       lookup_word_q    <= '0;
       lookup_pointer_q <= 0;
       issue_valid_q    <= 1'b0;
+      issue_arm_q      <= 1'b0;
       issue_slot_q     <= '0;
       issue_line_q     <= '0;
       issue_word_q     <= '0;
       stage_valid_q    <= 1'b0;
+      stage_arm_q      <= 1'b0;
       stage_slot_q     <= '0;
       stage_data_q     <= '0;
       stage_line_q     <= '0;
@@ -193,7 +229,8 @@ module tb_own_driver
           operand = slot_data_i[issue_slot_q];
         end
         stage_slot_q <= issue_slot_q;
-        stage_data_q <= operand + 1;
+        stage_arm_q  <= issue_arm_q;
+        stage_data_q <= issue_arm_q ? operand : operand + 1;
         stage_line_q <= issue_line_q;
         stage_word_q <= issue_word_q;
       end
@@ -217,7 +254,8 @@ module tb_own_driver
       // Issue select, one per cycle. A head may issue two cycles after its predecessor.
       candidates.delete();
       for (int unsigned a = 0; a < NumAgents; a++) begin
-        if (agents[a].active && agents[a].has_slot && slot_ready_i[agents[a].slot] &&
+        if (agents[a].active && agents[a].has_slot && !agents[a].reading &&
+            slot_ready_i[agents[a].slot] &&
             slot_word_i[agents[a].slot] == agent_word(
                 a
             ) && cycle_i >= agents[a].next_issue) begin
@@ -232,26 +270,37 @@ module tb_own_driver
       if (candidates.size() != 0) begin
         pick = candidates[$urandom_range(candidates.size()-1)];
         issue_valid_q <= 1'b1;
+        issue_arm_q   <= agent_arm(pick);
         issue_slot_q  <= agents[pick].slot;
         issue_line_q  <= agents[pick].job.line;
         issue_word_q  <= agent_word(pick);
         ops++;
+        if (agent_arm(pick)) arm_slots++;
         last_op = cycle_i;
         agents[pick].next_issue = cycle_i + 2;
-        agents[pick].index++;
-        if (agents[pick].index == agents[pick].job.count) begin
-          agents[pick].active   = 1'b0;
-          agents[pick].has_slot = 1'b0;
-        end else if (agent_word(pick) != agents[pick].job.words[agents[pick].index-1]) begin
-          // The successor on another word looks the line up again
-          agents[pick].has_slot   = 1'b0;
-          agents[pick].hold_armed = 1'b0;
+        advance(pick);
+      end
+
+      // READ_DATA ends an arm that read through the home
+      if (home_rsp_valid_i && home_rsp_i.kind == HRSP_READ_DATA) begin
+        int unsigned a;
+        a = int'(home_rsp_i.id);
+        if (a >= NumAgents || !agents[a].active || !agents[a].reading) begin
+          fail($sformatf("READ_DATA for head %0d, which is not reading", a));
+        end else begin
+          agents[a].reading = 1'b0;
+          arm_reads++;
+          last_op = cycle_i;
+          advance(a);
         end
       end
 
       // Lookup answer, usable from the next cycle on
       if (lookup_valid_q) begin
-        if (lookup_ack_i) begin
+        if (lookup_read_i) begin
+          if (!lookup_arm_q || lookup_ack_i) fail("READ answer to a lookup that is not an arm's");
+          agents[lookup_agent_q].reading = 1'b1;
+        end else if (lookup_ack_i) begin
           if (slot_clear_i[lookup_slot_i]) begin
             fail($sformatf("lookup answered with slot %0d while it is cleared", lookup_slot_i));
           end else begin
@@ -270,6 +319,7 @@ module tb_own_driver
         job_t job;
         job.line  = job_line_i;
         job.words = job_words_i;
+        job.arms  = job_arms_i;
         job.count = (job_count_i == 0) ? 1 : ((job_count_i > MaxOps) ? MaxOps : job_count_i);
         jobs.push_back(job);
       end
@@ -295,9 +345,11 @@ module tb_own_driver
         for (int unsigned step = 1; step <= NumAgents; step++) begin
           int unsigned a;
           a = (lookup_pointer_q + step) % NumAgents;
-          if (agents[a].active && !agents[a].has_slot && cycle_i >= agents[a].retry_at &&
+          if (agents[a].active && !agents[a].has_slot && !agents[a].reading &&
+              cycle_i >= agents[a].retry_at &&
               !(lookup_valid_q && lookup_agent_q == a)) begin
             lookup_valid_q   <= 1'b1;
+            lookup_arm_q     <= agent_arm(a);
             lookup_agent_q   <= a;
             lookup_line_q    <= agents[a].job.line;
             lookup_word_q    <= agent_word(a);
@@ -320,6 +372,10 @@ module tb_own_driver
   assign lookup_line_o   = lookup_line_q;
   assign lookup_word_o   = lookup_word_q;
   assign lookup_entry_o  = trk_idx_t'(lookup_agent_q);
+  assign lookup_arm_o    = lookup_arm_q;
+  assign op_arm_o        = issue_arm_q;
+  assign arm_slot_count_o = arm_slots;
+  assign arm_read_count_o = arm_reads;
   assign issue_valid_o   = issue_valid_q;
   assign issue_slot_o    = issue_slot_q;
   assign op_line_o       = issue_line_q;

@@ -20,6 +20,7 @@ module tb_own_home
 
     // What the ASU did with its lines
     input logic      op_valid_i,
+    input logic      op_arm_i,
     input slot_idx_t op_slot_i,
     input line_t     op_line_i,
     input word_idx_t op_word_i,
@@ -56,7 +57,8 @@ module tb_own_home
     output int unsigned stale_acquiring_count_o,
     output int unsigned blocked_first_count_o,
     output int unsigned release_count_o,
-    output int unsigned core_count_o
+    output int unsigned core_count_o,
+    output int unsigned read_count_o
 );
 
   localparam longint CoreStore = 1000;
@@ -81,6 +83,10 @@ module tb_own_home
     bit          release_before_recall;
     bit          core_next;
     bit          acquire_pending;
+    bit          read_pending;
+    int unsigned read_id;
+    word_idx_t   read_word;
+    longint      read_at;
     int unsigned acquire_slot;
     word_idx_t   acquire_word;
     longint      acquire_at;
@@ -117,6 +123,7 @@ module tb_own_home
   int unsigned blocked_first = 0;
   int unsigned releases = 0;
   int unsigned cores = 0;
+  int unsigned reads = 0;
 
   function automatic void fail(input string message);
     $display("ERROR home cycle %0d: %s", cycle_i, message);
@@ -148,6 +155,10 @@ module tb_own_home
       info.release_before_recall = 1'b0;
       info.core_next             = 1'b0;
       info.acquire_pending       = 1'b0;
+      info.read_pending          = 1'b0;
+      info.read_id               = 0;
+      info.read_word             = '0;
+      info.read_at               = 0;
       info.acquire_slot          = 0;
       info.acquire_word          = '0;
       info.acquire_at            = 0;
@@ -255,6 +266,7 @@ module tb_own_home
       lines[line].release_before_recall = 1'b0;
       lines[line].core_next             = 1'b0;
       lines[line].acquire_pending       = 1'b0;
+      lines[line].read_pending          = 1'b0;
     end
     rsp_fifo.delete();
     for (int unsigned s = 0; s < NumOwnedLines; s++) acquire_open[s] = 1'b0;
@@ -293,7 +305,7 @@ module tb_own_home
                lines[line].asu_slot
                ));
         end
-        expected[line][op_word_i] += 1;
+        if (!op_arm_i) expected[line][op_word_i] += 1;
         lines[line].ops++;
         if (lines[line].blocked && lines[line].ops - lines[line].block_ops > 1) begin
           fail($sformatf("second operation on line %h after a recall or flush", line));
@@ -361,8 +373,17 @@ module tb_own_home
       end
       if (home_req_valid_i && req_ready_q) begin
         line = home_req_i.line;
-        if (home_req_i.kind != HREQ_ACQUIRE) begin
-          fail("READ on the request channel");
+        if (home_req_i.kind == HREQ_READ) begin
+          // READ only for a line the ASU neither holds nor acquires, one per line
+          if (lines[line].acquire_pending || lines[line].read_pending) begin
+            fail($sformatf("READ for line %h with a request outstanding", line));
+          end else begin
+            lines[line].read_pending = 1'b1;
+            lines[line].read_id      = int'(home_req_i.id);
+            lines[line].read_word    = home_req_i.word;
+            lines[line].read_at      = cycle_i + longint'(grant_latency());
+            reads++;
+          end
         end else if (home_req_i.id >= home_id_t'(NumOwnedLines)) begin
           fail($sformatf("ACQUIRE with id %0d", home_req_i.id));
         end else if (acquire_open[slot_idx_t'(home_req_i.id)]) begin
@@ -440,6 +461,21 @@ module tb_own_home
         end
       end
 
+      // READ_DATA once a core store in progress has landed, without a change of owner
+      foreach (lines[l]) begin
+        if (lines[l].read_pending && cycle_i >= lines[l].read_at &&
+            lines[l].owner == OWNER_HOME) begin
+          home_rsp_t msg;
+          msg      = '0;
+          msg.kind = HRSP_READ_DATA;
+          msg.id   = home_id_t'(lines[l].read_id);
+          msg.line = l;
+          msg.data = data_t'(memory[l][lines[l].read_word]);
+          send(msg, cycle_i + 1 + longint'($urandom_range(rsp_delay_max_i)));
+          lines[l].read_pending = 1'b0;
+        end
+      end
+
       // Grants, only for a line no one else owns and that has no recall open
       foreach (lines[l]) begin
         if (lines[l].acquire_pending && cycle_i >= lines[l].acquire_at &&
@@ -481,6 +517,7 @@ module tb_own_home
           if (lines[l].owner == OWNER_ASU) fail($sformatf("line %h still owned by the ASU", l));
           if (lines[l].recall_out) fail($sformatf("recall of line %h never answered", l));
           if (lines[l].acquire_pending) fail($sformatf("ACQUIRE of line %h never granted", l));
+          if (lines[l].read_pending) fail($sformatf("READ of line %h never answered", l));
           for (int unsigned w = 0; w < WordsPerLine; w++) begin
             if (memory[l][w] != expected[l][w]) begin
               fail($sformatf(
@@ -494,7 +531,8 @@ module tb_own_home
       quiet = rsp_fifo.size() == 0;
       foreach (lines[l]) begin
         if (lines[l].owner == OWNER_ASU) count++;
-        if (lines[l].owner != OWNER_HOME || lines[l].recall_out || lines[l].acquire_pending) begin
+        if (lines[l].owner != OWNER_HOME || lines[l].recall_out || lines[l].acquire_pending ||
+            lines[l].read_pending) begin
           quiet = 1'b0;
         end
       end
@@ -522,5 +560,6 @@ module tb_own_home
   assign blocked_first_count_o   = blocked_first;
   assign release_count_o         = releases;
   assign core_count_o            = cores;
+  assign read_count_o            = reads;
 
 endmodule

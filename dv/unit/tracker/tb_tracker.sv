@@ -20,8 +20,20 @@ module tb_tracker;
   line_t                          lookup_line;
   word_idx_t                      lookup_word;
   trk_idx_t                       lookup_entry;
+  logic                           lookup_arm;
   logic                           lookup_ack;
   slot_idx_t                      lookup_slot;
+  logic                           lookup_read;
+  logic                           home_rsp_valid;
+  home_rsp_t                      home_rsp;
+  logic                           mon_alloc_valid;
+  mon_alloc_t                     mon_alloc;
+  logic                           mon_alloc_ok;
+  mon_handle_t                    mon_alloc_handle;
+  logic                           slot_issue_valid;
+  logic                           arm_credit;
+  logic                           resolve_valid;
+  mon_handle_t                    resolve_handle;
   logic       [NumOwnedLines-1:0] slot_ready;
   word_idx_t  [NumOwnedLines-1:0] slot_word;
   logic       [NumOwnedLines-1:0] slot_clear;
@@ -45,17 +57,27 @@ module tb_tracker;
       .lookup_line_o       (lookup_line),
       .lookup_word_o       (lookup_word),
       .lookup_entry_o      (lookup_entry),
+      .lookup_arm_o        (lookup_arm),
       .lookup_ack_i        (lookup_ack),
       .lookup_slot_i       (lookup_slot),
+      .lookup_read_i       (lookup_read),
+      .home_rsp_valid_i    (home_rsp_valid),
+      .home_rsp_i          (home_rsp),
+      .mon_alloc_valid_o   (mon_alloc_valid),
+      .mon_alloc_o         (mon_alloc),
+      .mon_alloc_ok_i      (mon_alloc_ok),
+      .mon_alloc_handle_i  (mon_alloc_handle),
       .slot_ready_i        (slot_ready),
       .slot_word_i         (slot_word),
       .slot_clear_i        (slot_clear),
       .slot_held_o         (slot_held),
       .issue_valid_o       (issue_valid),
+      .slot_issue_valid_o  (slot_issue_valid),
       .issue_o             (issue),
       .done_valid_i        (done_valid),
       .done_entry_i        (done_entry),
       .rsp_credit_i        (rsp_credit),
+      .arm_credit_i        (arm_credit),
       .idle_o              (idle)
   );
 
@@ -70,6 +92,11 @@ module tb_tracker;
   logic        recall_valid = 1'b0;
   line_t       recall_line = '0;
   logic        release_on_wb = 1'b0;
+  int unsigned arm_permille = 100;
+  int unsigned mon_ok_permille = 900;
+  int unsigned armed_permille = 500;
+  int unsigned read_min = 4;
+  int unsigned read_max = 24;
 
   int unsigned own_errors;
   int unsigned own_clears;
@@ -78,6 +105,15 @@ module tb_tracker;
   int unsigned own_switches;
   int unsigned own_evicts;
   int unsigned own_releases;
+  int unsigned own_reads;
+  int unsigned own_drops;
+  logic        own_read_busy;
+  int unsigned alu_armed;
+  int unsigned sb_open_handles;
+  int unsigned sb_refused;
+  int unsigned sb_read_issues;
+  int unsigned sb_slot_arms;
+  int unsigned sb_inherited_arms;
   int unsigned alu_errors;
   int unsigned alu_queue_count;
   logic        alu_busy;
@@ -95,18 +131,25 @@ module tb_tracker;
       .lookup_valid_i    (lookup_valid),
       .lookup_line_i     (lookup_line),
       .lookup_word_i     (lookup_word),
+      .lookup_entry_i    (lookup_entry),
+      .lookup_arm_i      (lookup_arm),
       .lookup_ack_o      (lookup_ack),
       .lookup_slot_o     (lookup_slot),
+      .lookup_read_o     (lookup_read),
+      .home_rsp_valid_o  (home_rsp_valid),
+      .home_rsp_o        (home_rsp),
       .slot_ready_o      (slot_ready),
       .slot_word_o       (slot_word),
       .slot_clear_o      (slot_clear),
       .slot_held_i       (slot_held),
-      .issue_valid_i     (issue_valid),
+      .issue_valid_i     (slot_issue_valid),
       .issue_i           (issue),
       .wb_valid_i        (wb_valid),
       .wb_slot_i         (wb_slot),
       .grant_min_i       (grant_min),
       .grant_max_i       (grant_max),
+      .read_min_i        (read_min),
+      .read_max_i        (read_max),
       .recall_permille_i (recall_permille),
       .nack_permille_i   (nack_permille),
       .recall_valid_i    (recall_valid),
@@ -118,7 +161,10 @@ module tb_tracker;
       .nack_count_o      (own_nacks),
       .switch_count_o    (own_switches),
       .evict_count_o     (own_evicts),
-      .release_count_o   (own_releases)
+      .release_count_o   (own_releases),
+      .read_count_o      (own_reads),
+      .drop_count_o      (own_drops),
+      .read_busy_o       (own_read_busy)
   );
 
   // Each finished entry ends its source's charge in the cycle it is freed
@@ -143,12 +189,49 @@ module tb_tracker;
       .wb_valid_o    (wb_valid),
       .wb_slot_o     (wb_slot),
       .rsp_credit_o  (rsp_credit),
+      .arm_credit_o  (arm_credit),
+      .resolve_valid_o(resolve_valid),
+      .resolve_handle_o(resolve_handle),
       .pop_permille_i(pop_permille),
       .pop_stall_i   (pop_stall),
+      .armed_permille_i(armed_permille),
       .error_count_o (alu_errors),
       .queue_count_o (alu_queue_count),
+      .armed_count_o (alu_armed),
       .busy_o        (alu_busy)
   );
+
+  // Monitor model. Each handle is handed out once until it is resolved, and an
+  // allocation is refused at random or when every handle is out.
+  mon_handle_t mon_free[$];
+  mon_handle_t mon_next_q;
+  logic        mon_have_q;
+  logic        mon_roll_q;
+
+  assign mon_alloc_ok     = mon_have_q && mon_roll_q;
+  assign mon_alloc_handle = mon_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_free.delete();
+      for (int unsigned m = 0; m < NumMonitors; m++) begin
+        mon_free.push_back('{overflow: 1'b0, index: MonSlotIdxWidth'(m)});
+      end
+      for (int unsigned m = 0; m < NumSources; m++) begin
+        mon_free.push_back('{overflow: 1'b1, index: MonSlotIdxWidth'(m)});
+      end
+      mon_free.shuffle();
+      mon_next_q <= '0;
+      mon_have_q <= 1'b0;
+      mon_roll_q <= 1'b0;
+    end else begin
+      if (mon_alloc_valid && mon_alloc_ok) void'(mon_free.pop_front());
+      if (resolve_valid) mon_free.push_back(resolve_handle);
+      mon_have_q <= mon_free.size() != 0;
+      mon_next_q <= (mon_free.size() != 0) ? mon_free[0] : '0;
+      mon_roll_q <= $urandom_range(999) < mon_ok_permille;
+    end
+  end
 
   tb_tracker_scoreboard u_scoreboard (
       .clk_i               (clk),
@@ -161,21 +244,38 @@ module tb_tracker;
       .lookup_valid_i      (lookup_valid),
       .lookup_line_i       (lookup_line),
       .lookup_word_i       (lookup_word),
+      .lookup_entry_i      (lookup_entry),
+      .lookup_arm_i        (lookup_arm),
       .lookup_ack_i        (lookup_ack),
       .lookup_slot_i       (lookup_slot),
+      .lookup_read_i       (lookup_read),
+      .home_rsp_valid_i    (home_rsp_valid),
+      .home_rsp_i          (home_rsp),
+      .mon_alloc_valid_i   (mon_alloc_valid),
+      .mon_alloc_i         (mon_alloc),
+      .mon_alloc_ok_i      (mon_alloc_ok),
+      .mon_alloc_handle_i  (mon_alloc_handle),
+      .resolve_valid_i     (resolve_valid),
+      .resolve_handle_i    (resolve_handle),
       .slot_clear_i        (slot_clear),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue),
       .done_valid_i        (done_valid),
       .done_entry_i        (done_entry),
       .rsp_credit_i        (rsp_credit),
+      .arm_credit_i        (arm_credit),
       .error_count_o       (sb_errors),
       .alloc_count_o       (sb_allocs),
       .issue_count_o       (sb_issues),
       .release_count_o     (sb_releases),
       .pending_count_o     (sb_pending),
       .outstanding_o       (sb_outstanding),
-      .peak_outstanding_o  (sb_peak)
+      .peak_outstanding_o  (sb_peak),
+      .open_handles_o      (sb_open_handles),
+      .refused_count_o     (sb_refused),
+      .read_issue_count_o  (sb_read_issues),
+      .slot_arm_count_o    (sb_slot_arms),
+      .inherited_arm_count_o(sb_inherited_arms)
   );
 
   // Request driver
@@ -217,7 +317,7 @@ module tb_tracker;
         ALU_MAXU,
         ALU_CAS
     };
-    req.kind    = ($urandom_range(9) == 0) ? KIND_ARM : KIND_ATOMIC;
+    req.kind    = ($urandom_range(999) < arm_permille) ? KIND_ARM : KIND_ATOMIC;
     req.op      = (req.kind == KIND_ARM) ? ALU_CMP_READ : ops[$urandom_range(ops.size()-1)];
     req.size    = ($urandom_range(1) != 0) ? SIZE_64 : SIZE_32;
     req.line    = line;
@@ -255,7 +355,7 @@ module tb_tracker;
 
   task automatic drain();
     while (stimulus.size() != 0 || alloc_valid || sb_pending != 0 || sb_releases != sb_allocs ||
-           alu_busy || !idle) begin
+           alu_busy || own_read_busy || !idle) begin
       @(posedge clk);
     end
     wait_cycles(4);
@@ -304,7 +404,8 @@ module tb_tracker;
 
   // Outputs while reset is asserted
   always @(posedge clk) begin
-    if (!rst_n && (alloc_ready || lookup_valid || issue_valid || src_release_valid)) begin
+    if (!rst_n && (alloc_ready || lookup_valid || issue_valid || src_release_valid ||
+                   mon_alloc_valid)) begin
       fail("handshake output high in reset");
     end
   end
@@ -319,8 +420,10 @@ module tb_tracker;
     drain();
   endtask
 
-  // The grant comes after the last of 32 requests has joined the chain
+  // The grant comes after the last of 32 requests has joined the chain. The
+  // targets are for atomics, so the chain carries no arms.
   task automatic test_hot(input string name, input int unsigned count);
+    arm_permille = 0;
     watch_line = random_line();
     grant_min  = 48;
     grant_max  = 48;
@@ -502,6 +605,71 @@ module tb_tracker;
     if (lookup_worst > NumTrackers + 1) fail("a refused head waited too long for its next lookup");
   endtask
 
+  // Arms mixed with atomics on a few lines, with refused monitors, READs and
+  // slots given up for another word
+  task automatic test_arm_mix(input int unsigned lines, input int unsigned words);
+    arm_permille    = 400;
+    mon_ok_permille = 800;
+    armed_permille  = 500;
+    recall_permille = 3;
+    nack_permille   = 20;
+    pop_permille    = 400;
+    alloc_permille  = 600;
+    queue_random(1500, lines, words);
+    drain();
+    if (sb_refused == 0 || sb_read_issues == 0 || sb_slot_arms == 0 || sb_inherited_arms == 0 ||
+        own_drops == 0) begin
+      fail("an arm case was not reached");
+    end
+  endtask
+
+  // Every arm is refused and answered RETRY, with atomics around it
+  task automatic test_arm_refused();
+    arm_permille    = 500;
+    mon_ok_permille = 0;
+    grant_min       = 2;
+    grant_max       = 12;
+    queue_random(600, 4, 2);
+    drain();
+    if (sb_refused == 0 || sb_read_issues != 0 || sb_slot_arms != 0) begin
+      fail("refused arms went on to read their value");
+    end
+  endtask
+
+  // Mostly arms on many lines, so that most of them read through the home, with
+  // the response queue stalled at times and every arm armed
+  task automatic test_arm_reads();
+    arm_permille    = 800;
+    mon_ok_permille = 1000;
+    armed_permille  = 1000;
+    read_min        = 1;
+    read_max        = 40;
+    pop_permille    = 300;
+    queue_random(1000, 40, 4);
+    drain();
+    if (sb_read_issues < 100) fail("too few arms read through the home");
+    if (alu_armed == 0) fail("no arm was armed");
+  endtask
+
+  // Reset with arms waiting for READ_DATA and monitors handed out
+  task automatic test_arm_reset();
+    arm_permille    = 500;
+    mon_ok_permille = 900;
+    read_min        = 20;
+    read_max        = 60;
+    queue_random(400, 12, 2);
+    wait_cycles(200);
+    @(negedge clk);
+    rst_n = 1'b0;
+    stimulus.delete();
+    queue_random(400, 12, 2);
+    wait_cycles(4);
+    if (!idle || mon_alloc_valid) fail("tracker not empty in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    drain();
+  endtask
+
   string       test_name;
   int unsigned seed;
 
@@ -528,6 +696,11 @@ module tb_tracker;
       // A ready head waits for at most one grant to every other entry
       "hot_lines_starvation": test_hot_lines(NumTrackers + 1);
       "lookup_starvation":    test_lookup_starvation();
+      "arm_mix":              test_arm_mix(6, 3);
+      "arm_mix_many_lines":   test_arm_mix(20, 2);
+      "arm_refused":          test_arm_refused();
+      "arm_reads":            test_arm_reads();
+      "arm_reset":            test_arm_reset();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -537,6 +710,7 @@ module tb_tracker;
       fail($sformatf("%0d allocated, %0d issued, %0d released", sb_allocs, sb_issues, sb_releases));
     end
     if (sb_outstanding != 0) fail("responses not returned");
+    if (sb_open_handles != 0) fail($sformatf("%0d monitors never resolved", sb_open_handles));
     if (!idle || !alloc_ready || slot_held != '0 || lookup_valid || issue_valid) begin
       fail("tracker not idle at the end");
     end
@@ -545,6 +719,9 @@ module tb_tracker;
              sb_peak);
     $display("INFO own: %0d clears (%0d held), %0d nacks, %0d switches, %0d evictions", own_clears,
              own_held_clears, own_nacks, own_switches, own_evicts);
+    $display("INFO arms: %0d refused, %0d on a slot (%0d taken over), %0d read (%0d READs), %0d armed, %0d drops",
+             sb_refused, sb_slot_arms, sb_inherited_arms, sb_read_issues, own_reads, alu_armed,
+             own_drops);
     if (tb_errors + sb_errors + own_errors + alu_errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -9,8 +9,13 @@ module tb_tracker_own
     input  logic                           lookup_valid_i,
     input  line_t                          lookup_line_i,
     input  word_idx_t                      lookup_word_i,
+    input  trk_idx_t                       lookup_entry_i,
+    input  logic                           lookup_arm_i,
     output logic                           lookup_ack_o,
     output slot_idx_t                      lookup_slot_o,
+    output logic                           lookup_read_o,
+    output logic                           home_rsp_valid_o,
+    output home_rsp_t                      home_rsp_o,
     output logic       [NumOwnedLines-1:0] slot_ready_o,
     output word_idx_t  [NumOwnedLines-1:0] slot_word_o,
     output logic       [NumOwnedLines-1:0] slot_clear_o,
@@ -23,6 +28,8 @@ module tb_tracker_own
     // Test controls
     input int unsigned grant_min_i,
     input int unsigned grant_max_i,
+    input int unsigned read_min_i,
+    input int unsigned read_max_i,
     input int unsigned recall_permille_i,
     input int unsigned nack_permille_i,
     input logic        recall_valid_i,
@@ -35,7 +42,10 @@ module tb_tracker_own
     output int unsigned nack_count_o,
     output int unsigned switch_count_o,
     output int unsigned evict_count_o,
-    output int unsigned release_count_o
+    output int unsigned release_count_o,
+    output int unsigned read_count_o,
+    output int unsigned drop_count_o,
+    output logic        read_busy_o
 );
 
   typedef enum logic [1:0] {
@@ -76,6 +86,19 @@ module tb_tracker_own
   int unsigned                     switches = 0;
   int unsigned                     evicts = 0;
   int unsigned                     releases = 0;
+  int unsigned                     reads = 0;
+  int unsigned                     drops = 0;
+
+  // READs waiting for their data, one per tracker entry
+  typedef struct {
+    trk_idx_t entry;
+    data_t    data;
+    longint   due;
+  } read_t;
+
+  read_t                           read_queue      [$];
+  logic                            rsp_valid_q;
+  home_rsp_t                       rsp_q;
 
   assign error_count_o      = errors;
   assign clear_count_o      = clears;
@@ -84,6 +107,11 @@ module tb_tracker_own
   assign switch_count_o     = switches;
   assign evict_count_o      = evicts;
   assign release_count_o    = releases;
+  assign read_count_o       = reads;
+  assign drop_count_o       = drops;
+  assign read_busy_o        = read_queue.size() != 0 || rsp_valid_q;
+  assign home_rsp_valid_o   = rsp_valid_q;
+  assign home_rsp_o         = rsp_q;
 
   function automatic int unsigned roll_latency();
     return (grant_max_i > grant_min_i) ? $urandom_range(grant_max_i, grant_min_i) : grant_min_i;
@@ -105,7 +133,9 @@ module tb_tracker_own
     ANSWER_SWITCH,
     ANSWER_FREE,
     ANSWER_EVICT,
-    ANSWER_BUSY
+    ANSWER_BUSY,
+    ANSWER_READ,
+    ANSWER_DROP
   } answer_e;
 
   answer_e   answer;
@@ -143,7 +173,26 @@ module tb_tracker_own
 
     answer      = ANSWER_NONE;
     answer_slot = '0;
-    if (lookup_valid_i) begin
+    if (lookup_valid_i && lookup_arm_i) begin
+      // An arm uses a slot only for its own word. It gives up a slot of its line
+      // that holds another word, and reads a line that is not held.
+      if (nack_roll_q) begin
+        answer = ANSWER_BUSY;
+      end else if (hit) begin
+        answer_slot = hit_slot;
+        if (switch_q[hit_slot] || block_q[hit_slot]) begin
+          answer = ANSWER_BUSY;
+        end else if (word_q[hit_slot] == lookup_word_i) begin
+          answer = ANSWER_HIT;
+        end else if (state_q[hit_slot] == SLOT_OWNED) begin
+          answer = ANSWER_DROP;
+        end else begin
+          answer = ANSWER_BUSY;
+        end
+      end else begin
+        answer = ANSWER_READ;
+      end
+    end else if (lookup_valid_i) begin
       if (nack_roll_q) begin
         answer = ANSWER_BUSY;
       end else if (hit) begin
@@ -170,6 +219,7 @@ module tb_tracker_own
   end
 
   assign lookup_ack_o  = answer inside {ANSWER_HIT, ANSWER_SWITCH, ANSWER_FREE, ANSWER_EVICT};
+  assign lookup_read_o = answer == ANSWER_READ;
   assign lookup_slot_o = answer_slot;
   assign slot_ready_o  = ready_q;
   assign slot_clear_o  = clear_q;
@@ -206,6 +256,9 @@ module tb_tracker_own
       ready_q      <= '0;
       clear_q      <= '0;
       prev_ready_q <= '0;
+      read_queue.delete();
+      rsp_valid_q  <= 1'b0;
+      rsp_q        <= '0;
       nack_roll_q  <= 1'b0;
       cycle_q      <= 0;
     end else begin
@@ -289,6 +342,21 @@ module tb_tracker_own
           switch_word_n[answer_slot] = lookup_word_i;
           switch_wait_n[answer_slot] = $urandom_range(3);
         end
+        ANSWER_DROP: begin
+          drops++;
+          nacks++;
+          block_n[answer_slot] = 1'b1;
+        end
+        ANSWER_READ: begin
+          read_t read;
+          int unsigned latency;
+          latency = (read_max_i > read_min_i) ? $urandom_range(read_max_i, read_min_i) : read_min_i;
+          read.entry = lookup_entry_i;
+          read.data  = {$urandom, $urandom};
+          read.due   = cycle_q + longint'(latency);
+          read_queue.push_back(read);
+          reads++;
+        end
         ANSWER_BUSY: begin
           nacks++;
           if (!nack_roll_q) begin
@@ -332,7 +400,8 @@ module tb_tracker_own
           timer_n[s]  = roll_latency();
           switch_n[s] = 1'b0;
           ops_n[s]    = 0;
-        end else if (state_q[s] == SLOT_OWNED && block_q[s] && ops_q[s] != 0 && quiet) begin
+        end else if (state_q[s] == SLOT_OWNED && block_q[s] && (ops_q[s] != 0 || !slot_held_i[s]) &&
+                     quiet) begin
           clears++;
           state_n[s] = SLOT_FREE;
           block_n[s] = 1'b0;
@@ -377,6 +446,15 @@ module tb_tracker_own
       clear_q       <= clear_n;
       nack_roll_q   <= $urandom_range(999) < nack_permille_i;
       cycle_q       <= cycle_q + 1;
+
+      // READ_DATA in order of the READs, one per cycle, never stalled
+      rsp_valid_q <= 1'b0;
+      if (read_queue.size() != 0 && read_queue[0].due <= cycle_q) begin
+        read_t read;
+        read = read_queue.pop_front();
+        rsp_valid_q <= 1'b1;
+        rsp_q       <= '{kind: HRSP_READ_DATA, id: home_id_t'(read.entry), line: '0, data: read.data};
+      end
     end
   end
 

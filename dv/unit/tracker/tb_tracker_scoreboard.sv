@@ -14,14 +14,26 @@ module tb_tracker_scoreboard
     input logic                           lookup_valid_i,
     input line_t                          lookup_line_i,
     input word_idx_t                      lookup_word_i,
+    input trk_idx_t                       lookup_entry_i,
+    input logic                           lookup_arm_i,
     input logic                           lookup_ack_i,
     input slot_idx_t                      lookup_slot_i,
+    input logic                           lookup_read_i,
+    input logic                           home_rsp_valid_i,
+    input home_rsp_t                      home_rsp_i,
+    input logic                           mon_alloc_valid_i,
+    input mon_alloc_t                     mon_alloc_i,
+    input logic                           mon_alloc_ok_i,
+    input mon_handle_t                    mon_alloc_handle_i,
+    input logic                           resolve_valid_i,
+    input mon_handle_t                    resolve_handle_i,
     input logic       [NumOwnedLines-1:0] slot_clear_i,
     input logic                           issue_valid_i,
     input alu_issue_t                     issue_i,
     input logic                           done_valid_i,
     input trk_idx_t                       done_entry_i,
     input logic                           rsp_credit_i,
+    input logic                           arm_credit_i,
 
     output int unsigned error_count_o,
     output int unsigned alloc_count_o,
@@ -29,8 +41,19 @@ module tb_tracker_scoreboard
     output int unsigned release_count_o,
     output int unsigned pending_count_o,
     output int unsigned outstanding_o,
-    output int unsigned peak_outstanding_o
+    output int unsigned peak_outstanding_o,
+    output int unsigned open_handles_o,
+    output int unsigned refused_count_o,
+    output int unsigned read_issue_count_o,
+    output int unsigned slot_arm_count_o,
+    output int unsigned inherited_arm_count_o
 );
+
+  typedef enum int {
+    MON_NONE,
+    MON_ALLOCATED,
+    MON_REFUSED
+  } mon_state_e;
 
   typedef struct {
     int unsigned seq;
@@ -79,6 +102,18 @@ module tb_tracker_scoreboard
 
   int unsigned errors = 0;
 
+  // Arms: monitor state, handle and READ value by sequence number
+  mon_state_e  mon_state     [int unsigned];
+  mon_handle_t mon_handle    [int unsigned];
+  logic        reading       [int unsigned];
+  data_t       read_value    [int unsigned];
+  int unsigned read_entry_seq[NumTrackers];
+  int unsigned open_handles  [mon_handle_t];
+  int unsigned refused_count = 0;
+  int unsigned read_issues = 0;
+  int unsigned slot_arms = 0;
+  int unsigned inherited_arms = 0;
+
   assign error_count_o      = errors;
   assign alloc_count_o      = allocs;
   assign issue_count_o      = issues;
@@ -86,6 +121,11 @@ module tb_tracker_scoreboard
   assign pending_count_o    = pending.size();
   assign outstanding_o      = issues - credits;
   assign peak_outstanding_o = peak;
+  assign open_handles_o     = open_handles.num();
+  assign refused_count_o    = refused_count;
+  assign read_issue_count_o = read_issues;
+  assign slot_arm_count_o   = slot_arms;
+  assign inherited_arm_count_o = inherited_arms;
 
   task automatic fail(input string message);
     $display("ERROR scoreboard cycle %0d: %s", cycle, message);
@@ -118,6 +158,11 @@ module tb_tracker_scoreboard
     inherit_slot.delete();
     granted_slot.delete();
     releases.delete();
+    mon_state.delete();
+    mon_handle.delete();
+    reading.delete();
+    read_value.delete();
+    open_handles.delete();
     for (int unsigned e = 0; e < NumTrackers; e++) entry_busy[e] = 1'b0;
     for (int unsigned s = 0; s < NumOwnedLines; s++) slot_issued_at[s] = -100;
     allocs   = 0;
@@ -186,15 +231,19 @@ module tb_tracker_scoreboard
         ) && !open_issue[req.line].cleared && open_issue[req.line].word == req.word) begin
       inherit_slot[req.line] = open_issue[req.line].slot;
     end
-    requests[seq] = req;
-    issued[seq]   = 1'b0;
+    requests[seq]  = req;
+    issued[seq]    = 1'b0;
+    mon_state[seq] = MON_NONE;
+    reading[seq]   = 1'b0;
     pending.push_back('{seq: seq, line: req.line, word: req.word});
     allocs++;
   endtask
 
-  task automatic on_lookup(input line_t line, input word_idx_t word, input logic ack,
-                           input slot_idx_t slot, input logic [NumOwnedLines-1:0] clear);
+  task automatic on_lookup(input line_t line, input word_idx_t word, input trk_idx_t entry,
+                           input logic arm, input logic ack, input slot_idx_t slot,
+                           input logic read, input logic [NumOwnedLines-1:0] clear);
     int first;
+    int unsigned seq;
     first = first_of_line(line);
     if (first < 0) begin
       fail($sformatf("lookup for line %h with no waiting request", line));
@@ -210,17 +259,90 @@ module tb_tracker_scoreboard
     if (granted_slot.exists(line)) begin
       fail($sformatf("lookup for line %h whose head holds slot %0d", line, granted_slot[line]));
     end
+    seq = pending[first].seq;
+    if (arm != (requests[seq].kind == KIND_ARM)) begin
+      fail($sformatf("lookup of request %0d with arm flag %0b", seq, arm));
+    end
+    if (requests[seq].kind == KIND_ARM) begin
+      if (mon_state[seq] != MON_ALLOCATED) begin
+        fail($sformatf("arm %0d looked its line up without a pending monitor", seq));
+      end
+      if (reading[seq] || read_value.exists(seq)) begin
+        fail($sformatf("arm %0d looked its line up again after its READ", seq));
+      end
+    end else if (read) begin
+      fail($sformatf("READ answered for atomic request %0d", seq));
+    end
+    if (read) begin
+      reading[seq] = 1'b1;
+      read_entry_seq[entry] = seq;
+    end
     // An answer that meets a clear of its own slot may be kept or dropped
     if (ack && !clear[slot]) granted_slot[line] = slot;
-    reserved[pending[first].seq] = 1'b1;
+    reserved[seq] = 1'b1;
     check_places("lookup");
+  endtask
+
+  // Monitor allocation of the head of a line, before anything else of the arm
+  task automatic on_mon_alloc(input mon_alloc_t alloc, input logic ok, input mon_handle_t handle);
+    int first;
+    int unsigned seq;
+    trk_req_t req;
+    first = first_of_line(alloc.line);
+    if (first < 0) begin
+      fail($sformatf("monitor allocation for line %h with no waiting request", alloc.line));
+      return;
+    end
+    seq = pending[first].seq;
+    req = requests[seq];
+    if (req.kind != KIND_ARM) begin
+      fail($sformatf("monitor allocation for atomic request %0d", seq));
+      return;
+    end
+    if (mon_state[seq] != MON_NONE) begin
+      fail($sformatf("second monitor allocation for arm %0d", seq));
+    end
+    if (alloc.source != req.source || alloc.tag != req.tag || alloc.timeout != req.arg) begin
+      fail($sformatf("monitor allocation of arm %0d carries another source, tag or timeout", seq));
+    end
+    if (ok) begin
+      mon_state[seq]  = MON_ALLOCATED;
+      mon_handle[seq] = handle;
+      if (open_handles.exists(handle)) fail($sformatf("handle %p handed out twice", handle));
+      open_handles[handle] = seq;
+    end else begin
+      mon_state[seq] = MON_REFUSED;
+      refused_count++;
+    end
+    reserved[seq] = 1'b1;
+    check_places("monitor allocation");
+  endtask
+
+  task automatic on_read_data(input home_rsp_t rsp);
+    int unsigned seq;
+    if (rsp.kind != HRSP_READ_DATA) return;
+    seq = read_entry_seq[trk_idx_t'(rsp.id)];
+    if (!reading.exists(seq) || !reading[seq]) begin
+      fail($sformatf("READ_DATA for entry %0d, which sent no READ", rsp.id));
+      return;
+    end
+    reading[seq]    = 1'b0;
+    read_value[seq] = rsp.data;
+  endtask
+
+  task automatic on_resolve(input mon_handle_t handle);
+    if (!open_handles.exists(handle)) begin
+      fail($sformatf("monitor %p resolved without an allocation", handle));
+      return;
+    end
+    open_handles.delete(handle);
   endtask
 
   task automatic on_issue(input alu_issue_t op);
     int unsigned seq;
     int first;
     trk_req_t req;
-    seq = op.data[31:0];
+    seq = (op.kind == KIND_ARM) ? op.compare[31:0] : op.data[31:0];
     if (!requests.exists(seq)) begin
       fail($sformatf("issue of unknown request %0d", seq));
       return;
@@ -231,10 +353,37 @@ module tb_tracker_scoreboard
     end
     req = requests[seq];
     if (op.kind != req.kind || op.op != req.op || op.size != req.size || op.line != req.line ||
-        op.word != req.word || op.upper != req.upper || op.data != req.data ||
-        op.compare != req.compare || op.arg != req.arg || op.source != req.source ||
+        op.word != req.word || op.upper != req.upper || op.source != req.source ||
         op.tag != req.tag) begin
       fail($sformatf("issue of request %0d carries a payload that differs from the request", seq));
+    end
+    if (req.kind == KIND_ATOMIC) begin
+      if (op.src != SRC_SLOT || op.data != req.data || op.compare != req.compare) begin
+        fail($sformatf("atomic %0d issued with source %s or other operands", seq, op.src.name()));
+      end
+    end else begin
+      // An arm compares against its expected value with the value of its slot or READ
+      if (op.compare != req.data) fail($sformatf("arm %0d issued with another expected value", seq));
+      case (mon_state[seq])
+        MON_REFUSED: begin
+          if (op.src != SRC_RETRY) fail($sformatf("refused arm %0d issued as %s", seq, op.src.name()));
+        end
+        MON_ALLOCATED: begin
+          if (op.handle != mon_handle[seq]) fail($sformatf("arm %0d issued with another handle", seq));
+          if (reading[seq]) fail($sformatf("arm %0d issued before its READ_DATA", seq));
+          if (read_value.exists(seq)) begin
+            if (op.src != SRC_READ || op.data != read_value[seq]) begin
+              fail($sformatf("arm %0d issued without the value its READ returned", seq));
+            end
+            read_issues++;
+          end else begin
+            if (op.src != SRC_SLOT) fail($sformatf("arm %0d issued as %s", seq, op.src.name()));
+            slot_arms++;
+            if (inherit_slot.exists(req.line)) inherited_arms++;
+          end
+        end
+        default: fail($sformatf("arm %0d issued before its monitor was allocated", seq));
+      endcase
     end
 
     // Arrival order per line
@@ -252,6 +401,27 @@ module tb_tracker_scoreboard
         pending.delete(i);
         break;
       end
+    end
+
+    // Issues without a slot leave nothing for the next head to take over
+    if (op.src != SRC_SLOT) begin
+      // A refused arm may drop a slot it took over, an arm that read never had one
+      if (op.src == SRC_READ && inherit_slot.exists(req.line)) begin
+        fail($sformatf("arm %0d read its word while its chain holds a slot", seq));
+      end
+      inherit_slot.delete(req.line);
+      granted_slot.delete(req.line);
+      if (entry_busy[op.entry]) begin
+        fail($sformatf("entry %0d issued again before it was done", op.entry));
+      end
+      entry_busy[op.entry] = 1'b1;
+      entry_seq[op.entry] = seq;
+      issued[seq] = 1'b1;
+      if (reserved.exists(seq)) reserved.delete(seq);
+      issues++;
+      check_places("issue");
+      if (open_issue.exists(req.line)) open_issue.delete(req.line);
+      return;
     end
 
     // Two cycles between operations on one slot
@@ -301,7 +471,12 @@ module tb_tracker_scoreboard
       if (issue_valid_i) on_issue(issue_i);
       if (alloc_valid_i && alloc_ready_i) on_alloc(alloc_req_i);
       if (lookup_valid_i)
-        on_lookup(lookup_line_i, lookup_word_i, lookup_ack_i, lookup_slot_i, slot_clear_i);
+        on_lookup(lookup_line_i, lookup_word_i, lookup_entry_i, lookup_arm_i, lookup_ack_i,
+                  lookup_slot_i, lookup_read_i, slot_clear_i);
+      if (mon_alloc_valid_i) on_mon_alloc(mon_alloc_i, mon_alloc_ok_i, mon_alloc_handle_i);
+      if (home_rsp_valid_i) on_read_data(home_rsp_i);
+      if (resolve_valid_i) on_resolve(resolve_handle_i);
+      if (arm_credit_i) credits++;
       if (releases.size() != 0 && releases[0].deadline < cycle) begin
         fail($sformatf("no source release by cycle %0d for a freed entry", releases[0].deadline));
         void'(releases.pop_front());
