@@ -1,8 +1,9 @@
-// APB4 register block with the configuration, flush control, error log and
-// interrupts. Address decode and read data are registered in the setup phase,
-// so PREADY, PRDATA and PSLVERR all come from flops and a transfer ends in its
-// first access cycle. Read data is the register value at the end of the setup
-// phase, and a write takes effect at the end of the access cycle.
+// APB4 register block with the configuration, flush control, error log,
+// interrupts and the indirect object window. Address decode and read data are
+// registered in the setup phase, so PREADY, PRDATA and PSLVERR all come from
+// flops and a transfer ends in its first access cycle. The one exception is an
+// OBJ_CMD write, which is handed to the object engine and holds PREADY low
+// until the engine reports it done.
 
 `include "asu_assert.svh"
 
@@ -27,6 +28,21 @@ module asu_csr
     // Error log producers
     input logic       [NumErrSources-1:0] err_valid_i,
     input err_event_t [NumErrSources-1:0] err_i,
+
+    // Object engine
+    output logic       obj_cmd_valid_o,
+    input  logic       obj_cmd_ready_i,
+    output obj_cmd_t   obj_cmd_o,
+    input  logic       obj_cmd_done_i,
+    input  obj_state_t obj_cmd_state_i,
+    input  logic       init_busy_i,
+    input  logic       thresh_valid_i,
+    input  obj_idx_t   thresh_obj_i,
+    output logic       parity_inject_o,
+    input  logic       parity_inject_done_i,
+
+    // Monitor tick
+    output logic tick_o,
 
     output logic irq_error_o,
     output logic irq_threshold_o
@@ -108,68 +124,97 @@ module asu_csr
   typedef logic [15:0] tick_div_t;
   typedef word_t [NumThreshPendRegs-1:0] thresh_words_t;
 
-  reg_sel_e      reg_sel;
-  thresh_idx_t   thresh_index;
-  logic          read_only;
-  logic          apb_setup;
-  logic          apb_access;
-  logic          apb_decide;
-  logic          apb_error;
-  logic          write_en;
-  logic          write_bit0;
-  word_t         write_mask;
-  word_t         write_data;
-  word_t         read_data;
+  // OBJ_CMD values
+  localparam word_t ObjCmdRead = 32'd1;
+  localparam word_t ObjCmdWrite = 32'd2;
+
+  typedef enum logic [1:0] {
+    CMD_IDLE,
+    CMD_SEND,
+    CMD_WAIT
+  } cmd_state_e;
+
+  reg_sel_e        reg_sel;
+  thresh_idx_t     thresh_index;
+  logic            read_only;
+  logic            apb_setup;
+  logic            apb_access;
+  logic            apb_decide;
+  logic            apb_error;
+  logic            write_en;
+  logic            write_bit0;
+  word_t           write_mask;
+  word_t           write_data;
+  word_t           read_data;
 
   // APB response registers
-  logic          pready_q;
-  logic          pslverr_q;
-  word_t         prdata_q;
+  logic            pready_q;
+  logic            pslverr_q;
+  word_t           prdata_q;
 
   // Configuration registers
-  mem_field_t    mem_base_q;
-  mem_field_t    mem_mask_q;
-  obj_field_t    obj_base_q;
-  quota_t        quota_q;
-  tick_div_t     tick_div_q;
-  logic          parity_inject_q;
-  logic          flush_q;
+  mem_field_t      mem_base_q;
+  mem_field_t      mem_mask_q;
+  obj_field_t      obj_base_q;
+  quota_t          quota_q;
+  tick_div_t       tick_div_q;
+  logic            parity_inject_q;
+  logic            flush_q;
 
   // Object command window
-  obj_idx_t      obj_index_q;
-  obj_mode_e     obj_mode_q;
-  count_t        obj_count_q;
-  count_t        obj_limit_q;
-  count_t        obj_threshold_q;
+  obj_window_idx_t obj_index_q;
+  obj_mode_e       obj_mode_q;
+  logic            obj_generation_q;
+  logic            obj_waiters_q;
+  count_t          obj_count_q;
+  count_t          obj_limit_q;
+  count_t          obj_threshold_q;
+
+  // Object command in flight
+  word_t           cmd_value;
+  logic            cmd_write_refused;
+  logic            cmd_object_missing;
+  logic            cmd_valid_value;
+  logic            cmd_start;
+  logic            cmd_finish;
+  logic            cmd_load;
+  cmd_state_e      cmd_state_d;
+  cmd_state_e      cmd_state_q;
+  obj_cmd_t        cmd_q;
+
+  // Monitor tick
+  tick_div_t       tick_left_q;
+  logic            tick_q;
+  logic            tick_div_write;
 
   // Error log
-  logic          err_any;
-  logic          err_capture;
-  logic          err_info_clear;
-  err_event_t    err_first;
-  err_sum_t      err_number;
-  err_sum_t      err_sum;
-  logic          err_count_clear;
-  err_count_t    err_count_base;
-  err_count_t    err_count_d;
-  err_count_t    err_count_q;
-  logic          err_valid_d;
-  logic          err_valid_q;
-  err_event_t    err_event_q;
+  logic            err_any;
+  logic            err_capture;
+  logic            err_info_clear;
+  err_event_t      err_first;
+  err_sum_t        err_number;
+  err_sum_t        err_sum;
+  logic            err_count_clear;
+  err_count_t      err_count_base;
+  err_count_t      err_count_d;
+  err_count_t      err_count_q;
+  logic            err_valid_d;
+  logic            err_valid_q;
+  err_event_t      err_event_q;
 
   // Interrupts
-  logic          irq_error_clear;
-  logic          irq_error_d;
-  logic          irq_error_q;
-  irq_bits_t     irq_enable_d;
-  irq_bits_t     irq_enable_q;
-  logic          irq_error_out_q;
-  logic          irq_threshold_out_q;
-  obj_bits_t     thresh_set;
-  obj_bits_t     thresh_clear;
-  obj_bits_t     thresh_pend_d;
-  obj_bits_t     thresh_pend_q;
-  thresh_words_t thresh_pend_words;
+  logic            irq_error_clear;
+  logic            irq_error_d;
+  logic            irq_error_q;
+  irq_bits_t       irq_enable_d;
+  irq_bits_t       irq_enable_q;
+  logic            irq_error_out_q;
+  logic            irq_threshold_out_q;
+  obj_bits_t       thresh_set;
+  obj_bits_t       thresh_clear;
+  obj_bits_t       thresh_pend_d;
+  obj_bits_t       thresh_pend_q;
+  thresh_words_t   thresh_pend_words;
 
   always_comb begin
     reg_sel      = SEL_NONE;
@@ -214,9 +259,19 @@ module asu_csr
   assign read_only = reg_sel inside {SEL_ID, SEL_CONFIG, SEL_STATUS, SEL_ERR_ADDR_LO,
                                      SEL_ERR_ADDR_HI};
 
-  // Object commands fail until the object engine takes them
+  // OBJ_CMD checks. A command on an object the build does not have, and a
+  // WRITE that would leave an object unusable, are refused here, so the
+  // engine never sees them.
+  assign cmd_value = apb_i.pwdata & write_mask;
+  assign cmd_write_refused = ((obj_mode_q == MODE_CREDIT || obj_mode_q == MODE_BARRIER) &&
+                              obj_limit_q == '0) ||
+      (obj_mode_q == MODE_CREDIT && obj_count_q > obj_limit_q);
+  assign cmd_object_missing = 32'(obj_index_q) >= NumObjects;
+  assign cmd_valid_value = !cmd_object_missing &&
+      ((cmd_value == ObjCmdRead) || (cmd_value == ObjCmdWrite && !cmd_write_refused));
+
   assign apb_error = (reg_sel == SEL_NONE) ||
-      (apb_i.pwrite && (read_only || reg_sel == SEL_OBJ_CMD));
+      (apb_i.pwrite && (read_only || (reg_sel == SEL_OBJ_CMD && !cmd_valid_value)));
 
   assign apb_setup = apb_i.psel & ~apb_i.penable;
   assign apb_access = apb_i.psel & apb_i.penable;
@@ -244,21 +299,23 @@ module asu_csr
     err_info_reg_t err_info;
     obj_mode_reg_t obj_mode;
 
-    err_info        = '0;
-    err_info.valid  = err_valid_q;
-    err_info.code   = err_event_q.code;
-    err_info.source = err_event_q.source;
-    err_info.tag    = err_event_q.tag;
+    err_info            = '0;
+    err_info.valid      = err_valid_q;
+    err_info.code       = err_event_q.code;
+    err_info.source     = err_event_q.source;
+    err_info.tag        = err_event_q.tag;
 
-    obj_mode        = '0;
-    obj_mode.mode   = obj_mode_q;
+    obj_mode            = '0;
+    obj_mode.mode       = obj_mode_q;
+    obj_mode.generation = obj_generation_q;
+    obj_mode.waiters    = obj_waiters_q;
 
-    read_data       = '0;
+    read_data           = '0;
     case (reg_sel)
       SEL_ID:            read_data = AsuIdValue;
       SEL_CONFIG:        read_data = ConfigValue;
       SEL_CTRL:          read_data[0] = flush_busy_i;
-      SEL_STATUS:        read_data[1:0] = {flush_busy_i, idle_i};
+      SEL_STATUS:        read_data[2:0] = {init_busy_i, flush_busy_i, idle_i};
       SEL_MEM_BASE_LO:   read_data[31:LineOffsetWidth] = mem_base_q[31:LineOffsetWidth];
       SEL_MEM_BASE_HI:   read_data[AddrHiWidth-1:0] = mem_base_q[AddrWidth-1:32];
       SEL_MEM_MASK_LO:   read_data[31:LineOffsetWidth] = mem_mask_q[31:LineOffsetWidth];
@@ -274,7 +331,7 @@ module asu_csr
       SEL_ERR_COUNT:     read_data[ErrCountWidth-1:0] = err_count_q;
       SEL_IRQ_STATUS:    read_data[1:0] = {|thresh_pend_q, irq_error_q};
       SEL_IRQ_ENABLE:    read_data[1:0] = irq_enable_q;
-      SEL_OBJ_INDEX:     read_data[ObjIdxWidth-1:0] = obj_index_q;
+      SEL_OBJ_INDEX:     read_data[ObjWindowIdxWidth-1:0] = obj_index_q;
       SEL_OBJ_MODE:      read_data = obj_mode;
       SEL_OBJ_COUNT:     read_data = obj_count_q;
       SEL_OBJ_LIMIT:     read_data = obj_limit_q;
@@ -287,14 +344,16 @@ module asu_csr
   // APB response, decided in the setup phase. A transfer whose setup phase
   // fell in our reset is decided in its first access cycle instead and ends
   // one cycle later, so a reset of this block alone never hangs the bus.
-  assign apb_decide = apb_setup | (apb_access & ~pready_q);
+  // An object command keeps PREADY low until the engine is done with it.
+  assign apb_decide = apb_setup | (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE));
+  assign cmd_start  = apb_decide & apb_i.pwrite & (reg_sel == SEL_OBJ_CMD) & ~apb_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= apb_decide;
+      pready_q  <= (apb_decide & ~cmd_start) | cmd_finish;
       pslverr_q <= apb_decide & apb_error;
     end
   end
@@ -309,20 +368,29 @@ module asu_csr
   assign apb_o.pslverr = pslverr_q;
   assign apb_o.prdata  = prdata_q;
 
-  // Configuration and object window registers
+  // Configuration and object window registers. Only a READ command loads the
+  // object window, and the bus is held meanwhile, so no write can collide.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_base_q      <= '0;
-      mem_mask_q      <= '0;
-      obj_base_q      <= '1;
-      quota_q         <= quota_t'(QuotaReset);
-      tick_div_q      <= tick_div_t'(TickDivReset);
-      parity_inject_q <= 1'b0;
-      obj_index_q     <= '0;
-      obj_mode_q      <= MODE_OFF;
-      obj_count_q     <= '0;
-      obj_limit_q     <= '0;
-      obj_threshold_q <= '0;
+      mem_base_q       <= '0;
+      mem_mask_q       <= '0;
+      obj_base_q       <= '1;
+      quota_q          <= quota_t'(QuotaReset);
+      tick_div_q       <= tick_div_t'(TickDivReset);
+      obj_index_q      <= '0;
+      obj_mode_q       <= MODE_OFF;
+      obj_generation_q <= 1'b0;
+      obj_waiters_q    <= 1'b0;
+      obj_count_q      <= '0;
+      obj_limit_q      <= '0;
+      obj_threshold_q  <= '0;
+    end else if (cmd_load) begin
+      obj_mode_q       <= obj_cmd_state_i.mode;
+      obj_generation_q <= obj_cmd_state_i.generation;
+      obj_waiters_q    <= obj_cmd_state_i.waiters;
+      obj_count_q      <= obj_cmd_state_i.count;
+      obj_limit_q      <= obj_cmd_state_i.limit;
+      obj_threshold_q  <= obj_cmd_state_i.threshold;
     end else if (write_en) begin
       case (reg_sel)
         SEL_MEM_BASE_LO: mem_base_q[31:LineOffsetWidth] <= write_data[31:LineOffsetWidth];
@@ -333,8 +401,7 @@ module asu_csr
         SEL_OBJ_BASE_HI: obj_base_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
         SEL_QUOTA: quota_q <= write_data[QuotaWidth-1:0];
         SEL_TICK_DIV: tick_div_q <= write_data[15:0];
-        SEL_PARITY_INJECT: parity_inject_q <= write_data[0];
-        SEL_OBJ_INDEX: obj_index_q <= write_data[ObjIdxWidth-1:0];
+        SEL_OBJ_INDEX: obj_index_q <= write_data[ObjWindowIdxWidth-1:0];
         SEL_OBJ_MODE: obj_mode_q <= obj_mode_e'(write_data[1:0]);
         SEL_OBJ_COUNT: obj_count_q <= write_data;
         SEL_OBJ_LIMIT: obj_limit_q <= write_data;
@@ -350,6 +417,93 @@ module asu_csr
   assign cfg_o.obj_base = {obj_base_q, ObjWindowOffsetWidth'(0)};
   assign cfg_o.quota    = quota_q;
   assign cfg_o.tick_div = tick_div_q;
+
+  // Parity injection, a software write wins over the engine's clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_inject_q <= 1'b0;
+    end else if (write_en && reg_sel == SEL_PARITY_INJECT) begin
+      parity_inject_q <= write_data[0];
+    end else if (parity_inject_done_i) begin
+      parity_inject_q <= 1'b0;
+    end
+  end
+
+  assign parity_inject_o = parity_inject_q;
+
+  // Object command
+  assign cmd_finish = obj_cmd_done_i &
+      ((cmd_state_q == CMD_WAIT) || (obj_cmd_valid_o && obj_cmd_ready_i));
+  assign cmd_load = cmd_finish & ~cmd_q.write;
+
+  always_comb begin
+    cmd_state_d = cmd_state_q;
+    case (cmd_state_q)
+      CMD_IDLE: begin
+        if (cmd_start) begin
+          cmd_state_d = CMD_SEND;
+        end
+      end
+      CMD_SEND: begin
+        if (obj_cmd_ready_i) begin
+          cmd_state_d = obj_cmd_done_i ? CMD_IDLE : CMD_WAIT;
+        end
+      end
+      CMD_WAIT: begin
+        if (obj_cmd_done_i) begin
+          cmd_state_d = CMD_IDLE;
+        end
+      end
+      default: begin
+        cmd_state_d = CMD_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_state_q <= CMD_IDLE;
+    end else begin
+      cmd_state_q <= cmd_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_start) begin
+      cmd_q.write     <= cmd_value == ObjCmdWrite;
+      cmd_q.obj       <= obj_idx_t'(obj_index_q);
+      cmd_q.mode      <= obj_mode_q;
+      cmd_q.count     <= obj_count_q;
+      cmd_q.limit     <= obj_limit_q;
+      cmd_q.threshold <= obj_threshold_q;
+    end
+  end
+
+  assign obj_cmd_valid_o = cmd_state_q == CMD_SEND;
+  assign obj_cmd_o       = cmd_q;
+
+  // Monitor tick. The count restarts on every TICK_DIV write, and a divider of
+  // 0 parks it at 0, where it never fires.
+  assign tick_div_write  = write_en && reg_sel == SEL_TICK_DIV;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_left_q <= tick_div_t'(TickDivReset);
+      tick_q      <= 1'b0;
+    end else if (tick_div_write) begin
+      tick_left_q <= write_data[15:0];
+      tick_q      <= 1'b0;
+    end else begin
+      tick_q <= tick_left_q == tick_div_t'(1);
+      if (tick_left_q == tick_div_t'(1)) begin
+        tick_left_q <= tick_div_q;
+      end else if (tick_left_q != '0) begin
+        tick_left_q <= tick_left_q - tick_div_t'(1);
+      end
+    end
+  end
+
+  assign tick_o = tick_q;
 
   // Flush request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,8 +573,13 @@ module asu_csr
     end
   end
 
-  // Threshold bits are set by the object engine, which is not connected yet
-  assign thresh_set = '0;
+  // Threshold bits, a set from the engine wins over a clear in the same cycle
+  always_comb begin
+    thresh_set = '0;
+    for (int unsigned i = 0; i < NumObjects; i++) begin
+      thresh_set[i] = thresh_valid_i && thresh_obj_i == obj_idx_t'(i);
+    end
+  end
 
   always_comb begin
     thresh_clear = '0;
@@ -473,7 +632,8 @@ module asu_csr
   `ASU_ASSERT(ApbAccessAfterSetup, apb_access |-> $past(apb_wait))
   `ASU_ASSERT(ApbAddrStable, apb_access |-> $stable(apb_i.paddr) && $stable(apb_i.pwrite))
   `ASU_ASSERT(ApbDataStable, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
-  `ASU_ASSERT(ApbNoWaitState, apb_access && apb_setup_q |-> apb_o.pready)
+  `ASU_ASSERT(ApbNoWaitState, apb_access && apb_setup_q && cmd_state_q == CMD_IDLE |-> apb_o.pready)
+  `ASU_ASSERT_NEVER(ApbReadyDuringCommand, apb_o.pready && cmd_state_q != CMD_IDLE)
   `ASU_ASSERT_NEVER(ApbErrorWithoutReady, apb_o.pslverr && !apb_o.pready)
   `ASU_ASSERT_KNOWN(ApbReadyKnown, apb_o.pready)
 
@@ -482,9 +642,23 @@ module asu_csr
   `ASU_ASSERT(FlushPulse, flush_o |=> !flush_o)
   `ASU_ASSERT(IrqErrorLevel, irq_error_o == (irq_error_q && irq_enable_q[0]))
   `ASU_ASSERT(IrqThresholdLevel, irq_threshold_o == (|thresh_pend_q && irq_enable_q[1]))
+  `ASU_ASSERT(TickPulse, tick_o && tick_div_q > 16'd1 |=> !tick_o)
+
+  // Object command handshake
+  `ASU_ASSERT_HANDSHAKE(ObjCmdStable, obj_cmd_valid_o, obj_cmd_ready_i, obj_cmd_o)
+  `ASU_ASSERT_KNOWN(ObjCmdValidKnown, obj_cmd_valid_o)
+  `ASU_ASSERT(ObjCmdKnown, obj_cmd_valid_o |-> !$isunknown(obj_cmd_o))
+  `ASU_ASSERT_NEVER(
+      ObjCmdDoneUnexpected,
+      obj_cmd_done_i && cmd_state_q != CMD_WAIT && !(obj_cmd_valid_o && obj_cmd_ready_i))
+  `ASU_ASSERT(ObjCmdHeldByApb, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
 
   `ASU_COVER(CoverErrCountSaturated, err_count_q == '1 && err_any)
   `ASU_COVER(CoverCaptureOnClear, err_info_clear && err_any)
+  `ASU_COVER(CoverCommandWaits, obj_cmd_valid_o && !obj_cmd_ready_i)
+  `ASU_COVER(CoverThresholdSetAndClear, |(thresh_set & thresh_clear))
+  `ASU_COVER(CoverParityWriteAndDone,
+             parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,10 +1,10 @@
 // Front end of the core request channel. Every beat is registered first and
 // decoded in the next cycle against the opcode, the object and memory windows,
-// the size and alignment rules and its source's quota. Memory atomics go to the
-// tracker, and everything answered here (ERROR, RETRY) goes through a one-entry
-// response register together with its error-log event. We park the first beat
-// of a 64-bit CAS until its OP_CAS_NEW partner arrives and send the pair as one
-// tracker request.
+// the size and alignment rules and its source's quota. Memory atomics and arms
+// go to the tracker, object operations to the object engine, and everything
+// answered here (ERROR, RETRY) goes through a one-entry response register
+// together with its error-log event. We park the first beat of a 64-bit CAS
+// until its OP_CAS_NEW partner arrives and send the pair as one tracker request.
 
 `include "asu_assert.svh"
 
@@ -28,6 +28,14 @@ module asu_ingress
     output trk_req_t trk_req_o,
     input  logic     src_release_valid_i,
     input  source_t  src_release_source_i,
+    input  logic     arm_release_valid_i,
+    input  source_t  arm_release_source_i,
+
+    // Object operations
+    output logic           sobj_valid_o,
+    input  logic           sobj_ready_i,
+    output sobj_core_req_t sobj_req_o,
+    input  logic           init_busy_i,
 
     // Direct responses
     output logic      rsp_valid_o,
@@ -90,6 +98,7 @@ module asu_ingress
   logic         mem_op;
   logic         obj_op;
   logic         obj_hit;
+  logic         obj_present;
   logic         mem_hit;
   logic         addr_aligned;
   err_code_e    beat_error;
@@ -102,8 +111,12 @@ module asu_ingress
   logic         single_error;
   logic         single_hold;
   logic         single_mem;
+  logic         single_obj;
   logic         trk_stall_q;
+  logic         sobj_stall_q;
   logic         to_tracker;
+  logic         to_sobj;
+  logic         sobj_accept;
   logic         to_retry;
   logic         to_error;
   alu_op_e      alu_op;
@@ -164,6 +177,9 @@ module asu_ingress
       cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth];
   assign mem_hit = ((beat_q.addr ^ cfg_i.mem_base) & cfg_i.mem_mask) == '0;
 
+  // The window keeps room for the full object count in every build
+  assign obj_present = 32'(beat_q.addr[ObjWindowOffsetWidth-1:WordOffsetWidth]) < NumObjects;
+
   always_comb begin
     if (beat_q.size == SIZE_64) begin
       addr_aligned = beat_q.addr[WordOffsetWidth-1:0] == '0;
@@ -182,8 +198,8 @@ module asu_ingress
       beat_error = ERR_WINDOW;
     end else if (!addr_aligned || (obj_hit && beat_q.size != SIZE_64)) begin
       beat_error = ERR_ALIGN;
-    end else if (obj_hit || beat_q.opcode == OP_ARM) begin
-      beat_error = ERR_UNSUPPORTED;
+    end else if (obj_hit && !obj_present) begin
+      beat_error = ERR_OBJ_OFF;
     end else if (beat_q.opcode == OP_CAS_NEW) begin
       beat_error = ERR_CAS_BEAT;
     end else begin
@@ -202,7 +218,8 @@ module asu_ingress
   // answer with the first failing check once its second beat arrives.
   assign single_hold = single_beat & (beat_q.opcode == OP_CAS) & (beat_q.size == SIZE_64);
   assign single_error = single_beat & (beat_error != ERR_NONE) & ~single_hold;
-  assign single_mem = single_beat & (beat_error == ERR_NONE) & ~single_hold;
+  assign single_mem = single_beat & (beat_error == ERR_NONE) & ~single_hold & ~obj_hit;
+  assign single_obj = single_beat & (beat_error == ERR_NONE) & obj_hit;
   assign pair_good = pair_join & (hold_error_q == ERR_NONE);
   assign pair_bad = pair_join & (hold_error_q != ERR_NONE);
 
@@ -210,31 +227,37 @@ module asu_ingress
   assign quota_limit = (cfg_i.quota > quota_t'(NumTrackers)) ? quota_t'(NumTrackers) : cfg_i.quota;
   assign over_quota = count_q[beat_q.source] >= quota_limit;
 
-  // A stalled tracker request stays up even if software rewrites the windows
+  // A stalled request stays up even if software rewrites the windows
   // meanwhile, because its valid must not drop before the handshake.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_stall_q <= 1'b0;
+      trk_stall_q  <= 1'b0;
+      sobj_stall_q <= 1'b0;
     end else begin
-      trk_stall_q <= trk_valid_o & ~trk_ready_i;
+      trk_stall_q  <= trk_valid_o & ~trk_ready_i;
+      sobj_stall_q <= sobj_valid_o & ~sobj_ready_i;
     end
   end
 
-  // Destination of the beat under decode
-  assign to_tracker   = trk_stall_q | ((single_mem | pair_good) & ~over_quota);
-  assign to_retry     = ~trk_stall_q & (single_mem | pair_good) & over_quota;
-  assign to_error     = ~trk_stall_q & (single_error | pair_break | pair_bad);
+  // Destination of the beat under decode. Object operations skip the quota,
+  // and during the reset sweep they are answered RETRY here.
+  assign to_tracker = trk_stall_q | (~sobj_stall_q & (single_mem | pair_good) & ~over_quota);
+  assign to_sobj = sobj_stall_q | (~trk_stall_q & single_obj & ~init_busy_i);
+  assign to_retry = ~trk_stall_q & ~sobj_stall_q &
+      (((single_mem | pair_good) & over_quota) | (single_obj & init_busy_i));
+  assign to_error = ~trk_stall_q & ~sobj_stall_q & (single_error | pair_break | pair_bad);
 
-  assign rsp_free     = ~rsp_valid_q | rsp_ready_i;
-  assign rsp_load     = (to_retry | to_error) & rsp_free;
-  assign trk_alloc    = to_tracker & trk_ready_i;
+  assign rsp_free = ~rsp_valid_q | rsp_ready_i;
+  assign rsp_load = (to_retry | to_error) & rsp_free;
+  assign trk_alloc = to_tracker & trk_ready_i;
+  assign sobj_accept = to_sobj & sobj_ready_i;
 
   // A broken pair answers the held beat only, the new beat stays for the next cycle
-  assign beat_done    = single_hold | trk_alloc | (rsp_load & ~pair_break);
+  assign beat_done = single_hold | trk_alloc | sobj_accept | (rsp_load & ~pair_break);
 
   // Held CAS beat
-  assign hold_set     = single_hold;
-  assign hold_clear   = (pair_break & rsp_free) | (pair_join & beat_done);
+  assign hold_set = single_hold;
+  assign hold_clear = (pair_break & rsp_free) | (pair_join & beat_done);
   assign hold_valid_d = hold_set | (hold_valid_q & ~hold_clear);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,13 +290,14 @@ module asu_ingress
       OP_AMO_MINU: alu_op = ALU_MINU;
       OP_AMO_MAXU: alu_op = ALU_MAXU;
       OP_CAS, OP_CAS_NEW: alu_op = ALU_CAS;
+      OP_ARM: alu_op = ALU_CMP_READ;
       default: alu_op = ALU_SWAP;
     endcase
   end
 
   always_comb begin
     trk_req_o        = '0;
-    trk_req_o.kind   = KIND_ATOMIC;
+    trk_req_o.kind   = (beat_q.opcode == OP_ARM) ? KIND_ARM : KIND_ATOMIC;
     trk_req_o.op     = alu_op;
     trk_req_o.size   = beat_q.size;
     trk_req_o.line   = beat_q.addr[AddrWidth-1:LineOffsetWidth];
@@ -290,6 +314,8 @@ module asu_ingress
     end else if (beat_q.opcode == OP_CAS) begin
       trk_req_o.data = {{HalfWidth{beat_q.data[DataWidth-1]}}, beat_q.data[DataWidth-1:HalfWidth]};
       trk_req_o.compare = {{HalfWidth{beat_q.data[HalfWidth-1]}}, beat_q.data[HalfWidth-1:0]};
+    end else if (beat_q.opcode == OP_ARM && beat_q.size == SIZE_32) begin
+      trk_req_o.data = {{HalfWidth{beat_q.data[HalfWidth-1]}}, beat_q.data[HalfWidth-1:0]};
     end else begin
       trk_req_o.data = beat_q.data;
     end
@@ -297,7 +323,19 @@ module asu_ingress
 
   assign trk_valid_o = to_tracker;
 
-  // Per-source counts
+  // Object request
+  always_comb begin
+    sobj_req_o        = '0;
+    sobj_req_o.op     = beat_q.opcode;
+    sobj_req_o.obj    = obj_idx_t'(beat_q.addr[ObjWindowOffsetWidth-1:WordOffsetWidth]);
+    sobj_req_o.amount = beat_q.data[CountWidth-1:0];
+    sobj_req_o.source = beat_q.source;
+    sobj_req_o.tag    = beat_q.tag;
+  end
+
+  assign sobj_valid_o = to_sobj;
+
+  // Per-source counts. An allocation and both releases can meet on one source.
   always_comb begin
     count_d = count_q;
     for (int unsigned s = 0; s < NumSources; s++) begin
@@ -305,6 +343,9 @@ module asu_ingress
         count_d[s] = count_d[s] + quota_t'(1);
       end
       if (src_release_valid_i && src_release_source_i == source_t'(s)) begin
+        count_d[s] = count_d[s] - quota_t'(1);
+      end
+      if (arm_release_valid_i && arm_release_source_i == source_t'(s)) begin
         count_d[s] = count_d[s] - quota_t'(1);
       end
     end
@@ -380,22 +421,32 @@ module asu_ingress
   // Channels
   `ASU_ASSERT_HANDSHAKE(CoreReqStable, core_req_valid_i, core_req_ready_o, core_req_i)
   `ASU_ASSERT_HANDSHAKE(TrkReqStable, trk_valid_o, trk_ready_i, trk_req_o)
+  `ASU_ASSERT_HANDSHAKE(SobjReqStable, sobj_valid_o, sobj_ready_i, sobj_req_o)
   `ASU_ASSERT_HANDSHAKE(RspStable, rsp_valid_o, rsp_ready_i, rsp_o)
   `ASU_ASSERT_KNOWN(CoreReqReadyKnown, core_req_ready_o)
   `ASU_ASSERT_KNOWN(TrkValidKnown, trk_valid_o)
+  `ASU_ASSERT_KNOWN(SobjValidKnown, sobj_valid_o)
   `ASU_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `ASU_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
   `ASU_ASSERT(TrkReqKnown, trk_valid_o |-> !$isunknown(trk_req_o))
+  `ASU_ASSERT(SobjReqKnown, sobj_valid_o |-> !$isunknown(sobj_req_o))
   `ASU_ASSERT(RspKnown, rsp_valid_o |-> !$isunknown(rsp_o))
 
   // Decode invariants
   `ASU_ASSERT(ErrHasResponse, err_valid_o |-> rsp_valid_o && rsp_o.status == ST_ERROR)
-  `ASU_ASSERT_NEVER(OneDestination, to_tracker && (to_retry || to_error))
+  `ASU_ASSERT_NEVER(
+      OneDestination,
+      (to_tracker && (to_retry || to_error || to_sobj)) || (to_sobj && (to_retry || to_error)))
   `ASU_ASSERT_NEVER(HoldOverwrite, hold_set && hold_valid_q)
-  `ASU_ASSERT_NEVER(TrkArmSent, trk_valid_o && trk_req_o.kind != KIND_ATOMIC)
+  `ASU_ASSERT_NEVER(ErrUnsupported, err_valid_o && err_o.code == ERR_UNSUPPORTED)
+  `ASU_ASSERT_NEVER(SobjOutOfRange, sobj_valid_o && 32'(sobj_req_o.obj) >= NumObjects)
 
   // Quota counts
   `ASU_ASSERT_NEVER(ReleaseUnderflow, src_release_valid_i && count_q[src_release_source_i] == '0)
+  `ASU_ASSERT_NEVER(ArmReleaseUnderflow, arm_release_valid_i && count_q[arm_release_source_i] == '0)
+  `ASU_ASSERT_NEVER(
+      DoubleReleaseUnderflow,
+      src_release_valid_i && arm_release_valid_i && src_release_source_i == arm_release_source_i && count_q[src_release_source_i] < quota_t'(2))
   `ASU_ASSERT_NEVER(CountOverLimit, count_over_limit)
 
   `ASU_COVER(CoverCasJoined, pair_join && trk_alloc)
@@ -404,6 +455,10 @@ module asu_ingress
   `ASU_COVER(CoverAllocRelease,
              trk_alloc && src_release_valid_i && src_release_source_i == trk_req_o.source)
   `ASU_COVER(CoverStallTracker, trk_valid_o && !trk_ready_i && rsp_valid_o)
+  `ASU_COVER(CoverStallSobj, sobj_valid_o && !sobj_ready_i)
+  `ASU_COVER(
+      CoverAllocTwoReleases,
+      trk_alloc && src_release_valid_i && arm_release_valid_i && src_release_source_i == trk_req_o.source && arm_release_source_i == trk_req_o.source)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -11,6 +11,16 @@ module fakeram_256x128 (
 
   logic [127:0] memory[256];
 
+  // With +fakeram_random the macro starts with random contents, as a real one
+  // does at power-up, so nothing can rely on a cleared array
+  initial begin
+    if ($test$plusargs("fakeram_random")) begin
+      for (int i = 0; i < 256; i++) begin
+        memory[i] = {$urandom, $urandom, $urandom, $urandom};
+      end
+    end
+  end
+
   // Read data is held while ce_in is low. The macro promises nothing for
   // read data in a write cycle, so we drive X there and a design that reads
   // through a write fails in simulation.

@@ -34,10 +34,18 @@ module tb_csr;
   localparam logic [11:0] OffObjThreshold = 12'h070;
   localparam logic [11:0] OffObjCmd = 12'h074;
   localparam logic [11:0] OffThreshPend = 12'h100;
-  localparam int unsigned ThreshPendRegs = 8;
 
-  // 32 trackers, 64 waiters, 32 monitors, 256 objects, 8 lines
+  // 32 trackers, 64 waiters, 8 lines, and 32 monitors with 256 objects or
+  // 8 monitors with 64 objects
+`ifdef ASU_REDUCED
+  localparam int unsigned BuiltObjects = 64;
+  localparam logic [31:0] ConfigExpected = 32'h3608_4020;
+`else
+  localparam int unsigned BuiltObjects = 256;
   localparam logic [31:0] ConfigExpected = 32'h3820_4020;
+`endif
+  localparam int unsigned ThreshPendRegs = BuiltObjects / 32;
+  localparam int unsigned CmdWaitLimit = 1000;
   localparam logic [31:0] IdExpected = 32'h4153_5510;
 
   typedef struct {
@@ -48,6 +56,14 @@ module tb_csr;
 
   // Plain read-write registers: offset, writable bits, reset value
   localparam int unsigned NumPlainRegs = 15;
+  localparam int unsigned PlainTickDiv = 7;
+  localparam int unsigned PlainParity = 8;
+  localparam int unsigned PlainIrqEnable = 9;
+  localparam int unsigned PlainObjIndex = 10;
+  localparam int unsigned PlainObjMode = 11;
+  localparam int unsigned PlainObjCount = 12;
+  localparam int unsigned PlainObjLimit = 13;
+  localparam int unsigned PlainObjThreshold = 14;
   plain_reg_t plain_regs[NumPlainRegs] = '{
       '{OffMemBaseLo, 32'hffff_ffc0, 32'h0},
       '{OffMemBaseHi, 32'h0000_00ff, 32'h0},
@@ -85,22 +101,44 @@ module tb_csr;
   err_event_t [NumErrSources-1:0] err_events;
   logic                           irq_error;
   logic                           irq_threshold;
+  logic                           cmd_valid;
+  logic                           cmd_ready;
+  obj_cmd_t                       cmd;
+  logic                           cmd_done;
+  obj_state_t                     cmd_state;
+  logic                           init_busy;
+  logic                           thresh_valid;
+  obj_idx_t                       thresh_obj;
+  logic                           parity_inject;
+  logic                           parity_done;
+  logic                           tick;
 
   asu_csr #(
       .NumErrSources(NumErrSources)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .apb_i          (apb),
-      .apb_o          (apb_rsp),
-      .cfg_o          (cfg),
-      .flush_o        (flush),
-      .flush_busy_i   (flush_busy),
-      .idle_i         (idle),
-      .err_valid_i    (err_valid),
-      .err_i          (err_events),
-      .irq_error_o    (irq_error),
-      .irq_threshold_o(irq_threshold)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .apb_i               (apb),
+      .apb_o               (apb_rsp),
+      .cfg_o               (cfg),
+      .flush_o             (flush),
+      .flush_busy_i        (flush_busy),
+      .idle_i              (idle),
+      .err_valid_i         (err_valid),
+      .err_i               (err_events),
+      .obj_cmd_valid_o     (cmd_valid),
+      .obj_cmd_ready_i     (cmd_ready),
+      .obj_cmd_o           (cmd),
+      .obj_cmd_done_i      (cmd_done),
+      .obj_cmd_state_i     (cmd_state),
+      .init_busy_i         (init_busy),
+      .thresh_valid_i      (thresh_valid),
+      .thresh_obj_i        (thresh_obj),
+      .parity_inject_o     (parity_inject),
+      .parity_inject_done_i(parity_done),
+      .tick_o              (tick),
+      .irq_error_o         (irq_error),
+      .irq_threshold_o     (irq_threshold)
   );
 
   initial clk = 1'b0;
@@ -116,9 +154,19 @@ module tb_csr;
   int unsigned        idle_pct;
   int unsigned        busy_pct;
   bit                 err_random;
+  int unsigned        cmd_ready_pct;
+  int unsigned        cmd_latency_max;
+  int unsigned        thresh_pct;
+  int unsigned        parity_done_pct;
+  int unsigned        sweep_cycles;
+  bit                 thresh_manual;
+  bit                 parity_manual;
+  bit                 manual_thresh_valid;
+  obj_idx_t           manual_thresh_obj;
+  bit                 manual_parity_done;
 
   // Reference model of the register map
-  logic        [31:0] m_plain          [NumPlainRegs];
+  logic        [31:0] m_plain             [NumPlainRegs];
   bit                 m_err_valid;
   err_event_t         m_err_event;
   int                 m_err_count;
@@ -130,6 +178,24 @@ module tb_csr;
   int                 flush_pulses;
   int                 flush_busy_left;
   bit                 flush_busy_extra;
+
+  // Model of the object command window and threshold bits
+  bit                 m_pend              [BuiltObjects];
+  int                 m_cmd_phase;
+  obj_cmd_t           m_cmd_expect;
+  bit                 m_cmd_sent;
+  int                 m_tick_edges;
+  int                 m_tick_period;
+  int                 cmds_read;
+  int                 cmds_written;
+  int                 ticks_seen;
+
+  // Object engine stub: its own record per object and the command in service
+  obj_state_t         stub_objects        [BuiltObjects];
+  bit                 stub_busy;
+  int                 stub_wait;
+  obj_cmd_t           stub_cmd;
+  int                 sweep_left;
 
   // Reports
 
@@ -177,7 +243,7 @@ module tb_csr;
       OffId: return IdExpected;
       OffConfig: return ConfigExpected;
       OffCtrl: return {31'b0, flush_busy};
-      OffStatus: return {29'b0, 1'b0, flush_busy, idle};
+      OffStatus: return {29'b0, init_busy, flush_busy, idle};
       OffErrInfo: begin
         return {
           10'b0, m_err_event.tag, 3'b0, m_err_event.source, 4'(m_err_event.code), 3'b0, m_err_valid
@@ -186,14 +252,55 @@ module tb_csr;
       OffErrAddrLo: return m_err_event.addr[31:0];
       OffErrAddrHi: return {24'b0, m_err_event.addr[39:32]};
       OffErrCount: return 32'(m_err_count);
-      OffIrqStatus: return {30'b0, 1'b0, m_irq_error};
-      default: return 32'h0;
+      OffIrqStatus: return {30'b0, any_pending(), m_irq_error};
+      default: begin
+        if (is_thresh_pend(offset)) return pending_word((offset - OffThreshPend) / 4);
+        return 32'h0;
+      end
     endcase
   endfunction
 
-  function automatic bit model_error(bit write, logic [11:0] offset);
+  function automatic bit any_pending();
+    foreach (m_pend[i]) if (m_pend[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] pending_word(int k);
+    logic [31:0] word;
+    for (int i = 0; i < 32; i++) word[i] = m_pend[32*k+i];
+    return word;
+  endfunction
+
+  // An OBJ_CMD write is refused when its value is not a command, when the
+  // selected object is not built, and for a WRITE that leaves a credit or
+  // barrier object without a limit or a credit count above its limit
+  function automatic bit command_refused(logic [31:0] value);
+    obj_mode_e mode;
+    mode = obj_mode_e'(m_plain[PlainObjMode][1:0]);
+    if (value != 32'd1 && value != 32'd2) return 1'b1;
+    if (m_plain[PlainObjIndex] >= BuiltObjects) return 1'b1;
+    if (value == 32'd2) begin
+      if (mode inside {MODE_CREDIT, MODE_BARRIER} && m_plain[PlainObjLimit] == 0) return 1'b1;
+      if (mode == MODE_CREDIT && m_plain[PlainObjCount] > m_plain[PlainObjLimit]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit model_error(bit write, logic [11:0] offset, logic [31:0] value);
     if (!is_mapped(offset)) return 1'b1;
-    return write && (is_read_only(offset) || offset == OffObjCmd);
+    if (write && offset == OffObjCmd) return command_refused(value);
+    return write && is_read_only(offset);
+  endfunction
+
+  function automatic obj_cmd_t model_command(logic [31:0] value);
+    obj_cmd_t c;
+    c.write     = value == 32'd2;
+    c.obj       = obj_idx_t'(m_plain[PlainObjIndex]);
+    c.mode      = obj_mode_e'(m_plain[PlainObjMode][1:0]);
+    c.count     = m_plain[PlainObjCount];
+    c.limit     = m_plain[PlainObjLimit];
+    c.threshold = m_plain[PlainObjThreshold];
+    return c;
   endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strb);
@@ -210,6 +317,11 @@ module tb_csr;
     m_irq_error  = 1'b0;
     m_flush      = 1'b0;
     m_setup_seen = 1'b0;
+    foreach (m_pend[i]) m_pend[i] = 1'b0;
+    m_cmd_phase   = 0;
+    m_cmd_sent    = 1'b0;
+    m_tick_edges  = 0;
+    m_tick_period = 64;
   endfunction
 
   function automatic csr_cfg_t model_cfg();
@@ -218,7 +330,7 @@ module tb_csr;
     c.mem_mask = {m_plain[3][7:0], m_plain[2]};
     c.obj_base = {m_plain[5][7:0], m_plain[4]};
     c.quota    = quota_t'(m_plain[6]);
-    c.tick_div = m_plain[7][15:0];
+    c.tick_div = m_plain[PlainTickDiv][15:0];
     return c;
   endfunction
 
@@ -226,40 +338,87 @@ module tb_csr;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
-      if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold)) begin
+      if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold || cmd_valid ||
+                         tick || parity_inject)) begin
         fail("output asserted in reset");
       end
     end else begin
-      bit       clear_valid;
-      bit       clear_count;
-      bit       clear_irq;
-      bit       write_flush;
-      int       first;
-      int       number;
-      csr_cfg_t want_cfg;
+      bit              clear_valid;
+      bit              clear_count;
+      bit              clear_irq;
+      bit              write_flush;
+      bit              wrote_parity;
+      bit              wrote_tick;
+      bit              tick_expected;
+      bit              ready_expected;
+      logic     [31:0] thresh_clear;
+      int              thresh_word;
+      int              first;
+      int              number;
+      csr_cfg_t        want_cfg;
 
       want_cfg = model_cfg();
       if (cfg != want_cfg) fail($sformatf("cfg %p, expected %p", cfg, want_cfg));
-      if (irq_error != (m_irq_error && m_plain[9][0])) fail("irq_error_o level");
-      if (irq_threshold) fail("irq_threshold_o without a pending threshold");
+      if (irq_error != (m_irq_error && m_plain[PlainIrqEnable][0])) fail("irq_error_o level");
+      if (irq_threshold != (any_pending() && m_plain[PlainIrqEnable][1])) begin
+        fail($sformatf("irq_threshold_o %0d", irq_threshold));
+      end
       if (flush != m_flush) fail($sformatf("flush_o %0d, expected %0d", flush, m_flush));
-      if (apb_rsp.pready != (apb.psel && apb.penable)) begin
+      if (parity_inject != m_plain[PlainParity][0]) begin
+        fail($sformatf("parity_inject_o %0d, expected %0d", parity_inject, m_plain[PlainParity][0]
+             ));
+      end
+
+      // Tick every TICK_DIV cycles, counted from reset or the last TICK_DIV write
+      m_tick_edges++;
+      tick_expected = m_tick_period != 0 && m_tick_edges == m_tick_period + 1;
+      if (tick != tick_expected) begin
+        fail($sformatf(
+             "tick_o %0d, expected %0d (period %0d, cycle %0d of it)",
+             tick,
+             tick_expected,
+             m_tick_period,
+             m_tick_edges
+             ));
+      end
+      if (tick_expected) m_tick_edges = 1;
+      if (tick) ticks_seen++;
+
+      // An OBJ_CMD write holds PREADY low until the cycle after its done
+      ready_expected = apb.psel && apb.penable && m_cmd_phase != 1;
+      if (apb_rsp.pready != ready_expected) begin
         if (!(apb.psel && apb.penable && !m_setup_seen)) begin
-          fail($sformatf("PREADY %0d outside the first access cycle", apb_rsp.pready));
+          fail($sformatf(
+               "PREADY %0d, expected %0d (command phase %0d)",
+               apb_rsp.pready,
+               ready_expected,
+               m_cmd_phase
+               ));
         end
       end
 
-      clear_valid = 1'b0;
-      clear_count = 1'b0;
-      clear_irq   = 1'b0;
-      write_flush = 1'b0;
+      clear_valid  = 1'b0;
+      clear_count  = 1'b0;
+      clear_irq    = 1'b0;
+      write_flush  = 1'b0;
+      wrote_parity = 1'b0;
+      wrote_tick   = 1'b0;
+      thresh_clear = '0;
+      thresh_word  = -1;
 
       // The slave samples a transfer at the end of its setup phase, or in the
       // first access cycle of a transfer whose setup it missed in reset
-      if (apb.psel && (!apb.penable || !apb_rsp.pready)) begin
+      if (apb.psel && (!apb.penable || (!apb_rsp.pready && !m_setup_seen))) begin
+        logic [31:0] value;
+        value           = apb.pwdata & byte_mask(apb.pstrb);
         m_read_expect   = model_read(apb.paddr);
-        m_slverr_expect = model_error(apb.pwrite, apb.paddr);
+        m_slverr_expect = model_error(apb.pwrite, apb.paddr, value);
         m_setup_seen    = 1'b1;
+        if (apb.pwrite && apb.paddr == OffObjCmd && !m_slverr_expect) begin
+          m_cmd_phase  = 1;
+          m_cmd_sent   = 1'b0;
+          m_cmd_expect = model_command(value);
+        end
       end else if (apb.psel && apb.penable && apb_rsp.pready) begin
         if (apb_rsp.pslverr != m_slverr_expect) begin
           fail($sformatf(
@@ -287,12 +446,62 @@ module tb_csr;
             mask &= plain_regs[index].mask;
             m_plain[index] = (m_plain[index] & ~mask) | (apb.pwdata & mask);
           end
-          write_flush = apb.paddr == OffCtrl && apb.pstrb[0] && apb.pwdata[0];
-          clear_valid = apb.paddr == OffErrInfo && apb.pstrb[0] && apb.pwdata[0];
-          clear_irq   = apb.paddr == OffIrqStatus && apb.pstrb[0] && apb.pwdata[0];
-          clear_count = apb.paddr == OffErrCount && apb.pstrb != 0;
+          write_flush  = apb.paddr == OffCtrl && apb.pstrb[0] && apb.pwdata[0];
+          clear_valid  = apb.paddr == OffErrInfo && apb.pstrb[0] && apb.pwdata[0];
+          clear_irq    = apb.paddr == OffIrqStatus && apb.pstrb[0] && apb.pwdata[0];
+          clear_count  = apb.paddr == OffErrCount && apb.pstrb != 0;
+          wrote_parity = apb.paddr == OffParityInject;
+          wrote_tick   = apb.paddr == OffTickDiv;
+          if (is_thresh_pend(apb.paddr)) begin
+            thresh_word  = (apb.paddr - OffThreshPend) / 4;
+            thresh_clear = apb.pwdata & byte_mask(apb.pstrb);
+          end
         end
         m_setup_seen = 1'b0;
+        m_cmd_phase  = 0;
+      end
+
+      // Object command handshake and completion
+      if (cmd_valid && m_cmd_phase != 1) fail("object command without an OBJ_CMD write");
+      if (cmd_valid && cmd_ready) begin
+        if (m_cmd_phase != 1 || m_cmd_sent) begin
+          fail("object command handshake twice");
+        end else if (cmd != m_cmd_expect) begin
+          fail($sformatf("object command %p, expected %p", cmd, m_cmd_expect));
+        end
+        m_cmd_sent = 1'b1;
+      end
+      if (cmd_done) begin
+        if (m_cmd_phase != 1 || !m_cmd_sent) begin
+          fail("done without a command in service");
+        end else begin
+          m_cmd_phase = 2;
+          if (m_cmd_expect.write) begin
+            cmds_written++;
+          end else begin
+            cmds_read++;
+            m_plain[PlainObjMode] = {
+              26'b0, cmd_state.waiters, cmd_state.generation, 2'b0, 2'(cmd_state.mode)
+            };
+            m_plain[PlainObjCount] = cmd_state.count;
+            m_plain[PlainObjLimit] = cmd_state.limit;
+            m_plain[PlainObjThreshold] = cmd_state.threshold;
+          end
+        end
+      end
+
+      // Threshold bits, a set wins over a clear in the same cycle
+      if (thresh_word >= 0) begin
+        for (int i = 0; i < 32; i++) if (thresh_clear[i]) m_pend[32*thresh_word+i] = 1'b0;
+      end
+      if (thresh_valid) m_pend[thresh_obj] = 1'b1;
+
+      // Parity injection, a write wins over the engine's clear
+      if (parity_done && !wrote_parity) m_plain[PlainParity][0] = 1'b0;
+
+      if (wrote_tick) begin
+        m_tick_period = int'(m_plain[PlainTickDiv][15:0]);
+        m_tick_edges  = 0;
       end
 
       // Error log: every event counts, the lowest producer is captured, and a
@@ -342,16 +551,86 @@ module tb_csr;
     flush_busy_extra <= $urandom_range(99) < busy_pct;
   end
 
-  // Random error producers, run beside the APB traffic until err_random drops
+  // Object engine stub. It keeps its own record of every object, holds ready
+  // low through the sweep after reset, and answers each command after a
+  // random delay, sometimes in the cycle it takes it.
+  function automatic obj_state_t random_state();
+    obj_state_t state;
+    state.mode       = obj_mode_e'($urandom_range(3));
+    state.generation = 1'($urandom);
+    state.waiters    = 1'($urandom);
+    state.count      = $urandom;
+    state.limit      = $urandom;
+    state.threshold  = $urandom;
+    return state;
+  endfunction
+
+  function automatic obj_state_t serve_command(obj_cmd_t c);
+    if (c.write) begin
+      stub_objects[c.obj] = '{c.mode, 1'b0, 1'b0, c.count, c.limit, c.threshold};
+    end else if ($urandom_range(3) == 0) begin
+      // Waiters come and go and barriers flip between commands
+      stub_objects[c.obj].generation = 1'($urandom);
+      stub_objects[c.obj].waiters    = 1'($urandom);
+    end
+    return stub_objects[c.obj];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_ready <= 1'b0;
+      cmd_done  <= 1'b0;
+      init_busy <= 1'b0;
+      stub_busy  = 1'b0;
+      sweep_left = sweep_cycles;
+    end else begin
+      bit ready_next;
+      bit valid_next;
+      cmd_done  <= 1'b0;
+      cmd_state <= random_state();
+      if (cmd_valid && cmd_ready && !cmd_done) begin
+        stub_busy = 1'b1;
+        stub_cmd  = cmd;
+        stub_wait = $urandom_range(cmd_latency_max);
+      end
+      if (stub_busy) begin
+        if (stub_wait == 0) begin
+          stub_busy = 1'b0;
+          cmd_done  <= 1'b1;
+          cmd_state <= serve_command(stub_cmd);
+        end else begin
+          stub_wait--;
+        end
+      end
+
+      if (sweep_left != 0) sweep_left--;
+      init_busy <= sweep_left != 0;
+      ready_next = sweep_left == 0 && !stub_busy && $urandom_range(99) < cmd_ready_pct;
+      valid_next = cmd_valid && !cmd_ready;
+      cmd_ready <= ready_next;
+      if (ready_next && valid_next && !stub_busy && $urandom_range(3) == 0) begin
+        cmd_done  <= 1'b1;
+        cmd_state <= serve_command(cmd);
+      end
+    end
+  end
+
+  // Random producers of errors, threshold crossings and parity done pulses,
+  // run beside the APB traffic until err_random drops
   task automatic random_errors();
     while (err_random) begin
       for (int i = 0; i < NumErrSources; i++) begin
         err_valid[i]  = $urandom_range(99) < err_pct;
         err_events[i] = random_event();
       end
+      thresh_valid = $urandom_range(99) < thresh_pct;
+      thresh_obj   = obj_idx_t'($urandom_range(BuiltObjects - 1));
+      parity_done  = $urandom_range(99) < parity_done_pct;
       @(negedge clk);
     end
-    err_valid = '0;
+    err_valid    = '0;
+    thresh_valid = 1'b0;
+    parity_done  = 1'b0;
   endtask
 
   task automatic start_random_errors(int unsigned percent);
@@ -401,6 +680,7 @@ module tb_csr;
   apb_result_t apb_results          [$];
   apb_phase_e  apb_phase = APB_IDLE;
   int          apb_waits = 0;
+  int          last_waits = 0;
 
   function automatic apb_req_t idle_request();
     apb_req_t req;
@@ -426,6 +706,7 @@ module tb_csr;
         apb_results.push_back('{apb_rsp.prdata, apb_rsp.pslverr, apb_waits});
         req       = idle_request();
         apb_phase = APB_IDLE;
+        apb_waits = 0;
       end else begin
         apb_waits++;
       end
@@ -450,16 +731,19 @@ module tb_csr;
                               output logic [31:0] rdata, output bit slverr, input int gap = 0,
                               input bit allow_wait = 1'b0);
     apb_result_t result;
+    bit          command;
+    command = write && addr == OffObjCmd;
     apb_queue.push_back('{write, addr, wdata, strb});
     while (apb_results.size() == 0) begin
       @(negedge clk);
-      if (apb_waits > 4) begin
+      if (apb_waits > (command ? CmdWaitLimit : 4)) begin
         fail($sformatf("no PREADY for the transfer at 0x%03h", addr));
         $fatal(1, "APB hang");
       end
     end
     result = apb_results.pop_front();
-    if (result.waits != 0 && !allow_wait) begin
+    last_waits = result.waits;
+    if (result.waits != 0 && !allow_wait && !command) begin
       fail($sformatf("%0d wait states at 0x%03h", result.waits, addr));
     end
     rdata  = result.rdata;
@@ -676,6 +960,7 @@ module tb_csr;
         12'h103
     };
     logic [11:0] read_only[$] = '{OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi};
+    logic [31:0] bad_commands[$] = '{32'h0, 32'h3, 32'h4, 32'h101, 32'h8000_0001, 32'hffff_ffff};
 
     foreach (plain_regs[i]) apb_write(plain_regs[i].offset, $urandom);
     foreach (unmapped[i]) begin
@@ -688,8 +973,8 @@ module tb_csr;
     end
     read_expect(OffId, IdExpected);
     read_expect(OffConfig, ConfigExpected);
-    for (int value = 0; value < 4; value++) apb_write(OffObjCmd, 32'(value), 4'hf, 1'b1);
-    apb_write(OffObjCmd, 32'hffff_ffff, 4'hf, 1'b1);
+    foreach (bad_commands[i]) apb_write(OffObjCmd, bad_commands[i], 4'hf, 1'b1);
+    apb_write(OffObjCmd, 32'h1, 4'h0, 1'b1);
     read_expect(OffObjCmd, 32'h0);
     for (int k = 0; k < ThreshPendRegs; k++) begin
       apb_write(OffThreshPend + 12'(4 * k), 32'hffff_ffff);
@@ -849,7 +1134,7 @@ module tb_csr;
   endtask
 
   task automatic test_interrupts();
-    // Threshold bits have no source yet but accept clears
+    // Clears of threshold bits that are not set
     apb_write(OffIrqEnable, 32'h3);
     for (int k = 0; k < ThreshPendRegs; k++) begin
       apb_write(OffThreshPend + 12'(4 * k), $urandom, 4'($urandom));
@@ -900,6 +1185,11 @@ module tb_csr;
       addr = special[$urandom_range(special.size()-1)];
     end else addr = 12'($urandom);
     if ($urandom_range(3) != 0) addr[1:0] = 2'b00;
+    if (addr == OffObjCmd && $urandom_range(1) == 0) begin
+      apb_transfer(1'b1, addr, 32'($urandom_range(2, 1)), 4'($urandom_range(15, 1) | 1), rdata,
+                   slverr, gap < 0 ? 0 : gap);
+      return;
+    end
     if (gap < 0) begin
       apb_txn_t    txns[$];
       apb_result_t results[$];
@@ -914,9 +1204,13 @@ module tb_csr;
   task automatic test_random();
     start_random_errors(10);
     for (int round = 0; round < 4; round++) begin
-      err_pct  = $urandom_range(30);
-      idle_pct = $urandom_range(100);
-      busy_pct = $urandom_range(20);
+      err_pct         = $urandom_range(30);
+      idle_pct        = $urandom_range(100);
+      busy_pct        = $urandom_range(20);
+      thresh_pct      = $urandom_range(10);
+      parity_done_pct = $urandom_range(10);
+      cmd_ready_pct   = $urandom_range(100, 10);
+      cmd_latency_max = $urandom_range(12);
       for (int i = 0; i < 1500; i++) random_access(int'($urandom_range(4)) - 1);
     end
     stop_random_errors();
@@ -926,14 +1220,43 @@ module tb_csr;
     logic [31:0] rdata;
     bit          slverr;
     start_random_errors(20);
-    idle_pct = 50;
+    idle_pct        = 50;
+    thresh_pct      = 5;
+    parity_done_pct = 5;
+    cmd_ready_pct   = 50;
+    cmd_latency_max = 6;
     for (int round = 0; round < 6; round++) begin
+      sweep_cycles = $urandom_range(60);
       for (int i = 0; i < 200; i++) random_access($urandom_range(2));
       apply_reset($urandom_range(3, 1));
       // A transfer starting in the first cycle after reset
-      apb_transfer(1'b0, OffQuota, 32'h0, 4'h0, rdata, slverr);
-      if (rdata != 32'd4 || slverr) fail("first read after reset");
+      if (round % 2 == 0) begin
+        apb_transfer(1'b0, OffQuota, 32'h0, 4'h0, rdata, slverr);
+        if (rdata != 32'd4 || slverr) fail("first read after reset");
+      end else begin
+        apb_transfer(1'b1, OffObjCmd, 32'h1, 4'hf, rdata, slverr);
+        if (slverr) fail("first command after reset");
+        if (last_waits < int'(sweep_cycles)) begin
+          fail($sformatf(
+               "command done after %0d waits in a sweep of %0d cycles", last_waits, sweep_cycles));
+        end
+      end
     end
+
+    // A reset while a command waits for the engine, which restarts it
+    sweep_cycles  = 0;
+    cmd_ready_pct = 0;
+    fork
+      apb_transfer(1'b1, OffObjCmd, 32'h1, 4'hf, rdata, slverr);
+      begin
+        cycles(8);
+        apply_reset(2);
+        cycles(4);
+        cmd_ready_pct = 100;
+      end
+    join
+    if (slverr) fail("command across reset");
+    cmd_ready_pct = 50;
 
     // A transfer whose setup phase falls in reset ends with one wait state
     for (int round = 0; round < 4; round++) begin
@@ -947,6 +1270,277 @@ module tb_csr;
       read_expect(OffTickDiv, round[0] ? 32'h2222 : 32'd64);
     end
     stop_random_errors();
+  endtask
+
+  // Object commands
+
+  task automatic set_object_window(int index, obj_mode_e mode, logic [31:0] count,
+                                   logic [31:0] limit, logic [31:0] threshold);
+    apb_write(OffObjIndex, 32'(index));
+    apb_write(OffObjMode, 32'(mode));
+    apb_write(OffObjCount, count);
+    apb_write(OffObjLimit, limit);
+    apb_write(OffObjThreshold, threshold);
+  endtask
+
+  task automatic read_object(int index);
+    obj_state_t state;
+    apb_write(OffObjIndex, 32'(index));
+    apb_write(OffObjCmd, 32'h1);
+    state = stub_objects[index];
+    read_expect(OffObjMode, {26'b0, state.waiters, state.generation, 2'b0, 2'(state.mode)});
+    read_expect(OffObjCount, state.count);
+    read_expect(OffObjLimit, state.limit);
+    read_expect(OffObjThreshold, state.threshold);
+  endtask
+
+  task automatic test_obj_cmd();
+    logic [31:0] rdata;
+    bit          slverr;
+    int          reads;
+    int          writes;
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 0;
+
+    // READ loads the window, including the read-only bits of OBJ_MODE
+    for (int i = 0; i < 24; i++) read_object($urandom_range(BuiltObjects - 1));
+    read_object(0);
+    read_object(BuiltObjects - 1);
+
+    // Mode writes keep the generation and waiter bits of the last READ
+    do read_object($urandom_range(BuiltObjects - 1)); while (m_plain[PlainObjMode][5:4] == 2'b00);
+    apb_write(OffObjMode, 32'hffff_fffe);
+    apb_read(OffObjMode, rdata);
+
+    // A WRITE loads nothing back into the window
+    apb_write(OffObjCount, 32'd1);
+    apb_write(OffObjLimit, 32'd5);
+    apb_write(OffObjCmd, 32'h2);
+    apb_read(OffObjMode, rdata);
+
+    // WRITE sends the window and a READ sees generation 0 and no waiters
+    set_object_window(5, MODE_CREDIT, 32'd3, 32'd7, 32'd2);
+    apb_write(OffObjCmd, 32'h2);
+    read_object(5);
+    set_object_window(BuiltObjects - 2, MODE_BARRIER, 32'd0, 32'd8, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    read_object(BuiltObjects - 2);
+    set_object_window(7, MODE_FLAG, 32'd1, 32'd0, 32'd1);
+    apb_write(OffObjCmd, 32'h2);
+    set_object_window(8, MODE_OFF, 32'hffff_ffff, 32'd0, 32'd5);
+    apb_write(OffObjCmd, 32'h2);
+    set_object_window(9, MODE_BARRIER, 32'd9, 32'd4, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    set_object_window(10, MODE_CREDIT, 32'hffff_fffe, 32'hffff_fffe, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+
+    // Refused WRITEs send nothing and change nothing
+    reads  = cmds_read;
+    writes = cmds_written;
+    set_object_window(11, MODE_CREDIT, 32'd0, 32'd0, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_BARRIER, 32'd0, 32'd0, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_CREDIT, 32'd8, 32'd7, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_CREDIT, 32'h8000_0000, 32'h7fff_ffff, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    apb_write(OffObjCmd, 32'h1);
+    if (cmds_written != writes || cmds_read != reads + 1) fail("refused WRITE reached the engine");
+
+    // Only the written bytes make the command
+    apb_write(OffObjCmd, 32'hffff_ff01, 4'h1);
+    apb_write(OffObjCmd, 32'h0000_0200, 4'h2, 1'b1);
+    apb_write(OffObjCmd, 32'h0000_0002, 4'h0, 1'b1);
+
+    // Objects past the built ones are refused in the reduced build
+    if (BuiltObjects < 256) begin
+      apb_write(OffObjIndex, 32'(BuiltObjects));
+      read_expect(OffObjIndex, 32'(BuiltObjects));
+      apb_write(OffObjCmd, 32'h1, 4'hf, 1'b1);
+      set_object_window(255, MODE_FLAG, 32'd0, 32'd1, 32'd0);
+      apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    end
+
+    // The engine takes its time, and answers in the cycle it takes the command
+    for (int i = 0; i < 40; i++) begin
+      cmd_ready_pct   = $urandom_range(100, 5);
+      cmd_latency_max = $urandom_range(3) == 0 ? 0 : $urandom_range(20);
+      if ($urandom_range(1) == 0) begin
+        read_object($urandom_range(BuiltObjects - 1));
+      end else begin
+        set_object_window($urandom_range(BuiltObjects - 1), obj_mode_e'($urandom_range(3)),
+                          $urandom, $urandom_range(1) ? 32'hffff_ffff : $urandom, $urandom);
+        apb_transfer(1'b1, OffObjCmd, 32'h2, 4'hf, rdata, slverr);
+      end
+    end
+
+    // Back to back with a register read
+    for (int i = 0; i < 10; i++) begin
+      apb_txn_t    txns   [$];
+      apb_result_t results[$];
+      txns = '{
+          '{1'b1, OffObjIndex, 32'($urandom_range(BuiltObjects - 1)), 4'hf},
+          '{1'b1, OffObjCmd, 32'h1, 4'hf},
+          '{1'b0, OffObjCount, 32'h0, 4'h0},
+          '{1'b0, OffObjMode, 32'h0, 4'h0}
+      };
+      apb_back_to_back(txns, results);
+    end
+
+    // A command waits for the sweep after reset, which STATUS shows
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 2;
+    sweep_cycles    = 2 * BuiltObjects;
+    idle_pct        = 100;
+    apply_reset(2);
+    read_expect(OffStatus, 32'h5);
+    apb_transfer(1'b1, OffObjCmd, 32'h1, 4'hf, rdata, slverr);
+    if (slverr || last_waits < int'(sweep_cycles) - 8) begin
+      fail($sformatf("command during the sweep: PSLVERR %0d after %0d waits", slverr, last_waits));
+    end
+    read_expect(OffStatus, 32'h1);
+    sweep_cycles = 0;
+    $display("object commands: %0d READ, %0d WRITE", cmds_read, cmds_written);
+  endtask
+
+  // Threshold bits and interrupt
+
+  task automatic raise_threshold(int index, int length = 1);
+    thresh_valid = 1'b1;
+    thresh_obj   = obj_idx_t'(index);
+    repeat (length) @(negedge clk);
+    thresh_valid = 1'b0;
+  endtask
+
+  task automatic test_thresholds();
+    int last;
+    last = BuiltObjects - 1;
+    apb_write(OffIrqEnable, 32'h2);
+    raise_threshold(0);
+    raise_threshold(31);
+    raise_threshold(32);
+    raise_threshold(last);
+    cycles(1);
+    if (!irq_threshold) fail("no threshold interrupt");
+    read_expect(OffThreshPend, 32'h8000_0001);
+    read_expect(OffThreshPend + 12'(4 * (ThreshPendRegs - 1)),
+                (ThreshPendRegs == 2) ? 32'h8000_0001 : 32'h8000_0000);
+    if (ThreshPendRegs > 2) read_expect(OffThreshPend + 12'h4, 32'h0000_0001);
+    read_expect(OffIrqStatus, 32'h2);
+
+    // IRQ_STATUS.THRESHOLD is read only and takes no clear
+    apb_write(OffIrqStatus, 32'h2);
+    read_expect(OffIrqStatus, 32'h2);
+
+    // Write one to clear, by byte
+    apb_write(OffThreshPend, 32'h8000_0001, 4'h1);
+    read_expect(OffThreshPend, 32'h8000_0000);
+    apb_write(OffThreshPend, 32'h8000_0000, 4'h7);
+    read_expect(OffThreshPend, 32'h8000_0000);
+    apb_write(OffThreshPend, 32'hffff_ffff);
+    apb_write(OffThreshPend + 12'h4, 32'h1);
+    read_expect(OffIrqStatus, 32'h2);
+    apb_write(OffThreshPend + 12'(4 * (ThreshPendRegs - 1)), 32'h8000_0000);
+    read_expect(OffIrqStatus, 32'h0);
+    if (irq_threshold) fail("threshold interrupt after every clear");
+
+    // A set in the cycle of its clear wins
+    for (int delay = 0; delay < 4; delay++) begin
+      raise_threshold(40);
+      fork
+        apb_write(OffThreshPend + 12'h4, 32'h0000_0100);
+        begin
+          cycles(delay);
+          raise_threshold(40);
+        end
+      join
+      cycles(2);
+      apb_read(OffThreshPend + 12'h4, m_read_expect);
+      apb_write(OffThreshPend + 12'h4, 32'hffff_ffff);
+    end
+
+    // Enable gates the level, status does not
+    raise_threshold(3, 3);
+    apb_write(OffIrqEnable, 32'h1);
+    if (irq_threshold) fail("threshold interrupt while disabled");
+    read_expect(OffIrqStatus, 32'h2);
+    apb_write(OffIrqEnable, 32'h2);
+    if (!irq_threshold) fail("threshold interrupt after enable");
+
+    // Every object has its own bit
+    for (int i = 0; i < BuiltObjects; i++) raise_threshold(i);
+    for (int k = 0; k < ThreshPendRegs; k++) begin
+      read_expect(OffThreshPend + 12'(4 * k), 32'hffff_ffff);
+      apb_write(OffThreshPend + 12'(4 * k), 32'hffff_ffff);
+    end
+    read_expect(OffIrqStatus, 32'h0);
+  endtask
+
+  // Parity injection
+
+  task automatic test_parity();
+    apb_write(OffParityInject, 32'h1);
+    if (!parity_inject) fail("PARITY_INJECT.ARM not driven");
+    cycles(3);
+    parity_done = 1'b1;
+    @(negedge clk);
+    parity_done = 1'b0;
+    if (parity_inject) fail("PARITY_INJECT.ARM not cleared by the engine");
+    read_expect(OffParityInject, 32'h0);
+
+    // A write in the cycle of the clear wins, whatever it writes
+    for (int delay = 0; delay < 3; delay++) begin
+      for (int value = 0; value < 2; value++) begin
+        apb_write(OffParityInject, 32'h1);
+        fork
+          apb_write(OffParityInject, 32'(value));
+          begin
+            cycles(delay);
+            parity_done = 1'b1;
+            @(negedge clk);
+            parity_done = 1'b0;
+          end
+        join
+        cycles(1);
+        apb_read(OffParityInject, m_read_expect);
+      end
+    end
+    apb_write(OffParityInject, 32'h1, 4'he);
+    parity_done = 1'b1;
+    @(negedge clk);
+    parity_done = 1'b0;
+    read_expect(OffParityInject, 32'h0);
+  endtask
+
+  // Monitor tick
+
+  task automatic test_tick();
+    int seen;
+    int periods[$] = '{1, 2, 3, 7, 64, 300};
+    seen = ticks_seen;
+    cycles(200);
+    if (ticks_seen - seen < 2) fail("no tick at the reset divider");
+    foreach (periods[i]) begin
+      apb_write(OffTickDiv, 32'(periods[i]));
+      seen = ticks_seen;
+      cycles(4 * periods[i] + 3);
+      if (ticks_seen - seen < 4)
+        fail($sformatf("%0d ticks at divider %0d", ticks_seen - seen, periods[i]));
+    end
+
+    // Divider 0 stops the tick, and a write restarts the count
+    apb_write(OffTickDiv, 32'h0);
+    seen = ticks_seen;
+    cycles(500);
+    if (ticks_seen != seen) fail("tick with divider 0");
+    apb_write(OffTickDiv, 32'h5);
+    for (int i = 0; i < 20; i++) begin
+      cycles($urandom_range(9));
+      apb_write(OffTickDiv, 32'($urandom_range(6, 4)), 4'($urandom_range(15)));
+    end
+    apb_write(OffTickDiv, 32'h1_0002, 4'h3);
+    cycles(20);
   endtask
 
   task automatic check_header(string name, logic [31:0] expected);
@@ -1240,7 +1834,19 @@ module tb_csr;
     idle             = 1'b0;
     err_valid        = '0;
     err_events       = '0;
-    rst_n            = 1'b0;
+    thresh_valid     = 1'b0;
+    thresh_obj       = '0;
+    parity_done      = 1'b0;
+    thresh_pct       = 0;
+    parity_done_pct  = 0;
+    cmd_ready_pct    = 70;
+    cmd_latency_max  = 4;
+    sweep_cycles     = 0;
+    cmds_read        = 0;
+    cmds_written     = 0;
+    ticks_seen       = 0;
+    foreach (stub_objects[i]) stub_objects[i] = random_state();
+    rst_n = 1'b0;
     model_reset();
 
     cycles(5);
@@ -1258,6 +1864,10 @@ module tb_csr;
       "random": test_random();
       "reset_traffic": test_reset_traffic();
       "header": test_header();
+      "obj_cmd": test_obj_cmd();
+      "thresholds": test_thresholds();
+      "parity": test_parity();
+      "tick": test_tick();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

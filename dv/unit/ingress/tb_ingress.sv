@@ -7,9 +7,17 @@ module tb_ingress;
   localparam int unsigned QuietCycles = 4;
   localparam int unsigned MaxReportedErrors = 20;
 
+  // Objects behind the window in each build
+`ifdef ASU_REDUCED
+  localparam int unsigned BuiltObjects = 64;
+`else
+  localparam int unsigned BuiltObjects = 256;
+`endif
+
   typedef enum {
     OUT_NONE,
     OUT_TRACKER,
+    OUT_SOBJ,
     OUT_RETRY,
     OUT_ERROR
   } outcome_e;
@@ -25,6 +33,7 @@ module tb_ingress;
 
   typedef struct {
     int trk;
+    int sobj;
     int retry;
     int err[16];
   } tally_t;
@@ -33,23 +42,29 @@ module tb_ingress;
   typedef err_code_e code_list_t[$];
 
   // DUT ports
-  logic       clk;
-  logic       rst_n;
-  logic       core_req_valid;
-  logic       core_req_ready;
-  core_req_t  core_req;
-  csr_cfg_t   cfg;
-  logic       trk_valid;
-  logic       trk_ready;
-  trk_req_t   trk_req;
-  logic       release_valid;
-  source_t    release_source;
-  logic       rsp_valid;
-  logic       rsp_ready;
-  core_rsp_t  rsp;
-  logic       err_valid;
-  err_event_t err;
-  logic       idle;
+  logic           clk;
+  logic           rst_n;
+  logic           core_req_valid;
+  logic           core_req_ready;
+  core_req_t      core_req;
+  csr_cfg_t       cfg;
+  logic           trk_valid;
+  logic           trk_ready;
+  trk_req_t       trk_req;
+  logic           release_valid;
+  source_t        release_source;
+  logic           arm_release_valid;
+  source_t        arm_release_source;
+  logic           sobj_valid;
+  logic           sobj_ready;
+  sobj_core_req_t sobj_req;
+  logic           init_busy;
+  logic           rsp_valid;
+  logic           rsp_ready;
+  core_rsp_t      rsp;
+  logic           err_valid;
+  err_event_t     err;
+  logic           idle;
 
   asu_ingress dut (
       .clk_i               (clk),
@@ -63,6 +78,12 @@ module tb_ingress;
       .trk_req_o           (trk_req),
       .src_release_valid_i (release_valid),
       .src_release_source_i(release_source),
+      .arm_release_valid_i (arm_release_valid),
+      .arm_release_source_i(arm_release_source),
+      .sobj_valid_o        (sobj_valid),
+      .sobj_ready_i        (sobj_ready),
+      .sobj_req_o          (sobj_req),
+      .init_busy_i         (init_busy),
       .rsp_valid_o         (rsp_valid),
       .rsp_ready_i         (rsp_ready),
       .rsp_o               (rsp),
@@ -85,21 +106,30 @@ module tb_ingress;
   int unsigned  trk_ready_pct;
   int unsigned  rsp_ready_pct;
   int unsigned  release_pct;
+  int unsigned  arm_release_pct;
+  int unsigned  sobj_ready_pct;
+  int unsigned  init_busy_pct;
   bit           trk_auto;
   bit           rsp_auto;
+  bit           sobj_auto;
+  bit           busy_auto;
   bit           trk_open;
   bit           rsp_open;
+  bit           sobj_open;
+  bit           busy_level;
 
-  int           quota_values       [] = '{31, 32, 33, 40, 63};
+  int           quota_values            [] = '{31, 32, 33, 40, 63};
   csr_cfg_t     cfg_next;
-  source_t      release_requests   [$                         ];
+  source_t      release_requests        [$                         ];
+  source_t      arm_release_requests    [$                         ];
   bit           drain_releases;
-  longint       accept_log         [$                         ];
+  longint       accept_log              [$                         ];
   bit           alloc_release_seen;
+  bit           alloc_two_releases_seen;
 
-  core_req_t    stim_q             [$                         ];
-  core_req_t    beat_log           [$                         ];
-  source_t      held_entries       [$                         ];
+  core_req_t    stim_q                  [$                         ];
+  core_req_t    beat_log                [$                         ];
+  source_t      held_entries            [$                         ];
 
   // Reference model state
   bit           ref_hold_valid;
@@ -109,10 +139,13 @@ module tb_ingress;
   count_array_t count_prev;
   csr_cfg_t     cfg_prev;
   bit           trk_stalled_prev;
+  bit           sobj_stalled_prev;
   bit           rsp_stalled_prev;
+  bit           init_busy_prev;
   expect_t      rsp_expect;
   bit           rsp_expect_valid;
   tally_t       tally;
+  code_list_t   no_codes;
 
   // Reports
 
@@ -153,6 +186,12 @@ module tb_ingress;
     return ((addr ^ c.mem_base) & c.mem_mask) == 0;
   endfunction
 
+  // The window holds 256 objects in every build, and the reduced build has
+  // only the first 64 of them
+  function automatic int unsigned object_index(addr_t addr);
+    return int'((addr >> 3) & 40'hff);
+  endfunction
+
   function automatic err_code_e ref_single(core_req_t b, csr_cfg_t c);
     int unsigned align_bytes;
     align_bytes = (b.size == SIZE_64) ? 8 : 4;
@@ -160,12 +199,12 @@ module tb_ingress;
     if (in_object_window(b.addr, c)) begin
       if (!is_object_opcode(b.opcode)) return ERR_WINDOW;
       if (b.size != SIZE_64 || b.addr % 8 != 0) return ERR_ALIGN;
-      return ERR_UNSUPPORTED;
+      if (object_index(b.addr) >= BuiltObjects) return ERR_OBJ_OFF;
+      return ERR_NONE;
     end
     if (!in_memory_window(b.addr, c)) return ERR_ADDR;
     if (!is_memory_opcode(b.opcode)) return ERR_WINDOW;
     if (b.addr % addr_t'(align_bytes) != 0) return ERR_ALIGN;
-    if (b.opcode == OP_ARM) return ERR_UNSUPPORTED;
     if (b.opcode == OP_CAS_NEW) return ERR_CAS_BEAT;
     return ERR_NONE;
   endfunction
@@ -185,8 +224,18 @@ module tb_ingress;
     return e;
   endfunction
 
+  function automatic expect_t ref_object(core_req_t b, bit busy);
+    expect_t e;
+    e.beat    = b;
+    e.first   = b;
+    e.joined  = 1'b0;
+    e.code    = ERR_NONE;
+    e.outcome = busy ? OUT_RETRY : OUT_SOBJ;
+    return e;
+  endfunction
+
   // Next decision of the model, in channel order
-  function automatic expect_t ref_next(csr_cfg_t c, count_array_t counts);
+  function automatic expect_t ref_next(csr_cfg_t c, count_array_t counts, bit busy);
     expect_t   e;
     core_req_t b;
     err_code_e code;
@@ -226,6 +275,7 @@ module tb_ingress;
         e.beat    = b;
         return e;
       end
+      if (is_object_opcode(b.opcode)) return ref_object(b, busy);
       return ref_memory(b, b, 1'b0, c, counts);
     end
     return e;
@@ -242,6 +292,7 @@ module tb_ingress;
       OP_AMO_MAX: return ALU_MAX;
       OP_AMO_MINU: return ALU_MINU;
       OP_AMO_MAXU: return ALU_MAXU;
+      OP_ARM: return ALU_CMP_READ;
       default: return ALU_CAS;
     endcase
   endfunction
@@ -262,8 +313,12 @@ module tb_ingress;
     end else if (b.opcode == OP_CAS) begin
       want_data    = b.data >> 32;
       want_compare = {{32{b.data[31]}}, b.data[31:0]};
+    end else if (b.opcode == OP_ARM) begin
+      // The expected value of a 32-bit arm is compared sign-extended
+      data_mask = '1;
+      if (b.size == SIZE_32) want_data = {{32{b.data[31]}}, b.data[31:0]};
     end
-    if (got.kind != KIND_ATOMIC || got.op != ref_alu_op(
+    if (got.kind != ((b.opcode == OP_ARM) ? KIND_ARM : KIND_ATOMIC) || got.op != ref_alu_op(
             b.opcode
         ) || got.size != b.size || got.line != line_t'(b.addr >> 6) ||
             got.word != word_idx_t'(b.addr >> 3) || got.upper != b.addr[2] || got.arg != b.arg ||
@@ -273,6 +328,16 @@ module tb_ingress;
           $sformatf(
           "tracker request %p, expected from beat %p joined %0d first %p", got, b, e.joined, e.first
           ));
+    end
+  endfunction
+
+  function automatic void check_sobj(sobj_core_req_t got, expect_t e);
+    core_req_t b;
+    b = e.beat;
+    if (got.op != b.opcode || 32'(got.obj) != object_index(
+            b.addr
+        ) || got.amount != b.data[31:0] || got.source != b.source || got.tag != b.tag) begin
+      fail($sformatf("object request %p, expected from beat %p", got, b));
     end
   endfunction
 
@@ -286,14 +351,16 @@ module tb_ingress;
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_log.delete();
-      ref_hold_valid   = 1'b0;
-      trk_stalled_prev = 1'b0;
-      rsp_stalled_prev = 1'b0;
+      ref_hold_valid    = 1'b0;
+      trk_stalled_prev  = 1'b0;
+      sobj_stalled_prev = 1'b0;
+      rsp_stalled_prev  = 1'b0;
+      init_busy_prev    = 1'b0;
       for (int s = 0; s < NumSources; s++) begin
         count_now[s]  = 0;
         count_prev[s] = 0;
       end
-      if (cycle != 0 && (core_req_ready || trk_valid || rsp_valid || err_valid)) begin
+      if (cycle != 0 && (core_req_ready || trk_valid || sobj_valid || rsp_valid || err_valid)) begin
         fail("handshake output asserted in reset");
       end
     end else begin
@@ -301,7 +368,7 @@ module tb_ingress;
       rsp_new = rsp_valid && !rsp_stalled_prev;
       if (rsp_new) begin
         expect_t e;
-        e = ref_next(cfg_prev, count_prev);
+        e = ref_next(cfg_prev, count_prev, init_busy_prev);
         if (e.outcome == OUT_ERROR && rsp.status == ST_ERROR) begin
           tally.err[e.code]++;
           if (!err_valid || err.code != e.code || err.source != e.beat.source ||
@@ -325,7 +392,7 @@ module tb_ingress;
 
       if (trk_valid && !trk_stalled_prev) begin
         expect_t e;
-        e = ref_next(cfg, count_now);
+        e = ref_next(cfg, count_now, init_busy);
         if (e.outcome != OUT_TRACKER) begin
           fail($sformatf("tracker request %p, expected %s for %p", trk_req, outcome_name(e), e.beat
                ));
@@ -335,15 +402,34 @@ module tb_ingress;
         end
       end
 
+      if (sobj_valid && !sobj_stalled_prev) begin
+        expect_t e;
+        e = ref_next(cfg, count_now, init_busy);
+        if (e.outcome != OUT_SOBJ) begin
+          fail($sformatf("object request %p, expected %s for %p", sobj_req, outcome_name(e), e.beat
+               ));
+        end else begin
+          tally.sobj++;
+          check_sobj(sobj_req, e);
+        end
+      end
+      if (trk_valid && sobj_valid) fail("tracker and object requests at once");
+
       if (trk_valid && trk_ready && release_valid && release_source == trk_req.source) begin
         alloc_release_seen = 1'b1;
+        if (arm_release_valid && arm_release_source == trk_req.source) begin
+          alloc_two_releases_seen = 1'b1;
+        end
       end
       count_prev = count_now;
       if (trk_valid && trk_ready) count_now[trk_req.source]++;
       if (release_valid) count_now[release_source]--;
-      cfg_prev         = cfg;
-      trk_stalled_prev = trk_valid && !trk_ready;
-      rsp_stalled_prev = rsp_valid && !rsp_ready;
+      if (arm_release_valid) count_now[arm_release_source]--;
+      cfg_prev          = cfg;
+      init_busy_prev    = init_busy;
+      trk_stalled_prev  = trk_valid && !trk_ready;
+      sobj_stalled_prev = sobj_valid && !sobj_ready;
+      rsp_stalled_prev  = rsp_valid && !rsp_ready;
       if (core_req_valid && core_req_ready) begin
         beat_log.push_back(core_req);
         accept_log.push_back(cycle);
@@ -367,18 +453,43 @@ module tb_ingress;
     end
   end
 
-  // Tracker and response sink models. Releases asked for by a test go first.
+  // Tracker, object engine and response sink models. Releases asked for by a
+  // test go first. The arm path releases through its own port, so two
+  // releases of one source can land in one cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       held_entries.delete();
-      release_valid <= 1'b0;
-      trk_ready     <= 1'b0;
-      rsp_ready     <= 1'b0;
+      release_valid     <= 1'b0;
+      arm_release_valid <= 1'b0;
+      trk_ready         <= 1'b0;
+      sobj_ready        <= 1'b0;
+      rsp_ready         <= 1'b0;
     end else begin
       int index;
+      int arm_index;
       if (trk_valid && trk_ready) held_entries.push_back(trk_req.source);
-      trk_ready <= trk_auto ? $urandom_range(99) < trk_ready_pct : trk_open;
-      rsp_ready <= rsp_auto ? $urandom_range(99) < rsp_ready_pct : rsp_open;
+      trk_ready  <= trk_auto ? $urandom_range(99) < trk_ready_pct : trk_open;
+      sobj_ready <= sobj_auto ? $urandom_range(99) < sobj_ready_pct : sobj_open;
+      rsp_ready  <= rsp_auto ? $urandom_range(99) < rsp_ready_pct : rsp_open;
+
+      arm_index = -1;
+      if (arm_release_requests.size() != 0) begin
+        source_t source;
+        source = arm_release_requests.pop_front();
+        foreach (held_entries[i]) if (held_entries[i] == source && arm_index < 0) arm_index = i;
+        if (arm_index < 0) fail($sformatf("no tracker entry of source %0d to release", source));
+      end else if (held_entries.size() != 0 && !drain_releases && $urandom_range(
+              99
+          ) < arm_release_pct) begin
+        arm_index = $urandom_range(held_entries.size() - 1);
+      end
+      if (arm_index >= 0) begin
+        arm_release_valid  <= 1'b1;
+        arm_release_source <= held_entries[arm_index];
+        held_entries.delete(arm_index);
+      end else begin
+        arm_release_valid <= 1'b0;
+      end
 
       index = -1;
       if (release_requests.size() != 0) begin
@@ -399,6 +510,14 @@ module tb_ingress;
         release_valid <= 1'b0;
       end
     end
+  end
+
+  // Sweep flag, a level held by the test or toggled at random
+  always @(posedge clk) begin
+    if (!rst_n) init_busy <= 1'b0;
+    else if (busy_auto) begin
+      if ($urandom_range(99) < init_busy_pct) init_busy <= !init_busy;
+    end else init_busy <= busy_level;
   end
 
   // Beat construction
@@ -457,8 +576,11 @@ module tb_ingress;
     quiet = 0;
     while (quiet < QuietCycles) begin
       @(posedge clk);
-      if (stim_q.size() == 0 && !core_req_valid && !trk_valid && !rsp_valid) quiet++;
-      else quiet = 0;
+      if (stim_q.size() == 0 && !core_req_valid && !trk_valid && !sobj_valid && !rsp_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
     end
   endtask
 
@@ -494,6 +616,7 @@ module tb_ingress;
   function automatic tally_t tally_diff(tally_t snap);
     tally_t d;
     d.trk   = tally.trk - snap.trk;
+    d.sobj  = tally.sobj - snap.sobj;
     d.retry = tally.retry - snap.retry;
     for (int i = 0; i < 16; i++) d.err[i] = tally.err[i] - snap.err[i];
     return d;
@@ -501,22 +624,35 @@ module tb_ingress;
 
   // Compare the outcomes since a snapshot with the literal expectation
   task automatic expect_outcomes(string what, tally_t snap, int trk, int retry,
-                                 code_list_t codes = {});
+                                 code_list_t codes = {}, int sobj = 0);
     tally_t d;
     int     want[16];
     settle();
     d = tally_diff(snap);
     foreach (want[i]) want[i] = 0;
     foreach (codes[i]) want[codes[i]]++;
-    if (d.trk != trk || d.retry != retry) begin
+    if (d.trk != trk || d.retry != retry || d.sobj != sobj) begin
       fail($sformatf(
-           "%s: %0d tracker, %0d retry, expected %0d and %0d", what, d.trk, d.retry, trk, retry));
+           "%s: %0d tracker, %0d object, %0d retry, expected %0d, %0d and %0d",
+           what,
+           d.trk,
+           d.sobj,
+           d.retry,
+           trk,
+           sobj,
+           retry
+           ));
     end
     for (int i = 0; i < 16; i++) begin
       if (d.err[i] != want[i]) begin
         fail($sformatf("%s: %0d errors of code %0d, expected %0d", what, d.err[i], i, want[i]));
       end
     end
+  endtask
+
+  task automatic expect_object(string what, core_req_t b);
+    if (object_index(b.addr) >= BuiltObjects) expect_single(what, b, OUT_ERROR, ERR_OBJ_OFF);
+    else expect_single(what, b, OUT_SOBJ);
   endtask
 
   task automatic expect_single(string what, core_req_t b, outcome_e outcome,
@@ -526,6 +662,7 @@ module tb_ingress;
     send(b);
     case (outcome)
       OUT_TRACKER: expect_outcomes(what, snap, 1, 0);
+      OUT_SOBJ:    expect_outcomes(what, snap, 0, 0, no_codes, 1);
       OUT_RETRY:   expect_outcomes(what, snap, 0, 1);
       default:     expect_outcomes(what, snap, 0, 0, {code});
     endcase
@@ -539,6 +676,13 @@ module tb_ingress;
     @(posedge clk);
   endtask
 
+  task automatic close_sobj();
+    @(negedge clk);
+    sobj_open = 1'b0;
+    sobj_auto = 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic close_responses();
     @(negedge clk);
     rsp_open = 1'b0;
@@ -548,10 +692,12 @@ module tb_ingress;
 
   task automatic set_flow(int unsigned gap, int unsigned trk_pct, int unsigned rsp_pct,
                           int unsigned rel_pct);
-    req_gap_pct   = gap;
-    trk_ready_pct = trk_pct;
-    rsp_ready_pct = rsp_pct;
-    release_pct   = rel_pct;
+    req_gap_pct     = gap;
+    trk_ready_pct   = trk_pct;
+    sobj_ready_pct  = trk_pct;
+    rsp_ready_pct   = rsp_pct;
+    release_pct     = rel_pct;
+    arm_release_pct = rel_pct / 2;
   endtask
 
   // The configuration changes at a clock edge like a register would
@@ -605,8 +751,8 @@ module tb_ingress;
     for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_READ); op++) begin
       expect_single("object op in memory window", make_beat(5'(op), SIZE_64, MemBase + 40'h40),
                     OUT_ERROR, ERR_WINDOW);
-      expect_single("object op", make_beat(5'(op), SIZE_64, ObjBase + 40'h7f8), OUT_ERROR,
-                    ERR_UNSUPPORTED);
+      expect_object("object op, last index", make_beat(5'(op), SIZE_64, ObjBase + 40'h7f8));
+      expect_object("object op, first index", make_beat(5'(op), SIZE_64, ObjBase));
       expect_single("object op 32", make_beat(5'(op), SIZE_32, ObjBase + 40'h10), OUT_ERROR,
                     ERR_ALIGN);
       expect_single("object op misaligned", make_beat(5'(op), SIZE_64, ObjBase + 40'h14), OUT_ERROR,
@@ -614,9 +760,9 @@ module tb_ingress;
     end
     for (int op = int'(OP_AMO_SWAP); op <= int'(OP_ARM); op++) begin
       // A 64-bit first CAS beat waits for its partner, so the single-beat check uses 32 bits
-      expect_single("memory op in object window",
-                    make_beat(5'(op), (op == int'(OP_CAS)) ? SIZE_32 : SIZE_64, ObjBase + 40'h8),
-                    OUT_ERROR, ERR_WINDOW);
+      expect_single("memory op in object window", make_beat(
+                    5'(op), (op == int'(OP_CAS)) ? SIZE_32 : SIZE_64, ObjBase + 40'h8), OUT_ERROR,
+                    ERR_WINDOW);
     end
 
     expect_single("64 on 4", make_beat(OP_AMO_OR, SIZE_64, MemBase + 40'h4), OUT_ERROR, ERR_ALIGN);
@@ -625,9 +771,8 @@ module tb_ingress;
     expect_single("32 on 1", make_beat(OP_AMO_OR, SIZE_32, MemBase + 40'h1), OUT_ERROR, ERR_ALIGN);
     expect_single("CAS 32 on 2", make_beat(OP_CAS, SIZE_32, MemBase + 40'h2), OUT_ERROR, ERR_ALIGN);
 
-    expect_single("arm", make_beat(OP_ARM, SIZE_64, MemBase + 40'h8), OUT_ERROR, ERR_UNSUPPORTED);
-    expect_single("arm 32", make_beat(OP_ARM, SIZE_32, MemBase + 40'hc), OUT_ERROR,
-                  ERR_UNSUPPORTED);
+    expect_single("arm", make_beat(OP_ARM, SIZE_64, MemBase + 40'h8), OUT_TRACKER);
+    expect_single("arm 32", make_beat(OP_ARM, SIZE_32, MemBase + 40'hc), OUT_TRACKER);
     expect_single("arm misaligned", make_beat(OP_ARM, SIZE_64, MemBase + 40'hc), OUT_ERROR,
                   ERR_ALIGN);
     expect_single("lone CAS_NEW", make_beat(OP_CAS_NEW, SIZE_64, MemBase + 40'h8), OUT_ERROR,
@@ -637,8 +782,7 @@ module tb_ingress;
 
     // The object window is checked first where the windows overlap
     set_windows(40'h0, 40'h0, ObjBase, 8);
-    expect_single("overlap object op", make_beat(OP_OBJ_SET, SIZE_64, ObjBase + 40'h18), OUT_ERROR,
-                  ERR_UNSUPPORTED);
+    expect_single("overlap object op", make_beat(OP_OBJ_SET, SIZE_64, ObjBase + 40'h18), OUT_SOBJ);
     expect_single("overlap atomic", make_beat(OP_AMO_ADD, SIZE_64, ObjBase + 40'h18), OUT_ERROR,
                   ERR_WINDOW);
     expect_single("mask 0 hits anywhere", make_beat(OP_AMO_ADD, SIZE_64, Outside), OUT_TRACKER);
@@ -860,7 +1004,8 @@ module tb_ingress;
     send(make_beat(OP_CAS, SIZE_32, MemBase, 5'd5));
     send(make_beat(OP_ARM, SIZE_64, MemBase, 5'd5));
     send(make_beat(OP_AMO_ADD, SIZE_64, Outside, 5'd5));
-    expect_outcomes("quota 0", snap, 0, 2, {ERR_UNSUPPORTED, ERR_ADDR});
+    send(make_beat(OP_OBJ_POST, SIZE_64, ObjBase + 40'h8, 5'd5));
+    expect_outcomes("quota 0", snap, 0, 3, {ERR_ADDR}, 1);
 
     foreach (quota_values[i]) begin
       int expected;
@@ -944,6 +1089,193 @@ module tb_ingress;
     set_flow(20, 30, 30, 20);
     for (int i = 0; i < 2000; i++) send(random_beat_for_mix());
     settle();
+    release_all();
+  endtask
+
+  // Object operations
+  task automatic test_objects();
+    tally_t    snap;
+    core_req_t post;
+    set_windows(MemBase, MemMask, ObjBase, 1);
+    set_flow(0, 100, 100, 0);
+
+    // Every opcode and the index range of the build
+    for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_READ); op++) begin
+      for (int i = 0; i < 6; i++) begin
+        int unsigned index;
+        index = (i < 4) ? 32'(i) * 63 + 3 : $urandom_range(255);
+        expect_object($sformatf("object %0d", index), make_beat(
+                      5'(op), SIZE_64, ObjBase + addr_t'(8 * index), 5'(i), 6'(op)));
+      end
+    end
+    expect_object("last built object", make_beat(
+                  OP_OBJ_TAKE, SIZE_64, ObjBase + addr_t'(8 * (BuiltObjects - 1))));
+    if (BuiltObjects < 256) begin
+      expect_single("first missing object", make_beat(
+                    OP_OBJ_TAKE, SIZE_64, ObjBase + addr_t'(8 * BuiltObjects)), OUT_ERROR,
+                    ERR_OBJ_OFF);
+    end
+
+    // Object operations take no quota, so a source at quota still reaches the engine
+    post = make_beat(OP_OBJ_POST, SIZE_64, ObjBase + 40'h20, 5'd9, 6'd1);
+    snap = tally;
+    send(make_beat(OP_AMO_ADD, SIZE_64, MemBase, 5'd9));
+    repeat (40) send(post);
+    send(make_beat(OP_AMO_ADD, SIZE_64, MemBase, 5'd9));
+    expect_outcomes("objects beside a full quota", snap, 1, 1, no_codes, 40);
+    release_all();
+
+    // One beat per cycle into a ready engine
+    snap = tally;
+    accept_log.delete();
+    for (int i = 0; i < 32; i++) begin
+      send(make_beat(OP_OBJ_READ, SIZE_64, ObjBase + addr_t'(8 * i), 5'(i), 6'(i)));
+    end
+    expect_outcomes("object stream", snap, 0, 0, no_codes, 32);
+    if (!accepted_back_to_back(32)) fail("object stream not accepted one beat per cycle");
+
+    // A stalled object request holds the channel, even across a window rewrite
+    close_sobj();
+    snap = tally;
+    send(post);
+    send(make_beat(OP_AMO_ADD, SIZE_64, Outside, 5'd1));
+    send(make_beat(OP_AMO_ADD, SIZE_64, MemBase, 5'd1));
+    cycles(20);
+    if (rsp_valid || trk_valid) fail("a later beat passed a stalled object request");
+    if (!sobj_valid) fail("object request dropped during the stall");
+    cfg.obj_base <= Outside;
+    cycles(3);
+    cfg.obj_base <= ObjBase;
+    sobj_open = 1'b1;
+    expect_outcomes("stalled object request", snap, 1, 0, {ERR_ADDR}, 1);
+    sobj_auto = 1'b1;
+    release_all();
+
+    // Errors and atomics flow while the engine is stalled and nothing waits for it
+    close_sobj();
+    snap = tally;
+    accept_log.delete();
+    for (int i = 0; i < 12; i++) begin
+      if (i % 2 == 0) send(make_beat(OP_AMO_ADD, SIZE_64, MemBase, 5'(i)));
+      else send(make_beat(OP_OBJ_POST, SIZE_32, ObjBase, 5'(i)));
+    end
+    expect_outcomes("no object request with the engine stalled", snap, 6, 0, codes_of(ERR_ALIGN, 6
+                    ));
+    if (!accepted_back_to_back(12)) fail("beats stalled by an idle object engine");
+    sobj_open = 1'b1;
+    sobj_auto = 1'b1;
+    release_all();
+
+    // During the sweep: RETRY without a log entry, decode errors still logged
+    busy_level = 1'b1;
+    cycles(2);
+    snap = tally;
+    for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_READ); op++) begin
+      send(make_beat(5'(op), SIZE_64, ObjBase + 40'h8, 5'd2, 6'(op)));
+    end
+    send(make_beat(OP_AMO_ADD, SIZE_64, MemBase, 5'd3));
+    send(make_beat(OP_OBJ_TAKE, SIZE_64, ObjBase + 40'h4, 5'd2));
+    send(make_beat(OP_OBJ_TAKE, SIZE_64, MemBase, 5'd2));
+    if (BuiltObjects < 256) begin
+      send(make_beat(OP_OBJ_TAKE, SIZE_64, ObjBase + 40'h7f8, 5'd2));
+      expect_outcomes("sweep", snap, 1, 8, {ERR_ALIGN, ERR_WINDOW, ERR_OBJ_OFF});
+    end else begin
+      expect_outcomes("sweep", snap, 1, 8, {ERR_ALIGN, ERR_WINDOW});
+    end
+    busy_level = 1'b0;
+    cycles(2);
+    release_all();
+
+    // The sweep ends while a RETRY waits for the response register
+    busy_level = 1'b1;
+    cycles(2);
+    close_responses();
+    snap = tally;
+    send(make_beat(OP_AMO_ADD, SIZE_64, Outside, 5'd1));
+    send(post);
+    cycles(6);
+    if (sobj_valid) fail("object request during the sweep");
+    @(negedge clk);
+    busy_level = 1'b0;
+    cycles(3);
+    @(negedge clk);
+    rsp_open = 1'b1;
+    expect_outcomes("sweep ending under a stalled response", snap, 0, 0, {ERR_ADDR}, 1);
+    rsp_auto = 1'b1;
+  endtask
+
+  // Monitor arms and the second release port
+  task automatic test_arms();
+    tally_t    snap;
+    core_req_t arm;
+    set_windows(MemBase, MemMask, ObjBase, 2);
+    set_flow(0, 100, 100, 0);
+    arm_release_pct = 0;
+
+    // Fields of 64- and 32-bit arms, negative and positive expected values
+    for (int i = 0; i < 16; i++) begin
+      arm = make_beat(OP_ARM, size_e'(i % 2), MemBase + addr_t'(i * 12) * 8, 5'(i), 6'(3 * i));
+      if (i % 4 < 2) arm.data[31] = 1'b1;
+      else arm.data[31] = 1'b0;
+      if (arm.size == SIZE_32 && i % 3 == 0) arm.addr[2] = 1'b1;
+      expect_single("arm fields", arm, OUT_TRACKER);
+    end
+    release_all();
+
+    // Arms count against the quota like atomics
+    arm  = make_beat(OP_ARM, SIZE_64, MemBase + 40'h40, 5'd7, 6'd1);
+    snap = tally;
+    send(arm);
+    send(make_beat(OP_AMO_SWAP, SIZE_64, MemBase, 5'd7));
+    send(arm);
+    expect_outcomes("arm at quota", snap, 2, 1);
+
+    // Release by the arm path
+    @(negedge clk);
+    arm_release_requests.push_back(5'd7);
+    while (arm_release_requests.size() != 0) @(posedge clk);
+    snap = tally;
+    send(arm);
+    send(arm);
+    expect_outcomes("after an arm release", snap, 1, 1);
+    release_all();
+
+    // Both releases and an allocation of one source in the same cycle
+    set_windows(MemBase, MemMask, ObjBase, 3);
+    snap = tally;
+    send(arm);
+    send(arm);
+    expect_outcomes("two entries", snap, 2, 0);
+    close_tracker();
+    snap = tally;
+    send(arm);
+    while (!trk_valid) @(posedge clk);
+    @(negedge clk);
+    alloc_release_seen      = 1'b0;
+    alloc_two_releases_seen = 1'b0;
+    release_requests.push_back(5'd7);
+    arm_release_requests.push_back(5'd7);
+    trk_open = 1'b1;
+    @(posedge clk);
+    expect_outcomes("third entry", snap, 1, 0);
+    if (!alloc_two_releases_seen) fail("allocation and two releases did not meet in one cycle");
+    trk_auto = 1'b1;
+    snap = tally;
+    repeat (3) send(arm);
+    expect_outcomes("after two releases and an allocation", snap, 2, 1);
+    release_all();
+
+    // Two releases of one source without an allocation
+    snap = tally;
+    repeat (3) send(arm);
+    expect_outcomes("three entries", snap, 3, 0);
+    @(negedge clk);
+    release_requests.push_back(5'd7);
+    arm_release_requests.push_back(5'd7);
+    while (release_requests.size() != 0 || arm_release_requests.size() != 0) @(posedge clk);
+    snap = tally;
+    repeat (3) send(arm);
+    expect_outcomes("after two releases", snap, 2, 1);
     release_all();
   endtask
 
@@ -1037,13 +1369,17 @@ module tb_ingress;
   endtask
 
   task automatic test_random();
+    busy_auto = 1'b1;
     for (int round = 0; round < 6; round++) begin
       random_config();
       set_flow($urandom_range(50), $urandom_range(100, 20), $urandom_range(100, 20), $urandom_range(
                40, 5));
+      sobj_ready_pct = $urandom_range(100, 20);
+      init_busy_pct  = (round % 2 == 0) ? 0 : $urandom_range(10, 1);
       send_random(1500);
       settle();
     end
+    busy_auto = 1'b0;
     release_all();
   endtask
 
@@ -1072,13 +1408,13 @@ module tb_ingress;
     end
     if (beat_log.size() != 0) begin
       expect_t e;
-      e = ref_next(cfg, count_now);
+      e = ref_next(cfg, count_now, init_busy);
       if (e.outcome != OUT_NONE || beat_log.size() != 0) begin
         fail($sformatf("beats without an outcome, next %s", outcome_name(e)));
       end
     end
-    $display("outcomes: %0d tracker, %0d retry, %0d error", tally.trk, tally.retry,
-             tally.err.sum());
+    $display("outcomes: %0d tracker, %0d object, %0d retry, %0d error", tally.trk, tally.sobj,
+             tally.retry, tally.err.sum());
     if (error_count == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -1093,22 +1429,31 @@ module tb_ingress;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
+    if (NumObjects != BuiltObjects) fail($sformatf("package builds %0d objects", NumObjects));
 
-    error_count    = 0;
-    cycle          = 0;
-    trk_auto       = 1'b1;
-    rsp_auto       = 1'b1;
-    rst_n          = 1'b0;
-    core_req_valid = 1'b0;
-    core_req       = random_payload();
-    trk_ready      = 1'b0;
-    rsp_ready      = 1'b0;
-    trk_open       = 1'b1;
-    rsp_open       = 1'b1;
-    release_valid  = 1'b0;
-    release_source = '0;
-    tally.trk      = 0;
-    tally.retry    = 0;
+    error_count        = 0;
+    cycle              = 0;
+    trk_auto           = 1'b1;
+    rsp_auto           = 1'b1;
+    sobj_auto          = 1'b1;
+    busy_auto          = 1'b0;
+    busy_level         = 1'b0;
+    init_busy_pct      = 0;
+    sobj_open          = 1'b1;
+    arm_release_valid  = 1'b0;
+    arm_release_source = '0;
+    tally.sobj         = 0;
+    rst_n              = 1'b0;
+    core_req_valid     = 1'b0;
+    core_req           = random_payload();
+    trk_ready          = 1'b0;
+    rsp_ready          = 1'b0;
+    trk_open           = 1'b1;
+    rsp_open           = 1'b1;
+    release_valid      = 1'b0;
+    release_source     = '0;
+    tally.trk          = 0;
+    tally.retry        = 0;
     foreach (tally.err[i]) tally.err[i] = 0;
     drain_releases = 1'b0;
     cfg_next.tick_div = 16'd64;
@@ -1123,6 +1468,8 @@ module tb_ingress;
       "decode": test_decode();
       "cas": test_cas();
       "quota": test_quota();
+      "objects": test_objects();
+      "arms": test_arms();
       "backpressure": test_backpressure();
       "random": test_random();
       "reset_traffic": test_reset_traffic();
