@@ -303,9 +303,10 @@ fires.
 
 After reset the engine writes every object record as off with an empty list
 before it accepts any object operation. STATUS.INIT_BUSY is high during this
-sweep (about two cycles per object). Core object operations are answered
-RETRY, the doorbell port accepts nothing, and an APB OBJ_CMD write waits
-until the sweep ends.
+sweep (two cycles per object). Core object operations that pass the decode
+checks are answered RETRY, the doorbell port accepts nothing, and an APB
+OBJ_CMD write waits until the sweep ends. A decode error, such as an index of
+``NumObjects`` or more, is still answered ERROR during the sweep.
 
 The object engine serves the doorbell port and continuation passes ahead of
 core and APB operations, but never for more than four operations in a row
@@ -575,7 +576,12 @@ the capture takes one of them.
 
 An OBJ_CMD WRITE answers PSLVERR and changes nothing when the mode is credit
 or barrier with a limit of 0, or credit with a count above the limit. Any
-command value other than 1 and 2 answers PSLVERR.
+command value other than 1 and 2 answers PSLVERR, and so does a command while
+OBJ_INDEX is ``NumObjects`` or more (OBJ_INDEX keeps 8 bits in every build).
+
+The monitor tick is a pulse every TICK_DIV cycles. The first comes TICK_DIV
+cycles after reset or after a write to TICK_DIV, so a write restarts the
+count, and TICK_DIV = 1 gives a tick in every cycle.
 
 Interrupts
 ~~~~~~~~~~
@@ -624,13 +630,3 @@ responses                                          order in which they became re
 AXI B and R                                        AW order and AR order
 two APB masters                                    not supported; APB has one master
 =================================================  ===============================================
-
-Not built yet
--------------
-
-The monitor unit, the object engine, the waiter pool and the doorbell port
-are specified above but not yet in the design. Until they are, OP_ARM and
-every object opcode that passes the decode checks are answered ERROR
-(``ERR_UNSUPPORTED``), the doorbell port keeps every ready low, STATUS.INIT_BUSY
-reads 0, an OBJ_CMD write answers PSLVERR and the THRESH_PEND registers read 0.
-The README lists these as known issues.

@@ -177,6 +177,22 @@ package asu_pkg;
     tag_t tag;
   } core_rsp_t;
 
+  // Monitors. A handle names an exact monitor, or with overflow set the
+  // overflow slot of a source.
+  parameter int unsigned MonSlotIdxWidth = (MonIdxWidth > SourceWidth) ? MonIdxWidth : SourceWidth;
+
+  typedef struct packed {
+    logic overflow;
+    logic [MonSlotIdxWidth-1:0] index;
+  } mon_handle_t;
+
+  typedef struct packed {
+    line_t line;
+    source_t source;
+    tag_t tag;
+    arg_t timeout;
+  } mon_alloc_t;
+
   // Operations carried by the tracker and the ALU
   typedef enum logic [3:0] {
     ALU_SWAP = 4'h0,
@@ -214,11 +230,22 @@ package asu_pkg;
     tag_t tag;
   } trk_req_t;
 
-  // Operation issued from the tracker into the ALU
+  // Where the ALU takes the old value from. An arm that read its word from
+  // the home carries the value in data, and an arm refused a monitor only
+  // passes through to its RETRY response.
+  typedef enum logic [1:0] {
+    SRC_SLOT  = 2'd0,
+    SRC_READ  = 2'd1,
+    SRC_RETRY = 2'd2
+  } alu_src_e;
+
+  // Operation issued from the tracker into the ALU. An arm carries its
+  // expected value in compare and its monitor in handle.
   typedef struct packed {
     trk_idx_t entry;
     slot_idx_t slot;
     trk_kind_e kind;
+    alu_src_e src;
     alu_op_e op;
     size_e size;
     line_t line;
@@ -226,7 +253,7 @@ package asu_pkg;
     logic upper;
     data_t data;
     data_t compare;
-    arg_t arg;
+    mon_handle_t handle;
     source_t source;
     tag_t tag;
   } alu_issue_t;
@@ -270,9 +297,7 @@ package asu_pkg;
     data_t data;
   } home_rsp_t;
 
-  typedef struct packed {
-    line_t line;
-  } home_notice_t;
+  typedef struct packed {line_t line;} home_notice_t;
 
   // Sync objects
   typedef enum logic [1:0] {
@@ -325,7 +350,7 @@ package asu_pkg;
   } sobj_dbl_req_t;
 
   typedef struct packed {
-    logic fail;
+    logic  fail;
     data_t data;
   } sobj_dbl_rsp_t;
 
@@ -339,22 +364,6 @@ package asu_pkg;
     count_t limit;
     count_t threshold;
   } obj_cmd_t;
-
-  // Monitors. A handle names an exact monitor, or with overflow set the
-  // overflow slot of a source.
-  parameter int unsigned MonSlotIdxWidth = (MonIdxWidth > SourceWidth) ? MonIdxWidth : SourceWidth;
-
-  typedef struct packed {
-    logic overflow;
-    logic [MonSlotIdxWidth-1:0] index;
-  } mon_handle_t;
-
-  typedef struct packed {
-    line_t line;
-    source_t source;
-    tag_t tag;
-    arg_t timeout;
-  } mon_alloc_t;
 
   // Error log codes
   typedef enum logic [3:0] {
@@ -381,6 +390,118 @@ package asu_pkg;
     addr_t addr;
   } err_event_t;
 
+  // Object engine pipeline, shared by asu_sobj, asu_sobj_arb and asu_sobj_exec
+  typedef enum logic [1:0] {
+    SOBJ_SRC_CORE = 2'd0,
+    SOBJ_SRC_DBL  = 2'd1,
+    SOBJ_SRC_CMD  = 2'd2,
+    SOBJ_SRC_CONT = 2'd3
+  } sobj_src_e;
+
+  typedef enum logic [3:0] {
+    SOP_POST = 4'h0,
+    SOP_TAKE = 4'h1,
+    SOP_TRY_TAKE = 4'h2,
+    SOP_SET = 4'h3,
+    SOP_CLEAR = 4'h4,
+    SOP_WAIT = 4'h5,
+    SOP_ARRIVE = 4'h6,
+    SOP_READ = 4'h7,
+    SOP_DBL_WRITE = 4'h8,
+    SOP_DBL_READ = 4'h9,
+    SOP_CMD_READ = 4'ha,
+    SOP_CMD_WRITE = 4'hb,
+    SOP_CONT = 4'hc,
+    SOP_INVALID = 4'hf
+  } sobj_op_e;
+
+  // One operation in the pipeline. The amount is the core amount, the
+  // doorbell data or the written count; mode, limit and threshold are used
+  // by OBJ_CMD WRITE only.
+  typedef struct packed {
+    sobj_op_e op;
+    sobj_src_e src;
+    obj_idx_t obj;
+    count_t amount;
+    source_t source;
+    tag_t tag;
+    obj_mode_e mode;
+    count_t limit;
+    count_t threshold;
+  } sobj_op_t;
+
+  // What an operation does to the record it found, decided in the
+  // registered read stage
+  typedef enum logic [3:0] {
+    ACT_FAIL = 4'h0,
+    ACT_PARITY = 4'h1,
+    ACT_POST = 4'h2,
+    ACT_TAKE = 4'h3,
+    ACT_TRY_TAKE = 4'h4,
+    ACT_SET = 4'h5,
+    ACT_CLEAR = 4'h6,
+    ACT_WAIT = 4'h7,
+    ACT_ARRIVE = 4'h8,
+    ACT_READ = 4'h9,
+    ACT_CONT = 4'ha,
+    ACT_CMD_READ = 4'hb,
+    ACT_CMD_WRITE = 4'hc
+  } sobj_act_e;
+
+  // Operands and compares prepared for the compute stage. The compute stage
+  // forms count + inc, count + inc - sub and limit - count - inc.
+  typedef struct packed {
+    sobj_act_e act;
+    err_code_e fail_code;
+    logic may_park;
+    count_t inc;
+    count_t sub;
+    logic [WaiterIdxWidth-1:0] head_next;
+    logic head_fits;
+    logic amount_invalid;
+    logic count_set;
+    logic below_threshold;
+    logic threshold_zero;
+    logic threshold_one;
+  } sobj_pre_t;
+
+  // Waiter pool
+  typedef enum logic [1:0] {
+    WAITER_FREE = 2'd0,
+    WAITER_PARKED = 2'd1,
+    WAITER_WAKING = 2'd2,
+    WAITER_FLUSHED = 2'd3
+  } waiter_state_e;
+
+  typedef enum logic [2:0] {
+    WAIT_NONE = 3'd0,
+    WAIT_APPEND = 3'd1,
+    WAIT_POP = 3'd2,
+    WAIT_DETACH = 3'd3,
+    WAIT_FLUSH = 3'd4
+  } wait_cmd_e;
+
+  // List command from the compute stage. An append links behind tail when
+  // linked is set; a pop wakes head alone; a detach wakes head to tail.
+  typedef struct packed {
+    wait_cmd_e cmd;
+    source_t source;
+    tag_t tag;
+    count_t amount;
+    logic linked;
+    waiter_idx_t head;
+    waiter_idx_t tail;
+    logic generation;
+  } wait_req_t;
+
+  // Released waiters on their way to the walker, woken OK with the
+  // generation in data[0]
+  typedef struct packed {
+    waiter_idx_t head;
+    waiter_idx_t tail;
+    logic generation;
+  } wait_segment_t;
+
   // Configuration from the register block
   typedef struct packed {
     addr_t mem_base;
@@ -395,12 +516,12 @@ package asu_pkg;
 
   typedef enum logic [1:0] {
     AXI_BURST_FIXED = 2'b00,
-    AXI_BURST_INCR = 2'b01,
-    AXI_BURST_WRAP = 2'b10
+    AXI_BURST_INCR  = 2'b01,
+    AXI_BURST_WRAP  = 2'b10
   } axi_burst_e;
 
   typedef enum logic [1:0] {
-    AXI_RESP_OKAY = 2'b00,
+    AXI_RESP_OKAY   = 2'b00,
     AXI_RESP_EXOKAY = 2'b01,
     AXI_RESP_SLVERR = 2'b10,
     AXI_RESP_DECERR = 2'b11
@@ -425,7 +546,7 @@ package asu_pkg;
   } axi_w_t;
 
   typedef struct packed {
-    axi_id_t id;
+    axi_id_t   id;
     axi_resp_e resp;
   } axi_b_t;
 

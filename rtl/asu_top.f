@@ -14,4 +14,14 @@ rtl/asu_own.sv
 rtl/asu_alu.sv
 rtl/asu_resp.sv
 rtl/asu_csr.sv
+rtl/asu_mon_filter.sv
+rtl/asu_mon.sv
+rtl/asu_dma_burst.sv
+rtl/asu_dma_write.sv
+rtl/asu_dma_read.sv
+rtl/asu_dma.sv
+rtl/asu_wait.sv
+rtl/asu_sobj_arb.sv
+rtl/asu_sobj_exec.sv
+rtl/asu_sobj.sv
 rtl/asu_top.sv

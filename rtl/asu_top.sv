@@ -1,8 +1,10 @@
 // Atomics and synchronization unit at one cluster's home node.
-// Far atomics enter through asu_ingress, chain per line in asu_tracker, take
-// line ownership through asu_own and execute in the shared asu_alu. Every
-// answer leaves through asu_resp. asu_csr holds the configuration and the
-// error log. The reset is synchronized here and drives every unit.
+// Far atomics and monitor arms enter through asu_ingress, chain per line in
+// asu_tracker, take line ownership through asu_own and run in the shared
+// asu_alu. Armed monitors then wait in asu_mon. Object operations from the
+// cores, the doorbell port (asu_dma) and the registers (asu_csr) run in
+// asu_sobj, whose waiter pool answers parked requests. Every answer leaves
+// through asu_resp. The reset is synchronized here and drives every unit.
 
 module asu_top
   import asu_pkg::*;
@@ -58,7 +60,10 @@ module asu_top
     output logic irq_threshold_o
 );
 
-  localparam int unsigned NumErrSources = 1;
+  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned ErrIngress = 0;
+  localparam int unsigned ErrSobj = 1;
+  localparam int unsigned ErrDma = 2;
 
   // Reset
   logic rst_n;
@@ -70,62 +75,118 @@ module asu_top
   );
 
   // Configuration and status
-  csr_cfg_t                       cfg;
-  logic                           flush_req;
-  logic                           flush_busy;
-  logic                           block_idle;
-  logic       [NumErrSources-1:0] err_valid;
-  err_event_t [NumErrSources-1:0] err_event;
+  csr_cfg_t                           cfg;
+  logic                               flush_req;
+  logic                               flush_busy;
+  logic                               block_idle;
+  logic           [NumErrSources-1:0] err_valid;
+  err_event_t     [NumErrSources-1:0] err_event;
+  logic                               tick;
+  logic                               init_busy;
 
   // Ingress to tracker
-  logic                           trk_alloc_valid;
-  logic                           trk_alloc_ready;
-  trk_req_t                       trk_alloc_req;
-  logic                           src_release_valid;
-  source_t                        src_release_source;
+  logic                               trk_alloc_valid;
+  logic                               trk_alloc_ready;
+  trk_req_t                           trk_alloc_req;
+  logic                               src_release_valid;
+  source_t                            src_release_source;
+
+  // Ingress to the object engine
+  logic                               sobj_core_valid;
+  logic                               sobj_core_ready;
+  sobj_core_req_t                     sobj_core_req;
+
+  // Doorbells
+  logic                               dbl_valid;
+  logic                               dbl_ready;
+  sobj_dbl_req_t                      dbl_req;
+  logic                               dbl_rsp_valid;
+  sobj_dbl_rsp_t                      dbl_rsp;
+
+  // Object commands and status
+  logic                               obj_cmd_valid;
+  logic                               obj_cmd_ready;
+  obj_cmd_t                           obj_cmd;
+  logic                               obj_cmd_done;
+  obj_state_t                         obj_cmd_state;
+  logic                               parity_inject;
+  logic                               parity_inject_done;
+  logic                               thresh_valid;
+  obj_idx_t                           thresh_obj;
+
+  // Object responses and wakes
+  logic                               sobj_rsp_valid;
+  logic                               sobj_rsp_ready;
+  core_rsp_t                          sobj_rsp;
+  logic                               wake_valid;
+  logic                               wake_ready;
+  core_rsp_t                          wake_rsp;
 
   // Ingress responses
-  logic                           ing_rsp_valid;
-  logic                           ing_rsp_ready;
-  core_rsp_t                      ing_rsp;
+  logic                               ing_rsp_valid;
+  logic                               ing_rsp_ready;
+  core_rsp_t                          ing_rsp;
 
   // Tracker and home agent
-  logic                           lookup_valid;
-  line_t                          lookup_line;
-  word_idx_t                      lookup_word;
-  trk_idx_t                       lookup_entry;
-  logic                           lookup_ack;
-  slot_idx_t                      lookup_slot;
-  logic       [NumOwnedLines-1:0] slot_ready;
-  word_idx_t  [NumOwnedLines-1:0] slot_word;
-  data_t      [NumOwnedLines-1:0] slot_data;
-  logic       [NumOwnedLines-1:0] slot_clear;
-  logic       [NumOwnedLines-1:0] slot_held;
+  logic                               lookup_valid;
+  line_t                              lookup_line;
+  word_idx_t                          lookup_word;
+  trk_idx_t                           lookup_entry;
+  logic                               lookup_ack;
+  slot_idx_t                          lookup_slot;
+  logic           [NumOwnedLines-1:0] slot_ready;
+  word_idx_t      [NumOwnedLines-1:0] slot_word;
+  data_t          [NumOwnedLines-1:0] slot_data;
+  logic           [NumOwnedLines-1:0] slot_clear;
+  logic           [NumOwnedLines-1:0] slot_held;
+  logic                               lookup_arm;
+  logic                               lookup_read;
 
   // Issue and write-back
-  logic                           issue_valid;
-  alu_issue_t                     issue;
-  logic                           wb_valid;
-  slot_idx_t                      wb_slot;
-  data_t                          wb_data;
-  logic                           done_valid;
-  trk_idx_t                       done_entry;
+  logic                               issue_valid;
+  logic                               slot_issue_valid;
+  alu_issue_t                         issue;
+  logic                               wb_valid;
+  slot_idx_t                          wb_slot;
+  data_t                              wb_data;
+  logic                               done_valid;
+  trk_idx_t                           done_entry;
 
   // ALU responses and internal notices
-  logic                           alu_rsp_valid;
-  core_rsp_t                      alu_rsp;
-  logic                           alu_rsp_pop;
-  logic                           int_notice_valid;
-  line_t                          int_notice_line;
+  logic                               alu_rsp_valid;
+  core_rsp_t                          alu_rsp;
+  logic                               alu_rsp_pop;
+  logic                               int_notice_valid;
+  line_t                              int_notice_line;
+
+  // Arm path and monitors
+  logic                               mon_alloc_valid;
+  mon_alloc_t                         mon_alloc;
+  logic                               mon_alloc_ok;
+  mon_handle_t                        mon_alloc_handle;
+  logic                               mon_resolve_valid;
+  mon_handle_t                        mon_resolve_handle;
+  logic                               mon_resolve_equal;
+  logic                               mon_resolve_hit;
+  logic                               arm_release_valid;
+  source_t                            arm_release_source;
+  logic                               arm_credit;
+  logic                               mon_rsp_valid;
+  logic                               mon_rsp_ready;
+  core_rsp_t                          mon_rsp;
 
   // Idle reports
-  logic                           ingress_idle;
-  logic                           tracker_idle;
-  logic                           own_idle;
-  logic                           alu_idle;
-  logic                           resp_idle;
+  logic                               ingress_idle;
+  logic                               tracker_idle;
+  logic                               own_idle;
+  logic                               alu_idle;
+  logic                               resp_idle;
+  logic                               sobj_idle;
+  logic                               dma_idle;
+  logic                               mon_idle;
 
-  assign block_idle = ingress_idle & tracker_idle & own_idle & alu_idle & resp_idle;
+  assign block_idle = ingress_idle & tracker_idle & own_idle & alu_idle & resp_idle & sobj_idle &
+      dma_idle & mon_idle;
 
   asu_ingress u_ingress (
       .clk_i               (clk_i),
@@ -139,36 +200,52 @@ module asu_top
       .trk_req_o           (trk_alloc_req),
       .src_release_valid_i (src_release_valid),
       .src_release_source_i(src_release_source),
+      .arm_release_valid_i (arm_release_valid),
+      .arm_release_source_i(arm_release_source),
+      .sobj_valid_o        (sobj_core_valid),
+      .sobj_ready_i        (sobj_core_ready),
+      .sobj_req_o          (sobj_core_req),
+      .init_busy_i         (init_busy),
       .rsp_valid_o         (ing_rsp_valid),
       .rsp_ready_i         (ing_rsp_ready),
       .rsp_o               (ing_rsp),
-      .err_valid_o         (err_valid[0]),
-      .err_o               (err_event[0]),
+      .err_valid_o         (err_valid[ErrIngress]),
+      .err_o               (err_event[ErrIngress]),
       .idle_o              (ingress_idle)
   );
 
   asu_tracker u_tracker (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .alloc_valid_i (trk_alloc_valid),
-      .alloc_ready_o (trk_alloc_ready),
-      .alloc_req_i   (trk_alloc_req),
-      .lookup_valid_o(lookup_valid),
-      .lookup_line_o (lookup_line),
-      .lookup_word_o (lookup_word),
-      .lookup_entry_o(lookup_entry),
-      .lookup_ack_i  (lookup_ack),
-      .lookup_slot_i (lookup_slot),
-      .slot_ready_i  (slot_ready),
-      .slot_word_i   (slot_word),
-      .slot_clear_i  (slot_clear),
-      .slot_held_o   (slot_held),
-      .issue_valid_o (issue_valid),
-      .issue_o       (issue),
-      .done_valid_i  (done_valid),
-      .done_entry_i  (done_entry),
-      .rsp_credit_i  (alu_rsp_pop),
-      .idle_o        (tracker_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .alloc_valid_i     (trk_alloc_valid),
+      .alloc_ready_o     (trk_alloc_ready),
+      .alloc_req_i       (trk_alloc_req),
+      .lookup_valid_o    (lookup_valid),
+      .lookup_line_o     (lookup_line),
+      .lookup_word_o     (lookup_word),
+      .lookup_entry_o    (lookup_entry),
+      .lookup_arm_o      (lookup_arm),
+      .lookup_ack_i      (lookup_ack),
+      .lookup_slot_i     (lookup_slot),
+      .lookup_read_i     (lookup_read),
+      .home_rsp_valid_i  (home_rsp_valid_i),
+      .home_rsp_i        (home_rsp_i),
+      .mon_alloc_valid_o (mon_alloc_valid),
+      .mon_alloc_o       (mon_alloc),
+      .mon_alloc_ok_i    (mon_alloc_ok),
+      .mon_alloc_handle_i(mon_alloc_handle),
+      .slot_ready_i      (slot_ready),
+      .slot_word_i       (slot_word),
+      .slot_clear_i      (slot_clear),
+      .slot_held_o       (slot_held),
+      .issue_valid_o     (issue_valid),
+      .slot_issue_valid_o(slot_issue_valid),
+      .issue_o           (issue),
+      .done_valid_i      (done_valid),
+      .done_entry_i      (done_entry),
+      .rsp_credit_i      (alu_rsp_pop),
+      .arm_credit_i      (arm_credit),
+      .idle_o            (tracker_idle)
   );
 
   asu_own u_own (
@@ -178,14 +255,16 @@ module asu_top
       .lookup_line_i   (lookup_line),
       .lookup_word_i   (lookup_word),
       .lookup_entry_i  (lookup_entry),
+      .lookup_arm_i    (lookup_arm),
       .lookup_ack_o    (lookup_ack),
       .lookup_slot_o   (lookup_slot),
+      .lookup_read_o   (lookup_read),
       .slot_ready_o    (slot_ready),
       .slot_word_o     (slot_word),
       .slot_data_o     (slot_data),
       .slot_clear_o    (slot_clear),
       .slot_held_i     (slot_held),
-      .issue_valid_i   (issue_valid),
+      .issue_valid_i   (slot_issue_valid),
       .issue_slot_i    (issue.slot),
       .wb_valid_i      (wb_valid),
       .wb_slot_i       (wb_slot),
@@ -205,21 +284,28 @@ module asu_top
   );
 
   asu_alu u_alu (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .issue_valid_i (issue_valid),
-      .issue_i       (issue),
-      .slot_data_i   (slot_data),
-      .wb_valid_o    (wb_valid),
-      .wb_slot_o     (wb_slot),
-      .wb_data_o     (wb_data),
-      .done_valid_o  (done_valid),
-      .done_entry_o  (done_entry),
-      .rsp_valid_o   (alu_rsp_valid),
-      .rsp_o         (alu_rsp),
-      .notice_valid_o(int_notice_valid),
-      .notice_line_o (int_notice_line),
-      .idle_o        (alu_idle)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .issue_valid_i       (issue_valid),
+      .issue_i             (issue),
+      .slot_data_i         (slot_data),
+      .wb_valid_o          (wb_valid),
+      .wb_slot_o           (wb_slot),
+      .wb_data_o           (wb_data),
+      .done_valid_o        (done_valid),
+      .done_entry_o        (done_entry),
+      .rsp_valid_o         (alu_rsp_valid),
+      .rsp_o               (alu_rsp),
+      .mon_resolve_valid_o (mon_resolve_valid),
+      .mon_resolve_handle_o(mon_resolve_handle),
+      .mon_resolve_equal_o (mon_resolve_equal),
+      .mon_resolve_hit_i   (mon_resolve_hit),
+      .arm_release_valid_o (arm_release_valid),
+      .arm_release_source_o(arm_release_source),
+      .arm_credit_o        (arm_credit),
+      .notice_valid_o      (int_notice_valid),
+      .notice_line_o       (int_notice_line),
+      .idle_o              (alu_idle)
   );
 
   asu_resp u_resp (
@@ -233,15 +319,15 @@ module asu_top
       .alu_pop_o        (alu_rsp_pop),
       .alu_sent_o       (src_release_valid),
       .alu_sent_source_o(src_release_source),
-      .sobj_valid_i     (1'b0),
-      .sobj_ready_o     (),
-      .sobj_rsp_i       ('0),
-      .wake_valid_i     (1'b0),
-      .wake_ready_o     (),
-      .wake_rsp_i       ('0),
-      .mon_valid_i      (1'b0),
-      .mon_ready_o      (),
-      .mon_rsp_i        ('0),
+      .sobj_valid_i     (sobj_rsp_valid),
+      .sobj_ready_o     (sobj_rsp_ready),
+      .sobj_rsp_i       (sobj_rsp),
+      .wake_valid_i     (wake_valid),
+      .wake_ready_o     (wake_ready),
+      .wake_rsp_i       (wake_rsp),
+      .mon_valid_i      (mon_rsp_valid),
+      .mon_ready_o      (mon_rsp_ready),
+      .mon_rsp_i        (mon_rsp),
       .core_rsp_valid_o (core_rsp_valid_o),
       .core_rsp_ready_i (core_rsp_ready_i),
       .core_rsp_o       (core_rsp_o),
@@ -251,41 +337,115 @@ module asu_top
   asu_csr #(
       .NumErrSources(NumErrSources)
   ) u_csr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .apb_i          (apb_i),
-      .apb_o          (apb_o),
-      .cfg_o          (cfg),
-      .flush_o        (flush_req),
-      .flush_busy_i   (flush_busy),
-      .idle_i         (block_idle),
-      .err_valid_i    (err_valid),
-      .err_i          (err_event),
-      .irq_error_o    (irq_error_o),
-      .irq_threshold_o(irq_threshold_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .apb_i               (apb_i),
+      .apb_o               (apb_o),
+      .cfg_o               (cfg),
+      .flush_o             (flush_req),
+      .flush_busy_i        (flush_busy),
+      .idle_i              (block_idle),
+      .err_valid_i         (err_valid),
+      .err_i               (err_event),
+      .obj_cmd_valid_o     (obj_cmd_valid),
+      .obj_cmd_ready_i     (obj_cmd_ready),
+      .obj_cmd_o           (obj_cmd),
+      .obj_cmd_done_i      (obj_cmd_done),
+      .obj_cmd_state_i     (obj_cmd_state),
+      .init_busy_i         (init_busy),
+      .thresh_valid_i      (thresh_valid),
+      .thresh_obj_i        (thresh_obj),
+      .parity_inject_o     (parity_inject),
+      .parity_inject_done_i(parity_inject_done),
+      .tick_o              (tick),
+      .irq_error_o         (irq_error_o),
+      .irq_threshold_o     (irq_threshold_o)
   );
 
-  // Notices are accepted every cycle out of reset. No monitor can be armed
-  // until the monitor unit is in place, so a notice has nothing to wake.
-  logic notice_accept_q;
+  asu_sobj u_sobj (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .core_valid_i        (sobj_core_valid),
+      .core_ready_o        (sobj_core_ready),
+      .core_req_i          (sobj_core_req),
+      .dbl_valid_i         (dbl_valid),
+      .dbl_ready_o         (dbl_ready),
+      .dbl_req_i           (dbl_req),
+      .dbl_rsp_valid_o     (dbl_rsp_valid),
+      .dbl_rsp_o           (dbl_rsp),
+      .cmd_valid_i         (obj_cmd_valid),
+      .cmd_ready_o         (obj_cmd_ready),
+      .cmd_i               (obj_cmd),
+      .cmd_done_o          (obj_cmd_done),
+      .cmd_state_o         (obj_cmd_state),
+      .rsp_valid_o         (sobj_rsp_valid),
+      .rsp_ready_i         (sobj_rsp_ready),
+      .rsp_o               (sobj_rsp),
+      .wake_valid_o        (wake_valid),
+      .wake_ready_i        (wake_ready),
+      .wake_o              (wake_rsp),
+      .parity_inject_i     (parity_inject),
+      .parity_inject_done_o(parity_inject_done),
+      .thresh_valid_o      (thresh_valid),
+      .thresh_obj_o        (thresh_obj),
+      .init_busy_o         (init_busy),
+      .err_valid_o         (err_valid[ErrSobj]),
+      .err_o               (err_event[ErrSobj]),
+      .idle_o              (sobj_idle)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      notice_accept_q <= 1'b0;
-    end else begin
-      notice_accept_q <= 1'b1;
-    end
-  end
+  asu_dma u_dma (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .init_busy_i    (init_busy),
+      .axi_aw_valid_i (axi_aw_valid_i),
+      .axi_aw_ready_o (axi_aw_ready_o),
+      .axi_aw_i       (axi_aw_i),
+      .axi_w_valid_i  (axi_w_valid_i),
+      .axi_w_ready_o  (axi_w_ready_o),
+      .axi_w_i        (axi_w_i),
+      .axi_b_valid_o  (axi_b_valid_o),
+      .axi_b_ready_i  (axi_b_ready_i),
+      .axi_b_o        (axi_b_o),
+      .axi_ar_valid_i (axi_ar_valid_i),
+      .axi_ar_ready_o (axi_ar_ready_o),
+      .axi_ar_i       (axi_ar_i),
+      .axi_r_valid_o  (axi_r_valid_o),
+      .axi_r_ready_i  (axi_r_ready_i),
+      .axi_r_o        (axi_r_o),
+      .dbl_valid_o    (dbl_valid),
+      .dbl_ready_i    (dbl_ready),
+      .dbl_req_o      (dbl_req),
+      .dbl_rsp_valid_i(dbl_rsp_valid),
+      .dbl_rsp_i      (dbl_rsp),
+      .err_valid_o    (err_valid[ErrDma]),
+      .err_o          (err_event[ErrDma]),
+      .idle_o         (dma_idle)
+  );
 
-  assign home_notice_ready_o = notice_accept_q;
-
-  // The doorbell port accepts no transfer until the object engine is in place
-  assign axi_aw_ready_o      = 1'b0;
-  assign axi_w_ready_o       = 1'b0;
-  assign axi_b_valid_o       = 1'b0;
-  assign axi_b_o             = '0;
-  assign axi_ar_ready_o      = 1'b0;
-  assign axi_r_valid_o       = 1'b0;
-  assign axi_r_o             = '0;
+  asu_mon u_mon (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .tick_i             (tick),
+      .alloc_valid_i      (mon_alloc_valid),
+      .alloc_i            (mon_alloc),
+      .alloc_ok_o         (mon_alloc_ok),
+      .alloc_handle_o     (mon_alloc_handle),
+      .resolve_valid_i    (mon_resolve_valid),
+      .resolve_handle_i   (mon_resolve_handle),
+      .resolve_equal_i    (mon_resolve_equal),
+      .resolve_hit_o      (mon_resolve_hit),
+      .home_notice_valid_i(home_notice_valid_i),
+      .home_notice_ready_o(home_notice_ready_o),
+      .home_notice_i      (home_notice_i),
+      .int_notice_valid_i (int_notice_valid),
+      .int_notice_line_i  (int_notice_line),
+      .rsp_valid_o        (mon_rsp_valid),
+      .rsp_ready_i        (mon_rsp_ready),
+      .rsp_o              (mon_rsp),
+      .idle_o             (mon_idle)
+  );
 
 endmodule
