@@ -65,6 +65,10 @@ module tb_home
   logic [31:0] read_id_busy;
   longint unsigned now;
 
+  // A downgrade for READ writes nothing new, so a home may leave out its notice. The
+  // monitor tests set this to keep an arm against a dirty copy armed.
+  bit quiet_downgrade = 0;
+
   // With crossings forced, each message on the release channel is seen for a cycle before it is taken
   bit rel_seen;
   int unsigned rel_hold;
@@ -154,12 +158,12 @@ module tb_home
       env.error($sformatf("home: line %09h shared and modified in one core", line));
   endfunction
 
-  function automatic void write_back(line_t line, int core);
+  function automatic void write_back(line_t line, int core, bit raise_notice = 1);
     for (int w = 0; w < WordsPerLine; w++) begin
       word_addr_t wa = word_addr(line, word_idx_t'(w));
       if (cached[core].exists(wa)) mem[wa] = cached[core][wa];
     end
-    notice(line);
+    if (raise_notice) notice(line);
   endfunction
 
   function automatic void drop_copy(line_t line, int core);
@@ -225,7 +229,7 @@ module tb_home
         if (env.home_freeze) return 0;
         for (int c = 0; c < NumCachingCores; c++) begin
           if (d.modified[c]) begin
-            write_back(line, c);
+            write_back(line, c, !quiet_downgrade);
             d.modified[c] = 0;
             d.shared[c] = 1;
             env.hit("home_read_downgrade");
@@ -597,6 +601,30 @@ module tb_home
 
   function automatic bit line_held_by_asu(line_t line);
     return dir.exists(line) && dir[line].asu_owner;
+  endfunction
+
+  // Caching-core accesses queued by the tests behind the line's other work
+  function automatic void core_store(line_t line, word_idx_t word, int core, data_t value,
+                                     int unsigned delay = 0);
+    item_t it = core_item(ITEM_STORE, core, word, delay);
+    it.value = value;
+    add_work(line, it, 0);
+  endfunction
+
+  function automatic void core_load(line_t line, int core, int unsigned delay = 0);
+    add_work(line, core_item(ITEM_LOAD, core, '0, delay), 0);
+  endfunction
+
+  function automatic void core_evict(line_t line, int core, int unsigned delay = 0);
+    add_work(line, core_item(ITEM_EVICT, core, '0, delay), 0);
+  endfunction
+
+  function automatic bit line_modified_by(line_t line, int core);
+    return dir.exists(line) && dir[line].modified[core];
+  endfunction
+
+  function automatic bit line_idle(line_t line);
+    return !work.exists(line);
   endfunction
 
   function automatic bit quiet();

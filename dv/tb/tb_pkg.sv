@@ -211,6 +211,8 @@ package tb_pkg;
     return opcode >= 5'(OP_OBJ_POST) && opcode <= 5'(OP_OBJ_READ);
   endfunction
 
+  `include "tb_obj_types.svh"
+
   // Reference model
   //
   // Memory words are checked per line against the ownership epochs that the home
@@ -222,7 +224,7 @@ package tb_pkg;
     addr_t mem_mask;
     addr_t obj_base;
     int unsigned quota;
-    bit objects_built;
+    bit objects_built = 1;
     bit monitors_built;
 
     // Requests. A broken CAS pair may leave two refused beats with one source and tag,
@@ -261,6 +263,9 @@ package tb_pkg;
     int unsigned failures;
     string failure_text[$];
 
+    `include "tb_model_obj.svh"
+    `include "tb_model_mon.svh"
+
     function new();
       reset();
     endfunction
@@ -284,6 +289,8 @@ package tb_pkg;
       image.delete();
       errors_logged.delete();
       error_total = 0;
+      obj_reset();
+      mon_reset();
     endfunction
 
     function void fail(string text);
@@ -401,7 +408,7 @@ package tb_pkg;
     endfunction
 
     function int unsigned outstanding();
-      int unsigned n = pending.size();
+      int unsigned n = pending.size() + obj_key_op.size();
       foreach (refused[k]) n += refused[k].size();
       return n;
     endfunction
@@ -431,6 +438,10 @@ package tb_pkg;
 
       if (code == ERR_NONE && req.opcode == OP_ARM && !monitors_built) code = ERR_UNSUPPORTED;
       if (code == ERR_NONE && is_object_opcode(req.opcode) && !objects_built) code = ERR_UNSUPPORTED;
+      if (code == ERR_NONE && is_object_opcode(req.opcode)) begin
+        obj_accept_core(req, cycle);
+        return;
+      end
       if (code != ERR_NONE) begin
         accept_error(req, code, cycle);
         return;
@@ -460,6 +471,7 @@ package tb_pkg;
       entry.counted_low = entry.retry == RETRY_NEVER;
       entry.counted_high = entry.retry != RETRY_ALWAYS;
       entry.on_line = entry.retry != RETRY_ALWAYS;
+      if (req.opcode == OP_ARM) mon_accept(entry);
       if (entry.counted_low) quota_low[req.source]++;
       if (entry.counted_high) quota_high[req.source]++;
       if (entry.on_line) line_order[line].push_back(key(req.source, req.tag));
@@ -476,6 +488,7 @@ package tb_pkg;
       pending_t entry;
       line_t line;
 
+      if (obj_owns(k)) return obj_response(rsp, req_out);
       if (refused.exists(k) && (rsp.status == ST_ERROR || !pending.exists(k))) begin
         entry = refused[k].pop_front();
         if (refused[k].size() == 0) refused.delete(k);
@@ -507,6 +520,10 @@ package tb_pkg;
       if (window_open && k == window_key) window_open = 0;
       if (entry.on_line && rsp.status == ST_OK) check_line_order(line, k, entry.req);
       if (entry.on_line) remove_from_line(line, k);
+      if (entry.req.opcode == OP_ARM) begin
+        mon_answer(entry, rsp);
+        return entry.req.requester;
+      end
 
       case (rsp.status)
         ST_RETRY: begin
@@ -523,6 +540,7 @@ package tb_pkg;
             fail($sformatf("%s: OK where RETRY was due (source at QUOTA=%0d)",
                            req_text(entry.req), quota));
           check_value(line, entry.req, rsp.data);
+          mon_atomic_done(line, entry.req, rsp.data);
         end
         default:
           fail($sformatf("%s: unexpected status %s data %016h", req_text(entry.req),
@@ -633,6 +651,7 @@ package tb_pkg;
         return;
       end
       candidates[line] = to;
+      foreach (to[i]) mon_value(line, addr_word(req.addr), to[i].value, int'(req.serial));
     endfunction
 
     // Home events
@@ -645,6 +664,7 @@ package tb_pkg;
       e.closed = 0;
       e.returned = '0;
       epochs[line].push_back(e);
+      mon_value(line, word, grant);
     endfunction
 
     function void epoch_close(line_t line, word_idx_t word, data_t data);
@@ -658,10 +678,13 @@ package tb_pkg;
       epochs[line][$].closed = 1;
       epochs[line][$].returned = data;
       image[word_addr(line, epochs[line][$].word)] = data;
+      mon_value(line, word, data);
     endfunction
 
     function void core_write(line_t line, word_idx_t word, data_t data);
       image[word_addr(line, word)] = data;
+      mon_value(line, word, data);
+      mon_write(line);
     endfunction
 
     function data_t image_word(word_addr_t address);
@@ -680,6 +703,7 @@ package tb_pkg;
         fail($sformatf("%0d requests were never answered", outstanding()));
       end
       if (cas_held) fail("a 64-bit CAS first beat was left waiting for its second beat");
+      if (expect_all_answered) obj_final_check();
       foreach (epochs[line]) begin
         int last = epochs[line].size() - 1;
         bit found = 0;
@@ -974,5 +998,7 @@ package tb_pkg;
   endclass
 
   tb_env env = new();
+
+  `include "tb_model_dma.svh"
 
 endpackage

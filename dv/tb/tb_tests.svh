@@ -772,6 +772,7 @@
     logic [4:0] bad_opcodes[] = '{5'h0c, 5'h0f, 5'h18, 5'h1f};
 
     random_home(10, 100);
+    obj_wait_init();
     csr_write(RegMemBaseLo, 32'h4000_0000);
     csr_write(RegMemMaskLo, 32'hc000_0000);
     csr_write(RegMemMaskHi, 32'hff);
@@ -801,8 +802,8 @@
     add_case(OP_ARM, SIZE_64, memory, 5'd9, ERR_UNSUPPORTED, "arm");
     add_case(OP_ARM, SIZE_32, memory + 4, 5'd9, ERR_UNSUPPORTED, "32-bit arm");
     for (int op = OP_OBJ_POST; op <= OP_OBJ_READ; op++)
-      add_case(5'(op), SIZE_64, object + 8 * (op - OP_OBJ_POST + 1), 5'd10, ERR_UNSUPPORTED,
-               $sformatf("object opcode %02h", op));
+      add_case(5'(op), SIZE_64, object + 8 * (op - OP_OBJ_POST + 1), 5'd10, ERR_OBJ_OFF,
+               $sformatf("object opcode %02h on an object that is off", op));
     foreach (error_cases[i]) error_case(error_cases[i].beat, error_cases[i].code, error_cases[i].what);
 
     // Inside both windows the object window wins
@@ -1302,23 +1303,6 @@
     csr_expect(RegStatus, 32'h1, 32'h7, "(at the end)");
   endtask
 
-  // The doorbell port takes nothing while the object engine is missing
-  task automatic test_axi_closed();
-    logic [AxiDataWidth-1:0] data[$];
-    logic [AxiStrbWidth-1:0] strb[$];
-    random_home(10, 100);
-    data.push_back(64'd1);
-    strb.push_back('1);
-    u_axi.write_burst(4'd3, {8'hff, 32'hffff_f800}, 3'd3, AXI_BURST_INCR, data, strb);
-    u_axi.read_burst(4'd5, {8'hff, 32'hffff_f808}, 1, 3'd3, AXI_BURST_INCR);
-    use_lines(4, 1);
-    run_traffic(20);
-    wait_cycles(200);
-    if (u_axi.transfers != 0) env.error("the doorbell port took a transfer");
-    if (u_axi.b_seen.size() != 0 || u_axi.r_seen.size() != 0) env.error("the doorbell port answered");
-    flush_and_check();
-  endtask
-
   // Throughput: eight cores on one 64-bit counter
   task automatic test_perf_hot_counter();
     int unsigned total = NumCores * 1250;
@@ -1393,7 +1377,6 @@
     "reset_first_cycle",
     "flush_idle",
     "apb_registers",
-    "axi_closed",
     "perf_hot_counter",
     "perf_distinct_lines",
     "dr2_recall_in_alu",
@@ -1512,102 +1495,96 @@
 
   initial begin
     wait (selected_test == 16);
-    test_axi_closed();
-    test_done = 1;
-  end
-
-  initial begin
-    wait (selected_test == 17);
     test_perf_hot_counter();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 18);
+    wait (selected_test == 17);
     test_perf_distinct_lines();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 19);
+    wait (selected_test == 18);
     test_dr2_recall_in_alu();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 20);
+    wait (selected_test == 19);
     test_dr2_recall_after_writeback();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 21);
+    wait (selected_test == 20);
     test_dr3_release_first();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 22);
+    wait (selected_test == 21);
     test_dr3_reacquire();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 23);
+    wait (selected_test == 22);
     test_dr3_give_up_same_cycle();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 24);
+    wait (selected_test == 23);
     test_dr3_home_same_cycle();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 25);
+    wait (selected_test == 24);
     test_request_after_release();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 26);
+    wait (selected_test == 25);
     test_request_after_ack();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 27);
+    wait (selected_test == 26);
     test_word_switch_in_flight();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 28);
+    wait (selected_test == 27);
     test_lookup_at_give_up();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 29);
+    wait (selected_test == 28);
     test_release_in_wb_cycle();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 30);
+    wait (selected_test == 29);
     test_tail_selected();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 31);
+    wait (selected_test == 30);
     test_issued_tail();
     test_done = 1;
   end
 
   initial begin
-    wait (selected_test == 32);
+    wait (selected_test == 31);
     test_dr2_recall_before();
     test_done = 1;
   end

@@ -231,8 +231,6 @@ module tb_top;
         env.error($sformatf("home_rsp_ready_o %0b home_notice_ready_o %0b outside reset",
                             home_rsp_ready, home_notice_ready));
     end
-    if (axi_aw_ready || axi_w_ready || axi_ar_ready)
-      env.error("the doorbell port is ready although it is not built");
   endfunction
 
   function automatic void watchdog_fail(string reason);
@@ -254,6 +252,7 @@ module tb_top;
     else if (edges_after_reset < 1_000_000) edges_after_reset++;
     in_reset_window = !rst_n || edges_after_reset < FirstTransferEdge;
     check_ports();
+    env.model.mon_cycle(env.cycle, core_rsp_ready);
 
     rsp_fire = core_rsp_valid && core_rsp_ready;
     req_fire = core_req_valid && core_req_ready;
@@ -301,6 +300,7 @@ module tb_top;
     if (core_req_valid && !core_req_ready && !in_reset_window) env.hit("request_stalled");
     if (home_notice_valid && home_notice_ready && first_notice_edge == 0)
       first_notice_edge = edges_after_reset;
+    if (home_notice_valid && home_notice_ready) env.model.mon_notice(home_notice.line);
 
     env.collect_model_failures();
 
@@ -325,6 +325,7 @@ module tb_top;
     csr_shadow[RegObjBaseLo] = 32'hffff_f800;
     csr_shadow[RegObjBaseHi] = 32'h0000_00ff;
     csr_shadow[RegQuota] = QuotaReset;
+    csr_shadow[RegTickDiv] = TickDivReset;
   endfunction
 
   function automatic void mirror_csr(logic [ApbAddrWidth-1:0] addr, logic [31:0] data,
@@ -334,7 +335,9 @@ module tb_top;
     env.model.mem_base = {csr_shadow[RegMemBaseHi][7:0], csr_shadow[RegMemBaseLo][31:6], 6'b0};
     env.model.mem_mask = {csr_shadow[RegMemMaskHi][7:0], csr_shadow[RegMemMaskLo][31:6], 6'b0};
     env.model.obj_base = {csr_shadow[RegObjBaseHi][7:0], csr_shadow[RegObjBaseLo][31:11], 11'b0};
+    dma.obj_base = env.model.obj_base;
     env.model.quota = csr_shadow[RegQuota][5:0];
+    env.model.set_tick_div(csr_shadow[RegTickDiv][15:0]);
   endfunction
 
   // Bench tasks
@@ -347,6 +350,7 @@ module tb_top;
     #3;
     rst_n = 1'b0;
     env.reset_traffic();
+    dma.reset();
     reset_csr_shadow();
     answers.delete();
     first_request_edge = 0;
@@ -354,6 +358,7 @@ module tb_top;
     repeat (low_cycles) @(posedge clk);
     #3;
     rst_n = 1'b1;
+    env.model.obj_sweep_end = env.cycle + ObjSweepCycles;
 
     // Return at the second edge, so that an APB access started now has its setup phase at
     // the third edge and completes at the first edge that allows a transfer
@@ -493,6 +498,7 @@ module tb_top;
     $display("responses: %0d OK, %0d RETRY, %0d ERROR; home: %0d grants, %0d releases, %0d recalls",
              env.ok_count, env.retry_count, env.error_count, u_home.grants, u_home.releases,
              u_home.recalls);
+    if (env.model.arm_accepted != 0) $display("%s", env.model.arm_summary());
     if (env.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", env.errors);
     $finish;

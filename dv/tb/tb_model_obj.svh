@@ -1,0 +1,761 @@
+// Objects and waiters of the reference model, included inside asu_ref_model
+//
+// Each object keeps a set of serializations (tb_obj_cand). Operations are queued per object
+// and port, and a serialization applies them only when an answer needs them, in any
+// interleaving that keeps each port's order. An answer keeps the serializations it fits.
+//
+// Doorbell beats that reach the engine, write beats in W order and read beats in AR order as
+// two separate streams. Handles from before a reset are ignored.
+//   int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle)
+//   int          dbl_write_result(int unsigned handle)   0 applied, 1 may have failed, 2 failed
+//   void         dbl_burst_seen(int unsigned handles[$], bit slverr)
+//   int unsigned dbl_read(int unsigned index, longint unsigned cycle)
+//   void         dbl_read_seen(int unsigned handle, bit failed, logic [63:0] data)
+
+    obj_op_t obj_ops[int unsigned];
+    int unsigned obj_queue[NumObjectsFull][NumObjPorts][$];
+    int unsigned obj_first_seq[NumObjectsFull][NumObjPorts];
+    int unsigned obj_next_seq[NumObjectsFull][NumObjPorts];
+    tb_obj_cand obj_cands[NumObjectsFull][$];
+    int unsigned obj_key_op[int unsigned];
+    int unsigned obj_next_id;
+    longint unsigned obj_sweep_end;
+    int unsigned obj_park_open;
+    longint unsigned obj_supply[NumObjectsFull];
+    longint unsigned obj_granted[NumObjectsFull];
+    int unsigned obj_search_capped;
+    int unsigned obj_wakes_ok;
+    int unsigned obj_wakes_error;
+
+    function void obj_reset();
+      tb_obj_cand c;
+      obj_ops.delete();
+      obj_key_op.delete();
+      for (int o = 0; o < NumObjectsFull; o++) begin
+        for (int p = 0; p < NumObjPorts; p++) begin
+          obj_queue[o][p].delete();
+          obj_first_seq[o][p] = 0;
+          obj_next_seq[o][p] = 0;
+        end
+        obj_cands[o].delete();
+        c = new();
+        obj_cands[o].push_back(c);
+        obj_supply[o] = 0;
+        obj_granted[o] = 0;
+      end
+      obj_next_id = 1;
+      obj_sweep_end = '1;
+      obj_park_open = 0;
+    endfunction
+
+    function addr_t obj_addr(int unsigned index);
+      return {obj_base[AddrWidth-1:ObjWindowOffsetWidth], 8'(index), 3'b000};
+    endfunction
+
+    function bit obj_parks(logic [4:0] opcode);
+      return opcode == OP_OBJ_TAKE || opcode == OP_OBJ_WAIT || opcode == OP_OBJ_ARRIVE;
+    endfunction
+
+    function string obj_op_text(obj_op_t op);
+      opcode_e opcode = opcode_e'(op.opcode);
+      case (op.port)
+        OBJ_PORT_CORE:
+          return $sformatf("%s object %0d amount %0d src %0d tag %0d", opcode.name(), op.index,
+                           op.amount, op.req.source, op.req.tag);
+        OBJ_PORT_DBL_WRITE: return $sformatf("doorbell write object %0d data %08h", op.index, op.amount);
+        OBJ_PORT_DBL_READ: return $sformatf("doorbell read object %0d", op.index);
+        default:
+          return op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d",
+                                      op.index, op.mode.name(), op.count, op.limit, op.threshold) :
+                            $sformatf("OBJ_CMD READ object %0d", op.index);
+      endcase
+    endfunction
+
+    function int unsigned obj_push(obj_op_t op);
+      op.id = obj_next_id++;
+      op.seq = obj_next_seq[op.index][op.port]++;
+      op.answered = 0;
+      obj_queue[op.index][op.port].push_back(op.id);
+      obj_ops[op.id] = op;
+      return op.id;
+    endfunction
+
+    function obj_op_t obj_blank_op(obj_port_e port, int unsigned index, longint unsigned cycle);
+      obj_op_t op;
+      op.id = 0;
+      op.port = port;
+      op.seq = 0;
+      op.index = index;
+      op.opcode = '0;
+      op.key = 0;
+      op.amount = '0;
+      op.write = 0;
+      op.mode = MODE_OFF;
+      op.count = '0;
+      op.limit = '0;
+      op.threshold = '0;
+      op.sweep_retry = 0;
+      op.pool_high = 0;
+      op.answered = 0;
+      op.cycle = cycle;
+      op.req.requester = -1;
+      op.req.source = '0;
+      op.req.tag = '0;
+      return op;
+    endfunction
+
+    // Core requests
+
+    function void obj_accept_core(tb_req_t req, longint unsigned cycle);
+      int unsigned index = int'(req.addr[ObjWindowOffsetWidth-1:3]);
+      int unsigned k = key(req.source, req.tag);
+      obj_op_t op;
+
+      if (index >= NumObjects) begin
+        accept_error(req, ERR_OBJ_OFF, cycle);
+        return;
+      end
+      if (pending.exists(k) || refused.exists(k) || obj_key_op.exists(k))
+        fail($sformatf("request reuses source %0d tag %0d while it is outstanding", req.source,
+                       req.tag));
+
+      op = obj_blank_op(OBJ_PORT_CORE, index, cycle);
+      op.opcode = req.opcode;
+      op.key = k;
+      op.amount = req.data[31:0];
+      op.req = req;
+      op.sweep_retry = cycle <= obj_sweep_end;
+
+      // The core port is decided in order, so only earlier requests can hold the pool when
+      // this one is decided, and at most those still open at its acceptance
+      if (obj_parks(req.opcode)) begin
+        op.pool_high = obj_park_open;
+        obj_park_open++;
+      end
+      if (req.opcode == OP_OBJ_POST) obj_supply[index] += longint'(req.data[31:0]);
+      obj_key_op[k] = obj_push(op);
+    endfunction
+
+    function bit obj_owns(int unsigned k);
+      return obj_key_op.exists(k) && !refused.exists(k);
+    endfunction
+
+    function int obj_response(core_rsp_t rsp, output tb_req_t req_out);
+      int unsigned k = key(rsp.source, rsp.tag);
+      int unsigned id = obj_key_op[k];
+      obj_op_t op = obj_ops[id];
+      obj_outcome_t seen;
+
+      obj_key_op.delete(k);
+      obj_ops[id].answered = 1;
+      if (obj_parks(op.opcode)) obj_park_open--;
+      req_out = op.req;
+
+      case (rsp.status)
+        ST_OK: ok_responses++;
+        ST_RETRY: retry_responses++;
+        ST_ERROR: error_responses++;
+        default: ;
+      endcase
+      if (rsp.status != ST_OK && rsp.status != ST_FAIL && rsp.data != '0)
+        fail($sformatf("%s: %s with data %016h", obj_op_text(op), rsp.status.name(), rsp.data));
+
+      if (!obj_observe(op, 1, rsp.status, rsp.data, seen)) return op.req.requester;
+
+      if (rsp.status == ST_ERROR && !seen.parked) begin
+        errors_logged.push_back('{seen.code, op.req.source, op.req.tag, obj_addr(op.index)});
+        error_total++;
+      end
+      if (seen.parked && rsp.status == ST_OK) obj_wakes_ok++;
+      if (seen.parked && rsp.status == ST_ERROR) obj_wakes_error++;
+
+      // Grants never exceed the initial counts plus the posts
+      if (rsp.status == ST_OK && (op.opcode == OP_OBJ_TAKE || op.opcode == OP_OBJ_TRY_TAKE)) begin
+        obj_granted[op.index] += longint'(op.amount);
+        if (obj_granted[op.index] > obj_supply[op.index])
+          fail($sformatf("object %0d granted %0d credits, more than its initial counts and posts (%0d)",
+                         op.index, obj_granted[op.index], obj_supply[op.index]));
+      end
+      return op.req.requester;
+    endfunction
+
+    // Effects of one operation on one serialization
+
+    function void obj_raise(tb_obj_cand c, longint old_count, longint new_count);
+      if (c.threshold != 0 && old_count < longint'(c.threshold) && new_count >= longint'(c.threshold))
+        c.thresh_pend = 1;
+    endfunction
+
+    function void obj_serve_takes(tb_obj_cand c);
+      while (c.waiters.size() > 0 && c.waiters[0].amount <= c.count) begin
+        c.count -= c.waiters[0].amount;
+        c.wakes.push_back('{c.waiters[0].id, '0});
+        void'(c.waiters.pop_front());
+      end
+    endfunction
+
+    function void obj_release_all(tb_obj_cand c);
+      foreach (c.waiters[i])
+        c.wakes.push_back('{c.waiters[i].id,
+                            c.waiters[i].opcode == OP_OBJ_ARRIVE ? data_t'(c.waiters[i].generation) : '0});
+      c.waiters.delete();
+    endfunction
+
+    function void obj_flush(tb_obj_cand c);
+      foreach (c.waiters[i]) c.flushed.push_back('{c.waiters[i].id, '0});
+      c.waiters.delete();
+    endfunction
+
+    function void obj_parity_hit(tb_obj_cand c);
+      obj_flush(c);
+      c.mode = MODE_OFF;
+      c.generation = 1'b0;
+      c.count = '0;
+      c.limit = '0;
+      c.threshold = '0;
+      c.parity_bad = 0;
+    endfunction
+
+    function void obj_arrive(tb_obj_cand c);
+      obj_raise(c, longint'(c.count), longint'(c.count) + 1);
+      if (longint'(c.count) + 1 >= longint'(c.limit)) begin
+        obj_release_all(c);
+        c.count = '0;
+        c.generation = ~c.generation;
+      end else begin
+        c.count++;
+      end
+    endfunction
+
+    function void obj_set_error(ref obj_outcome_t oc, input err_code_e code);
+      oc.status = ST_ERROR;
+      oc.code = code;
+      oc.data = '0;
+    endfunction
+
+    // Returns 1 when the request must park; the caller parks it or refuses it
+    function bit obj_core_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
+      count_t amount = op.amount;
+      if (c.parity_bad) begin
+        obj_parity_hit(c);
+        obj_set_error(oc, ERR_PARITY);
+        return 0;
+      end
+      if (c.mode == MODE_OFF) begin
+        obj_set_error(oc, ERR_OBJ_OFF);
+        return 0;
+      end
+      case (op.opcode)
+        OP_OBJ_POST: begin
+          if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
+          else if (longint'(c.count) + longint'(amount) > longint'(c.limit)) obj_set_error(oc, ERR_OBJ_LIMIT);
+          else begin
+            oc.data = data_t'(c.count);
+            obj_raise(c, longint'(c.count), longint'(c.count) + longint'(amount));
+            c.count += amount;
+            obj_serve_takes(c);
+          end
+        end
+        OP_OBJ_TRY_TAKE: begin
+          if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
+          else begin
+            oc.data = data_t'(c.count);
+            if (c.waiters.size() != 0 || c.count < amount) oc.status = ST_FAIL;
+            else c.count -= amount;
+          end
+        end
+        OP_OBJ_TAKE: begin
+          if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
+          else if (amount == 0 || amount > c.limit) obj_set_error(oc, ERR_OBJ_AMOUNT);
+          else if (c.waiters.size() == 0 && c.count >= amount) begin
+            oc.data = data_t'(c.count);
+            c.count -= amount;
+          end else return 1;
+        end
+        OP_OBJ_SET, OP_OBJ_CLEAR: begin
+          if (c.mode != MODE_FLAG) obj_set_error(oc, ERR_OBJ_MODE);
+          else begin
+            oc.data = data_t'(c.count);
+            if (op.opcode == OP_OBJ_SET) begin
+              obj_raise(c, longint'(c.count), 1);
+              c.count = 1;
+              obj_release_all(c);
+            end else begin
+              c.count = 0;
+            end
+          end
+        end
+        OP_OBJ_WAIT: begin
+          if (c.mode != MODE_FLAG) obj_set_error(oc, ERR_OBJ_MODE);
+          else if (c.count != 0) oc.data = 64'd1;
+          else return 1;
+        end
+        OP_OBJ_ARRIVE: begin
+          if (c.mode != MODE_BARRIER) obj_set_error(oc, ERR_OBJ_MODE);
+          else if (longint'(c.count) + 1 >= longint'(c.limit)) begin
+            oc.data = data_t'(c.generation);
+            obj_arrive(c);
+          end else return 1;
+        end
+        default: oc.data = c.read_data();
+      endcase
+      return 0;
+    endfunction
+
+    function void obj_dbl_write_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
+      if (c.parity_bad) begin
+        obj_parity_hit(c);
+        oc.fail = 1;
+        return;
+      end
+      case (c.mode)
+        MODE_CREDIT: begin
+          if (longint'(c.count) + longint'(op.amount) > longint'(c.limit)) oc.fail = 1;
+          else begin
+            obj_raise(c, longint'(c.count), longint'(c.count) + longint'(op.amount));
+            c.count += op.amount;
+            obj_serve_takes(c);
+          end
+        end
+        MODE_FLAG: begin
+          if (op.amount[0]) begin
+            obj_raise(c, longint'(c.count), 1);
+            c.count = 1;
+            obj_release_all(c);
+          end else begin
+            c.count = 0;
+          end
+        end
+        MODE_BARRIER: obj_arrive(c);
+        default: oc.fail = 1;
+      endcase
+    endfunction
+
+    function void obj_cmd_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
+      if (op.write) begin
+        if (c.waiters.size() != 0) oc.code = ERR_RECONFIG;
+        obj_flush(c);
+        c.mode = op.mode;
+        c.generation = 1'b0;
+        c.count = op.count;
+        c.limit = op.limit;
+        c.threshold = op.threshold;
+        c.parity_bad = 0;
+      end else if (c.parity_bad) begin
+        oc.code = ERR_PARITY;
+        obj_parity_hit(c);
+      end
+
+      // A READ of an object that is off loads zeros, whatever the record holds
+      oc.state = (!op.write && c.mode == MODE_OFF) ? '0 : c.state();
+    endfunction
+
+    // Children of one serialization after the given operation, which is next in its port
+    function obj_outcome_t obj_no_outcome();
+      obj_outcome_t oc;
+      oc.parked = 0;
+      oc.fail = 0;
+      oc.status = ST_OK;
+      oc.data = '0;
+      oc.code = ERR_NONE;
+      oc.state = '0;
+      return oc;
+    endfunction
+
+    function bit obj_listed(string list[$], string text);
+      foreach (list[i]) if (list[i] == text) return 1;
+      return 0;
+    endfunction
+
+    function void obj_apply(tb_obj_cand c, obj_op_t op, ref tb_obj_cand out[$]);
+      obj_outcome_t oc = obj_no_outcome();
+      obj_outcome_t refused_oc = oc;
+      tb_obj_cand r;
+      refused_oc.status = ST_RETRY;
+
+      case (op.port)
+        OBJ_PORT_CORE: begin
+          // The sweep refuses at ingress, before the engine sees the request
+          if (op.sweep_retry) begin
+            r = c.copy();
+            r.outcome[op.id] = refused_oc;
+            out.push_back(r);
+          end
+          if (obj_core_effect(c, op, oc)) begin
+            if (op.pool_high >= NumWaiters) begin
+              r = c.copy();
+              r.outcome[op.id] = refused_oc;
+              out.push_back(r);
+            end
+            c.waiters.push_back('{op.id, op.opcode, op.amount, c.generation});
+            if (op.opcode == OP_OBJ_ARRIVE) obj_arrive(c);
+            oc.parked = 1;
+          end
+        end
+        OBJ_PORT_DBL_WRITE: obj_dbl_write_effect(c, op, oc);
+        OBJ_PORT_DBL_READ: begin
+          if (c.parity_bad) begin
+            obj_parity_hit(c);
+            oc.fail = 1;
+          end else if (c.mode == MODE_OFF) oc.fail = 1;
+          else oc.data = c.read_data();
+        end
+        default: obj_cmd_effect(c, op, oc);
+      endcase
+      c.outcome[op.id] = oc;
+      out.push_back(c);
+    endfunction
+
+    function void obj_children(tb_obj_cand c, int unsigned o, ref tb_obj_cand out[$],
+                               ref bit visited[string]);
+      tb_obj_cand made[$];
+      tb_obj_cand child;
+      string sig;
+      for (int p = 0; p < NumObjPorts; p++) begin
+        if (c.pos[p] >= obj_next_seq[o][p]) continue;
+        child = c.copy();
+        child.pos[p]++;
+        made.delete();
+        obj_apply(child, obj_ops[obj_queue[o][p][c.pos[p]-obj_first_seq[o][p]]], made);
+        foreach (made[i]) begin
+          sig = made[i].signature();
+          if (visited.exists(sig)) continue;
+          visited[sig] = 1;
+          out.push_back(made[i]);
+        end
+      end
+    endfunction
+
+    // Checks of one answer against one serialization
+
+    function bit obj_in_waiters(tb_obj_cand c, int unsigned id);
+      foreach (c.waiters[i]) if (c.waiters[i].id == id) return 1;
+      return 0;
+    endfunction
+
+    function obj_check_e obj_check_core(tb_obj_cand c, obj_op_t op, status_e status, data_t data);
+      obj_outcome_t oc;
+      if (c.pos[OBJ_PORT_CORE] <= op.seq) return OBJ_NEED_MORE;
+      if (!c.outcome.exists(op.id)) return OBJ_MISMATCH;
+      oc = c.outcome[op.id];
+      if (!oc.parked) return (oc.status == status && oc.data == data) ? OBJ_MATCH : OBJ_MISMATCH;
+      if (obj_in_waiters(c, op.id)) return OBJ_NEED_MORE;
+      if (status == ST_OK)
+        return (c.wakes.size() > 0 && c.wakes[0].id == op.id && c.wakes[0].data == data) ?
+            OBJ_MATCH : OBJ_MISMATCH;
+      if (status == ST_ERROR && data == '0)
+        foreach (c.flushed[i]) if (c.flushed[i].id == op.id) return OBJ_MATCH;
+      return OBJ_MISMATCH;
+    endfunction
+
+    // What the serialization expected of the answer, for the failure text
+    function string obj_expected_text(tb_obj_cand c, obj_op_t op);
+      obj_outcome_t oc;
+      if (!c.outcome.exists(op.id)) return "nothing";
+      oc = c.outcome[op.id];
+      if (!oc.parked) return $sformatf("%s data %016h", oc.status.name(), oc.data);
+      foreach (c.wakes[i])
+        if (c.wakes[i].id == op.id)
+          return i == 0 ? $sformatf("wake OK data %016h", c.wakes[i].data) :
+                          $sformatf("wake behind %0d earlier wakes of the object", i);
+      return "ERROR wake of a flush";
+    endfunction
+
+    function void obj_forget(tb_obj_cand c, int unsigned id);
+      c.outcome.delete(id);
+      foreach (c.waiters[i])
+        if (c.waiters[i].id == id) begin
+          c.waiters.delete(i);
+          break;
+        end
+      foreach (c.wakes[i])
+        if (c.wakes[i].id == id) begin
+          c.wakes.delete(i);
+          break;
+        end
+      foreach (c.flushed[i])
+        if (c.flushed[i].id == id) begin
+          c.flushed.delete(i);
+          break;
+        end
+    endfunction
+
+    // Keep the serializations that explain an answer (core) or that have applied the
+    // operation (doorbell beat or command). seen is the result in the first one kept.
+    function bit obj_observe(obj_op_t op, bit core, status_e status, data_t data,
+                             output obj_outcome_t seen);
+      tb_obj_cand frontier[$];
+      tb_obj_cand next[$];
+      tb_obj_cand found[$];
+      tb_obj_cand wrong[$];
+      tb_obj_cand node;
+      bit visited[string];
+      bit kept[string];
+      string expected[$];
+      string text;
+      obj_check_e verdict;
+      int unsigned o = op.index;
+      int unsigned depth = 1;
+
+      seen = obj_no_outcome();
+      for (int p = 0; p < NumObjPorts; p++) depth += obj_queue[o][p].size();
+      frontier = obj_cands[o];
+      for (int d = 0; d <= int'(depth) && frontier.size() > 0; d++) begin
+        next.delete();
+        foreach (frontier[i]) begin
+          if (core) verdict = obj_check_core(frontier[i], op, status, data);
+          else verdict = frontier[i].pos[op.port] > op.seq ? OBJ_MATCH : OBJ_NEED_MORE;
+          if (verdict == OBJ_MATCH) begin
+            node = frontier[i].copy();
+            if (core) begin
+              if (found.size() == 0) seen = node.outcome[op.id];
+              obj_forget(node, op.id);
+            end
+            text = node.signature();
+            if (!kept.exists(text)) begin
+              kept[text] = 1;
+              found.push_back(node);
+            end
+          end else if (verdict == OBJ_NEED_MORE) begin
+            int unsigned earlier = next.size();
+            obj_children(frontier[i], o, next, visited);
+            if (next.size() == earlier && core && frontier[i].pos[OBJ_PORT_CORE] > op.seq &&
+                expected.size() < 4 && !obj_listed(expected, "parked with nothing open to wake it"))
+              expected.push_back("parked with nothing open to wake it");
+          end else begin
+            text = obj_expected_text(frontier[i], op);
+            if (expected.size() < 4 && !obj_listed(expected, text)) expected.push_back(text);
+            if (wrong.size() < ObjCandidateCap) wrong.push_back(frontier[i]);
+          end
+        end
+        frontier = next;
+        if (frontier.size() > ObjSearchCap) begin
+          frontier = frontier[0:ObjSearchCap-1];
+          obj_search_capped++;
+        end
+      end
+
+      if (found.size() == 0) begin
+        text = "";
+        foreach (expected[i]) text = {text, i > 0 ? ", " : " ", expected[i]};
+        if (text == "") text = " no order of the open operations reaches it";
+        if (core)
+          fail($sformatf("%s: answered %s data %016h, model allows%s (object was %s)",
+                         obj_op_text(op), status.name(), data, text, obj_cands[o][0].text()));
+        else
+          fail($sformatf("%s: cannot be applied in any order (object was %s)", obj_op_text(op),
+                         obj_cands[o][0].text()));
+
+        // Carry on from the serializations that applied it, so one fault gives one message
+        if (wrong.size() > 0) begin
+          foreach (wrong[i]) begin
+            wrong[i] = wrong[i].copy();
+            obj_forget(wrong[i], op.id);
+          end
+          obj_cands[o] = wrong;
+          obj_collect(o);
+        end
+        return 0;
+      end
+      if (found.size() > ObjCandidateCap) begin
+        found = found[0:ObjCandidateCap-1];
+        obj_search_capped++;
+      end
+      obj_cands[o] = found;
+      obj_collect(o);
+      return 1;
+    endfunction
+
+    // Drop queued operations that every serialization has applied
+    function void obj_collect(int unsigned o);
+      int unsigned low;
+      for (int p = 0; p < NumObjPorts; p++) begin
+        low = obj_next_seq[o][p];
+        foreach (obj_cands[o][i]) if (obj_cands[o][i].pos[p] < low) low = obj_cands[o][i].pos[p];
+        while (obj_first_seq[o][p] < low) begin
+          void'(obj_queue[o][p].pop_front());
+          obj_first_seq[o][p]++;
+        end
+      end
+    endfunction
+
+    function void obj_force(int unsigned handle);
+      obj_outcome_t unused;
+      void'(obj_observe(obj_ops[handle], 0, ST_OK, '0, unused));
+    endfunction
+
+    function void obj_release(int unsigned handle);
+      int unsigned o = obj_ops[handle].index;
+      foreach (obj_cands[o][i]) obj_cands[o][i].outcome.delete(handle);
+      obj_ops[handle].answered = 1;
+    endfunction
+
+    // Keep the serializations in which the operation's result passes; 0 when none does
+    function bit obj_keep(int unsigned handle, int rule, bit failed, data_t data,
+                          obj_state_t state = '0);
+      int unsigned o = obj_ops[handle].index;
+      tb_obj_cand kept[$];
+      obj_outcome_t oc;
+      bit pass;
+      foreach (obj_cands[o][i]) begin
+        if (!obj_cands[o][i].outcome.exists(handle)) continue;
+        oc = obj_cands[o][i].outcome[handle];
+        case (rule)
+          0: pass = oc.fail == failed;
+          1: pass = oc.fail == failed && (failed || oc.data == data);
+          default: pass = oc.state == state;
+        endcase
+        if (pass) kept.push_back(obj_cands[o][i]);
+      end
+      if (kept.size() == 0) return 0;
+      obj_cands[o] = kept;
+      return 1;
+    endfunction
+
+    // Doorbell beats
+
+    function int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle);
+      obj_op_t op = obj_blank_op(OBJ_PORT_DBL_WRITE, index, cycle);
+      op.amount = data;
+      obj_supply[index] += longint'(data);
+      return obj_push(op);
+    endfunction
+
+    function int dbl_write_result(int unsigned handle);
+      int unsigned o;
+      int unsigned failing = 0;
+      if (!obj_ops.exists(handle)) return 0;
+      o = obj_ops[handle].index;
+      obj_force(handle);
+      foreach (obj_cands[o][i])
+        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].fail) failing++;
+      if (failing == 0) return 0;
+      return failing == obj_cands[o].size() ? 2 : 1;
+    endfunction
+
+    function void dbl_burst_seen(int unsigned handles[$], bit slverr);
+      int result[$];
+      int unsigned maybe = 0;
+      int unsigned must = 0;
+      int last_maybe = -1;
+      foreach (handles[i]) if (!obj_ops.exists(handles[i])) return;
+      foreach (handles[i]) begin
+        result.push_back(dbl_write_result(handles[i]));
+        if (result[i] == 2) must++;
+        if (result[i] == 1) begin
+          maybe++;
+          last_maybe = i;
+        end
+      end
+      if (!slverr) begin
+        foreach (handles[i])
+          if (result[i] != 0 && !obj_keep(handles[i], 0, 0, '0))
+            fail($sformatf("%s: burst answered OKAY, the beat fails in every order (object %s)",
+                           obj_op_text(obj_ops[handles[i]]), obj_cands[obj_ops[handles[i]].index][0].text()));
+      end else if (must == 0) begin
+        if (maybe == 0) fail($sformatf("burst answered SLVERR, every one of its %0d beats applies", handles.size()));
+        else if (maybe == 1) void'(obj_keep(handles[last_maybe], 0, 1, '0));
+      end
+      foreach (handles[i]) obj_release(handles[i]);
+    endfunction
+
+    function int unsigned dbl_read(int unsigned index, longint unsigned cycle);
+      return obj_push(obj_blank_op(OBJ_PORT_DBL_READ, index, cycle));
+    endfunction
+
+    function void dbl_read_seen(int unsigned handle, bit failed, logic [63:0] data);
+      int unsigned o;
+      string allowed = "";
+      if (!obj_ops.exists(handle)) return;
+      o = obj_ops[handle].index;
+      obj_force(handle);
+      if (!obj_keep(handle, 1, failed, data)) begin
+        foreach (obj_cands[o][i])
+          if (obj_cands[o][i].outcome.exists(handle) && i < 4)
+            allowed = {allowed, obj_cands[o][i].outcome[handle].fail ? " fail" :
+                       $sformatf(" %016h", obj_cands[o][i].outcome[handle].data)};
+        fail($sformatf("%s: %s, model allows%s", obj_op_text(obj_ops[handle]),
+                       failed ? "failed" : $sformatf("returned %016h", data), allowed));
+      end
+      obj_release(handle);
+    endfunction
+
+    // OBJ_CMD through APB: start before the write of OBJ_CMD, done after it completes
+
+    function int unsigned obj_cmd_start(bit write, int unsigned index, obj_mode_e mode, count_t count,
+                                        count_t limit, count_t threshold, longint unsigned cycle);
+      obj_op_t op = obj_blank_op(OBJ_PORT_APB, index, cycle);
+      op.write = write;
+      op.mode = mode;
+      op.count = count;
+      op.limit = limit;
+      op.threshold = threshold;
+      if (write && mode == MODE_CREDIT) obj_supply[index] += longint'(count);
+      return obj_push(op);
+    endfunction
+
+    // Checks the state a READ loaded and logs what the command logged
+    function void obj_cmd_done(int unsigned handle, bit check_state, obj_state_t state);
+      int unsigned o;
+      obj_outcome_t oc;
+      string allowed = "";
+      if (!obj_ops.exists(handle)) return;
+      o = obj_ops[handle].index;
+      obj_force(handle);
+      if (check_state && !obj_keep(handle, 2, 0, '0, state)) begin
+        foreach (obj_cands[o][i])
+          if (obj_cands[o][i].outcome.exists(handle) && i < 4)
+            allowed = {allowed, $sformatf(" %s/%0d/%0d/%0d/%0d/%0d", obj_cands[o][i].outcome[handle].state.mode.name(),
+                                          obj_cands[o][i].outcome[handle].state.generation,
+                                          obj_cands[o][i].outcome[handle].state.waiters,
+                                          obj_cands[o][i].outcome[handle].state.count,
+                                          obj_cands[o][i].outcome[handle].state.limit,
+                                          obj_cands[o][i].outcome[handle].state.threshold)};
+        fail($sformatf("%s: loaded %s/%0d/%0d/%0d/%0d/%0d (mode/generation/waiters/count/limit/threshold), model allows%s",
+                       obj_op_text(obj_ops[handle]), state.mode.name(), state.generation,
+                       state.waiters, state.count, state.limit, state.threshold, allowed));
+      end
+      if (obj_cands[o].size() > 0 && obj_cands[o][0].outcome.exists(handle)) begin
+        oc = obj_cands[o][0].outcome[handle];
+        if (oc.code != ERR_NONE) begin
+          errors_logged.push_back('{oc.code, '0, '0, obj_addr(o)});
+          error_total++;
+        end
+      end
+      obj_release(handle);
+    endfunction
+
+    // Queries for tests that hold the object still
+
+    // 0 clear in every serialization, 1 set in every one, 2 either
+    function int obj_thresh_expect(int unsigned index);
+      int unsigned set = 0;
+      foreach (obj_cands[index][i]) if (obj_cands[index][i].thresh_pend) set++;
+      if (set == 0) return 0;
+      return set == obj_cands[index].size() ? 1 : 2;
+    endfunction
+
+    function void obj_thresh_clear(int unsigned index);
+      foreach (obj_cands[index][i]) obj_cands[index][i].thresh_pend = 0;
+    endfunction
+
+    // The record last written carries bad parity
+    function void obj_mark_parity(int unsigned index);
+      foreach (obj_cands[index][i]) obj_cands[index][i].parity_bad = 1;
+    endfunction
+
+    function int unsigned obj_parked_min(int unsigned index);
+      int unsigned n = '1;
+      foreach (obj_cands[index][i])
+        if (obj_cands[index][i].waiters.size() < n) n = obj_cands[index][i].waiters.size();
+      return n;
+    endfunction
+
+    function void obj_final_check();
+      foreach (obj_key_op[k]) begin
+        fail($sformatf("%s was never answered", obj_op_text(obj_ops[obj_key_op[k]])));
+        break;
+      end
+      if (obj_search_capped != 0)
+        $display("note: the object model cut its search %0d times", obj_search_capped);
+    endfunction

@@ -1,0 +1,148 @@
+// Object model state: operations, waiters and one serialization of an object
+
+  // Ports that reach the object engine, each ordered in itself
+  typedef enum int {
+    OBJ_PORT_CORE,
+    OBJ_PORT_DBL_WRITE,
+    OBJ_PORT_DBL_READ,
+    OBJ_PORT_APB,
+    NumObjPorts
+  } obj_port_e;
+
+  parameter int unsigned ObjSearchCap = 4096;
+  parameter int unsigned ObjCandidateCap = 512;
+
+  // Generous bound on the reset sweep, tightened when a test sees INIT_BUSY fall
+  parameter int unsigned ObjSweepCycles = 4 * NumObjects + 64;
+
+  typedef struct {
+    int unsigned id;
+    obj_port_e port;
+    int unsigned seq;
+    int unsigned index;
+    logic [4:0] opcode;
+    int unsigned key;
+    count_t amount;
+    bit write;
+    obj_mode_e mode;
+    count_t count;
+    count_t limit;
+    count_t threshold;
+    bit sweep_retry;
+    int unsigned pool_high;
+    bit answered;
+    longint unsigned cycle;
+    tb_req_t req;
+  } obj_op_t;
+
+  typedef struct {
+    int unsigned id;
+    logic [4:0] opcode;
+    count_t amount;
+    logic generation;
+  } obj_waiter_t;
+
+  typedef struct {
+    int unsigned id;
+    data_t data;
+  } obj_wake_t;
+
+  typedef struct {
+    bit parked;
+    bit fail;
+    status_e status;
+    data_t data;
+    err_code_e code;
+    obj_state_t state;
+  } obj_outcome_t;
+
+  typedef enum int {
+    OBJ_MATCH,
+    OBJ_MISMATCH,
+    OBJ_NEED_MORE
+  } obj_check_e;
+
+  // One serialization of one object: its record, its waiters, the wakes it still owes and
+  // the results of applied operations whose answer has not been seen yet
+  class tb_obj_cand;
+    obj_mode_e mode;
+    logic generation;
+    count_t count;
+    count_t limit;
+    count_t threshold;
+    bit parity_bad;
+    bit thresh_pend;
+    obj_waiter_t waiters[$];
+    obj_wake_t wakes[$];
+    obj_wake_t flushed[$];
+    int unsigned pos[NumObjPorts];
+    obj_outcome_t outcome[int unsigned];
+
+    function new();
+      mode = MODE_OFF;
+      generation = 1'b0;
+      count = '0;
+      limit = '0;
+      threshold = '0;
+      parity_bad = 0;
+      thresh_pend = 0;
+      foreach (pos[p]) pos[p] = 0;
+    endfunction
+
+    function tb_obj_cand copy();
+      tb_obj_cand c = new();
+      c.mode = mode;
+      c.generation = generation;
+      c.count = count;
+      c.limit = limit;
+      c.threshold = threshold;
+      c.parity_bad = parity_bad;
+      c.thresh_pend = thresh_pend;
+      c.waiters = waiters;
+      c.wakes = wakes;
+      c.flushed = flushed;
+      c.pos = pos;
+      c.outcome = outcome;
+      return c;
+    endfunction
+
+    function obj_state_t state();
+      obj_state_t s;
+      s.mode = mode;
+      s.generation = generation;
+      s.waiters = waiters.size() != 0;
+      s.count = count;
+      s.limit = limit;
+      s.threshold = threshold;
+      return s;
+    endfunction
+
+    // READ data of OP_OBJ_READ and of a doorbell read
+    function data_t read_data();
+      return {28'h0, waiters.size() != 0, mode, generation, count};
+    endfunction
+
+    function string signature();
+      string s = $sformatf("%0d %0d %0h %0h %0h %0d%0d|", mode, generation, count, limit, threshold,
+                           parity_bad, thresh_pend);
+      foreach (pos[p]) s = {s, $sformatf("%0d,", pos[p])};
+      s = {s, "|"};
+      foreach (waiters[i]) s = {s, $sformatf("%0d,", waiters[i].id)};
+      s = {s, "|"};
+      foreach (wakes[i]) s = {s, $sformatf("%0d:%0h,", wakes[i].id, wakes[i].data)};
+      s = {s, "|"};
+      foreach (flushed[i]) s = {s, $sformatf("%0d,", flushed[i].id)};
+      s = {s, "|"};
+      foreach (outcome[id])
+        s = {s, $sformatf("%0d:%0d%0d%0d:%0h:%0h,", id, outcome[id].parked, outcome[id].fail,
+                          outcome[id].status, outcome[id].data, outcome[id].state)};
+      return s;
+    endfunction
+
+    function string text();
+      string parity = parity_bad ? ", bad parity" : "";
+      return $sformatf("mode %s gen %0d count %0d limit %0d threshold %0d, %0d parked, %0d wakes owed%s",
+                       mode.name(), generation, count, limit, threshold, waiters.size(), wakes.size(),
+                       parity);
+    endfunction
+  endclass
