@@ -30,12 +30,10 @@ Block diagram
    APB4 ----------> asu_csr ------+      (SRAM)
    asu_ingress, asu_alu, asu_sobj, asu_wait, asu_mon --> asu_resp --> core response
 
-The far-atomic path (``asu_ingress``, ``asu_tracker``, ``asu_own``,
-``asu_alu``, ``asu_resp`` and ``asu_csr``) is built. The object engine
-(``asu_sobj``), the waiter pool (``asu_wait``), the monitor unit
-(``asu_mon``) and the doorbell port (``asu_dma``) are designed but not built
-yet. The README's known-issues list says what the block answers in their
-place.
+Every unit of the plan is built. Far atomics and monitor arms share the
+tracker, the home agent and the ALU. Object operations from the cores, the
+doorbell port and the registers share the object engine and its waiter pool.
+All answers leave through ``asu_resp``.
 
 Far-atomic path
 ---------------
@@ -117,29 +115,112 @@ for it. A head takes its credit before it looks up its line, so an ACQUIRE is
 never sent for an operation that could not complete. Responses leave in the
 order in which they became ready.
 
-Objects, waiters, monitors and doorbells
-----------------------------------------
+Monitor arms
+------------
 
-These units are planned as follows.
+An arm travels in the tracker chain of its line as an entry of kind arm, so
+it keeps its place among the atomics around it. When it becomes head, the
+lookup stage offers it to ``asu_mon`` instead of ``asu_own``, and its monitor
+(or the source's overflow slot) is allocated as pending before anything reads
+the word. An arm that gets no monitor issues to the ALU without a slot and is
+answered RETRY.
 
-``asu_sobj`` keeps one 128-bit record per object in one single-port SRAM
-macro (fakeram_256x128 on ASAP7) behind ``asu_ram_sp``. An operation is a
-read, a registered read stage (parity check and head-waiter lookup), a
-compute stage with one 32-bit add and compare, and a write. The port
+An allocated arm then looks its line up. ``asu_own`` hands it the slot when
+the slot holds the arm's word, marks a slot that holds another word of the
+line for a forced release (DR-6), and otherwise sends READ with the tracker
+entry as its id once no release of the line is waiting. READ_DATA is written
+into the entry, and the arm issues with that value in place of the slot word,
+so both cases meet the same compare in ALU stage two. There the ALU resolves
+the monitor. An arm whose value differs, or whose monitor was hit while
+pending, is answered OK with the value. Otherwise it is armed, its response
+place goes back to the tracker, its source's quota charge ends and the entry
+retires. A compare-read writes its slot back unchanged and raises no notice.
+Allocation costs an arm at the head of a chain two cycles more than an atomic.
+
+``asu_mon`` keeps 32 exact monitors and one overflow slot per source in
+flops. An exact monitor holds its line, source, tag, timeout and state. An
+overflow slot holds only its tag, timeout, state and a 10-bit hash of its
+line, and its allocation sets that bit of the 1,024-bit filter. The hash
+XOR-folds the 34-bit line address in 10-bit pieces
+(``line[9:0] ^ line[19:10] ^ line[29:20] ^ line[33:30]``), so 1,024
+neighbouring lines never share a bit. Both notice ports (home and ALU) are
+registered, compared with every live monitor and looked up in the filter, and
+the results are registered again before they are applied. A pending monitor
+is then marked hit and an armed one gets a wake. A filter lookup clears its
+bit and takes every live slot with that hash, and an allocation in the same
+cycle sets the bit again (DR-7). The ALU's resolution sees a hit that is
+recorded or about to be applied, and a match still in the compare stage
+reaches the monitor after it is armed, so no notice is lost in between. At
+arming the timeout becomes a deadline on a shared 8-bit tick count. Wakes
+leave through a round-robin pick and an output register at one per cycle,
+four cycles after the notice.
+
+Objects and waiters
+-------------------
+
+The object engine keeps one record per object in ``fakeram_256x128`` (mode,
+generation, count, limit, threshold, list head and tail, two parity bits).
+Every operation reads its record and writes it back, and the single port
 alternates read and write slots, so one operation completes every two cycles.
-Back-to-back operations on one object take the pending record from the
-pipeline.
+In the grant cycle the arbiter picks a source and the SRAM read starts. In
+the registered read stage the record comes from the SRAM, or from the write
+stage when the operation ahead wrote the same object (the bypass). Parity is
+checked there, the head waiter's amount and next pointer are read from the
+pool, and the adder operands are chosen (DR-10). The compute stage forms
+``count + inc``, ``count + inc - sub`` and ``limit - count - inc``, each as a
+carry-save layer and one carry-propagate adder, and issues at most one list
+command to the pool. The write stage writes the record and drives the event
+outputs.
 
-``asu_wait`` holds the 64-entry waiter pool in flops as per-object linked
-lists. Released waiters leave as segments with head and tail pointers, and a
-walker turns one entry per cycle into a wake response.
+A request is taken from its port at the end of the registered read stage.
+An operation that finds its object still owing a continuation pass is not
+taken, and its port offers it again. A pass whose head waiter fits is
+followed in the very next read slot by a continuation pass for its object,
+so the takes freed by one post wake one every two cycles. When the arbiter
+cannot grant it at once, the pass waits in a four-entry queue, and requests
+for an object in that queue are held at the grant stage. A post and the takes
+it frees are therefore one operation for the object (R-15).
 
-``asu_mon`` has 32 exact monitors and one overflow slot per source backed by
-a 1,024-bit hashed filter. Notices from the home and internal notices from
-the ALU are matched every cycle.
+The arbiter serves continuation passes first, then doorbells, then core and
+APB operations. After four continuation or doorbell grants in a row while a
+core or APB operation waits, it serves one of those, alternating between
+core and APB (R-14). Room in the core response queue, the segment queue and
+the continuation queue is checked at the grant, counting the operation in the
+compute stage, so nothing stalls inside the pipeline. After reset a sweep
+writes every record as off with good parity, one every two cycles, and the
+readies stay low until it ends (R-13).
 
-``asu_dma`` turns each AXI4 write beat into one doorbell operation and sends
-the B response once every beat of the burst has been applied.
+The waiter pool holds 64 entries in flops (source, tag, object, amount, next
+pointer, state free, parked, waking or flushed). An append takes the lowest
+free entry, chosen one cycle ahead. A pop marks the head waking and queues a
+segment of one entry (DR-4). A detach marks every parked entry of the object
+waking by compare and queues one segment from head to tail, so arrivals of
+the next generation start an empty list. A flush marks every parked entry of
+the object flushed by compare, which does not trust the list pointers. The
+walker loads one wake per cycle into its output register, following next
+pointers from the segment head and stopping at its tail, and frees each entry
+as it loads it. Flushed entries are woken with ERROR, lowest index first, in
+cycles in which no segment waits.
+
+Doorbell port
+-------------
+
+``asu_dma`` has a two-entry address queue per direction that decodes each
+burst on acceptance (window, size and burst type), and the head of the queue
+is walked one beat at a time. A registered slot arbiter gives the next cycle
+to the write or the read half, alternating when both can go, and the write
+slot is the W ready itself. It is granted only when the two-entry engine
+request queue has room, so a beat taken on W is never held back or dropped.
+A write beat is classified as it arrives: sent to the engine, ignored (low
+strobes clear), failed and logged here (partial strobe, index past
+``NumObjects``, past the window end), or dropped with its refused burst.
+
+A four-entry table keeps each write burst from its first beat until its B
+leaves, with the count of its doorbells still at the engine and its response,
+so B leaves in AW order once the count reaches zero. Engine results come back
+in issue order, and a small ticket queue steers each one to its burst or to
+the read half. The engine result has no ready, so a read beat is issued only
+while the two-entry R queue has room for it, counting the reads in flight.
 
 Budgets
 -------
@@ -151,8 +232,9 @@ hot counter, 1 retire per 2    slot inheritance in the issue cycle and
 cycles                         forwarding two cycles apart
 distinct lines, 1 per 4        eight slots held about 30 cycles each with a
 cycles with a 24-cycle home    24-cycle home, ACQUIRE the cycle after the miss
-wake within 10 cycles          seven cycles on the object path, four from a
-                               notice (planned)
+wake within 10 cycles          six cycles from a core post and seven from a
+                               doorbell beat to the wake at the port, six
+                               from a notice (``make test``)
 area under 40,000 um2          about 19,000 flops in the full instance
 533 MHz                        one 32-bit add per stage, registered SRAM
                                output, registered CAM compares

@@ -36,3 +36,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 # An empty adder map skips the flow's full-adder extraction
 export ADDER_MAP_FILE =
+
+# The units keep their hierarchy, so the report gives cells and area per unit
+export SYNTH_KEEP_MODULES = asu_ingress asu_tracker asu_own asu_alu asu_resp asu_csr asu_sobj asu_wait \
+  asu_dma asu_mon
