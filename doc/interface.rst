@@ -325,7 +325,9 @@ A parity error on a record read fails the operation with ERROR
 beat or a command), turns the object off and answers its parked waiters with
 ERROR. A doorbell beat that meets it fails as any failed beat, and an OBJ_CMD
 READ loads the off state (every field 0). An OBJ_CMD WRITE does not depend on
-the old record and replaces it without an error.
+the old record and replaces it without an error. Outside a parity error an
+OBJ_CMD READ loads the record as it stands, so an off object written with a
+count or threshold reads them back, and after the sweep every field is 0.
 
 Every object operation writes its record back, a READ or a refused operation
 too, so PARITY_INJECT corrupts the record of the next operation of any kind
