@@ -37,6 +37,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # An empty adder map skips the flow's full-adder extraction
 export ADDER_MAP_FILE =
 
-# The units keep their hierarchy, so the report gives cells and area per unit
-export SYNTH_KEEP_MODULES = asu_ingress asu_tracker asu_own asu_alu asu_resp asu_csr asu_sobj asu_wait \
-  asu_dma asu_mon
+# The units keep their hierarchy, so the report gives cells and area per unit.
+# The slang frontend names each module after its instance path.
+ASU_UNITS := ingress tracker own alu resp csr sobj dma mon
+export SYNTH_KEEP_MODULES = $(foreach unit,$(ASU_UNITS),asu_$(unit)$$asu_top.u_$(unit)) \
+  asu_wait$$asu_top.u_sobj.u_wait
