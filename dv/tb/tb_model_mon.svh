@@ -49,6 +49,7 @@
     int unsigned arm_ambiguous;
     int unsigned arm_timeouts;
     int unsigned arm_retries;
+    int unsigned arm_due;
 
     function void mon_reset();
       arms.delete();
@@ -136,6 +137,7 @@
 
     function void due_wake(int unsigned k, string cause);
       if (arms[k].wake_due != 0) return;
+      arm_due++;
       arms[k].wake_due = ready_cycles + longint'(mon_wake_bound);
       arms[k].wake_cycle = now;
       arm_cause[k] = cause;
@@ -335,7 +337,7 @@
     endfunction
 
     function string arm_summary();
-      return $sformatf("arms: %0d accepted, %0d answered at once (%0d equal after a write), %0d woken (%0d before any write was due), %0d either, %0d timed out, %0d RETRY",
+      return $sformatf("arms: %0d accepted, %0d answered at once (%0d equal after a write), %0d woken (%0d before any write was due), %0d either, %0d timed out, %0d RETRY; %0d had a wake due",
                        arm_accepted, arm_immediate, arm_hit_equal, arm_wakes, arm_spurious,
-                       arm_ambiguous, arm_timeouts, arm_retries);
+                       arm_ambiguous, arm_timeouts, arm_retries, arm_due);
     endfunction

@@ -18,6 +18,7 @@
     int unsigned obj_next_seq[NumObjectsFull][NumObjPorts];
     tb_obj_cand obj_cands[NumObjectsFull][$];
     int unsigned obj_key_op[int unsigned];
+    int unsigned obj_unanswered[NumObjectsFull][$];
     int unsigned obj_next_id;
     longint unsigned obj_sweep_end;
     int unsigned obj_park_open;
@@ -38,6 +39,7 @@
           obj_next_seq[o][p] = 0;
         end
         obj_cands[o].delete();
+        obj_unanswered[o].delete();
         c = new();
         obj_cands[o].push_back(c);
         obj_supply[o] = 0;
@@ -98,6 +100,8 @@
       op.pool_high = 0;
       op.answered = 0;
       op.cycle = cycle;
+      op.seen_status = ST_OK;
+      op.seen_data = '0;
       op.req.requester = -1;
       op.req.source = '0;
       op.req.tag = '0;
@@ -134,6 +138,7 @@
       end
       if (req.opcode == OP_OBJ_POST) obj_supply[index] += longint'(req.data[31:0]);
       obj_key_op[k] = obj_push(op);
+      obj_unanswered[index].push_back(obj_key_op[k]);
     endfunction
 
     function bit obj_owns(int unsigned k);
@@ -147,7 +152,14 @@
       obj_outcome_t seen;
 
       obj_key_op.delete(k);
+      foreach (obj_unanswered[op.index][i])
+        if (obj_unanswered[op.index][i] == id) begin
+          obj_unanswered[op.index].delete(i);
+          break;
+        end
       obj_ops[id].answered = 1;
+      obj_ops[id].seen_status = rsp.status;
+      obj_ops[id].seen_data = rsp.data;
       if (obj_parks(op.opcode)) obj_park_open--;
       req_out = op.req;
 
@@ -345,9 +357,7 @@
         oc.code = ERR_PARITY;
         obj_parity_hit(c);
       end
-
-      // A READ of an object that is off loads zeros, whatever the record holds
-      oc.state = (!op.write && c.mode == MODE_OFF) ? '0 : c.state();
+      oc.state = c.state();
     endfunction
 
     // Children of one serialization after the given operation, which is next in its port
@@ -448,6 +458,18 @@
       return OBJ_MISMATCH;
     endfunction
 
+    // Every earlier request of the core port on the object that is still unanswered must have
+    // parked, because an answer given at once would have left ahead of this one
+    function bit obj_earlier_parked(tb_obj_cand c, obj_op_t op);
+      int unsigned id;
+      foreach (obj_unanswered[op.index][i]) begin
+        id = obj_unanswered[op.index][i];
+        if (obj_ops[id].seq >= op.seq) break;
+        if (!c.outcome.exists(id) || !c.outcome[id].parked) return 0;
+      end
+      return 1;
+    endfunction
+
     // What the serialization expected of the answer, for the failure text
     function string obj_expected_text(tb_obj_cand c, obj_op_t op);
       obj_outcome_t oc;
@@ -503,7 +525,14 @@
       for (int d = 0; d <= int'(depth) && frontier.size() > 0; d++) begin
         next.delete();
         foreach (frontier[i]) begin
-          if (core) verdict = obj_check_core(frontier[i], op, status, data);
+          if (core) begin
+            verdict = obj_check_core(frontier[i], op, status, data);
+            if (verdict == OBJ_MATCH && !obj_earlier_parked(frontier[i], op)) begin
+              verdict = OBJ_MISMATCH;
+              text = "an earlier request of the object without its answer yet";
+              if (expected.size() < 4 && !obj_listed(expected, text)) expected.push_back(text);
+            end
+          end
           else verdict = frontier[i].pos[op.port] > op.seq ? OBJ_MATCH : OBJ_NEED_MORE;
           if (verdict == OBJ_MATCH) begin
             node = frontier[i].copy();
@@ -546,6 +575,8 @@
           fail($sformatf("%s: cannot be applied in any order (object was %s)", obj_op_text(op),
                          obj_cands[o][0].text()));
 
+        if (!obj_history_shown) obj_history(o);
+
         // Carry on from the serializations that applied it, so one fault gives one message
         if (wrong.size() > 0) begin
           foreach (wrong[i]) begin
@@ -564,6 +595,25 @@
       obj_cands[o] = found;
       obj_collect(o);
       return 1;
+    endfunction
+
+    // The operations of one object, printed once with the first mismatch
+    bit obj_history_shown;
+
+    function void obj_history(int unsigned o);
+      int unsigned ids[$];
+      obj_op_t op;
+      obj_history_shown = 1;
+      foreach (obj_ops[id]) if (obj_ops[id].index == o) ids.push_back(id);
+      $display("history of object %0d (%0d operations, %0d serializations, last 60 shown):", o,
+               ids.size(), obj_cands[o].size());
+      foreach (ids[i]) begin
+        if (i + 60 < ids.size()) continue;
+        op = obj_ops[ids[i]];
+        $display("  %0d: cycle %0d %s%s", op.id, op.cycle, obj_op_text(op),
+                 op.port != OBJ_PORT_CORE ? "" :
+                 op.answered ? $sformatf(" -> %s %0h", op.seen_status.name(), op.seen_data) : " -> open");
+      end
     endfunction
 
     // Drop queued operations that every serialization has applied

@@ -32,6 +32,8 @@
     int unsigned pool_high;
     bit answered;
     longint unsigned cycle;
+    status_e seen_status;
+    data_t seen_data;
     tb_req_t req;
   } obj_op_t;
 

@@ -225,7 +225,7 @@ package tb_pkg;
     addr_t obj_base;
     int unsigned quota;
     bit objects_built = 1;
-    bit monitors_built;
+    bit monitors_built = 1;
 
     // Requests. A broken CAS pair may leave two refused beats with one source and tag,
     // so refused requests wait in their own queue per key.

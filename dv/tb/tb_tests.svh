@@ -799,8 +799,7 @@
     add_case(OP_ARM, SIZE_64, memory + 4, 5'd7, ERR_ALIGN, "64-bit arm at offset 4");
     add_case(OP_OBJ_POST, SIZE_32, object + 8, 5'd8, ERR_ALIGN, "32-bit object operation");
     add_case(OP_OBJ_READ, SIZE_64, object + 12, 5'd8, ERR_ALIGN, "object operation at offset 4");
-    add_case(OP_ARM, SIZE_64, memory, 5'd9, ERR_UNSUPPORTED, "arm");
-    add_case(OP_ARM, SIZE_32, memory + 4, 5'd9, ERR_UNSUPPORTED, "32-bit arm");
+    add_case(OP_ARM, SIZE_32, memory + 2, 5'd9, ERR_ALIGN, "32-bit arm at offset 2");
     for (int op = OP_OBJ_POST; op <= OP_OBJ_READ; op++)
       add_case(5'(op), SIZE_64, object + 8 * (op - OP_OBJ_POST + 1), 5'd10, ERR_OBJ_OFF,
                $sformatf("object opcode %02h on an object that is off", op));
@@ -1106,7 +1105,7 @@
 
       csr_expect(RegQuota, QuotaReset, 32'h3f, "(after reset)");
       csr_expect(RegErrCount, 0, 32'hffff, "(after reset)");
-      csr_expect(RegStatus, 0, 32'h6, "(after reset)");
+      csr_expect(RegStatus, 32'h4, 32'h6, "(FLUSH_BUSY clear and INIT_BUSY set after reset)");
       expect_status(5'd17, 6'd33, ST_OK, "request held through reset");
       if (u_home.lines_held_by_asu() > 1) env.error("the home holds ASU lines from before the reset");
       env.hit("reset_under_traffic");
@@ -1159,7 +1158,8 @@
   // Flush, idle and eviction
   task automatic test_flush_idle();
     line_t lines[$];
-    csr_expect(RegStatus, 32'h1, 32'h7, "(after reset)");
+    obj_wait_init();
+    csr_expect(RegStatus, 32'h1, 32'h7, "(after reset and the sweep)");
     random_home(10, 100);
 
     for (int i = 0; i < NumOwnedLines; i++) begin
@@ -1245,7 +1245,7 @@
     csr_expect(RegId, AsuIdValue);
     csr_expect(RegConfig, config_value);
     csr_expect(RegCtrl, 32'h0);
-    csr_expect(RegStatus, 32'h1, 32'h7);
+    csr_expect(RegStatus, 32'h4, 32'h4, "(INIT_BUSY during the sweep)");
     foreach (rw[i]) csr_expect(rw[i].addr, rw[i].reset, '1, "(reset)");
     csr_expect(RegErrInfo, 32'h0);
     csr_expect(RegErrAddrLo, 32'h0);
@@ -1284,9 +1284,13 @@
       csr_write(unmapped[i], '1, 4'hf, 1);
     end
 
-    // Object commands are refused until the object engine exists
-    csr_write(RegObjCmd, 32'd1, 4'hf, 1);
-    csr_write(RegObjCmd, 32'd2, 4'hf, 1);
+    // Object commands after the sweep, and command values other than READ and WRITE
+    obj_wait_init();
+    csr_expect(RegStatus, 32'h1, 32'h7, "(after the sweep)");
+    obj_expect_state(0, MODE_OFF, 0, 0, 0, 0, 0, "object 0 after reset");
+    obj_config(0, MODE_OFF, 0, 0);
+    csr_write(RegObjCmd, 32'd0, 4'hf, 1);
+    csr_write(RegObjCmd, 32'd3, 4'hf, 1);
     csr_write(RegObjCmd, 32'd7, 4'hf, 1);
     for (int k = 0; k < NumThreshPendRegs; k++) begin
       csr_write(RegThreshPend0 + 12'(4 * k), '1);

@@ -10,7 +10,8 @@
     "dma_core_progress",
     "dma_fast_core",
     "dma_reset_mid_burst",
-    "frame_scenario"
+    "frame_scenario",
+    "dma_doorbell_wakes"
   };
 
   // Handshake cycles, all sampled in one process so that they compare exactly
@@ -19,6 +20,7 @@
   longint unsigned dma_w_cycle = 0;
   longint unsigned dma_req_cycle[int unsigned];
   longint unsigned dma_rsp_cycle[int unsigned];
+  longint unsigned dma_first_ready = 0;
 
   always @(posedge clk) begin
     dma_cycle++;
@@ -26,6 +28,8 @@
     if (axi_w_valid && axi_w_ready) dma_w_cycle = dma_cycle;
     if (core_req_valid && core_req_ready) dma_req_cycle[{core_req.source, core_req.tag}] = dma_cycle;
     if (core_rsp_valid && core_rsp_ready) dma_rsp_cycle[{core_rsp.source, core_rsp.tag}] = dma_cycle;
+    if (!rst_n) dma_first_ready = 0;
+    else if (dma_first_ready == 0 && (axi_aw_ready || axi_w_ready || axi_ar_ready)) dma_first_ready = dma_cycle;
   end
 
   // Threads of a scenario stop when a reset bumps the epoch
@@ -390,6 +394,7 @@
     logic [AxiStrbWidth-1:0] strb[$];
     logic [2:0] sizes[] = '{3'd0, 3'd1, 3'd4};
     addr_t outside[] = '{40'h10_0000_0000, dma_addr(0) - 40'd8, {dma_addr(0)} ^ 40'h800};
+    int unsigned last_index = ObjWindowBytes / ObjStrideBytes - 1;
     dma_burst b;
     random_home(10, 100);
     for (int i = 0; i < 8; i++) dma_configure(i, MODE_CREDIT, 32'd5, 32'd1000);
@@ -451,19 +456,41 @@
     u_axi.wait_done(b);
     expect_error_log(ERR_DOORBELL, '0, '0, outside[0], 2, "WRAP outside the window");
 
-    // With OBJ_BASE[11] clear an INCR burst can run past the last object, and those beats fail
+    // The reduced build refuses indices from NumObjects on, whatever the strobes
+    if (NumObjects < last_index + 1) begin
+      dma_configure(NumObjects - 2, MODE_CREDIT, '0, 32'd100);
+      dma_configure(NumObjects - 1, MODE_CREDIT, '0, 32'd100);
+      clear_error_log();
+      strb[1] = '0;
+      strb[3] = '0;
+      b = u_axi.write_burst(11, 4'd11, dma_addr(NumObjects - 2), 3'd3, AXI_BURST_INCR, data, strb);
+      strb[1] = '1;
+      strb[3] = '1;
+      dma_expect_b(b, AXI_RESP_SLVERR, "INCR write past the last object");
+      b = u_axi.read_burst(12, 4'd12, dma_addr(NumObjects - 1), 2, 3'd3, AXI_BURST_INCR);
+      dma_expect_r(b, 1, AXI_RESP_SLVERR, '0, "read past the last object");
+      expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(NumObjects), 3, "beats past the last object");
+      env.hit("dma_index_limit");
+    end
+
+    // With OBJ_BASE[11] clear an INCR burst can run past the end of the window, and those
+    // beats fail
     csr_write(RegObjBaseLo, 32'hffff_f000);
-    dma_configure(ObjWindowBytes / ObjStrideBytes - 2, MODE_CREDIT, '0, 32'd100);
-    dma_configure(ObjWindowBytes / ObjStrideBytes - 1, MODE_CREDIT, '0, 32'd100);
+    if (NumObjects > last_index) begin
+      dma_configure(last_index - 1, MODE_CREDIT, '0, 32'd100);
+      dma_configure(last_index, MODE_CREDIT, '0, 32'd100);
+    end
     clear_error_log();
-    b = u_axi.write_burst(14, 4'd14, dma_addr(ObjWindowBytes / ObjStrideBytes - 2), 3'd3,
-                          AXI_BURST_INCR, data, strb);
+    b = u_axi.write_burst(14, 4'd14, dma_addr(last_index - 1), 3'd3, AXI_BURST_INCR, data, strb);
     dma_expect_b(b, AXI_RESP_SLVERR, "INCR write past the end of the window");
-    b = u_axi.read_burst(15, 4'd15, dma_addr(ObjWindowBytes / ObjStrideBytes - 2), 4, 3'd3,
-                         AXI_BURST_INCR);
-    dma_expect_r(b, 1, AXI_RESP_OKAY, dma_state_value(MODE_CREDIT, 1'b0, 32'd1), "last object");
+    b = u_axi.read_burst(15, 4'd15, dma_addr(last_index - 1), 4, 3'd3, AXI_BURST_INCR);
+    if (NumObjects > last_index)
+      dma_expect_r(b, 1, AXI_RESP_OKAY, dma_state_value(MODE_CREDIT, 1'b0, 32'd1), "last object");
     dma_expect_r(b, 2, AXI_RESP_SLVERR, '0, "first beat past the window");
-    expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(0) + 40'h800, 4, "beats past the window");
+    if (NumObjects > last_index)
+      expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(0) + 40'h800, 4, "beats past the window");
+    else
+      expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(last_index - 1), 8, "beats past the window");
     env.hit("dma_window_end");
     dma_check_shadow("after refused bursts");
     flush_and_check();
@@ -586,6 +613,7 @@
   endtask
 
   bit dma_flooding = 0;
+  bit dma_apb_running = 0;
 
   task automatic dma_flood_channel(int channel);
     while (dma_flooding) begin
@@ -604,6 +632,7 @@
     int unsigned apb_idle = 0;
     int unsigned apb_busy = 0;
     int unsigned operations = 0;
+    int unsigned mixed_worst = 0;
     tag_t tag = '0;
     core_rsp_t rsp;
     bit alive;
@@ -654,6 +683,23 @@
       dma_state(n % 8, state);
       if (dma_cmd_wait_states > apb_busy) apb_busy = dma_cmd_wait_states;
     end
+
+    // With OBJ_CMD reads waiting too, a core operation may also wait for one of them and
+    // four more doorbell operations
+    dma_apb_running = 1;
+    fork
+      while (dma_apb_running) dma_state($urandom_range(7), state);
+    join_none
+    for (int n = 0; n < 100; n++) begin
+      int unsigned k = {5'd22, tag};
+      dma_core_op(DirectedPort, $urandom_range(2) == 0 ? OP_OBJ_READ : OP_OBJ_TRY_TAKE, $urandom_range(7),
+                  32'd1, 5'd22, tag, dma_epoch, rsp, alive);
+      if (!alive) break;
+      mixed_worst = dma_latency(k, dma_req_cycle.exists(k) ? dma_req_cycle[k] : 0, mixed_worst);
+      if (n % 2 == 0) wait_cycles($urandom_range(3));
+    end
+    dma_apb_running = 0;
+    wait_cycles(100);
     dma_flooding = 0;
     while (dma_live > 0) @(posedge clk);
     dma_wait_idle();
@@ -662,6 +708,7 @@
              idle_worst, busy_worst, operations, apb_idle, apb_busy, u_axi.w_transfers);
     metric("dma_core_op_worst_cycles", real'(busy_worst), "cycles", "<=", real'(idle_worst + 10));
     metric("dma_obj_cmd_worst_wait_states", real'(apb_busy), "cycles", "<=", real'(apb_idle + 10));
+    metric("dma_core_op_worst_with_obj_cmd", real'(mixed_worst), "cycles", "<=", real'(idle_worst + 20));
     if (dma.bursts_failed == 0) env.error("no post found a full ring");
     flush_and_check();
   endtask
@@ -720,6 +767,8 @@
       for (int i = 0; i < 4; i++) dma_configure(i, MODE_CREDIT, '0, 32'd100_000);
       u_axi.w_valid_pct = 30;
       u_axi.ax_valid_pct = round == 1 ? 5 : 60;
+      u_axi.b_ready_pct = round == 2 ? 10 : 100;
+      u_axi.r_ready_pct = round == 2 ? 10 : 100;
       for (int c = 0; c < 6; c++) begin
         data.delete();
         strb.delete();
@@ -752,24 +801,29 @@
       join
       u_axi.w_valid_pct = 100;
       u_axi.ax_valid_pct = 100;
+      u_axi.b_ready_pct = 100;
+      u_axi.r_ready_pct = 100;
 
+      // STATUS is read through a register stage, so a ready up to two cycles before the last
+      // INIT_BUSY reading is still allowed
       busy_seen = 0;
       do begin
         csr_read(RegStatus, status);
-        if (status[2]) busy_seen = env.cycle;
+        if (status[2]) busy_seen = dma_cycle;
       end while (status[2]);
       if (busy_seen == 0) env.error("STATUS.INIT_BUSY was not seen after reset");
-      if (u_axi.first_transfer_cycle != 0 && u_axi.first_transfer_cycle + 2 <= busy_seen)
-        env.error($sformatf("the doorbell port took a transfer at cycle %0d, INIT_BUSY read 1 at %0d",
-                            u_axi.first_transfer_cycle, busy_seen));
+      if (dma_first_ready != 0 && dma_first_ready + 2 <= busy_seen)
+        env.error($sformatf("a doorbell ready rose at cycle %0d, INIT_BUSY read 1 at %0d",
+                            dma_first_ready, busy_seen));
+
       dma_expect_b(late_write, AXI_RESP_SLVERR, "post to an off object right after reset");
       u_axi.wait_done(late_read);
       if (late_read.done && late_read.rresp[0] == AXI_RESP_OKAY &&
           late_read.rdata[0] != dma_state_value(MODE_OFF, 1'b0, '0))
         env.error($sformatf("object 2 read %016h after reset, expected an off object",
                             late_read.rdata[0]));
-      $display("round %0d: first doorbell transfer at cycle %0d, INIT_BUSY last seen at %0d", round,
-               u_axi.first_transfer_cycle, busy_seen);
+      $display("round %0d: first doorbell ready at cycle %0d, INIT_BUSY last seen at %0d", round,
+               dma_first_ready, busy_seen);
 
       // Every object is off after the sweep, and the port works again
       for (int i = 0; i < 4; i++)
@@ -781,6 +835,77 @@
       dma_expect_r(b, 0, AXI_RESP_OKAY, dma_state_value(MODE_CREDIT, 1'b0, 32'd3), "read after reset");
       dma_wait_idle();
     end
+    flush_and_check();
+  endtask
+
+  // Wakes caused by doorbell beats leave in list order: a flag set wakes every WAIT, a barrier
+  // arrival every parked arrival, and one post of several credits the takes it covers
+  task automatic dma_expect_order(int unsigned keys[$], string what);
+    for (int i = 1; i < keys.size(); i++)
+      if (dma_rsp_cycle.exists(keys[i]) && dma_rsp_cycle.exists(keys[i-1]) &&
+          dma_rsp_cycle[keys[i]] <= dma_rsp_cycle[keys[i-1]])
+        env.error($sformatf("%s: waiter %0d woken at cycle %0d, before or with waiter %0d at %0d", what,
+                            i, dma_rsp_cycle[keys[i]], i - 1, dma_rsp_cycle[keys[i-1]]));
+  endtask
+
+  task automatic test_dma_doorbell_wakes();
+    int unsigned keys[$];
+    count_t amounts[] = '{32'd1, 32'd2, 32'd1, 32'd3, 32'd1};
+    dma_burst b;
+    random_home(10, 100);
+    dma_configure(20, MODE_FLAG, '0, 32'd1, 0);
+    dma_configure(21, MODE_CREDIT, '0, 32'd8, 0);
+    dma_configure(22, MODE_BARRIER, '0, 32'd5, 0);
+    for (int round = 0; round < 4; round++) begin
+      env.rsp_ready_pct = round % 2 ? 40 : 100;
+
+      // Flag: WAITs park, a doorbell set wakes them all, a doorbell clear lets them park again
+      keys.delete();
+      for (int n = 0; n < 6; n++) begin
+        send(OP_OBJ_WAIT, SIZE_64, dma_addr(20), 64'($urandom), 5'(n), 6'(round));
+        keys.push_back({5'(n), 6'(round)});
+      end
+      wait_cycles(30);
+      b = dma_post(round, 20, 32'd1);
+      for (int n = 0; n < 6; n++) expect_answer(5'(n), 6'(round), ST_OK, 64'd0, "WAIT woken by a doorbell set");
+      dma_expect_order(keys, "flag set");
+      dma_expect_b(b, AXI_RESP_OKAY, "doorbell set");
+      b = dma_post(round, 20, 32'd2);
+      dma_expect_b(b, AXI_RESP_OKAY, "doorbell clear");
+
+      // Credit: takes of 1, 2, 1, 3, 1 park, one post of 4 covers the first three only
+      keys.delete();
+      foreach (amounts[n]) begin
+        send(OP_OBJ_TAKE, SIZE_64, dma_addr(21), {$urandom, amounts[n]}, 5'(8 + n), 6'(round));
+        keys.push_back({5'(8 + n), 6'(round)});
+      end
+      wait_cycles(30);
+      b = dma_post(round, 21, 32'd4);
+      for (int n = 0; n < 3; n++) expect_answer(5'(8 + n), 6'(round), ST_OK, 64'd0, "take covered by the post");
+      wait_cycles(30);
+      if (answered(5'd11, 6'(round))) env.error("the take of 3 woke with only 0 credits left");
+      dma_expect_b(b, AXI_RESP_OKAY, "post of 4");
+      b = dma_post(round, 21, 32'd4);
+      for (int n = 3; n < 5; n++) expect_answer(5'(8 + n), 6'(round), ST_OK, 64'd0, "take covered by the second post");
+      dma_expect_order(keys, "credit posts");
+      dma_expect_b(b, AXI_RESP_OKAY, "second post of 4");
+
+      // Barrier: four core arrivals park, a doorbell arrival releases them
+      keys.delete();
+      for (int n = 0; n < 4; n++) begin
+        send(OP_OBJ_ARRIVE, SIZE_64, dma_addr(22), 64'd0, 5'(16 + n), 6'(round));
+        keys.push_back({5'(16 + n), 6'(round)});
+      end
+      wait_cycles(30);
+      b = dma_post(round, 22, 32'd0);
+      for (int n = 0; n < 4; n++)
+        expect_answer(5'(16 + n), 6'(round), ST_OK, 64'(round % 2), "arrival released by a doorbell");
+      dma_expect_order(keys, "barrier release");
+      dma_expect_b(b, AXI_RESP_OKAY, "releasing doorbell arrival");
+    end
+    dma_expect_state(20, dma_state_value(MODE_FLAG, 1'b0, '0), "flag at the end");
+    dma_expect_state(21, dma_state_value(MODE_CREDIT, 1'b0, 32'd0), "credit at the end");
+    dma_expect_state(22, dma_state_value(MODE_BARRIER, 1'b0, '0), "barrier at the end");
     flush_and_check();
   endtask
 
@@ -858,7 +983,13 @@
       int unsigned need = FrameSlots;
       while (need > 0) begin
         int unsigned amount = (need >= 2 && $urandom_range(2) == 0) ? 2 : 1;
-        dma_core_op(core, OP_OBJ_TAKE, core, amount, source_t'(core), tag, epoch, rsp, alive);
+        bit try_first = $urandom_range(3) == 0;
+        dma_core_op(core, try_first ? OP_OBJ_TRY_TAKE : OP_OBJ_TAKE, core, amount, source_t'(core), tag,
+                    epoch, rsp, alive);
+        if (alive && try_first && rsp.status == ST_FAIL) begin
+          env.hit("frame_try_take_fail");
+          dma_core_op(core, OP_OBJ_TAKE, core, amount, source_t'(core), tag, epoch, rsp, alive);
+        end
         if (!alive) begin
           dma_live--;
           return;
@@ -1034,5 +1165,11 @@
   initial begin
     wait (dma_selected == 9);
     test_frame_scenario();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (dma_selected == 10);
+    test_dma_doorbell_wakes();
     test_done = 1;
   end

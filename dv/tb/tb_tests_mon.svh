@@ -67,7 +67,7 @@
   task automatic mon_setup(int unsigned settle = 80);
     env.model.monitors_built = 1;
     env.model.mon_settle_cycles = settle;
-    env.model.mon_wake_bound = 256;
+    env.model.mon_wake_bound = 128;
     env.spread_sources = 0;
     random_home(10, 100);
   endtask
@@ -926,7 +926,7 @@
       if (env.model.arms_outstanding() >= max_arms || env.beat_queue[DirectedPort].size() > 2) continue;
       if ($urandom_range(99) >= rate_pct || env.address_pool.size() == 0) continue;
       source = source_t'(NumCores + $urandom_range(NumSources - NumCores - 1));
-      if (mon_quiet_pool.size() > 0 && $urandom_range(99) < 30)
+      if (mon_quiet_pool.size() > 0 && $urandom_range(99) < 40)
         base = mon_quiet_pool[$urandom_range(mon_quiet_pool.size() - 1)];
       else base = env.address_pool[$urandom_range(env.address_pool.size() - 1)];
       size = $urandom_range(1) ? SIZE_64 : SIZE_32;
@@ -952,6 +952,7 @@
     mon_traffic_run = 1;
     fork
       mon_arm_traffic(max_arms, rate_pct);
+      quiet_notices(40);
       begin
         while (!done && env.cycle - start < 500_000) begin
           @(posedge clk);
@@ -967,8 +968,17 @@
     env.generate_requests = 0;
   endtask
 
+  // Notices without a change of value on the quiet lines, which the ASU never holds
+  task automatic quiet_notices(int unsigned period);
+    while (mon_traffic_run) begin
+      wait_cycles(1 + $urandom_range(2 * period));
+      if (mon_quiet_pool.size() > 0)
+        push_notice(addr_line(mon_quiet_pool[$urandom_range(mon_quiet_pool.size() - 1)]));
+    end
+  endtask
+
   task automatic test_mon_random();
-    mon_setup(400);
+    mon_setup(150);
     random_home(30, 70);
     csr_write(RegTickDiv, 16);
     env.model.mon_timeout_slack = 2000;

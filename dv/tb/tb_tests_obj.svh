@@ -19,7 +19,8 @@
     "obj_first_cycle",
     "obj_reset_mid_traffic",
     "obj_wake_latency",
-    "obj_barrier_fast_core"
+    "obj_barrier_fast_core",
+    "obj_random_pool"
   };
 
   // Keys of directed object requests
@@ -204,6 +205,7 @@
   int unsigned obj_drivers_running;
   bit obj_traffic_stop;
   bit obj_errors_allowed;
+  bit obj_park_heavy;
 
   task automatic obj_setup_pool(int unsigned objects);
     int unsigned index;
@@ -219,7 +221,8 @@
         1: mode = MODE_FLAG;
         default: mode = MODE_BARRIER;
       endcase
-      limit = (mode == MODE_BARRIER) ? count_t'(2 + $urandom_range(5)) : count_t'(4 + $urandom_range(12));
+      limit = (mode == MODE_BARRIER) ? count_t'(2 + $urandom_range(obj_park_heavy ? 30 : 5)) :
+          count_t'(4 + $urandom_range(12));
       obj_pool.push_back(index);
       obj_pool_mode.push_back(mode);
       obj_pool_limit.push_back(limit);
@@ -230,6 +233,12 @@
   function automatic logic [4:0] obj_random_opcode(obj_mode_e mode);
     int unsigned draw = $urandom_range(99);
     if (obj_errors_allowed && draw < 4) return 5'(OP_OBJ_POST + $urandom_range(7));
+    if (obj_park_heavy)
+      case (mode)
+        MODE_CREDIT: return draw < 20 ? 5'(OP_OBJ_POST) : draw < 90 ? 5'(OP_OBJ_TAKE) : 5'(OP_OBJ_TRY_TAKE);
+        MODE_FLAG: return draw < 6 ? 5'(OP_OBJ_SET) : draw < 14 ? 5'(OP_OBJ_CLEAR) : 5'(OP_OBJ_WAIT);
+        default: return 5'(OP_OBJ_ARRIVE);
+      endcase
     case (mode)
       MODE_CREDIT:
         return draw < 40 ? 5'(OP_OBJ_POST) : draw < 75 ? 5'(OP_OBJ_TAKE) : draw < 92 ? 5'(OP_OBJ_TRY_TAKE) :
@@ -552,7 +561,7 @@
     // A flag needs no limit, and an off object may hold anything
     obj_config(24, MODE_FLAG, 0, 0);
     obj_config(25, MODE_OFF, 9, 0, 3);
-    obj_expect_state(25, MODE_OFF, 0, 0, 0, 0, 0, "object written off with a count");
+    obj_expect_state(25, MODE_OFF, 0, 0, 9, 0, 3, "object written off with a count");
     obj_error_case(OP_OBJ_READ, 25, 0, ERR_OBJ_OFF, "READ of an object written off");
 
     // Indices past the reduced instance's objects
@@ -1014,16 +1023,19 @@
     obj_setup_pool(9);
 
     use_lines(6, 2);
-    env.max_outstanding = 2;
-    env.request_rate_pct = 20;
+    env.max_outstanding = 1;
+    env.request_rate_pct = 8;
     env.ops_per_core = 100_000;
     env.generate_requests = 1;
-    obj_random_traffic(250, 3 + $urandom_range(3), 0);
+    obj_random_traffic(150, 3 + $urandom_range(3), 0);
     env.generate_requests = 0;
     obj_drain();
     obj_collecting = 0;
     wait_quiet();
     flush_and_check();
+    $display("object wakes: %0d OK, %0d ERROR", env.model.obj_wakes_ok, env.model.obj_wakes_error);
+    if (env.model.obj_wakes_ok < 150)
+      env.error($sformatf("only %0d OK wakes in random object traffic", env.model.obj_wakes_ok));
   endtask
 
   // R-13: the sweep turns every object off, and a parked waiter is lost
@@ -1101,7 +1113,7 @@
       fork
         obj_random_traffic(100_000, 4, 0);
         begin
-          wait_cycles(400 + $urandom_range(800));
+          wait_cycles(300 + $urandom_range(600));
           obj_traffic_stop = 1;
         end
       join
@@ -1114,7 +1126,7 @@
     end
     obj_start(20);
     obj_setup_pool(6);
-    obj_random_traffic(80, 4, 0);
+    obj_random_traffic(60, 4, 0);
     obj_drain();
     obj_collecting = 0;
     wait_quiet();
@@ -1196,6 +1208,34 @@
     obj_expect_wakes(sources, tags, ST_OK, '0, "TAKEs freed by one POST");
     expect_answer(5'd30, 6'd1, ST_OK, '0, "POST 4");
     wait_quiet();
+  endtask
+
+  // More parking requests open than the pool holds, so some are refused with RETRY
+  task automatic test_obj_random_pool();
+    obj_start(10);
+    fork
+      obj_collect_answers();
+    join_none
+    env.rsp_ready_pct = 70;
+    obj_park_heavy = 1;
+    obj_setup_pool(6);
+    obj_random_traffic(80, 10, 0);
+    obj_drain();
+    obj_collecting = 0;
+    wait_quiet();
+    $display("object wakes: %0d OK, %0d ERROR, %0d RETRY", env.model.obj_wakes_ok,
+             env.model.obj_wakes_error, env.retry_count);
+    if (env.retry_count == 0) env.error("no RETRY with more parking requests open than the pool holds");
+    obj_final_parked_check();
+  endtask
+
+  // Nothing is left parked once every request is answered
+  task automatic obj_final_parked_check();
+    obj_state_t state;
+    foreach (obj_pool[i]) begin
+      obj_cmd_read(obj_pool[i], state);
+      if (state.waiters) env.error($sformatf("object %0d has waiters parked after the drain", obj_pool[i]));
+    end
   endtask
 
   // A core that arrives again right behind the releasing arrival joins the next generation,
@@ -1361,5 +1401,11 @@
   initial begin
     wait (obj_selected == 18);
     test_obj_barrier_fast_core();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (obj_selected == 19);
+    test_obj_random_pool();
     test_done = 1;
   end

@@ -737,8 +737,9 @@ module tb_alu;
     if (count_cas_hit == 0 || count_cas_miss == 0) begin
       fail("CAS outcome not exercised both ways");
     end
-    if (test_name != "alu_corners" && (count_arm_src[0] == 0 || count_arm_src[1] == 0 ||
-        count_arm_src[2] == 0 || count_armed == 0 || count_arm_hit == 0 || count_arm_differ == 0)) begin
+    if (test_name != "alu_corners" &&
+        (count_arm_src[0] == 0 || count_arm_src[1] == 0 || count_arm_src[2] == 0 ||
+         count_armed == 0 || count_arm_hit == 0 || count_arm_differ == 0)) begin
       fail("an arm case was not exercised");
     end
     for (int unsigned op = 0; op < NumOps; op++) begin

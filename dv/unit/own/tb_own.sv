@@ -725,7 +725,9 @@ module tb_own;
     words[0]     = 3'd5;
     push_job(line_of(2), words, 1);
     wait_release(1'b1, 1000, released);
-    if (released != line_of(2)) note_error($sformatf("released line %h, not the armed line", released));
+    if (released != line_of(2)) begin
+      note_error($sformatf("released line %h, not the armed line", released));
+    end
     wait_until_done(2000);
     arm_percent = 0;
     if (read_count != reads_before + 1) note_error("the arm did not read its word once");
@@ -794,8 +796,8 @@ module tb_own;
     $display("tb_own: %0d grants recalled before their operation, %0d core stores",
              blocked_first_count, core_count);
     $display("tb_own: %0d refused lookups, %0d slot clears", nack_count, clear_count);
-    $display("tb_own: arms %0d on a held word, %0d read (%0d READs)", arm_slot_count, arm_read_count,
-             read_count);
+    $display("tb_own: arms %0d on a held word, %0d read (%0d READs)", arm_slot_count,
+             arm_read_count, read_count);
     if (op_count == 0) note_error("no operation ran");
     if (bench_errors + driver_errors + home_errors == 0) begin
       $display("TEST PASSED");

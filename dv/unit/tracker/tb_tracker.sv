@@ -719,9 +719,9 @@ module tb_tracker;
              sb_peak);
     $display("INFO own: %0d clears (%0d held), %0d nacks, %0d switches, %0d evictions", own_clears,
              own_held_clears, own_nacks, own_switches, own_evicts);
-    $display("INFO arms: %0d refused, %0d on a slot (%0d taken over), %0d read (%0d READs), %0d armed, %0d drops",
-             sb_refused, sb_slot_arms, sb_inherited_arms, sb_read_issues, own_reads, alu_armed,
-             own_drops);
+    $display("INFO arms: %0d refused, %0d on a slot (%0d taken over), %0d read, %0d armed",
+             sb_refused, sb_slot_arms, sb_inherited_arms, sb_read_issues, alu_armed);
+    $display("INFO own: %0d READs, %0d slots given up for an arm", own_reads, own_drops);
     if (tb_errors + sb_errors + own_errors + alu_errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -453,7 +453,8 @@ module tb_tracker_own
         read_t read;
         read = read_queue.pop_front();
         rsp_valid_q <= 1'b1;
-        rsp_q       <= '{kind: HRSP_READ_DATA, id: home_id_t'(read.entry), line: '0, data: read.data};
+        rsp_q       <= '{kind: HRSP_READ_DATA, id: home_id_t'(read.entry), line: '0,
+                         data: read.data};
       end
     end
   end

@@ -363,13 +363,19 @@ module tb_tracker_scoreboard
       end
     end else begin
       // An arm compares against its expected value with the value of its slot or READ
-      if (op.compare != req.data) fail($sformatf("arm %0d issued with another expected value", seq));
+      if (op.compare != req.data) begin
+        fail($sformatf("arm %0d issued with another expected value", seq));
+      end
       case (mon_state[seq])
         MON_REFUSED: begin
-          if (op.src != SRC_RETRY) fail($sformatf("refused arm %0d issued as %s", seq, op.src.name()));
+          if (op.src != SRC_RETRY) begin
+            fail($sformatf("refused arm %0d issued as %s", seq, op.src.name()));
+          end
         end
         MON_ALLOCATED: begin
-          if (op.handle != mon_handle[seq]) fail($sformatf("arm %0d issued with another handle", seq));
+          if (op.handle != mon_handle[seq]) begin
+            fail($sformatf("arm %0d issued with another handle", seq));
+          end
           if (reading[seq]) fail($sformatf("arm %0d issued before its READ_DATA", seq));
           if (read_value.exists(seq)) begin
             if (op.src != SRC_READ || op.data != read_value[seq]) begin

@@ -1,0 +1,10 @@
++incdir+dv/unit/sobj
+rtl/asu_pkg.sv
+rtl/asu_fifo.sv
+rtl/asu_ram_sp.sv
+dv/models/fakeram_256x128.sv
+rtl/asu_wait.sv
+rtl/asu_sobj_arb.sv
+rtl/asu_sobj_exec.sv
+rtl/asu_sobj.sv
+dv/unit/sobj/tb_sobj.sv

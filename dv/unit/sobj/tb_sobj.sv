@@ -1,0 +1,1319 @@
+// Unit testbench of asu_sobj
+
+module tb_sobj;
+  import asu_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned MaxReportedErrors = 20;
+  localparam int unsigned PoolSize = 64;
+  localparam int unsigned ParkerLimit = 56;
+  localparam int unsigned OutputTimeout = 4000;
+  localparam addr_t ObjBase = 40'h5a_1234_5800;
+
+`ifdef ASU_REDUCED
+  localparam int unsigned BuiltObjects = 64;
+`else
+  localparam int unsigned BuiltObjects = 256;
+`endif
+
+  typedef enum int {
+    PORT_CORE,
+    PORT_DBL,
+    PORT_CMD
+  } port_e;
+
+  // One operation as a test asks for it
+  typedef struct {
+    port_e          port;
+    sobj_core_req_t core;
+    sobj_dbl_req_t  dbl;
+    obj_cmd_t       cmd;
+  } op_t;
+
+  // Reference model of one object and one parked waiter
+  typedef struct {
+    obj_mode_e mode;
+    bit        generation;
+    count_t    count;
+    count_t    limit;
+    count_t    threshold;
+    bit        bad_parity;
+  } model_obj_t;
+
+  typedef struct {
+    source_t source;
+    tag_t    tag;
+    opcode_e op;
+    count_t  amount;
+    bit      generation;
+  } waiter_t;
+
+  typedef struct {
+    status_e status;
+    data_t   data;
+    int      obj;
+    longint  since;
+  } expect_rsp_t;
+
+  typedef struct {
+    source_t source;
+    tag_t    tag;
+    status_e status;
+    data_t   data;
+    longint  since;
+  } expect_wake_t;
+
+  typedef struct {
+    bit     fail;
+    data_t  data;
+    int     obj;
+    longint since;
+  } expect_dbl_t;
+
+  typedef struct {
+    obj_state_t state;
+    int         obj;
+    longint     since;
+  } expect_cmd_t;
+
+  // An expected log entry may accept a second code, and may be optional
+  typedef struct {
+    err_code_e code;
+    err_code_e alt_code;
+    source_t   source;
+    tag_t      tag;
+    addr_t     addr;
+    bit        optional;
+    longint    since;
+  } expect_err_t;
+
+  // DUT ports
+  logic           clk;
+  logic           rst_n;
+  csr_cfg_t       cfg;
+  logic           core_valid;
+  logic           core_ready;
+  sobj_core_req_t core_req;
+  logic           dbl_valid;
+  logic           dbl_ready;
+  sobj_dbl_req_t  dbl_req;
+  logic           dbl_rsp_valid;
+  sobj_dbl_rsp_t  dbl_rsp;
+  logic           cmd_valid;
+  logic           cmd_ready;
+  obj_cmd_t       cmd;
+  logic           cmd_done;
+  obj_state_t     cmd_state;
+  logic           rsp_valid;
+  logic           rsp_ready;
+  core_rsp_t      rsp;
+  logic           wake_valid;
+  logic           wake_ready;
+  core_rsp_t      wake;
+  logic           parity_inject;
+  logic           parity_inject_done;
+  logic           thresh_valid;
+  obj_idx_t       thresh_obj;
+  logic           init_busy;
+  logic           err_valid;
+  err_event_t     err;
+  logic           idle;
+
+  asu_sobj dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .core_valid_i        (core_valid),
+      .core_ready_o        (core_ready),
+      .core_req_i          (core_req),
+      .dbl_valid_i         (dbl_valid),
+      .dbl_ready_o         (dbl_ready),
+      .dbl_req_i           (dbl_req),
+      .dbl_rsp_valid_o     (dbl_rsp_valid),
+      .dbl_rsp_o           (dbl_rsp),
+      .cmd_valid_i         (cmd_valid),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd),
+      .cmd_done_o          (cmd_done),
+      .cmd_state_o         (cmd_state),
+      .rsp_valid_o         (rsp_valid),
+      .rsp_ready_i         (rsp_ready),
+      .rsp_o               (rsp),
+      .wake_valid_o        (wake_valid),
+      .wake_ready_i        (wake_ready),
+      .wake_o              (wake),
+      .parity_inject_i     (parity_inject),
+      .parity_inject_done_o(parity_inject_done),
+      .thresh_valid_o      (thresh_valid),
+      .thresh_obj_o        (thresh_obj),
+      .init_busy_o         (init_busy),
+      .err_valid_o         (err_valid),
+      .err_o               (err),
+      .idle_o              (idle)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  string        test_name;
+  int unsigned  seed;
+  int           error_count;
+  longint       cycle;
+
+  // Stimulus knobs
+  int unsigned  rsp_ready_pct;
+  int unsigned  wake_ready_pct;
+  int unsigned  core_gap_pct;
+  int unsigned  dbl_gap_pct;
+  int unsigned  cmd_gap_pct;
+  bit           random_core;
+  bit           random_dbl;
+  bit           random_cmd;
+  int unsigned  random_objects;
+  int unsigned  cmd_pct;
+
+  // Directed stimulus
+  op_t          core_q            [           $];
+  op_t          dbl_q             [           $];
+  op_t          cmd_q             [           $];
+
+  // Reference model
+  model_obj_t   m_obj             [BuiltObjects];
+  waiter_t      m_list            [BuiltObjects] [$];
+  logic         parity_arm;
+  bit           parity_due;
+
+  // Expected outputs
+  expect_rsp_t  exp_rsp           [int];
+  expect_wake_t exp_wake          [BuiltObjects] [$];
+  expect_wake_t exp_flush         [BuiltObjects] [$];
+  int           wake_owner        [int];
+  expect_dbl_t  exp_dbl           [           $];
+  expect_cmd_t  exp_cmd           [           $];
+  int           exp_thresh        [BuiltObjects];
+  expect_err_t  exp_err           [           $];
+  int           exp_parity_done;
+
+  // Claims. An object takes operations from one port at a time until the
+  // engine has surely done them, because the order between ports is free.
+  int           claim_port        [BuiltObjects];
+  int           claim_count       [BuiltObjects];
+  int           core_open         [BuiltObjects] [$];
+  int           dbl_open          [           $];
+  int           cmd_open          [           $];
+  int           parkers;
+  bit           parker_key        [int];
+  bit           key_used          [int];
+
+  // Results
+  int           tally_rsp;
+  int           tally_wake;
+  int           tally_dbl;
+  int           tally_cmd;
+  int           tally_thresh;
+  int           tally_err;
+  int           tally_status      [           8];
+  longint       present_cycle     [int];
+  int           worst_rsp_latency;
+
+  // Reports
+
+  function automatic void fail(string msg);
+    error_count++;
+    if (error_count <= MaxReportedErrors) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WatchdogCycles)) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Encodings
+
+  function automatic int key_of(source_t source, tag_t tag);
+    return (int'(source) << TagWidth) | int'(tag);
+  endfunction
+
+  function automatic addr_t obj_addr(int obj);
+    return {ObjBase[AddrWidth-1:ObjWindowOffsetWidth], obj_window_idx_t'(obj), 3'b000};
+  endfunction
+
+  function automatic data_t read_data(int obj);
+    data_t d;
+    d        = '0;
+    d[31:0]  = m_obj[obj].count;
+    d[32]    = m_obj[obj].generation;
+    d[34:33] = m_obj[obj].mode;
+    d[35]    = m_list[obj].size() != 0;
+    return d;
+  endfunction
+
+  function automatic obj_state_t state_of(int obj);
+    obj_state_t s;
+    s.mode       = m_obj[obj].mode;
+    s.generation = m_obj[obj].generation;
+    s.waiters    = m_list[obj].size() != 0;
+    s.count      = m_obj[obj].count;
+    s.limit      = m_obj[obj].limit;
+    s.threshold  = m_obj[obj].threshold;
+    return s;
+  endfunction
+
+  function automatic int pool_used();
+    int used;
+    used = 0;
+    for (int i = 0; i < BuiltObjects; i++) begin
+      used += m_list[i].size() + exp_wake[i].size() + exp_flush[i].size();
+    end
+    return used;
+  endfunction
+
+  // Model outputs
+
+  function automatic void expect_rsp(source_t source, tag_t tag, status_e status, data_t data,
+                                     int obj);
+    int key;
+    key = key_of(source, tag);
+    if (exp_rsp.exists(key))
+      fail($sformatf("two open responses for source %0d tag %0d", source, tag));
+    exp_rsp[key] = '{status, data, obj, cycle};
+  endfunction
+
+  // OK wakes of one object leave in list order, the ERROR wakes of a flush
+  // in any order
+  function automatic void expect_wake(int obj, waiter_t w, status_e status, data_t data);
+    if (status == ST_ERROR) exp_flush[obj].push_back('{w.source, w.tag, status, data, cycle});
+    else exp_wake[obj].push_back('{w.source, w.tag, status, data, cycle});
+    wake_owner[key_of(w.source, w.tag)] = obj;
+  endfunction
+
+  function automatic void expect_error(err_code_e code, source_t source, tag_t tag, int obj,
+                                       err_code_e alt_code = ERR_NONE, bit optional = 1'b0);
+    exp_err.push_back('{code, (alt_code == ERR_NONE) ? code : alt_code, source, tag, obj_addr(obj),
+                      optional, cycle});
+  endfunction
+
+  // A count that crosses the threshold upward sets the object's pending bit
+  function automatic void count_up(int obj, count_t old_count, logic [32:0] new_count);
+    count_t threshold;
+    threshold = m_obj[obj].threshold;
+    if (threshold != 0 && old_count < threshold && new_count >= 33'(threshold)) begin
+      exp_thresh[obj]++;
+    end
+  endfunction
+
+  function automatic void wake_all(int obj, status_e status);
+    while (m_list[obj].size() != 0) begin
+      waiter_t w;
+      data_t   data;
+      w    = m_list[obj].pop_front();
+      data = (status == ST_OK && w.op == OP_OBJ_ARRIVE) ? data_t'(w.generation) : '0;
+      expect_wake(obj, w, status, data);
+    end
+  endfunction
+
+  // Takes at the head of the list go while the count covers them
+  function automatic void pop_takes(int obj);
+    while (m_list[obj].size() != 0 && m_list[obj][0].amount <= m_obj[obj].count) begin
+      waiter_t w;
+      w = m_list[obj].pop_front();
+      m_obj[obj].count -= w.amount;
+      expect_wake(obj, w, ST_OK, '0);
+    end
+  endfunction
+
+  function automatic void turn_off(int obj);
+    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0};
+    wake_all(obj, ST_ERROR);
+  endfunction
+
+  function automatic void park(int obj, sobj_core_req_t req);
+    m_list[obj].push_back('{req.source, req.tag, req.op, req.amount, m_obj[obj].generation});
+  endfunction
+
+  // Core operation, applied when the engine accepts it
+  function automatic void model_core(sobj_core_req_t req);
+    int                obj;
+    model_obj_t        o;
+    logic       [32:0] sum;
+    bit                queued;
+    bit                pool_full;
+    obj       = int'(req.obj);
+    o         = m_obj[obj];
+    queued    = m_list[obj].size() != 0;
+    pool_full = pool_used() >= PoolSize;
+
+    if (o.bad_parity) begin
+      expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+      expect_error(ERR_PARITY, req.source, req.tag, obj);
+      turn_off(obj);
+      return;
+    end
+    if (o.mode == MODE_OFF) begin
+      expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+      expect_error(ERR_OBJ_OFF, req.source, req.tag, obj);
+      return;
+    end
+    if (req.op == OP_OBJ_READ) begin
+      expect_rsp(req.source, req.tag, ST_OK, read_data(obj), obj);
+      return;
+    end
+
+    case (o.mode)
+      MODE_CREDIT: begin
+        case (req.op)
+          OP_OBJ_POST: begin
+            sum = 33'(o.count) + 33'(req.amount);
+            if (sum > 33'(o.limit)) begin
+              expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+              expect_error(ERR_OBJ_LIMIT, req.source, req.tag, obj);
+            end else begin
+              expect_rsp(req.source, req.tag, ST_OK, data_t'(o.count), obj);
+              count_up(obj, o.count, sum);
+              m_obj[obj].count = sum[31:0];
+              pop_takes(obj);
+              land_parity(obj);
+            end
+          end
+          OP_OBJ_TRY_TAKE: begin
+            if (queued || o.count < req.amount) begin
+              expect_rsp(req.source, req.tag, ST_FAIL, data_t'(o.count), obj);
+            end else begin
+              expect_rsp(req.source, req.tag, ST_OK, data_t'(o.count), obj);
+              m_obj[obj].count = o.count - req.amount;
+            end
+          end
+          OP_OBJ_TAKE: begin
+            if (req.amount == 0 || req.amount > o.limit) begin
+              expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+              expect_error(ERR_OBJ_AMOUNT, req.source, req.tag, obj);
+            end else if (!queued && o.count >= req.amount) begin
+              expect_rsp(req.source, req.tag, ST_OK, data_t'(o.count), obj);
+              m_obj[obj].count = o.count - req.amount;
+            end else if (pool_full) begin
+              expect_rsp(req.source, req.tag, ST_RETRY, '0, obj);
+            end else begin
+              park(obj, req);
+            end
+          end
+          default: begin
+            expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+            expect_error(ERR_OBJ_MODE, req.source, req.tag, obj);
+          end
+        endcase
+      end
+      MODE_FLAG: begin
+        case (req.op)
+          OP_OBJ_SET: begin
+            expect_rsp(req.source, req.tag, ST_OK, data_t'(o.count), obj);
+            count_up(obj, o.count, 33'd1);
+            m_obj[obj].count = 1;
+            wake_all(obj, ST_OK);
+          end
+          OP_OBJ_CLEAR: begin
+            expect_rsp(req.source, req.tag, ST_OK, data_t'(o.count), obj);
+            m_obj[obj].count = 0;
+          end
+          OP_OBJ_WAIT: begin
+            if (o.count != 0) expect_rsp(req.source, req.tag, ST_OK, 64'd1, obj);
+            else if (pool_full) expect_rsp(req.source, req.tag, ST_RETRY, '0, obj);
+            else park(obj, req);
+          end
+          default: begin
+            expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+            expect_error(ERR_OBJ_MODE, req.source, req.tag, obj);
+          end
+        endcase
+      end
+      default: begin
+        if (req.op == OP_OBJ_ARRIVE) begin
+          sum = 33'(o.count) + 33'd1;
+          if (sum >= 33'(o.limit)) begin
+            expect_rsp(req.source, req.tag, ST_OK, data_t'(o.generation), obj);
+            count_up(obj, o.count, sum);
+            wake_all(obj, ST_OK);
+            m_obj[obj].count      = 0;
+            m_obj[obj].generation = !o.generation;
+          end else if (pool_full) begin
+            expect_rsp(req.source, req.tag, ST_RETRY, '0, obj);
+          end else begin
+            count_up(obj, o.count, sum);
+            m_obj[obj].count = sum[31:0];
+            park(obj, req);
+          end
+        end else begin
+          expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+          expect_error(ERR_OBJ_MODE, req.source, req.tag, obj);
+        end
+      end
+    endcase
+  endfunction
+
+  // Doorbell beat, applied when the engine accepts it
+  function automatic void model_dbl(sobj_dbl_req_t req);
+    int                obj;
+    model_obj_t        o;
+    logic       [32:0] sum;
+    bit                failed;
+    obj = int'(req.obj);
+    o   = m_obj[obj];
+
+    // A beat that meets a parity error fails, and we accept it logged as a
+    // parity error, a doorbell failure or both
+    if (o.bad_parity) begin
+      exp_dbl.push_back('{1'b1, '0, obj, cycle});
+      expect_error(ERR_PARITY, '0, '0, obj, ERR_DOORBELL);
+      expect_error(ERR_PARITY, '0, '0, obj, ERR_DOORBELL, 1'b1);
+      turn_off(obj);
+      return;
+    end
+
+    failed = 1'b0;
+    if (o.mode == MODE_OFF) begin
+      failed = 1'b1;
+    end else if (req.read) begin
+      exp_dbl.push_back('{1'b0, read_data(obj), obj, cycle});
+      return;
+    end else begin
+      case (o.mode)
+        MODE_CREDIT: begin
+          sum = 33'(o.count) + 33'(req.data);
+          if (sum > 33'(o.limit)) begin
+            failed = 1'b1;
+          end else begin
+            count_up(obj, o.count, sum);
+            m_obj[obj].count = sum[31:0];
+            pop_takes(obj);
+          end
+        end
+        MODE_FLAG: begin
+          if (req.data[0]) begin
+            count_up(obj, o.count, 33'd1);
+            m_obj[obj].count = 1;
+            wake_all(obj, ST_OK);
+          end else begin
+            m_obj[obj].count = 0;
+          end
+        end
+        default: begin
+          sum = 33'(o.count) + 33'd1;
+          count_up(obj, o.count, sum);
+          if (sum >= 33'(o.limit)) begin
+            wake_all(obj, ST_OK);
+            m_obj[obj].count      = 0;
+            m_obj[obj].generation = !o.generation;
+          end else begin
+            m_obj[obj].count = sum[31:0];
+          end
+        end
+      endcase
+    end
+    exp_dbl.push_back('{failed, '0, obj, cycle});
+    if (failed) expect_error(ERR_DOORBELL, '0, '0, obj);
+  endfunction
+
+  // OBJ_CMD, applied when the engine accepts it
+  function automatic void model_cmd(obj_cmd_t c);
+    int obj;
+    obj = int'(c.obj);
+    if (c.write) begin
+      if (m_list[obj].size() != 0) expect_error(ERR_RECONFIG, '0, '0, obj);
+      wake_all(obj, ST_ERROR);
+      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0};
+      land_parity(obj);
+      exp_cmd.push_back('{state_of(obj), obj, cycle});
+    end else if (m_obj[obj].bad_parity) begin
+      expect_error(ERR_PARITY, '0, '0, obj);
+      turn_off(obj);
+      exp_cmd.push_back('{'0, obj, cycle});
+    end else begin
+      exp_cmd.push_back('{state_of(obj), obj, cycle});
+    end
+  endfunction
+
+  function automatic void model_reset();
+    foreach (m_obj[i]) begin
+      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0};
+      m_list[i].delete();
+      exp_wake[i].delete();
+      exp_flush[i].delete();
+      exp_thresh[i]  = 0;
+      claim_port[i]  = -1;
+      claim_count[i] = 0;
+      core_open[i].delete();
+    end
+    exp_rsp.delete();
+    wake_owner.delete();
+    exp_dbl.delete();
+    exp_cmd.delete();
+    exp_err.delete();
+    dbl_open.delete();
+    cmd_open.delete();
+    parker_key.delete();
+    key_used.delete();
+    present_cycle.delete();
+    parkers         = 0;
+    parity_arm      = 1'b0;
+    parity_due      = 1'b0;
+    exp_parity_done = 0;
+  endfunction
+
+  // Claims
+
+  function automatic bit can_present(port_e port, int obj);
+    return claim_count[obj] == 0 || claim_port[obj] == int'(port);
+  endfunction
+
+  function automatic void claim(port_e port, int obj);
+    claim_port[obj] = int'(port);
+    claim_count[obj]++;
+  endfunction
+
+  function automatic void release_claims(int obj, int count);
+    claim_count[obj] -= count;
+    if (claim_count[obj] < 0) fail($sformatf("claim count of object %0d below zero", obj));
+  endfunction
+
+  function automatic bit may_park(opcode_e op);
+    return op inside {OP_OBJ_TAKE, OP_OBJ_WAIT, OP_OBJ_ARRIVE};
+  endfunction
+
+  // Output checks, on the values of the ending cycle
+
+  function automatic void check_core_rsp(core_rsp_t r);
+    int          key;
+    expect_rsp_t e;
+    key = key_of(r.source, r.tag);
+    if (!exp_rsp.exists(key)) begin
+      fail($sformatf("unexpected response %p", r));
+      return;
+    end
+    e = exp_rsp[key];
+    exp_rsp.delete(key);
+    tally_rsp++;
+    tally_status[r.status]++;
+    if (present_cycle.exists(key)) begin
+      if (int'(cycle - present_cycle[key]) > worst_rsp_latency) begin
+        worst_rsp_latency = int'(cycle - present_cycle[key]);
+      end
+      present_cycle.delete(key);
+    end
+    if (r.status != e.status || r.data != e.data) begin
+      fail($sformatf(
+           "object %0d source %0d tag %0d: response %s data 0x%0h, expected %s data 0x%0h",
+           e.obj,
+           r.source,
+           r.tag,
+           r.status.name(),
+           r.data,
+           e.status.name(),
+           e.data
+           ));
+    end
+
+    // Every earlier core operation on the object is done, parked or not
+    while (core_open[e.obj].size() != 0) begin
+      int open_key;
+      open_key = core_open[e.obj].pop_front();
+      release_claims(e.obj, 1);
+      if (open_key == key) break;
+    end
+    if (parker_key.exists(key)) begin
+      parker_key.delete(key);
+      parkers--;
+    end
+    key_used.delete(key);
+  endfunction
+
+  function automatic void check_wake(core_rsp_t w);
+    int           key;
+    int           obj;
+    expect_wake_t e;
+    key = key_of(w.source, w.tag);
+    if (!wake_owner.exists(key)) begin
+      fail($sformatf("unexpected wake %p", w));
+      return;
+    end
+    obj = wake_owner[key];
+    foreach (exp_flush[obj][i]) begin
+      if (exp_flush[obj][i].source == w.source && exp_flush[obj][i].tag == w.tag) begin
+        e = exp_flush[obj][i];
+        exp_flush[obj].delete(i);
+        wake_owner.delete(key);
+        check_wake_data(obj, w, e);
+        return;
+      end
+    end
+    if (exp_wake[obj].size() == 0 || exp_wake[obj][0].source != w.source ||
+        exp_wake[obj][0].tag != w.tag) begin
+      if (exp_wake[obj].size() == 0) begin
+        fail($sformatf(
+             "wake %s of source %0d tag %0d on object %0d, none due",
+             w.status.name(),
+             w.source,
+             w.tag,
+             obj
+             ));
+      end else begin
+        fail($sformatf(
+             "wake %s of source %0d tag %0d on object %0d out of list order, head is source %0d tag %0d %s, %0d due",
+             w.status.name(),
+             w.source,
+             w.tag,
+             obj,
+             exp_wake[obj][0].source,
+             exp_wake[obj][0].tag,
+             exp_wake[obj][0].status.name(),
+             exp_wake[obj].size()
+             ));
+      end
+      foreach (exp_wake[obj][i]) begin
+        if (exp_wake[obj][i].source == w.source && exp_wake[obj][i].tag == w.tag) begin
+          exp_wake[obj].delete(i);
+          break;
+        end
+      end
+      wake_owner.delete(key);
+      return;
+    end
+    e = exp_wake[obj].pop_front();
+    wake_owner.delete(key);
+    check_wake_data(obj, w, e);
+  endfunction
+
+  function automatic void check_wake_data(int obj, core_rsp_t w, expect_wake_t e);
+    int key;
+    key = key_of(w.source, w.tag);
+    tally_wake++;
+    tally_status[w.status]++;
+    if (w.status != e.status || w.data != e.data) begin
+      fail($sformatf(
+           "object %0d wake of source %0d tag %0d: %s data 0x%0h, expected %s data 0x%0h",
+           obj,
+           w.source,
+           w.tag,
+           w.status.name(),
+           w.data,
+           e.status.name(),
+           e.data
+           ));
+    end
+    if (parker_key.exists(key)) begin
+      parker_key.delete(key);
+      parkers--;
+    end
+    key_used.delete(key);
+  endfunction
+
+  function automatic void check_dbl_rsp(sobj_dbl_rsp_t r);
+    expect_dbl_t e;
+    if (exp_dbl.size() == 0) begin
+      fail("doorbell response without a beat");
+      return;
+    end
+    e = exp_dbl.pop_front();
+    tally_dbl++;
+    if (r.fail != e.fail || (!e.fail && r.data != e.data)) begin
+      fail($sformatf(
+           "object %0d doorbell response fail %0d data 0x%0h, expected fail %0d data 0x%0h",
+           e.obj,
+           r.fail,
+           r.data,
+           e.fail,
+           e.data
+           ));
+    end
+    if (dbl_open.size() == 0) fail("doorbell response without an open beat");
+    else release_claims(dbl_open.pop_front(), 1);
+  endfunction
+
+  function automatic void check_cmd_done(obj_state_t s);
+    expect_cmd_t e;
+    if (exp_cmd.size() == 0) begin
+      fail("command done without a command");
+      return;
+    end
+    e = exp_cmd.pop_front();
+    tally_cmd++;
+    if (s != e.state) begin
+      fail($sformatf("object %0d command state %p, expected %p", e.obj, s, e.state));
+    end
+    if (cmd_open.size() == 0) fail("command done without an open command");
+    else release_claims(cmd_open.pop_front(), 1);
+  endfunction
+
+  function automatic void check_error(err_event_t ev);
+    foreach (exp_err[i]) begin
+      if ((ev.code == exp_err[i].code || ev.code == exp_err[i].alt_code) &&
+          ev.source == exp_err[i].source && ev.tag == exp_err[i].tag &&
+          ev.addr == exp_err[i].addr) begin
+        exp_err.delete(i);
+        tally_err++;
+        return;
+      end
+    end
+    fail($sformatf(
+         "unexpected error event %s source %0d tag %0d addr 0x%0h",
+         ev.code.name(),
+         ev.source,
+         ev.tag,
+         ev.addr
+         ));
+  endfunction
+
+  function automatic void check_thresh(obj_idx_t obj);
+    tally_thresh++;
+    if (exp_thresh[obj] == 0) fail($sformatf("threshold pulse for object %0d", obj));
+    else exp_thresh[obj]--;
+  endfunction
+
+  // Sinks
+  always @(posedge clk) begin
+    rsp_ready  <= $urandom_range(99) < rsp_ready_pct;
+    wake_ready <= $urandom_range(99) < wake_ready_pct;
+  end
+
+  // Random operations. Objects 0 to random_objects - 1 take part.
+
+  function automatic int free_key(output source_t source, output tag_t tag);
+    repeat (64) begin
+      source = source_t'($urandom);
+      tag    = tag_t'($urandom);
+      if (!key_used.exists(key_of(source, tag))) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic count_t small_amount(int obj);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 70) return count_t'($urandom_range(3, 1));
+    if (pick < 80) return 0;
+    if (pick < 90) return m_obj[obj].limit + count_t'($urandom_range(1));
+    return count_t'($urandom);
+  endfunction
+
+  function automatic opcode_e random_core_op(int obj);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 8) return opcode_e'($urandom_range(32'(OP_OBJ_READ), 32'(OP_OBJ_POST)));
+    if (pick < 16) return OP_OBJ_READ;
+    case (m_obj[obj].mode)
+      MODE_CREDIT: begin
+        if (pick < 55) return OP_OBJ_POST;
+        if (pick < 85) return OP_OBJ_TAKE;
+        return OP_OBJ_TRY_TAKE;
+      end
+      MODE_FLAG: begin
+        if (pick < 40) return OP_OBJ_WAIT;
+        if (pick < 75) return OP_OBJ_SET;
+        return OP_OBJ_CLEAR;
+      end
+      MODE_BARRIER: return OP_OBJ_ARRIVE;
+      default: return opcode_e'($urandom_range(32'(OP_OBJ_READ), 32'(OP_OBJ_POST)));
+    endcase
+  endfunction
+
+  function automatic bit random_core_request(output sobj_core_req_t req);
+    int obj;
+    source_t source;
+    tag_t tag;
+    if (free_key(source, tag) == 0) return 0;
+
+    // A read fences an object whose parked operations another port waits on
+    obj = -1;
+    if ($urandom_range(9) == 0) begin
+      for (int i = 0; i < int'(random_objects); i++) begin
+        if (claim_port[i] == int'(PORT_CORE) && claim_count[i] != 0) obj = i;
+      end
+    end
+    if (obj >= 0) begin
+      req = '{OP_OBJ_READ, obj_idx_t'(obj), '0, source, tag};
+      return 1;
+    end
+
+    repeat (8) begin
+      obj = $urandom_range(random_objects - 1);
+      if (!can_present(PORT_CORE, obj)) continue;
+      req.op = random_core_op(obj);
+      if (may_park(req.op) && parkers >= int'(ParkerLimit)) continue;
+      req.obj    = obj_idx_t'(obj);
+      req.amount = small_amount(obj);
+      req.source = source;
+      req.tag    = tag;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit random_dbl_request(output sobj_dbl_req_t req);
+    int obj;
+    repeat (8) begin
+      obj = $urandom_range(random_objects - 1);
+      if (!can_present(PORT_DBL, obj)) continue;
+      req.read = $urandom_range(9) == 0;
+      req.obj  = obj_idx_t'(obj);
+      req.data = small_amount(obj);
+      if (m_obj[obj].mode == MODE_FLAG && $urandom_range(1) == 0) req.data[0] = 1'b0;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // A configuration the register block would let through
+  function automatic obj_cmd_t random_config(int obj, int mode = -1);
+    obj_cmd_t c;
+    c.write     = 1'b1;
+    c.obj       = obj_idx_t'(obj);
+    c.mode      = (mode < 0) ? obj_mode_e'($urandom_range(3)) : obj_mode_e'(mode);
+    c.threshold = ($urandom_range(2) == 0) ? '0 : count_t'($urandom_range(6, 1));
+    case (c.mode)
+      MODE_CREDIT: begin
+        c.limit = count_t'($urandom_range(12, 1));
+        c.count = count_t'($urandom_range(c.limit));
+      end
+      MODE_FLAG: begin
+        c.limit = count_t'($urandom);
+        c.count = count_t'($urandom_range(1));
+      end
+      MODE_BARRIER: begin
+        c.limit = count_t'($urandom_range(6, 1));
+        c.count = count_t'($urandom_range(c.limit - 1));
+      end
+      default: begin
+        c.limit = count_t'($urandom);
+        c.count = count_t'($urandom);
+      end
+    endcase
+    return c;
+  endfunction
+
+  function automatic bit random_cmd_request(output obj_cmd_t c);
+    int obj;
+    repeat (8) begin
+      obj = $urandom_range(random_objects - 1);
+      if (!can_present(PORT_CMD, obj)) continue;
+      if ($urandom_range(1) == 0) begin
+        c     = '0;
+        c.obj = obj_idx_t'(obj);
+      end else begin
+        if ($urandom_range(3) != 0 && m_obj[obj].mode != MODE_OFF) begin
+          c = random_config(obj, int'(m_obj[obj].mode));
+        end else begin
+          c = random_config(obj);
+        end
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // One block takes the handshakes into the model, checks the outputs and
+  // drives the next requests, in that order, so a response in the cycle of
+  // its request still finds its expectation.
+  core_rsp_t rsp_last;
+  core_rsp_t wake_last;
+  bit        rsp_stalled;
+  bit        wake_stalled;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_stalled  = 1'b0;
+      wake_stalled = 1'b0;
+      core_valid <= 1'b0;
+      dbl_valid  <= 1'b0;
+      cmd_valid  <= 1'b0;
+      if (cycle > 2 && (core_ready || dbl_ready || cmd_ready || rsp_valid || wake_valid ||
+                        dbl_rsp_valid || cmd_done || thresh_valid || err_valid ||
+                        parity_inject_done)) begin
+        fail("ready or valid output high in reset");
+      end
+    end else begin
+      bit             core_next_valid;
+      bit             dbl_next_valid;
+      bit             cmd_next_valid;
+      sobj_core_req_t core_next;
+      sobj_dbl_req_t  dbl_next;
+      obj_cmd_t       cmd_next;
+
+      // Handshakes
+      if (core_valid && core_ready) model_core(core_req);
+      if (dbl_valid && dbl_ready) model_dbl(dbl_req);
+      if (cmd_valid && cmd_ready) model_cmd(cmd);
+
+      // Outputs
+      if (init_busy && (core_ready || dbl_ready || cmd_ready)) fail("ready high during the sweep");
+      if (rsp_stalled && (!rsp_valid || rsp != rsp_last)) fail("response dropped or changed");
+      if (wake_stalled && (!wake_valid || wake != wake_last)) fail("wake dropped or changed");
+      if (idle && (rsp_valid || wake_valid)) fail("idle with a response or wake queued");
+      if (rsp_valid && $isunknown(rsp)) fail("unknown response");
+      if (wake_valid && $isunknown(wake)) fail("unknown wake");
+      if (rsp_valid && rsp_ready) check_core_rsp(rsp);
+      if (wake_valid && wake_ready) check_wake(wake);
+      if (dbl_rsp_valid) check_dbl_rsp(dbl_rsp);
+      if (cmd_done) check_cmd_done(cmd_state);
+      if (err_valid) check_error(err);
+      if (thresh_valid) check_thresh(thresh_obj);
+      if (parity_inject_done) begin
+        if (exp_parity_done == 0) fail("parity injection done without an injection due");
+        else exp_parity_done--;
+        parity_arm = 1'b0;
+      end
+      rsp_stalled     = rsp_valid && !rsp_ready;
+      wake_stalled    = wake_valid && !wake_ready;
+      rsp_last        = rsp;
+      wake_last       = wake;
+
+      // Next core request
+      core_next_valid = core_valid && !core_ready;
+      core_next       = core_req;
+      if (!core_next_valid && $urandom_range(99) >= core_gap_pct) begin
+        if (core_q.size() != 0) begin
+          if (can_present(PORT_CORE, int'(core_q[0].core.obj))) begin
+            core_next       = core_q.pop_front().core;
+            core_next_valid = 1'b1;
+          end
+        end else if (random_core) begin
+          core_next_valid = random_core_request(core_next);
+        end
+        if (core_next_valid) present_core(core_next);
+      end
+      core_valid <= core_next_valid;
+      core_req   <= core_next;
+
+      // Next doorbell beat
+      dbl_next_valid = dbl_valid && !dbl_ready;
+      dbl_next       = dbl_req;
+      if (!dbl_next_valid && $urandom_range(99) >= dbl_gap_pct) begin
+        if (dbl_q.size() != 0) begin
+          if (can_present(PORT_DBL, int'(dbl_q[0].dbl.obj))) begin
+            dbl_next       = dbl_q.pop_front().dbl;
+            dbl_next_valid = 1'b1;
+          end
+        end else if (random_dbl) begin
+          dbl_next_valid = random_dbl_request(dbl_next);
+        end
+        if (dbl_next_valid) begin
+          claim(PORT_DBL, int'(dbl_next.obj));
+          dbl_open.push_back(int'(dbl_next.obj));
+        end
+      end
+      dbl_valid <= dbl_next_valid;
+      dbl_req   <= dbl_next;
+
+      // Next command, one at a time as the register block sends them
+      cmd_next_valid = cmd_valid && !cmd_ready;
+      cmd_next       = cmd;
+      if (!cmd_next_valid && cmd_open.size() == 0 && $urandom_range(99) >= cmd_gap_pct) begin
+        if (cmd_q.size() != 0) begin
+          if (can_present(PORT_CMD, int'(cmd_q[0].cmd.obj))) begin
+            cmd_next       = cmd_q.pop_front().cmd;
+            cmd_next_valid = 1'b1;
+          end
+        end else if (random_cmd && $urandom_range(99) < cmd_pct) begin
+          cmd_next_valid = random_cmd_request(cmd_next);
+        end
+        if (cmd_next_valid) begin
+          claim(PORT_CMD, int'(cmd_next.obj));
+          cmd_open.push_back(int'(cmd_next.obj));
+        end
+      end
+      cmd_valid <= cmd_next_valid;
+      cmd       <= cmd_next;
+    end
+  end
+
+  function automatic void present_core(sobj_core_req_t req);
+    int key;
+    key = key_of(req.source, req.tag);
+    claim(PORT_CORE, int'(req.obj));
+    core_open[req.obj].push_back(key);
+    key_used[key]      = 1'b1;
+    present_cycle[key] = cycle;
+    if (may_park(req.op)) begin
+      parker_key[key] = 1'b1;
+      parkers++;
+    end
+  endfunction
+
+  // Parity injection lands on the next record written
+  assign parity_inject = parity_arm;
+
+  function automatic void land_parity(int obj);
+    if (parity_due) begin
+      parity_due            = 1'b0;
+      m_obj[obj].bad_parity = 1'b1;
+      exp_parity_done++;
+    end
+  endfunction
+
+  // Test helpers
+
+  task automatic cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic bit outputs_pending();
+    if (exp_rsp.size() != 0 || exp_dbl.size() != 0 || exp_cmd.size() != 0) return 1'b1;
+    if (exp_parity_done != 0) return 1'b1;
+    foreach (exp_wake[i]) begin
+      if (exp_wake[i].size() != 0 || exp_flush[i].size() != 0 || exp_thresh[i] != 0) return 1'b1;
+    end
+    foreach (exp_err[i]) if (!exp_err[i].optional) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Wait until every expected output is out and the engine is idle. Parked
+  // operations are surely done then, so every claim ends.
+  task automatic settle(int limit = 20000);
+    int quiet;
+    int waited;
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      waited++;
+      if (core_q.size() == 0 && dbl_q.size() == 0 && cmd_q.size() == 0 && !core_valid &&
+          !dbl_valid && !cmd_valid && cmd_open.size() == 0 && !outputs_pending() && idle) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      if (waited > limit) begin
+        report_pending();
+        fail("outputs missing after the traffic stopped");
+        return;
+      end
+    end
+    exp_err = exp_err.find(e) with (!e.optional);
+    foreach (claim_count[i]) begin
+      claim_count[i] = 0;
+      core_open[i].delete();
+    end
+  endtask
+
+  function automatic void report_pending();
+    foreach (exp_rsp[key]) begin
+      $display("  missing response of source %0d tag %0d on object %0d (%s since cycle %0d)",
+               key >> TagWidth, key & 63, exp_rsp[key].obj, exp_rsp[key].status.name(),
+               exp_rsp[key].since);
+    end
+    foreach (exp_wake[i]) begin
+      foreach (exp_wake[i][j]) begin
+        $display("  missing wake of source %0d tag %0d on object %0d (%s since cycle %0d)",
+                 exp_wake[i][j].source, exp_wake[i][j].tag, i, exp_wake[i][j].status.name(),
+                 exp_wake[i][j].since);
+      end
+      foreach (exp_flush[i][j]) begin
+        $display("  missing flush of source %0d tag %0d on object %0d (since cycle %0d)",
+                 exp_flush[i][j].source, exp_flush[i][j].tag, i, exp_flush[i][j].since);
+      end
+      if (exp_thresh[i] != 0) $display("  missing threshold pulse of object %0d", i);
+    end
+    foreach (exp_dbl[i]) $display("  missing doorbell response for object %0d", exp_dbl[i].obj);
+    foreach (exp_cmd[i]) $display("  missing command done for object %0d", exp_cmd[i].obj);
+    foreach (exp_err[i]) begin
+      if (!exp_err[i].optional) begin
+        $display("  missing error %s source %0d tag %0d addr 0x%0h", exp_err[i].code.name(),
+                 exp_err[i].source, exp_err[i].tag, exp_err[i].addr);
+      end
+    end
+    if (exp_parity_done != 0) $display("  missing parity injection done");
+    if (!idle) $display("  engine not idle");
+  endfunction
+
+  function automatic op_t core_op(opcode_e code, int obj, count_t amount = 0, int source = -1,
+                                  int tag = -1);
+    op_t     op;
+    source_t s;
+    tag_t    t;
+    if (source < 0 || tag < 0) begin
+      void'(free_key(s, t));
+      while (key_used.exists(key_of(s, t)) || directed_key(key_of(s, t))) void'(free_key(s, t));
+    end else begin
+      s = source_t'(source);
+      t = tag_t'(tag);
+    end
+    op      = '{PORT_CORE, '0, '0, '0};
+    op.core = '{code, obj_idx_t'(obj), amount, s, t};
+    return op;
+  endfunction
+
+  // Keys queued but not yet presented are not in key_used yet
+  function automatic bit directed_key(int key);
+    foreach (core_q[i]) if (key_of(core_q[i].core.source, core_q[i].core.tag) == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic core(opcode_e code, int obj, count_t amount = 0);
+    core_q.push_back(core_op(code, obj, amount));
+  endtask
+
+  task automatic doorbell(bit read, int obj, count_t data = 0);
+    op_t op;
+    op     = '{PORT_DBL, '0, '0, '0};
+    op.dbl = '{read, obj_idx_t'(obj), data};
+    dbl_q.push_back(op);
+  endtask
+
+  task automatic command_write(int obj, obj_mode_e mode, count_t count, count_t limit,
+                               count_t threshold = 0);
+    op_t op;
+    op     = '{PORT_CMD, '0, '0, '0};
+    op.cmd = '{1'b1, obj_idx_t'(obj), mode, count, limit, threshold};
+    cmd_q.push_back(op);
+  endtask
+
+  task automatic command_read(int obj);
+    op_t op;
+    op         = '{PORT_CMD, '0, '0, '0};
+    op.cmd     = '0;
+    op.cmd.obj = obj_idx_t'(obj);
+    cmd_q.push_back(op);
+  endtask
+
+  task automatic configure(int obj, obj_mode_e mode, count_t count, count_t limit,
+                           count_t threshold = 0);
+    command_write(obj, mode, count, limit, threshold);
+    settle();
+  endtask
+
+  function automatic void expect_state(string what, int obj, obj_mode_e mode, count_t count,
+                                       int waiters = -1);
+    if (m_obj[obj].mode != mode || m_obj[obj].count != count ||
+        (waiters >= 0 && m_list[obj].size() != waiters)) begin
+      fail($sformatf(
+           "%s: model of object %0d has mode %s count %0d and %0d waiters",
+           what,
+           obj,
+           m_obj[obj].mode.name(),
+           m_obj[obj].count,
+           m_list[obj].size()
+           ));
+    end
+  endfunction
+
+  task automatic apply_reset(int length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    model_reset();
+    core_q.delete();
+    dbl_q.delete();
+    cmd_q.delete();
+    rst_n = 1'b1;
+  endtask
+
+  // Sweep after reset: every ready stays low, and it ends in about two
+  // cycles per object
+  task automatic wait_sweep(int limit);
+    int length;
+    length = 0;
+    @(posedge clk);
+    while (init_busy) begin
+      @(posedge clk);
+      length++;
+      if (length > limit) begin
+        fail($sformatf("sweep longer than %0d cycles", limit));
+        break;
+      end
+    end
+    $display("sweep took %0d cycles", length);
+  endtask
+
+  task automatic set_flow(int unsigned rsp_pct, int unsigned wake_pct, int unsigned core_gap,
+                          int unsigned dbl_gap, int unsigned cmd_gap = 0);
+    rsp_ready_pct  = rsp_pct;
+    wake_ready_pct = wake_pct;
+    core_gap_pct   = core_gap;
+    dbl_gap_pct    = dbl_gap;
+    cmd_gap_pct    = cmd_gap;
+  endtask
+
+  `include "tb_sobj_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+    if (NumObjects != BuiltObjects) fail($sformatf("package builds %0d objects", NumObjects));
+
+    error_count       = 0;
+    cycle             = 0;
+    random_core       = 1'b0;
+    random_dbl        = 1'b0;
+    random_cmd        = 1'b0;
+    random_objects    = 16;
+    cmd_pct           = 5;
+    worst_rsp_latency = 0;
+    tally_rsp         = 0;
+    tally_wake        = 0;
+    tally_dbl         = 0;
+    tally_cmd         = 0;
+    tally_thresh      = 0;
+    tally_err         = 0;
+    foreach (tally_status[i]) tally_status[i] = 0;
+    set_flow(100, 100, 0, 0);
+    cfg          = '0;
+    cfg.obj_base = ObjBase;
+    cfg.mem_mask = '1;
+    cfg.quota    = quota_t'(4);
+    cfg.tick_div = 16'd64;
+    core_req     = '0;
+    dbl_req      = '0;
+    cmd          = '0;
+    model_reset();
+    rst_n = 1'b0;
+    cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_sweep(3 * BuiltObjects + 16);
+
+    case (test_name)
+      "credit": test_credit();
+      "flag": test_flag();
+      "barrier": test_barrier();
+      "errors": test_errors();
+      "doorbell": test_doorbell();
+      "commands": test_commands();
+      "pool_full": test_pool_full();
+      "single_pop": test_single_pop();
+      "take_amount": test_take_amount();
+      "reset_sweep": test_reset_sweep();
+      "doorbell_starvation": test_doorbell_starvation();
+      "post_continuation": test_post_continuation();
+      "fifo_no_pass": test_fifo_no_pass();
+      "reconfigure_parked": test_reconfigure_parked();
+      "flush_order": test_flush_order();
+      "backpressure": test_backpressure();
+      "parity_parked": test_parity_parked();
+      "thresholds": test_thresholds();
+      "wake_latency": test_wake_latency();
+      "random": test_random();
+      "reset_traffic": test_reset_traffic();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  task automatic finish_test();
+    settle();
+    $display(
+        "outputs: %0d responses, %0d wakes, %0d doorbell, %0d commands, %0d thresholds, %0d errors",
+        tally_rsp, tally_wake, tally_dbl, tally_cmd, tally_thresh, tally_err);
+    $display("statuses: %0d OK, %0d FAIL, %0d RETRY, %0d ERROR", tally_status[ST_OK],
+             tally_status[ST_FAIL], tally_status[ST_RETRY], tally_status[ST_ERROR]);
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+endmodule

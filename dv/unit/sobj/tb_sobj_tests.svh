@@ -1,0 +1,778 @@
+// Tests of the asu_sobj unit testbench
+
+// Every operation in each mode. The model gives every expected response,
+// wake, log entry and threshold pulse, and a few states are checked here to
+// keep the model honest.
+
+task automatic test_credit();
+  configure(1, MODE_CREDIT, 0, 8);
+  core(OP_OBJ_POST, 1, 3);
+  core(OP_OBJ_TRY_TAKE, 1, 2);
+  core(OP_OBJ_TRY_TAKE, 1, 2);
+  core(OP_OBJ_TAKE, 1, 1);
+  core(OP_OBJ_TRY_TAKE, 1, 0);
+  core(OP_OBJ_POST, 1, 0);
+  core(OP_OBJ_READ, 1);
+  settle();
+  expect_state("credit ops", 1, MODE_CREDIT, 0, 0);
+
+  // Takes park in order and a post lets the head go while it fits
+  core(OP_OBJ_TAKE, 1, 3);
+  core(OP_OBJ_TAKE, 1, 1);
+  core(OP_OBJ_TRY_TAKE, 1, 0);
+  core(OP_OBJ_READ, 1);
+  core(OP_OBJ_POST, 1, 2);
+  core(OP_OBJ_POST, 1, 5);
+  core(OP_OBJ_READ, 1);
+  settle();
+  expect_state("credit wakes", 1, MODE_CREDIT, 3, 0);
+
+  // Limit and amount errors leave the object as it was
+  core(OP_OBJ_POST, 1, 6);
+  core(OP_OBJ_POST, 1, 32'hffff_fffe);
+  core(OP_OBJ_TAKE, 1, 0);
+  core(OP_OBJ_TAKE, 1, 9);
+  core(OP_OBJ_TAKE, 1, 32'hffff_ffff);
+  core(OP_OBJ_TRY_TAKE, 1, 9);
+  core(OP_OBJ_POST, 1, 5);
+  core(OP_OBJ_TAKE, 1, 8);
+  core(OP_OBJ_READ, 1);
+  for (int op = int'(OP_OBJ_SET); op <= int'(OP_OBJ_ARRIVE); op++) core(opcode_e'(op), 1, 1);
+  settle();
+  expect_state("credit errors", 1, MODE_CREDIT, 0, 0);
+
+  // Full 32-bit range
+  configure(2, MODE_CREDIT, 32'hffff_fff0, 32'hffff_ffff);
+  core(OP_OBJ_POST, 2, 32'hf);
+  core(OP_OBJ_POST, 2, 1);
+  core(OP_OBJ_TRY_TAKE, 2, 32'hffff_ffff);
+  core(OP_OBJ_READ, 2);
+  settle();
+  expect_state("credit range", 2, MODE_CREDIT, 0, 0);
+endtask
+
+task automatic test_flag();
+  configure(3, MODE_FLAG, 0, 0);
+  for (int i = 0; i < 3; i++) core(OP_OBJ_WAIT, 3);
+  core(OP_OBJ_READ, 3);
+  core(OP_OBJ_CLEAR, 3);
+  core(OP_OBJ_SET, 3);
+  core(OP_OBJ_SET, 3);
+  core(OP_OBJ_WAIT, 3);
+  core(OP_OBJ_READ, 3);
+  core(OP_OBJ_CLEAR, 3);
+  core(OP_OBJ_CLEAR, 3);
+  core(OP_OBJ_WAIT, 3);
+  for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_TRY_TAKE); op++) core(opcode_e'(op), 3, 1);
+  core(OP_OBJ_ARRIVE, 3);
+  settle();
+  expect_state("flag ops", 3, MODE_FLAG, 0, 1);
+
+  // Doorbell set and clear, bit 0 of the data decides
+  doorbell(1'b0, 3, 32'h2);
+  doorbell(1'b0, 3, 32'h3);
+  doorbell(1'b0, 3, 32'h1);
+  doorbell(1'b0, 3, 32'h0);
+  doorbell(1'b1, 3);
+  settle();
+  expect_state("flag doorbells", 3, MODE_FLAG, 0, 0);
+endtask
+
+task automatic test_barrier();
+  configure(4, MODE_BARRIER, 0, 3);
+  core(OP_OBJ_ARRIVE, 4);
+  core(OP_OBJ_ARRIVE, 4);
+  core(OP_OBJ_READ, 4);
+  core(OP_OBJ_ARRIVE, 4);
+  core(OP_OBJ_READ, 4);
+  for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_WAIT); op++) core(opcode_e'(op), 4, 1);
+  settle();
+  expect_state("barrier release", 4, MODE_BARRIER, 0, 0);
+  if (m_obj[4].generation != 1'b1) fail("model generation after one release");
+
+  // Doorbell arrivals never park
+  doorbell(1'b0, 4, 32'h5);
+  settle();
+  core(OP_OBJ_ARRIVE, 4);
+  settle();
+  doorbell(1'b0, 4);
+  doorbell(1'b0, 4);
+  doorbell(1'b1, 4);
+  settle();
+  expect_state("barrier doorbells", 4, MODE_BARRIER, 1, 0);
+
+  // A fast core reaches the next generation while the last one is still
+  // being woken, and parks in the new one
+  configure(5, MODE_BARRIER, 0, 4);
+  @(negedge clk);
+  wake_ready_pct = 0;
+  for (int i = 0; i < 4; i++) core(OP_OBJ_ARRIVE, 5);
+  for (int i = 0; i < 3; i++) core(OP_OBJ_ARRIVE, 5);
+  core(OP_OBJ_READ, 5);
+  cycles(40);
+  wake_ready_pct = 100;
+  settle();
+  expect_state("fast core", 5, MODE_BARRIER, 3, 3);
+  core(OP_OBJ_ARRIVE, 5);
+  settle();
+  expect_state("second release", 5, MODE_BARRIER, 0, 0);
+
+  // Limit 1 releases every arrival
+  configure(6, MODE_BARRIER, 0, 1);
+  for (int i = 0; i < 5; i++) core(OP_OBJ_ARRIVE, 6);
+  settle();
+  doorbell(1'b0, 6);
+  doorbell(1'b1, 6);
+  settle();
+endtask
+
+// Off objects, modes and failing doorbell beats
+task automatic test_errors();
+  for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_READ); op++) core(opcode_e'(op), 7, 1);
+  settle();
+  doorbell(1'b0, 7, 1);
+  doorbell(1'b1, 7);
+  settle();
+  command_read(7);
+  settle();
+
+  for (int mode = int'(MODE_CREDIT); mode <= int'(MODE_BARRIER); mode++) begin
+    configure(8, obj_mode_e'(mode), 0, 2);
+    for (int op = int'(OP_OBJ_POST); op <= int'(OP_OBJ_READ); op++) begin
+      core(opcode_e'(op), 8, (op == int'(OP_OBJ_POST)) ? 3 : 1);
+    end
+    settle();
+    doorbell(1'b0, 8, 3);
+    doorbell(1'b1, 8);
+    settle();
+    configure(8, MODE_OFF, 5, 6, 7);
+    core(OP_OBJ_READ, 8);
+    doorbell(1'b1, 8);
+    settle();
+  end
+
+  // Post past the limit, from either port, fails without a change
+  configure(9, MODE_CREDIT, 4, 4);
+  core(OP_OBJ_POST, 9, 1);
+  settle();
+  doorbell(1'b0, 9, 1);
+  doorbell(1'b0, 9, 32'hffff_ffff);
+  doorbell(1'b0, 9, 0);
+  settle();
+  expect_state("post past limit", 9, MODE_CREDIT, 4, 0);
+endtask
+
+// Doorbell beats at full rate over several objects
+task automatic test_doorbell();
+  configure(10, MODE_CREDIT, 0, 20);
+  configure(11, MODE_FLAG, 0, 0);
+  configure(12, MODE_BARRIER, 0, 3);
+  for (int i = 0; i < 4; i++) core(OP_OBJ_TAKE, 10, 2);
+  for (int i = 0; i < 2; i++) core(OP_OBJ_WAIT, 11);
+  core(OP_OBJ_ARRIVE, 12);
+  settle();
+  set_flow(100, 100, 0, 0);
+  for (int i = 0; i < 40; i++) begin
+    int obj;
+    obj = 10 + i % 4;
+    case (obj)
+      10: doorbell(i % 8 == 0, 10, 1);
+      11: doorbell(1'b0, 11, 32'(i % 3 == 0));
+      12: doorbell(i % 5 == 0, 12);
+      default: doorbell(1'b0, 13, 1);
+    endcase
+  end
+  settle();
+  set_flow(40, 40, 30, 30);
+  for (int i = 0; i < 100; i++)
+    doorbell($urandom_range(3) == 0, $urandom_range(13, 10), $urandom_range(2));
+  settle();
+  set_flow(100, 100, 0, 0);
+endtask
+
+// OBJ_CMD READ and WRITE
+task automatic test_commands();
+  for (int i = 0; i < BuiltObjects; i += 7) command_read(i);
+  command_read(BuiltObjects - 1);
+  settle();
+  for (int i = 0; i < 16; i++) begin
+    obj_cmd_t c;
+    c = random_config(i);
+    cmd_q.push_back('{PORT_CMD, '0, '0, c});
+    command_read(i);
+  end
+  settle();
+  configure(14, MODE_CREDIT, 1, 4);
+  core(OP_OBJ_TAKE, 14, 2);
+  core(OP_OBJ_TAKE, 14, 1);
+  settle();
+  command_read(14);
+  settle();
+  core(OP_OBJ_POST, 14, 3);
+  settle();
+  command_read(14);
+  settle();
+
+  // Commands under core traffic on other objects
+  random_objects = 12;
+  random_core    = 1'b1;
+  set_flow(70, 70, 20, 0, 0);
+  for (int i = 0; i < 40; i++) begin
+    command_read(12 + i % 4);
+    if (i % 5 == 0) cmd_q.push_back('{PORT_CMD, '0, '0, random_config(12 + i % 4)});
+  end
+  while (cmd_q.size() != 0) cycles(1);
+  random_core = 1'b0;
+  settle();
+  set_flow(100, 100, 0, 0);
+endtask
+
+// 64 parked, the 65th gets RETRY
+task automatic test_pool_full();
+  configure(20, MODE_CREDIT, 0, 100);
+  configure(21, MODE_FLAG, 0, 0);
+  configure(22, MODE_BARRIER, 0, 5);
+  for (int i = 0; i < int'(PoolSize); i++) core(OP_OBJ_TAKE, 20, 1);
+  settle();
+  if (m_list[20].size() != int'(PoolSize)) fail("model did not park 64 takes");
+  core(OP_OBJ_TAKE, 20, 1);
+  core(OP_OBJ_WAIT, 21);
+  core(OP_OBJ_ARRIVE, 22);
+  core(OP_OBJ_READ, 22);
+  core(OP_OBJ_TRY_TAKE, 20, 1);
+  settle();
+  expect_state("arrival refused", 22, MODE_BARRIER, 0, 0);
+  if (tally_status[ST_RETRY] != 3)
+    fail($sformatf("%0d RETRY with the pool full", tally_status[ST_RETRY]));
+
+  // One credit frees one entry, and the next waiter parks again
+  core(OP_OBJ_POST, 20, 1);
+  settle();
+  core(OP_OBJ_WAIT, 21);
+  core(OP_OBJ_TAKE, 20, 1);
+  settle();
+  if (tally_status[ST_RETRY] != 4) fail("second waiter after one wake");
+
+  // A flush of the whole list empties the pool
+  command_write(20, MODE_CREDIT, 0, 1);
+  settle();
+  for (int i = 0; i < 10; i++) core(OP_OBJ_ARRIVE, 22);
+  settle();
+endtask
+
+// DR-4: one credit wakes one take
+task automatic test_single_pop();
+  configure(23, MODE_CREDIT, 0, 4);
+  core(OP_OBJ_TAKE, 23, 1);
+  core(OP_OBJ_TAKE, 23, 1);
+  settle();
+  core(OP_OBJ_POST, 23, 1);
+  settle();
+  expect_state("single pop", 23, MODE_CREDIT, 0, 1);
+  if (tally_wake != 1) fail($sformatf("%0d wakes for one credit", tally_wake));
+  core(OP_OBJ_READ, 23);
+  core(OP_OBJ_TRY_TAKE, 23, 0);
+  settle();
+  doorbell(1'b0, 23, 1);
+  settle();
+  expect_state("second pop", 23, MODE_CREDIT, 0, 0);
+  if (tally_wake != 2) fail($sformatf("%0d wakes for two credits", tally_wake));
+  core(OP_OBJ_POST, 23, 2);
+  core(OP_OBJ_READ, 23);
+  settle();
+endtask
+
+// DR-8: takes that could never be served
+task automatic test_take_amount();
+  configure(24, MODE_CREDIT, 0, 5);
+  core(OP_OBJ_TAKE, 24, 0);
+  core(OP_OBJ_TAKE, 24, 6);
+  core(OP_OBJ_TAKE, 24, 32'h8000_0000);
+  core(OP_OBJ_TAKE, 24, 5);
+  core(OP_OBJ_READ, 24);
+  core(OP_OBJ_POST, 24, 5);
+  settle();
+  expect_state("take amounts", 24, MODE_CREDIT, 0, 0);
+endtask
+
+// R-13: the sweep after reset clears records that survive it
+task automatic test_reset_sweep();
+  // Records came up random, so every object must read off now
+  for (int i = 0; i < BuiltObjects; i++) command_read(i);
+  settle();
+
+  configure(25, MODE_CREDIT, 0, 4);
+  configure(26, MODE_FLAG, 1, 0);
+  core(OP_OBJ_TAKE, 25, 2);
+  core(OP_OBJ_TAKE, 25, 1);
+  settle();
+
+  // Requests from the first cycle after reset wait for the sweep
+  apply_reset(2);
+  core(OP_OBJ_READ, 25);
+  doorbell(1'b0, 26, 1);
+  command_read(27);
+  wait_sweep(3 * BuiltObjects + 16);
+  settle();
+
+  // The old object is off, a new waiter elsewhere stays parked
+  configure(27, MODE_CREDIT, 0, 4);
+  core(OP_OBJ_TAKE, 27, 1);
+  settle();
+  doorbell(1'b0, 25, 2);
+  core(OP_OBJ_POST, 26, 1);
+  settle();
+  expect_state("after the sweep", 27, MODE_CREDIT, 0, 1);
+  for (int i = 0; i < BuiltObjects; i++) command_read(i);
+  settle();
+  if (tally_wake != 0) fail("wake after reset");
+endtask
+
+// R-14: doorbells at full rate cannot hold off a waiting core operation or command
+task automatic measure_core_latency(int obj, int samples, output int worst);
+  worst_rsp_latency = 0;
+  for (int i = 0; i < samples; i++) begin
+    core(OP_OBJ_READ, obj);
+    while (core_q.size() != 0 || core_valid || exp_rsp.size() != 0) cycles(1);
+    cycles($urandom_range(3));
+  end
+  worst = worst_rsp_latency;
+endtask
+
+task automatic measure_cmd_latency(int obj, int samples, output int worst);
+  longint start;
+  worst = 0;
+  for (int i = 0; i < samples; i++) begin
+    command_read(obj);
+    while (!cmd_valid) cycles(1);
+    start = cycle;
+    while (cmd_open.size() != 0) cycles(1);
+    if (int'(cycle - start) > worst) worst = int'(cycle - start);
+    cycles($urandom_range(3));
+  end
+endtask
+
+task automatic flood_doorbells(int beats);
+  for (int i = 0; i < beats; i++) doorbell(1'b0, 30 + i % 4, 1);
+endtask
+
+task automatic test_doorbell_starvation();
+  int idle_core;
+  int idle_cmd;
+  int busy_core;
+  int busy_cmd;
+  int busy_both;
+  for (int i = 0; i < 4; i++) configure(30 + i, MODE_CREDIT, 3, 3);
+  configure(34, MODE_CREDIT, 7, 9);
+  configure(35, MODE_FLAG, 1, 0);
+  set_flow(100, 100, 0, 0, 0);
+
+  measure_core_latency(34, 20, idle_core);
+  measure_cmd_latency(35, 20, idle_cmd);
+
+  // Doorbells alone against one core operation at a time
+  flood_doorbells(2000);
+  cycles(10);
+  measure_core_latency(34, 40, busy_core);
+  dbl_q.delete();
+  settle();
+
+  // Against one command at a time
+  flood_doorbells(2000);
+  cycles(10);
+  measure_cmd_latency(35, 40, busy_cmd);
+  dbl_q.delete();
+  settle();
+
+  // Core operations and commands both wait
+  flood_doorbells(4000);
+  cycles(10);
+  fork
+    measure_core_latency(34, 40, busy_both);
+    measure_cmd_latency(35, 40, busy_cmd);
+  join
+  dbl_q.delete();
+  settle();
+
+  // Each operation takes two cycles of the RAM port. A lone waiter lets at
+  // most four doorbells pass, and with both waiting the other side's
+  // operation and four more doorbells can come first.
+  $display("idle latency: core %0d, command %0d cycles", idle_core, idle_cmd);
+  $display("METRIC sobj_core_wait_doorbells %0d cycles target <= 10 %s", busy_core - idle_core,
+           (busy_core - idle_core <= 10) ? "PASS" : "FAIL");
+  $display("METRIC sobj_core_wait_doorbells_and_cmd %0d cycles target <= 20 %s",
+           busy_both - idle_core, (busy_both - idle_core <= 20) ? "PASS" : "FAIL");
+  $display("METRIC sobj_cmd_wait_doorbells_and_core %0d cycles target <= 20 %s",
+           busy_cmd - idle_cmd, (busy_cmd - idle_cmd <= 20) ? "PASS" : "FAIL");
+endtask
+
+// R-15: a post and its continuation passes are one operation
+task automatic two_parked_takes(int obj);
+  configure(obj, MODE_CREDIT, 0, 2);
+  core(OP_OBJ_TAKE, obj, 1);
+  core(OP_OBJ_TAKE, obj, 1);
+  settle();
+endtask
+
+task automatic test_post_continuation();
+  set_flow(100, 100, 0, 0);
+
+  two_parked_takes(40);
+  doorbell(1'b0, 40, 2);
+  doorbell(1'b0, 40, 2);
+  settle();
+  expect_state("doorbell posts", 40, MODE_CREDIT, 2, 0);
+
+  two_parked_takes(41);
+  core(OP_OBJ_POST, 41, 2);
+  core(OP_OBJ_POST, 41, 2);
+  settle();
+  expect_state("core posts", 41, MODE_CREDIT, 2, 0);
+
+  two_parked_takes(42);
+  core(OP_OBJ_POST, 42, 2);
+  core(OP_OBJ_TRY_TAKE, 42, 1);
+  core(OP_OBJ_READ, 42);
+  settle();
+  expect_state("post and try-take", 42, MODE_CREDIT, 0, 0);
+
+  two_parked_takes(43);
+  doorbell(1'b0, 43, 2);
+  doorbell(1'b1, 43);
+  doorbell(1'b0, 43, 1);
+  settle();
+  expect_state("post and doorbell read", 43, MODE_CREDIT, 1, 0);
+
+  // Longer chains, with the wake path stalled so the walker backs up
+  configure(44, MODE_CREDIT, 0, 8);
+  for (int i = 0; i < 8; i++) core(OP_OBJ_TAKE, 44, 1);
+  settle();
+  @(negedge clk);
+  wake_ready_pct = 20;
+  for (int i = 0; i < 4; i++) core(OP_OBJ_POST, 44, 2);
+  for (int i = 0; i < 4; i++) core(OP_OBJ_POST, 44, 2);
+  core(OP_OBJ_READ, 44);
+  settle();
+  expect_state("chained posts", 44, MODE_CREDIT, 8, 0);
+  wake_ready_pct = 100;
+endtask
+
+// R-16: a new take never passes a parked one
+task automatic test_fifo_no_pass();
+  configure(45, MODE_CREDIT, 2, 8);
+  core(OP_OBJ_TAKE, 45, 4);
+  for (int i = 0; i < 3; i++) begin
+    core(OP_OBJ_TAKE, 45, 1);
+    core(OP_OBJ_TRY_TAKE, 45, 1);
+  end
+  core(OP_OBJ_POST, 45, 1);
+  core(OP_OBJ_TRY_TAKE, 45, 1);
+  core(OP_OBJ_POST, 45, 1);
+  core(OP_OBJ_READ, 45);
+  core(OP_OBJ_POST, 45, 3);
+  core(OP_OBJ_READ, 45);
+  settle();
+  expect_state("fifo", 45, MODE_CREDIT, 0, 0);
+  if (tally_status[ST_FAIL] != 4)
+    fail($sformatf("%0d try-takes failed, expected 4", tally_status[ST_FAIL]));
+endtask
+
+// Reconfiguration answers every parked waiter with ERROR
+task automatic test_reconfigure_parked();
+  configure(50, MODE_CREDIT, 0, 6);
+  configure(51, MODE_FLAG, 0, 0);
+  configure(52, MODE_BARRIER, 0, 4);
+  for (int i = 0; i < 5; i++) core(OP_OBJ_TAKE, 50, 1 + i % 2);
+  for (int i = 0; i < 3; i++) core(OP_OBJ_WAIT, 51);
+  for (int i = 0; i < 2; i++) core(OP_OBJ_ARRIVE, 52);
+  settle();
+  @(negedge clk);
+  wake_ready_pct = 0;
+  command_write(50, MODE_CREDIT, 1, 3, 2);
+  command_write(51, MODE_BARRIER, 0, 2);
+  command_write(52, MODE_FLAG, 0, 0);
+  command_read(50);
+  cycles(60);
+  wake_ready_pct = 30;
+  settle();
+  wake_ready_pct = 100;
+  if (tally_wake != 10) fail($sformatf("%0d of 10 waiters answered", tally_wake));
+
+  // The new configurations work, and a second write finds no waiter
+  core(OP_OBJ_TAKE, 50, 2);
+  core(OP_OBJ_ARRIVE, 51);
+  core(OP_OBJ_WAIT, 52);
+  core(OP_OBJ_READ, 50);
+  settle();
+  command_write(50, MODE_OFF, 0, 0);
+  command_write(51, MODE_OFF, 0, 0);
+  command_write(52, MODE_OFF, 0, 0);
+  settle();
+  command_write(52, MODE_FLAG, 0, 0);
+  settle();
+endtask
+
+// Parity errors, injected on the next record written
+task automatic inject_parity();
+  @(negedge clk);
+  parity_arm = 1'b1;
+  parity_due = 1'b1;
+endtask
+
+task automatic test_parity_parked();
+  // Core operation meets the bad record, with waiters parked
+  configure(53, MODE_CREDIT, 0, 8);
+  core(OP_OBJ_TAKE, 53, 2);
+  core(OP_OBJ_TAKE, 53, 3);
+  settle();
+  inject_parity();
+  core(OP_OBJ_POST, 53, 1);
+  settle();
+  if (parity_arm) fail("PARITY_INJECT still armed after the write");
+  core(OP_OBJ_READ, 53);
+  settle();
+  command_read(53);
+  core(OP_OBJ_READ, 53);
+  settle();
+  if (tally_wake != 2) fail($sformatf("%0d of 2 waiters flushed by the parity error", tally_wake));
+
+  // Doorbell beat meets it
+  configure(54, MODE_FLAG, 0, 0);
+  core(OP_OBJ_WAIT, 54);
+  settle();
+  inject_parity();
+  command_write(54, MODE_FLAG, 0, 0);
+  settle();
+  doorbell(1'b0, 54, 1);
+  settle();
+  doorbell(1'b1, 54);
+  settle();
+
+  // A command READ meets it
+  configure(55, MODE_BARRIER, 0, 3);
+  core(OP_OBJ_ARRIVE, 55);
+  settle();
+  inject_parity();
+  command_write(55, MODE_BARRIER, 1, 3);
+  settle();
+  command_read(55);
+  settle();
+
+  // A WRITE replaces a bad record without an error
+  configure(56, MODE_CREDIT, 0, 4);
+  inject_parity();
+  core(OP_OBJ_POST, 56, 1);
+  settle();
+  command_write(56, MODE_CREDIT, 2, 4);
+  settle();
+  core(OP_OBJ_TRY_TAKE, 56, 2);
+  settle();
+  expect_state("rewritten record", 56, MODE_CREDIT, 0, 0);
+endtask
+
+// Threshold crossings from posts, sets and arrivals of either port
+task automatic test_thresholds();
+  configure(60, MODE_CREDIT, 0, 20, 5);
+  core(OP_OBJ_POST, 60, 3);
+  core(OP_OBJ_POST, 60, 2);
+  core(OP_OBJ_POST, 60, 1);
+  core(OP_OBJ_TRY_TAKE, 60, 4);
+  core(OP_OBJ_POST, 60, 4);
+  core(OP_OBJ_TRY_TAKE, 60, 6);
+  settle();
+  doorbell(1'b0, 60, 5);
+  doorbell(1'b0, 60, 0);
+  settle();
+  if (tally_thresh != 3) fail($sformatf("%0d credit threshold pulses, expected 3", tally_thresh));
+
+  // The increase counts before the takes it frees
+  configure(61, MODE_CREDIT, 0, 8, 3);
+  core(OP_OBJ_TAKE, 61, 2);
+  settle();
+  core(OP_OBJ_POST, 61, 4);
+  settle();
+  if (tally_thresh != 4) fail("threshold of a post that frees a take");
+
+  // Flag and barrier, and a threshold of 0
+  configure(62, MODE_FLAG, 0, 0, 1);
+  core(OP_OBJ_SET, 62);
+  core(OP_OBJ_SET, 62);
+  core(OP_OBJ_CLEAR, 62);
+  settle();
+  doorbell(1'b0, 62, 1);
+  settle();
+  configure(63, MODE_BARRIER, 0, 3, 2);
+  doorbell(1'b0, 63);
+  doorbell(1'b0, 63);
+  doorbell(1'b0, 63);
+  settle();
+  core(OP_OBJ_ARRIVE, 63);
+  core(OP_OBJ_ARRIVE, 63);
+  core(OP_OBJ_ARRIVE, 63);
+  settle();
+  configure(50, MODE_CREDIT, 0, 9, 0);
+  core(OP_OBJ_POST, 50, 9);
+  settle();
+  if (tally_thresh != 8) fail($sformatf("%0d threshold pulses, expected 8", tally_thresh));
+endtask
+
+// Accepted post to the first waiter's wake with the unit otherwise idle
+task automatic wake_after(bit from_doorbell, int obj, output int latency);
+  longint start;
+  configure(obj, MODE_CREDIT, 0, 4);
+  core(OP_OBJ_TAKE, obj, 1);
+  settle();
+  if (from_doorbell) doorbell(1'b0, obj, 1);
+  else core(OP_OBJ_POST, obj, 1);
+  @(posedge clk);
+  while (!(from_doorbell ? dbl_valid && dbl_ready : core_valid && core_ready)) @(posedge clk);
+  start = cycle;
+  while (!wake_valid) @(posedge clk);
+  latency = int'(cycle - start);
+  settle();
+endtask
+
+task automatic test_wake_latency();
+  int core_latency;
+  int dbl_latency;
+  int first;
+  int last;
+  longint start;
+  set_flow(100, 100, 0, 0);
+  wake_after(1'b0, 70, core_latency);
+  wake_after(1'b1, 71, dbl_latency);
+
+  // Seven cores released by one arrival
+  configure(72, MODE_BARRIER, 0, 8);
+  for (int i = 0; i < 7; i++) core(OP_OBJ_ARRIVE, 72);
+  settle();
+  doorbell(1'b0, 72);
+  @(posedge clk);
+  while (!(dbl_valid && dbl_ready)) @(posedge clk);
+  start = cycle;
+  while (!wake_valid) @(posedge clk);
+  first = int'(cycle - start);
+  while (exp_wake[72].size() != 0) @(posedge clk);
+  last = int'(cycle - start);
+  settle();
+
+  // The block budgets 10 cycles from the core port, of which ingress takes
+  // two and the response arbiter two
+  $display("METRIC sobj_wake_latency_core %0d cycles target <= 6 %s", core_latency,
+           (core_latency <= 6) ? "PASS" : "FAIL");
+  $display("METRIC sobj_wake_latency_doorbell %0d cycles target <= 6 %s", dbl_latency,
+           (dbl_latency <= 6) ? "PASS" : "FAIL");
+  $display("barrier release: first wake after %0d cycles, seventh after %0d", first, last);
+endtask
+
+// Random traffic on every port under backpressure
+task automatic configure_random_objects();
+  for (int i = 0; i < int'(random_objects); i++) begin
+    cmd_q.push_back('{PORT_CMD, '0, '0, random_config(i)});
+  end
+  settle();
+endtask
+
+task automatic flush_random_objects();
+  for (int i = 0; i < int'(random_objects); i++) begin
+    cmd_q.push_back('{PORT_CMD, '0, '0, random_config(i)});
+  end
+  settle();
+endtask
+
+task automatic run_random(int length);
+  random_core = 1'b1;
+  random_dbl  = 1'b1;
+  random_cmd  = 1'b1;
+  cycles(length);
+  random_core = 1'b0;
+  random_dbl  = 1'b0;
+  random_cmd  = 1'b0;
+endtask
+
+task automatic test_random();
+  for (int round = 0; round < 4; round++) begin
+    random_objects = (round == 0) ? 4 : $urandom_range(24, 6);
+    configure_random_objects();
+    set_flow($urandom_range(100, 20), $urandom_range(100, 10), $urandom_range(60), $urandom_range(60
+             ), $urandom_range(50));
+    cmd_pct = $urandom_range(8, 1);
+    run_random(6000);
+    set_flow(100, 100, 0, 0);
+    settle();
+    flush_random_objects();
+  end
+endtask
+
+task automatic test_reset_traffic();
+  int parked;
+  int parked_total;
+  parked_total = 0;
+  for (int round = 0; round < 5; round++) begin
+    random_objects = $urandom_range(16, 4);
+    configure_random_objects();
+    set_flow($urandom_range(100, 30), $urandom_range(100, 30), $urandom_range(40), $urandom_range(40
+             ), 10);
+    fork
+      run_random(4000);
+      begin
+        cycles($urandom_range(3500, 500));
+        parked = 0;
+        foreach (m_list[i]) parked += m_list[i].size();
+        $display("reset with %0d waiters parked", parked);
+        parked_total += parked;
+        apply_reset($urandom_range(3, 1));
+      end
+    join
+    wait_sweep(3 * BuiltObjects + 16);
+    set_flow(100, 100, 0, 0);
+    settle();
+  end
+  if (parked_total == 0) fail("no reset found a waiter parked");
+endtask
+
+// A flush answers every waiter of a list that does not follow pool order.
+// With entries handed out lowest first, the third take reuses the entry of
+// the take on the other object, ahead of the first two in the pool.
+task automatic park_out_of_pool_order(int obj, int other);
+  configure(other, MODE_CREDIT, 0, 4);
+  configure(obj, MODE_CREDIT, 0, 4);
+  core(OP_OBJ_TAKE, other, 1);
+  settle();
+  core(OP_OBJ_TAKE, obj, 1);
+  core(OP_OBJ_TAKE, obj, 2);
+  settle();
+  core(OP_OBJ_POST, other, 1);
+  settle();
+  core(OP_OBJ_TAKE, obj, 3);
+  core(OP_OBJ_TAKE, obj, 4);
+  settle();
+endtask
+
+task automatic test_flush_order();
+  park_out_of_pool_order(80, 81);
+  command_write(80, MODE_FLAG, 0, 0);
+  settle();
+
+  park_out_of_pool_order(82, 83);
+  inject_parity();
+  core(OP_OBJ_POST, 82, 0);
+  settle();
+  core(OP_OBJ_READ, 82);
+  settle();
+  if (tally_wake != 10) fail($sformatf("%0d of 10 waiters answered", tally_wake));
+endtask
+
+// Closed response and wake paths back up into the ports, and nothing is lost
+task automatic test_backpressure();
+  random_objects = 12;
+  configure_random_objects();
+  for (int round = 0; round < 6; round++) begin
+    set_flow((round % 2 == 0) ? 0 : 100, (round % 3 == 0) ? 0 : 100, 0, 0, 20);
+    cmd_pct = 4;
+    run_random(600);
+    set_flow(100, 100, 0, 0);
+    settle();
+  end
+  flush_random_objects();
+endtask
