@@ -458,6 +458,7 @@ package asu_pkg;
     count_t sub;
     logic [WaiterIdxWidth-1:0] head_next;
     logic head_fits;
+    logic record_bad;
     logic amount_invalid;
     logic count_set;
     logic below_threshold;
@@ -482,7 +483,8 @@ package asu_pkg;
   } wait_cmd_e;
 
   // List command from the compute stage. An append links behind tail when
-  // linked is set; a pop wakes head alone; a detach wakes head to tail.
+  // linked is set; a pop wakes head alone; a detach wakes head to tail, with
+  // ERROR when error is set.
   typedef struct packed {
     wait_cmd_e cmd;
     source_t source;
@@ -492,14 +494,16 @@ package asu_pkg;
     waiter_idx_t head;
     waiter_idx_t tail;
     logic generation;
+    logic error;
   } wait_req_t;
 
   // Released waiters on their way to the walker, woken OK with the
-  // generation in data[0]
+  // generation in data[0], or ERROR with data 0
   typedef struct packed {
     waiter_idx_t head;
     waiter_idx_t tail;
     logic generation;
+    logic error;
   } wait_segment_t;
 
   // Configuration from the register block

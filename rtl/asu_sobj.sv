@@ -298,31 +298,66 @@ module asu_sobj
 
   // Registered read. The record written in this cycle is newer than the
   // SRAM data, and its parity is good unless it carries the injection.
-  obj_record_t sram_record;
-  obj_record_t record;
-  logic        bypass;
-  logic        sram_parity_error;
-  logic        parity_error;
-  logic        squash;
-  logic        accept;
-  count_t      head_amount;
-  waiter_idx_t head_next;
-  sobj_pre_t   pre;
+  obj_record_t                  sram_record;
+  obj_record_t                  record;
+  logic                         bypass_q;
+  logic                         sram_parity_error;
+  logic                         parity_error;
+  logic                         squash;
+  logic                         accept;
+  count_t                       head_amount;
+  waiter_idx_t                  head_next;
+  count_t                       read_amount;
+  waiter_idx_t                  read_next;
+  count_t                       write_amount;
+  waiter_idx_t                  write_next;
+  sobj_pre_t                    pre;
+  count_t                       inc;
+  count_t                       sub;
+  logic        [CountWidth+1:0] head_margin;
+
+  // The bypass select is decided at the grant, where both objects are
+  // known, because it fans out to the whole record and the head lookup.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= grant && s2_valid_q && (s2_op_q.obj == grant_op.obj);
+    end
+  end
 
   assign sram_record = obj_record_t'(ram_rdata);
-  assign bypass = s3_valid_q && (s3_obj_q == s1_op_q.obj);
-  assign record = bypass ? s3_record_q : sram_record;
+  assign record = bypass_q ? s3_record_q : sram_record;
   assign sram_parity_error = record_parity(sram_record[PayloadWidth-1:0]) != sram_record.parity;
-  assign parity_error = bypass ? s3_inject_q : sram_parity_error;
+  assign parity_error = bypass_q ? s3_inject_q : sram_parity_error;
+  assign head_amount = bypass_q ? write_amount : read_amount;
+  assign head_next = bypass_q ? write_next : read_next;
 
   // An operation that meets an unfinished post of its object is not
   // accepted, and its port offers it again.
-  assign squash = bypass && s3_cont_q && (s1_op_q.src != SOBJ_SRC_CONT);
+  assign squash = bypass_q && s3_cont_q && (s1_op_q.src != SOBJ_SRC_CONT);
   assign accept = s1_valid_q && !squash;
 
   assign core_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CORE);
   assign dbl_ready_o = accept && (s1_op_q.src == SOBJ_SRC_DBL);
   assign cmd_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CMD);
+
+  // Operands do not wait for the parity check, which is on the SRAM path
+  // already. They only matter for the actions that use them.
+  always_comb begin
+    inc = '0;
+    sub = head_amount;
+    case (s1_op_q.op)
+      SOP_POST: inc = s1_op_q.amount;
+      SOP_TAKE, SOP_TRY_TAKE: sub = s1_op_q.amount;
+      SOP_ARRIVE: inc = count_t'(1);
+      SOP_DBL_WRITE: inc = (record.mode == MODE_CREDIT) ? s1_op_q.amount : count_t'(1);
+      default: ;
+    endcase
+  end
+
+  // Whether the head waiter gets its amount in this pass, for the chain
+  assign head_margin = {2'b00, record.count} + {2'b00, inc} + {2'b11, ~head_amount} + 1'b1;
 
   always_comb begin
     pre                 = '0;
@@ -330,6 +365,7 @@ module asu_sobj
     pre.fail_code       = ERR_OBJ_MODE;
     pre.may_park        = s1_op_q.src == SOBJ_SRC_CORE;
     pre.head_next       = head_next;
+    pre.record_bad      = parity_error;
     pre.amount_invalid  = (s1_op_q.amount == '0) || (s1_op_q.amount > record.limit);
     pre.count_set       = record.count != '0;
     pre.below_threshold = record.count < record.threshold;
@@ -344,7 +380,6 @@ module asu_sobj
       pre.act = ACT_CMD_WRITE;
     end else if (s1_op_q.op == SOP_CONT) begin
       pre.act = ACT_CONT;
-      pre.sub = head_amount;
     end else if (record.mode == MODE_OFF) begin
       pre.fail_code = (s1_op_q.src == SOBJ_SRC_DBL) ? ERR_DOORBELL : ERR_OBJ_OFF;
     end else begin
@@ -352,20 +387,16 @@ module asu_sobj
         SOP_POST: begin
           if (record.mode == MODE_CREDIT) begin
             pre.act = ACT_POST;
-            pre.inc = s1_op_q.amount;
-            pre.sub = head_amount;
           end
         end
         SOP_TAKE: begin
           if (record.mode == MODE_CREDIT) begin
             pre.act = ACT_TAKE;
-            pre.sub = s1_op_q.amount;
           end
         end
         SOP_TRY_TAKE: begin
           if (record.mode == MODE_CREDIT) begin
             pre.act = ACT_TRY_TAKE;
-            pre.sub = s1_op_q.amount;
           end
         end
         SOP_SET: begin
@@ -386,7 +417,6 @@ module asu_sobj
         SOP_ARRIVE: begin
           if (record.mode == MODE_BARRIER) begin
             pre.act = ACT_ARRIVE;
-            pre.inc = count_t'(1);
           end
         end
         SOP_READ, SOP_DBL_READ: begin
@@ -396,15 +426,12 @@ module asu_sobj
           case (record.mode)
             MODE_CREDIT: begin
               pre.act = ACT_POST;
-              pre.inc = s1_op_q.amount;
-              pre.sub = head_amount;
             end
             MODE_FLAG: begin
               pre.act = s1_op_q.amount[0] ? ACT_SET : ACT_CLEAR;
             end
             default: begin
               pre.act = ACT_ARRIVE;
-              pre.inc = count_t'(1);
             end
           endcase
         end
@@ -414,8 +441,9 @@ module asu_sobj
       endcase
     end
 
-    // Whether the head waiter gets its amount in this pass, for the chain
-    pre.head_fits = ({1'b0, record.count} + {1'b0, pre.inc}) >= {1'b0, head_amount};
+    pre.inc       = inc;
+    pre.sub       = sub;
+    pre.head_fits = !head_margin[CountWidth+1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,21 +519,24 @@ module asu_sobj
   asu_wait #(
       .SegmentDepth(SegmentDepth)
   ) u_wait (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_idx_i   (record.head),
-      .lookup_amount_o(head_amount),
-      .lookup_next_o  (head_next),
-      .obj_i          (s2_op_q.obj),
-      .req_i          (wait_req),
-      .parked_any_o   (parked_any),
-      .free_valid_o   (free_valid),
-      .free_idx_o     (free_idx),
-      .segment_room_o (segment_room),
-      .wake_valid_o   (wake_valid_o),
-      .wake_ready_i   (wake_ready_i),
-      .wake_o         (wake_o),
-      .idle_o         (wait_idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_head_i   (sram_record.head),
+      .read_amount_o (read_amount),
+      .read_next_o   (read_next),
+      .write_head_i  (s3_record_q.head),
+      .write_amount_o(write_amount),
+      .write_next_o  (write_next),
+      .obj_i         (s2_op_q.obj),
+      .req_i         (wait_req),
+      .parked_any_o  (parked_any),
+      .free_valid_o  (free_valid),
+      .free_idx_o    (free_idx),
+      .segment_room_o(segment_room),
+      .wake_valid_o  (wake_valid_o),
+      .wake_ready_i  (wake_ready_i),
+      .wake_o        (wake_o),
+      .idle_o        (wait_idle)
   );
 
   // Core responses
@@ -664,7 +695,8 @@ module asu_sobj
   `ASU_COVER(ContinuationPass_C, grant && (grant_src == SOBJ_SRC_CONT))
   `ASU_COVER(ChainedPass_C, chained)
   `ASU_COVER(QueuedPass_C, cont_pop)
-  `ASU_COVER(Bypass_C, s1_valid_q && bypass)
+  `ASU_COVER(Bypass_C, s1_valid_q && bypass_q)
+  `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
   `ASU_COVER(Squash_C, s1_valid_q && squash)
   `ASU_COVER(PoolFullRetry_C, rsp_push && (rsp_in.status == ST_RETRY))
   `ASU_COVER(ParityError_C, s2_valid_q && (s2_pre_q.act == ACT_PARITY))

@@ -240,15 +240,21 @@ module asu_sobj_exec
 
       ACT_CMD_READ: ;
 
+      // The old list is woken with ERROR in list order when the record is
+      // sound, and found by compare when it is not.
       ACT_CMD_WRITE: begin
         record_o           = '0;
         record_o.mode      = op_i.mode;
         record_o.count     = op_i.amount;
         record_o.limit     = op_i.limit;
         record_o.threshold = op_i.threshold;
-        wait_o.cmd         = WAIT_FLUSH;
         failed             = parked_any_i;
         code               = ERR_RECONFIG;
+        if (pre_i.record_bad) begin
+          wait_o.cmd = WAIT_FLUSH;
+        end else begin
+          detach = record_i.list_valid;
+        end
       end
 
       default: begin
@@ -290,6 +296,7 @@ module asu_sobj_exec
       wait_o.head         = record_i.head;
       wait_o.tail         = record_i.tail;
       wait_o.generation   = (record_i.mode == MODE_BARRIER) && record_i.generation;
+      wait_o.error        = pre_i.act == ACT_CMD_WRITE;
       record_o.list_valid = 1'b0;
     end
 

@@ -16,10 +16,14 @@ module asu_wait
     input logic clk_i,
     input logic rst_ni,
 
-    // Head lookup for the registered read stage
-    input  waiter_idx_t lookup_idx_i,
-    output count_t      lookup_amount_o,
-    output waiter_idx_t lookup_next_o,
+    // Head lookups for the registered read stage, one for the record read
+    // from the SRAM and one for the record in the write stage
+    input  waiter_idx_t read_head_i,
+    output count_t      read_amount_o,
+    output waiter_idx_t read_next_o,
+    input  waiter_idx_t write_head_i,
+    output count_t      write_amount_o,
+    output waiter_idx_t write_next_o,
 
     // List command from the compute stage
     input  obj_idx_t    obj_i,
@@ -64,21 +68,23 @@ module asu_wait
   waiter_vec_t   parked;
   waiter_vec_t   match;
   waiter_vec_t   flushed;
-  waiter_vec_t   free_next;
+  waiter_vec_t   free_now;
 
   logic          free_valid_q;
   waiter_idx_t   free_idx_q;
 
   for (genvar i = 0; i < NumWaiters; i++) begin : gen_vec
-    assign parked[i]    = state_q[i] == WAITER_PARKED;
-    assign match[i]     = parked[i] && (obj_q[i] == obj_i);
-    assign flushed[i]   = state_q[i] == WAITER_FLUSHED;
-    assign free_next[i] = state_d[i] == WAITER_FREE;
+    assign parked[i]   = state_q[i] == WAITER_PARKED;
+    assign match[i]    = parked[i] && (obj_q[i] == obj_i);
+    assign flushed[i]  = state_q[i] == WAITER_FLUSHED;
+    assign free_now[i] = state_q[i] == WAITER_FREE;
   end
 
-  assign parked_any_o    = |match;
-  assign lookup_amount_o = amount_q[lookup_idx_i];
-  assign lookup_next_o   = next_q[lookup_idx_i];
+  assign parked_any_o   = |match;
+  assign read_amount_o  = amount_q[read_head_i];
+  assign read_next_o    = next_q[read_head_i];
+  assign write_amount_o = amount_q[write_head_i];
+  assign write_next_o   = next_q[write_head_i];
 
   // Segment queue
   logic           segment_push;
@@ -95,6 +101,7 @@ module asu_wait
     segment_in.head       = req_i.head;
     segment_in.tail       = (req_i.cmd == WAIT_POP) ? req_i.head : req_i.tail;
     segment_in.generation = (req_i.cmd == WAIT_POP) ? 1'b0 : req_i.generation;
+    segment_in.error      = (req_i.cmd == WAIT_DETACH) && req_i.error;
   end
 
   asu_fifo #(
@@ -128,6 +135,7 @@ module asu_wait
   waiter_idx_t walk_cur_q;
   waiter_idx_t walk_tail_q;
   logic        walk_generation_q;
+  logic        walk_error_q;
 
   logic        out_valid_q;
   core_rsp_t   out_q;
@@ -138,6 +146,7 @@ module asu_wait
   waiter_idx_t walk_cur;
   waiter_idx_t walk_tail;
   logic        walk_generation;
+  logic        walk_error;
   waiter_idx_t flush_idx;
   waiter_idx_t wake_idx;
 
@@ -145,6 +154,7 @@ module asu_wait
   assign walk_cur        = walk_active_q ? walk_cur_q : segment_head.head;
   assign walk_tail       = walk_active_q ? walk_tail_q : segment_head.tail;
   assign walk_generation = walk_active_q ? walk_generation_q : segment_head.generation;
+  assign walk_error      = walk_active_q ? walk_error_q : segment_head.error;
   assign walk_take       = load && (walk_active_q || !segment_empty);
   assign flush_idx       = lowest_index(flushed);
   assign flush_take      = load && !walk_take && (|flushed);
@@ -170,10 +180,11 @@ module asu_wait
       walk_cur_q        <= next_q[walk_cur];
       walk_tail_q       <= walk_tail;
       walk_generation_q <= walk_generation;
+      walk_error_q      <= walk_error;
     end
     if (walk_take || flush_take) begin
-      out_q.data   <= walk_take ? data_t'(walk_generation) : '0;
-      out_q.status <= walk_take ? ST_OK : ST_ERROR;
+      out_q.data   <= (walk_take && !walk_error) ? data_t'(walk_generation) : '0;
+      out_q.status <= (walk_take && !walk_error) ? ST_OK : ST_ERROR;
       out_q.source <= source_q[wake_idx];
       out_q.tag    <= tag_q[wake_idx];
     end
@@ -212,6 +223,10 @@ module asu_wait
     end
   end
 
+  // The free entry is picked from the state of the last cycle, to keep the
+  // compute stage off this path. Appends come at least two cycles apart, so
+  // a taken entry is never offered twice, and an entry freed in the last
+  // cycle is offered one cycle late.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumWaiters; i++) begin
@@ -221,8 +236,8 @@ module asu_wait
       free_idx_q   <= '0;
     end else begin
       state_q      <= state_d;
-      free_valid_q <= |free_next;
-      free_idx_q   <= lowest_index(free_next);
+      free_valid_q <= |free_now;
+      free_idx_q   <= lowest_index(free_now);
     end
   end
 
@@ -249,6 +264,7 @@ module asu_wait
   `ASU_ASSERT_KNOWN(WakeValidKnown_A, wake_valid_o)
   `ASU_ASSERT_HANDSHAKE(WakeStable_A, wake_valid_o, wake_ready_i, wake_o)
   `ASU_ASSERT_NEVER(AppendFull_A, (req_i.cmd == WAIT_APPEND) && !free_valid_q)
+  `ASU_ASSERT(AppendSpacing_A, (req_i.cmd == WAIT_APPEND) |=> (req_i.cmd != WAIT_APPEND))
   `ASU_ASSERT_NEVER(AppendTaken_A,
                     (req_i.cmd == WAIT_APPEND) && (state_q[free_idx_q] != WAITER_FREE))
   `ASU_ASSERT_NEVER(AppendTailStale_A,
@@ -259,7 +275,6 @@ module asu_wait
   `ASU_ASSERT_NEVER(SegmentOverflow_A, segment_push && segment_full)
   `ASU_ASSERT_NEVER(SegmentCount_A, segment_count_q > segment_count_t'(SegmentDepth))
   `ASU_ASSERT_NEVER(WalkNotWaking_A, walk_take && (state_q[walk_cur] != WAITER_WAKING))
-  `ASU_ASSERT(FreeIndexFree_A, free_valid_q |-> (state_q[free_idx_q] == WAITER_FREE))
   `ASU_COVER(PoolFull_C, !free_valid_q)
   `ASU_COVER(LongSegment_C, walk_take && walk_active_q)
   `ASU_COVER(FlushWake_C, flush_take)
@@ -281,7 +296,7 @@ module asu_wait
   end
 
   `ASU_ASSERT(WakingCovered_A, waking_count >= int'(segment_count_q) + int'(walk_active_q))
-  `ASU_ASSERT(FreeFlag_A, free_valid_q == (free_count != 0))
+  `ASU_ASSERT(FreeFlag_A, !free_valid_q |-> free_count <= 1)
 `endif
 
 endmodule
