@@ -65,8 +65,35 @@ module asu_tracker
 
   localparam int unsigned HandleWidth = $bits(mon_handle_t);
 
+  // Second operands of 64-bit CAS and expected values of arms
+  localparam int unsigned OperandDepth = 8;
+  localparam int unsigned OperandIdxWidth = $clog2(OperandDepth);
+
   typedef logic [NumTrackers-1:0] entry_vec_t;
   typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [OperandDepth-1:0] operand_vec_t;
+  typedef logic [OperandIdxWidth-1:0] operand_idx_t;
+
+  // Request as an entry keeps it. Only a 64-bit CAS and an arm carry a second
+  // 64-bit value, so it sits in the operand table, and a 32-bit CAS keeps its
+  // compare value in data[63:32].
+  typedef struct packed {
+    trk_kind_e kind;
+    alu_op_e   op;
+    size_e     size;
+    line_t     line;
+    word_idx_t word;
+    logic      upper;
+    data_t     data;
+    arg_t      arg;
+    source_t   source;
+    tag_t      tag;
+  } entry_t;
+
+  function automatic logic needs_operand(input trk_kind_e kind, input alu_op_e op,
+                                         input size_e size);
+    return (kind == KIND_ARM) || (op == ALU_CAS && size == SIZE_64);
+  endfunction
 
   function automatic trk_idx_t entry_index(input entry_vec_t onehot);
     trk_idx_t index;
@@ -81,53 +108,55 @@ module asu_tracker
   endfunction
 
   // Entry state
-  entry_vec_t                   valid_q;
-  entry_vec_t                   valid_d;
-  entry_vec_t                   head_q;
-  entry_vec_t                   head_d;
-  entry_vec_t                   tail_q;
-  entry_vec_t                   tail_d;
-  entry_vec_t                   issued_q;
-  entry_vec_t                   issued_d;
-  entry_vec_t                   slot_valid_q;
-  entry_vec_t                   slot_valid_d;
-  entry_vec_t                   reserved_q;
-  entry_vec_t                   reserved_d;
-  entry_vec_t                   mon_ok_q;
-  entry_vec_t                   mon_ok_d;
-  entry_vec_t                   refused_q;
-  entry_vec_t                   refused_d;
-  entry_vec_t                   reading_q;
-  entry_vec_t                   reading_d;
-  entry_vec_t                   value_q;
-  entry_vec_t                   value_d;
-  slot_idx_t  [NumTrackers-1:0] slot_q;
-  slot_idx_t  [NumTrackers-1:0] slot_d;
-  trk_idx_t   [NumTrackers-1:0] next_q;
-  trk_req_t   [NumTrackers-1:0] req_q;
+  entry_vec_t                     valid_q;
+  entry_vec_t                     valid_d;
+  entry_vec_t                     head_q;
+  entry_vec_t                     head_d;
+  entry_vec_t                     tail_q;
+  entry_vec_t                     tail_d;
+  entry_vec_t                     issued_q;
+  entry_vec_t                     issued_d;
+  entry_vec_t                     slot_valid_q;
+  entry_vec_t                     slot_valid_d;
+  entry_vec_t                     reserved_q;
+  entry_vec_t                     reserved_d;
+  entry_vec_t                     mon_ok_q;
+  entry_vec_t                     mon_ok_d;
+  entry_vec_t                     refused_q;
+  entry_vec_t                     refused_d;
+  entry_vec_t                     reading_q;
+  entry_vec_t                     reading_d;
+  entry_vec_t                     value_q;
+  entry_vec_t                     value_d;
+  slot_idx_t    [NumTrackers-1:0] slot_q;
+  slot_idx_t    [NumTrackers-1:0] slot_d;
+  trk_idx_t     [NumTrackers-1:0] next_q;
+  entry_t       [NumTrackers-1:0] req_q;
+  operand_idx_t [NumTrackers-1:0] operand_idx_q;
 
-  credit_t                      credits_q;
-  credit_t                      credits_d;
+  credit_t                        credits_q;
+  credit_t                        credits_d;
 
   // Output registers
-  logic                         alloc_ready_q;
-  logic                         lookup_valid_q;
-  logic                         lookup_alloc_q;
-  logic                         lookup_arm_q;
-  line_t                        lookup_line_q;
-  word_idx_t                    lookup_word_q;
-  trk_idx_t                     lookup_entry_q;
-  source_t                      lookup_source_q;
-  tag_t                         lookup_tag_q;
-  arg_t                         lookup_timeout_q;
-  logic                         issue_valid_q;
-  alu_issue_t                   issue_q;
+  logic                           alloc_ready_q;
+  logic                           lookup_valid_q;
+  logic                           lookup_alloc_q;
+  logic                           lookup_arm_q;
+  line_t                          lookup_line_q;
+  word_idx_t                      lookup_word_q;
+  trk_idx_t                       lookup_entry_q;
+  source_t                        lookup_source_q;
+  tag_t                           lookup_tag_q;
+  arg_t                           lookup_timeout_q;
+  logic                           issue_valid_q;
+  alu_issue_t                     issue_q;
 
   // Allocation
-  entry_vec_t                   free_first;
-  entry_vec_t                   alloc_vec;
-  trk_idx_t                     alloc_index;
-  logic                         alloc_fire;
+  entry_vec_t                     free_first;
+  entry_vec_t                     alloc_vec;
+  trk_idx_t                       alloc_index;
+  logic                           alloc_ready;
+  logic                           alloc_fire;
 
   asu_tracker_pick #(
       .Width(NumTrackers)
@@ -136,18 +165,59 @@ module asu_tracker
       .grant_o  (free_first)
   );
 
-  assign alloc_fire  = alloc_valid_i & alloc_ready_q;
-  assign alloc_vec   = alloc_fire ? free_first : '0;
-  assign alloc_index = entry_index(free_first);
+  // Operand table. A request that needs an entry waits at the port while the
+  // table is full, and every other request goes on.
+  operand_vec_t                    operand_valid_q;
+  operand_vec_t                    operand_valid_d;
+  data_t        [OperandDepth-1:0] operand_q;
+  operand_vec_t                    operand_pick;
+  operand_idx_t                    operand_pick_index;
+  logic                            alloc_needs_operand;
+  logic                            operand_take;
+  data_t                           alloc_operand;
 
-  // An arm keeps its expected value in compare, so that data can take the
-  // word read from the home and the ALU compares as it does for CAS
-  trk_req_t alloc_stored;
+  asu_tracker_pick #(
+      .Width(OperandDepth)
+  ) u_operand_pick (
+      .request_i(~operand_valid_q),
+      .grant_o  (operand_pick)
+  );
 
   always_comb begin
-    alloc_stored = alloc_req_i;
-    if (alloc_req_i.kind == KIND_ARM) begin
-      alloc_stored.compare = alloc_req_i.data;
+    operand_pick_index = '0;
+    for (int unsigned k = 0; k < OperandDepth; k++) begin
+      if (operand_pick[k]) begin
+        operand_pick_index = operand_pick_index | operand_idx_t'(k);
+      end
+    end
+  end
+
+  assign alloc_needs_operand = needs_operand(alloc_req_i.kind, alloc_req_i.op, alloc_req_i.size);
+  assign alloc_ready = alloc_ready_q & (~alloc_needs_operand | ~&operand_valid_q);
+  assign alloc_fire = alloc_valid_i & alloc_ready;
+  assign alloc_vec = alloc_fire ? free_first : '0;
+  assign alloc_index = entry_index(free_first);
+  assign operand_take = alloc_fire & alloc_needs_operand;
+
+  // An arm keeps its expected value in the table, so that data can take the
+  // word read from the home and the ALU compares as it does for CAS
+  entry_t alloc_stored;
+
+  assign alloc_operand = (alloc_req_i.kind == KIND_ARM) ? alloc_req_i.data : alloc_req_i.compare;
+
+  always_comb begin
+    alloc_stored.kind   = alloc_req_i.kind;
+    alloc_stored.op     = alloc_req_i.op;
+    alloc_stored.size   = alloc_req_i.size;
+    alloc_stored.line   = alloc_req_i.line;
+    alloc_stored.word   = alloc_req_i.word;
+    alloc_stored.upper  = alloc_req_i.upper;
+    alloc_stored.data   = alloc_req_i.data;
+    alloc_stored.arg    = alloc_req_i.arg;
+    alloc_stored.source = alloc_req_i.source;
+    alloc_stored.tag    = alloc_req_i.tag;
+    if (alloc_req_i.op == ALU_CAS && alloc_req_i.size == SIZE_32) begin
+      alloc_stored.data = {alloc_req_i.compare[DataWidth/2-1:0], alloc_req_i.data[DataWidth/2-1:0]};
     end
   end
 
@@ -279,7 +349,7 @@ module asu_tracker
       issue_rows[i].word    = req_q[i].word;
       issue_rows[i].upper   = req_q[i].upper;
       issue_rows[i].data    = req_q[i].data;
-      issue_rows[i].compare = req_q[i].compare;
+      issue_rows[i].compare = '0;
       issue_rows[i].handle  = mon_handle_t'(req_q[i].arg[HandleWidth-1:0]);
       issue_rows[i].source  = req_q[i].source;
       issue_rows[i].tag     = req_q[i].tag;
@@ -293,6 +363,18 @@ module asu_tracker
       .select_i(issue_grant),
       .rows_i  (issue_rows),
       .row_o   (issue_payload)
+  );
+
+  operand_idx_t issue_operand_idx;
+  operand_idx_t issue_operand_idx_q;
+
+  asu_tracker_mux #(
+      .Rows (NumTrackers),
+      .Width(OperandIdxWidth)
+  ) u_issue_operand_mux (
+      .select_i(issue_grant),
+      .rows_i  (operand_idx_q),
+      .row_o   (issue_operand_idx)
   );
 
   // Lookup select
@@ -385,6 +467,30 @@ module asu_tracker
   logic unused_rsp_line;
 
   assign unused_rsp_line = ^home_rsp_i.line;
+
+  // An operand is freed with its entry, two cycles after the ALU has read it
+  entry_vec_t   operand_vec;
+  logic         done_operand;
+  operand_idx_t done_operand_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      operand_vec[i] = needs_operand(req_q[i].kind, req_q[i].op, req_q[i].size);
+    end
+  end
+
+  assign done_operand     = |(done_vec & operand_vec);
+  assign done_operand_idx = operand_idx_q[done_entry_i];
+
+  always_comb begin
+    operand_valid_d = operand_valid_q;
+    if (done_operand) begin
+      operand_valid_d[done_operand_idx] = 1'b0;
+    end
+    if (operand_take) begin
+      operand_valid_d = operand_valid_d | operand_pick;
+    end
+  end
 
   // Entry update
   always_comb begin
@@ -492,35 +598,37 @@ module asu_tracker
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q        <= '0;
-      head_q         <= '0;
-      tail_q         <= '0;
-      issued_q       <= '0;
-      slot_valid_q   <= '0;
-      reserved_q     <= '0;
-      mon_ok_q       <= '0;
-      refused_q      <= '0;
-      reading_q      <= '0;
-      value_q        <= '0;
-      credits_q      <= credit_t'(AluRspDepth);
-      alloc_ready_q  <= 1'b0;
-      lookup_valid_q <= 1'b0;
-      issue_valid_q  <= 1'b0;
+      valid_q         <= '0;
+      head_q          <= '0;
+      tail_q          <= '0;
+      issued_q        <= '0;
+      slot_valid_q    <= '0;
+      reserved_q      <= '0;
+      operand_valid_q <= '0;
+      mon_ok_q        <= '0;
+      refused_q       <= '0;
+      reading_q       <= '0;
+      value_q         <= '0;
+      credits_q       <= credit_t'(AluRspDepth);
+      alloc_ready_q   <= 1'b0;
+      lookup_valid_q  <= 1'b0;
+      issue_valid_q   <= 1'b0;
     end else begin
-      valid_q        <= valid_d;
-      head_q         <= head_d;
-      tail_q         <= tail_d;
-      issued_q       <= issued_d;
-      slot_valid_q   <= slot_valid_d;
-      reserved_q     <= reserved_d;
-      mon_ok_q       <= mon_ok_d;
-      refused_q      <= refused_d;
-      reading_q      <= reading_d;
-      value_q        <= value_d;
-      credits_q      <= credits_d;
-      alloc_ready_q  <= ~&valid_d;
-      lookup_valid_q <= lookup_any;
-      issue_valid_q  <= issue_any;
+      valid_q         <= valid_d;
+      head_q          <= head_d;
+      tail_q          <= tail_d;
+      issued_q        <= issued_d;
+      slot_valid_q    <= slot_valid_d;
+      reserved_q      <= reserved_d;
+      operand_valid_q <= operand_valid_d;
+      mon_ok_q        <= mon_ok_d;
+      refused_q       <= refused_d;
+      reading_q       <= reading_d;
+      value_q         <= value_d;
+      credits_q       <= credits_d;
+      alloc_ready_q   <= ~&valid_d;
+      lookup_valid_q  <= lookup_any;
+      issue_valid_q   <= issue_any;
     end
   end
 
@@ -532,7 +640,8 @@ module asu_tracker
     slot_q <= slot_d;
     for (int unsigned i = 0; i < NumTrackers; i++) begin
       if (alloc_vec[i]) begin
-        req_q[i] <= alloc_stored;
+        req_q[i]         <= alloc_stored;
+        operand_idx_q[i] <= operand_pick_index;
       end else begin
         if (read_vec[i]) begin
           req_q[i].data <= home_rsp_i.data;
@@ -545,15 +654,33 @@ module asu_tracker
         next_q[i] <= alloc_index;
       end
     end
-    lookup_alloc_q   <= lookup_pick.alloc;
-    lookup_arm_q     <= lookup_pick.arm;
-    lookup_line_q    <= lookup_line;
-    lookup_word_q    <= lookup_word;
-    lookup_entry_q   <= entry_index(lookup_grant);
-    lookup_source_q  <= lookup_pick.source;
-    lookup_tag_q     <= lookup_pick.tag;
-    lookup_timeout_q <= lookup_pick.timeout;
-    issue_q          <= issue_payload;
+    lookup_alloc_q      <= lookup_pick.alloc;
+    lookup_arm_q        <= lookup_pick.arm;
+    lookup_line_q       <= lookup_line;
+    lookup_word_q       <= lookup_word;
+    lookup_entry_q      <= entry_index(lookup_grant);
+    lookup_source_q     <= lookup_pick.source;
+    lookup_tag_q        <= lookup_pick.tag;
+    lookup_timeout_q    <= lookup_pick.timeout;
+    issue_q             <= issue_payload;
+    issue_operand_idx_q <= issue_operand_idx;
+    for (int unsigned k = 0; k < OperandDepth; k++) begin
+      if (operand_take && operand_pick[k]) begin
+        operand_q[k] <= alloc_operand;
+      end
+    end
+  end
+
+  // The second operand joins the issued operation after its register, next to
+  // the slot word that the ALU reads in the same cycle
+  logic issue_uses_operand;
+
+  assign issue_uses_operand = needs_operand(issue_q.kind, issue_q.op, issue_q.size);
+
+  always_comb begin
+    issue_o = issue_q;
+    issue_o.compare = issue_uses_operand ? operand_q[issue_operand_idx_q] :
+        {{(DataWidth / 2) {1'b0}}, issue_q.data[DataWidth-1:DataWidth/2]};
   end
 
   // Slots held by unissued entries
@@ -567,7 +694,7 @@ module asu_tracker
     end
   end
 
-  assign alloc_ready_o      = alloc_ready_q;
+  assign alloc_ready_o      = alloc_ready;
   assign lookup_valid_o     = lookup_valid_q & ~lookup_alloc_q;
   assign lookup_line_o      = lookup_line_q;
   assign lookup_word_o      = lookup_word_q;
@@ -575,7 +702,6 @@ module asu_tracker
   assign lookup_arm_o       = lookup_arm_q;
   assign issue_valid_o      = issue_valid_q;
   assign slot_issue_valid_o = slot_issue;
-  assign issue_o            = issue_q;
   assign idle_o             = ~|valid_q;
 
   assign mon_alloc_valid_o  = lookup_valid_q & lookup_alloc_q;
@@ -606,6 +732,7 @@ module asu_tracker
   logic                          issue_refused;
   logic                          slot_issue_past_q;
   logic                          handle_conflict;
+  logic                          operand_conflict;
 
   if (HandleWidth > ArgWidth) begin : g_handle_check
     $error("a monitor handle must fit in the arg field");
@@ -665,7 +792,22 @@ module asu_tracker
   assign issue_refused = issue_o.kind == KIND_ARM && refused_q[issue_o.entry] &&
                          !mon_ok_q[issue_o.entry];
 
-  // Two entries never hold one monitor
+  // Two entries never hold one operand or one monitor
+  always_comb begin
+    operand_conflict = 1'b0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (valid_q[i] && operand_vec[i] && !operand_valid_q[operand_idx_q[i]]) begin
+        operand_conflict = 1'b1;
+      end
+      for (int unsigned j = i + 1; j < NumTrackers; j++) begin
+        if (valid_q[i] && operand_vec[i] && valid_q[j] && operand_vec[j] &&
+            operand_idx_q[i] == operand_idx_q[j]) begin
+          operand_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     handle_conflict = 1'b0;
     for (int unsigned i = 0; i < NumTrackers; i++) begin
@@ -733,6 +875,9 @@ module asu_tracker
       ArmStateExclusive,
       |(mon_ok_q & refused_q) || |(reading_q & value_q) || |((reading_q | value_q) & ~mon_ok_q))
   `ASU_ASSERT_NEVER(HandleUnique, handle_conflict)
+  `ASU_ASSERT(OperandFreedValid, done_operand |-> operand_valid_q[done_operand_idx])
+  `ASU_ASSERT(OperandTakenFree, operand_take |-> operand_pick != '0)
+  `ASU_ASSERT_NEVER(OperandShared, operand_conflict)
 
   // Allocation and done
   `ASU_ASSERT(DoneIssued, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
@@ -747,6 +892,7 @@ module asu_tracker
   `ASU_COVER(ArmRead, lookup_read)
   `ASU_COVER(ArmOnSlot, slot_issue_valid_o && issue_o.kind == KIND_ARM)
   `ASU_COVER(ArmInheritsSlot, mon_alloc_valid_o && slot_valid_q[lookup_entry_o])
+  `ASU_COVER(OperandTableFull, alloc_valid_i && alloc_ready_q && !alloc_ready)
 `endif
 
 endmodule

@@ -357,8 +357,14 @@ module tb_tracker_scoreboard
         op.tag != req.tag) begin
       fail($sformatf("issue of request %0d carries a payload that differs from the request", seq));
     end
+    // A 32-bit operation uses only the low halves, and only CAS has a compare value
     if (req.kind == KIND_ATOMIC) begin
-      if (op.src != SRC_SLOT || op.data != req.data || op.compare != req.compare) begin
+      logic data_ok;
+      logic compare_ok;
+      data_ok = (req.size == SIZE_32) ? op.data[31:0] == req.data[31:0] : op.data == req.data;
+      compare_ok = req.op != ALU_CAS || ((req.size == SIZE_32) ?
+          op.compare[31:0] == req.compare[31:0] : op.compare == req.compare);
+      if (op.src != SRC_SLOT || !data_ok || !compare_ok) begin
         fail($sformatf("atomic %0d issued with source %s or other operands", seq, op.src.name()));
       end
     end else begin
