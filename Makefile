@@ -47,7 +47,7 @@ need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 LINT_TARGETS  := $(addprefix lint-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 
-.PHONY: all lint lint-waivers $(LINT_TARGETS) test elab $(ELAB_TARGETS) synth mutants model rumur $(MODEL_TARGETS) clean
+.PHONY: all lint lint-waivers $(LINT_TARGETS) test coverage elab $(ELAB_TARGETS) synth mutants formal model rumur $(MODEL_TARGETS) clean
 
 all: lint test elab
 
@@ -95,6 +95,26 @@ test:
 	@$(call need,python3)
 	@$(call need,verilator)
 	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))
+
+# Coverage of the RTL by every listed test. A failing test is reported by make test, and
+# its data still counts here.
+
+COVERAGE_BUILD := $(BUILD)/coverage
+
+coverage:
+	@$(call need,python3)
+	@$(call need,verilator)
+	@$(call need,verilator_coverage)
+	@status=0; python3 dv/run_tests.py --build $(COVERAGE_BUILD) -j $(NPROC) --opt=$(SIM_OPT) --coverage \
+	  $(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST)) || status=$$?; \
+	  test $$status -eq 0 || echo "coverage: some tests failed, see make test"
+	@data=$$(find $(COVERAGE_BUILD)/data -name '*.dat' | sort); \
+	  test -n "$$data" || { echo "error: no test wrote coverage data" >&2; exit 1; }; \
+	  verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$data
+	@verilator_coverage --annotate $(COVERAGE_BUILD)/annotated --annotate-min 1 \
+	  $(COVERAGE_BUILD)/merged.dat >/dev/null
+	@echo "coverage: annotated sources in $(COVERAGE_BUILD)/annotated"
+	python3 dv/coverage/report.py $(COVERAGE_BUILD)/merged.dat
 
 # Elaboration checks
 
@@ -158,6 +178,34 @@ mutants:
 	@$(call need,verilator)
 	@$(call need,eqy)
 	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC)
+
+# Formal proofs. Every task of every dv/formal/*.sby is one proof, and a proof
+# passes only when SymbiYosys reports PASS before the timeout.
+
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@$(call need,sby)
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for file in dv/formal/*.sby; do \
+	  name=$$(basename $$file .sby); \
+	  tasks=$$(sby --dumptasks $$file); \
+	  for task in $${tasks:-default}; do \
+	    if [ -n "$$tasks" ]; then proof=$$name-$$task; arg=$$task; else proof=$$name; arg=; fi; \
+	    cfg=$$(sby --dumpcfg $$file $$arg); \
+	    mode=$$(awk '$$1 == "mode" { print $$2 }' <<< "$$cfg"); \
+	    depth=$$(awk '$$1 == "depth" { print "depth " $$2 }' <<< "$$cfg"); \
+	    log=$(abspath $(BUILD))/formal/$$proof.log; \
+	    start=$$SECONDS; \
+	    (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \
+	      $$(basename $$file) $$arg) > $$log 2>&1 || true; \
+	    if grep -q 'DONE (PASS' $$log; then result=PASS; else result=FAIL; status=1; fi; \
+	    echo "formal $$proof: $$mode, $${depth:-unbounded}, $$result in $$((SECONDS - start)) s"; \
+	  done; \
+	done; \
+	exit $$status
 
 # Protocol models, outside CI
 

@@ -127,7 +127,7 @@ def load_bench(name, folder):
     return Bench(name, folder, top, tests, errors)
 
 
-def build_bench(bench, build, jobs, opt):
+def build_bench(bench, build, jobs, opt, coverage):
     out = build / bench.name
     out.mkdir(parents=True, exist_ok=True)
     command = [
@@ -137,6 +137,8 @@ def build_bench(bench, build, jobs, opt):
         "--top-module", bench.top, "--Mdir", str(out / "obj"), "-j", str(jobs),
         "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}",
     ]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
     log = out / "build.log"
     start = time.monotonic()
     with log.open("w") as handle:
@@ -197,11 +199,14 @@ def settle(test, problems):
     test.reason = "; ".join(problems)
 
 
-def run_test(test, top, build, timeout):
+def run_test(test, top, build, timeout, coverage):
     command = [
         str(build / test.bench / "obj" / f"V{top}"), f"+test={test.name}", f"+seed={test.seed}",
         f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2", *test.plusargs,
     ]
+    if coverage:
+        data = build / "data" / f"{test.bench}.{test.name}.{test.seed}.dat"
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.monotonic()
     try:
         done = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -242,12 +247,18 @@ def main():
     parser.add_argument("--opt", default="-O0", help="C++ optimization level of the benches")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("ASU_TEST_TIMEOUT", "600")),
                         help="seconds before a test is killed and failed")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover coverage, one data/<test>.dat per test")
     args = parser.parse_args()
 
     build = (ROOT / args.build).resolve()
     (build / "test").mkdir(parents=True, exist_ok=True)
     for old in (build / "test").glob("*.log"):
         old.unlink()
+    if args.coverage:
+        (build / "data").mkdir(exist_ok=True)
+        for old in (build / "data").glob("*.dat"):
+            old.unlink()
 
     found = find_benches()
     if not found:
@@ -281,7 +292,7 @@ def main():
     lock = threading.Lock()
 
     def run_and_report(test, top):
-        run_test(test, top, build, args.timeout)
+        run_test(test, top, build, args.timeout, args.coverage)
         with lock:
             print(f"{test.result:5}  {test.bench}/{test.name} seed {test.seed}  "
                   f"{test.seconds:.1f} s  {test.reason}".rstrip(), flush=True)
@@ -289,7 +300,8 @@ def main():
     # Tests of a bench start as soon as that bench is built
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runnable))) as build_pool:
-        builds = {build_pool.submit(build_bench, bench, build, build_jobs, args.opt): bench
+        builds = {build_pool.submit(build_bench, bench, build, build_jobs, args.opt,
+                                    args.coverage): bench
                   for bench in runnable}
         running = []
         for finished in concurrent.futures.as_completed(builds):
