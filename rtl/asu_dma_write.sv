@@ -255,21 +255,66 @@ module asu_dma_write
   `ASU_COVER(BWaitsForEngine_C, (fill_q != '0) && done_q[head_q] && (pending_q[head_q] != '0))
 
 `ifndef SYNTHESIS
-  // B never runs ahead of AW
-  localparam int unsigned OpenWidth = $clog2(AwDepth + BDepth + 2) + 1;
+  // B comes once per burst, in AW order, after the last W beat of its burst
+  localparam int unsigned ShadowDepth = 8;
+  localparam int unsigned ShadowIdxWidth = $clog2(ShadowDepth);
 
-  logic [OpenWidth-1:0] open_q;
+  typedef logic [ShadowIdxWidth-1:0] shadow_idx_t;
+
+  axi_id_t     [ ShadowDepth-1:0]      shadow_id_q;
+  logic        [ ShadowDepth-1:0][7:0] shadow_len_q;
+  shadow_idx_t                         shadow_tail_q;
+  shadow_idx_t                         shadow_w_q;
+  shadow_idx_t                         shadow_b_q;
+  logic        [ShadowIdxWidth:0]      shadow_open_q;
+  logic        [ShadowIdxWidth:0]      shadow_w_open_q;
+  logic        [             7:0]      shadow_beat_q;
+  logic                                aw_fire;
+  logic                                w_end;
+  logic                                b_fire;
+
+  assign aw_fire = axi_aw_valid_i && axi_aw_ready_o;
+  assign w_end   = step && (shadow_beat_q == shadow_len_q[shadow_w_q]);
+  assign b_fire  = axi_b_valid_o && axi_b_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
+      shadow_id_q     <= '0;
+      shadow_len_q    <= '0;
+      shadow_tail_q   <= '0;
+      shadow_w_q      <= '0;
+      shadow_b_q      <= '0;
+      shadow_open_q   <= '0;
+      shadow_w_open_q <= '0;
+      shadow_beat_q   <= '0;
     end else begin
-      open_q <= open_q + OpenWidth'(axi_aw_valid_i && axi_aw_ready_o)
-          - OpenWidth'(axi_b_valid_o && axi_b_ready_i);
+      if (aw_fire) begin
+        shadow_id_q[shadow_tail_q]  <= axi_aw_i.id;
+        shadow_len_q[shadow_tail_q] <= axi_aw_i.len;
+        shadow_tail_q               <= shadow_tail_q + 1'b1;
+      end
+      if (step) begin
+        shadow_beat_q <= w_end ? '0 : shadow_beat_q + 1'b1;
+      end
+      if (w_end) begin
+        shadow_w_q <= shadow_w_q + 1'b1;
+      end
+      if (b_fire) begin
+        shadow_b_q <= shadow_b_q + 1'b1;
+      end
+      shadow_open_q <= shadow_open_q + (ShadowIdxWidth + 1)'(aw_fire) -
+          (ShadowIdxWidth + 1)'(b_fire);
+      shadow_w_open_q <= shadow_w_open_q + (ShadowIdxWidth + 1)'(aw_fire) -
+          (ShadowIdxWidth + 1)'(w_end);
     end
   end
 
-  `ASU_ASSERT_NEVER(BWithoutAw_A, (axi_b_valid_o && axi_b_ready_i) && (open_q == '0))
+  `ASU_ASSERT_NEVER(ShadowOverflow_A,
+                    aw_fire && (shadow_open_q == (ShadowIdxWidth + 1)'(ShadowDepth)))
+  `ASU_ASSERT_NEVER(WWithoutAw_A, step && (shadow_w_open_q == '0))
+  `ASU_ASSERT_NEVER(BWithoutAw_A, b_fire && (shadow_open_q == '0))
+  `ASU_ASSERT_NEVER(BBeforeLastW_A, b_fire && (shadow_open_q == shadow_w_open_q))
+  `ASU_ASSERT(BIdInOrder_A, b_fire |-> (axi_b_o.id == shadow_id_q[shadow_b_q]))
 `endif
 
 endmodule

@@ -35,7 +35,7 @@
     // Bounds, set by the tests. mon_settle_cycles is how long an arm may take to read its
     // value once nothing of its line arrived ahead of it is left (0: only later requests on the
     // line settle it). mon_wake_bound counts response-ready cycles from a write to the wake.
-    // mon_timeout_slack, when not 0, fails an arm still unanswered that long after its last tick.
+    // mon_timeout_slack, when not 0, fails an arm still unanswered that long after arg + 1 ticks.
     int unsigned mon_settle_cycles = 0;
     int unsigned mon_wake_bound = 256;
     int unsigned mon_timeout_slack = 0;

@@ -27,6 +27,7 @@
     int unsigned obj_search_capped;
     int unsigned obj_wakes_ok;
     int unsigned obj_wakes_error;
+    int unsigned obj_errors_maybe;
 
     function void obj_reset();
       tb_obj_cand c;
@@ -560,7 +561,7 @@
         frontier = next;
         if (frontier.size() > ObjSearchCap) begin
           frontier = frontier[0:ObjSearchCap-1];
-          obj_search_capped++;
+          obj_note_cap(op);
         end
       end
 
@@ -590,7 +591,7 @@
       end
       if (found.size() > ObjCandidateCap) begin
         found = found[0:ObjCandidateCap-1];
-        obj_search_capped++;
+        obj_note_cap(op);
       end
       obj_cands[o] = found;
       obj_collect(o);
@@ -614,6 +615,13 @@
                  op.port != OBJ_PORT_CORE ? "" :
                  op.answered ? $sformatf(" -> %s %0h", op.seen_status.name(), op.seen_data) : " -> open");
       end
+    endfunction
+
+    // A cut search may lose the serialization that explains a later answer
+    function void obj_note_cap(obj_op_t op);
+      if (obj_search_capped == 0)
+        $display("note: the object model cut its search at %s", obj_op_text(op));
+      obj_search_capped++;
     endfunction
 
     // Drop queued operations that every serialization has applied
@@ -746,11 +754,15 @@
 
     // Checks the state a READ loaded and logs what the command logged
     function void obj_cmd_done(int unsigned handle, bit check_state, obj_state_t state);
+      int unsigned logging;
       int unsigned o;
       obj_outcome_t oc;
       string allowed = "";
       if (!obj_ops.exists(handle)) return;
       o = obj_ops[handle].index;
+      if (check_state && state.mode == MODE_CREDIT && state.count > state.limit)
+        fail($sformatf("%s: credit count %0d above its limit %0d", obj_op_text(obj_ops[handle]),
+                       state.count, state.limit));
       obj_force(handle);
       if (check_state && !obj_keep(handle, 2, 0, '0, state)) begin
         foreach (obj_cands[o][i])
@@ -765,12 +777,19 @@
                        obj_op_text(obj_ops[handle]), state.mode.name(), state.generation,
                        state.waiters, state.count, state.limit, state.threshold, allowed));
       end
-      if (obj_cands[o].size() > 0 && obj_cands[o][0].outcome.exists(handle)) begin
-        oc = obj_cands[o][0].outcome[handle];
-        if (oc.code != ERR_NONE) begin
-          errors_logged.push_back('{oc.code, '0, '0, obj_addr(o)});
-          error_total++;
+
+      // Whether the command found waiters may depend on the order still open
+      logging = 0;
+      foreach (obj_cands[o][i])
+        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].code != ERR_NONE) begin
+          oc = obj_cands[o][i].outcome[handle];
+          logging++;
         end
+      if (logging != 0 && logging == obj_cands[o].size()) begin
+        errors_logged.push_back('{oc.code, '0, '0, obj_addr(o)});
+        error_total++;
+      end else if (logging != 0) begin
+        obj_errors_maybe++;
       end
       obj_release(handle);
     endfunction

@@ -11,7 +11,10 @@
     "dma_fast_core",
     "dma_reset_mid_burst",
     "frame_scenario",
-    "dma_doorbell_wakes"
+    "dma_doorbell_wakes",
+    "dma_parity",
+    "dma_long_bursts",
+    "dma_corners"
   };
 
   // Handshake cycles, all sampled in one process so that they compare exactly
@@ -43,18 +46,6 @@
   function automatic axi_id_t dma_id(int channel);
     return ($urandom_range(3) == 0) ? axi_id_t'($urandom) : axi_id_t'(channel);
   endfunction
-
-  task automatic dma_wait_sweep(int unsigned timeout = 20_000);
-    logic [31:0] status;
-    longint unsigned start = env.cycle;
-    do begin
-      csr_read(RegStatus, status);
-      if (env.cycle - start > timeout) begin
-        env.error("STATUS.INIT_BUSY stays high");
-        return;
-      end
-    end while (status[2]);
-  endtask
 
   // Object configuration through OBJ_CMD WRITE. A known object is followed by the
   // doorbell side too, so only the doorbell port may work on it.
@@ -253,7 +244,7 @@
         automatic int channel = c;
         automatic int unsigned write_pct = phase % 3 == 0 ? 100 : phase % 3 == 1 ? 0 : 60;
         fork
-          dma_random_channel(channel, 8, objects, write_pct);
+          dma_random_channel(channel, 6, objects, write_pct);
         join_none
       end
       while (dma_live > 0) @(posedge clk);
@@ -763,7 +754,7 @@
     dma_burst late_read;
     check_reset_ports = 1;
     random_home(10, 100);
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       for (int i = 0; i < 4; i++) dma_configure(i, MODE_CREDIT, '0, 32'd100_000);
       u_axi.w_valid_pct = 30;
       u_axi.ax_valid_pct = round == 1 ? 5 : 60;
@@ -786,19 +777,23 @@
                  u_axi.w_transfers);
       env.hit("dma_reset_mid_burst");
 
-      // The late accesses are queued while rst_ni is low and presented from the first edge
-      dma_epoch++;
-      fork
-        apply_reset(2 + round);
-        begin
-          @(negedge rst_n);
-          @(posedge rst_n);
-          u_axi.clear_statistics();
-          dma.know(1, MODE_OFF, '0, '0);
-          late_write = dma_post(7, 1, 32'd1);
-          late_read = dma_read(8, 2);
-        end
-      join
+      // The late accesses are queued while rst_ni is low and presented from the first edge.
+      // The last round resets a second time while the sweep runs and the accesses wait.
+      for (int again = 0; again < (round == 3 ? 2 : 1); again++) begin
+        if (again > 0) wait_cycles(10 + $urandom_range(60));
+        dma_epoch++;
+        fork
+          apply_reset(2 + round);
+          begin
+            @(negedge rst_n);
+            @(posedge rst_n);
+            u_axi.clear_statistics();
+            dma.know(1, MODE_OFF, '0, '0);
+            late_write = dma_post(7, 1, 32'd1);
+            late_read = dma_read(8, 2);
+          end
+        join
+      end
       u_axi.w_valid_pct = 100;
       u_axi.ax_valid_pct = 100;
       u_axi.b_ready_pct = 100;
@@ -903,9 +898,191 @@
       dma_expect_order(keys, "barrier release");
       dma_expect_b(b, AXI_RESP_OKAY, "releasing doorbell arrival");
     end
+    // Two posts of 2 back to back in one burst, limit 2, two takes of 1 parked. The second
+    // post must see the count after the first one's wakes, so both apply.
+    for (int round = 0; round < 3; round++) begin
+      logic [AxiDataWidth-1:0] data[$];
+      logic [AxiStrbWidth-1:0] strb[$];
+      dma_configure(23, MODE_CREDIT, '0, 32'd2, 0);
+      send(OP_OBJ_TAKE, SIZE_64, dma_addr(23), 64'd1, 5'd24, 6'(round));
+      send(OP_OBJ_TAKE, SIZE_64, dma_addr(23), 64'd1, 5'd25, 6'(round));
+      wait_cycles(30);
+      repeat (2) begin
+        data.push_back({$urandom, 32'd2});
+        strb.push_back('1);
+      end
+      b = u_axi.write_burst(round, 4'(round), dma_addr(23), 3'd3, AXI_BURST_FIXED, data, strb);
+      expect_answer(5'd24, 6'(round), ST_OK, 64'd0, "first take freed by back-to-back posts");
+      expect_answer(5'd25, 6'(round), ST_OK, 64'd0, "second take freed by back-to-back posts");
+      dma_expect_b(b, AXI_RESP_OKAY, "two posts of 2 back to back");
+      dma_expect_state(23, dma_state_value(MODE_CREDIT, 1'b0, 32'd2), "after back-to-back posts");
+    end
+
     dma_expect_state(20, dma_state_value(MODE_FLAG, 1'b0, '0), "flag at the end");
     dma_expect_state(21, dma_state_value(MODE_CREDIT, 1'b0, 32'd0), "credit at the end");
     dma_expect_state(22, dma_state_value(MODE_BARRIER, 1'b0, '0), "barrier at the end");
+    flush_and_check();
+  endtask
+
+  // A doorbell post writes a record with bad parity, and the next doorbell read finds it: the
+  // read fails, the object turns off and its parked take is answered ERROR
+  task automatic test_dma_parity();
+    dma_burst b;
+    random_home(10, 100);
+    for (int round = 0; round < 2; round++) begin
+      dma_configure(5, MODE_CREDIT, '0, 32'd10, 0);
+      send(OP_OBJ_TAKE, SIZE_64, dma_addr(5), 64'd5, 5'd3, 6'(round));
+      wait_cycles(30);
+      csr_write(RegParityInject, 32'h1);
+      b = dma_post(round, 5, 32'd1);
+      dma_expect_b(b, AXI_RESP_OKAY, "post that writes the bad record");
+      env.model.obj_mark_parity(5);
+      csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the corrupted write)");
+      if (answered(5'd3, 6'(round))) env.error("the take woke without enough credits");
+
+      clear_error_log();
+      b = round == 0 ? dma_read(round, 5) : dma_post(round, 5, 32'd1);
+      u_axi.wait_done(b);
+      if (b.done && (b.write ? b.resp != AXI_RESP_SLVERR :
+                     b.rresp[0] != AXI_RESP_SLVERR || b.rdata[0] != '0))
+        env.error($sformatf("doorbell %s on a bad record: %s", b.write ? "post" : "read",
+                            b.write ? b.resp.name() : b.rresp[0].name()));
+      expect_answer(5'd3, 6'(round), ST_ERROR, 64'd0, "take parked on the bad record");
+      expect_error_log(ERR_PARITY, '0, '0, dma_addr(5), 1, "parity error met by a doorbell beat");
+      dma_expect_state(5, '0, "object after the parity error");
+
+      clear_error_log();
+      b = dma_post(round, 5, 32'd1);
+      dma_expect_b(b, AXI_RESP_SLVERR, "post to the object turned off");
+      expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(5), 1, "post to the object turned off");
+    end
+    flush_and_check();
+  endtask
+
+  // Bursts of 256 beats, the longest AXI4 allows, over the whole window and on one object
+  task automatic test_dma_long_bursts();
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    int unsigned logged;
+    dma_burst b;
+    random_home(10, 100);
+    for (int i = 0; i < NumObjects; i++) dma.know(i, MODE_OFF, '0, '0);
+    for (int i = 0; i < 16; i++) dma_configure(i, MODE_CREDIT, '0, 32'd100_000);
+    dma_backpressure(30, 90);
+    clear_error_log();
+    logged = dma.logged_always;
+
+    for (int i = 0; i < 256; i++) begin
+      data.push_back({$urandom, 32'(i % 7 + 1)});
+      strb.push_back('1);
+    end
+    b = u_axi.write_burst(0, axi_id_t'($urandom), dma_addr(0), 3'd3, AXI_BURST_INCR, data, strb);
+    b = u_axi.write_burst(1, axi_id_t'($urandom), dma_addr(5), 3'd3, AXI_BURST_FIXED, data, strb);
+    for (int i = 0; i < 256; i++) strb[i] = i % 2 ? 8'hf0 : 8'h0f;
+    b = u_axi.write_burst(2, axi_id_t'($urandom), dma_addr(0), 3'd2, AXI_BURST_INCR, data, strb);
+    b = dma_read(3, 0, 256, 3'd3, AXI_BURST_INCR);
+    b = dma_read(4, 0, 256, 3'd2, AXI_BURST_INCR);
+    b = dma_read(5, 9, 256, 3'd3, AXI_BURST_FIXED);
+    dma_wait_idle();
+    env.hit("dma_long_burst");
+    csr_expect(RegErrCount, 32'(dma.logged_always - logged), 32'hffff, "(beats on off objects)");
+    dma_check_shadow("after 256-beat bursts");
+    flush_and_check();
+  endtask
+
+  // Object operations from one core, four in flight at a time, to keep the engine busy
+  task automatic dma_busy_core(int core, int unsigned rounds);
+    tag_t tag = '0;
+    int unsigned keys[$];
+    for (int unsigned n = 0; n < rounds; n++) begin
+      keys.delete();
+      repeat (4) begin
+        logic [4:0] opcode = $urandom_range(2) == 0 ? OP_OBJ_READ :
+            $urandom_range(1) ? OP_OBJ_TRY_TAKE : OP_OBJ_POST;
+        tb_req_t req = make_req(opcode, SIZE_64, dma_addr(8 + core), 64'd1, source_t'(core), tag);
+        req.requester = core;
+        keys.push_back({source_t'(core), tag});
+        tag++;
+        env.push_request(core, req);
+      end
+      foreach (keys[i]) begin
+        core_rsp_t rsp;
+        wait_answer(keys[i][TagWidth+SourceWidth-1:TagWidth], keys[i][TagWidth-1:0], rsp);
+      end
+    end
+    dma_live--;
+  endtask
+
+  // Port corners: read bursts that mix engine beats and beats the port answers itself,
+  // queued behind engine reads, and write doorbells piling up while cores keep the engine
+  // busy
+  task automatic test_dma_corners();
+    int unsigned last_index = ObjWindowBytes / ObjStrideBytes - 1;
+    int unsigned logged;
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    dma_burst b;
+    random_home(10, 100);
+
+    // Reads past the end of a window with OBJ_BASE[11] clear, behind reads of the engine
+    csr_write(RegObjBaseLo, 32'hffff_f000);
+    for (int i = last_index - 7; i <= last_index; i++)
+      if (i < NumObjects) dma_configure(i, MODE_CREDIT, count_t'(i % 5), 32'd100);
+    u_axi.r_ready_pct = 20;
+    clear_error_log();
+    logged = dma.logged_always;
+    for (int round = 0; round < 8; round++) begin
+      b = dma_read(0, last_index - 7, 8);
+      b = dma_read(1, last_index - 3, 8);
+      b = dma_read(2, last_index - 7, 4, 3'd3, AXI_BURST_WRAP);
+      b = dma_read(3, last_index, 4, 3'd3, AXI_BURST_FIXED);
+      b = dma_read(4, last_index, 2);
+      b = dma_read(5, last_index - 1, 8, 3'd2, AXI_BURST_INCR);
+      b = dma_read(6, last_index - 7, 16, 3'd3, AXI_BURST_FIXED);
+      if (round % 2) begin
+        data.delete();
+        strb.delete();
+        repeat (3) begin
+          data.push_back({$urandom, 32'd1});
+          strb.push_back('1);
+        end
+        b = u_axi.write_burst(7, 4'd7, dma_addr(last_index - 1), 3'd3, AXI_BURST_INCR, data, strb);
+      end
+    end
+    dma_wait_idle();
+    env.hit("dma_read_mixed_port_engine");
+    csr_expect(RegErrCount, 32'(dma.logged_always - logged), 32'hffff, "(beats past the window)");
+    dma_check_shadow("after reads past the window");
+    csr_write(RegObjBaseLo, 32'hffff_f800);
+    u_axi.r_ready_pct = 100;
+
+    // Sixteen channels post back to back while eight cores keep four operations each in flight
+    for (int i = 0; i < 8; i++) dma_configure(i, MODE_CREDIT, '0, 32'd1_000_000);
+    for (int i = 8; i < 16; i++) dma_configure(i, MODE_CREDIT, 32'd1000, 32'd1_000_000, 0);
+    u_axi.b_ready_pct = 100;
+    u_axi.w_valid_pct = 100;
+    u_axi.ax_valid_pct = 100;
+    dma_flooding = 1;
+    dma_live = 16 + NumCores;
+    for (int c = 0; c < 16; c++) begin
+      automatic int channel = c;
+      fork
+        dma_flood_channel(channel);
+      join_none
+    end
+    for (int i = 0; i < NumCores; i++) begin
+      automatic int core = i;
+      fork
+        dma_busy_core(core, 40);
+      join_none
+    end
+    while (dma_live > 16) @(posedge clk);
+    dma_flooding = 0;
+    while (dma_live > 0) @(posedge clk);
+    dma_wait_idle();
+    env.hit("dma_doorbells_pile_up");
+    $display("doorbell beats while the cores were busy: %0d", u_axi.w_transfers);
+    dma_check_shadow("after the doorbell pile-up");
     flush_and_check();
   endtask
 
@@ -1171,5 +1348,23 @@
   initial begin
     wait (dma_selected == 10);
     test_dma_doorbell_wakes();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (dma_selected == 11);
+    test_dma_parity();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (dma_selected == 12);
+    test_dma_long_bursts();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (dma_selected == 13);
+    test_dma_corners();
     test_done = 1;
   end

@@ -17,7 +17,9 @@
     "mon_reset_mid_traffic",
     "mon_first_cycle",
     "mon_random",
-    "mon_wake_latency"
+    "mon_wake_latency",
+    "mon_wake_backpressure",
+    "mon_timeout_meets_wake"
   };
 
   typedef struct {
@@ -635,6 +637,10 @@
     mon_setup();
     fill_exact(exact);
 
+    // Armed monitors do not keep the block from going idle
+    flush();
+    csr_expect(RegStatus, 32'h1, 32'h1, "(IDLE with every exact monitor armed)");
+
     for (int round = 0; round < 6; round++) begin
       // One overflow arm per source. Every fourth source shares the line of the one before.
       overflow.delete();
@@ -829,6 +835,7 @@
     mon_arm_t exact[$];
     mon_arm_t overflow[$];
     mon_arm_t arm;
+    line_t refused[$];
     tag_t tag;
     mon_setup();
 
@@ -862,10 +869,12 @@
       arm = arm_equal(SIZE_64, s % 2 ? overflow[s].line : fresh_line(), 3'd2, 1'b0, source_t'(s));
       expect_status(arm.source, arm.tag, ST_RETRY, $sformatf("source %0d with its overflow slot busy", s));
       env.hit("mon_retry_full");
+      if (s % 2 == 0) refused.push_back(arm.line);
     end
 
-    // A RETRY has no effect: the lines it named can be written without any answer
-    wait_cycles(50);
+    // A RETRY leaves nothing armed, so a write to its line answers nothing
+    foreach (refused[i]) store_line(refused[i], 3'd2, {$urandom, $urandom});
+    wait_cycles(100);
 
     // Source 4 still has its overflow slot
     arm = arm_equal(SIZE_32, fresh_line(), 3'd3, 1'b1, 5'd4);
@@ -897,9 +906,10 @@
     require_cover("mon_retry_full", 4);
   endtask
 
-  // Random arms, timeouts and RETRY resends from sources 8 to 31 beside the cores' atomics
+  // Random arms from sources 8 to 31 beside the cores' atomics
   bit mon_traffic_run = 0;
   int unsigned mon_traffic_sent = 0;
+  int unsigned mon_traffic_limit = 800;
   addr_t mon_quiet_pool[$];
 
   // Lines that only arms and the caching cores touch, so that some arms time out
@@ -921,9 +931,12 @@
     data_t value;
     arg_t timeout;
     mon_arm_t arm;
+    mon_traffic_sent = 0;
     while (mon_traffic_run) begin
       @(posedge clk);
-      if (env.model.arms_outstanding() >= max_arms || env.beat_queue[DirectedPort].size() > 2) continue;
+      if (env.model.arms_outstanding() >= max_arms || env.beat_queue[DirectedPort].size() > 2 ||
+          mon_traffic_sent >= mon_traffic_limit)
+        continue;
       if ($urandom_range(99) >= rate_pct || env.address_pool.size() == 0) continue;
       source = source_t'(NumCores + $urandom_range(NumSources - NumCores - 1));
       if (mon_quiet_pool.size() > 0 && $urandom_range(99) < 40)
@@ -977,16 +990,26 @@
     end
   endtask
 
+  // Every seed draws its own mix. The settle bound grows with the home's latency and
+  // readiness, which decide how long an arm at the front of its line takes to read.
   task automatic test_mon_random();
-    mon_setup(150);
-    random_home(30, 70);
-    csr_write(RegTickDiv, 16);
+    int unsigned latency = 4 + $urandom_range(36);
+    int unsigned ready = 50 + $urandom_range(50);
+    int unsigned lines = 4 + $urandom_range(8);
+    int unsigned words = 1 + $urandom_range(3);
+    int unsigned dividers[3] = '{8, 16, 32};
+    mon_setup(6 * latency + 150);
+    random_home(latency, ready);
+    csr_write(RegTickDiv, dividers[$urandom_range(2)]);
+    csr_write(RegQuota, 2 + $urandom_range(2));
     env.model.mon_timeout_slack = 2000;
-    use_lines(10, 2);
+    use_lines(lines, words);
     use_quiet_lines(6);
-    env.cache_rate_permille = 20;
-    env.rsp_ready_pct = 70;
-    env.max_outstanding = 4;
+    env.cache_rate_permille = $urandom_range(40);
+    env.rsp_ready_pct = 30 + $urandom_range(70);
+    env.max_outstanding = 2 + $urandom_range(4);
+    $display("mix: %0d lines x %0d words, home latency up to %0d, ready %0d%%, core traffic %0d/1000, responses %0d%%",
+             lines, words, latency, ready, env.cache_rate_permille, env.rsp_ready_pct);
     run_mixed(300, 40, 30);
     mon_sweep();
     flush_and_check();
@@ -1122,6 +1145,89 @@
     flush_and_check();
   endtask
 
+  // Every monitor woken while the response channel is stalled, with atomics waiting too
+  task automatic test_mon_wake_backpressure();
+    mon_arm_t exact[$];
+    mon_arm_t overflow[$];
+    line_t line;
+    mon_setup();
+    for (int round = 0; round < 3; round++) begin
+      exact.delete();
+      overflow.delete();
+      fill_exact(exact);
+      for (int s = 0; s < NumSources; s++)
+        overflow.push_back(arm_equal(SIZE_64, fresh_line(), 3'd6, 1'b0, source_t'(s)));
+      wait_arms_read(overflow);
+      wait_cycles(20);
+
+      env.rsp_stall = 1;
+      line = fresh_line();
+      for (int n = 0; n < 8; n++)
+        send(OP_AMO_ADD, SIZE_64, make_addr(line, word_idx_t'(n % 2), 1'b0), 64'd1, 5'(n),
+             mon_tag(5'(n)));
+      foreach (exact[i]) begin
+        if ((i + round) % 3 == 0) store_line(exact[i].line, 3'd1, {$urandom, $urandom});
+        else push_notice(exact[i].line);
+      end
+      foreach (overflow[i]) push_notice(overflow[i].line);
+      wait_cycles(300 + 200 * round);
+      env.hit("mon_wake_backpressure");
+      env.rsp_stall = 0;
+      foreach (exact[i]) expect_answered(exact[i], $sformatf("round %0d exact monitor %0d", round, i), 400);
+      foreach (overflow[i]) expect_answered(overflow[i], $sformatf("round %0d overflow arm %0d", round, i), 400);
+    end
+    wait_others_quiet();
+    flush_and_check();
+    require_cover("response_backpressure", 100);
+  endtask
+
+  // A notice swept over the cycles around the timeout, so the wake and the timeout meet
+  task automatic test_mon_timeout_meets_wake();
+    mon_arm_t arm;
+    core_rsp_t rsp;
+    longint unsigned due;
+    int unsigned timeouts = 0;
+    int unsigned wakes = 0;
+    mon_setup();
+    fixed_home();
+    csr_write(RegTickDiv, 3);
+    wait_cycles(4);
+
+    // The first arm measures when a timeout of 6 ticks answers
+    arm = arm_equal(SIZE_64, fresh_line(), 3'd0, 1'b0, 5'd1, arg_t'(6));
+    wait_answer(arm.source, arm.tag, rsp);
+    if (rsp.status != ST_TIMEOUT) env.error($sformatf("calibration arm answered %s", rsp.status.name()));
+    due = mon_rsp_edge[arm_key(arm)] - mon_accept_edge[arm_key(arm)];
+    $display("timeout of 6 ticks of 3 cycles answered %0d cycles after acceptance", due);
+
+    for (int rep = 0; rep < 3; rep++) begin
+      for (int offset = -14; offset <= 4; offset++) begin
+        arm = arm_equal(rep == 1 ? SIZE_32 : SIZE_64, fresh_line(), 3'd0, 1'(rep == 2), 5'd2, arg_t'(6));
+        while (!mon_accept_edge.exists(arm_key(arm))) @(negedge clk);
+        repeat (int'(due) + offset - 2) @(negedge clk);
+        u_home.notice_out.push_back(arm.line);
+        wait_answer(arm.source, arm.tag, rsp);
+        if (rsp.status == ST_TIMEOUT) begin
+          timeouts++;
+          if (mon_notice_edge.exists(arm.line) &&
+              mon_notice_edge[arm.line] + 16 < mon_rsp_edge[arm_key(arm)])
+            env.error($sformatf("offset %0d: TIMEOUT %0d cycles after a notice for the line", offset,
+                                mon_rsp_edge[arm_key(arm)] - mon_notice_edge[arm.line]));
+        end else if (rsp.status == ST_OK && rsp.data == '0) wakes++;
+        else env.error($sformatf("offset %0d: expected TIMEOUT or a wake, seen %s data %016h", offset,
+                                 rsp.status.name(), rsp.data));
+
+        // Exactly one answer: a second one would reach the model as unexpected
+        wait_cycles(30);
+      end
+    end
+    $display("%0d answered TIMEOUT, %0d woken", timeouts, wakes);
+    if (timeouts == 0 || wakes == 0) env.error("the sweep did not reach both outcomes");
+    csr_write(RegTickDiv, TickDivReset);
+    wait_others_quiet();
+    flush_and_check();
+  endtask
+
   // A string literal in a wait condition gives broken C++ in this simulator, so the test is
   // picked by its index in the name list
   int selected_mon = -1;
@@ -1230,5 +1336,17 @@
   initial begin
     wait (selected_mon == 16);
     test_mon_wake_latency();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_mon == 17);
+    test_mon_wake_backpressure();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_mon == 18);
+    test_mon_timeout_meets_wake();
     test_done = 1;
   end

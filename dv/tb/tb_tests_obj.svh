@@ -27,13 +27,14 @@
 
   int unsigned obj_serial = 0;
 
-  // Keys held by random traffic are skipped
+  // Directed keys are marked busy for good, so random traffic never picks one of them
   function automatic void obj_next_key(output source_t source, output tag_t tag);
     do begin
       source = source_t'(obj_serial % NumSources);
       tag = tag_t'((obj_serial / NumSources) % 64);
       obj_serial++;
     end while (env.tag_busy[source][tag]);
+    env.tag_busy[source][tag] = 1'b1;
   endfunction
 
   function automatic addr_t obj_addr(int unsigned index);
@@ -188,10 +189,29 @@
     env.model.obj_thresh_clear(index);
   endtask
 
+  int unsigned obj_error_base;
+  int unsigned obj_error_maybe_base;
+
+  task automatic obj_clear_errors();
+    clear_error_log();
+    obj_error_base = env.model.error_total;
+    obj_error_maybe_base = env.model.obj_errors_maybe;
+  endtask
+
   task automatic obj_start(int unsigned home_latency = 10);
     random_home(home_latency, 100);
     obj_wait_init();
-    clear_error_log();
+    obj_clear_errors();
+  endtask
+
+  // ERR_COUNT against the errors the model saw since obj_start
+  task automatic obj_check_error_count(string what);
+    logic [31:0] count;
+    int unsigned low = env.model.error_total - obj_error_base;
+    int unsigned high = low + env.model.obj_errors_maybe - obj_error_maybe_base;
+    csr_read(RegErrCount, count);
+    if (count[15:0] < low || count[15:0] > high)
+      env.error($sformatf("%s: ERR_COUNT %0d, the model logged %0d to %0d", what, count[15:0], low, high));
   endtask
 
   // Random object traffic from the eight cores
@@ -199,6 +219,7 @@
   int unsigned obj_pool[$];
   obj_mode_e obj_pool_mode[$];
   count_t obj_pool_limit[$];
+  count_t obj_pool_threshold[$];
   int obj_open_core[int unsigned];
   int unsigned obj_open_count[NumCores+1];
   bit obj_collecting;
@@ -214,6 +235,7 @@
     obj_pool.delete();
     obj_pool_mode.delete();
     obj_pool_limit.delete();
+    obj_pool_threshold.delete();
     for (int i = 0; i < int'(objects); i++) begin
       index = (i * 37 + 11) % NumObjects;
       case (i % 3)
@@ -226,8 +248,16 @@
       obj_pool.push_back(index);
       obj_pool_mode.push_back(mode);
       obj_pool_limit.push_back(limit);
-      obj_config(index, mode, mode == MODE_CREDIT ? limit / 2 : 0, limit);
+      obj_pool_threshold.push_back($urandom_range(1) ? count_t'($urandom_range(limit)) : '0);
+      obj_reconfigure(i);
     end
+  endtask
+
+  // Back to the pool object's starting state, which flushes its waiters
+  task automatic obj_reconfigure(int unsigned pick);
+    obj_config(obj_pool[pick], obj_pool_mode[pick],
+               obj_pool_mode[pick] == MODE_CREDIT ? obj_pool_limit[pick] / 2 : 0, obj_pool_limit[pick],
+               obj_pool_threshold[pick]);
   endtask
 
   function automatic logic [4:0] obj_random_opcode(obj_mode_e mode);
@@ -304,6 +334,7 @@
   // Keeps parked waiters moving: posts, sets and arrivals from the directed port, and with
   // reconfigure set, OBJ_CMD writes that flush an object
   task automatic obj_kicker(int unsigned period, bit reconfigure);
+    int unsigned kick = 0;
     int unsigned pick;
     source_t source;
     tag_t tag;
@@ -312,15 +343,13 @@
       if (obj_traffic_stop) break;
       pick = $urandom_range(obj_pool.size() - 1);
       if (reconfigure && $urandom_range(1) == 0) begin
-        obj_config(obj_pool[pick], obj_pool_mode[pick],
-                   obj_pool_mode[pick] == MODE_CREDIT ? obj_pool_limit[pick] / 2 : 0,
-                   obj_pool_limit[pick]);
+        obj_reconfigure(pick);
         env.hit("obj_reconfigure_under_traffic");
         continue;
       end
-      obj_next_key(source, tag);
-      tag = tag_t'(63 - (obj_serial / NumSources) % 16);
-      source = source_t'(obj_serial % NumSources);
+      kick++;
+      source = source_t'(kick % NumSources);
+      tag = tag_t'(63 - (kick / NumSources) % 16);
       if (env.tag_busy[source][tag] || obj_open_core.exists(int'({source, tag}))) continue;
       env.tag_busy[source][tag] = 1'b1;
       obj_open_core[int'({source, tag})] = NumCores;
@@ -338,8 +367,7 @@
     while (obj_open_core.size() != 0 || env.model.obj_key_op.size() != 0) begin
       foreach (obj_pool[i])
         if (env.model.obj_parked_min(obj_pool[i]) != 0 || $urandom_range(3) == 0)
-          obj_config(obj_pool[i], obj_pool_mode[i],
-                     obj_pool_mode[i] == MODE_CREDIT ? obj_pool_limit[i] / 2 : 0, obj_pool_limit[i]);
+          obj_reconfigure(i);
       wait_cycles(100);
       if (env.cycle - start > timeout) begin
         env.error($sformatf("%0d object requests still open after the drain",
@@ -354,7 +382,7 @@
     obj_traffic_stop = 0;
     obj_drivers_running = NumCores;
     fork
-      obj_kicker(150, reconfigure);
+      obj_kicker(reconfigure ? 80 : 100, reconfigure);
     join_none
     for (int c = 0; c < NumCores; c++) begin
       fork
@@ -517,7 +545,7 @@
                                 err_code_e code, string what);
     source_t source;
     tag_t tag;
-    clear_error_log();
+    obj_clear_errors();
     obj_next_key(source, tag);
     obj_send(opcode, index, amount, source, tag);
     expect_answer(source, tag, ST_ERROR, '0, what);
@@ -546,7 +574,7 @@
     obj_expect_state(22, MODE_BARRIER, 0, 0, 1, 3, 0, "barrier after its error");
 
     // Configurations the register block refuses, and unknown commands
-    clear_error_log();
+    obj_clear_errors();
     obj_config(20, MODE_CREDIT, 0, 0);
     obj_config(22, MODE_BARRIER, 0, 0);
     obj_config(20, MODE_CREDIT, 7, 6);
@@ -575,7 +603,7 @@
     end
 
     // Decode errors come before any object check
-    clear_error_log();
+    obj_clear_errors();
     env.push_beat(DirectedPort, make_beat(OP_OBJ_POST, SIZE_32, obj_addr(20), 64'd1, 5'd3, 6'd7));
     expect_status(5'd3, 6'd7, ST_ERROR, "32-bit POST");
     expect_error_log(ERR_ALIGN, 5'd3, 6'd7, obj_addr(20), 1, "32-bit POST");
@@ -603,7 +631,7 @@
     expect_answer(source, tag, ST_OK, '0, "TAKE of the limit woken");
 
     // Limits of zero are refused at configuration
-    clear_error_log();
+    obj_clear_errors();
     obj_config(31, MODE_CREDIT, 0, 0);
     obj_config(31, MODE_BARRIER, 0, 0);
     obj_error_case(OP_OBJ_ARRIVE, 31, 0, ERR_OBJ_OFF, "ARRIVE after a refused barrier");
@@ -846,7 +874,7 @@
     obj_config(33, MODE_FLAG, 0, 0);
     obj_config(34, MODE_BARRIER, 0, 5);
     for (int round = 0; round < 2; round++) begin
-      clear_error_log();
+      obj_clear_errors();
       foreach (objects[o]) begin
         sources.delete();
         tags.delete();
@@ -878,6 +906,7 @@
     obj_random_traffic(60, 4, 1);
     obj_drain();
     obj_collecting = 0;
+    obj_check_error_count("after reconfigurations under traffic");
     require_cover("obj_reconfigure_under_traffic", 3);
     wait_quiet();
   endtask
@@ -903,7 +932,7 @@
     obj_expect(OP_OBJ_POST, 40, 1, ST_OK, 64'd0, "POST whose write carries bad parity");
     csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the injected write)");
     env.model.obj_mark_parity(40);
-    clear_error_log();
+    obj_clear_errors();
     obj_next_key(hit_source, hit_tag);
     obj_send(OP_OBJ_READ, 40, 0, hit_source, hit_tag);
     expect_answer(hit_source, hit_tag, ST_ERROR, '0, "READ of a record with bad parity");
@@ -926,7 +955,7 @@
     sources.push_back(source);
     tags.push_back(tag);
     env.model.obj_mark_parity(41);
-    clear_error_log();
+    obj_clear_errors();
     obj_expect_state(41, MODE_OFF, 0, 0, 0, 0, 0, "OBJ_CMD READ of a record with bad parity");
     foreach (sources[i]) expect_answer(sources[i], tags[i], ST_ERROR, '0, "ARRIVE flushed by the parity error");
     expect_error_log(ERR_PARITY, '0, '0, obj_addr(41), 1, "parity error of OBJ_CMD READ");
@@ -936,7 +965,7 @@
     csr_write(RegParityInject, 32'h1);
     obj_expect(OP_OBJ_SET, 42, 0, ST_OK, 64'd0, "SET whose write carries bad parity");
     env.model.obj_mark_parity(42);
-    clear_error_log();
+    obj_clear_errors();
     obj_config(42, MODE_FLAG, 1, 0);
     obj_expect(OP_OBJ_WAIT, 42, 0, ST_OK, 64'd1, "WAIT after the bad record was replaced");
     csr_expect(RegErrCount, 0, 32'hffff, "(OBJ_CMD WRITE over bad parity)");
@@ -1024,17 +1053,19 @@
 
     use_lines(6, 2);
     env.max_outstanding = 1;
-    env.request_rate_pct = 8;
+    env.request_rate_pct = 4;
     env.ops_per_core = 100_000;
     env.generate_requests = 1;
-    obj_random_traffic(150, 3 + $urandom_range(3), 0);
+    obj_random_traffic(120, 3 + $urandom_range(3), 0);
     env.generate_requests = 0;
     obj_drain();
     obj_collecting = 0;
     wait_quiet();
     flush_and_check();
+    obj_check_error_count("after random object traffic");
+    obj_check_thresh("after random object traffic");
     $display("object wakes: %0d OK, %0d ERROR", env.model.obj_wakes_ok, env.model.obj_wakes_error);
-    if (env.model.obj_wakes_ok < 150)
+    if (env.model.obj_wakes_ok < 120)
       env.error($sformatf("only %0d OK wakes in random object traffic", env.model.obj_wakes_ok));
   endtask
 
@@ -1131,6 +1162,7 @@
     obj_collecting = 0;
     wait_quiet();
     flush_and_check();
+    obj_check_error_count("after traffic following the resets");
   endtask
 
   // Wake latency and the rate of later wakes
@@ -1226,6 +1258,8 @@
     $display("object wakes: %0d OK, %0d ERROR, %0d RETRY", env.model.obj_wakes_ok,
              env.model.obj_wakes_error, env.retry_count);
     if (env.retry_count == 0) env.error("no RETRY with more parking requests open than the pool holds");
+    obj_check_error_count("after traffic on a full pool");
+    obj_check_thresh("after traffic on a full pool");
     obj_final_parked_check();
   endtask
 

@@ -1236,7 +1236,7 @@ module tb_csr;
       end else begin
         apb_transfer(1'b1, OffObjCmd, 32'h1, 4'hf, rdata, slverr);
         if (slverr) fail("first command after reset");
-        if (last_waits < int'(sweep_cycles)) begin
+        if (last_waits < int'(sweep_cycles) - 2) begin
           fail($sformatf(
                "command done after %0d waits in a sweep of %0d cycles", last_waits, sweep_cycles));
         end

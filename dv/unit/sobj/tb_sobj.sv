@@ -7,7 +7,7 @@ module tb_sobj;
   localparam int unsigned MaxReportedErrors = 20;
   localparam int unsigned PoolSize = 64;
   localparam int unsigned ParkerLimit = 56;
-  localparam int unsigned OutputTimeout = 4000;
+  localparam int KeySpace = 1 << (SourceWidth + TagWidth);
   localparam addr_t ObjBase = 40'h5a_1234_5800;
 
 `ifdef ASU_REDUCED
@@ -48,9 +48,11 @@ module tb_sobj;
     bit      generation;
   } waiter_t;
 
+  // A race between ports allows a second value of the data
   typedef struct {
     status_e status;
     data_t   data;
+    data_t   data_alt;
     int      obj;
     longint  since;
   } expect_rsp_t;
@@ -181,6 +183,9 @@ module tb_sobj;
   model_obj_t   m_obj             [BuiltObjects];
   waiter_t      m_list            [BuiltObjects] [$];
   logic         parity_arm;
+  int           race_obj;
+  count_t       race_delta;
+  bit           race_dbl_done;
   bit           parity_due;
 
   // Expected outputs
@@ -212,6 +217,7 @@ module tb_sobj;
   int           tally_cmd;
   int           tally_thresh;
   int           tally_err;
+  int           races_reversed;
   int           tally_status      [           8];
   longint       present_cycle     [int];
   int           worst_rsp_latency;
@@ -279,7 +285,7 @@ module tb_sobj;
     key = key_of(source, tag);
     if (exp_rsp.exists(key))
       fail($sformatf("two open responses for source %0d tag %0d", source, tag));
-    exp_rsp[key] = '{status, data, obj, cycle};
+    exp_rsp[key] = '{status, data, data, obj, cycle};
   endfunction
 
   // OK wakes of one object leave in list order, the ERROR wakes of a flush
@@ -334,8 +340,36 @@ module tb_sobj;
     m_list[obj].push_back('{req.source, req.tag, req.op, req.amount, m_obj[obj].generation});
   endfunction
 
-  // Core operation, applied when the engine accepts it
+  // Every operation writes its record back, so an armed parity injection
+  // lands on the object of the next operation of any kind
   function automatic void model_core(sobj_core_req_t req);
+    int key;
+    apply_core(req);
+    land_parity(int'(req.obj));
+
+    // In a race with a doorbell post the engine may take either one first.
+    // Only a READ or a POST without waiters meets it, whose order shows in
+    // the data alone.
+    key = key_of(req.source, req.tag);
+    if (race_obj == int'(req.obj) && exp_rsp.exists(key)) begin
+      exp_rsp[key].data_alt = race_dbl_done ? exp_rsp[key].data - data_t'(race_delta) :
+          exp_rsp[key].data + data_t'(race_delta);
+    end
+  endfunction
+
+  function automatic void model_dbl(sobj_dbl_req_t req);
+    apply_dbl(req);
+    land_parity(int'(req.obj));
+    if (race_obj == int'(req.obj)) race_dbl_done = 1'b1;
+  endfunction
+
+  function automatic void model_cmd(obj_cmd_t c);
+    apply_cmd(c);
+    land_parity(int'(c.obj));
+  endfunction
+
+  // Core operation, applied when the engine accepts it
+  function automatic void apply_core(sobj_core_req_t req);
     int                obj;
     model_obj_t        o;
     logic       [32:0] sum;
@@ -375,7 +409,6 @@ module tb_sobj;
               count_up(obj, o.count, sum);
               m_obj[obj].count = sum[31:0];
               pop_takes(obj);
-              land_parity(obj);
             end
           end
           OP_OBJ_TRY_TAKE: begin
@@ -453,7 +486,7 @@ module tb_sobj;
   endfunction
 
   // Doorbell beat, applied when the engine accepts it
-  function automatic void model_dbl(sobj_dbl_req_t req);
+  function automatic void apply_dbl(sobj_dbl_req_t req);
     int                obj;
     model_obj_t        o;
     logic       [32:0] sum;
@@ -516,14 +549,13 @@ module tb_sobj;
   endfunction
 
   // OBJ_CMD, applied when the engine accepts it
-  function automatic void model_cmd(obj_cmd_t c);
+  function automatic void apply_cmd(obj_cmd_t c);
     int obj;
     obj = int'(c.obj);
     if (c.write) begin
       if (m_list[obj].size() != 0) expect_error(ERR_RECONFIG, '0, '0, obj);
       wake_all(obj, ST_ERROR);
       m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0};
-      land_parity(obj);
       exp_cmd.push_back('{state_of(obj), obj, cycle});
     end else if (m_obj[obj].bad_parity) begin
       expect_error(ERR_PARITY, '0, '0, obj);
@@ -556,6 +588,8 @@ module tb_sobj;
     key_used.delete();
     present_cycle.delete();
     parkers         = 0;
+    race_obj        = -1;
+    race_dbl_done   = 1'b0;
     parity_arm      = 1'b0;
     parity_due      = 1'b0;
     exp_parity_done = 0;
@@ -564,6 +598,7 @@ module tb_sobj;
   // Claims
 
   function automatic bit can_present(port_e port, int obj);
+    if (race_obj == obj) return 1'b1;
     return claim_count[obj] == 0 || claim_port[obj] == int'(port);
   endfunction
 
@@ -601,7 +636,8 @@ module tb_sobj;
       end
       present_cycle.delete(key);
     end
-    if (r.status != e.status || r.data != e.data) begin
+    if (r.data != e.data && r.data == e.data_alt) races_reversed++;
+    if (r.status != e.status || (r.data != e.data && r.data != e.data_alt)) begin
       fail($sformatf(
            "object %0d source %0d tag %0d: response %s data 0x%0h, expected %s data 0x%0h",
            e.obj,
@@ -778,13 +814,25 @@ module tb_sobj;
 
   // Random operations. Objects 0 to random_objects - 1 take part.
 
+  // A source and tag that no open operation and no queued one uses. The
+  // search walks on from a random key, and Verilator does not unroll it.
   function automatic int free_key(output source_t source, output tag_t tag);
-    repeat (64) begin
-      source = source_t'($urandom);
-      tag    = tag_t'($urandom);
-      if (!key_used.exists(key_of(source, tag))) return 1;
+    int key;
+    int tried;
+    key   = $urandom_range(KeySpace - 1);
+    tried = 0;
+    while (key_used.exists(
+        key
+    ) || directed_key(
+        key
+    )) begin
+      key = (key + 1) % KeySpace;
+      tried++;
+      if (tried == KeySpace) return 0;
     end
-    return 0;
+    source = source_t'(key >> TagWidth);
+    tag    = tag_t'(key);
+    return 1;
   endfunction
 
   function automatic count_t small_amount(int obj);
@@ -1067,33 +1115,49 @@ module tb_sobj;
   endfunction
 
   // Wait until every expected output is out and the engine is idle. Parked
-  // operations are surely done then, so every claim ends.
+  // operations are surely done then, so every claim ends. One process does
+  // the waiting, so the tests that call settle often stay small.
+  bit   settle_request;
+  int   settle_limit;
+  event settled;
+
   task automatic settle(int limit = 20000);
-    int quiet;
-    int waited;
-    quiet  = 0;
-    waited = 0;
-    while (quiet < 8) begin
-      @(posedge clk);
-      waited++;
-      if (core_q.size() == 0 && dbl_q.size() == 0 && cmd_q.size() == 0 && !core_valid &&
-          !dbl_valid && !cmd_valid && cmd_open.size() == 0 && !outputs_pending() && idle) begin
-        quiet++;
-      end else begin
-        quiet = 0;
+    settle_limit   = limit;
+    settle_request = 1'b1;
+    @(settled);
+  endtask
+
+  initial begin
+    settle_request = 1'b0;
+    forever begin
+      int quiet;
+      int waited;
+      wait (settle_request);
+      quiet  = 0;
+      waited = 0;
+      while (quiet < 8 && waited <= settle_limit) begin
+        @(posedge clk);
+        waited++;
+        if (core_q.size() == 0 && dbl_q.size() == 0 && cmd_q.size() == 0 && !core_valid &&
+            !dbl_valid && !cmd_valid && cmd_open.size() == 0 && !outputs_pending() && idle) begin
+          quiet++;
+        end else begin
+          quiet = 0;
+        end
       end
-      if (waited > limit) begin
+      if (quiet < 8) begin
         report_pending();
         fail("outputs missing after the traffic stopped");
-        return;
       end
+      exp_err = exp_err.find(e) with (!e.optional);
+      foreach (claim_count[i]) begin
+        claim_count[i] = 0;
+        core_open[i].delete();
+      end
+      settle_request = 1'b0;
+      ->settled;
     end
-    exp_err = exp_err.find(e) with (!e.optional);
-    foreach (claim_count[i]) begin
-      claim_count[i] = 0;
-      core_open[i].delete();
-    end
-  endtask
+  end
 
   function automatic void report_pending();
     foreach (exp_rsp[key]) begin
@@ -1132,7 +1196,6 @@ module tb_sobj;
     tag_t    t;
     if (source < 0 || tag < 0) begin
       void'(free_key(s, t));
-      while (key_used.exists(key_of(s, t)) || directed_key(key_of(s, t))) void'(free_key(s, t));
     end else begin
       s = source_t'(source);
       t = tag_t'(tag);
@@ -1148,12 +1211,19 @@ module tb_sobj;
     return 1'b0;
   endfunction
 
+  // Directed tests name objects that both builds have
+  function automatic void check_index(int obj);
+    if (obj >= BuiltObjects) fail($sformatf("test uses object %0d of %0d", obj, BuiltObjects));
+  endfunction
+
   task automatic core(opcode_e code, int obj, count_t amount = 0);
+    check_index(obj);
     core_q.push_back(core_op(code, obj, amount));
   endtask
 
   task automatic doorbell(bit read, int obj, count_t data = 0);
     op_t op;
+    check_index(obj);
     op     = '{PORT_DBL, '0, '0, '0};
     op.dbl = '{read, obj_idx_t'(obj), data};
     dbl_q.push_back(op);
@@ -1162,6 +1232,7 @@ module tb_sobj;
   task automatic command_write(int obj, obj_mode_e mode, count_t count, count_t limit,
                                count_t threshold = 0);
     op_t op;
+    check_index(obj);
     op     = '{PORT_CMD, '0, '0, '0};
     op.cmd = '{1'b1, obj_idx_t'(obj), mode, count, limit, threshold};
     cmd_q.push_back(op);
@@ -1169,6 +1240,7 @@ module tb_sobj;
 
   task automatic command_read(int obj);
     op_t op;
+    check_index(obj);
     op         = '{PORT_CMD, '0, '0, '0};
     op.cmd     = '0;
     op.cmd.obj = obj_idx_t'(obj);
@@ -1235,6 +1307,9 @@ module tb_sobj;
 
   `include "tb_sobj_tests.svh"
 
+  bit test_started;
+  bit test_known;
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1256,6 +1331,7 @@ module tb_sobj;
     tally_cmd         = 0;
     tally_thresh      = 0;
     tally_err         = 0;
+    races_reversed    = 0;
     foreach (tally_status[i]) tally_status[i] = 0;
     set_flow(100, 100, 0, 0);
     cfg          = '0;
@@ -1273,32 +1349,52 @@ module tb_sobj;
     rst_n = 1'b1;
     wait_sweep(3 * BuiltObjects + 16);
 
-    case (test_name)
-      "credit": test_credit();
-      "flag": test_flag();
-      "barrier": test_barrier();
-      "errors": test_errors();
-      "doorbell": test_doorbell();
-      "commands": test_commands();
-      "pool_full": test_pool_full();
-      "single_pop": test_single_pop();
-      "take_amount": test_take_amount();
-      "reset_sweep": test_reset_sweep();
-      "doorbell_starvation": test_doorbell_starvation();
-      "post_continuation": test_post_continuation();
-      "fifo_no_pass": test_fifo_no_pass();
-      "reconfigure_parked": test_reconfigure_parked();
-      "flush_order": test_flush_order();
-      "backpressure": test_backpressure();
-      "parity_parked": test_parity_parked();
-      "thresholds": test_thresholds();
-      "wake_latency": test_wake_latency();
-      "random": test_random();
-      "reset_traffic": test_reset_traffic();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
-    finish_test();
+    test_started = 1'b1;
+    @(posedge clk);
+    if (!test_known) begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
   end
+
+  // Every test runs in a process of its own. Verilator inlines the test tasks
+  // into the process that calls them, and one process holding all of them
+  // takes many minutes to compile.
+  `define SOBJ_TEST(name) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"name`") begin \
+      test_known = 1'b1; \
+      test_``name(); \
+      finish_test(); \
+    end \
+  end
+
+  `SOBJ_TEST(credit)
+  `SOBJ_TEST(flag)
+  `SOBJ_TEST(barrier)
+  `SOBJ_TEST(errors)
+  `SOBJ_TEST(doorbell)
+  `SOBJ_TEST(commands)
+  `SOBJ_TEST(pool_full)
+  `SOBJ_TEST(single_pop)
+  `SOBJ_TEST(take_amount)
+  `SOBJ_TEST(reset_sweep)
+  `SOBJ_TEST(doorbell_starvation)
+  `SOBJ_TEST(post_continuation)
+  `SOBJ_TEST(fifo_no_pass)
+  `SOBJ_TEST(reconfigure_parked)
+  `SOBJ_TEST(flush_order)
+  `SOBJ_TEST(backpressure)
+  `SOBJ_TEST(parity_parked)
+  `SOBJ_TEST(thresholds)
+  `SOBJ_TEST(wake_latency)
+  `SOBJ_TEST(random)
+  `SOBJ_TEST(reset_traffic)
+  `SOBJ_TEST(port_race)
+  `SOBJ_TEST(flush_behind_walk)
+
+  `undef SOBJ_TEST
 
   task automatic finish_test();
     settle();

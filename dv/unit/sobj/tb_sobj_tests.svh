@@ -568,6 +568,27 @@ task automatic test_parity_parked();
   core(OP_OBJ_TRY_TAKE, 56, 2);
   settle();
   expect_state("rewritten record", 56, MODE_CREDIT, 0, 0);
+
+  // Reads and refused operations write their record back too
+  configure(57, MODE_FLAG, 1, 0);
+  inject_parity();
+  core(OP_OBJ_READ, 57);
+  settle();
+  core(OP_OBJ_READ, 57);
+  settle();
+  configure(57, MODE_FLAG, 1, 0);
+  inject_parity();
+  core(OP_OBJ_POST, 57, 1);
+  settle();
+  doorbell(1'b1, 57);
+  settle();
+  configure(57, MODE_CREDIT, 1, 3);
+  inject_parity();
+  doorbell(1'b1, 57);
+  settle();
+  command_read(57);
+  settle();
+  if (m_obj[57].mode != MODE_OFF) fail("model of object 57 not off after three parity errors");
 endtask
 
 // Threshold crossings from posts, sets and arrivals of either port
@@ -639,20 +660,20 @@ task automatic test_wake_latency();
   int last;
   longint start;
   set_flow(100, 100, 0, 0);
-  wake_after(1'b0, 70, core_latency);
-  wake_after(1'b1, 71, dbl_latency);
+  wake_after(1'b0, 46, core_latency);
+  wake_after(1'b1, 47, dbl_latency);
 
   // Seven cores released by one arrival
-  configure(72, MODE_BARRIER, 0, 8);
-  for (int i = 0; i < 7; i++) core(OP_OBJ_ARRIVE, 72);
+  configure(48, MODE_BARRIER, 0, 8);
+  for (int i = 0; i < 7; i++) core(OP_OBJ_ARRIVE, 48);
   settle();
-  doorbell(1'b0, 72);
+  doorbell(1'b0, 48);
   @(posedge clk);
   while (!(dbl_valid && dbl_ready)) @(posedge clk);
   start = cycle;
   while (!wake_valid) @(posedge clk);
   first = int'(cycle - start);
-  while (exp_wake[72].size() != 0) @(posedge clk);
+  while (exp_wake[48].size() != 0) @(posedge clk);
   last = int'(cycle - start);
   settle();
 
@@ -750,15 +771,15 @@ task automatic park_out_of_pool_order(int obj, int other);
 endtask
 
 task automatic test_flush_order();
-  park_out_of_pool_order(80, 81);
-  command_write(80, MODE_FLAG, 0, 0);
+  park_out_of_pool_order(56, 57);
+  command_write(56, MODE_FLAG, 0, 0);
   settle();
 
-  park_out_of_pool_order(82, 83);
+  park_out_of_pool_order(58, 59);
   inject_parity();
-  core(OP_OBJ_POST, 82, 0);
+  core(OP_OBJ_POST, 58, 0);
   settle();
-  core(OP_OBJ_READ, 82);
+  core(OP_OBJ_READ, 58);
   settle();
   if (tally_wake != 10) fail($sformatf("%0d of 10 waiters answered", tally_wake));
 endtask
@@ -775,4 +796,60 @@ task automatic test_backpressure();
     settle();
   end
   flush_random_objects();
+endtask
+
+// A core operation and a doorbell post on one object in the same cycle, or a
+// few cycles apart. Either may go first, and the count ends the same.
+task automatic test_port_race();
+  for (int i = 0; i < 48; i++) begin
+    count_t start;
+    count_t post;
+    int     skew;
+    start = count_t'($urandom_range(100));
+    post  = count_t'($urandom_range(9, 1));
+    skew  = $urandom_range(3);
+    configure(5, MODE_CREDIT, start, 1000, (i % 3 == 0) ? start + 1 : 0);
+    race_obj      = 5;
+    race_delta    = post;
+    race_dbl_done = 1'b0;
+    @(negedge clk);
+    if (i % 2 == 0) core(OP_OBJ_POST, 5, count_t'($urandom_range(9)));
+    else core(OP_OBJ_READ, 5);
+    if (skew == 0) doorbell(1'b0, 5, post);
+    if (i % 4 == 1) doorbell(1'b1, 30);
+    cycles(skew);
+    if (skew != 0) doorbell(1'b0, 5, post);
+    settle();
+    race_obj = -1;
+    core(OP_OBJ_READ, 5);
+    settle();
+  end
+  $display("races where the doorbell went first: %0d of 48", races_reversed);
+endtask
+
+// A parity flush on one object while the released segment of another is
+// still being walked
+task automatic test_flush_behind_walk();
+  for (int delay = 0; delay < 12; delay++) begin
+    configure(60, MODE_BARRIER, 0, 8);
+    configure(61, MODE_CREDIT, 0, 4);
+    for (int i = 0; i < 7; i++) core(OP_OBJ_ARRIVE, 60);
+    core(OP_OBJ_TAKE, 61, 2);
+    core(OP_OBJ_TAKE, 61, 3);
+    settle();
+    inject_parity();
+    core(OP_OBJ_POST, 61, 0);
+    settle();
+
+    @(negedge clk);
+    wake_ready_pct = (delay % 2 == 0) ? 100 : 30;
+    doorbell(1'b0, 60);
+    cycles(delay / 2);
+    core(OP_OBJ_READ, 61);
+    settle();
+    wake_ready_pct = 100;
+    expect_state("barrier walked", 60, MODE_BARRIER, 0, 0);
+    expect_state("flushed", 61, MODE_OFF, 0, 0);
+  end
+  if (tally_wake != 12 * 9) fail($sformatf("%0d of %0d waiters answered", tally_wake, 12 * 9));
 endtask

@@ -93,6 +93,7 @@ module tb_tracker;
   line_t       recall_line = '0;
   logic        release_on_wb = 1'b0;
   int unsigned arm_permille = 100;
+  int unsigned cas_permille = 0;
   int unsigned mon_ok_permille = 900;
   int unsigned armed_permille = 500;
   int unsigned read_min = 4;
@@ -319,6 +320,7 @@ module tb_tracker;
     };
     req.kind    = ($urandom_range(999) < arm_permille) ? KIND_ARM : KIND_ATOMIC;
     req.op      = (req.kind == KIND_ARM) ? ALU_CMP_READ : ops[$urandom_range(ops.size()-1)];
+    if (req.kind == KIND_ATOMIC && $urandom_range(999) < cas_permille) req.op = ALU_CAS;
     req.size    = ($urandom_range(1) != 0) ? SIZE_64 : SIZE_32;
     req.line    = line;
     req.word    = word;
@@ -670,6 +672,28 @@ module tb_tracker;
     drain();
   endtask
 
+  // Mostly 64-bit CAS and arms with slow grants and READs, so the operand table
+  // fills and such requests wait at the port while the others go on
+  int unsigned table_full_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && alloc_valid && !alloc_ready && u_dut.alloc_ready_q) table_full_cycles++;
+  end
+
+  task automatic test_operand_table_full();
+    arm_permille    = 300;
+    cas_permille    = 700;
+    mon_ok_permille = 900;
+    grant_min       = 20;
+    grant_max       = 60;
+    read_min        = 20;
+    read_max        = 60;
+    queue_random(800, 30, 2);
+    drain();
+    $display("INFO %0d cycles with a request held for a full operand table", table_full_cycles);
+    if (table_full_cycles == 0) fail("the operand table never filled");
+  endtask
+
   string       test_name;
   int unsigned seed;
 
@@ -701,6 +725,7 @@ module tb_tracker;
       "arm_refused":          test_arm_refused();
       "arm_reads":            test_arm_reads();
       "arm_reset":            test_arm_reset();
+      "operand_table_full":   test_operand_table_full();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
 
