@@ -3,8 +3,8 @@
 // parity and looks up the head waiter in the registered read stage, computes,
 // and writes the record back. The port alternates read and write slots, so one
 // operation completes every two cycles. A post that frees more than one waiter
-// queues continuation passes, and no other operation on that object is
-// accepted until the last pass has run.
+// is followed by continuation passes of its object, and no other operation on
+// that object is accepted until the last pass has run.
 
 `include "asu_assert.svh"
 

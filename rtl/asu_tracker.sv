@@ -65,7 +65,7 @@ module asu_tracker
 
   localparam int unsigned HandleWidth = $bits(mon_handle_t);
 
-  // Second operands of 64-bit CAS and expected values of arms
+  // Compare values of 64-bit CAS and the words that arms read from the home
   localparam int unsigned OperandDepth = 8;
   localparam int unsigned OperandIdxWidth = $clog2(OperandDepth);
 
@@ -199,11 +199,11 @@ module asu_tracker
   assign alloc_index = entry_index(free_first);
   assign operand_take = alloc_fire & alloc_needs_operand;
 
-  // An arm keeps its expected value in the table, so that data can take the
-  // word read from the home and the ALU compares as it does for CAS
+  // An arm keeps its expected value in data, and its table entry takes the
+  // word that READ returns
   entry_t alloc_stored;
 
-  assign alloc_operand = (alloc_req_i.kind == KIND_ARM) ? alloc_req_i.data : alloc_req_i.compare;
+  assign alloc_operand = alloc_req_i.compare;
 
   always_comb begin
     alloc_stored.kind   = alloc_req_i.kind;
@@ -463,6 +463,10 @@ module asu_tracker
   assign read_data = home_rsp_valid_i & (home_rsp_i.kind == HRSP_READ_DATA);
   assign read_vec  = read_data ? entry_vec_t'(1) << trk_idx_t'(home_rsp_i.id) : '0;
 
+  operand_idx_t read_operand_idx;
+
+  assign read_operand_idx = operand_idx_q[trk_idx_t'(home_rsp_i.id)];
+
   // READ_DATA carries no line that we need
   logic unused_rsp_line;
 
@@ -643,9 +647,6 @@ module asu_tracker
         req_q[i]         <= alloc_stored;
         operand_idx_q[i] <= operand_pick_index;
       end else begin
-        if (read_vec[i]) begin
-          req_q[i].data <= home_rsp_i.data;
-        end
         if (alloc_taken && lookup_vec[i]) begin
           req_q[i].arg[HandleWidth-1:0] <= mon_alloc_handle_i;
         end
@@ -667,6 +668,8 @@ module asu_tracker
     for (int unsigned k = 0; k < OperandDepth; k++) begin
       if (operand_take && operand_pick[k]) begin
         operand_q[k] <= alloc_operand;
+      end else if (read_data && read_operand_idx == operand_idx_t'(k)) begin
+        operand_q[k] <= home_rsp_i.data;
       end
     end
   end
@@ -677,10 +680,24 @@ module asu_tracker
 
   assign issue_uses_operand = needs_operand(issue_q.kind, issue_q.op, issue_q.size);
 
+  // An arm compares its expected value in data with the word from its slot or
+  // from READ, which the ALU takes in data
+  data_t issue_operand;
+
+  assign issue_operand = operand_q[issue_operand_idx_q];
+
   always_comb begin
     issue_o = issue_q;
-    issue_o.compare = issue_uses_operand ? operand_q[issue_operand_idx_q] :
-        {{(DataWidth / 2) {1'b0}}, issue_q.data[DataWidth-1:DataWidth/2]};
+    if (issue_q.kind == KIND_ARM) begin
+      issue_o.compare = issue_q.data;
+      if (issue_q.src == SRC_READ) begin
+        issue_o.data = issue_operand;
+      end
+    end else if (issue_uses_operand) begin
+      issue_o.compare = issue_operand;
+    end else begin
+      issue_o.compare = {{(DataWidth / 2) {1'b0}}, issue_q.data[DataWidth-1:DataWidth/2]};
+    end
   end
 
   // Slots held by unissued entries
