@@ -1393,6 +1393,7 @@ module tb_sobj;
   `SOBJ_TEST(reset_traffic)
   `SOBJ_TEST(port_race)
   `SOBJ_TEST(flush_behind_walk)
+  `SOBJ_TEST(squash)
 
   `undef SOBJ_TEST
 

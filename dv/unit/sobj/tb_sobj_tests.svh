@@ -853,3 +853,34 @@ task automatic test_flush_behind_walk();
   end
   if (tally_wake != 12 * 9) fail($sformatf("%0d of %0d waiters answered", tally_wake, 12 * 9));
 endtask
+
+// A core READ or command READ that waits while four doorbells are served,
+// the last a post that frees three takes on the object of the READ. The
+// READ may have to wait for the continuation passes and must see them all.
+task automatic squash_once(bit command, int delay);
+  configure(0, MODE_CREDIT, 0, 100);
+  configure(1, MODE_CREDIT, 0, 100);
+  for (int i = 0; i < 3; i++) core(OP_OBJ_TAKE, 0, 1);
+  settle();
+  race_obj      = 0;
+  race_delta    = 0;
+  race_dbl_done = 1'b0;
+  @(negedge clk);
+  for (int i = 0; i < 3; i++) doorbell(1'b0, 1, 0);
+  doorbell(1'b0, 0, 3);
+  cycles(delay);
+  if (command) command_read(0);
+  else core(OP_OBJ_READ, 0);
+  settle();
+  race_obj = -1;
+  expect_state("after the post", 0, MODE_CREDIT, 0, 0);
+endtask
+
+task automatic test_squash();
+  set_flow(100, 100, 0, 0, 0);
+  for (int delay = 0; delay < 6; delay++) begin
+    squash_once(1'b0, delay);
+    squash_once(1'b1, delay);
+  end
+  if (tally_wake != 36) fail($sformatf("%0d of 36 takes woken", tally_wake));
+endtask
