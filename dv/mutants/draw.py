@@ -104,7 +104,8 @@ def main():
     if not rows:
         rows = notice + [header]
     body = [row for row in rows if not row.startswith("#")][1:]
-    next_id = len(body) + 1
+    # Rows that left the table keep their numbers retired
+    next_id = max((int(row.split("\t")[0][1:]) for row in body), default=0) + 1
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in body}
 
     control_turn = True
