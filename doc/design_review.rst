@@ -30,9 +30,9 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - critical
      - Before answering READ the home downgrades any writable copy to shared,
        so the next store needs a grant and raises a notice.
-     - ``make model`` (home_msg, no lost wake); top test of an arm against a
-       dirty core copy
-     - model passes; top test waits for the monitor unit
+     - ``make model`` (home_msg, no lost wake); top test
+       ``mon_dr1_dirty_copy``
+     - passes
    * - DR-2
      - The home grants L and recalls it at once. Blocking issue before the
        head runs deadlocks, and answering at once livelocks.
@@ -58,8 +58,9 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - critical
      - Segments carry head and tail pointers, and a single pop is a segment
        of one entry.
-     - top test posting one credit to an object with two parked takes
-     - not built yet (waiter pool)
+     - top test ``obj_dr4_single_pop``; object engine unit test
+       ``single_pop``
+     - passes
    * - DR-5
      - An AMO on word 0 issues, then an AMO on word 1 of the same line
        releases the line with the old word 0, and the first result is lost.
@@ -74,9 +75,8 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - high
      - Compare-read only when the slot holds the arm's word, otherwise release
        the line and READ through the home.
-     - ``make model`` (home_msg); top test of an arm on another word of an
-       owned line
-     - model passes; top test waits for the monitor unit
+     - ``make model`` (home_msg); top test ``mon_dr6_other_word``
+     - passes
    * - DR-7
      - A notice clears filter bit b while another source allocates an
        overflow slot with hash b in the same cycle. Its bit ends clear and its
@@ -84,17 +84,20 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - critical
      - The wake takes every slot whose hash is b at the time of the wake, and
        an allocation in the cycle of the clear sets the bit again.
-     - directed top test of that cycle and an assertion that every valid
-       overflow slot has its filter bit set
-     - not built yet (monitor unit)
+     - top tests ``mon_dr7_clear_cycle`` and ``mon_overflow``, and an
+       assertion in ``asu_mon`` that every live overflow slot has its filter
+       bit set
+     - passes. The hash is not visible at the ports, so the tests reach the
+       clear cycle with two overflow arms on one line.
    * - DR-8
      - A take above the limit parks at the head for ever and fills the pool.
        A barrier with limit zero never releases.
      - high
      - A take of zero or above the limit is ERROR. A credit or barrier limit
        of zero is refused at configuration.
-     - directed error tests
-     - not built yet (object engine)
+     - top tests ``obj_dr8_amount`` and ``obj_errors``; object engine unit
+       test ``take_amount``
+     - passes
    * - DR-9
      - The next head's slot lookup is registered before issue, so a chain
        issues every third cycle.
@@ -111,15 +114,20 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - The head waiter's amount and next pointer are read in the registered
        read stage.
      - ``make synth`` timing of the object engine
-     - not built yet (object engine)
+     - passes. The first full run missed by 100 ps on the bypass select and
+       the head lookup in the registered read stage. The bypass select is now
+       a flop set at the grant, and the lookup is done for both candidate
+       heads. The worst path is now outside the engine.
    * - DR-11
      - A barrier that releases seven cores wakes the last one at about cycle
        13.
      - recorded
      - The 10-cycle figure applies to the first waiter of an event with the
        unit otherwise idle. Later waiters follow at one per cycle.
-     - wake-latency measurement with first and last waiter reported
-     - not built yet
+     - top tests ``obj_wake_latency`` and ``dma_wake_latency``
+     - passes. First waiter 6 cycles from a core post, 7 from a doorbell
+       beat, later waiters of a barrier at one per cycle, takes freed by one
+       post at one per two cycles.
    * - DR-12
      - The reduced pnr instance is still over 40,000 cells and the platform
        has no 64-deep 128-bit macro.
@@ -127,8 +135,8 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - The reduced instance keeps fakeram_256x128 with its top address bits
        tied, and the README states the cell count and run time of the
        instance that ``make pnr`` runs.
-     - ``make pnr``
-     - not run yet
+     - ``make synth`` of both builds; ``make pnr``
+     - synthesis runs both builds (README). ``make pnr`` does not exist yet.
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.
@@ -136,9 +144,9 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - After reset the engine writes every record as off with an empty list.
        Core object operations get RETRY, the doorbell port waits and OBJ_CMD
        waits until the sweep ends (STATUS.INIT_BUSY).
-     - top test that resets with a waiter parked, then uses another object
-       and posts to the old one
-     - not built yet (object engine)
+     - top tests ``obj_reset_sweep`` and ``obj_first_cycle`` with random
+       initial RAM contents; object engine unit test ``reset_sweep``
+     - passes
    * - R-14
      - Fixed doorbell priority keeps core and APB operations off the object
        engine while DMA channels retry failing posts, so nothing frees the
@@ -146,18 +154,18 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - high
      - At most four doorbell or continuation operations in a row while a core
        or APB operation waits, then one of those, alternating.
-     - top test with back-to-back failing doorbells and a waiting core take
-       and OBJ_CMD
-     - not built yet (object engine)
+     - top test ``dma_core_progress``; object engine unit test
+       ``doorbell_starvation``
+     - passes
    * - R-15
      - A second post slips between a post and its continuation pass, sees a
        bypassed count and is refused at the limit, so credits are lost.
      - high
      - A post and all its continuations are one operation for the object.
        Other operations on that object wait until the last continuation.
-     - top test with two back-to-back posts to an object with two parked
-       takes
-     - not built yet (object engine)
+     - top tests ``obj_back_to_back_posts`` and ``dma_doorbell_wakes``;
+       object engine unit test ``post_continuation``
+     - passes
    * - R-16
      - Whether a new take may pass a parked waiter is not stated. If it may,
        a large take at the head starves.
@@ -165,5 +173,6 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - When waiters are parked, a new TAKE parks at the tail and a TRY_TAKE
        answers FAIL, whatever the count. Written into the interface
        specification and the reference model.
-     - top test with a take of 4 parked and a stream of takes of 1
-     - not built yet (object engine)
+     - top test ``obj_fifo_no_pass``; object engine unit test
+       ``fifo_no_pass``
+     - passes

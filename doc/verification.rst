@@ -36,11 +36,18 @@ Bench structure
    * - ``tb_apb_master.sv``
      - APB4 requester with ``read`` and ``write`` tasks.
    * - ``tb_axi_master.sv``
-     - AXI4 requester with write and read bursts on any ID.
+     - DMA master with sixteen channels on one AXI4 port (see Doorbell port).
+   * - ``tb_model_obj.svh``, ``tb_obj_types.svh``
+     - Objects and waiters in the reference model.
+   * - ``tb_model_dma.svh``
+     - Burst decode and expected B and R of the doorbell port.
+   * - ``tb_model_mon.svh``
+     - Monitor arms in the reference model.
    * - ``tb_top.sv``
      - The design, the models, port monitors, reset checks, the watchdog and
        the helper tasks of the tests.
-   * - ``tb_tests.svh``
+   * - ``tb_tests.svh``, ``tb_tests_obj.svh``, ``tb_tests_dma.svh``,
+       ``tb_tests_mon.svh``
      - The tests, included into ``tb_top``.
 
 Core models and the request channel
@@ -144,9 +151,8 @@ Reference model
 response, in that order within one cycle.
 
 **Decode.** A request is checked in the order of the specification: opcode,
-windows, window against opcode, alignment, then CAS pairing. OP_ARM and
-object opcodes that pass are answered ERROR with ``ERR_UNSUPPORTED`` until
-their units exist (``monitors_built`` and ``objects_built``). A 64-bit CAS is
+windows, window against opcode, alignment, then CAS pairing. Arms and object
+operations that pass go to their own parts of the model (below). A 64-bit CAS is
 joined before it is checked. A first beat followed by anything else is
 answered ERROR with its own first failing check, or ``ERR_CAS_BEAT``, and the
 other beat is handled alone. A second beat alone is ``ERR_CAS_BEAT``. Every
@@ -195,9 +201,8 @@ may still be held, every line's last epoch must be explained by its
 operations, and the home's memory, with the cores' copies written back, must
 equal the model's image word for word.
 
-The model is meant to grow: monitors, objects and waiters will get their own
-state in the class, and the decode flags then send arms and object opcodes to
-it instead of expecting ERROR.
+Objects and waiters, doorbells and monitor arms have their own parts of the
+same model, described in their sections below.
 
 Reset and port checks
 ---------------------
@@ -294,8 +299,9 @@ Test plan
    * - ``decode_errors``
      - Each decode error alone, with its ERR_INFO code, source and tag,
        ERR_ADDR and ERR_COUNT: bad opcodes, no window, window against opcode,
-       misalignment, and the order of the checks when several fail. Arms and
-       every object opcode get ``ERR_UNSUPPORTED``. The object window wins
+       misalignment, and the order of the checks when several fail. Object
+       opcodes on objects that are off get ``ERR_OBJ_OFF``, and a 32-bit arm
+       at offset 2 gets ``ERR_ALIGN``. The object window wins
        inside the memory window. The first error stays captured, writing 0
        to VALID keeps it, writing 1 clears it. IRQ_STATUS.ERROR,
        IRQ_ENABLE and ``irq_error_o``. ERR_COUNT saturates at 65,535 after
@@ -465,7 +471,7 @@ when one fix or timing rule was switched off, and named the crossings that
 the top-level bench must reach. Each case has its own directed test on a
 fixed seed. Where the crossing depends on the design's latency, which the
 bench cannot see at the ports, the test sweeps the stimulus over every
-alignment. Three cases need the monitor unit and wait for it.
+alignment.
 
 .. list-table::
    :header-rows: 1
@@ -478,8 +484,8 @@ alignment. Three cases need the monitor unit and wait for it.
    * - C-DR1
      - A READ that does not downgrade a dirty core copy loses a wake, because
        the core stores again silently.
-     - T-DR1
-     - not written yet, waits for the monitor unit
+     - ``mon_dr1_dirty_copy``
+     - passes
    * - C-DR2a
      - A recall answered before the granted operation has issued makes the
        head acquire again forever.
@@ -505,13 +511,13 @@ alignment. Three cases need the monitor unit and wait for it.
      - passes
    * - C-DR6
      - An arm compare-reads the held word instead of its own.
-     - T-DR6
-     - not written yet, waits for the monitor unit
+     - ``mon_dr6_other_word``
+     - passes
    * - C-M1
      - A pending monitor that ignores a notice arriving ahead of READ_DATA
        loses a wake.
-     - T-notice-before-data
-     - not written yet, waits for the monitor unit
+     - ``mon_notice_in_read_cycle``
+     - passes
    * - C-M2
      - An ACQUIRE served ahead of the waiting RELEASE asks for a line the
        ASU still owns.
@@ -675,87 +681,925 @@ test plan names the ones a test must reach.
    * - ``reset_port_fault``
      - port active in the reset window (see above)
 
-Planned tests for units not built yet
--------------------------------------
+Objects and waiters in the reference model
+------------------------------------------
 
-These tests are planned with the object engine, the waiter pool, the monitor
-unit and the doorbell port. Their rules are already in the interface
-specification, and the reference model gets objects, waiters and monitors
-with them.
+The object part of ``asu_ref_model`` lives in ``dv/tb/tb_model_obj.svh``,
+with its types in ``dv/tb/tb_obj_types.svh``. For every object it keeps a
+set of serializations (``tb_obj_cand``). A serialization holds the record
+(mode, generation, count, limit, threshold, THRESH_PEND bit), the FIFO list
+of parked waiters, the OK wakes it still owes in list order, the ERROR wakes
+of flushes, and the results of applied operations whose answer has not been
+seen yet.
+
+Operations are queued per object and per port. The ports are the core
+request channel, doorbell writes, doorbell reads and OBJ_CMD, and each is
+applied in its own order. The engine may order the ports freely, so we do
+not pick an order when an operation arrives. A serialization applies queued
+operations only when an answer needs them, in every interleaving that keeps
+each port's order, and the answer keeps the serializations it fits. A core
+answer is the answer itself or a wake. A doorbell beat is forced when vdma
+checks its B or R response, and a command when its APB write completes.
+
+For example, a take of 1 is parked on a credit object with count 0, and a
+doorbell post of 1 and a core READ arrive together. If READ answers count 0
+with the waiters bit set, only the serialization with READ ahead of the post
+is kept, and the wake of the take must follow. If READ answers count 0 with
+no waiters, the post came first and freed the take.
+
+Two rules keep the set small. Answers of one object's core requests given at
+once leave in arrival order, so when a request is answered every earlier
+request of the same object that is still unanswered must have parked. A
+request that would park may get RETRY only when at least ``NumWaiters``
+parking requests accepted before it were still unanswered at its
+acceptance, and during the reset sweep any core object request may get
+RETRY.
+
+The model also checks that the credits granted to an object never exceed
+its configured counts plus everything posted to it, that every parked
+waiter is answered exactly once, that OK wakes of one object leave in list
+order, and that an OBJ_CMD READ of a credit object never shows a count above
+the limit. Engine errors go to the model's error list when their answer is
+seen, and ERR_RECONFIG when every serialization agrees that the command
+found waiters. A reset drops every serialization and every open request, so
+an answer to a request from before the reset fails as unexpected.
+
+The doorbell side of the bench calls the model once per beat that reaches
+the engine.
+
+=============================================  ==================================================
+Function                                       Use
+=============================================  ==================================================
+``dbl_write(index, data, cycle)``              at the W handshake, returns a handle
+``dbl_write_result(handle)``                   0 applied, 1 may have failed, 2 failed in every
+                                               serialization
+``dbl_burst_seen(handles, slverr)``            at B, prunes with the response and frees the
+                                               handles
+``dbl_read(index, cycle)``                     per read beat at the AR handshake
+``dbl_read_seen(handle, failed, data)``        at R, checks the beat and frees the handle
+``obj_cmd_start`` and ``obj_cmd_done``         around the OBJ_CMD write, with the loaded state
+                                               for a READ
+=============================================  ==================================================
+
+Object tests
+~~~~~~~~~~~~
+
+The directed tests send from the bench's directed port and check each answer
+against the specification as well as the model. The random tests use
+``obj_core_driver`` on every core with tags from the shared tag map, a kicker
+that posts, sets and arrives from the directed port so that parked requests
+keep moving, and a drain that reconfigures objects until nothing is parked.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 56 20
+   :widths: 22 50 14 14
 
    * - Test
      - What it does and checks
      - Review row or case
-   * - ``obj_reset_sweep``
-     - Park a take on a credit object, reset the block with the home, then
-       configure another object, park a take on it and post to the first
-       object through the doorbell port. Every object must read as off after
-       reset, the post must fail, and the new waiter must stay parked.
-       STATUS.INIT_BUSY, RETRY for core object operations and a waiting
-       OBJ_CMD are checked during the sweep.
-     - R-13
-   * - ``obj_doorbell_starvation``
-     - Sixteen channels post back to back to credit objects at their limit
-       (every beat fails) while a core take and an OBJ_CMD wait. The core
-       take and the OBJ_CMD must complete within the arbitration bound.
-     - R-14
-   * - ``obj_post_continuation``
-     - Limit 2, count 0, two takes of 1 parked, then two doorbell posts of 2
-       back to back. Both posts succeed, both takes wake and the count ends
-       at 2. Repeated with a try-take in place of the second post.
-     - R-15
-   * - ``obj_fifo_no_pass``
-     - A take of 4 parked on a credit object with count 2, then a stream of
-       takes and try-takes of 1 and posts of 1. New takes park behind it,
-       try-takes answer FAIL, and the take of 4 wakes first.
-     - R-16
-   * - ``obj_single_pop``
-     - Two takes parked, one credit posted. Only the first wakes.
-     - DR-4
+     - Cover points or metrics
+   * - ``obj_ops_credit``, ``obj_ops_flag``, ``obj_ops_barrier``
+     - Every opcode in each mode with its response data, parking and
+       wakes, the READ format, OBJ_CMD READ, the errors of the other modes,
+       counts and limits at 2^32 - 1, every opcode on an off object.
+     - object operations
+     -
    * - ``obj_errors``
-     - Take of 0 and above the limit, configuration with a credit or barrier
-       limit of 0, posts past the limit, operations not allowed in the mode,
-       off objects.
+     - ERR_OBJ_OFF, ERR_OBJ_MODE, ERR_OBJ_LIMIT and ERR_OBJ_AMOUNT with
+       ERR_INFO, ERR_ADDR and ERR_COUNT. Refused OBJ_CMD writes and command
+       values leave the object as it was and log nothing. An off record
+       written with a count reads back as written. Indices of
+       ``NumObjects`` or more in the reduced build. Decode errors come first.
      - DR-8
-   * - ``barrier_fast_core``
-     - A fast core reaches the next generation's barrier before the slow
-       cores of the last one are woken. It must park in the new generation.
-     - corner case
+     - ``error_<code>``
+   * - ``obj_dr8_amount``
+     - 72 takes of 0 or above the limit are all refused and never fill the
+       pool. A take of exactly the limit parks and is served. Limits of 0
+       are refused at configuration.
+     - DR-8
+     -
+   * - ``obj_dr4_single_pop``
+     - One credit posted to two parked takes wakes only the first, in three
+       rounds.
+     - DR-4
+     -
+   * - ``obj_back_to_back_posts``
+     - Limit 2, two takes of 1 parked, two posts of 2 back to back or 1 to 3
+       cycles apart. Both posts succeed and the count ends at 2. A TRY_TAKE
+       right behind the post answers FAIL with count 0.
+     - R-15
+     -
+   * - ``obj_fifo_no_pass``
+     - A take of 4 at the head is never passed by takes or try-takes of 1.
+     - R-16
+     -
+   * - ``obj_post_continuation``
+     - One post frees three takes in list order and stops at the fourth.
+       Try-takes and reads arrive while the continuation runs.
+     - continuation
+     -
+   * - ``obj_pool_full``
+     - 64 waits parked. WAIT, TAKE and ARRIVE get RETRY, the arrival is not
+       counted and nothing is logged, while TRY_TAKE, POST and a take served
+       at once still work. A release makes room again, and 64 arrivals fill
+       the pool a second time.
+     - pool full
+     -
    * - ``obj_reconfigure_parked``
-     - Reconfigure an object through APB with waiters parked. Each completes
-       with ERROR, none is lost.
-     - corner case
-   * - ``doorbell_burst_mixed``
-     - A burst whose beats post to several objects, one of them off. The
-       other beats take effect and the burst answers SLVERR.
-     - corner case
-   * - ``arm_notice_same_cycle``
-     - A notice in the cycle an arm reads its expected value, swept over the
-       cycles around the read. The arm is answered at once or woken, never
-       left armed.
-     - corner case, C-M1
-   * - ``overflow_filter_clear``
-     - An overflow allocation in the cycle of a filter hit on the same hash.
-     - DR-7
-   * - ``wake_latency``
-     - Posts and notices with the unit otherwise idle, reporting the first
-       and last waiter's latency as METRIC lines (target 10 cycles for the
-       first).
+     - OBJ_CMD WRITE with takes, waits and arrivals parked. Each waiter gets
+       ERROR, ERR_RECONFIG is logged once per command that found waiters and
+       never otherwise. Then reconfigurations between random core traffic.
+     - reconfiguration corner case
+     - ``obj_reconfigure_under_traffic`` 3
+   * - ``obj_parity_parked``
+     - PARITY_INJECT met by a core READ (ERR_PARITY with its source and tag,
+       waiters flushed, object off), by OBJ_CMD READ (zeros, source and tag
+       0), replaced by OBJ_CMD WRITE without an error, and carried by the
+       record of an OBJ_CMD WRITE.
+     - parity
+     -
+   * - ``obj_threshold_irq``
+     - THRESH_PEND for credit, flag and barrier crossings, only upward,
+       counted before the takes a post frees. A threshold of 0 never fires.
+       IRQ_STATUS.THRESHOLD and ``irq_threshold_o`` with enable and clear.
+     - thresholds
+     -
+   * - ``obj_random``
+     - Eight cores on nine objects of all modes, response backpressure,
+       atomics mixed in, operations in the wrong mode and bad amounts. At
+       the end ERR_COUNT and THRESH_PEND are compared with the model.
+     - ordering, FIFO waiters
+     - at least 120 OK wakes
+   * - ``obj_random_pool``
+     - Up to ten parking requests open per core, more than the pool holds,
+       so RETRY comes from a full pool under traffic.
+     - pool full
+     - RETRY seen
+   * - ``obj_reset_sweep``
+     - A take parked before reset is never answered. STATUS.INIT_BUSY is set
+       after reset, the first OBJ_CMD waits for the sweep, the object of the
+       lost take is off and every object but the one configured reads as
+       off. Runs with ``+fakeram_random``.
+     - R-13
+     -
+   * - ``obj_first_cycle``
+     - An object request presented through reset is taken at the fourth edge
+       and answered RETRY, and so is one during the sweep. After the sweep
+       the object is served. Runs with ``+fakeram_random``.
+     - reset
+     -
+   * - ``obj_reset_mid_traffic``
+     - Three resets under random object traffic with waiters parked, then
+       traffic again against a fresh model.
+     - reset under traffic
+     - ``obj_reset_with_open_requests``
+   * - ``obj_wake_latency``
+     - From the edge that accepts a POST to the edge that raises the parked
+       take's wake (response channel always ready), a barrier of 8 releasing
+       7 parked arrivals, and one post freeing four takes.
      - DR-11
+     - ``obj_post_to_wake_cycles`` 6, ``obj_release_to_first_wake_cycles``
+       6, ``obj_release_wake_spacing_cycles`` 1.0,
+       ``obj_continuation_wake_spacing_cycles`` 2.0
+   * - ``obj_barrier_fast_core``
+     - A fast core arrives again right behind the releasing arrival, or 1 to
+       2 cycles later. It parks in the next generation while the old wakes
+       leave.
+     - fast core corner case
+     -
+
+What the object checks leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The model does not bound how long an operation may wait at the engine,
+  so it accepts any order of open operations from different ports, also
+  orders that the arbiter's timing rules out.
+* A full pool is checked exactly only in ``obj_pool_full``. In random
+  traffic RETRY is allowed whenever enough parking requests could have been
+  open, and it is never demanded.
+* THRESH_PEND is compared only for objects whose bit is the same in every
+  serialization left, and only after traffic stops.
+* The search is capped at 4,096 serializations per step and 512 kept. A cut
+  prints a note when it happens, and a failure after a cut may be the
+  model's. No run of the object tests has printed the note.
+
+Object engine unit bench
+------------------------
+
+The unit bench of ``asu_sobj`` (``tb_sobj`` in ``dv/unit/sobj``) drives the
+engine's core, doorbell and command ports and checks every response, wake,
+doorbell result, command result, error event, threshold pulse and parity
+injection pulse against its own model of objects and waiters. The model and
+the tests were written from the interface specification (Sync objects,
+Doorbell port, Configuration registers, Reset) and the engine's port list,
+without the RTL of the engine or the waiter pool.
+
+The model holds every object's mode, generation, count, limit, threshold and
+parked list, and a flag for a record that was written with bad parity. It
+takes an operation in the cycle the engine accepts it and turns it into the
+expected outputs at once: the core response by source and tag, the wakes of
+the object, the doorbell result, the command state, the log entries and the
+threshold pulses. The order between ports on one object is free, so the bench
+gives an object to one port at a time. An object is claimed by a port when a
+request for it is presented and stays claimed until every request of that
+port on it has an output. A parked core operation has none, so it counts as
+done when a later core operation on the same object answers (a READ serves as
+a fence) or when the engine is idle. Within one port the acceptance order is
+the engine's order for one object, so the model sees the operations in the
+order the engine serves them. Only ``port_race`` and ``squash`` let two ports
+meet on one object, and there the model takes them in acceptance order and
+``port_race`` also accepts the core data of the other order.
+
+The outputs are checked as follows.
+
+* Core responses match by source and tag. Every source and tag is unique
+  among the operations not yet answered, and each response must match its
+  expectation in status and data.
+* OK wakes of one object must leave in list order. ERROR wakes of a flush
+  (reconfiguration or parity) may leave in any order.
+* Doorbell results come one per accepted beat, in acceptance order. Data is
+  checked for read beats that did not fail.
+* A command done must carry the state read or written.
+* Log entries are matched as a set on code, source, tag and address. A
+  doorbell beat that meets a parity error may log ERR_PARITY, ERR_DOORBELL or
+  both.
+* Threshold pulses are counted per object.
+* A response or wake must stay valid and unchanged until it is taken, and
+  ``idle_o`` must be low while one is queued.
+* Every ready output must be low in reset and while ``init_busy_o`` is high.
+
+A test ends when no output is due and the engine has been idle for eight
+cycles. A missing output fails the test with a list of what is still due.
+
+The random traffic runs on a few objects at a time so that operations meet
+on them. Ready of the response and wake paths is drawn each cycle, commands
+configure objects as the register block would let them through (no credit or
+barrier with a limit of 0, no credit count above its limit, a barrier count
+below its limit and a flag count of 0 or 1), and random commands also
+reconfigure objects with waiters parked. To keep the outcome of a park
+exact, the random traffic holds at most 56 operations that may park and are
+not yet answered, so the 64-entry pool never fills there. The full pool is
+tested on its own.
+
+Every operation writes its record back, so the model puts an armed parity
+injection on the object of the next operation it takes, of any kind.
+
+The RAM model takes the plusarg ``+fakeram_random``, which fills the macro
+with random data at time 0, so the reset sweep starts from whatever a
+powered-up macro holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 54 16
+
+   * - Test
+     - Seeds
+     - What it shows
+     - Review row
+   * - ``credit``
+     - 1
+     - POST, TAKE and TRY_TAKE with their data, parked takes woken in order,
+       limit and amount errors, the full 32-bit range.
+     -
+   * - ``flag``
+     - 1
+     - SET, CLEAR and WAIT, SET waking every waiter, doorbell set and clear
+       by data bit 0.
+     -
+   * - ``barrier``
+     - 1
+     - Arrivals and release with the generation, doorbell arrivals that never
+       park, a fast core parking in the next generation while the last one
+       is still being woken.
+     - corner case
+   * - ``errors``
+     - 1
+     - Every opcode on an off object and in every mode from the core and the
+       doorbell port, posts past the limit from both.
+     -
+   * - ``doorbell``
+     - 1
+     - Beats at full rate and with gaps over credit, flag and barrier objects
+       with waiters parked.
+     -
+   * - ``commands``
+     - 1
+     - OBJ_CMD READ and WRITE, the waiters bit, commands under core traffic.
+     -
+   * - ``pool_full``
+     - 1
+     - 64 takes parked, then TAKE, WAIT and a core ARRIVE answered RETRY (the
+       arrival not counted), one post frees one entry for the next waiter.
+     -
+   * - ``single_pop``
+     - 1
+     - Two takes parked, one credit wakes only the first.
+     - DR-4
+   * - ``take_amount``
+     - 1
+     - Takes of 0, above the limit and of 2^31 answered ERROR.
+     - DR-8
+   * - ``reset_sweep``
+     - 1, 2
+     - From random RAM contents every object reads off after the sweep, a
+       reset with takes parked loses them, requests from the first cycle
+       after reset wait for the sweep, a post to the old object fails and a
+       new waiter stays parked.
+     - R-13
+   * - ``doorbell_starvation``
+     - 1
+     - Failing doorbell posts at full rate while core reads and commands
+       wait, one at a time and together.
+     - R-14
+   * - ``post_continuation``
+     - 1
+     - Limit 2, two takes of 1 parked, two posts of 2 back to back from either
+       port, a try-take or a doorbell read right after the post, and eight
+       chained posts with the wake path stalled.
+     - R-15
+   * - ``fifo_no_pass``
+     - 1
+     - A take of 4 parked with count 2, then takes and try-takes of 1 and
+       posts. New takes park behind it and try-takes answer FAIL.
+     - R-16
+   * - ``reconfigure_parked``
+     - 1
+     - OBJ_CMD WRITE on credit, flag and barrier objects with waiters parked
+       and the wake path closed. Every waiter gets ERROR, ERR_RECONFIG is
+       logged once per object.
+     - corner case
+   * - ``flush_order``
+     - 1
+     - Reconfiguration and parity flushes of a list whose order differs from
+       the pool order answer every waiter.
+     -
+   * - ``flush_behind_walk``
+     - 1
+     - A parity flush on one object while a barrier release of seven waiters
+       on another is still being walked, 0 to 5 cycles apart.
+     -
+   * - ``squash``
+     - 1
+     - Four doorbells back to back, the last a post that frees three takes,
+       with a core READ or a command READ of the same object waiting from
+       0 to 5 cycles after the first beat. The READ sees every take woken.
+     - R-14, R-15
+   * - ``parity_parked``
+     - 1
+     - Bad parity injected on the record of the next operation, then met by
+       a core operation with waiters parked, by a doorbell beat and by a
+       command READ. A READ, a refused POST and a doorbell read take the
+       injection too, and a WRITE replaces a bad record without an error.
+     -
+   * - ``thresholds``
+     - 1
+     - Crossings by posts, sets and arrivals from both ports, an increase
+       counted before the takes it frees, a threshold of 0.
+     -
+   * - ``backpressure``
+     - 1, 2
+     - Random traffic with the response path, the wake path or both closed
+       for 600 cycles.
+     -
+   * - ``wake_latency``
+     - 1
+     - Accepted post to the first waiter's wake, from the core and the
+       doorbell port, and a barrier releasing seven waiters.
+     - DR-11
+   * - ``random``
+     - 1 to 4
+     - Random traffic on all three ports under backpressure, then every
+       object reconfigured to answer its waiters.
+     -
+   * - ``reset_traffic``
+     - 1, 2
+     - Random traffic with a reset in mid-traffic with waiters parked, five
+       times per test.
+     -
+   * - ``port_race``
+     - 1, 2
+     - A core READ or POST and a doorbell post on one object in the same
+       cycle or up to three cycles apart. The core data may show either
+       order and the count must end the same. The engine took them in
+       acceptance order in every case seen.
+     -
+
+The metrics count clock edges. A wait is the cycles from a request being
+presented to its response, minus the same figure with the engine otherwise
+idle. A lone waiting operation may see four doorbell operations of two
+cycles each before it, and with both a core operation and a command waiting
+the other one and four more doorbells can come first. The wake latency
+target is the block's 10 cycles less 2 for ingress and 2 for the response
+arbiter.
+
+=====================================  ======  ======  =======
+Metric                                 Unit    Target  Result
+=====================================  ======  ======  =======
+sobj_core_wait_doorbells               cycles  <= 10   9
+sobj_core_wait_doorbells_and_cmd       cycles  <= 20   15
+sobj_cmd_wait_doorbells_and_core       cycles  <= 20   18
+sobj_wake_latency_core                 cycles  <= 6    3
+sobj_wake_latency_doorbell             cycles  <= 6    3
+=====================================  ======  ======  =======
+
+Every test in the table passes on the full build and on the reduced build
+(compiled with ``ASU_REDUCED``). Not covered here: races
+between ports on one object other than those of ``port_race`` (the claims
+keep the ports apart in the random traffic), RETRY for a full pool under
+random traffic, and a parity injection met by a continuation pass.
+
+Register block and ingress unit benches
+---------------------------------------
+
+The register block bench (``dv/unit/csr``) has a stub of the object engine
+that keeps its own record per object, holds ready low through a sweep after
+reset and answers each command after a random delay, sometimes in the cycle
+it takes it. The model checks that an OBJ_CMD write holds PREADY low until the
+cycle after the engine is done, that the command carries the object window
+as it stood, that only READ loads the window back (OBJ_MODE keeps the
+generation and waiter bits of the last READ across mode writes and WRITEs),
+and that refused commands answer PSLVERR and send nothing. It also checks the
+THRESH_PEND bits (a set wins over a clear in the same cycle), PARITY_INJECT.ARM
+(a write wins over the engine's clear), STATUS.INIT_BUSY, and ``tick_o`` in
+every cycle: the first pulse comes TICK_DIV cycles after reset or after a
+TICK_DIV write, then one every TICK_DIV cycles, and none for 0.
+
+The ingress bench sends object operations to a stub with random ready and
+checks their fields, that they take no quota, that they stall the channel
+while not taken, RETRY without a log entry while ``init_busy_i`` is high, and
+ERR_OBJ_OFF for an index past the built objects. Arms go to the tracker with
+``KIND_ARM``, ``ALU_CMP_READ`` and a sign-extended 32-bit expected value, and
+count against the quota until either release port frees them. A test lands
+an allocation and both releases of one source in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seeds
+     - What it shows
+   * - ``csr obj_cmd``
+     - 1, 2
+     - READ and WRITE through the handshake, refusals, strobes, the reduced
+       build's missing objects, random engine delays, a command during the
+       sweep.
+   * - ``csr thresholds``
+     - 1
+     - Pending bits of the first, 32nd and last object, byte clears, set and
+       clear in one cycle, the interrupt and its enable.
+   * - ``csr parity``
+     - 1
+     - ARM cleared by the engine, a write in the same cycle wins.
+   * - ``csr tick``
+     - 1
+     - Dividers 1 to 300, 0, and rewrites that restart the count.
+   * - ``ingress objects``
+     - 1
+     - Every object opcode, the index range, quota, stalls, the sweep.
+   * - ``ingress arms``
+     - 1
+     - Arm fields, quota, both release ports in one cycle.
+
+The existing random and reset tests of both benches now also drive these
+ports. Both benches pass on the full build and, built by hand with
+``ASU_REDUCED``, on the reduced one.
+
+Doorbell port
+-------------
+
+The doorbell port is driven by ``tb_axi_master``, a DMA master with sixteen
+channels on one set of AXI4 channels. A channel is a test process that queues
+bursts and waits for their answers. Channels share the 4-bit ID space, so
+channel ``c`` mostly uses ID ``c`` and sometimes a random one, and several
+bursts may be outstanding on one ID. The master keeps AW and AR requests and
+W beats in three queues. W beats follow in AW order but never wait for their
+AW, so W often leads. A valid stays up until its transfer, and gaps are drawn
+only between transfers. BREADY and RREADY are drawn each cycle from
+``b_ready_pct`` and ``r_ready_pct``, and B or R changing while it waits for
+ready is an error.
+
+Every burst is decoded when it is queued (``tb_model_dma.svh``, class
+``dma_ref_model``, instance ``dma`` in ``tb_pkg``). The decode gives each
+beat its address and its fate at the port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Beat
+     - Expected
+   * - burst with WRAP or a size other than 2 or 3
+     - no beat applied, B or every R beat SLVERR with data 0, logged once
+   * - burst starting outside the window (also when WRAP)
+     - no beat applied, DECERR, logged once with the start address
+   * - ``WSTRB[3:0]`` all zero
+     - ignored, does not fail
+   * - partial ``WSTRB[3:0]``, index of ``NumObjects`` or more, address past the window end
+     - fails at the port, logged with the beat address
+   * - ``WSTRB[3:0]`` all ones, or a read beat in range
+     - goes to the object engine
+
+A write beat reaches the engine at the edge where both its AW and its W have
+been transferred, and the bench hands it to the object model then
+(``dbl_write``). A read beat is handed over at its AR (``dbl_read``). The
+object model settles each beat against every order of the ports that it still
+allows. At B the write must be SLVERR exactly when a beat failed. When a beat
+that the port failed itself already explains SLVERR, the engine beats of that
+burst are released without a constraint, because SLVERR says nothing more
+about them. Each R beat is checked against the model with its RRESP and data.
+
+Tests that let only the doorbell port touch an object declare it known. The
+bench then follows the object beat by beat in its own shadow and checks B,
+every R value and the final state through OBJ_CMD READ without the object
+model. A read is checked against the shadow only when no write to the same
+object is in flight, because the port may order a read and a write freely.
+For example, in ``dma_mixed_burst`` an INCR burst of eight beats over objects
+0 to 7, with object 3 off and object 7 full, must answer SLVERR, log two
+errors with object 3's address first, and leave objects 0, 1, 2, 4, 5 and 6
+changed as the beats say.
+
+The frame scenario checks its own invariant on top of the model. For every
+ring, the credits granted to its core never exceed the posts answered OKAY
+plus the posts still in flight, and at the end every ring has exactly the
+credits posted taken from it.
+
+Doorbell tests
+~~~~~~~~~~~~~~
+
+The tests are in ``tb_tests_dma.svh``. All of them ran and passed on the full
+build and, built by hand with ``ASU_REDUCED``, on the reduced build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 52 18
+
+   * - Test
+     - Seeds
+     - What it shows
+     - Review row or case
+   * - ``dma_bursts``
+     - 173, 179
+     - Sixteen channels send random INCR and FIXED bursts of 1 to 16 beats,
+       4 and 8 bytes, in phases of writes, reads and both, over credit, flag
+       and barrier objects, with B and R backpressure. Most read beats are
+       checked against the shadow, and every object is read at the end.
+     - AXI order
+   * - ``dma_narrow``
+     - 181
+     - 4-byte INCR bursts ring each object once with the low word, FIXED on a
+       low word applies every beat and on a high word none, reads of either
+       size return the whole state.
+     -
+   * - ``dma_strobes``
+     - 191
+     - Strobes ``ff``, ``00``, ``0f``, ``f0``, ``07``, ``1e``, ``f8``,
+       ``8f``, ``01`` one beat each and then in one FIXED burst. The burst is
+       SLVERR and its good beats apply. ERR_INFO and ERR_COUNT are checked.
+     -
+   * - ``dma_refused``
+     - 193
+     - WRAP, sizes 0, 1 and 4, three starts outside the window, WRAP outside
+       the window (DECERR), refused bursts between good ones, beats past the
+       window end with ``OBJ_BASE[11] = 0``, and in the reduced build beats
+       past ``NumObjects``. Every refused burst is logged once.
+     -
+   * - ``dma_mixed_burst``
+     - 197
+     - One burst over objects of every mode with one off and one full
+       object. SLVERR, the other beats applied.
+     - corner case
+   * - ``dma_wake_latency``
+     - 199
+     - A parked take woken by a doorbell post, eight times, and seven parked
+       arrivals released by a doorbell arrival, on an idle response port.
+     - DR-11
+   * - ``dma_core_progress``
+     - 211
+     - Sixteen channels post back to back to full rings while one core sends
+       try-takes and reads, then also while OBJ_CMD reads run. Latencies are
+       compared with the same operations on an idle port.
+     - R-14
+   * - ``dma_fast_core``
+     - 223
+     - The core that releases a barrier of 8 arrives again at once while the
+       response channel is stalled. It parks in the new generation, the old
+       generation is answered with generation 0, and seven doorbell
+       arrivals release the fast core with generation 1.
+     - corner case
+   * - ``dma_reset_mid_burst``
+     - 227
+     - Reset with long bursts in flight (W ahead of AW in one round, B and R
+       stalled in another, a second reset during the sweep in the last). A
+       write and a read presented from the first cycle after reset wait for
+       the sweep with every doorbell ready low, and are then served. All
+       objects read off.
+     - reset
+   * - ``dma_doorbell_wakes``
+     - 229
+     - Doorbell set, post and arrival wake parked WAITs, takes and arrivals.
+       A post of 4 wakes takes of 1, 2 and 1 and leaves a take of 3 parked.
+       Wakes leave in list order, with and without response backpressure.
+       Then two doorbell posts of 2 in one burst to an object with limit 2
+       and two takes of 1 parked: both apply and both takes wake.
+     - DR-4, R-15
+   * - ``dma_parity``
+     - 233
+     - A doorbell post writes a record with bad parity. The next doorbell
+       read or post fails, the parked take is answered ERROR, ERR_PARITY is
+       logged once and the object reads off.
+     -
+   * - ``dma_long_bursts``
+     - 239
+     - Bursts of 256 beats: INCR of 8 and 4 bytes over the window, FIXED on
+       one object, reads of both sizes. Objects 16 and up are off, so their
+       beats fail, and ERR_COUNT must match the failing beats.
+     -
+   * - ``dma_corners``
+     - 241
+     - With ``OBJ_BASE[11] = 0`` and R backpressure, read bursts that mix
+       engine beats and beats past the window end queue behind engine reads,
+       with WRAP reads and writes between them. Then sixteen channels post
+       back to back while eight cores keep four object operations each in
+       flight, and every posted credit must arrive.
+     -
+   * - ``frame_scenario``
+     - 1, 2, 3
+     - Sixteen channels post 1 or 2 credits into eight 4-slot rings, half
+       of the time after reading the ring. A post that finds the ring full
+       gets SLVERR and is retried. Eight cores take 4 credits a frame with
+       blocking takes (some try-takes first), run a stage and meet at a
+       barrier of 8. Response, B and R backpressure are drawn per seed. A
+       reset hits in frame 2 to 4, the objects are configured again and ten
+       frames run to the end. Rings and barrier are read at the end through
+       OBJ_CMD and the doorbell port.
+     - milestone 2
+
+Doorbell measurements
+~~~~~~~~~~~~~~~~~~~~~
+
+The latencies are counted in clock edges between handshakes, all sampled in
+one process of the bench. A doorbell beat counts from the later of its AW and
+W handshakes, and a wake until its transfer on a response channel that is
+always ready. The bound of R-14 follows from the arbitration rule. A core
+operation waits for at most four doorbell or continuation passes of two
+cycles and the pass in progress, so it may take 10 cycles more than on an
+idle engine. With OBJ_CMD reads waiting as well, one APB pass and four more
+doorbell passes may come first, so the margin is 20 cycles. The idle figure
+is measured in the same test with the same operations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 36 22
+
+   * - Metric (cycles)
+     - Seen
+     - Target
+     - Test
+   * - ``dma_wake_latency``
+     - 7
+     - at most 10
+     - ``dma_wake_latency``
+   * - ``dma_barrier_first_wake``
+     - 7
+     - at most 10
+     - ``dma_wake_latency``
+   * - ``dma_barrier_last_wake``
+     - 13
+     - at most 16, one wake per cycle after the first
+     - ``dma_wake_latency``
+   * - ``dma_core_op_worst_cycles``
+     - 15
+     - idle (6) plus 10
+     - ``dma_core_progress``
+   * - ``dma_core_op_worst_with_obj_cmd``
+     - 25
+     - idle (6) plus 20
+     - ``dma_core_progress``
+   * - ``dma_obj_cmd_worst_wait_states``
+     - 13
+     - idle (4) plus 10
+     - ``dma_core_progress``
+
+Not covered by the doorbell tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The frame scenario posts single beats, because a multi-beat post that
+  answers SLVERR does not tell which beat failed, and the ring invariant needs
+  that. Multi-beat posts to full objects run in ``dma_bursts`` and
+  ``dma_mixed_burst`` on objects without core traffic.
+* The reduced build is not in the test list. The doorbell tests were run on it
+  by hand, with the same results.
+* Thresholds raised by doorbell beats and the error interrupt are not checked
+  here.
+* The master never issues an unaligned start address or a size-2 FIXED burst
+  whose strobes leave the beat's own lanes.
+
+Monitor arms
+------------
+
+The model follows every accepted arm from its acceptance to its answer
+(``tb_model_mon.svh``, included in ``asu_ref_model``). For each arm it keeps
+the values that the arm's word may have held in that window. They come from
+the same records as the atomics: the epoch candidates when the arm is
+accepted, every GRANT and returned word, every caching-core store, and the
+values that atomics of the line leave. A value left by an atomic that arrived
+after the arm is not added, because the arm reads its value ahead of that
+atomic.
+
+An answer is checked against these rules.
+
+* OK at once must carry a value from the list, sign-extended for 32 bits. It
+  may equal the expected value only when a write to the line fell in the
+  window: a NOTICE handshake from 16 cycles before acceptance on, a
+  caching-core store, or an atomic of the line that was in flight at
+  acceptance. The 16 cycles cover a notice that is still on its way to the
+  monitor when the arm allocates.
+* OK with data 0 is read as a wake. It needs the expected value in the list,
+  because only an arm that found its value equal can be armed. When data 0 is
+  also a value of the word, either reading is accepted.
+* TIMEOUT carries data 0 and needs a timeout other than 0, TICK_DIV other
+  than 0 and enough time for ``arg - 1`` ticks, so ``elapsed / TICK_DIV + 1``
+  must be at least ``arg - 1``. The check is left out when TICK_DIV changed
+  after the arm was accepted.
+* RETRY is allowed by the quota rule or when, at some point in the window,
+  at least ``NumMonitors + 1`` other arms were outstanding, one of them from
+  the same source.
+* OK and TIMEOUT must not overtake an atomic of the same line that arrived
+  earlier, as for any request of the line.
+
+An arm counts against its source's quota until it is armed, which the bench
+cannot see. The quota model therefore counts an arm as one that may hold a
+place until its answer, never as one that surely holds one.
+
+Lost wakes
+~~~~~~~~~~
+
+The bench cannot see when an arm becomes armed, so the model marks an arm
+as settled once it has surely read its value. That is the case when a later
+request of its line has been answered, because the line's requests complete
+in arrival order, or ``mon_settle_cycles`` after nothing that arrived ahead
+of it on the line is left. From then on, every NOTICE handshake for the line,
+and every later atomic of the line whose answer shows that it changed its
+word, must be followed by the arm's answer within ``mon_wake_bound``
+response-ready cycles.
+
+=====================  ==================  ===========================================
+Bound                  Value               Reason
+=====================  ==================  ===========================================
+mon_settle_cycles      80                  directed tests, home latency up to 10
+                                           cycles and both home channels always
+                                           ready
+mon_settle_cycles      120                 fixed 24-cycle home
+mon_settle_cycles      6 x latency + 150   ``mon_random``, whose home draws its
+                                           latency and readiness per seed
+mon_wake_bound         128 ready cycles    a wake leaves within 6 cycles on an idle
+                                           port; 32 tracker answers and 40 arms can
+                                           be queued ahead of it
+mon_timeout_slack      60 / 2000 cycles    ``mon_timeout`` / ``mon_random``: an arm
+                                           still unanswered ``(arg + 1) x TICK_DIV``
+                                           plus this after acceptance fails
+=====================  ==================  ===========================================
+
+An arm that never settles, or whose line is not written after it settled,
+is not reached by these bounds, so every test ends with a sweep. It writes each word that still has an arm
+through a caching core (evict, then store, so that a notice is always raised)
+and requires every arm to be answered. The directed tests also check each arm
+exactly: no answer before any write to its line, and an answer within 200
+cycles of the write.
+
+The home has two kinds of helpers for these tests. ``core_store``, ``core_load`` and
+``core_evict`` queue caching-core work on a line, and ``quiet_downgrade``
+leaves out the notice of the write-back that a READ forces. Such a home is
+allowed, because the downgrade writes nothing new, and it is the only way to
+keep an arm against a dirty copy armed (DR-1).
+
+Monitor tests
+~~~~~~~~~~~~~
+
+========================  ====  ================================================  ==========
+Test                      Seed  What it shows                                     Review
+========================  ====  ================================================  ==========
+mon_arm_equal             211   Equal arms (64 bits and both 32-bit halves, line  none
+                                not held and word held) stay unanswered with no
+                                write, then wake on a store.
+mon_arm_differ            223   A one-bit difference is answered OK at once with  none
+                                the current value.
+mon_arm_sizes             227   Sign extension, the ignored upper operand bits    none
+                                of a 32-bit arm, four patterns, held and not
+                                held.
+mon_wake_home_notice      229   Up to three arms on a line, one on another word,  none
+                                woken by one NOTICE.
+mon_wake_core_store       233   Wake by a caching-core store to the arm's word    none
+                                or another word, also with the line shared.
+mon_wake_atomic           239   Wake by an ASU atomic on the same word, the       none
+                                other half or another word.
+mon_notice_in_read_cycle  241   A NOTICE swept from 12 edges before to 6 after    C-M1
+                                READ_DATA, and from 4 before to 10 after the
+                                GRANT of an atomic just ahead of the arm; an
+                                atomic 0 to 3 cycles behind an arm on a held
+                                word.
+mon_dr6_other_word        251   The ASU holds word 0 and the arm is on another    DR-6, C-DR6
+                                word, equal or different from word 0.
+mon_dr1_dirty_copy        257   The arm reads a line a caching core holds dirty,  DR-1, C-DR1
+                                and the core or the other core stores again.
+mon_overflow              263   Every exact monitor armed, 32 overflow arms in    DR-7
+                                six rounds with shared lines, half of the lines
+                                noticed. Flush reaches IDLE with all armed.
+mon_dr7_clear_cycle       269   96 second overflow arms on the line of an armed   DR-7
+                                one, a NOTICE swept from 4 edges before to 12
+                                after each, then every arm still waiting woken.
+mon_timeout               271   TICK_DIV 1, 5 and 64 with timeouts of 1 to 255,   none
+                                TICK_DIV 0, and an arm without timeout.
+mon_retry_full            277   RETRY with every monitor and the overflow slot    none
+                                busy, freed monitors reused, the quota of an arm
+                                held only until it is armed (QUOTA 1).
+mon_reset_mid_traffic     281   Three resets with arms armed and an arm held      none
+                                through each.
+mon_first_cycle           283   An arm presented through reset is taken at the    none
+                                fourth edge.
+mon_random                293   Arms from sources 8 to 31 beside random atomics,  none
+                          307   caching-core stores and notices; the mix is
+                                drawn per seed.
+mon_wake_latency          311   16 exact and 16 overflow wakes on an idle port.   DR-11
+mon_wake_backpressure     313   64 monitors woken with the response channel       none
+                                stalled 300 to 700 cycles, atomics waiting too.
+mon_timeout_meets_wake    317   A NOTICE swept over the cycles of a timeout;      none
+                                exactly one answer, and no TIMEOUT more than 16
+                                cycles after a notice.
+========================  ====  ================================================  ==========
+
+The protocol model's counterexamples that waited for the monitor unit are
+covered by ``mon_dr1_dirty_copy`` (C-DR1), ``mon_dr6_other_word`` (C-DR6) and
+``mon_notice_in_read_cycle`` (C-M1).
+
+==================================  ======  ==========  ========
+Metric                              Unit    Target      Measured
+==================================  ======  ==========  ========
+mon_wake_latency_cycles             cycles  <= 10       6
+mon_overflow_wake_latency_cycles    cycles  <= 10       6
+==================================  ======  ==========  ========
+
+The latency is counted from the edge that transfers the NOTICE to the edge
+that transfers the wake, with the response channel always ready.
+
+Not covered
+~~~~~~~~~~~
+
+* The filter hash is not visible at the ports, so collisions between
+  different lines are met only by chance. DR-7 is reached with two overflow
+  arms on one line, which share their hash whatever it is.
+* In the GRANT sweep only notices 6 or more edges after the GRANT are
+  required to reach the arm. Earlier ones may come before the arm allocates
+  its monitor and are covered only by the sweep at the end.
+* The checks were tried against a bench fault that drops one home notice in
+  ten before the design sees it. ``mon_arm_equal``, ``mon_wake_home_notice``,
+  ``mon_wake_core_store``, ``mon_overflow``, ``mon_dr7_clear_cycle``,
+  ``mon_wake_backpressure`` and both seeds of ``mon_random`` fail on it with
+  lost wakes. The fault is not part of the bench.
+* The top bench runs the full build only. The reduced build (8 monitors) is
+  linted and elaborated but not simulated at the top.
+
+Coverage
+--------
+
+``make coverage`` builds every bench with Verilator line and cover-property
+coverage (``--coverage-line --coverage-user``), runs every listed test with
+its own data file, merges the files with ``verilator_coverage`` and checks the
+result with ``dv/coverage/report.py``. Only the RTL files of ``rtl/asu_top.f``
+count, and the testbench is built without coverage points. A source line is
+covered when every block and branch that holds it has run, and every branch
+point (if, else, case item, arm of a conditional operator) counts once. Both
+are merged over instances, parameter sets and benches. The target fails below
+90 % of lines or of branches, when a file with procedural code has no data,
+when a record of the data file cannot be read, and when an ``ASU_COVER``
+point of the RTL was never hit. Lines that cannot be reached are listed in
+``dv/coverage/exclusions.txt`` with their reason, and an entry that matches
+nothing fails the run. A failing test does not fail this target (``make
+test`` does), and its data still counts.
+
+COVERAGE_RESULT
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, which are listed
+with their mode and depth in ``dv/formal/README.rst``. The FIFO is proved
+without a bound against a reference queue. The doorbell port's ordering
+properties (W only for an open AW, B once per burst in AW order after its
+last beat and after the engine answered every doorbell of the burst, R in AR
+order with ARLEN + 1 beats and RLAST on the last, one doorbell per applied
+beat) are proved to depths 12 to 14. The same properties are concurrent
+assertions in the RTL and run in every simulation. The response arbiter, the
+home agent's exclusive ownership and the waiter pool's conservation of
+entries are not proved formally. They are covered by assertions in
+simulation and, for ownership, by the protocol models.
 
 Not covered yet
 ---------------
 
-* Monitor arms, sync objects, the waiter pool and the doorbell port are not
-  built. Their tests are answered ERROR or, for the doorbell port, see a
-  closed port. The AXI requester has not yet run against a working port.
-* The home answers READ with the DR-1 downgrade, but the ASU sends READ only
-  for arms, so DR-1 and DR-6 wait for the monitor unit, and DR-4, DR-7 and
-  DR-8 for the object engine, the waiter pool and the monitor unit.
-* Notices are sent and their acceptance is checked, but nothing checks their
-  effect until monitors exist.
-* Coverage of the RTL's lines and branches is not measured by this bench yet.
+* The top bench runs the full build only. The reduced build (64 objects and
+  8 monitors) is linted, elaborated and synthesized, and the unit and
+  doorbell tests were run on it by hand, but it has no entry in the test
+  lists.
+* No gate-level simulation of the synthesized netlist has been run.

@@ -307,7 +307,7 @@ package asu_pkg;
     MODE_BARRIER = 2'd3
   } obj_mode_e;
 
-  // One 128-bit object record as stored in the SRAM macro
+  // One object record as stored in a 128-bit word of the SRAM macro
   typedef struct packed {
     logic [1:0] parity;
     logic [5:0] reserved;
