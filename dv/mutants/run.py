@@ -56,7 +56,10 @@ def run_mutant(row):
         ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
          "--x-assign", "unique", "--x-initial", "unique", "-Irtl",
          "-f", f"{bench_dir}/files.f", "--top-module", top,
-         "-Mdir", "obj", "-j", "2"],
+         "-Mdir", "obj", "-j", "2",
+         # Benches build without C++ optimization, as in make test, because g++
+         # takes minutes on their coroutines and the runs are short
+         "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"],
         cwd=copy, capture_output=True, text=True)
     (copy / "build.log").write_text(build.stdout + build.stderr)
     if build.returncode != 0:

@@ -2,24 +2,26 @@
 
 Yeppoon-ASU is a far-atomics and synchronization unit for the cluster home
 node of an automotive imaging-radar processor. One instance sits beside each
-cluster's directory home and owns the atomics of that home's slice of shared
-SRAM. Cores send RISC-V AMOs and compare-and-swap to the home instead of
-bouncing a hot line between their caches, and the ASU keeps the line for as
-long as the traffic lasts.
+cluster's directory home and owns the atomics and synchronization of that
+home's slice of shared SRAM. Cores send RISC-V AMOs and compare-and-swap to
+the home instead of bouncing a hot line between their caches. Credit, flag and
+barrier objects are fed by DMA doorbells, blocking takes and barrier arrivals
+sleep in a waiter pool, and a core can wait on an address until it is written.
 
 The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
-This release contains the far-atomic path. The sync objects, the waiter pool,
-the wait-on-address monitors and the AXI4 doorbell port are specified but not
-built yet (see the known issues).
 
 ```
  core request --> asu_ingress --+--> asu_tracker <--> asu_own <--> home port
-                                |       |    ^          ^         (req, rel, rsp, notice)
+                                |       |    ^          ^         (req, rel, rsp)
                                 |       v    |          |
                                 |     asu_alu ----------+  slot word and write-back
-                                |       |
- APB4 ----------> asu_csr       |       v
- (config, errors, irq)          +---> asu_resp --> core response
+                                |       |  compare result, internal notice
+                                |       v
+                                |     asu_mon <------------------- home notice
+                                |
+ AXI4 doorbells -> asu_dma -----+--> asu_sobj <--> asu_wait
+ APB4 ----------> asu_csr ------+      (SRAM)
+ asu_ingress, asu_alu, asu_sobj, asu_wait, asu_mon --> asu_resp --> core response
 ```
 
 ## Features
@@ -33,10 +35,20 @@ built yet (see the known issues).
   word of each, with recall, stale-recall and word-switch handling that was
   model-checked with rumur before it was trusted.
 - A shared two-stage 64-bit ALU with same-word forwarding.
-- Per-source quota with RETRY, decode errors with an error log and an
-  interrupt, age-ordered responses.
-- APB4 registers for the windows, quota, flush and idle status, and the error
-  log. A C register header is in `sw/asu_regs.h`.
+- 256 credit, flag and barrier objects in one SRAM macro with parity, one
+  operation every two cycles with a bypass for back-to-back operations on one
+  object, thresholds with an interrupt, and configuration through APB.
+- A 64-entry waiter pool with first-in, first-out lists per object. Blocking
+  takes, flag waits and barrier arrivals park there and are answered by their
+  wake. A full pool answers RETRY.
+- An AXI4 doorbell port with 64-bit data and 4-bit IDs, INCR and FIXED bursts
+  of up to 256 beats and several bursts outstanding. Each write is answered
+  after all its beats are applied, with SLVERR when one failed.
+- Wait on address: 32 exact monitors, one overflow slot per source behind a
+  1,024-bit hashed filter, and 8-bit timeouts on a shared tick.
+- Per-source quota with RETRY, decode and object errors with an error log and
+  an interrupt, and responses in the order they became ready.
+- A C register header in `sw/asu_regs.h`.
 
 The ports, opcodes, registers and ordering rules are specified in
 `doc/interface.rst`. The design is explained in `doc/architecture.rst`, the
@@ -45,25 +57,29 @@ plan's review in `doc/design_review.rst` and the tests in
 
 ## Using it
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
-package, installed by `make model` when missing) and the OpenROAD flow in
-`$FLOW_HOME` for synthesis.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+eqy, rumur (Debian package, installed by `make model` when missing) and the
+OpenROAD flow in `$FLOW_HOME` for synthesis.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `lint/` |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `lint/` |
+| `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of `dv/formal/` |
 | `make test` | builds every testbench and runs every test of `dv/tb/tests.list` and `dv/unit/*/tests.list` |
-| `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
-| `make synth` | ASAP7 synthesis of the full instance, area and setup slack at 533 MHz |
-| `make model` | rumur runs the two home-port protocol models |
+| `make coverage` | runs every test with line and cover-point coverage and checks the figures |
 | `make mutants` | runs the mutant table of `dv/mutants/` |
+| `make synth` | ASAP7 synthesis, area per unit and setup slack at 533 MHz (`SYNTH_BUILD=reduced` for the reduced build) |
+| `make model` | rumur runs the two home-port protocol models |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
-elab test mutants`. On 8 cores it took 8.5 minutes, most of it in the mutant
-builds. `make test BENCH=top TEST=amo_random` runs one bench or test.
+elab formal test mutants`. `make test BENCH=top TEST=amo_random` runs one
+bench or test.
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
-macro `fakeram_256x128`, whose simulation model is in `dv/models/`.
+macro `fakeram_256x128`, whose simulation model is in `dv/models/`. The define
+`ASU_REDUCED` selects the reduced build of 64 objects and 8 monitors, which
+keeps the same macro.
 
 ## Measured results
 
@@ -71,39 +87,86 @@ macro `fakeram_256x128`, whose simulation model is in `dv/models/`.
 |---|---|---|---|
 | hot counter, eight cores on one 64-bit counter, 10,000 AMOADDs | at most 2 cycles per retire | 2.000 | `make test` (perf_hot_counter) |
 | atomics to distinct lines, 24-cycle home | at most 4 cycles per operation | 3.875 | `make test` (perf_distinct_lines) |
-| wake latency, post or notice to response | at most 10 cycles | not measured, no wake path yet | |
-| standard-cell area, full instance | at most 40,000 um2 plus the macro | 9,091 um2, 63,475 cells, no macro instantiated yet | `make synth` |
-| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +395 ps | `make synth` |
+| wake latency, accepted core post to the parked take's response | at most 10 cycles | 6 | `make test` (obj_wake_latency) |
+| wake latency, accepted doorbell beat to the parked take's response | at most 10 cycles | 7 | `make test` (dma_wake_latency) |
+| wake latency, accepted write notice to the arm's response | at most 10 cycles | 6, exact monitor and overflow slot | `make test` (mon_wake_latency) |
+| later wakes of one event | none set | 1 per cycle for a released list, 1 per 2 cycles for takes freed by one post | `make test` (obj_wake_latency) |
+| standard-cell area, full instance | at most 40,000 um2 plus the macro | 18,812 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
+| cells, full instance | none set | 138,860 | `make synth` |
+| cells, reduced build (64 objects, 8 monitors) | none set | 125,961, 17,035 um2 | `make synth SYNTH_BUILD=reduced` |
+| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +330 ps full, +362 ps reduced | `make synth` |
 | protocol models | no error | home_msg 1.8 million states, home_pipe 133,000 states, no error | `make model` |
-| unit and top-level tests | all pass | 122 pass, 1 known issue (below) | `make test` |
-| mutants of the atomic-path units | every one killed, at most two waived | 16 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 
 The synthesis figures are before placement, with ideal clocks and an
-unbuffered reset tree. The worst path runs from the home response port
-through the recall line compare into the tracker's slot registers.
+unbuffered reset tree. The units keep their hierarchy in synthesis. The worst
+path of the full instance runs from the home response port through the recall
+line compare into the tracker's slot registers.
+
+Standard cells per unit, full instance (`make synth`):
+
+| Unit | Cells | Area (um2) |
+|---|---|---|
+| asu_tracker | 33,118 | 4,690 |
+| asu_mon | 29,381 | 4,007 |
+| asu_wait | 26,410 | 3,437 |
+| asu_own | 17,123 | 2,192 |
+| asu_resp | 9,216 | 1,295 |
+| asu_sobj | 7,218 | 985 |
+| asu_csr | 4,753 | 659 |
+| asu_alu | 4,258 | 530 |
+| asu_ingress | 3,967 | 527 |
+| asu_dma | 3,409 | 490 |
+
+Tests and sign-off checks (each run on the final tree):
+
+| Check | Result | Make target |
+|---|---|---|
+| unit and top-level tests (top bench 99 tests, unit benches of tracker, home agent, ALU, responses, ingress, registers and object engine) | 229 pass, 1 known issue (below) | `make test` |
+| formal proofs | 6 of 6 pass: FIFO unbounded, doorbell port bounded at depth 12 to 14 | `make formal` |
+| mutants, 30 one-line faults across the units | every one killed, at most two waived: 27 killed, M04 proved equivalent by eqy, M21 and M26 waived | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % each: 99.2 % of lines, 98.7 % of branches; 93 of 94 cover points, so the target fails (below) | `make coverage` |
+| lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 
 ## Known issues
 
-- The object engine, waiter pool, monitor unit and doorbell port are not
-  built. OP_ARM and every object opcode are answered ERROR with code
-  ERR_UNSUPPORTED, the AXI4 doorbell port never raises a ready or valid,
-  STATUS.INIT_BUSY reads 0, an OBJ_CMD write answers PSLVERR, the THRESH_PEND
-  registers never set and `irq_threshold_o` stays low.
-- Home notices are accepted and dropped, because no monitor can be armed.
-  READ and READ_DATA are never used.
-- The wake-latency target is not measured, because there is no wake path yet.
-- `make pnr` does not exist yet, and no layout, gate-level simulation from X
-  or reduced pnr configuration has been run.
-- The coverage and formal targets do not exist yet. Only 18 of the 30
-  mutants are drawn, for the atomic-path units. Mutant M17 is waived because
-  the THRESH_PEND bits it touches cannot be set until the object engine
-  exists.
+- `make pnr` does not exist yet, so no layout, no post-layout timing at the
+  slow and fast corners and no gate-level simulation from X have been run.
+  The reduced build has 125,961 cells, far above the 40,000 cells up to
+  which the flow runs the full instance.
+- The reduced build (64 objects, 8 monitors) is linted, elaborated and
+  synthesized, and the unit and doorbell tests were run on it by hand, but
+  no test list runs it.
+- `make coverage` fails, and CI does not run it. Lines (99.2 %) and branches
+  (98.7 %) are above 90 %, but the doorbell port's cover point
+  `PendingFull_C` (four doorbells at the object engine at once) is never hit
+  by a simulation test. The bounded formal cover of the doorbell port reaches
+  it. No line is excluded.
+- The formal proofs cover the FIFO and the doorbell port only, and those of
+  the doorbell port are bounded (depth 12 to 14). The response arbiter, the
+  home agent's exclusive ownership and the waiter pool's entry conservation
+  are checked by assertions in simulation and, for ownership, by the protocol
+  models, but not proved.
+- Mutants M21 and M26 are waived (reasons in `dv/mutants/README.rst`). M21
+  shows a gap: no test brings a second operation on an object while that
+  object's continuation pass waits in the engine's queue. M26 was not
+  proved equivalent. The last full `make mutants` ran the table before M25's
+  row named `mon_overflow`; M25 and M31 were then run alone and are killed.
 - The tracker test `hot_lines_fair` fails and is listed as a known issue
   (xfail). It asks that four hot lines each issue within 8 cycles of being
   ready, and the round robin over entries gives up to 10. The specification
   sets no such bound.
-- The home agent has about 2,000 flops and the tracker about 6,900, against
-  850 and 6,300 in the plan's estimate. The area is still far below the
+- The specification does not say what a barrier configured through OBJ_CMD
+  with a count at or above its limit does at its next arrival, or what a
+  parity error met by a continuation pass does. No test covers either case.
+- The object engine's unit testbench accepts ERR_PARITY, ERR_DOORBELL or both
+  for a doorbell beat that meets a parity error. The specification asks for
+  ERR_PARITY once, which the top-level test `dma_parity` checks.
+- The filter hash is not visible at the ports, so the top-level tests reach
+  the DR-7 clear cycle with two overflow arms on one line. Collisions of
+  different lines are met only by chance.
+- The full instance has 138,860 cells after synthesis, more than twice the
+  plan's estimate of about 60,000. The tracker, the monitor unit and the
+  waiter pool are the largest units. The area is still below half of the
   target.
 - Our simulation model of `fakeram_256x128` returns X as read data after a
   write cycle, which is stricter than the macro promises.
