@@ -149,8 +149,10 @@ Tests and sign-off checks (each run on the final tree):
 - Mutants M21 and M26 are waived (reasons in `dv/mutants/README.rst`). M21
   shows a gap: no test brings a second operation on an object while that
   object's continuation pass waits in the engine's queue. M26 was not
-  proved equivalent. The last full `make mutants` ran the table before M25's
-  row named `mon_overflow`; M25 and M31 were then run alone and are killed.
+  proved equivalent. The last `make mutants` over the whole table ran before
+  M25's row named `mon_overflow`, and it was stopped while M31's bench was
+  still compiling. Its other 28 verdicts stand, and M25 and M31 were then run
+  alone and are killed.
 - The tracker test `hot_lines_fair` fails and is listed as a known issue
   (xfail). It asks that four hot lines each issue within 8 cycles of being
   ready, and the round robin over entries gives up to 10. The specification
