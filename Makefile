@@ -188,8 +188,8 @@ formal:
 	@$(call need,sby)
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/formal
-	@status=0; \
-	for file in dv/formal/*.sby; do \
+	@rm -f $(BUILD)/formal/*.result
+	@for file in dv/formal/*.sby; do \
 	  name=$$(basename $$file .sby); \
 	  tasks=$$(sby --dumptasks $$file); \
 	  for task in $${tasks:-default}; do \
@@ -198,13 +198,28 @@ formal:
 	    mode=$$(awk '$$1 == "mode" { print $$2 }' <<< "$$cfg"); \
 	    depth=$$(awk '$$1 == "depth" { print "depth " $$2 }' <<< "$$cfg"); \
 	    log=$(abspath $(BUILD))/formal/$$proof.log; \
-	    start=$$SECONDS; \
-	    (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \
-	      $$(basename $$file) $$arg) > $$log 2>&1 || true; \
-	    if grep -q 'DONE (PASS' $$log; then result=PASS; else result=FAIL; status=1; fi; \
-	    echo "formal $$proof: $$mode, $${depth:-unbounded}, $$result in $$((SECONDS - start)) s"; \
+	    ( start=$$SECONDS; \
+	      (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \
+	        $$(basename $$file) $$arg) > $$log 2>&1 || true; \
+	      if grep -q 'DONE (PASS' $$log; then result=PASS; else result=FAIL; fi; \
+	      echo "formal $$proof: $$mode, $${depth:-unbounded}, $$result in $$((SECONDS - start)) s" \
+	        > $(BUILD)/formal/$$proof.result ) & \
 	  done; \
 	done; \
+	wait
+	@status=0; count=0; \
+	for file in dv/formal/*.sby; do \
+	  name=$$(basename $$file .sby); \
+	  tasks=$$(sby --dumptasks $$file); \
+	  for task in $${tasks:-default}; do \
+	    if [ -n "$$tasks" ]; then proof=$$name-$$task; else proof=$$name; fi; \
+	    count=$$((count + 1)); \
+	    if [ -f $(BUILD)/formal/$$proof.result ]; then cat $(BUILD)/formal/$$proof.result; \
+	    else echo "formal $$proof: no result"; status=1; fi; \
+	    grep -q ', PASS in' $(BUILD)/formal/$$proof.result 2>/dev/null || status=1; \
+	  done; \
+	done; \
+	test $$count -gt 0 || { echo "error: no proof found" >&2; status=1; }; \
 	exit $$status
 
 # Protocol models, outside CI

@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -30,6 +31,12 @@ def find_seed(bench, test):
 
 
 def run_mutant(row):
+    start = time.monotonic()
+    name, verdict, note = apply_and_run(row)
+    return name, verdict, f"{time.monotonic() - start:.0f} s"
+
+
+def apply_and_run(row):
     name = row["id"]
     bench, test = row["test"].split(":")
     copy = WORK / name
@@ -112,14 +119,18 @@ def main():
     if not rows:
         sys.exit("mutant table is empty")
     WORK.mkdir(parents=True, exist_ok=True)
+    # The top bench takes several times longer to build than a unit bench, so its
+    # mutants start first and the unit benches fill the other workers
+    order = sorted(rows, key=lambda row: not row["test"].startswith("top:"))
     with ThreadPoolExecutor(max_workers=args.j) as pool:
-        results = list(pool.map(run_mutant, rows))
+        verdicts = dict(zip((row["id"] for row in order), pool.map(run_mutant, order)))
+    results = [verdicts[row["id"]] for row in rows]
 
     waived = {row["id"]: row["waiver"] for row in rows if row.get("waiver")}
     if len(waived) > 2:
         sys.exit("more than two waived mutants")
     killed = failed = 0
-    for (name, verdict, _), row in zip(results, rows):
+    for (name, verdict, took), row in zip(results, rows):
         note = ""
         if verdict in ("KILLED", "EQUIVALENT"):
             killed += 1
@@ -127,7 +138,7 @@ def main():
             note = f"waived: {waived[name]}"
         else:
             failed += 1
-        print(f"{name:4} {row['file']}:{row['line']:5} {row['test']:28} {verdict} {note}")
+        print(f"{name:4} {row['file']}:{row['line']:5} {row['test']:28} {verdict:10} {took:>6} {note}")
     print(f"mutants: {killed} killed or proved equivalent, {len(rows) - killed} not, "
           f"{len(waived)} waived")
     print(f"{killed} passed, {failed} failed")

@@ -57,6 +57,7 @@ module tb_axi_master
   int unsigned r_stalled;
   longint unsigned first_transfer_cycle;
   longint unsigned last_w_cycle;
+  longint unsigned last_progress_cycle;
   int unsigned outstanding[NumChannels];
 
   axi_b_t b_held;
@@ -92,6 +93,7 @@ module tb_axi_master
     r_stalled = 0;
     first_transfer_cycle = 0;
     last_w_cycle = 0;
+    last_progress_cycle = env.cycle;
   endfunction
 
   function automatic axi_ax_t address(axi_id_t id, logic [AxiAddrWidth-1:0] addr,
@@ -149,6 +151,14 @@ module tb_axi_master
         b_expect.size() == 0 && r_expect.size() == 0;
   endfunction
 
+  // Work is queued, the master is not holding anything back and no channel has
+  // moved for more than limit cycles
+  function automatic bit stuck(longint unsigned limit);
+    if (idle() || b_ready_pct == 0 || r_ready_pct == 0 || w_valid_pct == 0 || ax_valid_pct == 0)
+      return 0;
+    return env.cycle - last_progress_cycle > limit;
+  endfunction
+
   function automatic void complete(dma_burst b);
     if (outstanding[b.channel] > 0) outstanding[b.channel]--;
   endfunction
@@ -182,6 +192,7 @@ module tb_axi_master
 
   function automatic void note_transfer();
     transfers++;
+    last_progress_cycle = env.cycle;
     if (first_transfer_cycle == 0) first_transfer_cycle = env.cycle;
   endfunction
 
@@ -196,7 +207,9 @@ module tb_axi_master
       b_ready_o <= 1'b0;
       r_ready_o <= 1'b0;
       drop_all();
+      last_progress_cycle = env.cycle;
     end else begin
+      if (idle()) last_progress_cycle = env.cycle;
       // Transfers of this edge
       if (aw_valid_o && aw_ready_i) begin
         aw_sent(aw_queue.pop_front());
@@ -219,6 +232,7 @@ module tb_axi_master
       // Responses, in AW and AR order
       if (b_valid_i && b_ready_o) begin
         b_transfers++;
+        last_progress_cycle = env.cycle;
         b_waiting = 0;
         if (b_expect.size() == 0) begin
           env.error($sformatf("B with ID %0d and no write burst outstanding", b_i.id));
@@ -236,6 +250,7 @@ module tb_axi_master
       end
       if (r_valid_i && r_ready_o) begin
         r_transfers++;
+        last_progress_cycle = env.cycle;
         r_waiting = 0;
         if (r_expect.size() == 0) begin
           env.error($sformatf("R with ID %0d and no read burst outstanding", r_i.id));

@@ -311,6 +311,7 @@ module tb_top;
         env.cycle - env.last_response_cycle > ProgressLimit &&
         env.cycle - last_request_cycle > ProgressLimit)
       watchdog_fail("no response");
+    if (!env.rsp_stall && u_axi.stuck(ProgressLimit)) watchdog_fail("no AXI transfer");
   end
 
   // Register mirror for the model's decode and quota
