@@ -284,9 +284,15 @@ parity error) leave in any order. When an object has a
 parked waiter, a new TAKE parks behind it and a TRY_TAKE answers FAIL,
 whatever the count, so a large take at the head is never passed. A post lets
 the head take its amount when the count allows it, then the next, until the
-head's amount is more than the count. A post and the wakes it causes are one
-operation for the object: no other operation on that object sees a state
-between them. A SET or a barrier release wakes every parked waiter of the
+head's amount is more than the count. The engine grants the first waiter in
+the post's own pass and each further one in a continuation pass, an engine
+operation of its own. A post, or a continuation pass, is followed by a further
+pass whenever two or more waiters were parked and the count plus the amount
+posted covered the head's amount, even when the post failed past the limit.
+Such a pass finds nothing to do when the count is short by then. This is seen
+only through PARITY_INJECT, whose bad record the pass reads first. A post and
+the wakes it causes are one operation for the object: no other operation on
+that object sees a state between them. A SET or a barrier release wakes every parked waiter of the
 object. Arrivals of the next generation join an empty list while the old
 generation's waiters are still being answered.
 
@@ -322,8 +328,12 @@ once with ``ERR_RECONFIG`` (source and tag 0) when it found waiters parked.
 
 A parity error on a record read fails the operation with ERROR
 (``ERR_PARITY``, logged with the operation's source and tag, 0 for a doorbell
-beat or a command), turns the object off and answers its parked waiters with
-ERROR. A doorbell beat that meets it fails as any failed beat, and an OBJ_CMD
+beat, a command or a continuation pass), turns the object off and answers its
+parked waiters with ERROR. A continuation pass is the engine's own work on the
+waiters a post has freed, so when it meets a parity error the post has been
+answered already and only the waiters not yet granted get ERROR. A doorbell
+beat that meets it fails as any failed beat, so its burst answers SLVERR, but
+it is logged once with ``ERR_PARITY`` and not with ``ERR_DOORBELL``. An OBJ_CMD
 READ loads the off state (every field 0). An OBJ_CMD WRITE does not depend on
 the old record and replaces it without an error. Outside a parity error an
 OBJ_CMD READ loads the record as it stands, so an off object written with a
@@ -481,7 +491,8 @@ whatever its strobes. Any other strobe on the low word fails
 the beat. A beat also fails for every case in which the same core operation
 would be answered ERROR, and for an object index of ``NumObjects`` or more. A
 failed beat is not applied and is logged (``ERR_DOORBELL``, source and tag 0,
-the beat's address). The other beats of the burst still take effect.
+the beat's address, or ``ERR_PARITY`` for a parity error as in Sync objects).
+The other beats of the burst still take effect.
 
 Bursts of type INCR advance by the beat size. FIXED bursts repeat the same
 object. A 4-byte beat carries its data on the byte lanes of its address, so a
@@ -577,7 +588,10 @@ IRQ_STATUS.ERROR. When several units log in one cycle, each error counts and
 the capture takes one of them.
 
 An OBJ_CMD WRITE answers PSLVERR and changes nothing when the mode is credit
-or barrier with a limit of 0, or credit with a count above the limit. Any
+or barrier with a limit of 0, credit with a count above the limit, barrier
+with a count at or above the limit, or flag with a count above 1. A barrier
+releases when its count reaches the limit, so no arrival could release one
+written at or past it. Any
 command value other than 1 and 2 answers PSLVERR, and so does a command while
 OBJ_INDEX is ``NumObjects`` or more (OBJ_INDEX keeps 8 bits in every build).
 

@@ -718,11 +718,21 @@ RETRY.
 The model also checks that the credits granted to an object never exceed
 its configured counts plus everything posted to it, that every parked
 waiter is answered exactly once, that OK wakes of one object leave in list
-order, and that an OBJ_CMD READ of a credit object never shows a count above
-the limit. Engine errors go to the model's error list when their answer is
+order, and that an OBJ_CMD READ never shows a credit count above the limit,
+a barrier count at or above it or a flag count above 1. Engine errors go to
+the model's error list when their answer is
 seen, and ERR_RECONFIG when every serialization agrees that the command
 found waiters. A reset drops every serialization and every open request, so
 an answer to a request from before the reset fails as unexpected.
+
+PARITY_INJECT is followed per object. A test that arms it while only one
+object has work for the engine calls ``obj_arm_parity``, and the next
+operation the model applies to that object writes the bad record. A post
+then grants its first waiter, and when two or more waiters were parked the
+pass that follows meets the error, even if the next waiter does not fit. It
+turns the object off and flushes the rest of the list. The model has no such
+pass after a post that fails past the limit, so no test arms PARITY_INJECT
+before one.
 
 The doorbell side of the bench calls the model once per beat that reaches
 the engine.
@@ -866,6 +876,25 @@ keep moving, and a drain that reconfigures objects until nothing is parked.
        2 cycles later. It parks in the next generation while the old wakes
        leave.
      - fast core corner case
+     -
+   * - ``obj_cmd_refused``
+     - Every OBJ_CMD WRITE the register block refuses, at its boundary and
+       one past it. A barrier written at limit - 1 and a flag written at 1
+       are accepted, a barrier at or past its limit and a flag at 2 or
+       2^32 - 1 are refused, and so are credit counts past the limit and
+       limits of 0. The object keeps its record and its parked waiter, as
+       OBJ_CMD READ and later operations show, and nothing is logged.
+     - configuration registers
+     -
+   * - ``obj_parity_continuation``
+     - PARITY_INJECT is armed, then four takes of 1 parked by four cores get
+       a post of 4 from a fifth core or from one doorbell beat. The post
+       answers OK with count 0 (B OKAY for the beat), the first take wakes
+       OK, the other three get ERROR, ERR_PARITY is logged once with source
+       and tag 0, and the object reads back off. Two more rounds park a take
+       of 4 second and post 1, so the pass after the first grant finds the
+       next take short and still meets the bad record.
+     - parity
      -
 
 What the object checks leave out
@@ -1044,6 +1073,16 @@ powered-up macro holds.
        with a core READ or a command READ of the same object waiting from
        0 to 5 cycles after the first beat. The READ sees every take woken.
      - R-14, R-15
+   * - ``cont_hold``
+     - 1, 2
+     - 6 or 12 takes parked on each of two objects. A doorbell post frees
+       every take of the first, and a core post frees every take of the
+       second 0 to 5 cycles later and ends the first chain when its R-14
+       turn comes. A try-take, take, READ or post from the core, or a command
+       READ, on the first object then waits while its pass is queued and the
+       second object chains, and it must see every take of the first post
+       done. Fixed rounds come first, then rounds under random backpressure.
+     - R-14, R-15, R-16
    * - ``parity_parked``
      - 1
      - Bad parity injected on the record of the next operation, then met by
@@ -1603,3 +1642,7 @@ Not covered yet
   doorbell tests were run on it by hand, but it has no entry in the test
   lists.
 * No gate-level simulation of the synthesized netlist has been run.
+* A post that fails past its limit while two or more waiters are parked and
+  PARITY_INJECT is armed. The specification says a continuation pass follows
+  it and meets the bad record, but the model does not follow that pass, so no
+  test arms PARITY_INJECT before such a post.

@@ -265,7 +265,9 @@ module asu_csr
   assign cmd_value = apb_i.pwdata & write_mask;
   assign cmd_write_refused = ((obj_mode_q == MODE_CREDIT || obj_mode_q == MODE_BARRIER) &&
                               obj_limit_q == '0) ||
-      (obj_mode_q == MODE_CREDIT && obj_count_q > obj_limit_q);
+      (obj_mode_q == MODE_CREDIT && obj_count_q > obj_limit_q) ||
+      (obj_mode_q == MODE_BARRIER && obj_count_q >= obj_limit_q) ||
+      (obj_mode_q == MODE_FLAG && obj_count_q > count_t'(1));
   assign cmd_object_missing = 32'(obj_index_q) >= NumObjects;
   assign cmd_valid_value = !cmd_object_missing &&
       ((cmd_value == ObjCmdRead) || (cmd_value == ObjCmdWrite && !cmd_write_refused));

@@ -695,6 +695,7 @@ module asu_sobj
   `ASU_COVER(ContinuationPass_C, grant && (grant_src == SOBJ_SRC_CONT))
   `ASU_COVER(ChainedPass_C, chained)
   `ASU_COVER(QueuedPass_C, cont_pop)
+  `ASU_COVER(ContHold_C, (core_valid_i && core_blocked) || (cmd_valid_i && cmd_blocked))
   `ASU_COVER(Bypass_C, s1_valid_q && bypass_q)
   `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
   `ASU_COVER(Squash_C, s1_valid_q && squash)

@@ -13,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 WORK = ROOT / "build" / "mutants"
 TEST_TIMEOUT = 600
+PROOF_TIMEOUT = 1200
 
 
 def read_table(path):
@@ -99,7 +100,13 @@ def prove_equivalent(row, copy):
     shutil.copy(ROOT / row["file"], work / "gold.sv")
     shutil.copy(copy / row["file"], work / "gate.sv")
     shutil.copy(script, work / "proof.eqy")
-    proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True)
+    # An undecided proof leaves the mutant a survivor
+    try:
+        proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True,
+                               timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        (work / "eqy.log").write_text(f"no result after {PROOF_TIMEOUT} s\n")
+        return "SURVIVED"
     (work / "eqy.log").write_text(proof.stdout + proof.stderr)
     proved = proof.returncode == 0 and "DONE (PASS" in proof.stdout + proof.stderr
     return "EQUIVALENT" if proved else "SURVIVED"

@@ -179,6 +179,10 @@
         errors_logged.push_back('{seen.code, op.req.source, op.req.tag, obj_addr(op.index)});
         error_total++;
       end
+      if (rsp.status == ST_OK && seen.code == ERR_PARITY) begin
+        errors_logged.push_back('{ERR_PARITY, '0, '0, obj_addr(op.index)});
+        error_total++;
+      end
       if (seen.parked && rsp.status == ST_OK) obj_wakes_ok++;
       if (seen.parked && rsp.status == ST_ERROR) obj_wakes_error++;
 
@@ -199,7 +203,23 @@
         c.thresh_pend = 1;
     endfunction
 
-    function void obj_serve_takes(tb_obj_cand c);
+    // The post's own pass grants the head, and each further grant is a continuation pass that
+    // reads the record again. A pass follows the first grant whenever two or more waiters were
+    // parked, even when the next head does not fit. With PARITY_INJECT armed the post writes
+    // the bad record, so that pass meets it and the rest of the list gets ERROR.
+    function void obj_serve_takes(tb_obj_cand c, ref obj_outcome_t oc);
+      bit pass_due;
+      if (c.waiters.size() == 0 || c.waiters[0].amount > c.count) return;
+      pass_due = c.waiters.size() >= 2;
+      c.count -= c.waiters[0].amount;
+      c.wakes.push_back('{c.waiters[0].id, '0});
+      void'(c.waiters.pop_front());
+      if (pass_due && c.parity_arm) begin
+        c.parity_arm = 0;
+        obj_parity_hit(c);
+        oc.code = ERR_PARITY;
+        return;
+      end
       while (c.waiters.size() > 0 && c.waiters[0].amount <= c.count) begin
         c.count -= c.waiters[0].amount;
         c.wakes.push_back('{c.waiters[0].id, '0});
@@ -266,7 +286,7 @@
             oc.data = data_t'(c.count);
             obj_raise(c, longint'(c.count), longint'(c.count) + longint'(amount));
             c.count += amount;
-            obj_serve_takes(c);
+            obj_serve_takes(c, oc);
           end
         end
         OP_OBJ_TRY_TAKE: begin
@@ -327,7 +347,7 @@
           else begin
             obj_raise(c, longint'(c.count), longint'(c.count) + longint'(op.amount));
             c.count += op.amount;
-            obj_serve_takes(c);
+            obj_serve_takes(c, oc);
           end
         end
         MODE_FLAG: begin
@@ -413,6 +433,10 @@
         end
         default: obj_cmd_effect(c, op, oc);
       endcase
+      if (c.parity_arm) begin
+        c.parity_arm = 0;
+        c.parity_bad = 1;
+      end
       c.outcome[op.id] = oc;
       out.push_back(c);
     endfunction
@@ -714,7 +738,23 @@
         if (maybe == 0) fail($sformatf("burst answered SLVERR, every one of its %0d beats applies", handles.size()));
         else if (maybe == 1) void'(obj_keep(handles[last_maybe], 0, 1, '0));
       end
+      foreach (handles[i]) obj_log_continuation(handles[i]);
       foreach (handles[i]) obj_release(handles[i]);
+    endfunction
+
+    // A continuation pass of a doorbell post that met a parity error logs it
+    function void obj_log_continuation(int unsigned handle);
+      int unsigned o = obj_ops[handle].index;
+      int unsigned hits = 0;
+      foreach (obj_cands[o][i])
+        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].code == ERR_PARITY)
+          hits++;
+      if (hits != 0 && hits == obj_cands[o].size()) begin
+        errors_logged.push_back('{ERR_PARITY, '0, '0, obj_addr(o)});
+        error_total++;
+      end else if (hits != 0) begin
+        obj_errors_maybe++;
+      end
     endfunction
 
     function int unsigned dbl_read(int unsigned index, longint unsigned cycle);
@@ -736,6 +776,17 @@
                        failed ? "failed" : $sformatf("returned %016h", data), allowed));
       end
       obj_release(handle);
+    endfunction
+
+    // OBJ_CMD WRITEs that the register block answers with PSLVERR and never passes on
+    function bit obj_cmd_refused(int unsigned index, obj_mode_e mode, count_t count, count_t limit);
+      if (index >= NumObjects) return 1;
+      case (mode)
+        MODE_CREDIT: return limit == 0 || count > limit;
+        MODE_BARRIER: return count >= limit;
+        MODE_FLAG: return count > 1;
+        default: return 0;
+      endcase
     endfunction
 
     // OBJ_CMD through APB: start before the write of OBJ_CMD, done after it completes
@@ -763,6 +814,11 @@
       if (check_state && state.mode == MODE_CREDIT && state.count > state.limit)
         fail($sformatf("%s: credit count %0d above its limit %0d", obj_op_text(obj_ops[handle]),
                        state.count, state.limit));
+      if (check_state && state.mode == MODE_BARRIER && state.count >= state.limit)
+        fail($sformatf("%s: barrier count %0d at or above its limit %0d", obj_op_text(obj_ops[handle]),
+                       state.count, state.limit));
+      if (check_state && state.mode == MODE_FLAG && state.count > 1)
+        fail($sformatf("%s: flag count %0d", obj_op_text(obj_ops[handle]), state.count));
       obj_force(handle);
       if (check_state && !obj_keep(handle, 2, 0, '0, state)) begin
         foreach (obj_cands[o][i])
@@ -811,6 +867,14 @@
     // The record last written carries bad parity
     function void obj_mark_parity(int unsigned index);
       foreach (obj_cands[index][i]) obj_cands[index][i].parity_bad = 1;
+    endfunction
+
+    // PARITY_INJECT was armed while no other object has work for the engine. The operations
+    // of the object seen so far are applied first, and the next one writes the bad record.
+    function void obj_arm_parity(int unsigned index);
+      for (int p = 0; p < NumObjPorts; p++)
+        if (obj_queue[index][p].size() != 0) obj_force(obj_queue[index][p][$]);
+      foreach (obj_cands[index][i]) obj_cands[index][i].parity_arm = 1;
     endfunction
 
     function int unsigned obj_parked_min(int unsigned index);

@@ -73,6 +73,7 @@
     count_t limit;
     count_t threshold;
     bit parity_bad;
+    bit parity_arm;
     bit thresh_pend;
     obj_waiter_t waiters[$];
     obj_wake_t wakes[$];
@@ -87,6 +88,7 @@
       limit = '0;
       threshold = '0;
       parity_bad = 0;
+      parity_arm = 0;
       thresh_pend = 0;
       foreach (pos[p]) pos[p] = 0;
     endfunction
@@ -99,6 +101,7 @@
       c.limit = limit;
       c.threshold = threshold;
       c.parity_bad = parity_bad;
+      c.parity_arm = parity_arm;
       c.thresh_pend = thresh_pend;
       c.waiters = waiters;
       c.wakes = wakes;
@@ -125,8 +128,8 @@
     endfunction
 
     function string signature();
-      string s = $sformatf("%0d %0d %0h %0h %0h %0d%0d|", mode, generation, count, limit, threshold,
-                           parity_bad, thresh_pend);
+      string s = $sformatf("%0d %0d %0h %0h %0h %0d%0d%0d|", mode, generation, count, limit,
+                           threshold, parity_bad, parity_arm, thresh_pend);
       foreach (pos[p]) s = {s, $sformatf("%0d,", pos[p])};
       s = {s, "|"};
       foreach (waiters[i]) s = {s, $sformatf("%0d,", waiters[i].id)};
@@ -142,7 +145,7 @@
     endfunction
 
     function string text();
-      string parity = parity_bad ? ", bad parity" : "";
+      string parity = parity_bad ? ", bad parity" : parity_arm ? ", parity armed" : "";
       return $sformatf("mode %s gen %0d count %0d limit %0d threshold %0d, %0d parked, %0d wakes owed%s",
                        mode.name(), generation, count, limit, threshold, waiters.size(), wakes.size(),
                        parity);

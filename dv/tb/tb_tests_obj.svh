@@ -20,7 +20,9 @@
     "obj_reset_mid_traffic",
     "obj_wake_latency",
     "obj_barrier_fast_core",
-    "obj_random_pool"
+    "obj_random_pool",
+    "obj_cmd_refused",
+    "obj_parity_continuation"
   };
 
   // Keys of directed object requests
@@ -103,8 +105,7 @@
   // Object configuration through OBJ_CMD
 
   function automatic bit obj_refused(int unsigned index, obj_mode_e mode, count_t count, count_t limit);
-    return index >= NumObjects || ((mode == MODE_CREDIT || mode == MODE_BARRIER) && limit == 0) ||
-        (mode == MODE_CREDIT && count > limit);
+    return env.model.obj_cmd_refused(index, mode, count, limit);
   endfunction
 
   task automatic obj_config(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
@@ -1316,6 +1317,180 @@
     wait_quiet();
   endtask
 
+  // One OBJ_CMD WRITE whose outcome the test states, so a wrong rule in the model shows too
+  task automatic obj_config_case(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
+                                 count_t threshold, bit refuse, string what);
+    logic slverr;
+    int unsigned handle = 0;
+    if (obj_refused(index, mode, count, limit) != refuse)
+      env.error($sformatf("%s: the model %s the write", what, refuse ? "accepts" : "refuses"));
+    csr_write(RegObjIndex, index);
+    csr_write(RegObjMode, 32'(mode));
+    csr_write(RegObjCount, count);
+    csr_write(RegObjLimit, limit);
+    csr_write(RegObjThreshold, threshold);
+    if (!refuse) handle = env.model.obj_cmd_start(1, index, mode, count, limit, threshold, env.cycle);
+    u_apb.write(RegObjCmd, 32'd2, 4'hf, slverr);
+    if (slverr !== refuse)
+      env.error($sformatf("%s: OBJ_CMD WRITE of %s count %0d limit %0d answered PSLVERR %0b, expected %0b",
+                          what, mode.name(), count, limit, slverr, refuse));
+    if (!refuse) env.model.obj_cmd_done(handle, 0, '0);
+  endtask
+
+  // Every refused configuration at its boundary and one past it, each over a live object
+  task automatic test_obj_cmd_refused();
+    source_t sources[$];
+    tag_t tags[$];
+    source_t source;
+    tag_t tag;
+    obj_start();
+
+    // Barrier one arrival short of its limit, and at the top of the 32-bit range
+    obj_config_case(26, MODE_BARRIER, 3, 4, 0, 0, "barrier count at limit - 1");
+    obj_expect_state(26, MODE_BARRIER, 0, 0, 3, 4, 0, "barrier written one short of its limit");
+    obj_expect(OP_OBJ_ARRIVE, 26, 0, ST_OK, 64'd0, "arrival that releases a barrier written at limit - 1");
+    obj_config_case(27, MODE_BARRIER, 32'hffff_fffe, 32'hffff_ffff, 0, 0, "barrier count 2^32-2, limit 2^32-1");
+    obj_expect(OP_OBJ_ARRIVE, 27, 0, ST_OK, 64'd0, "arrival that releases at a limit of 2^32-1");
+    obj_expect_state(27, MODE_BARRIER, 1, 0, 0, 32'hffff_ffff, 0, "barrier after its release at 2^32-1");
+
+    // Refused writes to a barrier with an arrival parked
+    obj_park(OP_OBJ_ARRIVE, 26, 0, source, tag, "arrival of the next generation");
+    sources.push_back(source);
+    tags.push_back(tag);
+    obj_config_case(26, MODE_BARRIER, 4, 4, 9, 1, "barrier count at the limit");
+    obj_config_case(26, MODE_BARRIER, 5, 4, 9, 1, "barrier count one past the limit");
+    obj_config_case(26, MODE_BARRIER, 0, 0, 9, 1, "barrier without a limit");
+    obj_config_case(26, MODE_BARRIER, 32'hffff_ffff, 32'hffff_ffff, 9, 1, "barrier count and limit 2^32-1");
+    obj_config_case(26, MODE_FLAG, 2, 0, 9, 1, "flag count 2 over a barrier");
+    obj_config_case(26, MODE_CREDIT, 5, 4, 9, 1, "credit count one past the limit over a barrier");
+    obj_config_case(26, MODE_CREDIT, 0, 0, 9, 1, "credit without a limit over a barrier");
+    obj_expect_parked(source, tag, "arrival after the refused writes");
+    obj_expect_state(26, MODE_BARRIER, 1, 1, 1, 4, 0, "barrier after the refused writes");
+
+    // The barrier still counts to its own limit
+    for (int i = 0; i < 2; i++) begin
+      obj_park(OP_OBJ_ARRIVE, 26, 0, source, tag, "arrival after the refused writes");
+      sources.push_back(source);
+      tags.push_back(tag);
+    end
+    obj_expect(OP_OBJ_ARRIVE, 26, 0, ST_OK, 64'd1, "fourth arrival releases the second generation");
+    obj_expect_wakes(sources, tags, ST_OK, 64'd1, "arrivals of the second generation");
+    obj_expect_state(26, MODE_BARRIER, 0, 0, 0, 4, 0, "barrier after the second release");
+
+    // Flag written set, then refused writes with a WAIT parked
+    obj_config_case(28, MODE_FLAG, 1, 0, 0, 0, "flag count 1");
+    obj_expect(OP_OBJ_WAIT, 28, 0, ST_OK, 64'd1, "WAIT on a flag written set");
+    obj_expect(OP_OBJ_CLEAR, 28, 0, ST_OK, 64'd1, "CLEAR of the flag written set");
+    obj_park(OP_OBJ_WAIT, 28, 0, source, tag, "WAIT on the cleared flag");
+    obj_config_case(28, MODE_FLAG, 2, 0, 5, 1, "flag count 2");
+    obj_config_case(28, MODE_FLAG, 32'hffff_ffff, 32'hffff_ffff, 5, 1, "flag count 2^32-1");
+    obj_config_case(28, MODE_BARRIER, 3, 3, 5, 1, "barrier count at the limit over a flag");
+    obj_expect_parked(source, tag, "WAIT after the refused writes");
+    obj_expect_state(28, MODE_FLAG, 0, 1, 0, 0, 0, "flag after the refused writes");
+    obj_expect(OP_OBJ_SET, 28, 0, ST_OK, 64'd0, "SET after the refused writes");
+    expect_answer(source, tag, ST_OK, '0, "WAIT woken by the SET");
+    obj_config_case(29, MODE_FLAG, 0, 32'hffff_ffff, 0, 0, "flag count 0 with any limit");
+    obj_expect(OP_OBJ_READ, 29, 0, ST_OK, obj_read_value(MODE_FLAG, 0, 0, 0), "READ of a flag written clear");
+
+    // Credit at its limit, then one past it
+    obj_config_case(30, MODE_CREDIT, 4, 4, 0, 0, "credit count at the limit");
+    obj_expect(OP_OBJ_TAKE, 30, 3, ST_OK, 64'd4, "TAKE 3 of a credit written full");
+    obj_config_case(30, MODE_CREDIT, 5, 4, 2, 1, "credit count one past the limit");
+    obj_config_case(30, MODE_CREDIT, 0, 0, 2, 1, "credit without a limit");
+    obj_config_case(30, MODE_BARRIER, 4, 4, 2, 1, "barrier count at the limit over a credit");
+    obj_expect_state(30, MODE_CREDIT, 0, 0, 1, 4, 0, "credit after the refused writes");
+    obj_expect(OP_OBJ_POST, 30, 3, ST_OK, 64'd1, "POST up to the limit after the refused writes");
+    obj_next_key(source, tag);
+    obj_send(OP_OBJ_POST, 30, 1, source, tag);
+    expect_answer(source, tag, ST_ERROR, '0, "POST past the limit after the refused writes");
+
+    // Only the POST past the limit was logged, no refused write and no reconfiguration
+    expect_error_log(ERR_OBJ_LIMIT, source, tag, obj_addr(30), 1, "POST after the refused writes");
+    obj_check_error_count("after the refused writes");
+    wait_quiet();
+  endtask
+
+  // PARITY_INJECT armed before a post of 4 to four parked takes of 1: the post writes the bad
+  // record, its own pass grants the first take and the first continuation pass meets the error
+  task automatic test_obj_parity_continuation();
+    source_t sources[$];
+    tag_t tags[$];
+    source_t source;
+    tag_t tag;
+    source_t post_source;
+    tag_t post_tag;
+    tb_req_t req;
+    dma_burst b;
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    int unsigned index;
+    obj_start();
+    env.spread_sources = 0;
+
+    // In the last two rounds the second take does not fit after the post, and the pass that
+    // follows the first grant still runs and meets the bad record
+    for (int round = 0; round < 6; round++) begin
+      bit doorbell = round % 2 != 0;
+      bit short_post = round >= 4;
+      int unsigned post_amount = short_post ? 1 : 4;
+      index = 44 + round;
+      obj_config(index, MODE_CREDIT, 0, 8);
+
+      // Four takes, one core each, parked in a known order
+      sources.delete();
+      tags.delete();
+      for (int core = 0; core < 4; core++) begin
+        if (!env.pick_tag(core, source, tag)) env.error("no free tag for a take");
+        req = make_req(OP_OBJ_TAKE, SIZE_64, obj_addr(index),
+                       {$urandom, (short_post && core == 1) ? 32'd4 : 32'd1}, source, tag);
+        req.requester = core;
+        answers.delete(int'({source, tag}));
+        env.push_request(core, req);
+        wait_cycles(30);
+        obj_expect_parked(source, tag, "TAKE of 0");
+        sources.push_back(source);
+        tags.push_back(tag);
+      end
+      obj_clear_errors();
+      csr_write(RegParityInject, 32'h1);
+      env.model.obj_arm_parity(index);
+
+      // The post from a fifth core, or one doorbell beat
+      if (!doorbell) begin
+        if (!env.pick_tag(4, post_source, post_tag)) env.error("no free tag for the post");
+        req = make_req(OP_OBJ_POST, SIZE_64, obj_addr(index), {$urandom, 32'(post_amount)}, post_source,
+                       post_tag);
+        req.requester = 4;
+        answers.delete(int'({post_source, post_tag}));
+        env.push_request(4, req);
+        expect_answer(post_source, post_tag, ST_OK, 64'd0, "POST whose write carries bad parity");
+      end else begin
+        data.delete();
+        strb.delete();
+        data.push_back({$urandom, 32'(post_amount)});
+        strb.push_back('1);
+        b = u_axi.write_burst(round, 4'(round), obj_addr(index), 3'd3, AXI_BURST_INCR, data, strb);
+        u_axi.wait_done(b);
+        if (!b.done) env.error("doorbell post: no B");
+        else if (b.resp != AXI_RESP_OKAY)
+          env.error($sformatf("doorbell post whose write carries bad parity: B %s, expected OKAY",
+                              b.resp.name()));
+      end
+      expect_answer(sources[0], tags[0], ST_OK, '0, "first TAKE, granted in the post's own pass");
+      for (int i = 1; i < 4; i++)
+        expect_answer(sources[i], tags[i], ST_ERROR, '0, "TAKE left when the continuation met bad parity");
+      csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the post's write)");
+      expect_error_log(ERR_PARITY, '0, '0, obj_addr(index), 1, "parity error met by a continuation pass");
+
+      // The object is off and its off record reads back clean
+      obj_expect_state(index, MODE_OFF, 0, 0, 0, 0, 0, "object after the continuation met bad parity");
+      csr_expect(RegErrCount, 32'd1, 32'hffff, "(OBJ_CMD READ of the off record)");
+      obj_expect(OP_OBJ_POST, index, 1, ST_ERROR, '0, "POST to the object turned off");
+      obj_check_error_count("after the continuation met bad parity");
+    end
+    wait_quiet();
+  endtask
+
   // A string compare in a wait trips the C++ that Verilator writes, so the name becomes an index
   int obj_selected = -1;
 
@@ -1441,5 +1616,17 @@
   initial begin
     wait (obj_selected == 19);
     test_obj_random_pool();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (obj_selected == 20);
+    test_obj_cmd_refused();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (obj_selected == 21);
+    test_obj_parity_continuation();
     test_done = 1;
   end

@@ -272,8 +272,10 @@ module tb_csr;
   endfunction
 
   // An OBJ_CMD write is refused when its value is not a command, when the
-  // selected object is not built, and for a WRITE that leaves a credit or
-  // barrier object without a limit or a credit count above its limit
+  // selected object is not built, and for a WRITE of a record that no
+  // operation could reach: a credit or barrier object without a limit, a
+  // credit count above its limit, a barrier count at or above its limit or a
+  // flag count above 1
   function automatic bit command_refused(logic [31:0] value);
     obj_mode_e mode;
     mode = obj_mode_e'(m_plain[PlainObjMode][1:0]);
@@ -282,6 +284,8 @@ module tb_csr;
     if (value == 32'd2) begin
       if (mode inside {MODE_CREDIT, MODE_BARRIER} && m_plain[PlainObjLimit] == 0) return 1'b1;
       if (mode == MODE_CREDIT && m_plain[PlainObjCount] > m_plain[PlainObjLimit]) return 1'b1;
+      if (mode == MODE_BARRIER && m_plain[PlainObjCount] >= m_plain[PlainObjLimit]) return 1'b1;
+      if (mode == MODE_FLAG && m_plain[PlainObjCount] > 1) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1329,9 +1333,13 @@ module tb_csr;
     apb_write(OffObjCmd, 32'h2);
     set_object_window(8, MODE_OFF, 32'hffff_ffff, 32'd0, 32'd5);
     apb_write(OffObjCmd, 32'h2);
-    set_object_window(9, MODE_BARRIER, 32'd9, 32'd4, 32'd0);
+    set_object_window(9, MODE_BARRIER, 32'd3, 32'd4, 32'd0);
     apb_write(OffObjCmd, 32'h2);
     set_object_window(10, MODE_CREDIT, 32'hffff_fffe, 32'hffff_fffe, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    set_object_window(12, MODE_BARRIER, 32'hffff_fffe, 32'hffff_ffff, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    set_object_window(13, MODE_FLAG, 32'd0, 32'hffff_ffff, 32'd0);
     apb_write(OffObjCmd, 32'h2);
 
     // Refused WRITEs send nothing and change nothing
@@ -1344,6 +1352,18 @@ module tb_csr;
     set_object_window(11, MODE_CREDIT, 32'd8, 32'd7, 32'd0);
     apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
     set_object_window(11, MODE_CREDIT, 32'h8000_0000, 32'h7fff_ffff, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_BARRIER, 32'd4, 32'd4, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_BARRIER, 32'd5, 32'd4, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_BARRIER, 32'hffff_ffff, 32'hffff_ffff, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_BARRIER, 32'd1, 32'd0, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_FLAG, 32'd2, 32'd0, 32'd0);
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    set_object_window(11, MODE_FLAG, 32'hffff_ffff, 32'd5, 32'd0);
     apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
     apb_write(OffObjCmd, 32'h1);
     if (cmds_written != writes || cmds_read != reads + 1) fail("refused WRITE reached the engine");
@@ -1369,8 +1389,16 @@ module tb_csr;
       if ($urandom_range(1) == 0) begin
         read_object($urandom_range(BuiltObjects - 1));
       end else begin
+        logic [31:0] limit;
+        case ($urandom_range(
+            2
+        ))
+          0:       limit = 32'hffff_ffff;
+          1:       limit = $urandom;
+          default: limit = $urandom_range(2);
+        endcase
         set_object_window($urandom_range(BuiltObjects - 1), obj_mode_e'($urandom_range(3)),
-                          $urandom, $urandom_range(1) ? 32'hffff_ffff : $urandom, $urandom);
+                          $urandom_range(1) == 0 ? $urandom : $urandom_range(2), limit, $urandom);
         apb_transfer(1'b1, OffObjCmd, 32'h2, 4'hf, rdata, slverr);
       end
     end

@@ -1394,6 +1394,7 @@ module tb_sobj;
   `SOBJ_TEST(port_race)
   `SOBJ_TEST(flush_behind_walk)
   `SOBJ_TEST(squash)
+  `SOBJ_TEST(cont_hold)
 
   `undef SOBJ_TEST
 

@@ -884,3 +884,80 @@ task automatic test_squash();
   end
   if (tally_wake != 36) fail($sformatf("%0d of 36 takes woken", tally_wake));
 endtask
+
+// A second operation on an object whose continuation pass waits in the
+// queue. The doorbell post on the held object chains until the core post on
+// the other object gets its R-14 turn, and that grant pushes the held
+// object's pass into the queue. The other object then chains ahead of it,
+// and the operation on the held object must wait for the pass.
+typedef enum int {
+  HOLD_TRY_TAKE,
+  HOLD_TAKE,
+  HOLD_READ,
+  HOLD_POST,
+  HOLD_COMMAND,
+  HOLD_KINDS
+} hold_kind_e;
+
+localparam int HeldObject = 38;
+localparam int OtherObject = 39;
+
+task automatic cont_hold_once(hold_kind_e kind, int skew, int waiters);
+  count_t left;
+  configure(HeldObject, MODE_CREDIT, 0, 100);
+  configure(OtherObject, MODE_CREDIT, 0, 100);
+  for (int i = 0; i < waiters; i++) begin
+    core(OP_OBJ_TAKE, HeldObject, 1);
+    core(OP_OBJ_TAKE, OtherObject, 1);
+  end
+  settle();
+
+  // Both posts leave credit once every take is served
+  @(negedge clk);
+  doorbell(1'b0, HeldObject, count_t'(waiters + 2));
+  cycles(skew);
+  core(OP_OBJ_POST, OtherObject, count_t'(waiters + 1));
+  case (kind)
+    HOLD_TRY_TAKE: core(OP_OBJ_TRY_TAKE, HeldObject, 1);
+    HOLD_TAKE:     core(OP_OBJ_TAKE, HeldObject, 2);
+    HOLD_READ:     core(OP_OBJ_READ, HeldObject);
+    HOLD_POST:     core(OP_OBJ_POST, HeldObject, 3);
+    default:       command_read(HeldObject);
+  endcase
+  settle();
+
+  case (kind)
+    HOLD_TRY_TAKE: left = 1;
+    HOLD_TAKE:     left = 0;
+    HOLD_POST:     left = 5;
+    default:       left = 2;
+  endcase
+  expect_state("held object", HeldObject, MODE_CREDIT, left, 0);
+  expect_state("other object", OtherObject, MODE_CREDIT, 1, 0);
+endtask
+
+task automatic test_cont_hold();
+  int rounds;
+  rounds = 0;
+
+  // Later rounds of a failing test only repeat its first failure
+  for (int kind = 0; kind < int'(HOLD_KINDS) && error_count == 0; kind++) begin
+    for (int skew = 0; skew < 6 && error_count == 0; skew++) begin
+      for (int waiters = 6; waiters <= 12 && error_count == 0; waiters += 6) begin
+        cont_hold_once(hold_kind_e'(kind), skew, waiters);
+        rounds++;
+      end
+    end
+  end
+
+  // Random response and wake backpressure
+  for (int i = 0; i < 20 && error_count == 0; i++) begin
+    set_flow($urandom_range(100, 50), $urandom_range(100, 40), 0, 0, 0);
+    cont_hold_once(hold_kind_e'($urandom_range(int'(HOLD_KINDS) - 1)), $urandom_range(5),
+                   $urandom_range(12, 6));
+    rounds++;
+  end
+  set_flow(100, 100, 0, 0, 0);
+  if (tally_status[ST_ERROR] != 0) fail("ERROR status in a hold round");
+  $display("%0d hold rounds", rounds);
+endtask

@@ -1,0 +1,16 @@
+# M26 runs the hash write loop one pass past the last overflow slot
+
+# The submodules are the same files on both sides, so we keep them as black
+# boxes and their inputs are still compared. Elaborated, they add some 5,000
+# partitions, most of them filter bits, and fifteen minutes of proof.
+[gold]
+read_slang -DSYNTHESIS -I ../rtl --top asu_mon --blackboxed-module asu_tracker_pick --blackboxed-module asu_tracker_mux --blackboxed-module asu_tracker_select --blackboxed-module asu_mon_filter ../rtl/asu_pkg.sv ../rtl/asu_tracker_pick.sv ../rtl/asu_tracker_mux.sv ../rtl/asu_tracker_select.sv ../rtl/asu_mon_filter.sv gold.sv
+prep -top asu_mon
+
+[gate]
+read_slang -DSYNTHESIS -I ../rtl --top asu_mon --blackboxed-module asu_tracker_pick --blackboxed-module asu_tracker_mux --blackboxed-module asu_tracker_select --blackboxed-module asu_mon_filter ../rtl/asu_pkg.sv ../rtl/asu_tracker_pick.sv ../rtl/asu_tracker_mux.sv ../rtl/asu_tracker_select.sv ../rtl/asu_mon_filter.sv gate.sv
+prep -top asu_mon
+
+[strategy sat]
+use sat
+depth 1
