@@ -1362,6 +1362,16 @@ build and, built by hand with ``ASU_REDUCED``, on the reduced build.
        back to back while eight cores keep four object operations each in
        flight, and every posted credit must arrive.
      -
+   * - ``dma_saturate``
+     - 251
+     - Sixteen channels keep W valid in every cycle with INCR and FIXED
+       bursts of up to 32 beats and with reads, while eight cores send object
+       operations back to back from four sources each on shared credit, flag
+       and barrier objects, and OBJ_CMD reads run. Credits are scarce and
+       plentiful in turn, so takes pile up and later posts free many of them.
+       The stretches run at full rate, with B and R ready 40% and responses
+       50% with stalls, and with writes on the shared objects only.
+     - saturation
    * - ``frame_scenario``
      - 1, 2, 3
      - Sixteen channels post 1 or 2 credits into eight 4-slot rings, half
@@ -1373,6 +1383,18 @@ build and, built by hand with ``ASU_REDUCED``, on the reduced build.
        frames run to the end. Rings and barrier are read at the end through
        OBJ_CMD and the doorbell port.
      - milestone 2
+
+In ``dma_saturate`` the port refuses W in about two cycles of three, so the
+object engine is the bottleneck. The test still does not reach the cover
+point ``PendingFull_C`` of ``asu_dma``, and no other test does. The engine
+accepts at most one doorbell operation every two cycles and answers it two
+cycles later, so together with the two-entry request queue no more than
+three beats are ever outstanding at the engine. The point is therefore
+listed in ``dv/coverage/exclusions.txt``. Note that the test keeps at most
+three write bursts without B on each shared object and posts no zero
+amounts. The object model follows every order of the open beats against the
+open core operations, and orders that look alike would make it cut its
+search.
 
 Doorbell measurements
 ~~~~~~~~~~~~~~~~~~~~~

@@ -14,7 +14,8 @@
     "dma_doorbell_wakes",
     "dma_parity",
     "dma_long_bursts",
-    "dma_corners"
+    "dma_corners",
+    "dma_saturate"
   };
 
   // Handshake cycles, all sampled in one process so that they compare exactly
@@ -1086,6 +1087,312 @@
     flush_and_check();
   endtask
 
+  // Saturation of the doorbell port and the object engine. Objects 0 to 3 are credit, 4 and 5
+  // flag, 6 and 7 barrier, all shared by the cores and the doorbell port. Objects 16 to 47 are
+  // credit objects that only the doorbell port touches.
+  parameter int unsigned SatShared = 8;
+  parameter int unsigned SatKnownFirst = 16;
+  parameter int unsigned SatKnown = 32;
+  parameter int unsigned SatLanes = 4;
+
+  bit sat_running = 0;
+  bit sat_scarce = 0;
+  bit sat_wakes = 0;
+  int sat_channels_live = 0;
+  int sat_lanes_live = 0;
+  int unsigned sat_ops[string];
+
+  // W channel use while the traffic runs
+  int unsigned sat_w_beats = 0;
+  int unsigned sat_w_refused = 0;
+  int unsigned sat_w_empty = 0;
+
+  always @(posedge clk) begin
+    if (sat_running) begin
+      if (axi_w_valid && axi_w_ready) sat_w_beats++;
+      else if (axi_w_valid) sat_w_refused++;
+      else sat_w_empty++;
+    end
+  end
+
+  function automatic void sat_count(string what);
+    sat_ops[what] = sat_ops.exists(what) ? sat_ops[what] + 1 : 1;
+  endfunction
+
+  function automatic obj_mode_e sat_mode(int unsigned index);
+    if (index < 4) return MODE_CREDIT;
+    if (index < 6) return MODE_FLAG;
+    return MODE_BARRIER;
+  endfunction
+
+  // Doorbell data for a shared object
+  function automatic logic [AxiDataWidth-1:0] sat_beat(int unsigned index);
+    count_t amount;
+    case (sat_mode(index))
+      MODE_CREDIT: amount = $urandom_range(4) == 0 ? 4 + $urandom_range(4) : 1 + $urandom_range(1);
+      MODE_FLAG: amount = 32'($urandom_range(99) < 60);
+      default: amount = '0;
+    endcase
+    return {$urandom, amount};
+  endfunction
+
+  function automatic dma_burst sat_write(int channel, int unsigned first, int unsigned beats,
+                                         axi_burst_e burst, bit shared);
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    for (int unsigned i = 0; i < beats; i++) begin
+      int unsigned index = burst == AXI_BURST_FIXED ? first : first + i;
+      data.push_back(shared ? sat_beat(index) : {$urandom, 32'(1 + $urandom_range(2))});
+      strb.push_back('1);
+    end
+    return u_axi.write_burst(channel, dma_id(channel), dma_addr(first), 3'd3, burst, data, strb);
+  endfunction
+
+  // Write bursts on each shared object that have no B yet
+  dma_burst sat_open[SatShared][$];
+
+  function automatic int unsigned sat_open_bursts(int unsigned index);
+    for (int i = sat_open[index].size() - 1; i >= 0; i--)
+      if (sat_open[index][i].done || sat_open[index][i].lost) sat_open[index].delete(i);
+    return sat_open[index].size();
+  endfunction
+
+  // A short FIXED burst on a shared object. While credits are scarce the credit objects get
+  // no post, so takes pile up on their lists, and the first posts after that free many of
+  // them at once. The object model follows every order of the beats without B against the
+  // core operations, so we keep at most three such bursts per object, post no zero amounts
+  // and keep flag and barrier bursts short, to avoid orders that all look alike.
+  function automatic dma_burst sat_shared_write(int channel, int unsigned index);
+    dma_burst b;
+    if (sat_scarce && sat_mode(index) == MODE_CREDIT) index = 4 + index % 4;
+    if (sat_open_bursts(index) >= 3) begin
+      sat_count("FIXED write moved to an own object");
+      return sat_write(channel, SatKnownFirst + $urandom_range(SatKnown - 1), 2 + $urandom_range(6),
+                       AXI_BURST_FIXED, 0);
+    end
+    b = sat_write(channel, index, sat_mode(index) == MODE_CREDIT ? 2 + $urandom_range(6) :
+                                  1 + $urandom_range(2), AXI_BURST_FIXED, 1);
+    sat_open[index].push_back(b);
+    sat_count("shared FIXED write");
+    return b;
+  endfunction
+
+  // FIXED reads stay short for the same reason as the shared writes
+  function automatic dma_burst sat_read(int channel);
+    bit fixed = 1'($urandom);
+    bit shared = 1'($urandom);
+    int unsigned span = shared ? SatShared : SatKnown;
+    int unsigned beats = fixed ? 1 + $urandom_range(3) : 1 + $urandom_range(span / 2 - 1);
+    int unsigned first = (shared ? 0 : SatKnownFirst) + $urandom_range(fixed ? span - 1 : span - beats);
+    return dma_read(channel, first, beats, 3'd3, fixed ? AXI_BURST_FIXED : AXI_BURST_INCR);
+  endfunction
+
+  // One DMA channel keeps three bursts queued: long bursts on its own objects, shorter ones
+  // on the shared objects, and reads of both. With sat_wakes set every write goes to a shared
+  // object, mostly the credit object where most takes park.
+  task automatic sat_channel(int channel);
+    dma_burst b;
+    while (sat_running) begin
+      int unsigned pick = $urandom_range(99);
+      int unsigned beats;
+      int unsigned first;
+      while (u_axi.outstanding[channel] >= 3 && sat_running) @(posedge clk);
+      if (!sat_running) break;
+      if (sat_wakes) begin
+        b = sat_shared_write(channel, pick < 60 ? 0 : pick < 80 ? 4 + pick % 2 : 6 + pick % 2);
+      end else if (pick < 20) begin
+        beats = 8 + $urandom_range(24);
+        first = SatKnownFirst + $urandom_range(SatKnown - beats);
+        b = sat_write(channel, first, beats, AXI_BURST_INCR, 0);
+        sat_count("long INCR write");
+      end else if (pick < 30) begin
+        beats = 8 + $urandom_range(24);
+        b = sat_write(channel, SatKnownFirst + $urandom_range(SatKnown - 1), beats, AXI_BURST_FIXED, 0);
+        sat_count("long FIXED write");
+      end else if (pick < 70) begin
+        b = sat_shared_write(channel, $urandom_range(1) == 0 ? 0 : $urandom_range(SatShared - 1));
+      end else if (pick < 85) begin
+        beats = 2 + $urandom_range(SatShared / 2 - 2);
+        first = sat_scarce ? SatShared / 2 : $urandom_range(SatShared - beats);
+        b = sat_write(channel, first, beats, AXI_BURST_INCR, 1);
+        sat_count("shared INCR write");
+      end else begin
+        b = sat_read(channel);
+        sat_count("read");
+      end
+      @(posedge clk);
+    end
+    sat_channels_live--;
+  endtask
+
+  // One lane of a core: object operations back to back on the shared objects, each lane on
+  // its own source so that the lanes of a core never wait for each other
+  task automatic sat_lane(int core, int lane);
+    source_t source = source_t'(core + NumCores * lane);
+    tag_t tag = '0;
+    core_rsp_t rsp;
+    bit alive = 1;
+    int epoch = dma_epoch;
+    opcode_e name;
+    while (sat_running && alive) begin
+      int unsigned pick = $urandom_range(99);
+      int unsigned index;
+      logic [4:0] opcode;
+      count_t amount = '0;
+      if (pick < 35) begin
+        opcode = OP_OBJ_TAKE;
+        index = $urandom_range(9) < 7 ? 0 : $urandom_range(3);
+        amount = 1 + $urandom_range(1);
+      end else if (pick < 45 || (pick < 52 && sat_scarce)) begin
+        opcode = OP_OBJ_TRY_TAKE;
+        index = $urandom_range(3);
+        amount = $urandom_range(2);
+      end else if (pick < 52) begin
+        opcode = OP_OBJ_POST;
+        index = $urandom_range(3);
+        amount = 1 + $urandom_range(3);
+      end else if (pick < 66) begin
+        opcode = OP_OBJ_WAIT;
+        index = 4 + $urandom_range(1);
+      end else if (pick < 71) begin
+        opcode = $urandom_range(99) < 70 ? OP_OBJ_SET : OP_OBJ_CLEAR;
+        index = 4 + $urandom_range(1);
+      end else if (pick < 86) begin
+        opcode = OP_OBJ_ARRIVE;
+        index = 6 + $urandom_range(1);
+      end else begin
+        opcode = OP_OBJ_READ;
+        index = $urandom_range(SatShared - 1);
+      end
+      dma_core_op(core, opcode, index, amount, source, tag, epoch, rsp, alive);
+      name = opcode_e'(opcode);
+      if (alive) sat_count($sformatf("core %s %s", name.name(), rsp.status.name()));
+    end
+    sat_lanes_live--;
+  endtask
+
+  // Credits scarce and plentiful in turn, and stalls of the core response channel
+  task automatic sat_rhythm(bit stalls);
+    while (sat_running) begin
+      sat_scarce = !sat_scarce;
+      for (int n = 200 + $urandom_range(200); n > 0 && sat_running; n--) begin
+        if (stalls && !env.rsp_stall && $urandom_range(99) < 2) begin
+          env.rsp_stall = 1;
+          sat_count("response stall");
+        end else if (env.rsp_stall && $urandom_range(99) < 4) begin
+          env.rsp_stall = 0;
+        end
+        @(posedge clk);
+      end
+    end
+    env.rsp_stall = 0;
+    sat_scarce = 0;
+  endtask
+
+  // One stretch of traffic with the given B, R and core response readiness, OBJ_CMD reads
+  // running alongside
+  task automatic sat_stretch(int unsigned cycles, int unsigned axi_ready_pct,
+                             int unsigned rsp_ready_pct, bit stalls, bit wakes);
+    longint unsigned start = env.cycle;
+    int unsigned beats = u_axi.w_transfers;
+    string kind = "";
+    data_t state;
+    if (wakes) kind = ", writes on shared objects only";
+    u_axi.b_ready_pct = axi_ready_pct;
+    u_axi.r_ready_pct = axi_ready_pct;
+    env.rsp_ready_pct = rsp_ready_pct;
+    sat_wakes = wakes;
+    sat_running = 1;
+    sat_channels_live = 16;
+    sat_lanes_live = NumCores * SatLanes;
+    for (int c = 0; c < 16; c++) begin
+      automatic int channel = c;
+      fork
+        sat_channel(channel);
+      join_none
+    end
+    for (int i = 0; i < NumCores * SatLanes; i++) begin
+      automatic int core = i % NumCores;
+      automatic int lane = i / NumCores;
+      fork
+        sat_lane(core, lane);
+      join_none
+    end
+    fork
+      sat_rhythm(stalls);
+    join_none
+
+    while (env.cycle - start < longint'(cycles)) begin
+      int unsigned pick = $urandom_range(SatShared + SatKnown - 1);
+      dma_state(pick < SatShared ? pick : SatKnownFirst + pick - SatShared, state);
+      sat_count("OBJ_CMD READ");
+    end
+    sat_running = 0;
+    $display("stretch of %0d cycles, B and R ready %0d%%, responses %0d%%%s: %0d W beats", cycles,
+             axi_ready_pct, rsp_ready_pct, kind, u_axi.w_transfers - beats);
+    while (sat_channels_live > 0) @(posedge clk);
+    env.rsp_ready_pct = 100;
+    u_axi.b_ready_pct = 100;
+    u_axi.r_ready_pct = 100;
+    sat_release();
+  endtask
+
+  // Wake every lane that is still parked: credits, a set flag and full generations
+  task automatic sat_release();
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    dma_burst b;
+    for (int round = 0; round < 40 && sat_lanes_live > 0; round++) begin
+      data.delete();
+      strb.delete();
+      for (int i = 0; i < 4; i++) data.push_back({$urandom, 32'd16});
+      data.push_back({$urandom, 32'd1});
+      data.push_back({$urandom, 32'd1});
+      for (int i = 0; i < 6; i++) strb.push_back('1);
+      b = u_axi.write_burst(0, 4'd0, dma_addr(0), 3'd3, AXI_BURST_INCR, data, strb);
+      for (int i = 6; i < SatShared; i++) b = sat_write(1, i, 9, AXI_BURST_FIXED, 1);
+      dma_wait_idle();
+      wait_cycles(50);
+    end
+    if (sat_lanes_live > 0) env.error($sformatf("%0d core lanes still parked after the release", sat_lanes_live));
+  endtask
+
+  task automatic test_dma_saturate();
+    data_t state;
+    random_home(10, 100);
+    for (int i = 0; i < SatShared; i++)
+      dma_configure(i, sat_mode(i), '0, sat_mode(i) == MODE_FLAG ? 32'd1 :
+                    sat_mode(i) == MODE_BARRIER ? count_t'(4 + 5 * (i % 2)) : 32'd1_000_000, 0);
+    for (int i = SatKnownFirst; i < SatKnownFirst + SatKnown; i++)
+      dma_configure(i, MODE_CREDIT, '0, 32'd1_000_000);
+    u_axi.w_valid_pct = 100;
+    u_axi.ax_valid_pct = 100;
+    clear_error_log();
+
+    // Full rate, then B, R and responses under backpressure, then only wake-heavy writes
+    // with response stalls
+    sat_stretch(2000, 100, 100, 0, 0);
+    sat_stretch(2500, 40, 50, 1, 0);
+    sat_stretch(2000, 100, 100, 1, 1);
+    dma_wait_idle();
+
+    foreach (sat_ops[what]) $display("saturate: %0d %s", sat_ops[what], what);
+    $display("W channel under traffic: %0d cycles with a beat, %0d refused, %0d without valid",
+             sat_w_beats, sat_w_refused, sat_w_empty);
+    $display("doorbell: %0d AW, %0d W, %0d AR, %0d B, %0d R; B stalled %0d, R stalled %0d cycles",
+             u_axi.aw_transfers, u_axi.w_transfers, u_axi.ar_transfers, u_axi.b_transfers,
+             u_axi.r_transfers, u_axi.b_stalled, u_axi.r_stalled);
+
+    // The port must have been the bottleneck, with W valid in nearly every cycle
+    if (sat_w_refused == 0 || 50 * sat_w_empty > sat_w_beats + sat_w_refused + sat_w_empty)
+      env.error("the W channel was not kept busy");
+    if (u_axi.b_stalled == 0 || u_axi.r_stalled == 0) env.error("B or R never met backpressure");
+    csr_expect(RegErrCount, 32'h0, 32'hffff, "(no error in the saturation)");
+    dma_check_shadow("after the saturation");
+    for (int i = 0; i < SatShared; i++) dma_state(i, state);
+    flush_and_check();
+  endtask
+
   // Frame scenario: 16 channels fill eight 4-slot rings, eight cores take from them, run a
   // stage and meet at a barrier of 8 every frame
   parameter int unsigned FrameRings = NumCores;
@@ -1366,5 +1673,11 @@
   initial begin
     wait (dma_selected == 13);
     test_dma_corners();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (dma_selected == 14);
+    test_dma_saturate();
     test_done = 1;
   end
