@@ -197,6 +197,7 @@ formal:
 	    cfg=$$(sby --dumpcfg $$file $$arg); \
 	    mode=$$(awk '$$1 == "mode" { print $$2 }' <<< "$$cfg"); \
 	    depth=$$(awk '$$1 == "depth" { print "depth " $$2 }' <<< "$$cfg"); \
+	    if [ "$$mode" = prove ]; then depth="unbounded$${depth:+, induction $$depth}"; fi; \
 	    log=$(abspath $(BUILD))/formal/$$proof.log; \
 	    ( start=$$SECONDS; \
 	      (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \

@@ -18,7 +18,12 @@ package asu_pkg;
   parameter int unsigned NumObjects = NumObjectsFull;
   parameter int unsigned NumMonitors = NumMonitorsFull;
 `endif
+`ifdef ASU_FORMAL_POOL
+  // Proof-only pool size, small enough for the bounded proof to fill it
+  parameter int unsigned NumWaiters = 4;
+`else
   parameter int unsigned NumWaiters = 64;
+`endif
   parameter int unsigned FilterBits = 1024;
   parameter int unsigned NumSources = 32;
 

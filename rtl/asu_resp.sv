@@ -10,6 +10,9 @@
 module asu_resp
   import asu_pkg::*;
 #(
+    // The tracker hands out AluRspDepth credits, so only a proof harness
+    // without the tracker may set a smaller ALU queue.
+    parameter int unsigned AluDepth  = AluRspDepth,
     parameter int unsigned IngDepth  = 2,
     parameter int unsigned SobjDepth = 2,
     parameter int unsigned WakeDepth = 2,
@@ -56,7 +59,7 @@ module asu_resp
   localparam int unsigned ProducerIng = 4;
 
   localparam int unsigned FifoDepth[NumProducers] = '{
-      AluRspDepth,
+      AluDepth,
       WakeDepth,
       SobjDepth,
       MonDepth,
@@ -68,7 +71,7 @@ module asu_resp
 
   // Every queued response belongs to one mask, so the order queue never
   // needs more entries than the FIFOs together.
-  localparam int unsigned OrderDepth = AluRspDepth + WakeDepth + SobjDepth + MonDepth + IngDepth;
+  localparam int unsigned OrderDepth = AluDepth + WakeDepth + SobjDepth + MonDepth + IngDepth;
 
   localparam int unsigned RspWidth = $bits(core_rsp_t);
 
@@ -260,6 +263,64 @@ module asu_resp
   `ASU_ASSERT(OutstandingTally_A, outstanding_q == queued_q + TallyWidth'(out_valid_q))
   `ASU_ASSERT(QueuedEmpty_A, (queued_q == '0) == order_empty)
   `ASU_ASSERT(QueuedBound_A, queued_q <= TallyWidth'(OrderDepth))
+  `ASU_ASSERT(IdleEmpty_A, idle_o == (outstanding_q == '0))
+
+  // A queued response keeps the output valid in the next cycle, so with
+  // ready high one response leaves in every cycle
+  `ASU_ASSERT(NoBubble_A, (queued_q != '0) |=> core_rsp_valid_o)
+
+  // Age tickets. A response gets the next number in leaving order when it is
+  // pushed, with producers of one cycle numbered by priority, and every pop
+  // must carry the number due next. A ticket follows its response through a
+  // shadow FIFO of the same depth.
+  typedef logic [TallyWidth-1:0] ticket_t;
+
+  ticket_t                           next_ticket_q;
+  ticket_t                           due_ticket_q;
+  ticket_t        [NumProducers-1:0] ticket_in;
+  ticket_t        [NumProducers-1:0] ticket_head;
+  producer_mask_t                    ticket_full;
+  producer_mask_t                    ticket_empty;
+
+  always_comb begin
+    ticket_t ticket;
+    ticket = next_ticket_q;
+    for (int unsigned p = 0; p < NumProducers; p++) begin
+      ticket_in[p] = ticket;
+      ticket       = ticket + TallyWidth'(push[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_ticket_q <= '0;
+      due_ticket_q  <= '0;
+    end else begin
+      next_ticket_q <= next_ticket_q + push_count;
+      due_ticket_q  <= due_ticket_q + pop_count;
+    end
+  end
+
+  for (genvar p = 0; p < NumProducers; p++) begin : gen_ticket
+    asu_fifo #(
+        .Depth  (FifoDepth[p]),
+        .entry_t(ticket_t)
+    ) u_ticket (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (push[p]),
+        .data_i (ticket_in[p]),
+        .full_o (ticket_full[p]),
+        .pop_i  (pop[p]),
+        .data_o (ticket_head[p]),
+        .empty_o(ticket_empty[p])
+    );
+
+    `ASU_ASSERT(PopInAge_A, !pop[p] || (ticket_head[p] == due_ticket_q))
+  end
+
+  `ASU_ASSERT(PopOneHot_A, $onehot0(pop))
+  `ASU_ASSERT(TicketShadow_A, (ticket_full == full) && (ticket_empty == empty))
 `endif
 
 endmodule

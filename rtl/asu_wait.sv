@@ -275,6 +275,14 @@ module asu_wait
   `ASU_ASSERT_NEVER(SegmentOverflow_A, segment_push && segment_full)
   `ASU_ASSERT_NEVER(SegmentCount_A, segment_count_q > segment_count_t'(SegmentDepth))
   `ASU_ASSERT_NEVER(WalkNotWaking_A, walk_take && (state_q[walk_cur] != WAITER_WAKING))
+  `ASU_ASSERT_NEVER(WalkTailNotWaking_A, walk_take && (state_q[walk_tail] != WAITER_WAKING))
+  `ASU_ASSERT_NEVER(FlushNotFlushed_A, flush_take && (state_q[flush_idx] != WAITER_FLUSHED))
+  `ASU_ASSERT(SegmentEmpty_A, segment_empty == (segment_count_q == '0))
+
+  // The queue holds full for the first cycle after reset
+  `ASU_ASSERT(SegmentFull_A,
+              $past(rst_ni) |-> segment_full == (segment_count_q == segment_count_t'(SegmentDepth)))
+
   `ASU_COVER(PoolFull_C, !free_valid_q)
   `ASU_COVER(LongSegment_C, walk_take && walk_active_q)
   `ASU_COVER(FlushWake_C, flush_take)
@@ -297,6 +305,11 @@ module asu_wait
 
   `ASU_ASSERT(WakingCovered_A, waking_count >= int'(segment_count_q) + int'(walk_active_q))
   `ASU_ASSERT(FreeFlag_A, !free_valid_q |-> free_count <= 1)
+  `ASU_ASSERT(IdleNoWaking_A, idle_o |-> (waking_count == 0))
+
+  // The offered entry is free unless the append of the last cycle took it
+  `ASU_ASSERT(FreeOffered_A, free_valid_q && $past(req_i.cmd != WAIT_APPEND)
+                             |-> state_q[free_idx_q] == WAITER_FREE)
 `endif
 
 endmodule
