@@ -1651,10 +1651,23 @@ properties (W only for an open AW, B once per burst in AW order after its
 last beat and after the engine answered every doorbell of the burst, R in AR
 order with ARLEN + 1 beats and RLAST on the last, one doorbell per applied
 beat) are proved to depths 12 to 14. The same properties are concurrent
-assertions in the RTL and run in every simulation. The response arbiter, the
-home agent's exclusive ownership and the waiter pool's conservation of
-entries are not proved formally. They are covered by assertions in
-simulation and, for ownership, by the protocol models.
+assertions in the RTL and run in every simulation.
+
+The response arbiter is proved with a 3-deep ALU queue. Its flow properties
+(the response holds until taken, nothing leaves that was not taken, idle
+exactly when empty, each ALU credit back once, and a response with A ahead of
+it leaving within A + 2 cycles) hold without a bound by induction. Its age
+order holds to depth 10, and both sets to depth 9 with the shipped 12-deep
+queue. The waiter pool is proved with four entries and two objects to depths
+12 to 16 (an entry handed out only when free, every released or flushed
+request woken exactly once in list order, every wake within four cycles),
+and to depth 9 with the shipped 64 entries. The home agent is proved against
+a directory home on three lines to depth 13 and on nine lines, where eviction
+happens, to depth 11. No two slots hold one line, no ACQUIRE or READ goes out
+for a granted line or past its waiting release, a returned word carries every
+write-back, and a recall is answered within ten cycles (to depth 19). Apart
+from the response flow these proofs are bounded, because deeper runs did not
+finish in the time CI allows.
 
 Not covered yet
 ---------------
