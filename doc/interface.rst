@@ -572,7 +572,9 @@ Offset  Register        Access   Reset        Fields
 0x074   OBJ_CMD         WO                    1 READ the selected object into OBJ_MODE to
                                               OBJ_THRESHOLD, 2 WRITE it from them
 0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
-+ 4k                                          k = 0 to 7
++ 4k                                          k = 0 to NumObjects / 32 - 1 (7, or 1 in
+                                              the reduced build, whose k = 2 to 7 are
+                                              unmapped)
 ======  ==============  =======  ===========  =================================================
 
 STATUS.IDLE is 1 when no request is in flight on the atomic path, no line is

@@ -236,6 +236,42 @@ At the end each test prints its cover counts (``COVER <name> <count>``), a
 summary of the responses and the home's traffic, and ``TEST PASSED`` or
 ``TEST FAILED``.
 
+Reduced build
+~~~~~~~~~~~~~
+
+The reduced build (``ASU_REDUCED``, 64 objects and 8 exact monitors) is the
+one a layout run takes, so it has a bench of its own in ``dv/reduced``. It
+compiles the top testbench with the define set and runs
+``dv/reduced/tests.list``. The testbench and the reference model take their
+sizes from ``asu_pkg`` (``NumObjects``, ``NumMonitors``), so the same tests
+apply to both builds, and a test that depends on the sizes checks the reduced
+ones when the define is set. These tests reach the reduced limits:
+
+==================  ===========================================================
+Test                Reduced sizes it checks
+==================  ===========================================================
+obj_errors          every object opcode at a random index from 64 to 255 gets
+                    ``ERR_OBJ_OFF`` unless it is misaligned (``ERR_ALIGN``),
+                    and OBJ_CMD WRITE with OBJ_INDEX 64 answers PSLVERR
+obj_threshold_irq   the two THRESH_PEND registers of 64 objects
+dma_refused         write and read beats past the last object fail with SLVERR
+                    whatever their strobes, and each is logged
+dma_corners         read bursts at the end of the window, past the last object
+mon_overflow        all 8 exact monitors busy while every source takes its
+                    overflow slot
+mon_retry_full      all 8 exact monitors and the overflow slot of a source
+                    busy, so its next arm gets RETRY
+apb_registers       CONFIG reports 8 monitors and log2 NumObjects = 6
+==================  ===========================================================
+
+The list holds 25 tests on fixed seeds: object operations and errors, the
+full waiter pool, doorbell bursts, a frame scenario, monitor arms, resets and
+short random mixes. They take about a minute of simulation on one core. The
+atomic path has the same sizes in both builds, so its long random, throughput
+and decode tests run on the full build only. Every other test of
+``dv/tb/tests.list`` passed once on the reduced build, but only the listed ones
+run in ``make test``.
+
 Test plan
 ---------
 
@@ -1449,8 +1485,6 @@ Not covered by the doorbell tests
   answers SLVERR does not tell which beat failed, and the ring invariant needs
   that. Multi-beat posts to full objects run in ``dma_bursts`` and
   ``dma_mixed_burst`` on objects without core traffic.
-* The reduced build is not in the test list. The doorbell tests were run on it
-  by hand, with the same results.
 * Thresholds raised by doorbell beats and the error interrupt are not checked
   here.
 * The master never issues an unaligned start address or a size-2 FIXED burst
@@ -1618,8 +1652,6 @@ Not covered
   ``mon_wake_core_store``, ``mon_overflow``, ``mon_dr7_clear_cycle``,
   ``mon_wake_backpressure`` and both seeds of ``mon_random`` fail on it with
   lost wakes. The fault is not part of the bench.
-* The top bench runs the full build only. The reduced build (8 monitors) is
-  linted and elaborated but not simulated at the top.
 
 Coverage
 --------
@@ -1672,10 +1704,6 @@ finish in the time CI allows.
 Not covered yet
 ---------------
 
-* The top bench runs the full build only. The reduced build (64 objects and
-  8 monitors) is linted, elaborated and synthesized, and the unit and
-  doorbell tests were run on it by hand, but it has no entry in the test
-  lists.
 * No gate-level simulation of the synthesized netlist has been run.
 * A post that fails past its limit while two or more waiters are parked and
   PARITY_INJECT is armed. The specification says a continuation pass follows

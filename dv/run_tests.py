@@ -69,6 +69,8 @@ def find_benches():
     benches = []
     if (ROOT / "dv" / "tb").is_dir():
         benches.append(("top", ROOT / "dv" / "tb"))
+    if (ROOT / "dv" / "reduced").is_dir():
+        benches.append(("reduced", ROOT / "dv" / "reduced"))
     unit_root = ROOT / "dv" / "unit"
     if unit_root.is_dir():
         benches += [(folder.name, folder) for folder in sorted(unit_root.iterdir()) if folder.is_dir()]
@@ -123,7 +125,11 @@ def load_bench(name, folder):
             errors.append(f"{shown(tests_list)} lists no test")
     else:
         errors.append(f"{shown(tests_list)} is missing")
-    top = "tb_top" if name == "top" else f"tb_{name}"
+    # A bench that reuses another bench's top module names it in top_module
+    if (folder / "top_module").is_file():
+        top = (folder / "top_module").read_text().strip()
+    else:
+        top = "tb_top" if name == "top" else f"tb_{name}"
     return Bench(name, folder, top, tests, errors)
 
 
@@ -262,7 +268,7 @@ def main():
 
     found = find_benches()
     if not found:
-        sys.exit("error: no testbench found in dv/tb or dv/unit")
+        sys.exit("error: no testbench found in dv/tb, dv/reduced or dv/unit")
     if args.bench:
         found = select(found, args.bench, lambda bench: bench[0])
         if not found:

@@ -598,6 +598,15 @@
       obj_config(NumObjects, MODE_CREDIT, 1, 1);
       obj_error_case(OP_OBJ_POST, NumObjects, 1, ERR_OBJ_OFF, "object index just past NumObjects");
       obj_error_case(OP_OBJ_READ, NumObjectsFull - 1, 0, ERR_OBJ_OFF, "last index of the window");
+      for (int op = OP_OBJ_POST; op <= OP_OBJ_READ; op++)
+        obj_error_case(5'(op), NumObjects + $urandom_range(NumObjectsFull - NumObjects - 1), 1, ERR_OBJ_OFF,
+                       $sformatf("object opcode %02h past NumObjects", op));
+
+      // Alignment is checked before the index
+      obj_clear_errors();
+      env.push_beat(DirectedPort, make_beat(OP_OBJ_TAKE, SIZE_64, obj_addr(NumObjects) + 4, 64'd1, 5'd3, 6'd9));
+      expect_status(5'd3, 6'd9, ST_ERROR, "TAKE at offset 4 past NumObjects");
+      expect_error_log(ERR_ALIGN, 5'd3, 6'd9, obj_addr(NumObjects) + 4, 1, "TAKE at offset 4 past NumObjects");
     end else begin
       obj_config(NumObjectsFull - 1, MODE_CREDIT, 1, 1);
       obj_expect(OP_OBJ_TAKE, NumObjectsFull - 1, 1, ST_OK, 64'd1, "TAKE on the last object");

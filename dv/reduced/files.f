@@ -1,0 +1,2 @@
++define+ASU_REDUCED
+-f dv/tb/files.f
