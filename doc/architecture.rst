@@ -235,7 +235,7 @@ cycles with a 24-cycle home    24-cycle home, ACQUIRE the cycle after the miss
 wake within 10 cycles          six cycles from a core post and seven from a
                                doorbell beat to the wake at the port, six
                                from a notice (``make test``)
-area under 40,000 um2          18,812 um2 of standard cells in the full
+area under 40,000 um2          18,791 um2 of standard cells in the full
                                instance (``make synth``)
 533 MHz                        one 32-bit add per stage, registered SRAM
                                output, registered CAM compares

@@ -253,7 +253,8 @@ Test                Reduced sizes it checks
 obj_errors          every object opcode at a random index from 64 to 255 gets
                     ``ERR_OBJ_OFF`` unless it is misaligned (``ERR_ALIGN``),
                     and OBJ_CMD WRITE with OBJ_INDEX 64 answers PSLVERR
-obj_threshold_irq   the two THRESH_PEND registers of 64 objects
+obj_threshold_irq   the two THRESH_PEND registers of 64 objects, while the six
+                    unmapped ones read 0, answer PSLVERR and clear no bit
 dma_refused         write and read beats past the last object fail with SLVERR
                     whatever their strobes, and each is logged
 dma_corners         read bursts at the end of the window, past the last object

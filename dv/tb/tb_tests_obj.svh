@@ -994,6 +994,7 @@
     tag_t tag;
     source_t sources[$] = '{0, 0};
     tag_t tags[$] = '{0, 0};
+    logic [31:0] data;
     obj_start();
     csr_write(RegIrqEnable, 32'h2);
     obj_config(37, MODE_CREDIT, 0, 20, 5);
@@ -1040,6 +1041,17 @@
     obj_expect(OP_OBJ_ARRIVE, NumObjects - 2, 0, ST_OK, 64'd0, "ARRIVE that releases");
     obj_expect_wakes(sources, tags, ST_OK, 64'd0, "arrivals released");
     obj_check_thresh("after every crossing");
+
+    // The reduced build leaves the THRESH_PEND words past its objects unmapped, and a write
+    // there must not clear an aliased word
+    if (NumObjects < NumObjectsFull) begin
+      for (int k = NumThreshPendRegs; k < NumObjectsFull / 32; k++) begin
+        csr_read(RegThreshPend0 + 12'(4 * k), data, 1);
+        if (data !== 32'h0) env.error($sformatf("unmapped THRESH_PEND[%0d] reads %08h", k, data));
+        csr_write(RegThreshPend0 + 12'(4 * k), '1, 4'hf, 1);
+      end
+      obj_check_thresh("after writes to the unmapped THRESH_PEND words");
+    end
 
     // Clearing every bit drops the interrupt
     for (int k = 0; k < NumThreshPendRegs; k++) csr_write(RegThreshPend0 + 12'(4 * k), '1);

@@ -66,14 +66,14 @@ OpenROAD flow in `$FLOW_HOME` for synthesis.
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `lint/` |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
-| `make test` | builds every testbench and runs every test of `dv/tb/tests.list` and `dv/unit/*/tests.list` |
+| `make test` | builds every testbench and runs every test of `dv/tb/tests.list`, `dv/reduced/tests.list` (the top testbench on the reduced build) and `dv/unit/*/tests.list` |
 | `make coverage` | runs every test with line and cover-point coverage and checks the figures |
 | `make mutants` | runs the mutant table of `dv/mutants/` |
 | `make synth` | ASAP7 synthesis, area per unit and setup slack at 533 MHz (`SYNTH_BUILD=reduced` for the reduced build) |
 | `make model` | rumur runs the two home-port protocol models |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
-elab formal test mutants`. `make test BENCH=top TEST=amo_random` runs one
+elab formal test coverage mutants`. `make test BENCH=top TEST=amo_random` runs one
 bench or test.
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
@@ -91,9 +91,9 @@ keeps the same macro.
 | wake latency, accepted doorbell beat to the parked take's response | at most 10 cycles | 7 | `make test` (dma_wake_latency) |
 | wake latency, accepted write notice to the arm's response | at most 10 cycles | 6, exact monitor and overflow slot | `make test` (mon_wake_latency) |
 | later wakes of one event | none set | 1 per cycle for a released list, 1 per 2 cycles for takes freed by one post | `make test` (obj_wake_latency) |
-| standard-cell area, full instance | at most 40,000 um2 plus the macro | 18,812 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
-| cells, full instance | none set | 138,860 | `make synth` |
-| cells, reduced build (64 objects, 8 monitors) | none set | 125,961, 17,035 um2 | `make synth SYNTH_BUILD=reduced` |
+| standard-cell area, full instance | at most 40,000 um2 plus the macro | 18,791 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
+| cells, full instance | none set | 138,697 | `make synth` |
+| cells, reduced build (64 objects, 8 monitors) | none set | 126,290, 17,044 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +330 ps full, +362 ps reduced | `make synth` |
 | protocol models | no error | home_msg 1.8 million states, home_pipe 133,000 states, no error | `make model` |
 
@@ -108,11 +108,11 @@ Standard cells per unit, full instance (`make synth`):
 |---|---|---|
 | asu_tracker | 33,118 | 4,690 |
 | asu_mon | 29,381 | 4,007 |
-| asu_wait | 26,410 | 3,437 |
+| asu_wait | 26,463 | 3,436 |
 | asu_own | 17,123 | 2,192 |
 | asu_resp | 9,216 | 1,295 |
 | asu_sobj | 7,218 | 985 |
-| asu_csr | 4,753 | 659 |
+| asu_csr | 4,537 | 638 |
 | asu_alu | 4,258 | 530 |
 | asu_ingress | 3,967 | 527 |
 | asu_dma | 3,409 | 490 |
@@ -121,52 +121,46 @@ Tests and sign-off checks (each run on the final tree):
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 99 tests, unit benches of tracker, home agent, ALU, responses, ingress, registers and object engine) | 229 pass, 1 known issue (below) | `make test` |
-| formal proofs | 6 of 6 pass: FIFO unbounded, doorbell port bounded at depth 12 to 14 | `make formal` |
-| mutants, 30 one-line faults across the units | every one killed, at most two waived: 27 killed, M04 proved equivalent by eqy, M21 and M26 waived | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % each: 99.2 % of lines, 98.7 % of branches; 93 of 94 cover points, so the target fails (below) | `make coverage` |
+| unit and top-level tests (top bench 102 tests on the full build and 25 on the reduced build, unit benches of tracker, home agent, ALU, responses, ingress, registers and object engine) | 259 pass, 1 known issue (below) | `make test` |
+| formal proofs | 23 of 23 pass: FIFO and the response arbiter's flow unbounded, the rest bounded (doorbell port depth 12 to 14, response order 10, waiter pool 9 to 16, home agent ownership 11 to 19) | `make formal` |
+| mutants, 30 one-line faults across the units | every one killed, at most two waived: 28 killed, M04 and M26 proved equivalent by eqy, none waived | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % each: 99.4 % of lines, 98.8 % of branches, 94 of 94 cover points; one cover point excluded with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 
 ## Known issues
 
 - `make pnr` does not exist yet, so no layout, no post-layout timing at the
   slow and fast corners and no gate-level simulation from X have been run.
-  The reduced build has 125,961 cells, far above the 40,000 cells up to
+  The reduced build has 126,290 cells, far above the 40,000 cells up to
   which the flow runs the full instance.
-- The reduced build (64 objects, 8 monitors) is linted, elaborated and
-  synthesized, and the unit and doorbell tests were run on it by hand, but
-  no test list runs it.
-- `make coverage` fails, and CI does not run it. Lines (99.2 %) and branches
-  (98.7 %) are above 90 %, but the doorbell port's cover point
-  `PendingFull_C` (four doorbells at the object engine at once) is never hit
-  by a simulation test. The bounded formal cover of the doorbell port reaches
-  it. No line is excluded.
-- The formal proofs cover the FIFO and the doorbell port only, and those of
-  the doorbell port are bounded (depth 12 to 14). The response arbiter, the
-  home agent's exclusive ownership and the waiter pool's entry conservation
-  are checked by assertions in simulation and, for ownership, by the protocol
-  models, but not proved.
-- Mutants M21 and M26 are waived (reasons in `dv/mutants/README.rst`). M21
-  shows a gap: no test brings a second operation on an object while that
-  object's continuation pass waits in the engine's queue. M26 was not
-  proved equivalent. The last `make mutants` over the whole table ran before
-  M25's row named `mon_overflow`, and it was stopped while M31's bench was
-  still compiling. Its other 28 verdicts stand, and M25 and M31 were then run
-  alone and are killed.
+- The doorbell port's cover point `PendingFull_C` (four doorbells at the
+  object engine at once) is excluded from coverage. Behind the real engine at
+  most three can be out, because the engine accepts one operation every two
+  cycles and answers a doorbell two cycles later. The saturation test
+  `dma_saturate` never reached it, and the formal cover `dma-cover` reaches it
+  against a free engine.
+- Most formal proofs are bounded (depths in `dv/formal/README.rst`). The
+  waiter pool is proved with four entries and the response order with a
+  3-deep ALU queue, and the shipped sizes only to depth 9.
 - The tracker test `hot_lines_fair` fails and is listed as a known issue
   (xfail). It asks that four hot lines each issue within 8 cycles of being
   ready, and the round robin over entries gives up to 10. The specification
   sets no such bound.
-- The specification does not say what a barrier configured through OBJ_CMD
-  with a count at or above its limit does at its next arrival, or what a
-  parity error met by a continuation pass does. No test covers either case.
+- A post that fails past its limit while two or more waiters are parked is
+  followed by a continuation pass, which the specification lets
+  PARITY_INJECT reveal. The reference model does not follow that pass, so no
+  test arms PARITY_INJECT before such a post.
+- The object model cuts its search of possible orders when many operations
+  on one object are open at once, and it then prints a note. `dma_saturate`
+  keeps its traffic within what the model can follow (no zero posts, at most
+  three write bursts open per shared object), and no listed test cuts it.
 - The object engine's unit testbench accepts ERR_PARITY, ERR_DOORBELL or both
   for a doorbell beat that meets a parity error. The specification asks for
   ERR_PARITY once, which the top-level test `dma_parity` checks.
 - The filter hash is not visible at the ports, so the top-level tests reach
   the DR-7 clear cycle with two overflow arms on one line. Collisions of
   different lines are met only by chance.
-- The full instance has 138,860 cells after synthesis, more than twice the
+- The full instance has 138,697 cells after synthesis, more than twice the
   plan's estimate of about 60,000. The tracker, the monitor unit and the
   waiter pool are the largest units. The area is still below half of the
   target.
