@@ -1419,7 +1419,7 @@ build and, built by hand with ``ASU_REDUCED``, on the reduced build.
        reset hits in frame 2 to 4, the objects are configured again and ten
        frames run to the end. Rings and barrier are read at the end through
        OBJ_CMD and the doorbell port.
-     - milestone 2
+     - frame scenario, reset under traffic
 
 In ``dma_saturate`` the port refuses W in about two cycles of three, so the
 object engine is the bottleneck. The test still does not reach the cover
