@@ -78,14 +78,11 @@ module tb_sobj;
     longint     since;
   } expect_cmd_t;
 
-  // An expected log entry may accept a second code, and may be optional
   typedef struct {
     err_code_e code;
-    err_code_e alt_code;
     source_t   source;
     tag_t      tag;
     addr_t     addr;
-    bit        optional;
     longint    since;
   } expect_err_t;
 
@@ -296,10 +293,8 @@ module tb_sobj;
     wake_owner[key_of(w.source, w.tag)] = obj;
   endfunction
 
-  function automatic void expect_error(err_code_e code, source_t source, tag_t tag, int obj,
-                                       err_code_e alt_code = ERR_NONE, bit optional = 1'b0);
-    exp_err.push_back('{code, (alt_code == ERR_NONE) ? code : alt_code, source, tag, obj_addr(obj),
-                      optional, cycle});
+  function automatic void expect_error(err_code_e code, source_t source, tag_t tag, int obj);
+    exp_err.push_back('{code, source, tag, obj_addr(obj), cycle});
   endfunction
 
   // A count that crosses the threshold upward sets the object's pending bit
@@ -494,12 +489,10 @@ module tb_sobj;
     obj = int'(req.obj);
     o   = m_obj[obj];
 
-    // A beat that meets a parity error fails, and we accept it logged as a
-    // parity error, a doorbell failure or both
+    // A beat that meets a parity error fails, logged once as a parity error
     if (o.bad_parity) begin
       exp_dbl.push_back('{1'b1, '0, obj, cycle});
-      expect_error(ERR_PARITY, '0, '0, obj, ERR_DOORBELL);
-      expect_error(ERR_PARITY, '0, '0, obj, ERR_DOORBELL, 1'b1);
+      expect_error(ERR_PARITY, '0, '0, obj);
       turn_off(obj);
       return;
     end
@@ -783,9 +776,8 @@ module tb_sobj;
 
   function automatic void check_error(err_event_t ev);
     foreach (exp_err[i]) begin
-      if ((ev.code == exp_err[i].code || ev.code == exp_err[i].alt_code) &&
-          ev.source == exp_err[i].source && ev.tag == exp_err[i].tag &&
-          ev.addr == exp_err[i].addr) begin
+      if (ev.code == exp_err[i].code && ev.source == exp_err[i].source &&
+          ev.tag == exp_err[i].tag && ev.addr == exp_err[i].addr) begin
         exp_err.delete(i);
         tally_err++;
         return;
@@ -1110,7 +1102,7 @@ module tb_sobj;
     foreach (exp_wake[i]) begin
       if (exp_wake[i].size() != 0 || exp_flush[i].size() != 0 || exp_thresh[i] != 0) return 1'b1;
     end
-    foreach (exp_err[i]) if (!exp_err[i].optional) return 1'b1;
+    if (exp_err.size() != 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1149,7 +1141,6 @@ module tb_sobj;
         report_pending();
         fail("outputs missing after the traffic stopped");
       end
-      exp_err = exp_err.find(e) with (!e.optional);
       foreach (claim_count[i]) begin
         claim_count[i] = 0;
         core_open[i].delete();
@@ -1180,10 +1171,8 @@ module tb_sobj;
     foreach (exp_dbl[i]) $display("  missing doorbell response for object %0d", exp_dbl[i].obj);
     foreach (exp_cmd[i]) $display("  missing command done for object %0d", exp_cmd[i].obj);
     foreach (exp_err[i]) begin
-      if (!exp_err[i].optional) begin
-        $display("  missing error %s source %0d tag %0d addr 0x%0h", exp_err[i].code.name(),
-                 exp_err[i].source, exp_err[i].tag, exp_err[i].addr);
-      end
+      $display("  missing error %s source %0d tag %0d addr 0x%0h", exp_err[i].code.name(),
+               exp_err[i].source, exp_err[i].tag, exp_err[i].addr);
     end
     if (exp_parity_done != 0) $display("  missing parity injection done");
     if (!idle) $display("  engine not idle");
