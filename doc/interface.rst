@@ -222,6 +222,20 @@ with no change of the value, or an overflow wake caused by another line with
 the same filter hash). A lost wake is never allowed: every armed monitor
 whose line is written is woken.
 
+An arm that finds every one of the ``NumMonitors`` exact monitors busy takes
+its source's overflow slot. The slot keeps a 10-bit hash of the line instead
+of the line, and sets that bit of the 1,024-bit filter. The hash folds the
+34-bit line address ``addr[39:6]`` into 10-bit pieces with XOR, so bit k of
+the hash is the XOR of line bits k, k + 10, k + 20 and, for k below 4,
+k + 30. A write notice to any line with the same hash wakes every overflow
+arm that has it, and an overflow arm that is still reading its value is then
+answered at once as for a notice to its own line. For example, the lines of
+addresses ``0x00_0048_D140`` and ``0x00_0000_C340`` (lines ``0x12345`` and
+``0x0030D``) both hash to ``0x30D``, so a store to one wakes overflow arms
+on both. A notice reaches every overflow arm that has its hash when the
+filter bit is cleared, including an arm that takes its slot in that cycle.
+Exact monitors compare the whole line.
+
 Sync objects
 ~~~~~~~~~~~~
 
