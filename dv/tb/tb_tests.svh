@@ -1396,7 +1396,8 @@
     "release_in_wb_cycle",
     "tail_selected",
     "issued_tail",
-    "dr2_recall_before"
+    "dr2_recall_before",
+    "gls_smoke"
   };
   int selected_test = -1;
   bit test_done = 0;
@@ -1593,6 +1594,12 @@
     test_done = 1;
   end
 
+  initial begin
+    wait (selected_test == 32);
+    test_gls_smoke();
+    test_done = 1;
+  end
+
   // Tests of the object engine, the doorbell port and the monitor unit live in their own
   // files. Each file lists its names and starts its test when selected_name matches.
   string selected_name = "";
@@ -1600,6 +1607,73 @@
   `include "tb_tests_obj.svh"
   `include "tb_tests_dma.svh"
   `include "tb_tests_mon.svh"
+
+  // Short enough for the gate-level netlist, and it reaches every unit: random atomics from
+  // the eight cores while the directed port posts and takes, a doorbell burst wakes parked
+  // takes and a home notice wakes an armed monitor
+  task automatic test_gls_smoke();
+    source_t source;
+    tag_t tag;
+    source_t first_source;
+    tag_t first_tag;
+    source_t second_source;
+    tag_t second_tag;
+    mon_arm_t arm;
+    dma_burst burst;
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strobes[$];
+
+    mon_setup();
+    random_home(20, 80);
+    use_lines(6, 2);
+    env.rsp_ready_pct = 80;
+    env.max_outstanding = 4;
+    obj_wait_init();
+    obj_clear_errors();
+    obj_config(5, MODE_CREDIT, 2, 16);
+    dma_configure(6, MODE_CREDIT, '0, 32'd16, 0);
+
+    fork
+      run_traffic(60);
+      begin
+        // Core posts and takes
+        obj_expect(OP_OBJ_POST, 5, 3, ST_OK, 64'd2, "POST 3 on count 2");
+        obj_expect(OP_OBJ_TRY_TAKE, 5, 4, ST_OK, 64'd5, "TRY_TAKE 4 of 5");
+        obj_park(OP_OBJ_TAKE, 5, 2, source, tag, "TAKE 2 of 1");
+        obj_expect(OP_OBJ_POST, 5, 1, ST_OK, 64'd1, "POST that covers the parked TAKE");
+        expect_answer(source, tag, ST_OK, '0, "wake of the parked TAKE");
+        obj_expect(OP_OBJ_READ, 5, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 0), "READ after the wake");
+
+        // Doorbell burst of three posts of 1 under takes of 1 and 2
+        obj_park(OP_OBJ_TAKE, 6, 1, first_source, first_tag, "TAKE 1 of 0");
+        obj_park(OP_OBJ_TAKE, 6, 2, second_source, second_tag, "TAKE 2 behind it");
+        repeat (3) begin
+          data.push_back({$urandom, 32'd1});
+          strobes.push_back('1);
+        end
+        burst = u_axi.write_burst(3, 4'd3, dma_addr(6), 3'd3, AXI_BURST_FIXED, data, strobes);
+        expect_answer(first_source, first_tag, ST_OK, '0, "TAKE 1 woken by the burst");
+        expect_answer(second_source, second_tag, ST_OK, '0, "TAKE 2 woken by the burst");
+        dma_expect_b(burst, AXI_RESP_OKAY, "doorbell burst");
+        burst = dma_read(3, 6);
+        dma_expect_r(burst, 0, AXI_RESP_OKAY, dma_state_value(MODE_CREDIT, 1'b0, '0),
+                     "doorbell read after the wakes");
+
+        // Monitor arm on a line of its own, woken by a home notice
+        arm = arm_equal(SIZE_64, fresh_line(), 3'd1, 1'b0, 5'd20);
+        wait_arm_read(arm);
+        wait_cycles(30);
+        expect_waiting(arm, "arm before the notice");
+        push_notice(arm.line);
+        expect_answered(arm, "arm woken by a home notice");
+      end
+    join
+
+    dma_wait_idle();
+    obj_check_error_count("after the smoke run");
+    flush_and_check();
+    require_every_operation();
+  endtask
 
   task automatic run_test(string name);
     bit found = 0;
