@@ -47,7 +47,7 @@ need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 LINT_TARGETS  := $(addprefix lint-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 
-.PHONY: all lint lint-waivers $(LINT_TARGETS) test coverage elab $(ELAB_TARGETS) synth mutants formal model rumur $(MODEL_TARGETS) clean
+.PHONY: all lint lint-waivers $(LINT_TARGETS) test coverage elab $(ELAB_TARGETS) synth budgets pnr pnr-report mutants formal model rumur $(MODEL_TARGETS) clean
 
 all: lint test elab
 
@@ -170,6 +170,63 @@ synth:
 	@macro_lib=$$($(FLOW) -s print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: *//p'); \
 	  python3 syn/synth_report.py $(FLOW_REPORT)/synth_stat.txt $(FLOW_WORK)/timing.rpt $$macro_lib \
 	  | tee $(FLOW_WORK)/summary.txt
+
+# Port budgets of the layout pieces, from the netlist of make synth (full build)
+
+BUDGETS     := syn/budgets.tcl
+SYNTH_FULL  := $(abspath $(BUILD))/synth-full
+SYNTH_NETLIST := $(SYNTH_FULL)/results/asap7/$(TOP)/base/1_2_yosys.v
+
+budgets:
+	@$(call need,sta)
+	@$(call need_file,$(SYNTH_NETLIST))
+	@libs=$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: *//p'); \
+	  test -n "$$libs" || { echo "error: the flow reported no LIB_FILES" >&2; exit 1; }; \
+	  LIB_FILES="$$libs" NETLIST=$(SYNTH_NETLIST) SDC_FILE=syn/constraints.sdc BUDGETS=$(BUDGETS).new \
+	  sta -no_init -no_splash -exit syn/budget.tcl > $(SYNTH_FULL)/budget.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_FULL)/budget.log >&2; echo "error: budget run failed" >&2; exit 1; }
+	@mv $(BUDGETS).new $(BUDGETS)
+	@echo "budgets: $(BUDGETS) written from $(SYNTH_NETLIST)"
+
+# Layout on ASAP7, outside CI. The whole instance is far above the cell count
+# the flow lays out, so each unit is a piece of its own (asu_sobj with its
+# waiter pool and the macro). make pnr UNIT=<piece> runs one piece.
+
+PIECES    := tracker mon sobj own resp csr alu ingress dma
+PNR_CORES ?= $(NPROC)
+PNR_RUN   := $(or $(UNIT),$(PIECES))
+
+pnr_flow = TMPDIR=/tmp env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$$work UNIT=$$piece NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@$(call need,yosys)
+	@$(call need,openroad)
+	@$(call need,python3)
+	@$(call need_file,$(BUDGETS))
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME does not point at the OpenROAD flow" >&2; exit 1; }
+	@$(if $(filter-out $(PIECES),$(PNR_RUN)),echo "error: UNIT must be one of $(PIECES)" >&2; exit 1)
+	@status=0; for piece in $(PNR_RUN); do \
+	  work=$(abspath $(BUILD))/pnr-$$piece; \
+	  rm -rf $$work; mkdir -p $$work; \
+	  echo "pnr $$piece: flow log in $$work/flow.log"; \
+	  start=$$SECONDS; \
+	  if ! $(pnr_flow) > $$work/flow.log 2>&1; then \
+	    echo "error: flow of $$piece failed, see $$work/flow.log" >&2; status=1; continue; fi; \
+	  echo "pnr $$piece: flow finished in $$(( (SECONDS - start) / 60 )) min"; \
+	  $(MAKE) --no-print-directory pnr-report UNIT=$$piece || status=1; \
+	done; \
+	exit $$status
+
+# Sign-off figures of a piece whose flow has finished
+pnr-report:
+	@test -n "$(UNIT)" || { echo "error: pnr-report needs UNIT" >&2; exit 1; }
+	@work=$(abspath $(BUILD))/pnr-$(UNIT); piece=$(UNIT); \
+	  $(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	    > $$work/signoff.log 2>&1 || \
+	    { tail -n 20 $$work/signoff.log >&2; echo "error: sign-off run of $(UNIT) failed" >&2; exit 1; }; \
+	  python3 syn/pnr_report.py $(UNIT) $$work | tee $$work/summary.txt
 
 # Mutants: deliberate test bugs applied to copies of the tree
 

@@ -1,9 +1,24 @@
-# OpenROAD flow configuration of asu_top on ASAP7
+# OpenROAD flow configuration on ASAP7, for asu_top or one layout piece
+#
+# Without UNIT the flow takes the whole instance, which make synth uses. With
+# UNIT it takes that unit alone at the shipped sizes, which make pnr uses,
+# because the whole instance is far above the cell count that the flow lays
+# out. asu_sobj carries the object table macro and the waiter pool.
 
 ASU_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
-export DESIGN_NAME     = asu_top
-export DESIGN_NICKNAME = asu_top
+ASU_PIECES := ingress tracker own alu resp csr sobj dma mon
+
+ifeq ($(UNIT),)
+  ASU_DESIGN := asu_top
+else ifneq ($(filter $(UNIT),$(ASU_PIECES)),)
+  ASU_DESIGN := asu_$(UNIT)
+else
+  $(error UNIT=$(UNIT) is not one of the layout pieces: $(ASU_PIECES))
+endif
+
+export DESIGN_NAME     = $(ASU_DESIGN)
+export DESIGN_NICKNAME = $(ASU_DESIGN)
 export PLATFORM        = asap7
 
 # Sources come from the shipped file list
@@ -21,24 +36,42 @@ export VERILOG_FILES        = $(addprefix $(ASU_ROOT)/,$(ASU_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(ASU_ROOT)/rtl
 export SDC_FILE             = $(ASU_ROOT)/syn/constraints.sdc
 
+# Port budgets of the pieces, read by the SDC
+export ASU_BUDGETS = $(ASU_ROOT)/syn/budgets.tcl
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# Object table macro and corners
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
-export CORNER           = WC
-export CORNERS          = WC BC
-export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Object table macro, in asu_sobj
+ifneq ($(filter $(ASU_DESIGN),asu_top asu_sobj),)
+  export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+  export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+  export MACRO_PLACE_HALO = 2 2
+  export GDS_ALLOW_EMPTY  = fake.*
+endif
 
 # An empty adder map skips the flow's full-adder extraction
 export ADDER_MAP_FILE =
 
-# The units keep their hierarchy, so the report gives cells and area per unit.
-# The slang frontend names each module after its instance path.
-ASU_UNITS := ingress tracker own alu resp csr sobj dma mon
-export SYNTH_KEEP_MODULES = $(foreach unit,$(ASU_UNITS),asu_$(unit)$$asu_top.u_$(unit)) \
-  asu_wait$$asu_top.u_sobj.u_wait
+ifeq ($(ASU_DESIGN),asu_top)
+  # The units keep their hierarchy, so the report gives cells and area per
+  # unit. The slang frontend names each module after its instance path.
+  ASU_UNITS := ingress tracker own alu resp csr sobj dma mon
+  export SYNTH_KEEP_MODULES = $(foreach unit,$(ASU_UNITS),asu_$(unit)$$asu_top.u_$(unit)) \
+    asu_wait$$asu_top.u_sobj.u_wait
+endif
+
+# asu_top sets the register block's error sources to ingress, sobj and dma
+ifeq ($(ASU_DESIGN),asu_csr)
+  export VERILOG_TOP_PARAMS = NumErrSources 3
+endif
+
+# Layout of a piece
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY    ?= 0.60

@@ -1,0 +1,77 @@
+# Sign-off figures of one routed layout piece, run inside the flow's environment
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "no extracted parasitics in $spef"
+}
+foreach corner $::env(CORNERS) {
+  read_spef -corner $corner $spef
+}
+set_propagated_clock [all_clocks]
+
+# Cells and area, without fill, tap and other physical-only cells
+set block [ord::get_db_block]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master getType] eq "CORE_WELLTAP" || [$master isEndCap] } {
+    continue
+  }
+  if { [$master isBlock] } {
+    puts "signoff macro [$master getName]"
+    continue
+  }
+  incr cells
+  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
+}
+puts [format "signoff cells %d" $cells]
+puts [format "signoff area_um2 %.1f" $area]
+report_design_area
+
+# Routed nets: every signal net with two or more pins has wires
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [$net getITermCount] + [$net getBTermCount] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts "signoff nets routed $routed unrouted $unrouted"
+
+# Worst slack and total negative slack per corner
+proc corner_slack { corner delay } {
+  set paths [find_timing_paths -scenes $corner -path_delay $delay -sort_by_slack \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  if { [llength $paths] == 0 } {
+    error "no $delay paths at corner $corner"
+  }
+  set worst [get_property [lindex $paths 0] slack]
+  set total 0.0
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if { $slack < 0 } {
+      set total [expr {$total + $slack}]
+    }
+  }
+  return [list $worst $total [llength $paths]]
+}
+
+foreach corner $::env(CORNERS) {
+  lassign [corner_slack $corner max] setup_worst setup_total setup_paths
+  lassign [corner_slack $corner min] hold_worst hold_total hold_paths
+  puts [format "signoff corner %s setup_ws %.1f setup_tns %.1f hold_ws %.1f hold_tns %.1f endpoints %d" \
+    $corner $setup_worst $setup_total $hold_worst $hold_total $setup_paths]
+}
+puts "signoff done"
