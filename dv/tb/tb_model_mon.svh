@@ -3,16 +3,20 @@
     // An arm from its acceptance to its answer. settled is the cycle from which the arm has
     // surely read its value (-1 while that is not known), and wake_due is the response-ready
     // count by which a write seen after settled must have answered it (0 while none is due).
+    // collided is set by a write to another line with the same filter hash, which may wake
+    // the arm when it sits in an overflow slot.
     typedef struct {
       tb_req_t req;
       line_t line;
       word_idx_t word;
+      filter_idx_t hash;
       longint unsigned accepted;
       longint settled;
       longint eligible;
       longint unsigned wake_due;
       longint unsigned wake_cycle;
       bit written;
+      bit collided;
       bit reported;
       int unsigned others_max;
       bit shared_source;
@@ -29,6 +33,7 @@
     longint unsigned now;
     longint unsigned ready_cycles;
     longint unsigned last_notice[line_t];
+    longint unsigned hash_writes[filter_idx_t][line_t];
     int unsigned tick_div;
     longint unsigned tick_div_changed;
 
@@ -46,6 +51,8 @@
     int unsigned arm_hit_equal;
     int unsigned arm_wakes;
     int unsigned arm_spurious;
+    int unsigned arm_collision_wakes;
+    int unsigned arm_collision_hits;
     int unsigned arm_ambiguous;
     int unsigned arm_timeouts;
     int unsigned arm_retries;
@@ -56,6 +63,7 @@
       arm_seen.delete();
       arm_cause.delete();
       last_notice.delete();
+      hash_writes.delete();
       tick_div = TickDivReset;
       tick_div_changed = now;
     endfunction
@@ -64,6 +72,30 @@
       if (value == tick_div) return;
       tick_div = value;
       tick_div_changed = now;
+    endfunction
+
+    // The overflow filter index: the line folded into 10-bit pieces with XOR
+    function filter_idx_t filter_hash(line_t line);
+      filter_idx_t hash = '0;
+      for (int base = 0; base < LineAddrWidth; base += FilterIdxWidth)
+        for (int k = 0; k < FilterIdxWidth && base + k < LineAddrWidth; k++) hash[k] ^= line[base + k];
+      return hash;
+    endfunction
+
+    // Another line of the same hash was written in the window, or an atomic on one is in flight
+    function bit hash_neighbour_busy(line_t line, filter_idx_t hash, longint unsigned since);
+      if (hash_writes.exists(hash))
+        foreach (hash_writes[hash][other])
+          if (other != line && hash_writes[hash][other] + longint'(NoticeSlack) >= since) return 1;
+      foreach (line_order[other])
+        if (other != line && filter_hash(other) == hash) return 1;
+      return 0;
+    endfunction
+
+    function void hash_write(line_t line);
+      filter_idx_t hash = filter_hash(line);
+      hash_writes[hash][line] = now;
+      foreach (arms[k]) if (arms[k].hash == hash && arms[k].line != line) arms[k].collided = 1;
     endfunction
 
     function data_t arm_location(tb_req_t req, data_t word);
@@ -94,6 +126,7 @@
       arm.req = entry.req;
       arm.line = addr_line(entry.req.addr);
       arm.word = addr_word(entry.req.addr);
+      arm.hash = filter_hash(arm.line);
       arm.accepted = now;
       arm.settled = -1;
       arm.eligible = -1;
@@ -102,6 +135,7 @@
       arm.reported = 0;
       arm.written = line_order.exists(arm.line) ||
           (last_notice.exists(arm.line) && now - last_notice[arm.line] <= longint'(NoticeSlack));
+      arm.collided = hash_neighbour_busy(arm.line, arm.hash, now);
       arm.others_max = others;
       arm.shared_source = 0;
       foreach (arms[o]) begin
@@ -132,6 +166,7 @@
     endfunction
 
     function void mon_write(line_t line);
+      hash_write(line);
       foreach (arms[k]) if (arms[k].line == line) arms[k].written = 1;
     endfunction
 
@@ -146,6 +181,7 @@
     // NOTICE transferred at the home port
     function void mon_notice(line_t line);
       last_notice[line] = now;
+      hash_write(line);
       foreach (arms[k]) begin
         if (arms[k].line != line) continue;
         arms[k].written = 1;
@@ -170,12 +206,15 @@
       foreach (arms[k]) begin
         if (arms[k].line != line || arms[k].req.serial >= req.serial) continue;
         if (arms[k].settled < 0) arms[k].settled = now;
+        if (is_atomic) arms[k].written = 1;
         if (is_atomic && atomic_changes(req, data))
           due_wake(k, $sformatf("%s answered at cycle %0d", req_text(req), now));
       end
     endfunction
 
+    // Every write-back of an atomic is a notice for its line inside the block
     function void mon_atomic_done(line_t line, tb_req_t req, data_t data);
+      hash_write(line);
       if (arms.size() != 0) mon_later_answer(line, req, data, 1);
     endfunction
 
@@ -207,6 +246,8 @@
       data_t expected = arm_expected(entry.req);
       bit could_arm = 0;
       bit immediate = 0;
+      bit own_write;
+      bit neighbour_write;
       bit wake;
       longint unsigned elapsed;
       int unsigned ticks;
@@ -215,10 +256,16 @@
         fail($sformatf("%s: answer for an arm the model does not hold", req_text(entry.req)));
         return;
       end
+      // A write to the arm's own line, or to another line of its hash, explains a wake or a
+      // hit. Atomics of either still in flight may have written back already.
+      own_write = arms[k].written || arms[k].wake_due != 0 || line_order.exists(arms[k].line);
+      neighbour_write = arms[k].collided ||
+          hash_neighbour_busy(arms[k].line, arms[k].hash, arms[k].accepted);
       foreach (arm_seen[k][i]) begin
         data_t value = arm_location(entry.req, arm_seen[k][i]);
         if (value == expected) could_arm = 1;
-        if (value == rsp.data && (value != expected || arms[k].written)) immediate = 1;
+        if (value == rsp.data && (value != expected || arms[k].written || neighbour_write))
+          immediate = 1;
       end
       if (entry.retry == RETRY_MAYBE && entry.window_low >= quota_limit()) entry.retry = RETRY_ALWAYS;
       if (rsp.status != ST_RETRY && entry.retry == RETRY_ALWAYS)
@@ -235,9 +282,14 @@
           else if (immediate && !wake) begin
             arm_immediate++;
             if (rsp.data == expected) arm_hit_equal++;
+            if (rsp.data == expected && !arms[k].written) arm_collision_hits++;
           end else if (wake && !immediate) begin
             arm_wakes++;
             if (arms[k].wake_due == 0) arm_spurious++;
+            if (!own_write && neighbour_write) arm_collision_wakes++;
+            if (!own_write && !neighbour_write)
+              fail($sformatf("%s: woken with no write to its line or to another line of hash %03h",
+                             arm_text(k), arms[k].hash));
           end else begin
             arm_ambiguous++;
           end
@@ -337,7 +389,8 @@
     endfunction
 
     function string arm_summary();
-      return $sformatf("arms: %0d accepted, %0d answered at once (%0d equal after a write), %0d woken (%0d before any write was due), %0d either, %0d timed out, %0d RETRY; %0d had a wake due",
-                       arm_accepted, arm_immediate, arm_hit_equal, arm_wakes, arm_spurious,
-                       arm_ambiguous, arm_timeouts, arm_retries, arm_due);
+      return $sformatf("arms: %0d accepted, %0d answered at once (%0d equal after a write, %0d by another line of the hash), %0d woken (%0d before any write was due, %0d by another line of the hash), %0d either, %0d timed out, %0d RETRY; %0d had a wake due",
+                       arm_accepted, arm_immediate, arm_hit_equal, arm_collision_hits, arm_wakes,
+                       arm_spurious, arm_collision_wakes, arm_ambiguous, arm_timeouts, arm_retries,
+                       arm_due);
     endfunction

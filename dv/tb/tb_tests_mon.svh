@@ -19,7 +19,8 @@
     "mon_random",
     "mon_wake_latency",
     "mon_wake_backpressure",
-    "mon_timeout_meets_wake"
+    "mon_timeout_meets_wake",
+    "mon_hash_collision"
   };
 
   typedef struct {
@@ -242,6 +243,26 @@
       env.error($sformatf("%s: %0d arms never answered", what, env.model.arms_outstanding()));
     end
   endtask
+
+  // Another line with the same filter hash. Its upper bits are set, so fresh_line never
+  // reaches it, and bit 33 is kept, so it stays out of the object window after reset.
+  bit mon_colliding_used[line_t];
+
+  function automatic line_t colliding_line(line_t line);
+    line_t delta;
+    line_t other;
+    do begin
+      delta = '0;
+      delta[32:20] = 13'($urandom_range(1, 8191));
+      delta[19:10] = 10'($urandom);
+      delta[FilterIdxWidth-1:0] = env.model.filter_hash(delta);
+      other = line ^ delta;
+    end while (mon_colliding_used.exists(other));
+    mon_colliding_used[other] = 1;
+    if (env.model.filter_hash(other) != env.model.filter_hash(line))
+      env.error($sformatf("lines %09h and %09h should share a hash", line, other));
+    return other;
+  endfunction
 
   // Every exact monitor armed on a line of its own
   task automatic fill_exact(ref mon_arm_t arms[$]);
@@ -761,6 +782,165 @@
     for (int d = -3; d <= 12; d++) require_cover($sformatf("mon_dr7_notice_after_arm_%0d", d));
   endtask
 
+  // Overflow arms on different lines of one hash. A write to any of the lines wakes them all,
+  // and those on the other lines are spurious wakes.
+  task automatic test_mon_hash_collision();
+    mon_arm_t exact[$];
+    mon_arm_t group[$];
+    mon_arm_t first[$];
+    mon_arm_t second[$];
+    mon_arm_t arm;
+    mon_arm_t control;
+    line_t lines[$];
+    line_t written;
+    line_t third;
+    int offset;
+    longint signed seen;
+    tag_t tag;
+    int unsigned spurious = 0;
+    string writers[3] = '{"home notice", "core store", "ASU atomic"};
+    string what;
+    mon_setup();
+    fill_exact(exact);
+
+    // Two overflow arms on each of three lines of one hash, and one on a line of another hash
+    for (int round = 0; round < 16; round++) begin
+      group.delete();
+      lines.delete();
+      lines.push_back(fresh_line());
+      lines.push_back(colliding_line(lines[0]));
+      lines.push_back(colliding_line(lines[0]));
+      for (int n = 0; n < 6; n++)
+        group.push_back(arm_equal(n % 2 ? SIZE_32 : SIZE_64, lines[n / 2], word_idx_t'(n + round),
+                                  1'(n % 4 == 1), source_t'(n + 8 * (round % 4))));
+      control = arm_equal(SIZE_64, fresh_line(), 3'd0, 1'b0, source_t'(6 + 8 * (round % 4)));
+      wait_arms_read(group);
+      wait_arm_read(control);
+      wait_cycles(20);
+      foreach (group[n]) expect_waiting(group[n], $sformatf("round %0d overflow arm %0d", round, n));
+
+      // The written line is one of the three or a fourth line of the hash without an arm
+      written = (round % 4 == 3) ? colliding_line(lines[0]) : lines[round % 4];
+      what = $sformatf("round %0d, %s on line %09h of hash %03h", round, writers[round % 3], written,
+                       env.model.filter_hash(written));
+      case (round % 3)
+        0: push_notice(written);
+        1: store_line(written, word_idx_t'(round), {$urandom, $urandom});
+        default: begin
+          tag = mon_tag(5'd30);
+          send(OP_AMO_ADD, SIZE_64, make_addr(written, word_idx_t'(round + 3), 1'b0), 64'd5, 5'd30,
+               tag);
+        end
+      endcase
+      foreach (group[n]) begin
+        expect_answered(group[n], $sformatf("%s, arm %0d on line %09h", what, n, group[n].line));
+        if (group[n].line != written) begin
+          spurious++;
+          env.hit("mon_hash_spurious_wake");
+        end
+      end
+      wait_cycles(20);
+      expect_waiting(control, $sformatf("%s, arm on line %09h of hash %03h", what, control.line,
+                                        env.model.filter_hash(control.line)));
+      push_notice(control.line);
+      expect_answered(control, "arm of another hash");
+      wait_others_quiet();
+    end
+    foreach (exact[i]) expect_waiting(exact[i], "exact monitor during the rounds");
+
+    // An exact monitor compares its whole line. A notice on its line still wakes the overflow
+    // arms of its hash.
+    for (int i = 0; i < 4; i++) begin
+      arm = arm_equal(SIZE_64, colliding_line(exact[i].line), 3'd2, 1'b0, source_t'(i));
+      wait_arm_read(arm);
+      wait_cycles(20);
+      expect_waiting(arm, "overflow arm on the hash of an exact monitor");
+      push_notice(arm.line);
+      expect_answered(arm, "overflow arm on the hash of an exact monitor");
+      wait_cycles(30);
+      expect_waiting(exact[i], $sformatf("exact monitor %0d after a notice to another line of its hash", i));
+
+      arm = arm_equal(SIZE_32, colliding_line(exact[i].line), 3'd3, 1'b1, source_t'(i));
+      wait_arm_read(arm);
+      wait_cycles(20);
+      push_notice(exact[i].line);
+      expect_answered(exact[i], $sformatf("exact monitor %0d", i));
+      expect_answered(arm, "overflow arm woken by the line of an exact monitor");
+      spurious++;
+      env.hit("mon_hash_spurious_wake");
+      env.hit("mon_hash_exact_line");
+
+      // The freed exact monitor is taken again
+      exact[i] = arm_equal(SIZE_64, fresh_line(), word_idx_t'(i), 1'b0, source_t'(i));
+      wait_arm_read(exact[i]);
+      wait_cycles(20);
+      expect_waiting(exact[i], "exact monitor taken again");
+    end
+
+    // DR-7 across lines: a second overflow arm on another line of the hash allocates while
+    // the notice for the first arm's line hits and clears the filter bit
+    for (int trial = 0; trial < 12; trial++) begin
+      first.delete();
+      second.delete();
+      lines.delete();
+      for (int i = 0; i < 8; i++) begin
+        lines.push_back(fresh_line());
+        first.push_back(arm_equal(SIZE_64, lines[i], 3'd0, 1'b0, source_t'(i)));
+      end
+      wait_arms_read(first);
+      foreach (first[i]) expect_waiting(first[i], "first overflow arm");
+
+      for (int i = 0; i < 8; i++) begin
+        offset = (trial * 8 + i) % 17 - 4;
+        @(negedge clk);
+        if (offset < 0) begin
+          u_home.notice_out.push_back(lines[i]);
+          repeat (-offset) @(negedge clk);
+        end
+        second.push_back(arm_equal(SIZE_64, colliding_line(lines[i]), word_idx_t'(1 + trial % 7),
+                                   1'b0, source_t'(16 + i)));
+        if (offset >= 0) begin
+          repeat (offset) @(negedge clk);
+          u_home.notice_out.push_back(lines[i]);
+        end
+        wait_cycles(4);
+      end
+      wait_cycles(20);
+
+      foreach (first[i]) expect_answered(first[i], $sformatf("trial %0d first arm %0d", trial, i));
+      foreach (second[i]) begin
+        if (mon_notice_edge.exists(lines[i]) && mon_accept_edge.exists(arm_key(second[i]))) begin
+          seen = longint'(mon_notice_edge[lines[i]]) - longint'(mon_accept_edge[arm_key(second[i])]);
+          env.hit($sformatf("mon_hash_dr7_notice_after_arm_%0d", seen));
+        end
+      end
+
+      // A second arm still armed must be reached by the next notice on its hash, which is its
+      // own line in even trials and a third line of the hash in odd ones
+      wait_arms_read(second);
+      wait_cycles(20);
+      foreach (second[i]) begin
+        if (!env.model.arm_pending(second[i].source, second[i].tag)) continue;
+        env.hit("mon_hash_dr7_still_armed");
+        third = (trial % 2) ? colliding_line(lines[i]) : second[i].line;
+        push_notice(third);
+        expect_answered(second[i], $sformatf("trial %0d second arm %0d on line %09h, notice on %09h",
+                                             trial, i, second[i].line, third), 200, 0);
+      end
+      foreach (exact[i]) expect_waiting(exact[i], "exact monitor during the trials");
+    end
+
+    foreach (exact[i]) push_notice(exact[i].line);
+    foreach (exact[i]) expect_answered(exact[i], "exact monitor");
+    $display("%0d spurious overflow wakes from other lines of the hash", spurious);
+    mon_sweep();
+    flush_and_check();
+    require_cover("mon_hash_spurious_wake", 40);
+    require_cover("mon_hash_exact_line", 4);
+    require_cover("mon_hash_dr7_still_armed", 8);
+    for (int d = -3; d <= 12; d++) require_cover($sformatf("mon_hash_dr7_notice_after_arm_%0d", d));
+  endtask
+
   // Timeouts
 
   task automatic test_mon_timeout();
@@ -910,6 +1090,7 @@
   bit mon_traffic_run = 0;
   int unsigned mon_traffic_sent = 0;
   int unsigned mon_traffic_limit = 800;
+  int unsigned mon_collide_pct = 20;
   addr_t mon_quiet_pool[$];
 
   // Lines that only arms and the caching cores touch, so that some arms time out
@@ -931,7 +1112,21 @@
     data_t value;
     arg_t timeout;
     mon_arm_t arm;
+    line_t partner[line_t];
+    line_t line;
     mon_traffic_sent = 0;
+
+    // A line of the same hash beside every busy and quiet line, which only arms and the final
+    // sweep touch, so that overflow arms on it are woken by the other line's writes
+    foreach (env.address_pool[i]) begin
+      line = addr_line(env.address_pool[i]);
+      if (!partner.exists(line)) partner[line] = colliding_line(line);
+    end
+    foreach (mon_quiet_pool[i]) begin
+      line = addr_line(mon_quiet_pool[i]);
+      if (!partner.exists(line)) partner[line] = colliding_line(line);
+    end
+
     while (mon_traffic_run) begin
       @(posedge clk);
       if (env.model.arms_outstanding() >= max_arms || env.beat_queue[DirectedPort].size() > 2 ||
@@ -942,6 +1137,10 @@
       if (mon_quiet_pool.size() > 0 && $urandom_range(99) < 40)
         base = mon_quiet_pool[$urandom_range(mon_quiet_pool.size() - 1)];
       else base = env.address_pool[$urandom_range(env.address_pool.size() - 1)];
+      if ($urandom_range(99) < mon_collide_pct) begin
+        base = make_addr(partner[addr_line(base)], addr_word(base), 1'b0);
+        env.hit("mon_arm_colliding_line");
+      end
       size = $urandom_range(1) ? SIZE_64 : SIZE_32;
       upper = size == SIZE_32 && $urandom_range(1);
       value = current_value(addr_line(base), addr_word(base));
@@ -1016,6 +1215,9 @@
     $display("%0d arms sent", mon_traffic_sent);
     if (env.model.arm_wakes < 20 || env.model.arm_immediate < 20 || env.model.arm_timeouts < 5)
       env.error($sformatf("too few arms of each outcome: %s", env.model.arm_summary()));
+    require_cover("mon_arm_colliding_line", 40);
+    if (env.model.arm_collision_wakes < 5)
+      env.error($sformatf("too few wakes by another line of the hash: %s", env.model.arm_summary()));
   endtask
 
   // Resets with monitors armed, and an arm held on the channel through each
@@ -1348,5 +1550,11 @@
   initial begin
     wait (selected_mon == 18);
     test_mon_timeout_meets_wake();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_mon == 19);
+    test_mon_hash_collision();
     test_done = 1;
   end
