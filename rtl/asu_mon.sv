@@ -512,6 +512,93 @@ module asu_mon
         live[NumMonitors+source] && !match_q[NumMonitors+source] |-> filter_bits[hash_q[source]])
   end
 
+`ifndef SYNTHESIS
+  // Notices met by each live entry, kept until the entry is allocated again.
+  // Overflow slots are met through their stored hash, never the filter.
+  localparam int unsigned AgeWidth = $clog2(NumEntries + 1);
+
+  entry_mask_t                                meet;
+  entry_mask_t                                owed_q;
+  arg_t        [NumEntries-1:0]               arg_q;
+  arg_t        [NumEntries-1:0]               ticks_left_q;
+  logic        [NumEntries-1:0][AgeWidth-1:0] age_q;
+  entry_mask_t                                waking_next;
+  int unsigned                                wakes_open_q;
+
+  always_comb begin
+    meet = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned entry = 0; entry < NumMonitors; entry++) begin
+        meet[entry] |= notice_valid_q[port] & (line_q[entry] == notice_line_q[port]);
+      end
+      for (int unsigned source = 0; source < NumSources; source++) begin
+        meet[NumMonitors+source] |= notice_valid_q[port] & (hash_q[source] == notice_hash[port]);
+      end
+    end
+    meet &= live;
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      waking_next[entry] = state_d[entry] inside {MON_WAKE_OK, MON_WAKE_TIMEOUT};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q       <= '0;
+      age_q        <= '0;
+      wakes_open_q <= 0;
+    end else begin
+      owed_q       <= (owed_q | meet) & ~alloc_entry;
+      wakes_open_q <= wakes_open_q + $countones(waking_next & ~waking)
+          - int'(rsp_valid_o && rsp_ready_i);
+      for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+        if (!waking[entry]) begin
+          age_q[entry] <= '0;
+        end else if (out_load && (age_q[entry] != '1)) begin
+          age_q[entry] <= age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      if (alloc_entry[entry]) begin
+        arg_q[entry] <= alloc_i.timeout;
+      end
+      if (resolve_entry[entry]) begin
+        ticks_left_q[entry] <= arg_q[entry];
+      end else if (tick_i) begin
+        ticks_left_q[entry] <= ticks_left_q[entry] - 1'b1;
+      end
+    end
+  end
+
+  // A resolution reports a hit exactly when a notice met the pending entry in
+  // an earlier cycle. One that meets it in the resolution cycle wakes it once
+  // it is armed.
+  `ASU_ASSERT(ResolveHitExact_A,
+              resolve_valid_i && resolve_equal_i |-> resolve_hit_o == |(resolve_entry & owed_q))
+
+  // No lost wake, and no wake without a notice or a deadline
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_wake_check
+    `ASU_ASSERT(ArmedMetWakes_A, armed[entry] && owed_q[entry] |=> waking[entry])
+    `ASU_ASSERT(ArmedStays_A,
+                armed[entry] && !owed_q[entry] && !(timed[entry] && tick_i
+                && ticks_left_q[entry] == arg_t'(1)) |=> armed[entry])
+    `ASU_ASSERT(TimeoutAtDeadline_A,
+                timed[entry] && !owed_q[entry] && tick_i && ticks_left_q[entry] == arg_t'(1)
+                |=> state_q[entry] == MON_WAKE_TIMEOUT)
+    `ASU_ASSERT(WakeLeavesInTime_A, waking[entry] |-> age_q[entry] < AgeWidth'(NumEntries))
+  end
+
+  // Every wake leaves exactly once: wakes decided and not yet taken at the
+  // port are the waking entries and the output register
+  `ASU_ASSERT(WakeOnce_A, wakes_open_q == $countones(waking) + int'(out_valid_q))
+`endif
+
   // Coverage
   logic [  NumPorts-1:0] same_hash;
   logic [NumSources-1:0] overflow_woken;

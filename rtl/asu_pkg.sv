@@ -11,7 +11,11 @@ package asu_pkg;
 
   parameter int unsigned NumTrackers = 32;
   parameter int unsigned NumOwnedLines = 8;
-`ifdef ASU_REDUCED
+`ifdef ASU_FORMAL_MON
+  // Proof-only monitor count, small enough for a bounded proof to fill
+  parameter int unsigned NumObjects = NumObjectsFull;
+  parameter int unsigned NumMonitors = 4;
+`elsif ASU_REDUCED
   parameter int unsigned NumObjects = NumObjectsReduced;
   parameter int unsigned NumMonitors = NumMonitorsReduced;
 `else
@@ -24,15 +28,26 @@ package asu_pkg;
 `else
   parameter int unsigned NumWaiters = 64;
 `endif
+`ifdef ASU_FORMAL_MON
+  // Proof-only filter and overflow slots of the monitor unit
+  parameter int unsigned FilterBits = 16;
+  parameter int unsigned NumSources = 2;
+`else
   parameter int unsigned FilterBits = 1024;
   parameter int unsigned NumSources = 32;
+`endif
 
   // Core channel widths
   parameter int unsigned AddrWidth = 40;
   parameter int unsigned DataWidth = 64;
   parameter int unsigned SourceWidth = 5;
   parameter int unsigned TagWidth = 6;
+`ifdef ASU_FORMAL_MON
+  // Proof-only timeout width, so that the tick count wraps within the depth
+  parameter int unsigned ArgWidth = 3;
+`else
   parameter int unsigned ArgWidth = 8;
+`endif
 
   // Line and word geometry
   parameter int unsigned LineBytes = 64;

@@ -1,0 +1,46 @@
+[tasks]
+alloc
+wake
+once
+timeout
+cover
+
+[options]
+~cover: mode bmc
+cover: mode cover
+alloc: depth 12
+wake: depth 12
+once: depth 12
+timeout: depth 12
+cover: depth 16
+
+[engines]
+~cover: abc bmc3
+cover: smtbmc yices
+
+[script]
+alloc: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DALLOC --top mon_formal -f files.f
+wake: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DWAKE --top mon_formal -f files.f
+once: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DONCE --top mon_formal -f files.f
+timeout: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DTIMEOUT --top mon_formal -f files.f
+cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON --top mon_formal -f files.f
+prep -top mon_formal
+
+[files]
+../../rtl/asu_pkg.sv
+../../rtl/asu_assert.svh
+../../rtl/asu_tracker_pick.sv
+../../rtl/asu_tracker_mux.sv
+../../rtl/asu_tracker_select.sv
+../../rtl/asu_mon_filter.sv
+../../rtl/asu_mon.sv
+mon_formal.sv
+
+[file files.f]
+asu_pkg.sv
+asu_tracker_pick.sv
+asu_tracker_mux.sv
+asu_tracker_select.sv
+asu_mon_filter.sv
+asu_mon.sv
+mon_formal.sv
