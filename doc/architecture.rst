@@ -240,3 +240,52 @@ area under 40,000 um2          18,791 um2 of standard cells in the full
 533 MHz                        one 32-bit add per stage, registered SRAM
                                output, registered CAM compares
 =============================  ===============================================
+
+Layout
+------
+
+The full instance synthesizes to 138,697 cells and the reduced build of 64
+objects and 8 monitors to 126,290 (``make synth``), because the tracker, the
+waiter pool and the filter keep their sizes in both. Both are far above the
+40,000 cells up to which the specification has ``make pnr`` take a whole
+instance, and above what the flow routes in a few hours here. So ``make pnr``
+lays the block out unit by unit at the shipped sizes, with the one
+``syn/config.mk`` and the one ``syn/constraints.sdc``. Each unit is a piece of
+its own, and ``asu_sobj`` carries its waiter pool and the object table macro.
+The reset synchronizer and the AND of the idle flags stay in ``asu_top`` and
+belong to no piece.
+
+A piece sees the rest of the block only through the delays on its ports, so
+we give every signal that crosses a unit boundary one boundary time t. The
+unit that drives the signal must deliver it by t, so its output delay is the
+period minus t. Every unit that receives it may assume it arrives at t, so
+its input delay is t. A path that runs through several units is then cut
+into segments, each of which fits its own window, and the whole path fits
+the period as long as every piece meets its own timing.
+
+We take t from the synthesized full instance. ``make budgets`` reads the
+netlist of ``make synth`` with the units kept as modules, and for each
+boundary signal takes the latest arrival a and the earliest required time r
+at its driver. Two units share the slack r - a, so t is the midpoint of a
+and r. Where the signal comes from a port of ``asu_top``, that port's input
+budget is already fixed, so t is a and the receiving unit keeps all the
+slack. Where the signal goes to a port of ``asu_top``, t is r for the same
+reason. A signal with no timed path gets half the period, and the reset
+gets a tenth of the period in every piece, because it comes from one flop
+and each piece buffers its own reset tree. The times are written to
+``syn/budgets.tcl``, which is generated and committed.
+
+For hold, every unit assumes that its inputs may change right at the clock
+edge and promises nothing more of its outputs, so the minimum input and
+output delays are zero.
+
+Pieces are timed with propagated clocks, and a clock edge reaches the flops
+of a small piece about 75 ps after the clock port at the fast corner and
+150 ps at the slow one. The port delays therefore count from the clock pin
+of the piece's first register, not from the clock port. In the assembled
+block the unit at the other end hangs on the same tree, so it launches and
+captures with about that latency too. Counted from the clock port instead,
+every input of the first trial run needed the whole tree latency in hold
+buffers, and the flow gave up. The rule assumes that the assembled tree
+reaches every unit with the latency its piece saw, within the skew of one
+piece.

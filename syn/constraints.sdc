@@ -37,6 +37,12 @@ if { $design eq "asu_top" } {
 # the other end is a port of asu_top, whose budget is fixed above. For hold,
 # a unit assumes its inputs may change right at the clock edge and promises
 # nothing more of its outputs.
+#
+# The port delays count from the clock at the piece's first register rather
+# than from the clock port. In the assembled block the unit at the other end
+# sits on the same clock tree, so its flops launch and capture with about the
+# latency that this piece's own tree has at each corner. Timed from the clock
+# port, every input would instead need the whole tree latency in hold buffers.
 if { $design ne "asu_top" } {
   if { ![info exists ::env(ASU_BUDGETS)] || ![file readable $::env(ASU_BUDGETS)] } {
     error "no port budgets for $design: ASU_BUDGETS is not set or not readable"
@@ -44,6 +50,11 @@ if { $design ne "asu_top" } {
   source $::env(ASU_BUDGETS)
   if { ![dict exists $asu_budgets $design] } {
     error "syn/budgets.tcl has no budgets for $design"
+  }
+
+  set reference [lindex [all_registers -clock_pins -edge_triggered] 0]
+  if { $reference eq "" } {
+    error "$design has no register whose clock pin can time its ports"
   }
 
   set budgeted {}
@@ -55,11 +66,11 @@ if { $design ne "asu_top" } {
     foreach pin $pins {
       lappend budgeted [get_full_name $pin]
       if { [get_property $pin direction] eq "input" } {
-        set_input_delay -clock clk -max $time $pin
-        set_input_delay -clock clk -min 0 $pin
+        set_input_delay -clock clk -reference_pin $reference -max $time $pin
+        set_input_delay -clock clk -reference_pin $reference -min 0 $pin
       } else {
-        set_output_delay -clock clk -max [expr {$clk_period - $time}] $pin
-        set_output_delay -clock clk -min 0 $pin
+        set_output_delay -clock clk -reference_pin $reference -max [expr {$clk_period - $time}] $pin
+        set_output_delay -clock clk -reference_pin $reference -min 0 $pin
       }
     }
   }
