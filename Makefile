@@ -228,6 +228,74 @@ pnr-report:
 	    { tail -n 20 $$work/signoff.log >&2; echo "error: sign-off run of $(UNIT) failed" >&2; exit 1; }; \
 	  python3 syn/pnr_report.py $(UNIT) $$work | tee $$work/summary.txt
 
+# Gate-level simulation of the synthesized full instance, outside CI. The cell
+# models are read where the flow keeps them.
+
+GLS_WORK    := $(BUILD)/gls
+GLS_STDCELL  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS    = $(sort $(wildcard $(GLS_STDCELL)/*RVT*.v)) $(GLS_STDCELL)/empty.v
+GLS_FLOPS   := dv/models/asap7_flops.v
+GLS_TEST    ?= gls_smoke
+GLS_SEED    ?= 331
+GLS_JOBS    ?= 4
+GLS_TIMEOUT ?= 7200
+
+.PHONY: gls gls-netlist gls-reset gls-test
+
+gls: gls-netlist
+	@status=0; \
+	  $(MAKE) --no-print-directory gls-reset || status=1; \
+	  $(MAKE) --no-print-directory gls-test || status=1; \
+	  exit $$status
+
+gls-netlist:
+	@test -f $(SYNTH_NETLIST) || \
+	  { echo "error: no netlist at $(SYNTH_NETLIST), run make synth BUILD=$(BUILD) first" >&2; exit 1; }
+	@test -n "$(FLOW_HOME)" && test -f $(GLS_STDCELL)/empty.v || \
+	  { echo "error: FLOW_HOME does not point at the OpenROAD flow with the ASAP7 cell models" >&2; exit 1; }
+
+# Every flop starts at X in Icarus, the inputs stay idle
+gls-reset: gls-netlist
+	@$(call need,iverilog)
+	@$(call need,vvp)
+	@mkdir -p $(GLS_WORK)
+	@echo "gls reset: Icarus from X, log in $(GLS_WORK)/reset.log"
+	@iverilog -g2012 -s tb_gls_reset -Irtl -o $(GLS_WORK)/tb_gls_reset.vvp rtl/asu_pkg.sv \
+	  $(MACRO_MODEL) $(GLS_CELLS) $(SYNTH_NETLIST) dv/gls/tb_gls_reset.sv > $(GLS_WORK)/iverilog.log 2>&1 || \
+	  { grep -v 'ifnone with an edge' $(GLS_WORK)/iverilog.log | tail -n 20 >&2; \
+	    echo "error: Icarus did not compile the netlist" >&2; exit 1; }
+	@status=0; timeout $(GLS_TIMEOUT) vvp -n $(GLS_WORK)/tb_gls_reset.vvp > $(GLS_WORK)/reset.log 2>&1 || status=$$?; \
+	  grep -E '^(unknown|PASS|FAIL)' $(GLS_WORK)/reset.log || true; \
+	  errors=$$(grep -c '^ERROR' $(GLS_WORK)/reset.log || true); \
+	  if [ $$status -ne 0 ]; then echo "error: vvp ended with status $$status" >&2; exit 1; fi; \
+	  if [ $$errors -ne 0 ]; then echo "error: $$errors errors from the models, see $(GLS_WORK)/reset.log" >&2; exit 1; fi; \
+	  grep -q '^PASS' $(GLS_WORK)/reset.log || { echo "error: the reset check did not pass" >&2; exit 1; }
+
+# One top-level test with the netlist in place of the RTL asu_top. Verilator takes
+# the platform's combinational cells and our models of the flops.
+gls-test: gls-netlist
+	@$(call need,verilator)
+	@$(call need_file,$(GLS_FLOPS))
+	@mkdir -p $(GLS_WORK)
+	@grep -v '^-f rtl/' dv/tb/files.f > $(GLS_WORK)/tb.f
+	@echo "gls test: building tb_top on the netlist, log in $(GLS_WORK)/build.log"
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --x-assign unique --x-initial unique --timescale 1ps/1ps -Irtl rtl/asu_pkg.sv \
+	  $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) $(GLS_FLOPS) \
+	  $(SYNTH_NETLIST) -f $(GLS_WORK)/tb.f --top-module tb_top --Mdir $(GLS_WORK)/obj -j $(GLS_JOBS) \
+	  -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)" \
+	  > $(GLS_WORK)/build.log 2>&1 || \
+	  { grep '%Error' $(GLS_WORK)/build.log | head -n 20 >&2; \
+	    echo "error: tb_top did not build on the netlist" >&2; exit 1; }
+	@echo "gls test: $(GLS_TEST) seed $(GLS_SEED), log in $(GLS_WORK)/$(GLS_TEST).log"
+	@status=0; timeout $(GLS_TIMEOUT) $(GLS_WORK)/obj/Vtb_top +test=$(GLS_TEST) +seed=$(GLS_SEED) \
+	  +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2 > $(GLS_WORK)/$(GLS_TEST).log 2>&1 || status=$$?; \
+	  grep -E '^(responses|arms|TEST)' $(GLS_WORK)/$(GLS_TEST).log || true; \
+	  if [ $$status -ne 0 ]; then echo "error: the test ended with status $$status" >&2; exit 1; fi; \
+	  if grep -q -E '%Error|%Fatal|Assertion failed|TEST FAILED' $(GLS_WORK)/$(GLS_TEST).log || \
+	    ! grep -q 'TEST PASSED' $(GLS_WORK)/$(GLS_TEST).log; then \
+	    echo "error: $(GLS_TEST) failed on the netlist" >&2; exit 1; fi
+
 # Mutants: deliberate test bugs applied to copies of the tree
 
 mutants:
