@@ -3,6 +3,8 @@
 // Each object keeps a set of serializations (tb_obj_cand). Operations are queued per object
 // and port, and a serialization applies them only when an answer needs them, in any
 // interleaving that keeps each port's order. An answer keeps the serializations it fits.
+// A doorbell or APB result that would leave many serializations if applied at once is kept
+// on its operation and checked when a serialization applies it (obj_defer).
 //
 // Doorbell beats that reach the engine, write beats in W order and read beats in AR order as
 // two separate streams. Handles from before a reset are ignored.
@@ -24,13 +26,19 @@
     int unsigned obj_park_open;
     longint unsigned obj_supply[NumObjectsFull];
     longint unsigned obj_granted[NumObjectsFull];
-    int unsigned obj_search_capped;
+    int unsigned obj_floor[NumObjectsFull][NumObjPorts];
+    int unsigned obj_search_peak;
+    int unsigned obj_kept_peak;
+    int unsigned obj_deferred;
+    int unsigned obj_deferred_checked;
+    int unsigned obj_pruned;
     int unsigned obj_wakes_ok;
     int unsigned obj_wakes_error;
     int unsigned obj_errors_maybe;
 
     function void obj_reset();
       tb_obj_cand c;
+      obj_settle();
       obj_ops.delete();
       obj_key_op.delete();
       for (int o = 0; o < NumObjectsFull; o++) begin
@@ -38,6 +46,7 @@
           obj_queue[o][p].delete();
           obj_first_seq[o][p] = 0;
           obj_next_seq[o][p] = 0;
+          obj_floor[o][p] = 0;
         end
         obj_cands[o].delete();
         obj_unanswered[o].delete();
@@ -78,6 +87,7 @@
       op.id = obj_next_id++;
       op.seq = obj_next_seq[op.index][op.port]++;
       op.answered = 0;
+      op.floor = obj_floor[op.index];
       obj_queue[op.index][op.port].push_back(op.id);
       obj_ops[op.id] = op;
       return op.id;
@@ -106,6 +116,12 @@
       op.req.requester = -1;
       op.req.source = '0;
       op.req.tag = '0;
+      op.deferred = 0;
+      op.seen_fail = 0;
+      op.check_data = 0;
+      op.check_state = 0;
+      op.seen_state = '0;
+      foreach (op.floor[p]) op.floor[p] = 0;
       return op;
     endfunction
 
@@ -179,7 +195,7 @@
         errors_logged.push_back('{seen.code, op.req.source, op.req.tag, obj_addr(op.index)});
         error_total++;
       end
-      if (rsp.status == ST_OK && seen.code == ERR_PARITY) begin
+      if (seen.pass_parity) begin
         errors_logged.push_back('{ERR_PARITY, '0, '0, obj_addr(op.index)});
         error_total++;
       end
@@ -214,17 +230,28 @@
       c.count -= c.waiters[0].amount;
       c.wakes.push_back('{c.waiters[0].id, '0});
       void'(c.waiters.pop_front());
-      if (pass_due && c.parity_arm) begin
-        c.parity_arm = 0;
-        obj_parity_hit(c);
-        oc.code = ERR_PARITY;
-        return;
-      end
+      if (pass_due) obj_pass_parity(c, oc);
+      if (oc.pass_parity) return;
       while (c.waiters.size() > 0 && c.waiters[0].amount <= c.count) begin
         c.count -= c.waiters[0].amount;
         c.wakes.push_back('{c.waiters[0].id, '0});
         void'(c.waiters.pop_front());
       end
+    endfunction
+
+    // A post that fails past its limit is still followed by a pass when two or more waiters
+    // are parked and the amount would have covered the head. The pass changes nothing unless
+    // the post wrote a record with bad parity.
+    function void obj_failed_post(tb_obj_cand c, count_t amount, ref obj_outcome_t oc);
+      if (c.waiters.size() >= 2 && longint'(c.count) + longint'(amount) >= longint'(c.waiters[0].amount))
+        obj_pass_parity(c, oc);
+    endfunction
+
+    function void obj_pass_parity(tb_obj_cand c, ref obj_outcome_t oc);
+      if (!c.parity_arm) return;
+      c.parity_arm = 0;
+      obj_parity_hit(c);
+      oc.pass_parity = 1;
     endfunction
 
     function void obj_release_all(tb_obj_cand c);
@@ -281,8 +308,10 @@
       case (op.opcode)
         OP_OBJ_POST: begin
           if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
-          else if (longint'(c.count) + longint'(amount) > longint'(c.limit)) obj_set_error(oc, ERR_OBJ_LIMIT);
-          else begin
+          else if (longint'(c.count) + longint'(amount) > longint'(c.limit)) begin
+            obj_set_error(oc, ERR_OBJ_LIMIT);
+            obj_failed_post(c, amount, oc);
+          end else begin
             oc.data = data_t'(c.count);
             obj_raise(c, longint'(c.count), longint'(c.count) + longint'(amount));
             c.count += amount;
@@ -343,8 +372,10 @@
       end
       case (c.mode)
         MODE_CREDIT: begin
-          if (longint'(c.count) + longint'(op.amount) > longint'(c.limit)) oc.fail = 1;
-          else begin
+          if (longint'(c.count) + longint'(op.amount) > longint'(c.limit)) begin
+            oc.fail = 1;
+            obj_failed_post(c, op.amount, oc);
+          end else begin
             obj_raise(c, longint'(c.count), longint'(c.count) + longint'(op.amount));
             c.count += op.amount;
             obj_serve_takes(c, oc);
@@ -389,6 +420,7 @@
       oc.status = ST_OK;
       oc.data = '0;
       oc.code = ERR_NONE;
+      oc.pass_parity = 0;
       oc.state = '0;
       return oc;
     endfunction
@@ -437,6 +469,13 @@
         c.parity_arm = 0;
         c.parity_bad = 1;
       end
+      if (op.deferred) begin
+        if (!obj_seen_fits(op, oc)) begin
+          obj_pruned = op.id;
+          return;
+        end
+        oc = obj_reduced(oc);
+      end
       c.outcome[op.id] = oc;
       out.push_back(c);
     endfunction
@@ -446,12 +485,21 @@
       tb_obj_cand made[$];
       tb_obj_cand child;
       string sig;
+      obj_op_t op;
+      bit early;
       for (int p = 0; p < NumObjPorts; p++) begin
         if (c.pos[p] >= obj_next_seq[o][p]) continue;
+        op = obj_ops[obj_queue[o][p][c.pos[p]-obj_first_seq[o][p]]];
+
+        // An operation that arrived after a result was seen at another port follows it
+        early = 0;
+        for (int q = 0; q < NumObjPorts; q++) if (c.pos[q] < op.floor[q]) early = 1;
+        if (early) continue;
+
         child = c.copy();
         child.pos[p]++;
         made.delete();
-        obj_apply(child, obj_ops[obj_queue[o][p][c.pos[p]-obj_first_seq[o][p]]], made);
+        obj_apply(child, op, made);
         foreach (made[i]) begin
           sig = made[i].signature();
           if (visited.exists(sig)) continue;
@@ -529,8 +577,10 @@
 
     // Keep the serializations that explain an answer (core) or that have applied the
     // operation (doorbell beat or command). seen is the result in the first one kept.
+    // With trial set nothing is reported, and the serializations are kept only when few of
+    // them result
     function bit obj_observe(obj_op_t op, bit core, status_e status, data_t data,
-                             output obj_outcome_t seen);
+                             output obj_outcome_t seen, input bit trial = 0);
       tb_obj_cand frontier[$];
       tb_obj_cand next[$];
       tb_obj_cand found[$];
@@ -545,6 +595,7 @@
       int unsigned depth = 1;
 
       seen = obj_no_outcome();
+      obj_pruned = 0;
       for (int p = 0; p < NumObjPorts; p++) depth += obj_queue[o][p].size();
       frontier = obj_cands[o];
       for (int d = 0; d <= int'(depth) && frontier.size() > 0; d++) begin
@@ -579,20 +630,28 @@
           end else begin
             text = obj_expected_text(frontier[i], op);
             if (expected.size() < 4 && !obj_listed(expected, text)) expected.push_back(text);
-            if (wrong.size() < ObjCandidateCap) wrong.push_back(frontier[i]);
+            if (wrong.size() < ObjSearchLimit) wrong.push_back(frontier[i]);
           end
         end
         frontier = next;
-        if (frontier.size() > ObjSearchCap) begin
-          frontier = frontier[0:ObjSearchCap-1];
-          obj_note_cap(op);
+        if (frontier.size() > obj_search_peak) obj_search_peak = frontier.size();
+        if (trial && frontier.size() > ObjTrialLimit) return 0;
+        if (frontier.size() > ObjSearchLimit) begin
+          fail($sformatf("%s: the object model found more than %0d orders to search (object was %s)",
+                         obj_op_text(op), ObjSearchLimit, obj_cands[o][0].text()));
+          if (!obj_history_shown) obj_history(o);
+          return 0;
         end
       end
 
+      if (trial && (found.size() == 0 || found.size() > ObjTrialKeep)) return 0;
       if (found.size() == 0) begin
         text = "";
         foreach (expected[i]) text = {text, i > 0 ? ", " : " ", expected[i]};
         if (text == "") text = " no order of the open operations reaches it";
+        if (obj_pruned != 0 && obj_ops.exists(obj_pruned))
+          text = {text, $sformatf(" (orders were also ruled out by the result seen for %s)",
+                                  obj_op_text(obj_ops[obj_pruned]))};
         if (core)
           fail($sformatf("%s: answered %s data %016h, model allows%s (object was %s)",
                          obj_op_text(op), status.name(), data, text, obj_cands[o][0].text()));
@@ -613,9 +672,12 @@
         end
         return 0;
       end
-      if (found.size() > ObjCandidateCap) begin
-        found = found[0:ObjCandidateCap-1];
-        obj_note_cap(op);
+      if (found.size() > obj_kept_peak) obj_kept_peak = found.size();
+      if (found.size() > ObjSearchLimit) begin
+        fail($sformatf("%s: the object model keeps more than %0d serializations (object was %s)",
+                       obj_op_text(op), ObjSearchLimit, obj_cands[o][0].text()));
+        if (!obj_history_shown) obj_history(o);
+        return 0;
       end
       obj_cands[o] = found;
       obj_collect(o);
@@ -641,13 +703,6 @@
       end
     endfunction
 
-    // A cut search may lose the serialization that explains a later answer
-    function void obj_note_cap(obj_op_t op);
-      if (obj_search_capped == 0)
-        $display("note: the object model cut its search at %s", obj_op_text(op));
-      obj_search_capped++;
-    endfunction
-
     // Drop queued operations that every serialization has applied
     function void obj_collect(int unsigned o);
       int unsigned low;
@@ -655,7 +710,8 @@
         low = obj_next_seq[o][p];
         foreach (obj_cands[o][i]) if (obj_cands[o][i].pos[p] < low) low = obj_cands[o][i].pos[p];
         while (obj_first_seq[o][p] < low) begin
-          void'(obj_queue[o][p].pop_front());
+          int unsigned id = obj_queue[o][p].pop_front();
+          if (obj_ops[id].deferred) obj_deferred_done(o, id);
           obj_first_seq[o][p]++;
         end
       end
@@ -694,6 +750,106 @@
       return 1;
     endfunction
 
+    // Deferred results
+
+    // Forcing a doorbell or APB result can spread open core requests over every place in the
+    // order, each with its own answer still to come, and the serializations then multiply.
+    // When forcing gives more than a few, the result is kept on the operation instead, and
+    // every serialization checks it when it applies the operation. Later arrivals at any port
+    // must follow it.
+    function bit obj_try_force(int unsigned handle);
+      obj_outcome_t unused;
+      return obj_observe(obj_ops[handle], 0, ST_OK, '0, unused, 1);
+    endfunction
+
+    function void obj_raise_floor(int unsigned handle);
+      obj_op_t op = obj_ops[handle];
+      if (obj_floor[op.index][op.port] < op.seq + 1) obj_floor[op.index][op.port] = op.seq + 1;
+    endfunction
+
+    function bit obj_seen_fits(obj_op_t op, obj_outcome_t oc);
+      if (oc.fail != op.seen_fail) return 0;
+      if (op.check_data && !oc.fail && oc.data != op.seen_data) return 0;
+      if (op.check_state && oc.state != op.seen_state) return 0;
+      return 1;
+    endfunction
+
+    // Only what is logged when every serialization has applied the operation
+    function obj_outcome_t obj_reduced(obj_outcome_t oc);
+      obj_outcome_t r = obj_no_outcome();
+      r.code = oc.code;
+      r.pass_parity = oc.pass_parity;
+      return r;
+    endfunction
+
+    function void obj_defer(int unsigned handle);
+      int unsigned o = obj_ops[handle].index;
+      tb_obj_cand kept[$];
+      bit seen[string];
+      string sig;
+      obj_ops[handle].deferred = 1;
+      obj_raise_floor(handle);
+      foreach (obj_cands[o][i]) begin
+        if (obj_cands[o][i].outcome.exists(handle)) begin
+          if (!obj_seen_fits(obj_ops[handle], obj_cands[o][i].outcome[handle])) continue;
+          obj_cands[o][i].outcome[handle] = obj_reduced(obj_cands[o][i].outcome[handle]);
+        end
+        sig = obj_cands[o][i].signature();
+        if (seen.exists(sig)) continue;
+        seen[sig] = 1;
+        kept.push_back(obj_cands[o][i]);
+      end
+      if (kept.size() == 0) begin
+        fail($sformatf("%s: its result fits no order of the operations applied so far (object was %s)",
+                       obj_op_text(obj_ops[handle]), obj_cands[o][0].text()));
+        if (!obj_history_shown) obj_history(o);
+        obj_ops[handle].deferred = 0;
+        return;
+      end
+      obj_deferred++;
+      obj_cands[o] = kept;
+      if (obj_ops[handle].seq < obj_first_seq[o][obj_ops[handle].port]) obj_deferred_done(o, handle);
+      obj_collect(o);
+    endfunction
+
+    // Every serialization has applied a deferred operation: log what all of them logged
+    function void obj_deferred_done(int unsigned o, int unsigned id);
+      obj_op_t op = obj_ops[id];
+      int unsigned logging = 0;
+      err_code_e code = ERR_NONE;
+      foreach (obj_cands[o][i]) begin
+        if (!obj_cands[o][i].outcome.exists(id)) continue;
+        if (op.port == OBJ_PORT_APB && obj_cands[o][i].outcome[id].code != ERR_NONE) begin
+          code = obj_cands[o][i].outcome[id].code;
+          logging++;
+        end
+        if (op.port == OBJ_PORT_DBL_WRITE && obj_cands[o][i].outcome[id].pass_parity) begin
+          code = ERR_PARITY;
+          logging++;
+        end
+        obj_cands[o][i].outcome.delete(id);
+      end
+      if (logging != 0 && logging == obj_cands[o].size()) begin
+        errors_logged.push_back('{code, '0, '0, obj_addr(o)});
+        error_total++;
+      end else if (logging != 0) begin
+        obj_errors_maybe++;
+      end
+      obj_ops[id].answered = 1;
+      obj_deferred_checked++;
+    endfunction
+
+    // Check every deferred result, for a test that holds still or at the end
+    function void obj_settle();
+      int unsigned last;
+      for (int o = 0; o < NumObjectsFull; o++)
+        for (int p = OBJ_PORT_DBL_WRITE; p < NumObjPorts; p++) begin
+          last = 0;
+          foreach (obj_queue[o][p][i]) if (obj_ops[obj_queue[o][p][i]].deferred) last = obj_queue[o][p][i];
+          if (last != 0) obj_force(last);
+        end
+    endfunction
+
     // Doorbell beats
 
     function int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle);
@@ -704,10 +860,14 @@
     endfunction
 
     function int dbl_write_result(int unsigned handle);
-      int unsigned o;
-      int unsigned failing = 0;
       if (!obj_ops.exists(handle)) return 0;
-      o = obj_ops[handle].index;
+      if (obj_ops[handle].deferred || !obj_try_force(handle)) return 1;
+      return obj_write_verdict(handle);
+    endfunction
+
+    function int obj_write_verdict(int unsigned handle);
+      int unsigned o = obj_ops[handle].index;
+      int unsigned failing = 0;
       obj_force(handle);
       foreach (obj_cands[o][i])
         if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].fail) failing++;
@@ -720,9 +880,25 @@
       int unsigned maybe = 0;
       int unsigned must = 0;
       int last_maybe = -1;
+      int unsigned settled[$];
       foreach (handles[i]) if (!obj_ops.exists(handles[i])) return;
+
+      // Beats of an OKAY burst each applied, checked now or when a serialization applies them
+      if (!slverr) begin
+        foreach (handles[i]) begin
+          if (obj_ops[handles[i]].deferred || !obj_try_force(handles[i])) begin
+            obj_ops[handles[i]].seen_fail = 0;
+            obj_defer(handles[i]);
+          end else begin
+            settled.push_back(handles[i]);
+          end
+        end
+        handles = settled;
+      end
+
+      foreach (handles[i]) obj_raise_floor(handles[i]);
       foreach (handles[i]) begin
-        result.push_back(dbl_write_result(handles[i]));
+        result.push_back(obj_write_verdict(handles[i]));
         if (result[i] == 2) must++;
         if (result[i] == 1) begin
           maybe++;
@@ -747,7 +923,7 @@
       int unsigned o = obj_ops[handle].index;
       int unsigned hits = 0;
       foreach (obj_cands[o][i])
-        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].code == ERR_PARITY)
+        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].pass_parity)
           hits++;
       if (hits != 0 && hits == obj_cands[o].size()) begin
         errors_logged.push_back('{ERR_PARITY, '0, '0, obj_addr(o)});
@@ -766,6 +942,14 @@
       string allowed = "";
       if (!obj_ops.exists(handle)) return;
       o = obj_ops[handle].index;
+      if (!obj_try_force(handle)) begin
+        obj_ops[handle].seen_fail = failed;
+        obj_ops[handle].check_data = 1;
+        obj_ops[handle].seen_data = data;
+        obj_defer(handle);
+        return;
+      end
+      obj_raise_floor(handle);
       obj_force(handle);
       if (!obj_keep(handle, 1, failed, data)) begin
         foreach (obj_cands[o][i])
@@ -819,6 +1003,13 @@
                        state.count, state.limit));
       if (check_state && state.mode == MODE_FLAG && state.count > 1)
         fail($sformatf("%s: flag count %0d", obj_op_text(obj_ops[handle]), state.count));
+      if (!obj_try_force(handle)) begin
+        obj_ops[handle].check_state = check_state;
+        obj_ops[handle].seen_state = state;
+        obj_defer(handle);
+        return;
+      end
+      obj_raise_floor(handle);
       obj_force(handle);
       if (check_state && !obj_keep(handle, 2, 0, '0, state)) begin
         foreach (obj_cands[o][i])
@@ -855,6 +1046,7 @@
     // 0 clear in every serialization, 1 set in every one, 2 either
     function int obj_thresh_expect(int unsigned index);
       int unsigned set = 0;
+      obj_settle();
       foreach (obj_cands[index][i]) if (obj_cands[index][i].thresh_pend) set++;
       if (set == 0) return 0;
       return set == obj_cands[index].size() ? 1 : 2;
@@ -879,16 +1071,21 @@
 
     function int unsigned obj_parked_min(int unsigned index);
       int unsigned n = '1;
+      obj_settle();
       foreach (obj_cands[index][i])
         if (obj_cands[index][i].waiters.size() < n) n = obj_cands[index][i].waiters.size();
       return n;
     endfunction
 
     function void obj_final_check();
+      obj_settle();
       foreach (obj_key_op[k]) begin
         fail($sformatf("%s was never answered", obj_op_text(obj_ops[obj_key_op[k]])));
         break;
       end
-      if (obj_search_capped != 0)
-        $display("note: the object model cut its search %0d times", obj_search_capped);
+      if (obj_deferred_checked != obj_deferred)
+        fail($sformatf("%0d of %0d deferred doorbell and APB results were never checked",
+                       obj_deferred - obj_deferred_checked, obj_deferred));
+      $display("object model: at most %0d orders searched and %0d serializations kept, %0d results deferred",
+               obj_search_peak, obj_kept_peak, obj_deferred);
     endfunction

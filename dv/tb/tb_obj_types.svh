@@ -9,8 +9,13 @@
     NumObjPorts
   } obj_port_e;
 
-  parameter int unsigned ObjSearchCap = 4096;
-  parameter int unsigned ObjCandidateCap = 512;
+  // A search past this many serializations fails the test instead of dropping any
+  parameter int unsigned ObjSearchLimit = 50_000;
+
+  // A doorbell or APB result is checked at once when that leaves at most ObjTrialKeep
+  // serializations and the search stays within ObjTrialLimit orders
+  parameter int unsigned ObjTrialKeep = 16;
+  parameter int unsigned ObjTrialLimit = 256;
 
   // Generous bound on the reset sweep, tightened when a test sees INIT_BUSY fall
   parameter int unsigned ObjSweepCycles = 4 * NumObjects + 64;
@@ -35,6 +40,15 @@
     status_e seen_status;
     data_t seen_data;
     tb_req_t req;
+
+    // Result seen at a doorbell or APB port whose check waits until a serialization
+    // applies the operation
+    bit deferred;
+    bit seen_fail;
+    bit check_data;
+    bit check_state;
+    obj_state_t seen_state;
+    int unsigned floor[NumObjPorts];
   } obj_op_t;
 
   typedef struct {
@@ -55,6 +69,7 @@
     status_e status;
     data_t data;
     err_code_e code;
+    bit pass_parity;
     obj_state_t state;
   } obj_outcome_t;
 
@@ -139,8 +154,9 @@
       foreach (flushed[i]) s = {s, $sformatf("%0d,", flushed[i].id)};
       s = {s, "|"};
       foreach (outcome[id])
-        s = {s, $sformatf("%0d:%0d%0d%0d:%0h:%0h,", id, outcome[id].parked, outcome[id].fail,
-                          outcome[id].status, outcome[id].data, outcome[id].state)};
+        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h,", id, outcome[id].parked, outcome[id].fail,
+                          outcome[id].pass_parity, outcome[id].status, outcome[id].code,
+                          outcome[id].data, outcome[id].state)};
       return s;
     endfunction
 

@@ -1125,14 +1125,16 @@
     return MODE_BARRIER;
   endfunction
 
-  // Doorbell data for a shared object
+  // Doorbell data for a shared object, zero posts included
   function automatic logic [AxiDataWidth-1:0] sat_beat(int unsigned index);
     count_t amount;
+    int unsigned pick = $urandom_range(9);
     case (sat_mode(index))
-      MODE_CREDIT: amount = $urandom_range(4) == 0 ? 4 + $urandom_range(4) : 1 + $urandom_range(1);
+      MODE_CREDIT: amount = pick < 2 ? 4 + $urandom_range(4) : pick < 4 ? 0 : 1 + $urandom_range(1);
       MODE_FLAG: amount = 32'($urandom_range(99) < 60);
       default: amount = '0;
     endcase
+    if (sat_mode(index) == MODE_CREDIT && amount == 0) sat_count("zero doorbell post");
     return {$urandom, amount};
   endfunction
 
@@ -1148,41 +1150,39 @@
     return u_axi.write_burst(channel, dma_id(channel), dma_addr(first), 3'd3, burst, data, strb);
   endfunction
 
-  // Write bursts on each shared object that have no B yet
+  // Write bursts on each shared object past AW without B, and the most seen at once
   dma_burst sat_open[SatShared][$];
+  int unsigned sat_open_peak[SatShared];
 
-  function automatic int unsigned sat_open_bursts(int unsigned index);
-    for (int i = sat_open[index].size() - 1; i >= 0; i--)
-      if (sat_open[index][i].done || sat_open[index][i].lost) sat_open[index].delete(i);
-    return sat_open[index].size();
-  endfunction
+  always @(posedge clk) begin
+    if (sat_running) begin
+      foreach (sat_open[index]) begin
+        int unsigned open = 0;
+        for (int i = sat_open[index].size() - 1; i >= 0; i--)
+          if (sat_open[index][i].done || sat_open[index][i].lost) sat_open[index].delete(i);
+          else if (sat_open[index][i].aw_done) open++;
+        if (open > sat_open_peak[index]) sat_open_peak[index] = open;
+      end
+    end
+  end
 
-  // A short FIXED burst on a shared object. While credits are scarce the credit objects get
-  // no post, so takes pile up on their lists, and the first posts after that free many of
-  // them at once. The object model follows every order of the beats without B against the
-  // core operations, so we keep at most three such bursts per object, post no zero amounts
-  // and keep flag and barrier bursts short, to avoid orders that all look alike.
+  // A FIXED burst on a shared object. While credits are scarce the credit objects get no
+  // post, so takes pile up on their lists, and the first posts after that free many of them
+  // at once.
   function automatic dma_burst sat_shared_write(int channel, int unsigned index);
     dma_burst b;
     if (sat_scarce && sat_mode(index) == MODE_CREDIT) index = 4 + index % 4;
-    if (sat_open_bursts(index) >= 3) begin
-      sat_count("FIXED write moved to an own object");
-      return sat_write(channel, SatKnownFirst + $urandom_range(SatKnown - 1), 2 + $urandom_range(6),
-                       AXI_BURST_FIXED, 0);
-    end
-    b = sat_write(channel, index, sat_mode(index) == MODE_CREDIT ? 2 + $urandom_range(6) :
-                                  1 + $urandom_range(2), AXI_BURST_FIXED, 1);
+    b = sat_write(channel, index, 1 + $urandom_range(7), AXI_BURST_FIXED, 1);
     sat_open[index].push_back(b);
     sat_count("shared FIXED write");
     return b;
   endfunction
 
-  // FIXED reads stay short for the same reason as the shared writes
   function automatic dma_burst sat_read(int channel);
     bit fixed = 1'($urandom);
     bit shared = 1'($urandom);
     int unsigned span = shared ? SatShared : SatKnown;
-    int unsigned beats = fixed ? 1 + $urandom_range(3) : 1 + $urandom_range(span / 2 - 1);
+    int unsigned beats = fixed ? 1 + $urandom_range(7) : 1 + $urandom_range(span / 2 - 1);
     int unsigned first = (shared ? 0 : SatKnownFirst) + $urandom_range(fixed ? span - 1 : span - beats);
     return dma_read(channel, first, beats, 3'd3, fixed ? AXI_BURST_FIXED : AXI_BURST_INCR);
   endfunction
@@ -1250,7 +1250,7 @@
       end else if (pick < 52) begin
         opcode = OP_OBJ_POST;
         index = $urandom_range(3);
-        amount = 1 + $urandom_range(3);
+        amount = $urandom_range(3);
       end else if (pick < 66) begin
         opcode = OP_OBJ_WAIT;
         index = 4 + $urandom_range(1);
@@ -1359,6 +1359,7 @@
 
   task automatic test_dma_saturate();
     data_t state;
+    int unsigned busiest;
     random_home(10, 100);
     for (int i = 0; i < SatShared; i++)
       dma_configure(i, sat_mode(i), '0, sat_mode(i) == MODE_FLAG ? 32'd1 :
@@ -1388,6 +1389,15 @@
       env.error("the W channel was not kept busy");
     if (u_axi.b_stalled == 0 || u_axi.r_stalled == 0) env.error("B or R never met backpressure");
     csr_expect(RegErrCount, 32'h0, 32'hffff, "(no error in the saturation)");
+
+    // Full load on the shared objects: zero posts, and more than three write bursts open on one
+    if (!sat_ops.exists("zero doorbell post")) env.error("no zero doorbell post was sent");
+    busiest = 0;
+    foreach (sat_open_peak[i]) begin
+      $display("object %0d: at most %0d write bursts open at once", i, sat_open_peak[i]);
+      if (sat_open_peak[i] > busiest) busiest = sat_open_peak[i];
+    end
+    if (busiest <= 3) env.error("no shared object had more than three write bursts open");
     dma_check_shadow("after the saturation");
     for (int i = 0; i < SatShared; i++) dma_state(i, state);
     flush_and_check();

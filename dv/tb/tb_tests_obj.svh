@@ -22,7 +22,8 @@
     "obj_barrier_fast_core",
     "obj_random_pool",
     "obj_cmd_refused",
-    "obj_parity_continuation"
+    "obj_parity_continuation",
+    "obj_parity_failed_post"
   };
 
   // Keys of directed object requests
@@ -208,8 +209,11 @@
   // ERR_COUNT against the errors the model saw since obj_start
   task automatic obj_check_error_count(string what);
     logic [31:0] count;
-    int unsigned low = env.model.error_total - obj_error_base;
-    int unsigned high = low + env.model.obj_errors_maybe - obj_error_maybe_base;
+    int unsigned low;
+    int unsigned high;
+    env.model.obj_settle();
+    low = env.model.error_total - obj_error_base;
+    high = low + env.model.obj_errors_maybe - obj_error_maybe_base;
     csr_read(RegErrCount, count);
     if (count[15:0] < low || count[15:0] > high)
       env.error($sformatf("%s: ERR_COUNT %0d, the model logged %0d to %0d", what, count[15:0], low, high));
@@ -1512,6 +1516,144 @@
     wait_quiet();
   endtask
 
+  // A take parked by one core with its own tag, for tests that need the order of parking
+  task automatic obj_park_from(int core, int unsigned index, count_t amount, output source_t source,
+                               output tag_t tag, input string what);
+    tb_req_t req;
+    if (!env.pick_tag(core, source, tag)) env.error($sformatf("%s: no free tag on core %0d", what, core));
+    req = make_req(OP_OBJ_TAKE, SIZE_64, obj_addr(index), {$urandom, amount}, source, tag);
+    req.requester = core;
+    answers.delete(int'({source, tag}));
+    env.push_request(core, req);
+    wait_cycles(30);
+    obj_expect_parked(source, tag, what);
+  endtask
+
+  // One post past the limit from the last core or from one doorbell beat, answered ERROR or
+  // SLVERR. Returns the key of a core post.
+  task automatic obj_refused_post(bit doorbell, int unsigned index, count_t amount, int channel,
+                                  output source_t source, output tag_t tag, input string what);
+    tb_req_t req;
+    dma_burst b;
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    source = '0;
+    tag = '0;
+    if (!doorbell) begin
+      if (!env.pick_tag(NumCores - 1, source, tag)) env.error($sformatf("%s: no free tag", what));
+      req = make_req(OP_OBJ_POST, SIZE_64, obj_addr(index), {$urandom, amount}, source, tag);
+      req.requester = NumCores - 1;
+      answers.delete(int'({source, tag}));
+      env.push_request(NumCores - 1, req);
+      expect_answer(source, tag, ST_ERROR, '0, what);
+      return;
+    end
+    data.push_back({$urandom, amount});
+    strb.push_back('1);
+    b = u_axi.write_burst(channel, axi_id_t'(channel), obj_addr(index), 3'd3, AXI_BURST_INCR, data, strb);
+    u_axi.wait_done(b);
+    if (!b.done) env.error($sformatf("%s: no B", what));
+    else if (b.resp != AXI_RESP_SLVERR)
+      env.error($sformatf("%s: B %s, expected SLVERR", what, b.resp.name()));
+  endtask
+
+  // A post past the limit is followed by a continuation pass when two or more takes are
+  // parked. Without PARITY_INJECT the pass changes nothing. With it the pass reads the bad
+  // record the refused post wrote, logs ERR_PARITY and flushes every take. With a single
+  // take no pass runs, and the next operation meets the bad record instead.
+  task automatic test_obj_parity_failed_post();
+    source_t sources[$];
+    tag_t tags[$];
+    source_t source;
+    tag_t tag;
+    source_t post_source;
+    tag_t post_tag;
+    int unsigned model_errors;
+    int unsigned index;
+    obj_start();
+    env.spread_sources = 0;
+
+    for (int round = 0; round < 10; round++) begin
+      bit doorbell = round % 2 != 0;
+      int unsigned parked = round < 2 ? 1 : 2 + $urandom_range(4);
+      count_t limit = 4 + $urandom_range(12);
+      count_t start = $urandom_range(2);
+      count_t head = start + 1 + $urandom_range(limit - start - 1);
+      count_t amount = limit - start + 1 + $urandom_range(round % 3 == 0 ? 1000 : 3);
+      err_code_e first_code = doorbell ? ERR_DOORBELL : ERR_OBJ_LIMIT;
+      string what = $sformatf("round %0d (%0d parked, count %0d limit %0d, %s post of %0d)", round,
+                              parked, start, limit, doorbell ? "doorbell" : "core", amount);
+      index = 64 + round;
+      $display("%s", what);
+      obj_config(index, MODE_CREDIT, start, limit);
+
+      // Takes in a known order, the head short of the count
+      sources.delete();
+      tags.delete();
+      for (int core = 0; core < int'(parked); core++) begin
+        obj_park_from(core, index, core == 0 ? head : 1 + $urandom_range(limit - 1), source, tag,
+                      $sformatf("%s: TAKE %0d", what, core));
+        sources.push_back(source);
+        tags.push_back(tag);
+      end
+
+      // Refused post without parity: the pass finds nothing to do
+      obj_clear_errors();
+      obj_refused_post(doorbell, index, amount, round, post_source, post_tag,
+                       $sformatf("%s: post past the limit", what));
+      wait_cycles(30);
+      foreach (sources[i]) obj_expect_parked(sources[i], tags[i], $sformatf("%s: TAKE %0d after the refused post", what, i));
+      obj_expect_state(index, MODE_CREDIT, 0, 1, start, limit, 0, $sformatf("%s: object after the refused post", what));
+      expect_error_log(first_code, post_source, post_tag, obj_addr(index), 1,
+                       $sformatf("%s: refused post", what));
+
+      // The same post with PARITY_INJECT armed
+      obj_clear_errors();
+      model_errors = env.model.error_total;
+      csr_write(RegParityInject, 32'h1);
+      env.model.obj_arm_parity(index);
+      obj_refused_post(doorbell, index, amount, round, post_source, post_tag,
+                       $sformatf("%s: post past the limit writing bad parity", what));
+      csr_expect(RegParityInject, 32'h0, 32'h1, $sformatf("%s: PARITY_INJECT after the refused post", what));
+
+      if (parked >= 2) begin
+        foreach (sources[i])
+          expect_answer(sources[i], tags[i], ST_ERROR, '0,
+                        $sformatf("%s: TAKE %0d flushed by the pass that met bad parity", what, i));
+        wait_quiet();
+        expect_error_log(first_code, post_source, post_tag, obj_addr(index), 2,
+                         $sformatf("%s: refused post, then ERR_PARITY of the pass", what));
+        env.model.obj_settle();
+        if (env.model.errors_logged.size() == 0 || env.model.errors_logged[$].code != ERR_PARITY ||
+            env.model.errors_logged[$].source != '0 || env.model.errors_logged[$].tag != '0)
+          env.error($sformatf("%s: the model did not log ERR_PARITY of the pass last", what));
+      end else begin
+        // No pass: the take stays, and a READ meets the bad record with its own key
+        wait_cycles(30);
+        obj_expect_parked(sources[0], tags[0], $sformatf("%s: single TAKE after the refused post", what));
+        expect_error_log(first_code, post_source, post_tag, obj_addr(index), 1,
+                         $sformatf("%s: refused post without a pass", what));
+        csr_write(RegErrInfo, 32'h1);
+        obj_next_key(source, tag);
+        obj_send(OP_OBJ_READ, index, 0, source, tag);
+        expect_answer(source, tag, ST_ERROR, '0, $sformatf("%s: READ meeting the bad record", what));
+        expect_answer(sources[0], tags[0], ST_ERROR, '0, $sformatf("%s: TAKE flushed by the READ", what));
+        wait_quiet();
+        expect_error_log(ERR_PARITY, source, tag, obj_addr(index), 2,
+                         $sformatf("%s: READ meeting the bad record", what));
+      end
+      if (env.model.error_total - model_errors != (doorbell ? 1 : 2))
+        env.error($sformatf("%s: the model logged %0d errors, expected %0d", what,
+                            env.model.error_total - model_errors, doorbell ? 1 : 2));
+
+      // The object is off, its record clean
+      obj_expect_state(index, MODE_OFF, 0, 0, 0, 0, 0, $sformatf("%s: object after the parity error", what));
+      csr_expect(RegErrCount, 32'd2, 32'hffff, $sformatf("%s: (OBJ_CMD READ of the off record)", what));
+      obj_expect(OP_OBJ_POST, index, 1, ST_ERROR, '0, $sformatf("%s: POST to the object turned off", what));
+    end
+    wait_quiet();
+  endtask
+
   // A string compare in a wait trips the C++ that Verilator writes, so the name becomes an index
   int obj_selected = -1;
 
@@ -1649,5 +1791,11 @@
   initial begin
     wait (obj_selected == 21);
     test_obj_parity_continuation();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (obj_selected == 22);
+    test_obj_parity_failed_post();
     test_done = 1;
   end
