@@ -84,11 +84,12 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - critical
      - The wake takes every slot whose hash is b at the time of the wake, and
        an allocation in the cycle of the clear sets the bit again.
-     - top tests ``mon_dr7_clear_cycle`` and ``mon_overflow``, and an
-       assertion in ``asu_mon`` that every live overflow slot has its filter
-       bit set
-     - passes. The hash is not visible at the ports, so the tests reach the
-       clear cycle with two overflow arms on one line.
+     - top tests ``mon_dr7_clear_cycle``, ``mon_hash_collision`` and
+       ``mon_overflow``, and an assertion in ``asu_mon`` that every live
+       overflow slot has its filter bit set
+     - passes. ``mon_dr7_clear_cycle`` reaches the clear cycle with two
+       overflow arms on one line, and ``mon_hash_collision`` with arms on
+       different lines of one hash.
    * - DR-8
      - A take above the limit parks at the head for ever and fills the pool.
        A barrier with limit zero never releases.

@@ -262,10 +262,12 @@ mon_overflow        all 8 exact monitors busy while every source takes its
                     overflow slot
 mon_retry_full      all 8 exact monitors and the overflow slot of a source
                     busy, so its next arm gets RETRY
+mon_hash_collision  all 8 exact monitors busy while overflow arms on
+                    colliding lines are woken together
 apb_registers       CONFIG reports 8 monitors and log2 NumObjects = 6
 ==================  ===========================================================
 
-The list holds 25 tests on fixed seeds: object operations and errors, the
+The list holds 26 tests on fixed seeds: object operations and errors, the
 full waiter pool, doorbell bursts, a frame scenario, monitor arms, resets and
 short random mixes. They take about a minute of simulation on one core. The
 atomic path has the same sizes in both builds, so its long random, throughput
@@ -987,8 +989,8 @@ The outputs are checked as follows.
   checked for read beats that did not fail.
 * A command done must carry the state read or written.
 * Log entries are matched as a set on code, source, tag and address. A
-  doorbell beat that meets a parity error may log ERR_PARITY, ERR_DOORBELL or
-  both.
+  doorbell beat that meets a parity error must log ERR_PARITY once and
+  nothing else.
 * Threshold pulses are counted per object.
 * A response or wake must stay valid and unchanged until it is taken, and
   ``idle_o`` must be low while one is queued.
@@ -1514,6 +1516,14 @@ An answer is checked against these rules.
 * OK with data 0 is read as a wake. It needs the expected value in the list,
   because only an arm that found its value equal can be armed. When data 0 is
   also a value of the word, either reading is accepted.
+* A wake also needs a write that explains it: a NOTICE, a caching-core store
+  or an atomic on the arm's own line, or one of these on another line with
+  the same filter hash, from 16 cycles before acceptance on. An atomic still
+  in flight on either line counts too. The model computes the hash as the
+  interface specification gives it. A wake that nothing explains fails.
+* OK at once with the expected value is also accepted after a write to
+  another line of the arm's hash, because an overflow arm that is reading its
+  value is then answered at once.
 * TIMEOUT carries data 0 and needs a timeout other than 0, TICK_DIV other
   than 0 and enough time for ``arg - 1`` ticks, so ``elapsed / TICK_DIV + 1``
   must be at least ``arg - 1``. The check is left out when TICK_DIV changed
@@ -1616,13 +1626,28 @@ mon_first_cycle           283   An arm presented through reset is taken at the  
                                 fourth edge.
 mon_random                293   Arms from sources 8 to 31 beside random atomics,  none
                           307   caching-core stores and notices; the mix is
-                                drawn per seed.
+                                drawn per seed. One arm in five goes on a line
+                                that shares the filter hash of a busy or quiet
+                                line, and at least 5 wakes by another line of
+                                the hash are required.
 mon_wake_latency          311   16 exact and 16 overflow wakes on an idle port.   DR-11
 mon_wake_backpressure     313   64 monitors woken with the response channel       none
                                 stalled 300 to 700 cycles, atomics waiting too.
 mon_timeout_meets_wake    317   A NOTICE swept over the cycles of a timeout;      none
                                 exactly one answer, and no TIMEOUT more than 16
                                 cycles after a notice.
+mon_hash_collision        331   Every exact monitor armed, then overflow arms on  DR-7
+                                three lines of one hash woken together by a
+                                notice, a core store or an ASU atomic on one of
+                                them or on a fourth line of the hash, while an
+                                arm of another hash stays waiting. An exact
+                                monitor stays waiting for a notice to another
+                                line of its hash, which wakes the overflow arm
+                                there. DR-7 across lines: the first line's
+                                notice swept from 4 edges before to 12 after a
+                                second overflow arm on another line of the hash,
+                                and every arm still armed woken by the next
+                                notice on the hash.
 ========================  ====  ================================================  ==========
 
 The protocol model's counterexamples that waited for the monitor unit are
@@ -1642,9 +1667,12 @@ that transfers the wake, with the response channel always ready.
 Not covered
 ~~~~~~~~~~~
 
-* The filter hash is not visible at the ports, so collisions between
-  different lines are met only by chance. DR-7 is reached with two overflow
-  arms on one line, which share their hash whatever it is.
+* The bench cannot see whether an arm sits in an exact monitor or an overflow
+  slot, so the model allows a wake by another line of the hash for every arm.
+  ``mon_hash_collision`` checks exact monitors against colliding lines where
+  it knows that every exact monitor is busy. Its DR-7 sweep shows that no arm
+  is left armed, but the bench cannot confirm that an allocation and a filter
+  clear met in one cycle.
 * In the GRANT sweep only notices 6 or more edges after the GRANT are
   required to reach the arm. Earlier ones may come before the arm allocates
   its monitor and are covered only by the sweep at the end.
