@@ -1157,7 +1157,8 @@
   always @(posedge clk) begin
     if (sat_running) begin
       foreach (sat_open[index]) begin
-        int unsigned open = 0;
+        int unsigned open;
+        open = 0;
         for (int i = sat_open[index].size() - 1; i >= 0; i--)
           if (sat_open[index][i].done || sat_open[index][i].lost) sat_open[index].delete(i);
           else if (sat_open[index][i].aw_done) open++;
