@@ -9,7 +9,12 @@ package asu_pkg;
   parameter int unsigned NumObjectsReduced = 64;
   parameter int unsigned NumMonitorsReduced = 8;
 
+`ifdef ASU_FORMAL_TRACKER
+  // Proof-only tracker size, small enough for a bounded proof to fill
+  parameter int unsigned NumTrackers = 4;
+`else
   parameter int unsigned NumTrackers = 32;
+`endif
   parameter int unsigned NumOwnedLines = 8;
 `ifdef ASU_FORMAL_MON
   // Proof-only monitor count, small enough for a bounded proof to fill

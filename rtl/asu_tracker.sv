@@ -910,6 +910,111 @@ module asu_tracker
   `ASU_COVER(ArmOnSlot, slot_issue_valid_o && issue_o.kind == KIND_ARM)
   `ASU_COVER(ArmInheritsSlot, mon_alloc_valid_o && slot_valid_q[lookup_entry_o])
   `ASU_COVER(OperandTableFull, alloc_valid_i && alloc_ready_q && !alloc_ready)
+
+  // Arrival order. Row i marks the entries that were already in the table
+  // when entry i was allocated.
+  entry_vec_t [NumTrackers-1:0] older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumTrackers; i++) begin
+        if (alloc_vec[i]) begin
+          older_q[i] <= valid_q & ~done_vec;
+        end else begin
+          older_q[i] <= older_q[i] & ~alloc_vec;
+        end
+      end
+    end
+  end
+
+  logic       issue_overtakes;
+  logic       retire_overtakes;
+  logic       head_conflict;
+  logic       chain_broken;
+  logic       slot_two_lines;
+  entry_vec_t linked;
+
+  always_comb begin
+    issue_overtakes  = 1'b0;
+    retire_overtakes = 1'b0;
+    head_conflict    = 1'b0;
+    chain_broken     = 1'b0;
+    slot_two_lines   = 1'b0;
+    linked           = '0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (valid_q[i] && !tail_q[i]) begin
+        linked[next_q[i]] = 1'b1;
+        if (!valid_q[next_q[i]] || req_q[next_q[i]].line != req_q[i].line ||
+            !older_q[next_q[i]][i]) begin
+          chain_broken = 1'b1;
+        end
+      end
+      for (int unsigned j = 0; j < NumTrackers; j++) begin
+        if (valid_q[i] && valid_q[j] && req_q[i].line == req_q[j].line) begin
+          if (issue_grant[i] && older_q[i][j] && !issued_q[j]) begin
+            issue_overtakes = 1'b1;
+          end
+          if (done_vec[i] && older_q[i][j]) begin
+            retire_overtakes = 1'b1;
+          end
+          if (i < j && head_q[i] && head_q[j]) begin
+            head_conflict = 1'b1;
+          end
+        end
+        if (valid_q[i] && valid_q[j] && slot_valid_q[i] && slot_valid_q[j] &&
+            slot_q[i] == slot_q[j] && req_q[i].line != req_q[j].line) begin
+          slot_two_lines = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles that each head has asked for issue without a grant. The round robin
+  // grants in rising entry order from its pointer, so a waiting head sees at
+  // most one grant to every other entry.
+  localparam int unsigned IssueWaitBound = NumTrackers - 1;
+
+  logic [TrackerIdxWidth:0] issue_wait_q    [NumTrackers];
+  logic                     issue_wait_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumTrackers; i++) begin
+        issue_wait_q[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumTrackers; i++) begin
+        if (issue_request[i] && !issue_grant[i]) begin
+          issue_wait_q[i] <= issue_wait_q[i] + 1'b1;
+        end else begin
+          issue_wait_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    issue_wait_over = 1'b0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (issue_request[i] && 32'(issue_wait_q[i]) > IssueWaitBound) begin
+        issue_wait_over = 1'b1;
+      end
+    end
+  end
+
+  // Order, once, chains and progress
+  `ASU_ASSERT_NEVER(IssueInArrivalOrder, issue_overtakes)
+  `ASU_ASSERT_NEVER(RetireInArrivalOrder, retire_overtakes)
+  `ASU_ASSERT_NEVER(IssueOnce, |(issue_grant & issued_q))
+  `ASU_ASSERT_NEVER(HeadPerLine, head_conflict)
+  `ASU_ASSERT_NEVER(ChainLinked, chain_broken)
+  `ASU_ASSERT_NEVER(WaiterLinked, |(valid_q & ~head_q & ~issued_q & ~linked))
+  `ASU_ASSERT_NEVER(HeadNotIssued, |(valid_q & head_q & issued_q))
+  `ASU_ASSERT_NEVER(SlotOneLine, slot_two_lines)
+  `ASU_ASSERT(HandoffSameLine, handoff |-> req_q[successor].line == issue_q.line)
+  `ASU_ASSERT_NEVER(IssueWaitBounded, issue_wait_over)
 `endif
 
 endmodule

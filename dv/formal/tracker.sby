@@ -1,0 +1,48 @@
+[tasks]
+order
+chain
+bound
+bound_shipped
+cover
+
+[options]
+order: mode bmc
+order: depth 15
+chain: mode bmc
+chain: depth 16
+bound: mode prove
+bound_shipped: mode prove
+cover: mode cover
+cover: depth 14
+
+[engines]
+bound: abc pdr
+bound_shipped: abc pdr
+order: smtbmc bitwuzla
+chain: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DORDER --top tracker_formal -f files.f
+chain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DCHAIN --top tracker_formal -f files.f
+bound: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES -DBOUND --top tracker_formal -f files.f
+bound_shipped: read_slang -DSYNTHESIS -DFORMAL -DMANY_LINES -DBOUND --top tracker_formal -f files.f
+cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES --top tracker_formal -f files.f
+prep -top tracker_formal
+
+[files]
+../../rtl/asu_pkg.sv
+../../rtl/asu_assert.svh
+../../rtl/asu_tracker_pick.sv
+../../rtl/asu_tracker_mux.sv
+../../rtl/asu_tracker_select.sv
+../../rtl/asu_tracker.sv
+tracker_formal.sv
+
+[file files.f]
+asu_pkg.sv
+asu_tracker_pick.sv
+asu_tracker_mux.sv
+asu_tracker_select.sv
+asu_tracker.sv
+tracker_formal.sv
