@@ -268,7 +268,8 @@ gls-reset: gls-netlist
 	  grep -E '^(unknown|PASS|FAIL)' $(GLS_WORK)/reset.log || true; \
 	  errors=$$(grep -c '^ERROR' $(GLS_WORK)/reset.log || true); \
 	  if [ $$status -ne 0 ]; then echo "error: vvp ended with status $$status" >&2; exit 1; fi; \
-	  if [ $$errors -ne 0 ]; then echo "error: $$errors errors from the models, see $(GLS_WORK)/reset.log" >&2; exit 1; fi; \
+	  if [ $$errors -ne 0 ]; then grep -m 1 '^ERROR' $(GLS_WORK)/reset.log >&2; \
+	    echo "error: $$errors errors from the models, see $(GLS_WORK)/reset.log" >&2; exit 1; fi; \
 	  grep -q '^PASS' $(GLS_WORK)/reset.log || { echo "error: the reset check did not pass" >&2; exit 1; }
 
 # One top-level test with the netlist in place of the RTL asu_top. Verilator takes
