@@ -16,7 +16,11 @@ package asu_pkg;
   parameter int unsigned NumTrackers = 32;
 `endif
   parameter int unsigned NumOwnedLines = 8;
-`ifdef ASU_FORMAL_MON
+`ifdef ASU_FORMAL_SOBJ
+  // Proof-only object count, so that the bounded proof gets past the sweep
+  parameter int unsigned NumObjects = 2;
+  parameter int unsigned NumMonitors = NumMonitorsFull;
+`elsif ASU_FORMAL_MON
   // Proof-only monitor count, small enough for a bounded proof to fill
   parameter int unsigned NumObjects = NumObjectsFull;
   parameter int unsigned NumMonitors = 4;
@@ -78,7 +82,12 @@ package asu_pkg;
   parameter int unsigned ObjWindowBytes = NumObjectsFull * ObjStrideBytes;
   parameter int unsigned ObjWindowIdxWidth = $clog2(NumObjectsFull);
   parameter int unsigned ObjWindowOffsetWidth = $clog2(ObjWindowBytes);
+`ifdef ASU_FORMAL_SOBJ
+  // Proof-only count width, so that a post can pass the top of the count
+  parameter int unsigned CountWidth = 4;
+`else
   parameter int unsigned CountWidth = 32;
+`endif
 
   // AXI4 doorbell port
   parameter int unsigned AxiIdWidth = 4;

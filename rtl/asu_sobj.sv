@@ -735,6 +735,78 @@ module asu_sobj
   `ASU_ASSERT(GrantsCovered_A, s3_valid_q |-> credit_balance >= 0)
   `ASU_ASSERT(CreditBalance_A, s3_credit |-> longint'(s3_record_q.count) == credit_balance)
   `ASU_ASSERT(CreditWithinLimit_A, s3_credit |-> s3_record_q.count <= s3_record_q.limit)
+
+  // Objects that owe a continuation pass. Nothing else on such an object may
+  // reach the compute stage before the pass, and no pass comes unowed.
+  logic [NumObjects-1:0] cont_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cont_due_q <= '0;
+    end else if (s2_valid_q) begin
+      cont_due_q[s2_op_q.obj] <= exec_cont || chained;
+    end
+  end
+
+  `ASU_ASSERT_NEVER(PostPassed_A, s2_valid_q && (s2_op_q.op != SOP_CONT) && cont_due_q[s2_op_q.obj])
+  `ASU_ASSERT_NEVER(PassUnowed_A,
+                    s2_valid_q && (s2_op_q.op == SOP_CONT) && !cont_due_q[s2_op_q.obj])
+
+  // Park order per object. Each entry keeps the append number it got on its
+  // object, and pops must take them in that order.
+  int unsigned park_seq_q[NumWaiters];
+  int unsigned appended_q[NumObjects];
+  int unsigned popped_q[NumObjects];
+  int unsigned released_q;
+  int unsigned woken_q;
+  int unsigned parked_count;
+
+  assign parked_count = appended_q[s2_op_q.obj] - popped_q[s2_op_q.obj];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumObjects; i++) begin
+        appended_q[i] <= 0;
+        popped_q[i]   <= 0;
+      end
+      released_q <= 0;
+      woken_q    <= 0;
+    end else begin
+      case (wait_req.cmd)
+        WAIT_APPEND: begin
+          park_seq_q[free_idx]    <= appended_q[s2_op_q.obj];
+          appended_q[s2_op_q.obj] <= appended_q[s2_op_q.obj] + 1;
+        end
+        WAIT_POP: begin
+          popped_q[s2_op_q.obj] <= popped_q[s2_op_q.obj] + 1;
+          released_q            <= released_q + 1;
+        end
+        WAIT_DETACH, WAIT_FLUSH: begin
+          popped_q[s2_op_q.obj] <= appended_q[s2_op_q.obj];
+          released_q            <= released_q + parked_count;
+        end
+        default: ;
+      endcase
+      if (wake_valid_o && wake_ready_i) begin
+        woken_q <= woken_q + 1;
+      end
+    end
+  end
+
+  `ASU_ASSERT_NEVER(
+      PopOutOfOrder_A,
+      (wait_req.cmd == WAIT_POP) && (park_seq_q[wait_req.head] != popped_q[s2_op_q.obj]))
+  `ASU_ASSERT_NEVER(
+      DetachOutOfOrder_A,
+      (wait_req.cmd == WAIT_DETACH) && ((park_seq_q[wait_req.head] != popped_q[s2_op_q.obj]) || (park_seq_q[wait_req.tail] != appended_q[s2_op_q.obj] - 1)))
+
+  // The record lists exactly the parked entries of its object, so no waiter
+  // drops out of reach, and every entry released is woken once
+  `ASU_ASSERT(
+      ListMatchesPool_A,
+      (s2_valid_q && !s2_pre_q.record_bad) |-> (s2_record_q.list_valid == parked_any) && (parked_any == (parked_count != 0)))
+  `ASU_ASSERT(WokenOnce_A, woken_q <= released_q)
+  `ASU_ASSERT(NoWakeLost_A, wait_idle |-> (woken_q == released_q))
 `endif
 
 endmodule

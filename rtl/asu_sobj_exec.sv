@@ -355,6 +355,19 @@ module asu_sobj_exec
       FitsDisagree_A,
       valid_i && (pre_i.act == ACT_POST || pre_i.act == ACT_CONT) && (fits != pre_i.head_fits))
   `ASU_ASSERT_NEVER(ContWithoutPop_A, valid_i && cont_o && (wait_o.cmd != WAIT_POP))
+
+  // A post past the limit is refused and leaves the record as it was
+  `ASU_ASSERT(
+      PostRefused_A,
+      (valid_i && (pre_i.act == ACT_POST) && past_limit) |-> failed && (record_o.count == record_i.count) && (record_o.list_valid == record_i.list_valid) && (wait_o.cmd == WAIT_NONE) && (posted_o == '0) && (granted_o == '0))
+
+  // With waiters parked a take parks behind them and a try-take fails
+  `ASU_ASSERT(
+      TakeBehindWaiters_A,
+      (valid_i && (pre_i.act == ACT_TAKE) && !pre_i.amount_invalid && record_i.list_valid) |-> park && (granted_o == '0) && (!free_valid_i || wait_o.linked))
+  `ASU_ASSERT(
+      TryTakeFails_A,
+      (valid_i && (pre_i.act == ACT_TRY_TAKE) && record_i.list_valid) |-> (status == ST_FAIL) && (granted_o == '0))
   `ASU_COVER(PostPops_C, valid_i && (pre_i.act == ACT_POST) && (wait_o.cmd == WAIT_POP))
   `ASU_COVER(BarrierRelease_C, valid_i && (pre_i.act == ACT_ARRIVE) && reaches_limit)
   `ASU_COVER(PostPastLimit_C, valid_i && (pre_i.act == ACT_POST) && past_limit)

@@ -1,0 +1,52 @@
+[tasks]
+count
+order
+atomic
+ports
+cover
+
+[options]
+~cover: mode bmc
+cover: mode cover
+count: depth 15
+order: depth 18
+atomic: depth 16
+ports: depth 16
+cover: depth 18
+
+[engines]
+~cover: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+count: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DCOUNT --top sobj_formal -f files.f
+order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DORDER --top sobj_formal -f files.f
+atomic: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DATOMIC --top sobj_formal -f files.f
+ports: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DPORTS --top sobj_formal -f files.f
+cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ --top sobj_formal -f files.f
+prep -top sobj_formal
+memory_map
+opt_clean
+
+[files]
+../../rtl/asu_pkg.sv
+../../rtl/asu_assert.svh
+../../rtl/asu_fifo.sv
+../../rtl/asu_ram_sp.sv
+fakeram_256x128.sv
+../../rtl/asu_wait.sv
+../../rtl/asu_sobj_arb.sv
+../../rtl/asu_sobj_exec.sv
+../../rtl/asu_sobj.sv
+sobj_formal.sv
+
+[file files.f]
+asu_pkg.sv
+asu_fifo.sv
+asu_ram_sp.sv
+fakeram_256x128.sv
+asu_wait.sv
+asu_sobj_arb.sv
+asu_sobj_exec.sv
+asu_sobj.sv
+sobj_formal.sv

@@ -1,0 +1,689 @@
+// Formal harness of asu_sobj and its waiter pool against an atomic object model
+
+module sobj_formal
+  import asu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core operation: 0 POST, 1 TAKE, 2 TRY_TAKE, 3 READ
+    input logic           core_valid_i,
+    input logic     [1:0] core_kind_i,
+    input obj_idx_t       core_obj_i,
+    input count_t         core_amount_i,
+
+    input logic     dbl_valid_i,
+    input logic     dbl_read_i,
+    input obj_idx_t dbl_obj_i,
+    input count_t   dbl_data_i,
+
+    input logic     cmd_valid_i,
+    input logic     cmd_write_i,
+    input obj_idx_t cmd_obj_i,
+    input logic     cmd_credit_i,
+    input count_t   cmd_count_i,
+    input count_t   cmd_limit_i,
+
+    input logic rsp_ready_i,
+    input logic wake_ready_i
+);
+
+  localparam int unsigned NumTags = 8;
+  localparam int unsigned TagIdxWidth = $clog2(NumTags);
+  localparam int unsigned LenWidth = $clog2(NumWaiters + 1);
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned TotalWidth = CountWidth + 5;
+
+  localparam logic [1:0] KindPost = 2'd0;
+  localparam logic [1:0] KindTake = 2'd1;
+  localparam logic [1:0] KindTryTake = 2'd2;
+  localparam logic [1:0] KindRead = 2'd3;
+
+  typedef logic [TagIdxWidth-1:0] tag_idx_t;
+  typedef logic [LenWidth-1:0] len_t;
+  typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
+  typedef logic [TotalWidth-1:0] total_t;
+  typedef tag_idx_t [NumWaiters-1:0] tag_list_t;
+
+  typedef enum logic [2:0] {
+    TAG_IDLE,
+    TAG_PARKED,
+    TAG_RELEASED,
+    TAG_FLUSHED,
+    TAG_DONE
+  } tag_state_e;
+
+  // Expected core response, with the credit it grants
+  typedef struct packed {
+    tag_idx_t tag;
+    status_e  status;
+    data_t    data;
+    obj_idx_t obj;
+    logic     post;
+    count_t   take;
+  } expect_rsp_t;
+
+  typedef struct packed {
+    logic  fail;
+    data_t data;
+  } expect_dbl_t;
+
+  function automatic data_t read_data(input logic waiters, input obj_mode_e mode,
+                                      input count_t count);
+    return data_t'({waiters, mode, 1'b0, count});
+  endfunction
+
+  // Design under test
+  logic           core_ready;
+  sobj_core_req_t core_req;
+  logic           dbl_ready;
+  sobj_dbl_req_t  dbl_req;
+  logic           dbl_rsp_valid;
+  sobj_dbl_rsp_t  dbl_rsp;
+  logic           cmd_ready;
+  obj_cmd_t       cmd;
+  logic           cmd_done;
+  obj_state_t     cmd_state;
+  logic           rsp_valid;
+  core_rsp_t      rsp;
+  logic           wake_valid;
+  core_rsp_t      wake;
+  logic           parity_inject_done;
+  logic           thresh_valid;
+  obj_idx_t       thresh_obj;
+  logic           init_busy;
+  logic           err_valid;
+  err_event_t     err;
+  logic           idle;
+  csr_cfg_t       cfg;
+
+  // Core requests are numbered, and the n-th carries n as its tag and
+  // source, so a response or a wake names the request it answers
+  tag_t           core_count_q;
+
+  always_comb begin
+    cfg          = '0;
+    cfg.obj_base = addr_t'('1);
+
+    core_req     = '0;
+    case (core_kind_i)
+      KindPost: core_req.op = OP_OBJ_POST;
+      KindTake: core_req.op = OP_OBJ_TAKE;
+      KindTryTake: core_req.op = OP_OBJ_TRY_TAKE;
+      default: core_req.op = OP_OBJ_READ;
+    endcase
+    core_req.obj    = core_obj_i;
+    core_req.amount = core_amount_i;
+    core_req.source = source_t'(core_count_q);
+    core_req.tag    = core_count_q;
+
+    dbl_req         = '0;
+    dbl_req.read    = dbl_read_i;
+    dbl_req.obj     = dbl_obj_i;
+    dbl_req.data    = dbl_data_i;
+
+    cmd             = '0;
+    cmd.write       = cmd_write_i;
+    cmd.obj         = cmd_obj_i;
+    cmd.mode        = cmd_credit_i ? MODE_CREDIT : MODE_OFF;
+    cmd.count       = cmd_count_i;
+    cmd.limit       = cmd_limit_i;
+  end
+
+  asu_sobj dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg),
+      .core_valid_i        (core_valid_i),
+      .core_ready_o        (core_ready),
+      .core_req_i          (core_req),
+      .dbl_valid_i         (dbl_valid_i),
+      .dbl_ready_o         (dbl_ready),
+      .dbl_req_i           (dbl_req),
+      .dbl_rsp_valid_o     (dbl_rsp_valid),
+      .dbl_rsp_o           (dbl_rsp),
+      .cmd_valid_i         (cmd_valid_i),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd),
+      .cmd_done_o          (cmd_done),
+      .cmd_state_o         (cmd_state),
+      .rsp_valid_o         (rsp_valid),
+      .rsp_ready_i         (rsp_ready_i),
+      .rsp_o               (rsp),
+      .wake_valid_o        (wake_valid),
+      .wake_ready_i        (wake_ready_i),
+      .wake_o              (wake),
+      .parity_inject_i     (1'b0),
+      .parity_inject_done_o(parity_inject_done),
+      .thresh_valid_o      (thresh_valid),
+      .thresh_obj_o        (thresh_obj),
+      .init_busy_o         (init_busy),
+      .err_valid_o         (err_valid),
+      .err_o               (err),
+      .idle_o              (idle)
+  );
+
+  // Outputs the model does not follow
+  logic unused_outputs;
+  assign unused_outputs = ^{parity_inject_done, thresh_valid, thresh_obj, init_busy, err_valid,
+                            err};
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Handshakes
+  logic core_fire;
+  logic dbl_fire;
+  logic cmd_fire;
+  logic rsp_fire;
+  logic wake_fire;
+
+  assign core_fire = core_valid_i && core_ready;
+  assign dbl_fire  = dbl_valid_i && dbl_ready;
+  assign cmd_fire  = cmd_valid_i && cmd_ready;
+  assign rsp_fire  = rsp_valid && rsp_ready_i;
+  assign wake_fire = wake_valid && wake_ready_i;
+
+  // Model state. Every object is off or a credit object, with its parked
+  // takes and the takes released but not yet woken, in list order.
+  obj_mode_e         mode_q        [NumObjects];
+  count_t            count_q       [NumObjects];
+  count_t            limit_q       [NumObjects];
+  tag_list_t         parked_q      [NumObjects];
+  len_t              parked_len_q  [NumObjects];
+  tag_list_t         released_q    [NumObjects];
+  len_t              released_len_q[NumObjects];
+  total_t            supplied_q    [NumObjects];
+  total_t            granted_q     [NumObjects];
+  tag_state_e        tag_state_q   [   NumTags];
+  obj_idx_t          tag_obj_q     [   NumTags];
+  count_t            tag_amount_q  [   NumTags];
+
+  obj_mode_e         mode_d        [NumObjects];
+  count_t            count_d       [NumObjects];
+  count_t            limit_d       [NumObjects];
+  tag_list_t         parked_d      [NumObjects];
+  len_t              parked_len_d  [NumObjects];
+  tag_list_t         released_d    [NumObjects];
+  len_t              released_len_d[NumObjects];
+  total_t            supplied_d    [NumObjects];
+  total_t            granted_d     [NumObjects];
+  tag_state_e        tag_state_d   [   NumTags];
+  obj_idx_t          tag_obj_d     [   NumTags];
+  count_t            tag_amount_d  [   NumTags];
+
+  // Expected responses in the order the engine takes the operations
+  expect_rsp_t       rsp_queue_q   [QueueDepth];
+  queue_ptr_t        rsp_read_q;
+  queue_ptr_t        rsp_write_q;
+  logic        [2:0] rsp_fill_q;
+  expect_dbl_t       dbl_queue_q   [QueueDepth];
+  queue_ptr_t        dbl_read_q;
+  queue_ptr_t        dbl_write_q;
+  logic        [2:0] dbl_fill_q;
+  obj_state_t        cmd_queue_q   [QueueDepth];
+  queue_ptr_t        cmd_read_q;
+  queue_ptr_t        cmd_write_q;
+  logic        [2:0] cmd_fill_q;
+
+  // Pool entries held by the model: parked, released and flushed
+  logic        [3:0] pool_use;
+  logic        [3:0] flushed_count;
+
+  always_comb begin
+    flushed_count = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      flushed_count += 4'(tag_state_q[t] == TAG_FLUSHED);
+    end
+    pool_use = flushed_count;
+    for (int unsigned o = 0; o < NumObjects; o++) begin
+      pool_use += 4'(parked_len_q[o]) + 4'(released_len_q[o]);
+    end
+  end
+
+  // One model step: a wake leaves, then the operation the engine took acts
+  // on its object at once, a post together with every take it frees
+  tag_idx_t          core_tag;
+  tag_idx_t          wake_tag;
+  logic              rsp_push;
+  expect_rsp_t       rsp_entry;
+  logic              dbl_push;
+  expect_dbl_t       dbl_entry;
+  logic              cmd_push;
+  obj_state_t        cmd_entry;
+  obj_idx_t          op_obj;
+  count_t            op_amount;
+  logic              post;
+  logic              post_ok;
+  count_t            available;
+  tag_idx_t          head;
+  logic        [1:0] post_released;
+
+  assign core_tag = tag_idx_t'(core_count_q);
+  assign wake_tag = tag_idx_t'(wake.tag);
+
+  always_comb begin
+    mode_d         = mode_q;
+    count_d        = count_q;
+    limit_d        = limit_q;
+    parked_d       = parked_q;
+    parked_len_d   = parked_len_q;
+    released_d     = released_q;
+    released_len_d = released_len_q;
+    supplied_d     = supplied_q;
+    granted_d      = granted_q;
+    tag_state_d    = tag_state_q;
+    tag_obj_d      = tag_obj_q;
+    tag_amount_d   = tag_amount_q;
+
+    rsp_push       = 1'b0;
+    rsp_entry      = '0;
+    dbl_push       = 1'b0;
+    dbl_entry      = '0;
+    cmd_push       = 1'b0;
+    cmd_entry      = '0;
+    op_obj         = '0;
+    op_amount      = '0;
+    post           = 1'b0;
+    post_ok        = 1'b0;
+    available      = '0;
+    head           = '0;
+    post_released  = '0;
+
+    // Wake and response leaving
+    if (wake_fire) begin
+      if (tag_state_q[wake_tag] == TAG_RELEASED) begin
+        released_d[tag_obj_q[wake_tag]] = released_q[tag_obj_q[wake_tag]] >> TagIdxWidth;
+        released_len_d[tag_obj_q[wake_tag]] = released_len_q[tag_obj_q[wake_tag]] - 1'b1;
+        granted_d[tag_obj_q[wake_tag]]      = granted_q[tag_obj_q[wake_tag]] +
+            total_t'(tag_amount_q[wake_tag]);
+      end
+      tag_state_d[wake_tag] = TAG_DONE;
+    end
+    if (rsp_fire && (rsp.status == ST_OK)) begin
+      granted_d[rsp_queue_q[rsp_read_q].obj] = granted_d[rsp_queue_q[rsp_read_q].obj] +
+          total_t'(rsp_queue_q[rsp_read_q].take);
+    end
+
+    // Operation taken by the engine
+    if (core_fire) begin
+      op_obj                 = core_obj_i;
+      op_amount              = core_amount_i;
+      tag_obj_d[core_tag]    = core_obj_i;
+      tag_amount_d[core_tag] = core_amount_i;
+      rsp_push               = 1'b1;
+      rsp_entry.tag          = core_tag;
+      rsp_entry.obj          = core_obj_i;
+      rsp_entry.status       = ST_ERROR;
+      rsp_entry.post         = core_kind_i == KindPost;
+      if (core_kind_i inside {KindTake, KindTryTake}) begin
+        rsp_entry.take = core_amount_i;
+      end
+      if (mode_q[op_obj] == MODE_CREDIT) begin
+        case (core_kind_i)
+          KindPost: begin
+            post = 1'b1;
+          end
+          KindTake: begin
+            if ((op_amount == '0) || (op_amount > limit_q[op_obj])) begin
+              rsp_entry.status = ST_ERROR;
+            end else if ((parked_len_q[op_obj] == '0) && (op_amount <= count_q[op_obj])) begin
+              rsp_entry.status = ST_OK;
+              rsp_entry.data   = data_t'(count_q[op_obj]);
+              count_d[op_obj]  = count_q[op_obj] - op_amount;
+            end else begin
+              rsp_push                               = 1'b0;
+              tag_state_d[core_tag]                  = TAG_PARKED;
+              parked_d[op_obj][parked_len_q[op_obj]] = core_tag;
+              parked_len_d[op_obj]                   = parked_len_q[op_obj] + 1'b1;
+            end
+          end
+          KindTryTake: begin
+            rsp_entry.data = data_t'(count_q[op_obj]);
+            if ((parked_len_q[op_obj] != '0) || (op_amount > count_q[op_obj])) begin
+              rsp_entry.status = ST_FAIL;
+            end else begin
+              rsp_entry.status = ST_OK;
+              count_d[op_obj]  = count_q[op_obj] - op_amount;
+            end
+          end
+          default: begin
+            rsp_entry.status = ST_OK;
+            rsp_entry.data = read_data(parked_len_q[op_obj] != '0, mode_q[op_obj], count_q[op_obj]);
+          end
+        endcase
+      end
+    end
+
+    if (dbl_fire) begin
+      op_obj         = dbl_obj_i;
+      op_amount      = dbl_data_i;
+      dbl_push       = 1'b1;
+      dbl_entry.fail = 1'b1;
+      if (mode_q[op_obj] == MODE_CREDIT) begin
+        if (dbl_read_i) begin
+          dbl_entry.fail = 1'b0;
+          dbl_entry.data = read_data(parked_len_q[op_obj] != '0, mode_q[op_obj], count_q[op_obj]);
+        end else begin
+          post = 1'b1;
+        end
+      end
+    end
+
+    // A post past the limit changes nothing. Otherwise the count rises and
+    // the takes at the head of the list are served while the count covers
+    // them.
+    if (post) begin
+      post_ok = ({1'b0, count_q[op_obj]} + {1'b0, op_amount}) <= {1'b0, limit_q[op_obj]};
+      if (post_ok) begin
+        rsp_entry.status   = ST_OK;
+        rsp_entry.data     = data_t'(count_q[op_obj]);
+        dbl_entry.fail     = 1'b0;
+        supplied_d[op_obj] = supplied_q[op_obj] + total_t'(op_amount);
+        available          = count_q[op_obj] + op_amount;
+        for (int unsigned k = 0; k < NumWaiters; k++) begin
+          head = parked_d[op_obj][0];
+          if ((parked_len_d[op_obj] != '0) && (tag_amount_q[head] <= available)) begin
+            available                                  = available - tag_amount_q[head];
+            tag_state_d[head]                          = TAG_RELEASED;
+            released_d[op_obj][released_len_d[op_obj]] = head;
+            released_len_d[op_obj]                     = released_len_d[op_obj] + 1'b1;
+            parked_d[op_obj]                           = parked_d[op_obj] >> TagIdxWidth;
+            parked_len_d[op_obj]                       = parked_len_d[op_obj] - 1'b1;
+            post_released                              = post_released + 1'b1;
+          end
+        end
+        count_d[op_obj] = available;
+      end
+    end
+
+    // A command write replaces the record and flushes the parked takes
+    if (cmd_fire) begin
+      cmd_push = 1'b1;
+      if (cmd_write_i) begin
+        cmd_entry.mode = cmd.mode;
+        cmd_entry.count = cmd_count_i;
+        cmd_entry.limit = cmd_limit_i;
+        mode_d[cmd_obj_i] = cmd.mode;
+        count_d[cmd_obj_i] = cmd_count_i;
+        limit_d[cmd_obj_i] = cmd_limit_i;
+        parked_len_d[cmd_obj_i] = '0;
+        supplied_d[cmd_obj_i] = supplied_q[cmd_obj_i] - total_t'(count_q[cmd_obj_i]) +
+            total_t'(cmd_count_i);
+        for (int unsigned t = 0; t < NumTags; t++) begin
+          if ((tag_state_q[t] == TAG_PARKED) && (tag_obj_q[t] == cmd_obj_i)) begin
+            tag_state_d[t] = TAG_FLUSHED;
+          end
+        end
+      end else begin
+        cmd_entry.mode    = mode_q[cmd_obj_i];
+        cmd_entry.waiters = parked_len_q[cmd_obj_i] != '0;
+        cmd_entry.count   = count_q[cmd_obj_i];
+        cmd_entry.limit   = limit_q[cmd_obj_i];
+      end
+    end
+  end
+
+  // Model registers. After the sweep every object is off with count 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_count_q <= '0;
+      rsp_read_q   <= '0;
+      rsp_write_q  <= '0;
+      rsp_fill_q   <= '0;
+      dbl_read_q   <= '0;
+      dbl_write_q  <= '0;
+      dbl_fill_q   <= '0;
+      cmd_read_q   <= '0;
+      cmd_write_q  <= '0;
+      cmd_fill_q   <= '0;
+      for (int unsigned o = 0; o < NumObjects; o++) begin
+        mode_q[o]         <= MODE_OFF;
+        count_q[o]        <= '0;
+        limit_q[o]        <= '0;
+        parked_len_q[o]   <= '0;
+        released_len_q[o] <= '0;
+        supplied_q[o]     <= '0;
+        granted_q[o]      <= '0;
+      end
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        tag_state_q[t] <= TAG_IDLE;
+      end
+    end else begin
+      core_count_q   <= core_count_q + tag_t'(core_fire);
+      mode_q         <= mode_d;
+      count_q        <= count_d;
+      limit_q        <= limit_d;
+      parked_len_q   <= parked_len_d;
+      released_len_q <= released_len_d;
+      supplied_q     <= supplied_d;
+      granted_q      <= granted_d;
+      tag_state_q    <= tag_state_d;
+
+      if (rsp_push) begin
+        rsp_write_q <= rsp_write_q + 1'b1;
+      end
+      if (rsp_fire) begin
+        rsp_read_q <= rsp_read_q + 1'b1;
+      end
+      rsp_fill_q <= rsp_fill_q + 3'(rsp_push) - 3'(rsp_fire);
+
+      if (dbl_push) begin
+        dbl_write_q <= dbl_write_q + 1'b1;
+      end
+      if (dbl_rsp_valid) begin
+        dbl_read_q <= dbl_read_q + 1'b1;
+      end
+      dbl_fill_q <= dbl_fill_q + 3'(dbl_push) - 3'(dbl_rsp_valid);
+
+      if (cmd_push) begin
+        cmd_write_q <= cmd_write_q + 1'b1;
+      end
+      if (cmd_done) begin
+        cmd_read_q <= cmd_read_q + 1'b1;
+      end
+      cmd_fill_q <= cmd_fill_q + 3'(cmd_push) - 3'(cmd_done);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    parked_q     <= parked_d;
+    released_q   <= released_d;
+    tag_obj_q    <= tag_obj_d;
+    tag_amount_q <= tag_amount_d;
+    if (rsp_push) begin
+      rsp_queue_q[rsp_write_q] <= rsp_entry;
+    end
+    if (dbl_push) begin
+      dbl_queue_q[dbl_write_q] <= dbl_entry;
+    end
+    if (cmd_push) begin
+      cmd_queue_q[cmd_write_q] <= cmd_entry;
+    end
+  end
+
+  // Requests held until their handshake
+  logic           core_hold_q;
+  logic           dbl_hold_q;
+  logic           cmd_hold_q;
+  sobj_core_req_t core_prev_q;
+  sobj_dbl_req_t  dbl_prev_q;
+  obj_cmd_t       cmd_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_hold_q <= 1'b0;
+      dbl_hold_q  <= 1'b0;
+      cmd_hold_q  <= 1'b0;
+    end else begin
+      core_hold_q <= core_valid_i && !core_ready;
+      dbl_hold_q  <= dbl_valid_i && !dbl_ready;
+      cmd_hold_q  <= cmd_valid_i && !cmd_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    core_prev_q <= core_req;
+    dbl_prev_q  <= dbl_req;
+    cmd_prev_q  <= cmd;
+  end
+
+  // Environment
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    if (core_hold_q) begin
+      assume (core_valid_i && (core_req == core_prev_q));
+    end
+    if (dbl_hold_q) begin
+      assume (dbl_valid_i && (dbl_req == dbl_prev_q));
+    end
+    if (cmd_hold_q) begin
+      assume (cmd_valid_i && (cmd == cmd_prev_q));
+    end
+
+    if (core_valid_i) begin
+      assume (core_count_q < tag_t'(NumTags));
+      assume (core_amount_i < count_t'(4));
+      if (core_kind_i == KindTake) begin
+        assume (pool_use < 4'(NumWaiters));
+      end
+    end
+
+    // Only configurations the register block lets through
+    if (dbl_valid_i) begin
+      assume (dbl_data_i < count_t'(4));
+    end
+    if (cmd_valid_i && cmd_write_i && cmd_credit_i) begin
+      assume ((cmd_limit_i != '0) && (cmd_count_i <= cmd_limit_i));
+    end
+  end
+
+`ifdef COUNT
+  // Credit granted at the ports never exceeds the initial counts and the
+  // accepted posts, and a post past the limit is refused with no effect
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned o = 0; o < NumObjects; o++) begin
+        assert (granted_q[o] <= supplied_q[o]);
+        if (mode_q[o] == MODE_CREDIT) begin
+          assert (count_q[o] <= limit_q[o]);
+        end
+        if (idle) begin
+          assert (granted_q[o] + total_t'(count_q[o]) == supplied_q[o]);
+        end
+      end
+      if (rsp_fire && (rsp.status == ST_OK)) begin
+        assert (granted_q[rsp_queue_q[rsp_read_q].obj] + total_t'(rsp_queue_q[rsp_read_q].take)
+                <= supplied_q[rsp_queue_q[rsp_read_q].obj]);
+      end
+      if (wake_fire && (wake.status == ST_OK)) begin
+        assert (granted_q[tag_obj_q[wake_tag]] + total_t'(tag_amount_q[wake_tag])
+                <= supplied_q[tag_obj_q[wake_tag]]);
+      end
+      if (rsp_valid && rsp_queue_q[rsp_read_q].post) begin
+        assert (rsp.status == rsp_queue_q[rsp_read_q].status);
+      end
+      if (dbl_rsp_valid) begin
+        assert ((dbl_fill_q != '0) && (dbl_rsp.fail == dbl_queue_q[dbl_read_q].fail));
+      end
+    end
+  end
+`endif
+
+`ifdef ORDER
+  // Every wake answers one released or flushed take, once. The takes of one
+  // object are woken OK in the order they parked.
+  always_comb begin
+    if (rst_ni) begin
+      if (wake_valid) begin
+        assert (wake.tag < tag_t'(NumTags));
+        assert (wake.source == source_t'(wake.tag));
+        assert (wake.data == '0);
+        if (wake.status == ST_OK) begin
+          assert (tag_state_q[wake_tag] == TAG_RELEASED);
+          assert (released_q[tag_obj_q[wake_tag]][0] == wake_tag);
+        end else begin
+          assert ((wake.status == ST_ERROR) && (tag_state_q[wake_tag] == TAG_FLUSHED));
+        end
+      end
+      if (idle) begin
+        assert (flushed_count == '0);
+        for (int unsigned o = 0; o < NumObjects; o++) begin
+          assert (released_len_q[o] == '0);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef ATOMIC
+  // Every answer is the one of the atomic model, in which a post and the
+  // takes it frees act at once and a new take never passes a parked one
+  always_comb begin
+    if (rst_ni) begin
+      if (rsp_valid) begin
+        assert (rsp_fill_q != '0);
+        assert (rsp.tag == tag_t'(rsp_queue_q[rsp_read_q].tag));
+        assert (rsp.source == source_t'(rsp_queue_q[rsp_read_q].tag));
+        assert (rsp.status == rsp_queue_q[rsp_read_q].status);
+        assert (rsp.data == rsp_queue_q[rsp_read_q].data);
+      end
+      if (idle) begin
+        assert (rsp_fill_q == '0);
+      end
+    end
+  end
+`endif
+
+`ifdef PORTS
+  // Doorbell results and command reads see the same atomic model
+  always_comb begin
+    if (rst_ni) begin
+      if (dbl_rsp_valid) begin
+        assert (dbl_fill_q != '0);
+        assert (dbl_rsp == sobj_dbl_rsp_t'(dbl_queue_q[dbl_read_q]));
+      end
+      if (cmd_done) begin
+        assert ((cmd_fill_q != '0) && (cmd_state == cmd_queue_q[cmd_read_q]));
+      end
+      if (idle) begin
+        assert ((dbl_fill_q == '0) && (cmd_fill_q == '0));
+      end
+    end
+  end
+`endif
+
+  // Reachable within the bounded depth
+  logic [1:0] released_by_post_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_by_post_q <= '0;
+    end else if (post) begin
+      released_by_post_q <= post_released;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (post && (post_released == 2'd2));
+      cover (wake_fire && (wake.status == ST_OK) && (released_by_post_q == 2'd2) &&
+             (released_len_q[tag_obj_q[wake_tag]] == 3'd1));
+      cover (core_fire && (released_len_q[core_obj_i] == 3'd2));
+      cover (wake_fire && (wake.status == ST_ERROR));
+      cover (core_fire && (core_kind_i == KindTryTake) && (parked_len_q[core_obj_i] != '0) &&
+             (core_amount_i <= count_q[core_obj_i]));
+      cover (post && !post_ok && (parked_len_q[op_obj] != '0));
+    end
+  end
+
+endmodule
