@@ -79,10 +79,24 @@ module tb_gls_reset;
   localparam int unsigned NumOutputs = 18;
 
   string output_name[NumOutputs] = '{
-      "core_req_ready_o", "core_rsp_valid_o", "home_req_valid_o", "home_rel_valid_o",
-      "home_rsp_ready_o", "home_notice_ready_o", "axi_aw_ready_o", "axi_w_ready_o",
-      "axi_b_valid_o", "axi_b_o.resp", "axi_ar_ready_o", "axi_r_valid_o", "axi_r_o.resp",
-      "axi_r_o.last", "apb_o.pready", "apb_o.pslverr", "irq_error_o", "irq_threshold_o"
+      "core_req_ready_o",
+      "core_rsp_valid_o",
+      "home_req_valid_o",
+      "home_rel_valid_o",
+      "home_rsp_ready_o",
+      "home_notice_ready_o",
+      "axi_aw_ready_o",
+      "axi_w_ready_o",
+      "axi_b_valid_o",
+      "axi_b_o.resp",
+      "axi_ar_ready_o",
+      "axi_r_valid_o",
+      "axi_r_o.resp",
+      "axi_r_o.last",
+      "apb_o.pready",
+      "apb_o.pslverr",
+      "irq_error_o",
+      "irq_threshold_o"
   };
   int unsigned unknown_count[NumOutputs];
   string first_unknown[NumOutputs];
@@ -144,8 +158,11 @@ module tb_gls_reset;
       end
     end
     if (failed == 0)
-      $display("PASS: all %0d control outputs known in reset and for %0d idle cycles after it",
-               NumOutputs, IdleCycles);
+      $display(
+          "PASS: all %0d control outputs known in reset and for %0d idle cycles after it",
+          NumOutputs,
+          IdleCycles
+      );
     else $display("FAIL: %0d of %0d control outputs unknown", failed, NumOutputs);
     $finish;
   end
