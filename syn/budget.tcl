@@ -1,12 +1,16 @@
 # Boundary times of the layout pieces, from the synthesized full instance
 #
 # Reads the netlist of make synth with the units kept and writes, for every
-# unit port, the time t at which its signal crosses the boundary. t is the
-# midpoint of the latest arrival and the earliest required time at the
-# signal's driver, or the arrival where the driver is a port of asu_top, or
-# the required time where a port of asu_top is a load. Signals with no timed
-# path (constants) get half the period. Times are rounded to 5 ps toward the
-# side with slack, and the run fails where t falls outside the arrival and
+# unit port, the time t at which its signal crosses the boundary. At the
+# signal's driver, a is the latest arrival and q the longest delay still to
+# come (the period less the earliest required time). t = T a / (a + q) cuts
+# the worst path through the driver where its own share of the period falls,
+# so every unit on the path, a feedthrough unit included, gets its synthesized
+# delay stretched by the same factor T / (a + q). Where the driver is a port
+# of asu_top, t is the arrival, and where a port of asu_top is a load, t is
+# the required time, because those ports' budgets are fixed. Signals with no
+# timed path (constants) get half the period. Times are rounded to 5 ps toward
+# the side with slack, and the run fails where t falls outside the arrival and
 # the required time.
 #
 # The reset is the exception. It leaves the synchronizer flop of asu_top, and
@@ -84,7 +88,8 @@ proc net_time { net } {
   } elseif { $top_load } {
     set time [expr {floor($required / $grid) * $grid}]
   } else {
-    set time [expr {floor(($arrival + $required) / 2 / $grid) * $grid}]
+    set later [expr {$period - $required}]
+    set time [expr {floor($period * $arrival / ($arrival + $later) / $grid) * $grid}]
   }
   if { $time < $arrival - 0.01 || $time > $required + 0.01 } {
     error "[get_full_name $net]: boundary time $time ps outside arrival $arrival ps and required $required ps"
