@@ -265,14 +265,22 @@ the period as long as every piece meets its own timing.
 
 We take t from the synthesized full instance. ``make budgets`` reads the
 netlist of ``make synth`` with the units kept as modules, and for each
-boundary signal takes the latest arrival a and the earliest required time r
-at its driver. Two units share the slack r - a, so t is the midpoint of a
-and r. Where the signal comes from a port of ``asu_top``, that port's input
-budget is already fixed, so t is a and the receiving unit keeps all the
-slack. Where the signal goes to a port of ``asu_top``, t is r for the same
-reason. A signal with no timed path gets half the period, and the reset
-gets a tenth of the period in every piece, because it comes from one flop
-and each piece buffers its own reset tree. The times are written to
+boundary signal takes two figures at its driver: the latest arrival a and the
+longest delay q still to come, which is the period T less the earliest
+required time. The worst path through the driver is a + q long, and t = T a /
+(a + q) cuts it where the driver's share of the period falls. Every unit on
+that path gets its synthesized delay stretched by T / (a + q), so a unit that
+only passes a handshake through (the arm allocation answer of ``asu_mon``,
+say) keeps a margin as well. A first version split the slack of each
+boundary in half, which gives such a unit exactly its synthesized delay and
+nothing for layout.
+
+Where the signal comes from a port of ``asu_top``, that port's input budget
+is already fixed, so t is a and the receiving unit keeps all the slack. Where
+the signal goes to a port of ``asu_top``, t is the required time for the same
+reason. A signal with no timed path gets half the period, and the reset gets
+a tenth of the period in every piece, because it comes from one flop and each
+piece buffers its own reset tree. The times are written to
 ``syn/budgets.tcl``, which is generated and committed.
 
 For hold, every unit assumes that its inputs may change right at the clock
