@@ -1581,9 +1581,10 @@
       count_t head = start + 1 + $urandom_range(limit - start - 1);
       count_t amount = limit - start + 1 + $urandom_range(round % 3 == 0 ? 1000 : 3);
       err_code_e first_code = doorbell ? ERR_DOORBELL : ERR_OBJ_LIMIT;
-      string what = $sformatf("round %0d (%0d parked, count %0d limit %0d, %s post of %0d)", round,
-                              parked, start, limit, doorbell ? "doorbell" : "core", amount);
-      index = 64 + round;
+      string what = $sformatf("round %0d (%0d parked, count %0d limit %0d, post of %0d)", round,
+                              parked, start, limit, amount);
+      if (doorbell) what = {what, " by doorbell"};
+      index = 50 + round;
       $display("%s", what);
       obj_config(index, MODE_CREDIT, start, limit);
 
@@ -1602,8 +1603,10 @@
       obj_refused_post(doorbell, index, amount, round, post_source, post_tag,
                        $sformatf("%s: post past the limit", what));
       wait_cycles(30);
-      foreach (sources[i]) obj_expect_parked(sources[i], tags[i], $sformatf("%s: TAKE %0d after the refused post", what, i));
-      obj_expect_state(index, MODE_CREDIT, 0, 1, start, limit, 0, $sformatf("%s: object after the refused post", what));
+      foreach (sources[i])
+        obj_expect_parked(sources[i], tags[i], $sformatf("%s: TAKE %0d after the refused post", what, i));
+      obj_expect_state(index, MODE_CREDIT, 0, 1, start, limit, 0,
+                       $sformatf("%s: object after the refused post", what));
       expect_error_log(first_code, post_source, post_tag, obj_addr(index), 1,
                        $sformatf("%s: refused post", what));
 
@@ -1614,7 +1617,8 @@
       env.model.obj_arm_parity(index);
       obj_refused_post(doorbell, index, amount, round, post_source, post_tag,
                        $sformatf("%s: post past the limit writing bad parity", what));
-      csr_expect(RegParityInject, 32'h0, 32'h1, $sformatf("%s: PARITY_INJECT after the refused post", what));
+      csr_expect(RegParityInject, 32'h0, 32'h1,
+                 $sformatf("%s: PARITY_INJECT after the refused post", what));
 
       if (parked >= 2) begin
         foreach (sources[i])
@@ -1630,7 +1634,8 @@
       end else begin
         // No pass: the take stays, and a READ meets the bad record with its own key
         wait_cycles(30);
-        obj_expect_parked(sources[0], tags[0], $sformatf("%s: single TAKE after the refused post", what));
+        obj_expect_parked(sources[0], tags[0],
+                          $sformatf("%s: single TAKE after the refused post", what));
         expect_error_log(first_code, post_source, post_tag, obj_addr(index), 1,
                          $sformatf("%s: refused post without a pass", what));
         csr_write(RegErrInfo, 32'h1);
@@ -1647,9 +1652,12 @@
                             env.model.error_total - model_errors, doorbell ? 1 : 2));
 
       // The object is off, its record clean
-      obj_expect_state(index, MODE_OFF, 0, 0, 0, 0, 0, $sformatf("%s: object after the parity error", what));
-      csr_expect(RegErrCount, 32'd2, 32'hffff, $sformatf("%s: (OBJ_CMD READ of the off record)", what));
-      obj_expect(OP_OBJ_POST, index, 1, ST_ERROR, '0, $sformatf("%s: POST to the object turned off", what));
+      obj_expect_state(index, MODE_OFF, 0, 0, 0, 0, 0,
+                       $sformatf("%s: object after the parity error", what));
+      csr_expect(RegErrCount, 32'd2, 32'hffff,
+                 $sformatf("%s: (OBJ_CMD READ of the off record)", what));
+      obj_expect(OP_OBJ_POST, index, 1, ST_ERROR, '0,
+                 $sformatf("%s: POST to the object turned off", what));
     end
     wait_quiet();
   endtask
