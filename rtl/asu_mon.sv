@@ -523,6 +523,7 @@ module asu_mon
   arg_t        [NumEntries-1:0]               ticks_left_q;
   logic        [NumEntries-1:0][AgeWidth-1:0] age_q;
   entry_mask_t                                waking_next;
+  int unsigned                                wakes_entering;
   int unsigned                                wakes_open_q;
 
   always_comb begin
@@ -544,6 +545,8 @@ module asu_mon
     end
   end
 
+  assign wakes_entering = $countones(waking_next & ~waking);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q       <= '0;
@@ -551,8 +554,7 @@ module asu_mon
       wakes_open_q <= 0;
     end else begin
       owed_q       <= (owed_q | meet) & ~alloc_entry;
-      wakes_open_q <= wakes_open_q + $countones(waking_next & ~waking)
-          - int'(rsp_valid_o && rsp_ready_i);
+      wakes_open_q <= wakes_open_q + wakes_entering - int'(rsp_valid_o && rsp_ready_i);
       for (int unsigned entry = 0; entry < NumEntries; entry++) begin
         if (!waking[entry]) begin
           age_q[entry] <= '0;

@@ -77,4 +77,8 @@ module asu_mon_filter
   `ASU_ASSERT_KNOWN(SetValidKnown_A, set_valid_i)
   `ASU_ASSERT(SetWins_A, set_valid_i |=> bits_q[$past(set_index_i)])
 
+  // A bit rises only on its set and falls only on its lookup
+  `ASU_ASSERT(RiseOnSet_A, (bits_q & ~$past(bits_q) & ~$past(set_mask)) == '0)
+  `ASU_ASSERT(FallOnLookup_A, (~bits_q & $past(bits_q) & ~$past(clear_mask)) == '0)
+
 endmodule

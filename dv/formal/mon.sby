@@ -9,14 +9,14 @@ cover
 ~cover: mode bmc
 cover: mode cover
 alloc: depth 12
-wake: depth 12
+wake: depth 13
 once: depth 12
-timeout: depth 12
-cover: depth 16
+timeout: depth 14
+cover: depth 10
 
 [engines]
 ~cover: abc bmc3
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 alloc: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DALLOC --top mon_formal -f files.f

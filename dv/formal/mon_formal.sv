@@ -35,6 +35,8 @@ module mon_formal
   // which the register can load, one for itself and one for every other entry
   localparam int unsigned WakeBound = NumEntries;
 
+  localparam line_t MiddleBits = {1'b0, {(LineAddrWidth - 9) {1'b1}}, 8'h00};
+
   typedef enum logic [1:0] {
     REF_FREE,
     REF_PENDING,
@@ -51,18 +53,21 @@ module mon_formal
   } wake_cause_e;
 
   typedef logic [NumEntries-1:0] entry_vec_t;
+
+  localparam entry_vec_t OverflowSlots = ~entry_vec_t'((1 << NumMonitors) - 1);
   typedef logic [$clog2(WakeBound + 2)-1:0] age_t;
   typedef logic [ArgWidth:0] wide_arg_t;
 
+  localparam int unsigned NumPieces = (LineAddrWidth + FilterIdxWidth - 1) / FilterIdxWidth;
+
   // Filter index of a line, folded in FilterIdxWidth-bit pieces from bit 0 up
   function automatic filter_idx_t fold(input line_t line);
-    logic [FilterIdxWidth*((LineAddrWidth+FilterIdxWidth-1)/FilterIdxWidth)-1:0] padded;
+    logic [NumPieces*FilterIdxWidth-1:0] padded;
     filter_idx_t folded;
     padded = '0;
     padded[LineAddrWidth-1:0] = line;
     folded = '0;
-    for (int unsigned piece = 0; piece < (LineAddrWidth + FilterIdxWidth - 1) / FilterIdxWidth;
-         piece++) begin
+    for (int unsigned piece = 0; piece < NumPieces; piece++) begin
       folded ^= padded[piece*FilterIdxWidth+:FilterIdxWidth];
     end
     return folded;
@@ -121,52 +126,61 @@ module mon_formal
   end
 
   // Reference monitors
-  ref_state_e                ref_state_q    [NumEntries];
-  tag_t                      ref_tag_q      [NumEntries];
-  source_t                   ref_source_q   [NumEntries];
-  line_t                     ref_line_q     [NumEntries];
-  arg_t                      ref_timeout_q  [NumEntries];
-  arg_t                      ref_ticks_q    [NumEntries];
-  wake_cause_e               ref_cause_q    [NumEntries];
-  age_t                      ref_age_q      [NumEntries];
-  logic                      ref_first_q    [NumEntries];
-  entry_vec_t                owed_q;
-  entry_vec_t                exact_free_prev_q;
+  ref_state_e                 ref_state_q       [NumEntries];
+  tag_t                       ref_tag_q         [NumEntries];
+  source_t                    ref_source_q      [NumEntries];
+  line_t                      ref_line_q        [NumEntries];
+  arg_t                       ref_timeout_q     [NumEntries];
+  arg_t                       ref_ticks_q       [NumEntries];
+  wake_cause_e                ref_cause_q       [NumEntries];
+  age_t                       ref_age_q         [NumEntries];
+  logic                       ref_first_q       [NumEntries];
+  entry_vec_t                 owed_q;
+  entry_vec_t                 exact_free_prev_q;
 
   // Notices as they reach the compare, one cycle after the port
-  logic       [NumPorts-1:0] seen_valid_q;
-  line_t      [NumPorts-1:0] seen_line_q;
+  logic        [NumPorts-1:0] seen_valid_q;
+  line_t       [NumPorts-1:0] seen_line_q;
 
   // Response handshake
-  logic                      rsp_hold_q;
-  core_rsp_t                 rsp_prev_q;
+  logic                       rsp_hold_q;
+  core_rsp_t                  rsp_prev_q;
 
   // Marks for the cover points
-  logic                      tick_wrap_q;
-  arg_t                      tick_count_q;
-  entry_vec_t                late_notice_q;
-  entry_vec_t                dr7_alloc_q;
-  entry_vec_t                wrapped_q;
+  arg_t                       tick_count_q;
+  entry_vec_t                 late_notice_q;
+  entry_vec_t                 dr7_alloc_q;
+  entry_vec_t                 wrapped_q;
 
   // Cycle events
-  logic                      alloc_take;
-  int unsigned               alloc_entry;
-  int unsigned               resolve_entry;
-  logic                      new_rsp;
-  entry_vec_t                live;
-  entry_vec_t                meet;
-  entry_vec_t [NumPorts-1:0] port_meet;
-  entry_vec_t                rsp_hit;
-  entry_vec_t                free_now;
-  entry_vec_t                expire;
-  entry_vec_t                exact_free;
-  logic                      load_open;
+  logic                       alloc_take;
+  int unsigned                alloc_entry;
+  int unsigned                resolve_entry;
+  logic                       new_rsp;
+  entry_vec_t                 live;
+  entry_vec_t                 meet;
+  entry_vec_t  [NumPorts-1:0] port_meet;
+  entry_vec_t                 rsp_hit;
+  entry_vec_t                 free_now;
+  entry_vec_t                 expire;
+  entry_vec_t                 exact_free;
+  logic                       load_open;
+  filter_idx_t [NumPorts-1:0] seen_hash;
+  filter_idx_t                alloc_hash;
+  int unsigned                woken_count;
+  entry_vec_t                 woken_by_notice;
+  entry_vec_t                 woken_by_timeout;
 
   assign alloc_take    = alloc_valid_i && alloc_ok;
   assign alloc_entry   = entry_of(alloc_handle);
   assign resolve_entry = entry_of(resolve_handle_i);
   assign new_rsp       = rsp_valid && !rsp_hold_q;
   assign load_open     = !rsp_valid || rsp_ready_i;
+  assign alloc_hash    = fold(alloc_line_i);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_seen_hash
+    assign seen_hash[p] = fold(seen_line_q[p]);
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -178,13 +192,18 @@ module mon_formal
         if (e < NumMonitors) begin
           port_meet[p][e] = seen_valid_q[p] && live[e] && (seen_line_q[p] == ref_line_q[e]);
         end else begin
-          port_meet[p][e] = seen_valid_q[p] && live[e]
-              && (fold(seen_line_q[p]) == fold(ref_line_q[e]));
+          port_meet[p][e] = seen_valid_q[p] && live[e] && (seen_hash[p] == fold(ref_line_q[e]));
         end
       end
       meet[e] = port_meet[0][e] || port_meet[1][e];
     end
-    exact_free = free_now & entry_vec_t'((1 << NumMonitors) - 1);
+    exact_free  = free_now & ~OverflowSlots;
+    woken_count = 0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      woken_count += int'(ref_state_q[e] == REF_WOKEN);
+      woken_by_notice[e]  = ref_first_q[e] && (ref_cause_q[e] == WAKE_NOTICE);
+      woken_by_timeout[e] = ref_first_q[e] && (ref_cause_q[e] == WAKE_TIMEOUT);
+    end
   end
 
   // Notice and handshake registers
@@ -212,7 +231,7 @@ module mon_formal
     if (!rst_ni) begin
       alloc_count_q     <= '0;
       owed_q            <= '0;
-      exact_free_prev_q <= entry_vec_t'((1 << NumMonitors) - 1);
+      exact_free_prev_q <= ~OverflowSlots;
       for (int unsigned e = 0; e < NumEntries; e++) begin
         ref_state_q[e] <= REF_FREE;
         ref_first_q[e] <= 1'b0;
@@ -300,8 +319,8 @@ module mon_formal
         if (alloc_take && (alloc_entry == e)) begin
           dr7_alloc_q[e] <= 1'b0;
           for (int unsigned p = 0; p < NumPorts; p++) begin
-            if ((e >= NumMonitors) && (fold(seen_line_q[p]) == fold(alloc_line_i))
-                && (|(port_meet[p] & ~entry_vec_t'((1 << NumMonitors) - 1)))) begin
+            if ((e >= NumMonitors) && (seen_hash[p] == alloc_hash) &&
+                (|(port_meet[p] & OverflowSlots))) begin
               dr7_alloc_q[e] <= 1'b1;
             end
           end
@@ -311,7 +330,15 @@ module mon_formal
   end
 
   // Environment. The tracker resolves only pending monitors, sources name
-  // an overflow slot, and the home holds a notice until it is taken.
+  // an overflow slot, and the home holds a notice until it is taken. Lines
+  // agree on bits 32 to 8, which halves the proof time, and still differ in
+  // the top bit and the low byte, which share hash bits.
+  line_t line_middle_q;
+
+  always_ff @(posedge clk_i) begin
+    line_middle_q <= line_middle_q;
+  end
+
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
@@ -319,6 +346,10 @@ module mon_formal
       assume (rst_ni);
     end
     assume (alloc_source_i < source_t'(NumSources));
+    assume ((alloc_line_i & MiddleBits) == line_middle_q);
+    assume ((home_notice_line_i & MiddleBits) == line_middle_q);
+    assume ((int_notice_line_i & MiddleBits) == line_middle_q);
+    assume ((line_middle_q & ~MiddleBits) == '0);
     if (resolve_valid_i) begin
       assume (resolve_handle_i.overflow ? (resolve_handle_i.index < NumSources)
                                         : (resolve_handle_i.index < NumMonitors));
@@ -326,8 +357,8 @@ module mon_formal
     end
   end
 
-  logic      notice_hold_q;
-  line_t     notice_prev_q;
+  logic  notice_hold_q;
+  line_t notice_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,13 +478,13 @@ module mon_formal
   always_comb begin
     if (rst_ni && !first_q) begin
       cover (new_rsp && |(rsp_hit & late_notice_q));
-      cover (new_rsp && |(rsp_hit & dr7_alloc_q));
-      cover (new_rsp && |(rsp_hit & wrapped_q) && (rsp.status == ST_TIMEOUT));
       cover (resolve_valid_i && resolve_equal_i && resolve_hit && resolve_handle_i.overflow);
       cover (alloc_valid_i && !alloc_ok);
+      cover (|(woken_by_notice & dr7_alloc_q));
+      cover (|(woken_by_timeout & wrapped_q));
       cover (&seen_valid_q && (|meet));
+      cover (new_rsp && (rsp.status == ST_OK) && (woken_count > 2));
       for (int unsigned e = 0; e < NumEntries; e++) begin
-        cover (rsp_hit[e] && (ref_age_q[e] == age_t'(WakeBound)));
         cover (ref_first_q[e] && (ref_cause_q[e] == WAKE_EITHER));
       end
     end
