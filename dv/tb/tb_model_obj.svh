@@ -9,7 +9,8 @@
 // Doorbell beats that reach the engine, write beats in W order and read beats in AR order as
 // two separate streams. Handles from before a reset are ignored.
 //   int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle)
-//   int          dbl_write_result(int unsigned handle)   0 applied, 1 may have failed, 2 failed
+//   int          dbl_write_result(int unsigned handle)   0 applied, 1 may have failed or is
+//                                                         checked later, 2 failed
 //   void         dbl_burst_seen(int unsigned handles[$], bit slverr)
 //   int unsigned dbl_read(int unsigned index, longint unsigned cycle)
 //   void         dbl_read_seen(int unsigned handle, bit failed, logic [63:0] data)
