@@ -754,6 +754,30 @@ parking requests accepted before it were still unanswered at its
 acceptance, and during the reset sweep any core object request may get
 RETRY.
 
+Doorbell and command results are decided in the same search. At the B or R
+handshake, or when the OBJ_CMD write completes, the model tries to apply the
+operation in every serialization at once. Where that would leave more than 16
+serializations, because open core requests could fall on either side of it,
+the result is kept on the operation and each serialization checks it when it
+applies the operation. Every operation that arrives after such a result, at
+any port, is applied after it, since the engine had applied it before the
+port answered. Before a reset, at the end of a test and when a test reads
+the model's error count, the model applies every operation with a kept
+result and checks it, and an error that a command or a continuation pass
+logged is counted once every serialization has applied it.
+
+For example, a doorbell post answers B OKAY while eight core takes and
+try-takes of the same object are unanswered. Forcing the post would keep one
+serialization for every place it can take among them, each with its own
+answers still to come, so the post is kept with the result "did not fail".
+When a try-take answers with the count after the post, only the
+serializations that applied the post before it remain, and each of them
+checked there that the post did not fail.
+
+The search has no cap. A search past 50,000 orders or serializations fails
+the test, and at the end every kept result must have been checked. Each test
+prints the largest search and set it needed.
+
 The model also checks that the credits granted to an object never exceed
 its configured counts plus everything posted to it, that every parked
 waiter is answered exactly once, that OK wakes of one object leave in list
@@ -766,12 +790,14 @@ an answer to a request from before the reset fails as unexpected.
 
 PARITY_INJECT is followed per object. A test that arms it while only one
 object has work for the engine calls ``obj_arm_parity``, and the next
-operation the model applies to that object writes the bad record. A post
-then grants its first waiter, and when two or more waiters were parked the
-pass that follows meets the error, even if the next waiter does not fit. It
-turns the object off and flushes the rest of the list. The model has no such
-pass after a post that fails past the limit, so no test arms PARITY_INJECT
-before one.
+operation the model applies to that object writes the bad record. A credit
+post, from a core or a doorbell, is followed by a continuation pass whenever
+two or more waiters were parked and the count plus the amount covered the
+head's amount, also when the post fails past its limit. The pass meets the
+bad record, turns the object off, logs ERR_PARITY with source and tag 0 and
+flushes the waiters still parked. For a post that succeeded the first waiter
+has been granted by then. Without a bad record the pass after a refused post
+changes nothing.
 
 The doorbell side of the bench calls the model once per beat that reaches
 the engine.
@@ -780,7 +806,8 @@ the engine.
 Function                                       Use
 =============================================  ==================================================
 ``dbl_write(index, data, cycle)``              at the W handshake, returns a handle
-``dbl_write_result(handle)``                   0 applied, 1 may have failed, 2 failed in every
+``dbl_write_result(handle)``                   0 applied, 1 may have failed or is
+                                               checked later, 2 failed in every
                                                serialization
 ``dbl_burst_seen(handles, slverr)``            at B, prunes with the response and frees the
                                                handles
@@ -935,6 +962,18 @@ keep moving, and a drain that reconfigures objects until nothing is parked.
        next take short and still meets the bad record.
      - parity
      -
+   * - ``obj_parity_failed_post``
+     - Ten rounds per seed on a fresh credit object. Two to six takes (one
+       in the first two rounds) park with the head short of the count, then
+       a post from a core or one doorbell beat fails past the limit. Without
+       PARITY_INJECT the takes stay parked and the object is unchanged. With
+       it armed the post is ERROR (SLVERR), every take gets ERROR, ERR_INFO
+       keeps the post's ERR_OBJ_LIMIT or ERR_DOORBELL, ERR_COUNT is 2 with
+       the pass's ERR_PARITY, and the object reads back off. With one take
+       no pass runs, the take stays parked and the next READ meets the bad
+       record with its own source and tag. Seeds 257, 263 and 269.
+     - parity
+     -
 
 What the object checks leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -947,9 +986,11 @@ What the object checks leave out
   open, and it is never demanded.
 * THRESH_PEND is compared only for objects whose bit is the same in every
   serialization left, and only after traffic stops.
-* The search is capped at 4,096 serializations per step and 512 kept. A cut
-  prints a note when it happens, and a failure after a cut may be the
-  model's. No run of the object tests has printed the note.
+* A burst answered SLVERR is still applied at once in every serialization,
+  because the failing beat may be on another object. It therefore does not
+  benefit from the kept results, but it counts against the same limit.
+* The model takes "the count plus the amount covered the head's amount" as
+  an exact sum, and no test posts near 2^32 with waiters parked.
 
 Object engine unit bench
 ------------------------
@@ -1402,14 +1443,16 @@ build and, built by hand with ``ASU_REDUCED``, on the reduced build.
        flight, and every posted credit must arrive.
      -
    * - ``dma_saturate``
-     - 251
+     - 251, 257, 263, 271
      - Sixteen channels keep W valid in every cycle with INCR and FIXED
        bursts of up to 32 beats and with reads, while eight cores send object
        operations back to back from four sources each on shared credit, flag
        and barrier objects, and OBJ_CMD reads run. Credits are scarce and
        plentiful in turn, so takes pile up and later posts free many of them.
-       The stretches run at full rate, with B and R ready 40% and responses
-       50% with stalls, and with writes on the shared objects only.
+       One credit beat in five and some core posts carry 0. The stretches run
+       at full rate, with B and R ready 40% and responses 50% with stalls, and
+       with writes on the shared objects only. The test fails unless a shared
+       object had more than three write bursts open at once.
      - saturation
    * - ``frame_scenario``
      - 1, 2, 3
@@ -1429,11 +1472,9 @@ point ``PendingFull_C`` of ``asu_dma``, and no other test does. The engine
 accepts at most one doorbell operation every two cycles and answers it two
 cycles later, so together with the two-entry request queue no more than
 three beats are ever outstanding at the engine. The point is therefore
-listed in ``dv/coverage/exclusions.txt``. Note that the test keeps at most
-three write bursts without B on each shared object and posts no zero
-amounts. The object model follows every order of the open beats against the
-open core operations, and orders that look alike would make it cut its
-search.
+listed in ``dv/coverage/exclusions.txt``. At most four or five write bursts
+are open at once on one shared object (seeds 251 to 271), and the object
+model then searches at most 347 orders and keeps at most 19 serializations.
 
 Doorbell measurements
 ~~~~~~~~~~~~~~~~~~~~~
