@@ -4,19 +4,29 @@ wake
 once
 timeout
 cover
+cover_deep
 
 [options]
-~cover: mode bmc
+alloc: mode bmc
+wake: mode bmc
+once: mode bmc
+timeout: mode bmc
 cover: mode cover
+cover_deep: mode cover
 alloc: depth 12
 wake: depth 13
 once: depth 12
 timeout: depth 14
-cover: depth 10
+cover: depth 9
+cover_deep: depth 10
 
 [engines]
-~cover: abc bmc3
+alloc: abc bmc3
+wake: abc bmc3
+once: abc bmc3
+timeout: abc bmc3
 cover: smtbmc bitwuzla
+cover_deep: smtbmc bitwuzla
 
 [script]
 alloc: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DALLOC --top mon_formal -f files.f
@@ -24,6 +34,7 @@ wake: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DWAKE --top mon_formal -
 once: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DONCE --top mon_formal -f files.f
 timeout: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DTIMEOUT --top mon_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON --top mon_formal -f files.f
+cover_deep: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DDEEP_COVER --top mon_formal -f files.f
 prep -top mon_formal
 
 [files]

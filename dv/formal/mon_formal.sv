@@ -474,19 +474,23 @@ module mon_formal
   end
 `endif
 
-  // Reachable within the bounded depth
+  // Reachable within the bounded depth. The two deepest have a task of
+  // their own, which runs beside the others.
   always_comb begin
     if (rst_ni && !first_q) begin
+`ifdef DEEP_COVER
+      cover (|(woken_by_notice & dr7_alloc_q));
+      cover (|(woken_by_timeout & wrapped_q));
+`else
       cover (new_rsp && |(rsp_hit & late_notice_q));
       cover (resolve_valid_i && resolve_equal_i && resolve_hit && resolve_handle_i.overflow);
       cover (alloc_valid_i && !alloc_ok);
-      cover (|(woken_by_notice & dr7_alloc_q));
-      cover (|(woken_by_timeout & wrapped_q));
       cover (&seen_valid_q && (|meet));
       cover (new_rsp && (rsp.status == ST_OK) && (woken_count > 2));
       for (int unsigned e = 0; e < NumEntries; e++) begin
         cover (ref_first_q[e] && (ref_cause_q[e] == WAKE_EITHER));
       end
+`endif
     end
   end
 
