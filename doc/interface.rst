@@ -300,9 +300,11 @@ whatever the count, so a large take at the head is never passed. A post lets
 the head take its amount when the count allows it, then the next, until the
 head's amount is more than the count. The engine grants the first waiter in
 the post's own pass and each further one in a continuation pass, an engine
-operation of its own. A post, or a continuation pass, is followed by a further
-pass whenever two or more waiters were parked and the count plus the amount
-posted covered the head's amount, even when the post failed past the limit.
+operation of its own. A post to a credit object, or a continuation pass, is
+followed by a further pass whenever two or more waiters were parked and the
+count plus the amount posted covered the head's amount, even when the post
+failed past the limit. The sum is exact and does not wrap at 32 bits. A post
+refused for the object's mode runs no pass.
 Such a pass finds nothing to do when the count is short by then. This is seen
 only through PARITY_INJECT, whose bad record the pass reads first. A post and
 the wakes it causes are one operation for the object: no other operation on
