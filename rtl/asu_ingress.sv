@@ -449,6 +449,38 @@ module asu_ingress
       src_release_valid_i && arm_release_valid_i && src_release_source_i == arm_release_source_i && count_q[src_release_source_i] < quota_t'(2))
   `ASU_ASSERT_NEVER(CountOverLimit, count_over_limit)
 
+  // A request that waits for the tracker was checked when it first decoded.
+  // Software may lower the quota meanwhile, and only then can it go in at or
+  // over the new quota.
+  logic   quota_lowered_q;
+  quota_t limit_past_q;
+  logic   quota_lowered;
+
+  assign quota_lowered = quota_lowered_q || quota_limit < limit_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_lowered_q <= 1'b0;
+      limit_past_q    <= '0;
+    end else begin
+      quota_lowered_q <= trk_valid_o && !trk_ready_i && quota_lowered;
+      limit_past_q    <= quota_limit;
+    end
+  end
+
+  // Quota: no tracker entry at quota, and a request at quota is answered
+  // RETRY with nothing else and nothing logged
+  logic mem_at_quota;
+
+  assign mem_at_quota = (single_mem | pair_good) & over_quota & ~trk_stall_q & ~sobj_stall_q;
+
+  `ASU_ASSERT(AllocUnderQuota,
+              trk_alloc && !quota_lowered |-> count_q[trk_req_o.source] < quota_limit)
+  `ASU_ASSERT(AtQuotaRetry,
+              mem_at_quota |-> to_retry && !to_tracker && !to_sobj && !to_error && !trk_valid_o)
+  `ASU_ASSERT(RetryAtQuota, rsp_load && to_retry |-> mem_at_quota || (single_obj && init_busy_i))
+  `ASU_ASSERT(RetryNotLogged, rsp_load && to_retry |=> rsp_o.status == ST_RETRY && !err_valid_o)
+
   `ASU_COVER(CoverCasJoined, pair_join && trk_alloc)
   `ASU_COVER(CoverCasBroken, pair_break && rsp_free)
   `ASU_COVER(CoverRetry, rsp_load && to_retry)

@@ -2,31 +2,36 @@
 order
 chain
 bound
-bound_shipped
+select
+select_cover
 cover
 
 [options]
 order: mode bmc
-order: depth 15
+order: depth 14
 chain: mode bmc
 chain: depth 16
 bound: mode prove
-bound_shipped: mode prove
+select: mode prove
+select_cover: mode cover
+select_cover: depth 34
 cover: mode cover
 cover: depth 14
 
 [engines]
 bound: abc pdr
-bound_shipped: abc pdr
+select: abc pdr
+select_cover: smtbmc bitwuzla
 order: smtbmc bitwuzla
-chain: smtbmc bitwuzla
+chain: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
 order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DORDER --top tracker_formal -f files.f
 chain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DCHAIN --top tracker_formal -f files.f
 bound: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES -DBOUND --top tracker_formal -f files.f
-bound_shipped: read_slang -DSYNTHESIS -DFORMAL -DMANY_LINES -DBOUND --top tracker_formal -f files.f
+select: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
+select_cover: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES --top tracker_formal -f files.f
 prep -top tracker_formal
 

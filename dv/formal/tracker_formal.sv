@@ -37,8 +37,78 @@ module tracker_formal
     // Monitor unit, ALU and response queue
     input logic mon_ok_i,
     input logic armed_i,
-    input logic pop_i
+    input logic pop_i,
+
+    // Requests of the issue select on its own
+    input logic [NumTrackers-1:0] select_request_i
 );
+
+`ifdef SELECT
+  // The issue select alone, at the shipped width, with free requests. A
+  // request that is held is granted within Width - 1 cycles of waiting.
+  localparam int unsigned SelectWaitBound = NumTrackers - 1;
+
+  typedef logic [$clog2(SelectWaitBound + 2)-1:0] select_wait_t;
+
+  logic         [NumTrackers-1:0] select_grant;
+  logic                           select_valid;
+  select_wait_t [NumTrackers-1:0] select_wait_q;
+  logic                           select_at_bound;
+
+  asu_tracker_select #(
+      .Width(NumTrackers)
+  ) u_select (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(select_request_i),
+      .grant_o  (select_grant),
+      .valid_o  (select_valid)
+  );
+
+  logic select_first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    select_first_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_wait_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumTrackers; e++) begin
+        if (select_request_i[e] && !select_grant[e]) begin
+          select_wait_q[e] <= select_wait_q[e] + 1'b1;
+        end else begin
+          select_wait_q[e] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    select_at_bound = 1'b0;
+    for (int unsigned e = 0; e < NumTrackers; e++) begin
+      select_at_bound |= select_grant[e] && select_wait_q[e] == select_wait_t'(SelectWaitBound);
+    end
+  end
+
+  always_comb begin
+    if (select_first_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    if (rst_ni) begin
+      for (int unsigned e = 0; e < NumTrackers; e++) begin
+        if (select_request_i[e]) begin
+          assert (select_wait_q[e] <= select_wait_t'(SelectWaitBound));
+        end
+      end
+      cover (select_at_bound);
+    end
+  end
+
+`else
 
 `ifdef MANY_LINES
   localparam int unsigned NumLines = 4;
@@ -613,5 +683,7 @@ module tracker_formal
       cover (slot_clear != '0);
     end
   end
+
+`endif
 
 endmodule
