@@ -212,7 +212,12 @@ first compares the current value at the address with the expected value.
   (sign-extended for 32 bits).
 * Otherwise it is armed and answered later: OK with data 0 on the next write
   notice for its line, or TIMEOUT with data 0 when its timeout expires. The
-  timeout fires after between ``arg - 1`` and ``arg`` ticks.
+  timeout fires after between ``arg - 1`` and ``arg`` ticks. To be exact, an
+  arm that becomes armed in cycle R expires at the ``arg``-th tick after
+  cycle R (a tick in cycle R itself does not count), and its TIMEOUT is ready
+  from the next cycle. When a notice for its line arrives in the two cycles
+  before that tick or in its cycle, either answer may come, and exactly one
+  does.
 * If every exact monitor is busy and the source's overflow slot is busy too,
   the arm is answered RETRY.
 
