@@ -1,9 +1,9 @@
 // Behavioural ASAP7 flops for the Verilator gate-level run
 
-// The platform's flop cells are UDP tables, which Verilator 5.052 parses but does not
-// evaluate as flops: an asynchronous-reset flop whose D comes through logic holds its
-// value. We model only the flops the netlist uses and take every other cell from the
-// platform.
+// The platform's flop cells are UDP tables, which Verilator 5.052 parses but does
+// not reliably evaluate as flops: an asynchronous-reset flop whose D comes through
+// logic holds its value. We model only the flops the netlist uses and take every
+// other cell from the platform.
 
 module DFFHQx4_ASAP7_75t_R (
     output reg Q,
