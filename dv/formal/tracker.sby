@@ -3,7 +3,7 @@ order
 chain
 bound
 select
-select_cover
+wait
 cover
 
 [options]
@@ -13,17 +13,17 @@ chain: mode bmc
 chain: depth 16
 bound: mode prove
 select: mode prove
-select_cover: mode cover
-select_cover: depth 34
+wait: mode cover
+wait: depth 34
 cover: mode cover
 cover: depth 14
 
 [engines]
-bound: abc pdr
-select: abc pdr
-select_cover: smtbmc bitwuzla
 order: smtbmc bitwuzla
 chain: abc bmc3
+bound: abc pdr
+select: abc pdr
+wait: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
@@ -31,7 +31,7 @@ order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DORDER --top tracke
 chain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DCHAIN --top tracker_formal -f files.f
 bound: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES -DBOUND --top tracker_formal -f files.f
 select: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
-select_cover: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
+wait: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES --top tracker_formal -f files.f
 prep -top tracker_formal
 
