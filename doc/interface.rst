@@ -181,6 +181,14 @@ the previous operation on that location in arrival order, unless a write by a
 caching core took place between them at the home (see the home port). No
 ordering holds between different lines. aq and rl ordering stays in the core.
 
+The block issues one atomic or arm per cycle, picked round robin over its 32
+tracker entries rather than over lines. A request whose earlier requests to
+its line have all issued, whose word is held and ready and which has a
+response place is issued within 31 cycles of waiting, one for each other
+entry. This holds however few lines compete, so a line with a steady stream
+of requests to one word issues them at most 33 cycles apart (two cycles of
+hand-over to the next request plus the 31).
+
 Source quota
 ~~~~~~~~~~~~
 
