@@ -144,6 +144,8 @@ module asu_dma_read
     end
   end
 
+  axi_r_t r_head;
+
   asu_fifo #(
       .Depth  (RDepth),
       .entry_t(axi_r_t)
@@ -154,9 +156,20 @@ module asu_dma_read
       .data_i (r_entry),
       .full_o (r_full),
       .pop_i  (r_pop),
-      .data_o (axi_r_o),
+      .data_o (r_head),
       .empty_o(r_empty)
   );
+
+  // The queue entries have no reset, so RRESP and RLAST are held at OKAY and
+  // 0 while the queue is empty. They are then known from reset on, which AXI
+  // does not ask for but the integration's X checks do.
+  always_comb begin
+    axi_r_o = r_head;
+    if (r_empty) begin
+      axi_r_o.resp = AXI_RESP_OKAY;
+      axi_r_o.last = 1'b0;
+    end
+  end
 
   assign axi_r_valid_o = !r_empty;
   assign r_pop = axi_r_valid_o && axi_r_ready_i;

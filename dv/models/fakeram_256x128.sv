@@ -36,7 +36,7 @@ module fakeram_256x128 (
   end
 
   always @(posedge clk) begin
-    if (ce_in === 1'b1 && $isunknown({we_in, addr_in})) begin
+    if (ce_in === 1'b1 && ($isunknown(we_in) || $isunknown(addr_in))) begin
       $error("%m: access with unknown write enable or address");
     end
   end
