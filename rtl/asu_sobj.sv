@@ -10,7 +10,11 @@
 
 module asu_sobj
   import asu_pkg::*;
-(
+#(
+    // Proofs lower the streak to reach the continuation queue within their
+    // depth
+    parameter int unsigned MaxStreak = 4
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input csr_cfg_t cfg_i,
@@ -231,7 +235,9 @@ module asu_sobj
   assign core_req = core_valid_i && !core_blocked && segment_ok && cont_ok && rsp_ok;
   assign cmd_req = cmd_valid_i && !cmd_blocked && segment_ok && cont_ok;
 
-  asu_sobj_arb u_arb (
+  asu_sobj_arb #(
+      .MaxStreak(MaxStreak)
+  ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .slot_i     (slot),

@@ -9,7 +9,7 @@ cover
 ~cover: mode bmc
 cover: mode cover
 count: depth 15
-order: depth 18
+order: depth 20
 atomic: depth 16
 ports: depth 16
 cover: depth 18
@@ -19,11 +19,11 @@ cover: depth 18
 cover: smtbmc yices
 
 [script]
-count: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DCOUNT --top sobj_formal -f files.f
-order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DORDER --top sobj_formal -f files.f
-atomic: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DATOMIC --top sobj_formal -f files.f
+count: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DCOUNT --top sobj_formal -f files.f
+order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DORDER --top sobj_formal -f files.f
+atomic: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DATOMIC --top sobj_formal -f files.f
 ports: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DPORTS --top sobj_formal -f files.f
-cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ --top sobj_formal -f files.f
+cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK --top sobj_formal -f files.f
 prep -top sobj_formal
 memory_map
 opt_clean

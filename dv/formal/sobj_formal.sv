@@ -54,7 +54,8 @@ module sobj_formal
     TAG_DONE
   } tag_state_e;
 
-  // Expected core response, with the credit it grants
+  // Expected core response. A take's amount counts as granted when the
+  // design answers it OK.
   typedef struct packed {
     tag_idx_t tag;
     status_e  status;
@@ -131,7 +132,15 @@ module sobj_formal
     cmd.limit       = cmd_limit_i;
   end
 
-  asu_sobj dut (
+`ifdef STREAK
+  localparam int unsigned MaxStreak = 1;
+`else
+  localparam int unsigned MaxStreak = 4;
+`endif
+
+  asu_sobj #(
+      .MaxStreak(MaxStreak)
+  ) dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_i               (cfg),
@@ -550,6 +559,10 @@ module sobj_formal
       assume (cmd_valid_i && (cmd == cmd_prev_q));
     end
 
+    // Amounts stay below 4 while counts and limits use the whole 4-bit
+    // range, so a post can still pass the top of the count. A take is sent
+    // only while the model has a pool entry free, so the pool never answers
+    // RETRY.
     if (core_valid_i) begin
       assume (core_count_q < tag_t'(NumTags));
       assume (core_amount_i < count_t'(4));
@@ -557,11 +570,11 @@ module sobj_formal
         assume (pool_use < 4'(NumWaiters));
       end
     end
-
-    // Only configurations the register block lets through
     if (dbl_valid_i) begin
       assume (dbl_data_i < count_t'(4));
     end
+
+    // Only configurations the register block lets through
     if (cmd_valid_i && cmd_write_i && cmd_credit_i) begin
       assume ((cmd_limit_i != '0) && (cmd_count_i <= cmd_limit_i));
     end
