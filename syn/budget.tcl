@@ -8,10 +8,12 @@
 # so every unit on the path, a feedthrough unit included, gets its synthesized
 # delay stretched by the same factor T / (a + q). Where the driver is a port
 # of asu_top, t is the arrival, and where a port of asu_top is a load, t is
-# the required time, because those ports' budgets are fixed. Signals with no
-# timed path (constants) get half the period. Times are rounded to 5 ps toward
-# the side with slack, and the run fails where t falls outside the arrival and
-# the required time.
+# the required time, because those ports' budgets are fixed. A signal that is
+# constant in the assembled block (a field the register block ties off, say)
+# gets 0, because it has settled before any edge, and a signal that nothing
+# timed observes gets half the period or its arrival if that is later. Times
+# are rounded to 5 ps toward the side with slack, and the run fails where t
+# falls outside the arrival and the required time.
 #
 # The reset is the exception. It leaves the synchronizer flop of asu_top, and
 # each piece buffers its own reset tree, so rst_ni gets a tenth of the period
@@ -69,19 +71,20 @@ proc net_time { net } {
       set driver $pin
     }
   }
+  # Constants of the assembled block (a tie cell, or no driver at all)
   if { $driver eq "" } {
-    return [expr {$period / 2}]
+    return 0.0
   }
   set times [pin_times $driver]
   if { $times eq "" } {
-    return [expr {$period / 2}]
+    return 0.0
   }
   lassign $times arrival required
 
-  # A pin with no constrained path reports a negative slack
+  # A signal that no timed path observes reports a negative slack
   if { $required < $arrival
        && [llength [find_timing_paths -through $driver -path_delay max]] == 0 } {
-    return [expr {$period / 2}]
+    return [expr {max(ceil($arrival / $grid) * $grid, $period / 2)}]
   }
   if { [$driver is_top_level_port] } {
     set time [expr {ceil($arrival / $grid) * $grid}]

@@ -32,17 +32,17 @@ dict set asu_budgets asu_ingress {
   {cfg_i[19]}                260.0
   {cfg_i[20]}                280.0
   {cfg_i[21]}                295.0
-  {cfg_i[22]}                938.0
-  {cfg_i[23]}                938.0
-  {cfg_i[24]}                938.0
-  {cfg_i[25]}                938.0
-  {cfg_i[26]}                938.0
-  {cfg_i[27]}                938.0
-  {cfg_i[28]}                938.0
-  {cfg_i[29]}                938.0
-  {cfg_i[30]}                938.0
-  {cfg_i[31]}                938.0
-  {cfg_i[32]}                938.0
+  {cfg_i[22]}                  0.0
+  {cfg_i[23]}                  0.0
+  {cfg_i[24]}                  0.0
+  {cfg_i[25]}                  0.0
+  {cfg_i[26]}                  0.0
+  {cfg_i[27]}                  0.0
+  {cfg_i[28]}                  0.0
+  {cfg_i[29]}                  0.0
+  {cfg_i[30]}                  0.0
+  {cfg_i[31]}                  0.0
+  {cfg_i[32]}                  0.0
   {cfg_i[33]}                255.0
   {cfg_i[34]}                235.0
   {cfg_i[35]}                240.0
@@ -72,12 +72,12 @@ dict set asu_budgets asu_ingress {
   {cfg_i[59]}                245.0
   {cfg_i[60]}                255.0
   {cfg_i[61]}                250.0
-  {cfg_i[62]}                938.0
-  {cfg_i[63]}                938.0
-  {cfg_i[64]}                938.0
-  {cfg_i[65]}                938.0
-  {cfg_i[66]}                938.0
-  {cfg_i[67]}                938.0
+  {cfg_i[62]}                  0.0
+  {cfg_i[63]}                  0.0
+  {cfg_i[64]}                  0.0
+  {cfg_i[65]}                  0.0
+  {cfg_i[66]}                  0.0
+  {cfg_i[67]}                  0.0
   {cfg_i[68]}                215.0
   {cfg_i[69]}                235.0
   {cfg_i[70]}                220.0
@@ -112,12 +112,12 @@ dict set asu_budgets asu_ingress {
   {cfg_i[99]}                220.0
   {cfg_i[100]}               220.0
   {cfg_i[101]}               220.0
-  {cfg_i[102]}               938.0
-  {cfg_i[103]}               938.0
-  {cfg_i[104]}               938.0
-  {cfg_i[105]}               938.0
-  {cfg_i[106]}               938.0
-  {cfg_i[107]}               938.0
+  {cfg_i[102]}                 0.0
+  {cfg_i[103]}                 0.0
+  {cfg_i[104]}                 0.0
+  {cfg_i[105]}                 0.0
+  {cfg_i[106]}                 0.0
+  {cfg_i[107]}                 0.0
   {cfg_i[108]}               215.0
   {cfg_i[109]}               230.0
   {cfg_i[110]}               230.0
@@ -209,7 +209,7 @@ dict set asu_budgets asu_ingress {
   {err_o[51]}                965.0
   {err_o[52]}                965.0
   {err_o[53]}                965.0
-  {err_o[54]}                938.0
+  {err_o[54]}                  0.0
   err_valid_o                260.0
   idle_o                     545.0
   init_busy_i                355.0
@@ -224,73 +224,73 @@ dict set asu_budgets asu_ingress {
   {rsp_o[8]}                1215.0
   {rsp_o[9]}                1215.0
   {rsp_o[10]}               1215.0
-  {rsp_o[11]}                938.0
+  {rsp_o[11]}                  0.0
   {rsp_o[12]}               1110.0
   {rsp_o[13]}               1110.0
-  {rsp_o[14]}                938.0
-  {rsp_o[15]}                938.0
-  {rsp_o[16]}                938.0
-  {rsp_o[17]}                938.0
-  {rsp_o[18]}                938.0
-  {rsp_o[19]}                938.0
-  {rsp_o[20]}                938.0
-  {rsp_o[21]}                938.0
-  {rsp_o[22]}                938.0
-  {rsp_o[23]}                938.0
-  {rsp_o[24]}                938.0
-  {rsp_o[25]}                938.0
-  {rsp_o[26]}                938.0
-  {rsp_o[27]}                938.0
-  {rsp_o[28]}                938.0
-  {rsp_o[29]}                938.0
-  {rsp_o[30]}                938.0
-  {rsp_o[31]}                938.0
-  {rsp_o[32]}                938.0
-  {rsp_o[33]}                938.0
-  {rsp_o[34]}                938.0
-  {rsp_o[35]}                938.0
-  {rsp_o[36]}                938.0
-  {rsp_o[37]}                938.0
-  {rsp_o[38]}                938.0
-  {rsp_o[39]}                938.0
-  {rsp_o[40]}                938.0
-  {rsp_o[41]}                938.0
-  {rsp_o[42]}                938.0
-  {rsp_o[43]}                938.0
-  {rsp_o[44]}                938.0
-  {rsp_o[45]}                938.0
-  {rsp_o[46]}                938.0
-  {rsp_o[47]}                938.0
-  {rsp_o[48]}                938.0
-  {rsp_o[49]}                938.0
-  {rsp_o[50]}                938.0
-  {rsp_o[51]}                938.0
-  {rsp_o[52]}                938.0
-  {rsp_o[53]}                938.0
-  {rsp_o[54]}                938.0
-  {rsp_o[55]}                938.0
-  {rsp_o[56]}                938.0
-  {rsp_o[57]}                938.0
-  {rsp_o[58]}                938.0
-  {rsp_o[59]}                938.0
-  {rsp_o[60]}                938.0
-  {rsp_o[61]}                938.0
-  {rsp_o[62]}                938.0
-  {rsp_o[63]}                938.0
-  {rsp_o[64]}                938.0
-  {rsp_o[65]}                938.0
-  {rsp_o[66]}                938.0
-  {rsp_o[67]}                938.0
-  {rsp_o[68]}                938.0
-  {rsp_o[69]}                938.0
-  {rsp_o[70]}                938.0
-  {rsp_o[71]}                938.0
-  {rsp_o[72]}                938.0
-  {rsp_o[73]}                938.0
-  {rsp_o[74]}                938.0
-  {rsp_o[75]}                938.0
-  {rsp_o[76]}                938.0
-  {rsp_o[77]}                938.0
+  {rsp_o[14]}                  0.0
+  {rsp_o[15]}                  0.0
+  {rsp_o[16]}                  0.0
+  {rsp_o[17]}                  0.0
+  {rsp_o[18]}                  0.0
+  {rsp_o[19]}                  0.0
+  {rsp_o[20]}                  0.0
+  {rsp_o[21]}                  0.0
+  {rsp_o[22]}                  0.0
+  {rsp_o[23]}                  0.0
+  {rsp_o[24]}                  0.0
+  {rsp_o[25]}                  0.0
+  {rsp_o[26]}                  0.0
+  {rsp_o[27]}                  0.0
+  {rsp_o[28]}                  0.0
+  {rsp_o[29]}                  0.0
+  {rsp_o[30]}                  0.0
+  {rsp_o[31]}                  0.0
+  {rsp_o[32]}                  0.0
+  {rsp_o[33]}                  0.0
+  {rsp_o[34]}                  0.0
+  {rsp_o[35]}                  0.0
+  {rsp_o[36]}                  0.0
+  {rsp_o[37]}                  0.0
+  {rsp_o[38]}                  0.0
+  {rsp_o[39]}                  0.0
+  {rsp_o[40]}                  0.0
+  {rsp_o[41]}                  0.0
+  {rsp_o[42]}                  0.0
+  {rsp_o[43]}                  0.0
+  {rsp_o[44]}                  0.0
+  {rsp_o[45]}                  0.0
+  {rsp_o[46]}                  0.0
+  {rsp_o[47]}                  0.0
+  {rsp_o[48]}                  0.0
+  {rsp_o[49]}                  0.0
+  {rsp_o[50]}                  0.0
+  {rsp_o[51]}                  0.0
+  {rsp_o[52]}                  0.0
+  {rsp_o[53]}                  0.0
+  {rsp_o[54]}                  0.0
+  {rsp_o[55]}                  0.0
+  {rsp_o[56]}                  0.0
+  {rsp_o[57]}                  0.0
+  {rsp_o[58]}                  0.0
+  {rsp_o[59]}                  0.0
+  {rsp_o[60]}                  0.0
+  {rsp_o[61]}                  0.0
+  {rsp_o[62]}                  0.0
+  {rsp_o[63]}                  0.0
+  {rsp_o[64]}                  0.0
+  {rsp_o[65]}                  0.0
+  {rsp_o[66]}                  0.0
+  {rsp_o[67]}                  0.0
+  {rsp_o[68]}                  0.0
+  {rsp_o[69]}                  0.0
+  {rsp_o[70]}                  0.0
+  {rsp_o[71]}                  0.0
+  {rsp_o[72]}                  0.0
+  {rsp_o[73]}                  0.0
+  {rsp_o[74]}                  0.0
+  {rsp_o[75]}                  0.0
+  {rsp_o[76]}                  0.0
+  {rsp_o[77]}                  0.0
   rsp_ready_i                270.0
   rsp_valid_o                450.0
   rst_ni                     187.6
@@ -903,9 +903,9 @@ dict set asu_budgets asu_tracker {
   {issue_o[143]}             920.0
   {issue_o[144]}             980.0
   {issue_o[145]}             255.0
-  {issue_o[146]}             938.0
-  {issue_o[147]}             938.0
-  {issue_o[148]}             938.0
+  {issue_o[146]}               0.0
+  {issue_o[147]}               0.0
+  {issue_o[148]}               0.0
   {issue_o[149]}            1630.0
   {issue_o[150]}            1630.0
   {issue_o[151]}            1630.0
@@ -2076,9 +2076,9 @@ dict set asu_budgets asu_alu {
   {issue_i[143]}             920.0
   {issue_i[144]}             980.0
   {issue_i[145]}             255.0
-  {issue_i[146]}             938.0
-  {issue_i[147]}             938.0
-  {issue_i[148]}             938.0
+  {issue_i[146]}               0.0
+  {issue_i[147]}               0.0
+  {issue_i[148]}               0.0
   {issue_i[149]}            1630.0
   {issue_i[150]}            1630.0
   {issue_i[151]}            1630.0
@@ -2152,9 +2152,9 @@ dict set asu_budgets asu_alu {
   {rsp_o[8]}                 980.0
   {rsp_o[9]}                 970.0
   {rsp_o[10]}                980.0
-  {rsp_o[11]}                938.0
+  {rsp_o[11]}                  0.0
   {rsp_o[12]}                835.0
-  {rsp_o[13]}                938.0
+  {rsp_o[13]}                  0.0
   {rsp_o[14]}                835.0
   {rsp_o[15]}                835.0
   {rsp_o[16]}                835.0
@@ -2816,9 +2816,9 @@ dict set asu_budgets asu_resp {
   {alu_rsp_i[8]}             980.0
   {alu_rsp_i[9]}             970.0
   {alu_rsp_i[10]}            980.0
-  {alu_rsp_i[11]}            938.0
+  {alu_rsp_i[11]}              0.0
   {alu_rsp_i[12]}            835.0
-  {alu_rsp_i[13]}            938.0
+  {alu_rsp_i[13]}              0.0
   {alu_rsp_i[14]}            835.0
   {alu_rsp_i[15]}            835.0
   {alu_rsp_i[16]}            835.0
@@ -2906,73 +2906,73 @@ dict set asu_budgets asu_resp {
   {ing_rsp_i[8]}            1215.0
   {ing_rsp_i[9]}            1215.0
   {ing_rsp_i[10]}           1215.0
-  {ing_rsp_i[11]}            938.0
+  {ing_rsp_i[11]}              0.0
   {ing_rsp_i[12]}           1110.0
   {ing_rsp_i[13]}           1110.0
-  {ing_rsp_i[14]}            938.0
-  {ing_rsp_i[15]}            938.0
-  {ing_rsp_i[16]}            938.0
-  {ing_rsp_i[17]}            938.0
-  {ing_rsp_i[18]}            938.0
-  {ing_rsp_i[19]}            938.0
-  {ing_rsp_i[20]}            938.0
-  {ing_rsp_i[21]}            938.0
-  {ing_rsp_i[22]}            938.0
-  {ing_rsp_i[23]}            938.0
-  {ing_rsp_i[24]}            938.0
-  {ing_rsp_i[25]}            938.0
-  {ing_rsp_i[26]}            938.0
-  {ing_rsp_i[27]}            938.0
-  {ing_rsp_i[28]}            938.0
-  {ing_rsp_i[29]}            938.0
-  {ing_rsp_i[30]}            938.0
-  {ing_rsp_i[31]}            938.0
-  {ing_rsp_i[32]}            938.0
-  {ing_rsp_i[33]}            938.0
-  {ing_rsp_i[34]}            938.0
-  {ing_rsp_i[35]}            938.0
-  {ing_rsp_i[36]}            938.0
-  {ing_rsp_i[37]}            938.0
-  {ing_rsp_i[38]}            938.0
-  {ing_rsp_i[39]}            938.0
-  {ing_rsp_i[40]}            938.0
-  {ing_rsp_i[41]}            938.0
-  {ing_rsp_i[42]}            938.0
-  {ing_rsp_i[43]}            938.0
-  {ing_rsp_i[44]}            938.0
-  {ing_rsp_i[45]}            938.0
-  {ing_rsp_i[46]}            938.0
-  {ing_rsp_i[47]}            938.0
-  {ing_rsp_i[48]}            938.0
-  {ing_rsp_i[49]}            938.0
-  {ing_rsp_i[50]}            938.0
-  {ing_rsp_i[51]}            938.0
-  {ing_rsp_i[52]}            938.0
-  {ing_rsp_i[53]}            938.0
-  {ing_rsp_i[54]}            938.0
-  {ing_rsp_i[55]}            938.0
-  {ing_rsp_i[56]}            938.0
-  {ing_rsp_i[57]}            938.0
-  {ing_rsp_i[58]}            938.0
-  {ing_rsp_i[59]}            938.0
-  {ing_rsp_i[60]}            938.0
-  {ing_rsp_i[61]}            938.0
-  {ing_rsp_i[62]}            938.0
-  {ing_rsp_i[63]}            938.0
-  {ing_rsp_i[64]}            938.0
-  {ing_rsp_i[65]}            938.0
-  {ing_rsp_i[66]}            938.0
-  {ing_rsp_i[67]}            938.0
-  {ing_rsp_i[68]}            938.0
-  {ing_rsp_i[69]}            938.0
-  {ing_rsp_i[70]}            938.0
-  {ing_rsp_i[71]}            938.0
-  {ing_rsp_i[72]}            938.0
-  {ing_rsp_i[73]}            938.0
-  {ing_rsp_i[74]}            938.0
-  {ing_rsp_i[75]}            938.0
-  {ing_rsp_i[76]}            938.0
-  {ing_rsp_i[77]}            938.0
+  {ing_rsp_i[14]}              0.0
+  {ing_rsp_i[15]}              0.0
+  {ing_rsp_i[16]}              0.0
+  {ing_rsp_i[17]}              0.0
+  {ing_rsp_i[18]}              0.0
+  {ing_rsp_i[19]}              0.0
+  {ing_rsp_i[20]}              0.0
+  {ing_rsp_i[21]}              0.0
+  {ing_rsp_i[22]}              0.0
+  {ing_rsp_i[23]}              0.0
+  {ing_rsp_i[24]}              0.0
+  {ing_rsp_i[25]}              0.0
+  {ing_rsp_i[26]}              0.0
+  {ing_rsp_i[27]}              0.0
+  {ing_rsp_i[28]}              0.0
+  {ing_rsp_i[29]}              0.0
+  {ing_rsp_i[30]}              0.0
+  {ing_rsp_i[31]}              0.0
+  {ing_rsp_i[32]}              0.0
+  {ing_rsp_i[33]}              0.0
+  {ing_rsp_i[34]}              0.0
+  {ing_rsp_i[35]}              0.0
+  {ing_rsp_i[36]}              0.0
+  {ing_rsp_i[37]}              0.0
+  {ing_rsp_i[38]}              0.0
+  {ing_rsp_i[39]}              0.0
+  {ing_rsp_i[40]}              0.0
+  {ing_rsp_i[41]}              0.0
+  {ing_rsp_i[42]}              0.0
+  {ing_rsp_i[43]}              0.0
+  {ing_rsp_i[44]}              0.0
+  {ing_rsp_i[45]}              0.0
+  {ing_rsp_i[46]}              0.0
+  {ing_rsp_i[47]}              0.0
+  {ing_rsp_i[48]}              0.0
+  {ing_rsp_i[49]}              0.0
+  {ing_rsp_i[50]}              0.0
+  {ing_rsp_i[51]}              0.0
+  {ing_rsp_i[52]}              0.0
+  {ing_rsp_i[53]}              0.0
+  {ing_rsp_i[54]}              0.0
+  {ing_rsp_i[55]}              0.0
+  {ing_rsp_i[56]}              0.0
+  {ing_rsp_i[57]}              0.0
+  {ing_rsp_i[58]}              0.0
+  {ing_rsp_i[59]}              0.0
+  {ing_rsp_i[60]}              0.0
+  {ing_rsp_i[61]}              0.0
+  {ing_rsp_i[62]}              0.0
+  {ing_rsp_i[63]}              0.0
+  {ing_rsp_i[64]}              0.0
+  {ing_rsp_i[65]}              0.0
+  {ing_rsp_i[66]}              0.0
+  {ing_rsp_i[67]}              0.0
+  {ing_rsp_i[68]}              0.0
+  {ing_rsp_i[69]}              0.0
+  {ing_rsp_i[70]}              0.0
+  {ing_rsp_i[71]}              0.0
+  {ing_rsp_i[72]}              0.0
+  {ing_rsp_i[73]}              0.0
+  {ing_rsp_i[74]}              0.0
+  {ing_rsp_i[75]}              0.0
+  {ing_rsp_i[76]}              0.0
+  {ing_rsp_i[77]}              0.0
   ing_valid_i                450.0
   mon_ready_o                230.0
   {mon_rsp_i[0]}            1110.0
@@ -2988,71 +2988,71 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[10]}           1110.0
   {mon_rsp_i[11]}            955.0
   {mon_rsp_i[12]}           1225.0
-  {mon_rsp_i[13]}            938.0
-  {mon_rsp_i[14]}            938.0
-  {mon_rsp_i[15]}            938.0
-  {mon_rsp_i[16]}            938.0
-  {mon_rsp_i[17]}            938.0
-  {mon_rsp_i[18]}            938.0
-  {mon_rsp_i[19]}            938.0
-  {mon_rsp_i[20]}            938.0
-  {mon_rsp_i[21]}            938.0
-  {mon_rsp_i[22]}            938.0
-  {mon_rsp_i[23]}            938.0
-  {mon_rsp_i[24]}            938.0
-  {mon_rsp_i[25]}            938.0
-  {mon_rsp_i[26]}            938.0
-  {mon_rsp_i[27]}            938.0
-  {mon_rsp_i[28]}            938.0
-  {mon_rsp_i[29]}            938.0
-  {mon_rsp_i[30]}            938.0
-  {mon_rsp_i[31]}            938.0
-  {mon_rsp_i[32]}            938.0
-  {mon_rsp_i[33]}            938.0
-  {mon_rsp_i[34]}            938.0
-  {mon_rsp_i[35]}            938.0
-  {mon_rsp_i[36]}            938.0
-  {mon_rsp_i[37]}            938.0
-  {mon_rsp_i[38]}            938.0
-  {mon_rsp_i[39]}            938.0
-  {mon_rsp_i[40]}            938.0
-  {mon_rsp_i[41]}            938.0
-  {mon_rsp_i[42]}            938.0
-  {mon_rsp_i[43]}            938.0
-  {mon_rsp_i[44]}            938.0
-  {mon_rsp_i[45]}            938.0
-  {mon_rsp_i[46]}            938.0
-  {mon_rsp_i[47]}            938.0
-  {mon_rsp_i[48]}            938.0
-  {mon_rsp_i[49]}            938.0
-  {mon_rsp_i[50]}            938.0
-  {mon_rsp_i[51]}            938.0
-  {mon_rsp_i[52]}            938.0
-  {mon_rsp_i[53]}            938.0
-  {mon_rsp_i[54]}            938.0
-  {mon_rsp_i[55]}            938.0
-  {mon_rsp_i[56]}            938.0
-  {mon_rsp_i[57]}            938.0
-  {mon_rsp_i[58]}            938.0
-  {mon_rsp_i[59]}            938.0
-  {mon_rsp_i[60]}            938.0
-  {mon_rsp_i[61]}            938.0
-  {mon_rsp_i[62]}            938.0
-  {mon_rsp_i[63]}            938.0
-  {mon_rsp_i[64]}            938.0
-  {mon_rsp_i[65]}            938.0
-  {mon_rsp_i[66]}            938.0
-  {mon_rsp_i[67]}            938.0
-  {mon_rsp_i[68]}            938.0
-  {mon_rsp_i[69]}            938.0
-  {mon_rsp_i[70]}            938.0
-  {mon_rsp_i[71]}            938.0
-  {mon_rsp_i[72]}            938.0
-  {mon_rsp_i[73]}            938.0
-  {mon_rsp_i[74]}            938.0
-  {mon_rsp_i[75]}            938.0
-  {mon_rsp_i[76]}            938.0
-  {mon_rsp_i[77]}            938.0
+  {mon_rsp_i[13]}              0.0
+  {mon_rsp_i[14]}              0.0
+  {mon_rsp_i[15]}              0.0
+  {mon_rsp_i[16]}              0.0
+  {mon_rsp_i[17]}              0.0
+  {mon_rsp_i[18]}              0.0
+  {mon_rsp_i[19]}              0.0
+  {mon_rsp_i[20]}              0.0
+  {mon_rsp_i[21]}              0.0
+  {mon_rsp_i[22]}              0.0
+  {mon_rsp_i[23]}              0.0
+  {mon_rsp_i[24]}              0.0
+  {mon_rsp_i[25]}              0.0
+  {mon_rsp_i[26]}              0.0
+  {mon_rsp_i[27]}              0.0
+  {mon_rsp_i[28]}              0.0
+  {mon_rsp_i[29]}              0.0
+  {mon_rsp_i[30]}              0.0
+  {mon_rsp_i[31]}              0.0
+  {mon_rsp_i[32]}              0.0
+  {mon_rsp_i[33]}              0.0
+  {mon_rsp_i[34]}              0.0
+  {mon_rsp_i[35]}              0.0
+  {mon_rsp_i[36]}              0.0
+  {mon_rsp_i[37]}              0.0
+  {mon_rsp_i[38]}              0.0
+  {mon_rsp_i[39]}              0.0
+  {mon_rsp_i[40]}              0.0
+  {mon_rsp_i[41]}              0.0
+  {mon_rsp_i[42]}              0.0
+  {mon_rsp_i[43]}              0.0
+  {mon_rsp_i[44]}              0.0
+  {mon_rsp_i[45]}              0.0
+  {mon_rsp_i[46]}              0.0
+  {mon_rsp_i[47]}              0.0
+  {mon_rsp_i[48]}              0.0
+  {mon_rsp_i[49]}              0.0
+  {mon_rsp_i[50]}              0.0
+  {mon_rsp_i[51]}              0.0
+  {mon_rsp_i[52]}              0.0
+  {mon_rsp_i[53]}              0.0
+  {mon_rsp_i[54]}              0.0
+  {mon_rsp_i[55]}              0.0
+  {mon_rsp_i[56]}              0.0
+  {mon_rsp_i[57]}              0.0
+  {mon_rsp_i[58]}              0.0
+  {mon_rsp_i[59]}              0.0
+  {mon_rsp_i[60]}              0.0
+  {mon_rsp_i[61]}              0.0
+  {mon_rsp_i[62]}              0.0
+  {mon_rsp_i[63]}              0.0
+  {mon_rsp_i[64]}              0.0
+  {mon_rsp_i[65]}              0.0
+  {mon_rsp_i[66]}              0.0
+  {mon_rsp_i[67]}              0.0
+  {mon_rsp_i[68]}              0.0
+  {mon_rsp_i[69]}              0.0
+  {mon_rsp_i[70]}              0.0
+  {mon_rsp_i[71]}              0.0
+  {mon_rsp_i[72]}              0.0
+  {mon_rsp_i[73]}              0.0
+  {mon_rsp_i[74]}              0.0
+  {mon_rsp_i[75]}              0.0
+  {mon_rsp_i[76]}              0.0
+  {mon_rsp_i[77]}              0.0
   mon_valid_i                350.0
   rst_ni                     187.6
   sobj_ready_o               350.0
@@ -3106,34 +3106,34 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[47]}          1440.0
   {sobj_rsp_i[48]}          1440.0
   {sobj_rsp_i[49]}          1440.0
-  {sobj_rsp_i[50]}           938.0
-  {sobj_rsp_i[51]}           938.0
-  {sobj_rsp_i[52]}           938.0
-  {sobj_rsp_i[53]}           938.0
-  {sobj_rsp_i[54]}           938.0
-  {sobj_rsp_i[55]}           938.0
-  {sobj_rsp_i[56]}           938.0
-  {sobj_rsp_i[57]}           938.0
-  {sobj_rsp_i[58]}           938.0
-  {sobj_rsp_i[59]}           938.0
-  {sobj_rsp_i[60]}           938.0
-  {sobj_rsp_i[61]}           938.0
-  {sobj_rsp_i[62]}           938.0
-  {sobj_rsp_i[63]}           938.0
-  {sobj_rsp_i[64]}           938.0
-  {sobj_rsp_i[65]}           938.0
-  {sobj_rsp_i[66]}           938.0
-  {sobj_rsp_i[67]}           938.0
-  {sobj_rsp_i[68]}           938.0
-  {sobj_rsp_i[69]}           938.0
-  {sobj_rsp_i[70]}           938.0
-  {sobj_rsp_i[71]}           938.0
-  {sobj_rsp_i[72]}           938.0
-  {sobj_rsp_i[73]}           938.0
-  {sobj_rsp_i[74]}           938.0
-  {sobj_rsp_i[75]}           938.0
-  {sobj_rsp_i[76]}           938.0
-  {sobj_rsp_i[77]}           938.0
+  {sobj_rsp_i[50]}             0.0
+  {sobj_rsp_i[51]}             0.0
+  {sobj_rsp_i[52]}             0.0
+  {sobj_rsp_i[53]}             0.0
+  {sobj_rsp_i[54]}             0.0
+  {sobj_rsp_i[55]}             0.0
+  {sobj_rsp_i[56]}             0.0
+  {sobj_rsp_i[57]}             0.0
+  {sobj_rsp_i[58]}             0.0
+  {sobj_rsp_i[59]}             0.0
+  {sobj_rsp_i[60]}             0.0
+  {sobj_rsp_i[61]}             0.0
+  {sobj_rsp_i[62]}             0.0
+  {sobj_rsp_i[63]}             0.0
+  {sobj_rsp_i[64]}             0.0
+  {sobj_rsp_i[65]}             0.0
+  {sobj_rsp_i[66]}             0.0
+  {sobj_rsp_i[67]}             0.0
+  {sobj_rsp_i[68]}             0.0
+  {sobj_rsp_i[69]}             0.0
+  {sobj_rsp_i[70]}             0.0
+  {sobj_rsp_i[71]}             0.0
+  {sobj_rsp_i[72]}             0.0
+  {sobj_rsp_i[73]}             0.0
+  {sobj_rsp_i[74]}             0.0
+  {sobj_rsp_i[75]}             0.0
+  {sobj_rsp_i[76]}             0.0
+  {sobj_rsp_i[77]}             0.0
   sobj_valid_i               325.0
   wake_ready_o               265.0
   {wake_rsp_i[0]}           1020.0
@@ -3147,73 +3147,73 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[8]}           1110.0
   {wake_rsp_i[9]}           1110.0
   {wake_rsp_i[10]}          1110.0
-  {wake_rsp_i[11]}           938.0
-  {wake_rsp_i[12]}           938.0
+  {wake_rsp_i[11]}             0.0
+  {wake_rsp_i[12]}             0.0
   {wake_rsp_i[13]}          1110.0
   {wake_rsp_i[14]}          1110.0
-  {wake_rsp_i[15]}           938.0
-  {wake_rsp_i[16]}           938.0
-  {wake_rsp_i[17]}           938.0
-  {wake_rsp_i[18]}           938.0
-  {wake_rsp_i[19]}           938.0
-  {wake_rsp_i[20]}           938.0
-  {wake_rsp_i[21]}           938.0
-  {wake_rsp_i[22]}           938.0
-  {wake_rsp_i[23]}           938.0
-  {wake_rsp_i[24]}           938.0
-  {wake_rsp_i[25]}           938.0
-  {wake_rsp_i[26]}           938.0
-  {wake_rsp_i[27]}           938.0
-  {wake_rsp_i[28]}           938.0
-  {wake_rsp_i[29]}           938.0
-  {wake_rsp_i[30]}           938.0
-  {wake_rsp_i[31]}           938.0
-  {wake_rsp_i[32]}           938.0
-  {wake_rsp_i[33]}           938.0
-  {wake_rsp_i[34]}           938.0
-  {wake_rsp_i[35]}           938.0
-  {wake_rsp_i[36]}           938.0
-  {wake_rsp_i[37]}           938.0
-  {wake_rsp_i[38]}           938.0
-  {wake_rsp_i[39]}           938.0
-  {wake_rsp_i[40]}           938.0
-  {wake_rsp_i[41]}           938.0
-  {wake_rsp_i[42]}           938.0
-  {wake_rsp_i[43]}           938.0
-  {wake_rsp_i[44]}           938.0
-  {wake_rsp_i[45]}           938.0
-  {wake_rsp_i[46]}           938.0
-  {wake_rsp_i[47]}           938.0
-  {wake_rsp_i[48]}           938.0
-  {wake_rsp_i[49]}           938.0
-  {wake_rsp_i[50]}           938.0
-  {wake_rsp_i[51]}           938.0
-  {wake_rsp_i[52]}           938.0
-  {wake_rsp_i[53]}           938.0
-  {wake_rsp_i[54]}           938.0
-  {wake_rsp_i[55]}           938.0
-  {wake_rsp_i[56]}           938.0
-  {wake_rsp_i[57]}           938.0
-  {wake_rsp_i[58]}           938.0
-  {wake_rsp_i[59]}           938.0
-  {wake_rsp_i[60]}           938.0
-  {wake_rsp_i[61]}           938.0
-  {wake_rsp_i[62]}           938.0
-  {wake_rsp_i[63]}           938.0
-  {wake_rsp_i[64]}           938.0
-  {wake_rsp_i[65]}           938.0
-  {wake_rsp_i[66]}           938.0
-  {wake_rsp_i[67]}           938.0
-  {wake_rsp_i[68]}           938.0
-  {wake_rsp_i[69]}           938.0
-  {wake_rsp_i[70]}           938.0
-  {wake_rsp_i[71]}           938.0
-  {wake_rsp_i[72]}           938.0
-  {wake_rsp_i[73]}           938.0
-  {wake_rsp_i[74]}           938.0
-  {wake_rsp_i[75]}           938.0
-  {wake_rsp_i[76]}           938.0
-  {wake_rsp_i[77]}           938.0
+  {wake_rsp_i[15]}             0.0
+  {wake_rsp_i[16]}             0.0
+  {wake_rsp_i[17]}             0.0
+  {wake_rsp_i[18]}             0.0
+  {wake_rsp_i[19]}             0.0
+  {wake_rsp_i[20]}             0.0
+  {wake_rsp_i[21]}             0.0
+  {wake_rsp_i[22]}             0.0
+  {wake_rsp_i[23]}             0.0
+  {wake_rsp_i[24]}             0.0
+  {wake_rsp_i[25]}             0.0
+  {wake_rsp_i[26]}             0.0
+  {wake_rsp_i[27]}             0.0
+  {wake_rsp_i[28]}             0.0
+  {wake_rsp_i[29]}             0.0
+  {wake_rsp_i[30]}             0.0
+  {wake_rsp_i[31]}             0.0
+  {wake_rsp_i[32]}             0.0
+  {wake_rsp_i[33]}             0.0
+  {wake_rsp_i[34]}             0.0
+  {wake_rsp_i[35]}             0.0
+  {wake_rsp_i[36]}             0.0
+  {wake_rsp_i[37]}             0.0
+  {wake_rsp_i[38]}             0.0
+  {wake_rsp_i[39]}             0.0
+  {wake_rsp_i[40]}             0.0
+  {wake_rsp_i[41]}             0.0
+  {wake_rsp_i[42]}             0.0
+  {wake_rsp_i[43]}             0.0
+  {wake_rsp_i[44]}             0.0
+  {wake_rsp_i[45]}             0.0
+  {wake_rsp_i[46]}             0.0
+  {wake_rsp_i[47]}             0.0
+  {wake_rsp_i[48]}             0.0
+  {wake_rsp_i[49]}             0.0
+  {wake_rsp_i[50]}             0.0
+  {wake_rsp_i[51]}             0.0
+  {wake_rsp_i[52]}             0.0
+  {wake_rsp_i[53]}             0.0
+  {wake_rsp_i[54]}             0.0
+  {wake_rsp_i[55]}             0.0
+  {wake_rsp_i[56]}             0.0
+  {wake_rsp_i[57]}             0.0
+  {wake_rsp_i[58]}             0.0
+  {wake_rsp_i[59]}             0.0
+  {wake_rsp_i[60]}             0.0
+  {wake_rsp_i[61]}             0.0
+  {wake_rsp_i[62]}             0.0
+  {wake_rsp_i[63]}             0.0
+  {wake_rsp_i[64]}             0.0
+  {wake_rsp_i[65]}             0.0
+  {wake_rsp_i[66]}             0.0
+  {wake_rsp_i[67]}             0.0
+  {wake_rsp_i[68]}             0.0
+  {wake_rsp_i[69]}             0.0
+  {wake_rsp_i[70]}             0.0
+  {wake_rsp_i[71]}             0.0
+  {wake_rsp_i[72]}             0.0
+  {wake_rsp_i[73]}             0.0
+  {wake_rsp_i[74]}             0.0
+  {wake_rsp_i[75]}             0.0
+  {wake_rsp_i[76]}             0.0
+  {wake_rsp_i[77]}             0.0
   wake_valid_i               450.0
 }
 
@@ -3295,17 +3295,17 @@ dict set asu_budgets asu_csr {
   {cfg_o[19]}                260.0
   {cfg_o[20]}                280.0
   {cfg_o[21]}                295.0
-  {cfg_o[22]}                938.0
-  {cfg_o[23]}                938.0
-  {cfg_o[24]}                938.0
-  {cfg_o[25]}                938.0
-  {cfg_o[26]}                938.0
-  {cfg_o[27]}                938.0
-  {cfg_o[28]}                938.0
-  {cfg_o[29]}                938.0
-  {cfg_o[30]}                938.0
-  {cfg_o[31]}                938.0
-  {cfg_o[32]}                938.0
+  {cfg_o[22]}                  0.0
+  {cfg_o[23]}                  0.0
+  {cfg_o[24]}                  0.0
+  {cfg_o[25]}                  0.0
+  {cfg_o[26]}                  0.0
+  {cfg_o[27]}                  0.0
+  {cfg_o[28]}                  0.0
+  {cfg_o[29]}                  0.0
+  {cfg_o[30]}                  0.0
+  {cfg_o[31]}                  0.0
+  {cfg_o[32]}                  0.0
   {cfg_o[33]}                255.0
   {cfg_o[34]}                235.0
   {cfg_o[35]}                240.0
@@ -3335,12 +3335,12 @@ dict set asu_budgets asu_csr {
   {cfg_o[59]}                245.0
   {cfg_o[60]}                255.0
   {cfg_o[61]}                250.0
-  {cfg_o[62]}                938.0
-  {cfg_o[63]}                938.0
-  {cfg_o[64]}                938.0
-  {cfg_o[65]}                938.0
-  {cfg_o[66]}                938.0
-  {cfg_o[67]}                938.0
+  {cfg_o[62]}                  0.0
+  {cfg_o[63]}                  0.0
+  {cfg_o[64]}                  0.0
+  {cfg_o[65]}                  0.0
+  {cfg_o[66]}                  0.0
+  {cfg_o[67]}                  0.0
   {cfg_o[68]}                215.0
   {cfg_o[69]}                235.0
   {cfg_o[70]}                220.0
@@ -3375,12 +3375,12 @@ dict set asu_budgets asu_csr {
   {cfg_o[99]}                220.0
   {cfg_o[100]}               220.0
   {cfg_o[101]}               220.0
-  {cfg_o[102]}               938.0
-  {cfg_o[103]}               938.0
-  {cfg_o[104]}               938.0
-  {cfg_o[105]}               938.0
-  {cfg_o[106]}               938.0
-  {cfg_o[107]}               938.0
+  {cfg_o[102]}                 0.0
+  {cfg_o[103]}                 0.0
+  {cfg_o[104]}                 0.0
+  {cfg_o[105]}                 0.0
+  {cfg_o[106]}                 0.0
+  {cfg_o[107]}                 0.0
   {cfg_o[108]}               215.0
   {cfg_o[109]}               230.0
   {cfg_o[110]}               230.0
@@ -3469,10 +3469,10 @@ dict set asu_budgets asu_csr {
   {err_i[51]}                965.0
   {err_i[52]}                965.0
   {err_i[53]}                965.0
-  {err_i[54]}                938.0
-  {err_i[55]}                938.0
-  {err_i[56]}                938.0
-  {err_i[57]}                938.0
+  {err_i[54]}                  0.0
+  {err_i[55]}                  0.0
+  {err_i[56]}                  0.0
+  {err_i[57]}                  0.0
   {err_i[58]}                285.0
   {err_i[59]}                295.0
   {err_i[60]}                290.0
@@ -3565,21 +3565,21 @@ dict set asu_budgets asu_csr {
   {err_i[147]}               825.0
   {err_i[148]}               825.0
   {err_i[149]}               835.0
-  {err_i[150]}               938.0
-  {err_i[151]}               938.0
-  {err_i[152]}               938.0
-  {err_i[153]}               938.0
-  {err_i[154]}               938.0
-  {err_i[155]}               938.0
-  {err_i[156]}               938.0
-  {err_i[157]}               938.0
-  {err_i[158]}               938.0
-  {err_i[159]}               938.0
-  {err_i[160]}               938.0
-  {err_i[161]}               938.0
-  {err_i[162]}               938.0
-  {err_i[163]}               938.0
-  {err_i[164]}               938.0
+  {err_i[150]}                 0.0
+  {err_i[151]}                 0.0
+  {err_i[152]}                 0.0
+  {err_i[153]}                 0.0
+  {err_i[154]}                 0.0
+  {err_i[155]}                 0.0
+  {err_i[156]}                 0.0
+  {err_i[157]}                 0.0
+  {err_i[158]}                 0.0
+  {err_i[159]}                 0.0
+  {err_i[160]}                 0.0
+  {err_i[161]}                 0.0
+  {err_i[162]}                 0.0
+  {err_i[163]}                 0.0
+  {err_i[164]}                 0.0
   {err_valid_i[0]}           260.0
   {err_valid_i[1]}           330.0
   {err_valid_i[2]}           245.0
@@ -3837,17 +3837,17 @@ dict set asu_budgets asu_sobj {
   {cfg_i[19]}                260.0
   {cfg_i[20]}                280.0
   {cfg_i[21]}                295.0
-  {cfg_i[22]}                938.0
-  {cfg_i[23]}                938.0
-  {cfg_i[24]}                938.0
-  {cfg_i[25]}                938.0
-  {cfg_i[26]}                938.0
-  {cfg_i[27]}                938.0
-  {cfg_i[28]}                938.0
-  {cfg_i[29]}                938.0
-  {cfg_i[30]}                938.0
-  {cfg_i[31]}                938.0
-  {cfg_i[32]}                938.0
+  {cfg_i[22]}                  0.0
+  {cfg_i[23]}                  0.0
+  {cfg_i[24]}                  0.0
+  {cfg_i[25]}                  0.0
+  {cfg_i[26]}                  0.0
+  {cfg_i[27]}                  0.0
+  {cfg_i[28]}                  0.0
+  {cfg_i[29]}                  0.0
+  {cfg_i[30]}                  0.0
+  {cfg_i[31]}                  0.0
+  {cfg_i[32]}                  0.0
   {cfg_i[33]}                255.0
   {cfg_i[34]}                235.0
   {cfg_i[35]}                240.0
@@ -3877,12 +3877,12 @@ dict set asu_budgets asu_sobj {
   {cfg_i[59]}                245.0
   {cfg_i[60]}                255.0
   {cfg_i[61]}                250.0
-  {cfg_i[62]}                938.0
-  {cfg_i[63]}                938.0
-  {cfg_i[64]}                938.0
-  {cfg_i[65]}                938.0
-  {cfg_i[66]}                938.0
-  {cfg_i[67]}                938.0
+  {cfg_i[62]}                  0.0
+  {cfg_i[63]}                  0.0
+  {cfg_i[64]}                  0.0
+  {cfg_i[65]}                  0.0
+  {cfg_i[66]}                  0.0
+  {cfg_i[67]}                  0.0
   {cfg_i[68]}                215.0
   {cfg_i[69]}                235.0
   {cfg_i[70]}                220.0
@@ -3917,12 +3917,12 @@ dict set asu_budgets asu_sobj {
   {cfg_i[99]}                220.0
   {cfg_i[100]}               220.0
   {cfg_i[101]}               220.0
-  {cfg_i[102]}               938.0
-  {cfg_i[103]}               938.0
-  {cfg_i[104]}               938.0
-  {cfg_i[105]}               938.0
-  {cfg_i[106]}               938.0
-  {cfg_i[107]}               938.0
+  {cfg_i[102]}                 0.0
+  {cfg_i[103]}                 0.0
+  {cfg_i[104]}                 0.0
+  {cfg_i[105]}                 0.0
+  {cfg_i[106]}                 0.0
+  {cfg_i[107]}                 0.0
   {cfg_i[108]}               215.0
   {cfg_i[109]}               230.0
   {cfg_i[110]}               230.0
@@ -4303,40 +4303,40 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[33]}           1065.0
   {dbl_rsp_o[34]}           1065.0
   {dbl_rsp_o[35]}           1065.0
-  {dbl_rsp_o[36]}            938.0
-  {dbl_rsp_o[37]}            938.0
-  {dbl_rsp_o[38]}            938.0
-  {dbl_rsp_o[39]}            938.0
-  {dbl_rsp_o[40]}            938.0
-  {dbl_rsp_o[41]}            938.0
-  {dbl_rsp_o[42]}            938.0
-  {dbl_rsp_o[43]}            938.0
-  {dbl_rsp_o[44]}            938.0
-  {dbl_rsp_o[45]}            938.0
-  {dbl_rsp_o[46]}            938.0
-  {dbl_rsp_o[47]}            938.0
-  {dbl_rsp_o[48]}            938.0
-  {dbl_rsp_o[49]}            938.0
-  {dbl_rsp_o[50]}            938.0
-  {dbl_rsp_o[51]}            938.0
-  {dbl_rsp_o[52]}            938.0
-  {dbl_rsp_o[53]}            938.0
-  {dbl_rsp_o[54]}            938.0
-  {dbl_rsp_o[55]}            938.0
-  {dbl_rsp_o[56]}            938.0
-  {dbl_rsp_o[57]}            938.0
-  {dbl_rsp_o[58]}            938.0
-  {dbl_rsp_o[59]}            938.0
-  {dbl_rsp_o[60]}            938.0
-  {dbl_rsp_o[61]}            938.0
-  {dbl_rsp_o[62]}            938.0
-  {dbl_rsp_o[63]}            938.0
+  {dbl_rsp_o[36]}              0.0
+  {dbl_rsp_o[37]}              0.0
+  {dbl_rsp_o[38]}              0.0
+  {dbl_rsp_o[39]}              0.0
+  {dbl_rsp_o[40]}              0.0
+  {dbl_rsp_o[41]}              0.0
+  {dbl_rsp_o[42]}              0.0
+  {dbl_rsp_o[43]}              0.0
+  {dbl_rsp_o[44]}              0.0
+  {dbl_rsp_o[45]}              0.0
+  {dbl_rsp_o[46]}              0.0
+  {dbl_rsp_o[47]}              0.0
+  {dbl_rsp_o[48]}              0.0
+  {dbl_rsp_o[49]}              0.0
+  {dbl_rsp_o[50]}              0.0
+  {dbl_rsp_o[51]}              0.0
+  {dbl_rsp_o[52]}              0.0
+  {dbl_rsp_o[53]}              0.0
+  {dbl_rsp_o[54]}              0.0
+  {dbl_rsp_o[55]}              0.0
+  {dbl_rsp_o[56]}              0.0
+  {dbl_rsp_o[57]}              0.0
+  {dbl_rsp_o[58]}              0.0
+  {dbl_rsp_o[59]}              0.0
+  {dbl_rsp_o[60]}              0.0
+  {dbl_rsp_o[61]}              0.0
+  {dbl_rsp_o[62]}              0.0
+  {dbl_rsp_o[63]}              0.0
   {dbl_rsp_o[64]}            550.0
   dbl_rsp_valid_o            385.0
   dbl_valid_i                280.0
-  {err_o[0]}                 938.0
-  {err_o[1]}                 938.0
-  {err_o[2]}                 938.0
+  {err_o[0]}                   0.0
+  {err_o[1]}                   0.0
+  {err_o[2]}                   0.0
   {err_o[3]}                 285.0
   {err_o[4]}                 295.0
   {err_o[5]}                 290.0
@@ -4444,34 +4444,34 @@ dict set asu_budgets asu_sobj {
   {rsp_o[47]}               1440.0
   {rsp_o[48]}               1440.0
   {rsp_o[49]}               1440.0
-  {rsp_o[50]}                938.0
-  {rsp_o[51]}                938.0
-  {rsp_o[52]}                938.0
-  {rsp_o[53]}                938.0
-  {rsp_o[54]}                938.0
-  {rsp_o[55]}                938.0
-  {rsp_o[56]}                938.0
-  {rsp_o[57]}                938.0
-  {rsp_o[58]}                938.0
-  {rsp_o[59]}                938.0
-  {rsp_o[60]}                938.0
-  {rsp_o[61]}                938.0
-  {rsp_o[62]}                938.0
-  {rsp_o[63]}                938.0
-  {rsp_o[64]}                938.0
-  {rsp_o[65]}                938.0
-  {rsp_o[66]}                938.0
-  {rsp_o[67]}                938.0
-  {rsp_o[68]}                938.0
-  {rsp_o[69]}                938.0
-  {rsp_o[70]}                938.0
-  {rsp_o[71]}                938.0
-  {rsp_o[72]}                938.0
-  {rsp_o[73]}                938.0
-  {rsp_o[74]}                938.0
-  {rsp_o[75]}                938.0
-  {rsp_o[76]}                938.0
-  {rsp_o[77]}                938.0
+  {rsp_o[50]}                  0.0
+  {rsp_o[51]}                  0.0
+  {rsp_o[52]}                  0.0
+  {rsp_o[53]}                  0.0
+  {rsp_o[54]}                  0.0
+  {rsp_o[55]}                  0.0
+  {rsp_o[56]}                  0.0
+  {rsp_o[57]}                  0.0
+  {rsp_o[58]}                  0.0
+  {rsp_o[59]}                  0.0
+  {rsp_o[60]}                  0.0
+  {rsp_o[61]}                  0.0
+  {rsp_o[62]}                  0.0
+  {rsp_o[63]}                  0.0
+  {rsp_o[64]}                  0.0
+  {rsp_o[65]}                  0.0
+  {rsp_o[66]}                  0.0
+  {rsp_o[67]}                  0.0
+  {rsp_o[68]}                  0.0
+  {rsp_o[69]}                  0.0
+  {rsp_o[70]}                  0.0
+  {rsp_o[71]}                  0.0
+  {rsp_o[72]}                  0.0
+  {rsp_o[73]}                  0.0
+  {rsp_o[74]}                  0.0
+  {rsp_o[75]}                  0.0
+  {rsp_o[76]}                  0.0
+  {rsp_o[77]}                  0.0
   rsp_ready_i                350.0
   rsp_valid_o                325.0
   rst_ni                     187.6
@@ -4495,73 +4495,73 @@ dict set asu_budgets asu_sobj {
   {wake_o[8]}               1110.0
   {wake_o[9]}               1110.0
   {wake_o[10]}              1110.0
-  {wake_o[11]}               938.0
-  {wake_o[12]}               938.0
+  {wake_o[11]}                 0.0
+  {wake_o[12]}                 0.0
   {wake_o[13]}              1110.0
   {wake_o[14]}              1110.0
-  {wake_o[15]}               938.0
-  {wake_o[16]}               938.0
-  {wake_o[17]}               938.0
-  {wake_o[18]}               938.0
-  {wake_o[19]}               938.0
-  {wake_o[20]}               938.0
-  {wake_o[21]}               938.0
-  {wake_o[22]}               938.0
-  {wake_o[23]}               938.0
-  {wake_o[24]}               938.0
-  {wake_o[25]}               938.0
-  {wake_o[26]}               938.0
-  {wake_o[27]}               938.0
-  {wake_o[28]}               938.0
-  {wake_o[29]}               938.0
-  {wake_o[30]}               938.0
-  {wake_o[31]}               938.0
-  {wake_o[32]}               938.0
-  {wake_o[33]}               938.0
-  {wake_o[34]}               938.0
-  {wake_o[35]}               938.0
-  {wake_o[36]}               938.0
-  {wake_o[37]}               938.0
-  {wake_o[38]}               938.0
-  {wake_o[39]}               938.0
-  {wake_o[40]}               938.0
-  {wake_o[41]}               938.0
-  {wake_o[42]}               938.0
-  {wake_o[43]}               938.0
-  {wake_o[44]}               938.0
-  {wake_o[45]}               938.0
-  {wake_o[46]}               938.0
-  {wake_o[47]}               938.0
-  {wake_o[48]}               938.0
-  {wake_o[49]}               938.0
-  {wake_o[50]}               938.0
-  {wake_o[51]}               938.0
-  {wake_o[52]}               938.0
-  {wake_o[53]}               938.0
-  {wake_o[54]}               938.0
-  {wake_o[55]}               938.0
-  {wake_o[56]}               938.0
-  {wake_o[57]}               938.0
-  {wake_o[58]}               938.0
-  {wake_o[59]}               938.0
-  {wake_o[60]}               938.0
-  {wake_o[61]}               938.0
-  {wake_o[62]}               938.0
-  {wake_o[63]}               938.0
-  {wake_o[64]}               938.0
-  {wake_o[65]}               938.0
-  {wake_o[66]}               938.0
-  {wake_o[67]}               938.0
-  {wake_o[68]}               938.0
-  {wake_o[69]}               938.0
-  {wake_o[70]}               938.0
-  {wake_o[71]}               938.0
-  {wake_o[72]}               938.0
-  {wake_o[73]}               938.0
-  {wake_o[74]}               938.0
-  {wake_o[75]}               938.0
-  {wake_o[76]}               938.0
-  {wake_o[77]}               938.0
+  {wake_o[15]}                 0.0
+  {wake_o[16]}                 0.0
+  {wake_o[17]}                 0.0
+  {wake_o[18]}                 0.0
+  {wake_o[19]}                 0.0
+  {wake_o[20]}                 0.0
+  {wake_o[21]}                 0.0
+  {wake_o[22]}                 0.0
+  {wake_o[23]}                 0.0
+  {wake_o[24]}                 0.0
+  {wake_o[25]}                 0.0
+  {wake_o[26]}                 0.0
+  {wake_o[27]}                 0.0
+  {wake_o[28]}                 0.0
+  {wake_o[29]}                 0.0
+  {wake_o[30]}                 0.0
+  {wake_o[31]}                 0.0
+  {wake_o[32]}                 0.0
+  {wake_o[33]}                 0.0
+  {wake_o[34]}                 0.0
+  {wake_o[35]}                 0.0
+  {wake_o[36]}                 0.0
+  {wake_o[37]}                 0.0
+  {wake_o[38]}                 0.0
+  {wake_o[39]}                 0.0
+  {wake_o[40]}                 0.0
+  {wake_o[41]}                 0.0
+  {wake_o[42]}                 0.0
+  {wake_o[43]}                 0.0
+  {wake_o[44]}                 0.0
+  {wake_o[45]}                 0.0
+  {wake_o[46]}                 0.0
+  {wake_o[47]}                 0.0
+  {wake_o[48]}                 0.0
+  {wake_o[49]}                 0.0
+  {wake_o[50]}                 0.0
+  {wake_o[51]}                 0.0
+  {wake_o[52]}                 0.0
+  {wake_o[53]}                 0.0
+  {wake_o[54]}                 0.0
+  {wake_o[55]}                 0.0
+  {wake_o[56]}                 0.0
+  {wake_o[57]}                 0.0
+  {wake_o[58]}                 0.0
+  {wake_o[59]}                 0.0
+  {wake_o[60]}                 0.0
+  {wake_o[61]}                 0.0
+  {wake_o[62]}                 0.0
+  {wake_o[63]}                 0.0
+  {wake_o[64]}                 0.0
+  {wake_o[65]}                 0.0
+  {wake_o[66]}                 0.0
+  {wake_o[67]}                 0.0
+  {wake_o[68]}                 0.0
+  {wake_o[69]}                 0.0
+  {wake_o[70]}                 0.0
+  {wake_o[71]}                 0.0
+  {wake_o[72]}                 0.0
+  {wake_o[73]}                 0.0
+  {wake_o[74]}                 0.0
+  {wake_o[75]}                 0.0
+  {wake_o[76]}                 0.0
+  {wake_o[77]}                 0.0
   wake_ready_i               265.0
   wake_valid_o               450.0
 }
@@ -4812,17 +4812,17 @@ dict set asu_budgets asu_dma {
   {cfg_i[19]}                260.0
   {cfg_i[20]}                280.0
   {cfg_i[21]}                295.0
-  {cfg_i[22]}                938.0
-  {cfg_i[23]}                938.0
-  {cfg_i[24]}                938.0
-  {cfg_i[25]}                938.0
-  {cfg_i[26]}                938.0
-  {cfg_i[27]}                938.0
-  {cfg_i[28]}                938.0
-  {cfg_i[29]}                938.0
-  {cfg_i[30]}                938.0
-  {cfg_i[31]}                938.0
-  {cfg_i[32]}                938.0
+  {cfg_i[22]}                  0.0
+  {cfg_i[23]}                  0.0
+  {cfg_i[24]}                  0.0
+  {cfg_i[25]}                  0.0
+  {cfg_i[26]}                  0.0
+  {cfg_i[27]}                  0.0
+  {cfg_i[28]}                  0.0
+  {cfg_i[29]}                  0.0
+  {cfg_i[30]}                  0.0
+  {cfg_i[31]}                  0.0
+  {cfg_i[32]}                  0.0
   {cfg_i[33]}                255.0
   {cfg_i[34]}                235.0
   {cfg_i[35]}                240.0
@@ -4852,12 +4852,12 @@ dict set asu_budgets asu_dma {
   {cfg_i[59]}                245.0
   {cfg_i[60]}                255.0
   {cfg_i[61]}                250.0
-  {cfg_i[62]}                938.0
-  {cfg_i[63]}                938.0
-  {cfg_i[64]}                938.0
-  {cfg_i[65]}                938.0
-  {cfg_i[66]}                938.0
-  {cfg_i[67]}                938.0
+  {cfg_i[62]}                  0.0
+  {cfg_i[63]}                  0.0
+  {cfg_i[64]}                  0.0
+  {cfg_i[65]}                  0.0
+  {cfg_i[66]}                  0.0
+  {cfg_i[67]}                  0.0
   {cfg_i[68]}                215.0
   {cfg_i[69]}                235.0
   {cfg_i[70]}                220.0
@@ -4892,12 +4892,12 @@ dict set asu_budgets asu_dma {
   {cfg_i[99]}                220.0
   {cfg_i[100]}               220.0
   {cfg_i[101]}               220.0
-  {cfg_i[102]}               938.0
-  {cfg_i[103]}               938.0
-  {cfg_i[104]}               938.0
-  {cfg_i[105]}               938.0
-  {cfg_i[106]}               938.0
-  {cfg_i[107]}               938.0
+  {cfg_i[102]}                 0.0
+  {cfg_i[103]}                 0.0
+  {cfg_i[104]}                 0.0
+  {cfg_i[105]}                 0.0
+  {cfg_i[106]}                 0.0
+  {cfg_i[107]}                 0.0
   {cfg_i[108]}               215.0
   {cfg_i[109]}               230.0
   {cfg_i[110]}               230.0
@@ -5010,34 +5010,34 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[33]}           1065.0
   {dbl_rsp_i[34]}           1065.0
   {dbl_rsp_i[35]}           1065.0
-  {dbl_rsp_i[36]}            938.0
-  {dbl_rsp_i[37]}            938.0
-  {dbl_rsp_i[38]}            938.0
-  {dbl_rsp_i[39]}            938.0
-  {dbl_rsp_i[40]}            938.0
-  {dbl_rsp_i[41]}            938.0
-  {dbl_rsp_i[42]}            938.0
-  {dbl_rsp_i[43]}            938.0
-  {dbl_rsp_i[44]}            938.0
-  {dbl_rsp_i[45]}            938.0
-  {dbl_rsp_i[46]}            938.0
-  {dbl_rsp_i[47]}            938.0
-  {dbl_rsp_i[48]}            938.0
-  {dbl_rsp_i[49]}            938.0
-  {dbl_rsp_i[50]}            938.0
-  {dbl_rsp_i[51]}            938.0
-  {dbl_rsp_i[52]}            938.0
-  {dbl_rsp_i[53]}            938.0
-  {dbl_rsp_i[54]}            938.0
-  {dbl_rsp_i[55]}            938.0
-  {dbl_rsp_i[56]}            938.0
-  {dbl_rsp_i[57]}            938.0
-  {dbl_rsp_i[58]}            938.0
-  {dbl_rsp_i[59]}            938.0
-  {dbl_rsp_i[60]}            938.0
-  {dbl_rsp_i[61]}            938.0
-  {dbl_rsp_i[62]}            938.0
-  {dbl_rsp_i[63]}            938.0
+  {dbl_rsp_i[36]}              0.0
+  {dbl_rsp_i[37]}              0.0
+  {dbl_rsp_i[38]}              0.0
+  {dbl_rsp_i[39]}              0.0
+  {dbl_rsp_i[40]}              0.0
+  {dbl_rsp_i[41]}              0.0
+  {dbl_rsp_i[42]}              0.0
+  {dbl_rsp_i[43]}              0.0
+  {dbl_rsp_i[44]}              0.0
+  {dbl_rsp_i[45]}              0.0
+  {dbl_rsp_i[46]}              0.0
+  {dbl_rsp_i[47]}              0.0
+  {dbl_rsp_i[48]}              0.0
+  {dbl_rsp_i[49]}              0.0
+  {dbl_rsp_i[50]}              0.0
+  {dbl_rsp_i[51]}              0.0
+  {dbl_rsp_i[52]}              0.0
+  {dbl_rsp_i[53]}              0.0
+  {dbl_rsp_i[54]}              0.0
+  {dbl_rsp_i[55]}              0.0
+  {dbl_rsp_i[56]}              0.0
+  {dbl_rsp_i[57]}              0.0
+  {dbl_rsp_i[58]}              0.0
+  {dbl_rsp_i[59]}              0.0
+  {dbl_rsp_i[60]}              0.0
+  {dbl_rsp_i[61]}              0.0
+  {dbl_rsp_i[62]}              0.0
+  {dbl_rsp_i[63]}              0.0
   {dbl_rsp_i[64]}            550.0
   dbl_rsp_valid_i            385.0
   dbl_valid_o                280.0
@@ -5081,21 +5081,21 @@ dict set asu_budgets asu_dma {
   {err_o[37]}                825.0
   {err_o[38]}                825.0
   {err_o[39]}                835.0
-  {err_o[40]}                938.0
-  {err_o[41]}                938.0
-  {err_o[42]}                938.0
-  {err_o[43]}                938.0
-  {err_o[44]}                938.0
-  {err_o[45]}                938.0
-  {err_o[46]}                938.0
-  {err_o[47]}                938.0
-  {err_o[48]}                938.0
-  {err_o[49]}                938.0
-  {err_o[50]}                938.0
-  {err_o[51]}                938.0
-  {err_o[52]}                938.0
-  {err_o[53]}                938.0
-  {err_o[54]}                938.0
+  {err_o[40]}                  0.0
+  {err_o[41]}                  0.0
+  {err_o[42]}                  0.0
+  {err_o[43]}                  0.0
+  {err_o[44]}                  0.0
+  {err_o[45]}                  0.0
+  {err_o[46]}                  0.0
+  {err_o[47]}                  0.0
+  {err_o[48]}                  0.0
+  {err_o[49]}                  0.0
+  {err_o[50]}                  0.0
+  {err_o[51]}                  0.0
+  {err_o[52]}                  0.0
+  {err_o[53]}                  0.0
+  {err_o[54]}                  0.0
   err_valid_o                245.0
   idle_o                     810.0
   init_busy_i                355.0
@@ -5192,71 +5192,71 @@ dict set asu_budgets asu_mon {
   {rsp_o[10]}               1110.0
   {rsp_o[11]}                955.0
   {rsp_o[12]}               1225.0
-  {rsp_o[13]}                938.0
-  {rsp_o[14]}                938.0
-  {rsp_o[15]}                938.0
-  {rsp_o[16]}                938.0
-  {rsp_o[17]}                938.0
-  {rsp_o[18]}                938.0
-  {rsp_o[19]}                938.0
-  {rsp_o[20]}                938.0
-  {rsp_o[21]}                938.0
-  {rsp_o[22]}                938.0
-  {rsp_o[23]}                938.0
-  {rsp_o[24]}                938.0
-  {rsp_o[25]}                938.0
-  {rsp_o[26]}                938.0
-  {rsp_o[27]}                938.0
-  {rsp_o[28]}                938.0
-  {rsp_o[29]}                938.0
-  {rsp_o[30]}                938.0
-  {rsp_o[31]}                938.0
-  {rsp_o[32]}                938.0
-  {rsp_o[33]}                938.0
-  {rsp_o[34]}                938.0
-  {rsp_o[35]}                938.0
-  {rsp_o[36]}                938.0
-  {rsp_o[37]}                938.0
-  {rsp_o[38]}                938.0
-  {rsp_o[39]}                938.0
-  {rsp_o[40]}                938.0
-  {rsp_o[41]}                938.0
-  {rsp_o[42]}                938.0
-  {rsp_o[43]}                938.0
-  {rsp_o[44]}                938.0
-  {rsp_o[45]}                938.0
-  {rsp_o[46]}                938.0
-  {rsp_o[47]}                938.0
-  {rsp_o[48]}                938.0
-  {rsp_o[49]}                938.0
-  {rsp_o[50]}                938.0
-  {rsp_o[51]}                938.0
-  {rsp_o[52]}                938.0
-  {rsp_o[53]}                938.0
-  {rsp_o[54]}                938.0
-  {rsp_o[55]}                938.0
-  {rsp_o[56]}                938.0
-  {rsp_o[57]}                938.0
-  {rsp_o[58]}                938.0
-  {rsp_o[59]}                938.0
-  {rsp_o[60]}                938.0
-  {rsp_o[61]}                938.0
-  {rsp_o[62]}                938.0
-  {rsp_o[63]}                938.0
-  {rsp_o[64]}                938.0
-  {rsp_o[65]}                938.0
-  {rsp_o[66]}                938.0
-  {rsp_o[67]}                938.0
-  {rsp_o[68]}                938.0
-  {rsp_o[69]}                938.0
-  {rsp_o[70]}                938.0
-  {rsp_o[71]}                938.0
-  {rsp_o[72]}                938.0
-  {rsp_o[73]}                938.0
-  {rsp_o[74]}                938.0
-  {rsp_o[75]}                938.0
-  {rsp_o[76]}                938.0
-  {rsp_o[77]}                938.0
+  {rsp_o[13]}                  0.0
+  {rsp_o[14]}                  0.0
+  {rsp_o[15]}                  0.0
+  {rsp_o[16]}                  0.0
+  {rsp_o[17]}                  0.0
+  {rsp_o[18]}                  0.0
+  {rsp_o[19]}                  0.0
+  {rsp_o[20]}                  0.0
+  {rsp_o[21]}                  0.0
+  {rsp_o[22]}                  0.0
+  {rsp_o[23]}                  0.0
+  {rsp_o[24]}                  0.0
+  {rsp_o[25]}                  0.0
+  {rsp_o[26]}                  0.0
+  {rsp_o[27]}                  0.0
+  {rsp_o[28]}                  0.0
+  {rsp_o[29]}                  0.0
+  {rsp_o[30]}                  0.0
+  {rsp_o[31]}                  0.0
+  {rsp_o[32]}                  0.0
+  {rsp_o[33]}                  0.0
+  {rsp_o[34]}                  0.0
+  {rsp_o[35]}                  0.0
+  {rsp_o[36]}                  0.0
+  {rsp_o[37]}                  0.0
+  {rsp_o[38]}                  0.0
+  {rsp_o[39]}                  0.0
+  {rsp_o[40]}                  0.0
+  {rsp_o[41]}                  0.0
+  {rsp_o[42]}                  0.0
+  {rsp_o[43]}                  0.0
+  {rsp_o[44]}                  0.0
+  {rsp_o[45]}                  0.0
+  {rsp_o[46]}                  0.0
+  {rsp_o[47]}                  0.0
+  {rsp_o[48]}                  0.0
+  {rsp_o[49]}                  0.0
+  {rsp_o[50]}                  0.0
+  {rsp_o[51]}                  0.0
+  {rsp_o[52]}                  0.0
+  {rsp_o[53]}                  0.0
+  {rsp_o[54]}                  0.0
+  {rsp_o[55]}                  0.0
+  {rsp_o[56]}                  0.0
+  {rsp_o[57]}                  0.0
+  {rsp_o[58]}                  0.0
+  {rsp_o[59]}                  0.0
+  {rsp_o[60]}                  0.0
+  {rsp_o[61]}                  0.0
+  {rsp_o[62]}                  0.0
+  {rsp_o[63]}                  0.0
+  {rsp_o[64]}                  0.0
+  {rsp_o[65]}                  0.0
+  {rsp_o[66]}                  0.0
+  {rsp_o[67]}                  0.0
+  {rsp_o[68]}                  0.0
+  {rsp_o[69]}                  0.0
+  {rsp_o[70]}                  0.0
+  {rsp_o[71]}                  0.0
+  {rsp_o[72]}                  0.0
+  {rsp_o[73]}                  0.0
+  {rsp_o[74]}                  0.0
+  {rsp_o[75]}                  0.0
+  {rsp_o[76]}                  0.0
+  {rsp_o[77]}                  0.0
   rsp_ready_i                230.0
   rsp_valid_o                350.0
   rst_ni                     187.6
