@@ -278,8 +278,12 @@ nothing for layout.
 Where the signal comes from a port of ``asu_top``, that port's input budget
 is already fixed, so t is a and the receiving unit keeps all the slack. Where
 the signal goes to a port of ``asu_top``, t is the required time for the same
-reason. A signal with no timed path gets half the period, and the reset gets
-a tenth of the period in every piece, because it comes from one flop and each
+reason. A signal that is constant in the assembled block gets 0, because it
+has settled before any edge. Such signals are common: the register block ties
+off the unused fields of its configuration bus, which the other units still
+see as inputs, so their piece would otherwise time paths that never switch.
+A signal that nothing timed observes gets half the period. The reset gets a
+tenth of the period in every piece, because it comes from one flop and each
 piece buffers its own reset tree. The times are written to
 ``syn/budgets.tcl``, which is generated and committed.
 
