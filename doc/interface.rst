@@ -203,8 +203,11 @@ The count is exact at the clock edge that accepts the request. For a request
 accepted at edge E it covers the source's earlier requests accepted before E
 whose responses were not transferred at or before E. This holds whenever the
 request is decoded in the cycle after it is accepted, which is always the
-case unless the request channel is stalled by a full tracker. A request that
-waits in ingress is checked with the count of its decode cycle. RETRY is not logged. The core is expected to send it again later.
+case unless the request channel is stalled by a full tracker or a full
+operand table (eight arms and 64-bit CAS in flight, whose second values the
+tracker keeps). A request that waits in ingress is checked with the count of
+its decode cycle. RETRY is not logged. The core is expected to send it again
+later.
 Object operations do not count against the quota.
 
 Monitor arms
@@ -246,8 +249,10 @@ answered at once as for a notice to its own line. For example, the lines of
 addresses ``0x00_0048_D140`` and ``0x00_0000_C340`` (lines ``0x12345`` and
 ``0x0030D``) both hash to ``0x30D``, so a store to one wakes overflow arms
 on both. A notice reaches every overflow arm that has its hash when the
-filter bit is cleared, including an arm that takes its slot in that cycle.
-Exact monitors compare the whole line.
+filter bit is cleared. An arm that takes its slot in the cycle of the clear
+sets the bit again, so the next notice on the hash reaches it. It reads its
+value only after that, so it sees the write that the clearing notice stood
+for. Exact monitors compare the whole line.
 
 Sync objects
 ~~~~~~~~~~~~
