@@ -306,7 +306,8 @@ mutants:
 	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC)
 
 # Formal proofs. Every task of every dv/formal/*.sby is one proof, and a proof
-# passes only when SymbiYosys reports PASS before the timeout.
+# passes only when SymbiYosys reports PASS before the timeout. At most one proof
+# per core runs at a time, so the timeout measures a proof and not the crowd.
 
 FORMAL_TIMEOUT ?= 600
 
@@ -325,6 +326,7 @@ formal:
 	    depth=$$(awk '$$1 == "depth" { print "depth " $$2 }' <<< "$$cfg"); \
 	    if [ "$$mode" = prove ]; then depth="unbounded$${depth:+, induction $$depth}"; fi; \
 	    log=$(abspath $(BUILD))/formal/$$proof.log; \
+	    while [ $$(jobs -rp | wc -l) -ge $(NPROC) ]; do wait -n || true; done; \
 	    ( start=$$SECONDS; \
 	      (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \
 	        $$(basename $$file) $$arg) > $$log 2>&1 || true; \
