@@ -165,10 +165,12 @@ module asu_tracker
       .grant_o  (free_first)
   );
 
-  // Operand table. A request that needs an entry waits at the port while the
-  // table is full, and every other request goes on.
+  // Operand table. While it is full, every request waits at the port, even
+  // one that needs no operand. Ready then comes straight from registers and
+  // not from the decode of the request, which ingress forms in the same cycle.
   operand_vec_t                    operand_valid_q;
   operand_vec_t                    operand_valid_d;
+  logic                            operand_room_q;
   data_t        [OperandDepth-1:0] operand_q;
   operand_vec_t                    operand_pick;
   operand_idx_t                    operand_pick_index;
@@ -193,7 +195,7 @@ module asu_tracker
   end
 
   assign alloc_needs_operand = needs_operand(alloc_req_i.kind, alloc_req_i.op, alloc_req_i.size);
-  assign alloc_ready = alloc_ready_q & (~alloc_needs_operand | ~&operand_valid_q);
+  assign alloc_ready = alloc_ready_q & operand_room_q;
   assign alloc_fire = alloc_valid_i & alloc_ready;
   assign alloc_vec = alloc_fire ? free_first : '0;
   assign alloc_index = entry_index(free_first);
@@ -615,6 +617,7 @@ module asu_tracker
       value_q         <= '0;
       credits_q       <= credit_t'(AluRspDepth);
       alloc_ready_q   <= 1'b0;
+      operand_room_q  <= 1'b1;
       lookup_valid_q  <= 1'b0;
       issue_valid_q   <= 1'b0;
     end else begin
@@ -631,6 +634,7 @@ module asu_tracker
       value_q         <= value_d;
       credits_q       <= credits_d;
       alloc_ready_q   <= ~&valid_d;
+      operand_room_q  <= ~&operand_valid_d;
       lookup_valid_q  <= lookup_any;
       issue_valid_q   <= issue_any;
     end
@@ -894,6 +898,7 @@ module asu_tracker
   `ASU_ASSERT_NEVER(HandleUnique, handle_conflict)
   `ASU_ASSERT(OperandFreedValid, done_operand |-> operand_valid_q[done_operand_idx])
   `ASU_ASSERT(OperandTakenFree, operand_take |-> operand_pick != '0)
+  `ASU_ASSERT(OperandRoomExact, operand_room_q == ~&operand_valid_q)
   `ASU_ASSERT_NEVER(OperandShared, operand_conflict)
 
   // Allocation and done

@@ -673,7 +673,7 @@ module tb_tracker;
   endtask
 
   // Mostly 64-bit CAS and arms with slow grants and READs, so the operand table
-  // fills and such requests wait at the port while the others go on
+  // fills and requests wait at the port until an operand is freed
   int unsigned table_full_cycles = 0;
 
   always @(posedge clk) begin
