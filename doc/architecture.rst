@@ -76,6 +76,25 @@ With eight cores hitting one counter and a quota of four entries each, all 32
 entries sit in one chain, and one operation issues and retires every two
 cycles.
 
+Operand table
+~~~~~~~~~~~~~
+
+An entry keeps one 64-bit value, and a 32-bit CAS fits both its compare and
+its new value there. A 64-bit CAS needs a second 64-bit value for the
+compare, and an arm needs a place for the word that READ returns. These go to
+an operand table of eight places beside the entries. A request takes its
+place at allocation and gives it back when its entry retires.
+
+While all eight places are taken, the tracker accepts no request at all,
+including an atomic that needs no place. The ready to ingress is the AND of
+two registers (a free entry and a free operand place) and never looks at the
+request that ingress presents in the same cycle. Decoding the request there
+would put a path from the ingress beat register through the tracker and back
+to the core request ready, and in the tracker's layout piece that path
+missed setup by 9 ps. The cost is latency for plain atomics only while eight
+64-bit CAS or arms are in flight, so the hot counter and distinct-line
+figures are unchanged.
+
 Home agent
 ~~~~~~~~~~
 
