@@ -148,7 +148,7 @@ An allocated arm then looks its line up. ``asu_own`` hands it the slot when
 the slot holds the arm's word, marks a slot that holds another word of the
 line for a forced release (DR-6), and otherwise sends READ with the tracker
 entry as its id once no release of the line is waiting. READ_DATA is written
-into the entry, and the arm issues with that value in place of the slot word,
+into the arm's operand place, and the arm issues with that value in place of the slot word,
 so both cases meet the same compare in ALU stage two. There the ALU resolves
 the monitor. An arm whose value differs, or whose monitor was hit while
 pending, is answered OK with the value. Otherwise it is armed, its response
