@@ -133,11 +133,15 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - The reduced pnr instance is still over 40,000 cells and the platform
        has no 64-deep 128-bit macro.
      - recorded
-     - The reduced instance keeps fakeram_256x128 with its top address bits
-       tied, and the README states the cell count and run time of the
-       instance that ``make pnr`` runs.
-     - ``make synth`` of both builds; ``make pnr``
-     - synthesis runs both builds (README). ``make pnr`` does not exist yet.
+     - The reduced build keeps fakeram_256x128 with its top address bits
+       tied. Because it still has 126,207 cells, ``make pnr`` lays out the
+       full build unit by unit instead, with port budgets derived from
+       synthesis, and the README states each piece's cells and run time.
+     - ``make synth`` of both builds; ``make pnr`` of every piece
+     - synthesis runs both builds (README). ``make pnr`` met every check on three
+       pieces (``asu_alu``, ``asu_dma``, ``asu_ingress``), missed hold on
+       ``asu_csr`` and setup on the first ``asu_tracker`` run, and did not
+       finish the other four (README).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

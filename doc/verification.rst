@@ -411,6 +411,15 @@ Test plan
        operations.
      - distinct lines target
      - ``METRIC distinct_lines_cycles_per_op``
+   * - ``gls_smoke``
+     - Every unit in one short run, also run on the netlist by ``make gls``.
+       Eight cores send 60 random atomics each on 6 lines of 2 words while
+       the directed port posts, tries and takes on a credit object (one take
+       parks until a post covers it), a three-beat FIXED doorbell burst wakes
+       two parked takes, an AXI read returns the object, and an arm on a line
+       of its own waits until a home notice wakes it. About 1,700 cycles.
+     - gate-level sign-off
+     - ``response_ok_<op>_<size>`` for all 20
    * - ``dr2_recall_before``
      - Two AMOADDs (1, 2) on one word of a line not held, response channel
        stalled, recalled 1 to 4 cycles after the GRANT, three times per
@@ -1723,6 +1732,102 @@ Not covered
   ``mon_wake_backpressure`` and both seeds of ``mon_random`` fail on it with
   lost wakes. The fault is not part of the bench.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlist that ``make synth`` writes for the full
+instance (``synth-full/results/asap7/asu_top/base/1_2_yosys.v`` in the build
+folder). It runs outside CI and fails at once when the netlist or the
+OpenROAD flow is missing. The units keep their hierarchy in the netlist, and
+the macro ``fakeram_256x128`` stays a black box that takes its model from
+``dv/models``.
+
+The functional check builds ``tb_top`` with Verilator, the netlist in place
+of the RTL ``asu_top``, and runs ``gls_smoke`` (seed 331) against the
+reference model as in RTL simulation. The netlist's ports are flat vectors as
+wide as the packed structs, so the bench's struct signals connect to them
+directly. The bench reads nothing but the ports of the design, so nothing has
+to be compiled out for the netlist. ``gls_smoke`` is short enough for a
+netlist and reaches every unit. The eight cores send 60 random atomics each
+while the directed port posts to a credit object, takes from it with and
+without parking, parks two takes that a three-beat FIXED doorbell burst
+wakes, reads the object back through AXI, and arms a monitor on a line of its
+own that a home notice wakes. The test ends with a flush and the final memory
+comparison, and it requires every AMO and CAS at both sizes. It is also listed
+in ``dv/tb/tests.list``, so ``make test`` runs it on the RTL.
+
+The reset check (``dv/gls/tb_gls_reset.sv``) runs the netlist in Icarus
+Verilog 13 with no initial values, so every flop and every macro word starts
+at X. ``rst_ni`` is low for four clock edges and the inputs then stay idle for
+200 cycles, with every valid low and every ready high. At each falling edge,
+in reset and after it, the bench samples every valid and ready output,
+``axi_b_o.resp``, ``axi_r_o.resp``, ``axi_r_o.last``, ``apb_o.pready``,
+``apb_o.pslverr`` and both interrupts. It prints PASS, or FAIL with each
+output that was unknown. The target also fails when vvp ends with an error
+or a model reports one.
+
+The cell models are read where the flow keeps them
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``), except for two flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 40 45
+
+   * - Simulator
+     - Cells
+     - Model
+   * - Icarus
+     - every standard cell
+     - platform ``*RVT*.v`` and ``empty.v``
+   * - Verilator
+     - combinational and tie cells
+     - platform ``AO``, ``OA``, ``SIMPLE`` and ``INVBUF`` RVT files, ``empty.v``
+   * - Verilator
+     - ``DFFHQx4_ASAP7_75t_R``, ``DFFASRHQNx1_ASAP7_75t_R``
+     - ``dv/models/asap7_flops.v``
+   * - both
+     - ``fakeram_256x128``
+     - ``dv/models/fakeram_256x128.sv``
+
+The platform's flops are UDP tables. Verilator 5.052 parses them but does not
+reliably evaluate them as flops: in a two-flop chain a ``DFFASRHQNx1`` whose D came
+through an inverter kept its value, and ``gls_smoke`` on the netlist failed
+with wrong atomic results and home protocol errors from the first operations
+on. It also ran at about 60 cycles a second. The two behavioural flops match
+the platform cells in Icarus over 4,000 random steps of clock, data, reset
+and set, and they are the only flop types in the netlist. Every ``DFFASRHQNx1``
+has one of RESETN and SETN tied high, so the model leaves out the release of
+one while the other is low. With these models the netlist runs about as fast
+as the RTL, and the Verilator build takes about 8 minutes with 4 jobs (17 on
+a loaded machine).
+
+Results of ``make gls`` on the netlist of the full instance:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 50 15
+
+   * - Check
+     - Result
+     - Make target
+   * - ``gls_smoke`` seed 331 on the netlist, Verilator
+     - pass on the netlist of an earlier tree (488 responses, 233 grants,
+       one arm woken by a notice), before the R channel and tracker ready
+       changes. The run on the current netlist was stopped to free memory
+       for the layout runs.
+     - ``make gls``
+   * - reset from X, 18 control outputs, Icarus
+     - pass on the current netlist, every output known in reset and in all
+       200 idle cycles
+     - ``make gls``
+
+A first run found ``axi_r_o.resp`` and ``axi_r_o.last`` unknown until the
+first read beat, because they came straight from the R queue's entries,
+which have no reset. ``asu_dma_read`` now holds them at OKAY and 0 while the
+queue is empty. The same run found that Icarus 13 returns 1 for
+``$isunknown`` of any concatenation, so the macro model tests each signal on
+its own.
+
 Coverage
 --------
 
@@ -1767,15 +1872,35 @@ and to depth 9 with the shipped 64 entries. The home agent is proved against
 a directory home on three lines to depth 13 and on nine lines, where eviction
 happens, to depth 11. No two slots hold one line, no ACQUIRE or READ goes out
 for a granted line or past its waiting release, a returned word carries every
-write-back, and a recall is answered within ten cycles (to depth 19). Apart
-from the response flow these proofs are bounded, because deeper runs did not
-finish in the time CI allows.
+write-back, and a recall is answered within ten cycles (to depth 19).
+
+The tracker is proved with four entries on two lines, where chains meet, to
+depths 14 and 16: atomics and arms of one line issue and retire in arrival
+order, every accepted request is held by exactly one entry and issues and
+retires once, each line has one chain, and a successor takes over a slot
+only on its own line. The issue bound of 31 waiting cycles is proved without
+a bound on the issue select at the shipped width of 32, and at four entries
+in the whole tracker. The ingress quota is proved without a bound by
+induction (no source holds more than QUOTA entries), and a request over the
+quota is answered RETRY and nothing else to depth 9. The monitor unit is
+proved with four monitors, two overflow slots and a 16-bit filter to depths
+12 to 14: no lost wake, including a notice in the cycle of the arm's
+compare-read and the DR-7 clear cycle, every wake once, allocation only of a
+free entry, and TIMEOUT exactly at the deadline tick. The object engine is
+proved with its waiter pool at two objects, four waiters and 4-bit counts to
+depths 15 to 20: grants never exceed the initial count plus the posts, a post
+past the limit is refused, waiters are answered in park order and each once,
+and R-15 and R-16 hold against an atomic model of the objects.
+
+Apart from the response flow, the FIFO, the tracker's issue bound and the
+ingress quota, these proofs are bounded, because deeper runs did not finish
+in the time CI allows. ``make formal`` runs one proof per core at a time.
 
 Not covered yet
 ---------------
 
-* No gate-level simulation of the synthesized netlist has been run.
-* A post that fails past its limit while two or more waiters are parked and
-  PARITY_INJECT is armed. The specification says a continuation pass follows
-  it and meets the bad record, but the model does not follow that pass, so no
-  test arms PARITY_INJECT before such a post.
+* A post whose follow-up continuation pass loses its slot to another port
+  (after four doorbells or passes in a row) while PARITY_INJECT is armed. By
+  reading the RTL, that pass is then not run, which the specification does
+  not allow (README, known issues). No test or proof reaches the case.
+* Layout pieces that have not finished ``make pnr`` (README).
