@@ -155,10 +155,14 @@ side on eight cores, so a piece alone runs faster. The ASAP7 slow corner is
 WC and the fast one BC. Cells and area count standard cells without fill and
 tap cells. `asu_csr` misses hold on the reset removal check of a few
 error-log flops, where the reset buffer is faster than the skew between the
-piece's reference flop and those flops. Every piece in the table was laid out
-on this tree's RTL, except that `asu_tracker` has changed since its run.
+piece's reference flop and those flops. The pieces were laid out on this
+tree's logic. Later changes to those units added only assertions and
+proof-only parameters, and `asu_tracker` has changed since its run.
 
-Tests and sign-off checks (each run on the final tree):
+Tests and sign-off checks, from `.ci/run` on a clean clone of this tree with
+an empty HOME (all documentation commits aside). That run found M05 and M21
+with their lines moved by new code. Their line numbers were updated and both
+were run again:
 
 | Check | Result | Make target |
 |---|---|---|
