@@ -138,10 +138,10 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        full build unit by unit instead, with port budgets derived from
        synthesis, and the README states each piece's cells and run time.
      - ``make synth`` of both builds; ``make pnr`` of every piece
-     - synthesis runs both builds (README). ``make pnr`` met every check on three
-       pieces (``asu_alu``, ``asu_dma``, ``asu_ingress``), missed hold on
-       ``asu_csr`` and setup on the first ``asu_tracker`` run, and did not
-       finish the other four (README).
+     - synthesis runs both builds (README). ``make pnr`` met every check on four
+       pieces (``asu_alu``, ``asu_dma``, ``asu_ingress``, ``asu_resp``),
+       missed hold on ``asu_csr`` and setup on the first ``asu_tracker`` run,
+       and did not finish the other three (README).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

@@ -99,7 +99,7 @@ keeps the same macro.
 | cells, full instance | none set | 137,526 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 126,207, 17,077 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +312 ps full, +305 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 3 of 9 pieces met, 1 missed, 5 not finished (below) | `make pnr` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 4 of 9 pieces met, 2 missed, 3 not finished (below) | `make pnr` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | reset from X: every one of 18 control outputs known on this tree's netlist. `gls_smoke` passed on the netlist of an earlier tree, before the R channel and tracker ready changes, and its run on this tree's netlist was stopped to free memory | `make gls` |
 | protocol models | no error | home_msg 1.8 million states, home_pipe 133,000 states, no error | `make model` |
 
@@ -143,15 +143,16 @@ sign-off figures that `syn/pnr_report.py` reads from the routed piece.
 | asu_alu | 5,238 | 618 | 57 % | 5,926 / 0 | 0 | +36.4 / 0.0 | +2.8 / 0.0 | +127.1 / 0.0 | +0.2 / 0.0 | 44 | met |
 | asu_dma | 3,783 | 524 | 55 % | 4,006 / 0 | 0 | +108.4 / 0.0 | +15.8 / 0.0 | +182.3 / 0.0 | +4.8 / 0.0 | 32 | met |
 | asu_ingress | 4,209 | 537 | 55 % | 4,445 / 0 | 0 | +90.6 / 0.0 | +7.4 / 0.0 | +195.7 / 0.0 | +1.2 / 0.0 | 47 | met |
+| asu_resp | 8,970 | 1,334 | 53 % | 9,280 / 0 | 0 | +69.2 / 0.0 | +12.1 / 0.0 | +156.6 / 0.0 | +4.4 / 0.0 | 19 | met |
 | asu_csr | 5,519 | 707 | 57 % | 5,820 / 0 | 0 | +18.3 / 0.0 | -7.7 / -27.4 | +117.4 / 0.0 | -2.8 / -7.1 | 62 | missed |
 | asu_tracker | first run: `alloc_ready_o` missed setup by 8.6 ps at WC after global routing, on a path from `alloc_req_i`; the RTL now takes that ready from registers, and the piece has not been laid out again | | | | | | | | | | missed |
 | asu_mon | stopped in detailed routing when the machine ran out of memory | | | | | | | | | | not finished |
 | asu_sobj | stopped in detailed routing when the machine ran out of memory | | | | | | | | | | not finished |
 | asu_own | stopped in detailed routing when the machine ran out of memory | | | | | | | | | | not finished |
-| asu_resp | stopped in detailed routing to free memory for the other checks | | | | | | | | | | not finished |
 
 The flow times were taken with up to six pieces and the simulations side by
-side on eight cores, so a piece alone runs faster. The ASAP7 slow corner is
+side on eight cores, so a piece alone runs faster (`asu_resp` ran with one
+other piece). The ASAP7 slow corner is
 WC and the fast one BC. Cells and area count standard cells without fill and
 tap cells. `asu_csr` misses hold on the reset removal check of a few
 error-log flops, where the reset buffer is faster than the skew between the
@@ -175,17 +176,17 @@ were run again:
 ## Known issues
 
 - Layout is not complete. Of the nine pieces that `make pnr` lays out,
-  `asu_alu`, `asu_dma` and `asu_ingress` met every check. `asu_csr` misses
+  `asu_alu`, `asu_dma`, `asu_ingress` and `asu_resp` met every check. `asu_csr` misses
   hold by 7.7 ps at WC and 2.8 ps at BC on reset removal checks (first
   attempt). The first run of `asu_tracker` missed setup by 8.6 ps on
   `alloc_ready_o`, which the RTL has fixed since, and the piece has not been
-  run again. `asu_mon`, `asu_sobj`, `asu_own` and `asu_resp` did not finish,
-  because the machine ran out of memory with several pieces and the test
-  builds side by side.
+  run again. `asu_mon`, `asu_sobj` and `asu_own` did not finish, because the
+  machine ran out of memory with several pieces and the test builds side by
+  side.
 - `asu_alu`, `asu_dma` and `asu_csr` were laid out with the budget file as it
   stood before signals that are constant in the assembled block got a
   boundary time of 0. They had half the period then, which is stricter on
-  those inputs only. `asu_ingress` ran with the current file. The budgets
+  those inputs only. `asu_ingress` and `asu_resp` ran with the current file. The budgets
   come from `make synth` of the tree before the R channel and tracker ready
   changes, and `make budgets` has not been run again since.
 - A continuation pass that a post asks for can be lost when the post fails or
