@@ -75,3 +75,11 @@ endif
 # Layout of a piece
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY    ?= 0.60
+
+# The flow repairs hold and setup on its estimate of the wires after global
+# routing. The extracted wires of the routed piece differ from that estimate
+# by a few ps, which turned a repaired reset removal check of asu_csr into a
+# hold miss of 7.7 ps. The repair therefore aims past zero slack by these
+# margins, so that the routed piece still meets both checks.
+export HOLD_SLACK_MARGIN  ?= 20
+export SETUP_SLACK_MARGIN ?= 15
