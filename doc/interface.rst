@@ -43,6 +43,11 @@ cycle where valid and ready are both high. A sender holds valid and the
 payload stable until the transfer. The payload types are packed structs of
 ``asu_pkg``.
 
+A payload has no meaning while its valid is low. The block then drives
+whatever its output registers hold, which is X in simulation until the first
+transfer after reset. The AXI R channel is the exception: RRESP is OKAY and
+RLAST is 0 while RVALID is low.
+
 =====================  =====  ===============  ======================================
 Port                   Dir    Type             Content
 =====================  =====  ===============  ======================================
@@ -66,6 +71,12 @@ A request beat (``core_req_t``) carries an opcode, a size, a 40-bit address,
 is answered by exactly one response (``core_rsp_t``) with the request's
 source and tag, 64-bit data and a status. A 64-bit compare-and-swap is one
 request made of two beats.
+
+A source must not reuse a tag until the response to its earlier request with
+that tag has been transferred. A parked TAKE, an armed monitor and a first
+CAS beat that waits for its partner all keep their tag open. The block does
+not check this, and two open requests with one source and tag would get two
+responses that the core cannot tell apart.
 
 Sizes are ``SIZE_32`` (0) and ``SIZE_64`` (1).
 
@@ -594,7 +605,8 @@ Offset  Register        Access   Reset        Fields
                                               [12:8] SOURCE, [21:16] TAG
 0x044   ERR_ADDR_LO     RO       0            address bits 31:0 of the captured error
 0x048   ERR_ADDR_HI     RO       0            [7:0] address bits 39:32
-0x04C   ERR_COUNT       RW       0            [15:0] errors logged, saturating; a write clears it
+0x04C   ERR_COUNT       RW       0            [15:0] errors logged, saturating; a write with any
+                                              byte enabled clears it
 0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO)
 0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD
 0x060   OBJ_INDEX       RW       0            [7:0] object selected for OBJ_CMD
@@ -604,7 +616,8 @@ Offset  Register        Access   Reset        Fields
 0x06C   OBJ_LIMIT       RW       0            limit
 0x070   OBJ_THRESHOLD   RW       0            threshold
 0x074   OBJ_CMD         WO                    1 READ the selected object into OBJ_MODE to
-                                              OBJ_THRESHOLD, 2 WRITE it from them
+                                              OBJ_THRESHOLD, 2 WRITE it from them;
+                                              reads 0 without PSLVERR
 0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
 + 4k                                          k = 0 to NumObjects / 32 - 1 (7, or 1 in
                                               the reduced build, whose k = 2 to 7 are
@@ -613,10 +626,16 @@ Offset  Register        Access   Reset        Fields
 
 STATUS.IDLE is 1 when no request is in flight on the atomic path, no line is
 held, no home message waits to be sent, no object operation, doorbell burst or
-wake is in progress and no response is queued. Parked waiters and armed
+wake is in progress, no first 64-bit CAS beat waits for its second and no
+response is queued. Parked waiters and armed
 monitors do not count, because they may wait indefinitely. To compare
 memory with the home after traffic, software sets CTRL.FLUSH and waits for
 STATUS.IDLE.
+
+Software changes MEM_BASE, MEM_MASK, OBJ_BASE and QUOTA only while no core
+request or DMA burst is offered and STATUS.IDLE is 1. A change under traffic
+applies to requests decoded after the write, and ERR_ADDR of an object error
+is then built from the OBJ_BASE current when the error is logged.
 
 ERR_INFO holds the first error logged since VALID was last cleared, and
 ERR_ADDR its request address. Every logged error increments ERR_COUNT and sets
