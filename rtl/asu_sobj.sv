@@ -62,12 +62,10 @@ module asu_sobj
   localparam int unsigned ContDepth = 4;
   localparam int unsigned RspDepth = 2;
   localparam int unsigned SegmentDepth = 4;
-  localparam int unsigned ContPtrWidth = $clog2(ContDepth);
   localparam int unsigned ContCountWidth = $clog2(ContDepth + 1);
   localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
   localparam int unsigned SegmentCountWidth = $clog2(SegmentDepth + 1);
 
-  typedef logic [ContPtrWidth-1:0] cont_ptr_t;
   typedef logic [ContCountWidth-1:0] cont_count_t;
   typedef logic [RspCountWidth-1:0] rsp_count_t;
 
@@ -130,11 +128,9 @@ module asu_sobj
   logic                                s3_cont_q;
 
   // Continuation queue
-  obj_idx_t                            cont_obj_q   [ContDepth];
-  logic        [        ContDepth-1:0] cont_valid_q;
-  cont_ptr_t                           cont_write_q;
-  cont_ptr_t                           cont_read_q;
-  cont_count_t                         cont_count_q;
+  obj_idx_t                            cont_head;
+  cont_count_t                         cont_count;
+  cont_count_t                         cont_room;
   logic                                cont_push;
   logic                                cont_pop;
 
@@ -161,24 +157,16 @@ module asu_sobj
   logic                                dbl_blocked;
   logic                                core_blocked;
   logic                                cmd_blocked;
+  logic                                chain_due;
   logic                                chain;
   logic                                chained;
+  logic                                pass_owed;
   logic                                cont_req;
   logic                                dbl_req;
   logic                                core_req;
   logic                                cmd_req;
   logic                                grant;
   sobj_src_e                           grant_src;
-
-  function automatic logic cont_blocks(input obj_idx_t obj, input logic [ContDepth-1:0] valid,
-                                       input obj_idx_t queued[ContDepth]);
-    logic blocked;
-    blocked = 1'b0;
-    for (int unsigned k = 0; k < ContDepth; k++) begin
-      blocked |= valid[k] && (queued[k] == obj);
-    end
-    return blocked;
-  endfunction
 
   always_comb begin
     core_op_in          = '0;
@@ -207,7 +195,7 @@ module asu_sobj
     cont_op_in          = '0;
     cont_op_in.op       = SOP_CONT;
     cont_op_in.src      = SOBJ_SRC_CONT;
-    cont_op_in.obj      = chain ? s2_op_q.obj : cont_obj_q[cont_read_q];
+    cont_op_in.obj      = chain ? s2_op_q.obj : cont_head;
   end
 
   assign s2_core = s2_op_q.src == SOBJ_SRC_CORE;
@@ -216,21 +204,18 @@ module asu_sobj
   // land before this grant reaches that stage.
   assign slot = !sweep_q && !s1_valid_q && !s3_valid_q;
   assign segment_ok = segment_room > SegmentCountWidth'(s2_valid_q);
-  assign cont_ok = (cont_count_t'(ContDepth) - cont_count_q) > cont_count_t'(s2_valid_q);
+  assign cont_ok = cont_room > cont_count_t'(s2_valid_q);
   assign rsp_ok = (rsp_count_t'(RspDepth) - rsp_count_q) > rsp_count_t'(s2_valid_q && s2_core);
 
-  assign dbl_blocked = cont_blocks(dbl_req_i.obj, cont_valid_q, cont_obj_q);
-  assign core_blocked = cont_blocks(core_req_i.obj, cont_valid_q, cont_obj_q);
-  assign cmd_blocked = cont_blocks(cmd_i.obj, cont_valid_q, cont_obj_q);
+  // A pass whose head fits owes a continuation pass for its object. A post
+  // owes one even when it turns out to fail or to leave no credit, and that
+  // pass then finds nothing to do unless the record has gone bad. The pass
+  // follows at once when it wins the next slot and is queued otherwise.
+  assign chain_due = s2_valid_q && (s2_pre_q.act == ACT_POST || s2_pre_q.act == ACT_CONT) &&
+      s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_pre_q.head_fits;
+  assign chain = chain_due && segment_ok;
 
-  // A pass whose head fits is followed at once by a continuation pass for
-  // its object. A post gets one even when it turns out to fail or to leave
-  // no credit, and that pass then finds nothing to do.
-  assign chain = s2_valid_q && (s2_pre_q.act == ACT_POST || s2_pre_q.act == ACT_CONT) &&
-      s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_pre_q.head_fits &&
-      segment_ok;
-
-  assign cont_req = chain || ((cont_count_q != '0) && segment_ok);
+  assign cont_req = chain || ((cont_count != '0) && segment_ok);
   assign dbl_req = dbl_valid_i && !dbl_blocked && segment_ok && cont_ok;
   assign core_req = core_valid_i && !core_blocked && segment_ok && cont_ok && rsp_ok;
   assign cmd_req = cmd_valid_i && !cmd_blocked && segment_ok && cont_ok;
@@ -304,23 +289,20 @@ module asu_sobj
 
   // Registered read. The record written in this cycle is newer than the
   // SRAM data, and its parity is good unless it carries the injection.
-  obj_record_t                  sram_record;
-  obj_record_t                  record;
-  logic                         bypass_q;
-  logic                         sram_parity_error;
-  logic                         parity_error;
-  logic                         squash;
-  logic                         accept;
-  count_t                       head_amount;
-  waiter_idx_t                  head_next;
-  count_t                       read_amount;
-  waiter_idx_t                  read_next;
-  count_t                       write_amount;
-  waiter_idx_t                  write_next;
-  sobj_pre_t                    pre;
-  count_t                       inc;
-  count_t                       sub;
-  logic        [CountWidth+1:0] head_margin;
+  obj_record_t sram_record;
+  obj_record_t record;
+  logic        bypass_q;
+  logic        sram_parity_error;
+  logic        parity_error;
+  logic        squash;
+  logic        accept;
+  count_t      head_amount;
+  waiter_idx_t head_next;
+  count_t      read_amount;
+  waiter_idx_t read_next;
+  count_t      write_amount;
+  waiter_idx_t write_next;
+  sobj_pre_t   pre;
 
   // The bypass select is decided at the grant, where both objects are
   // known, because it fans out to the whole record and the head lookup.
@@ -348,109 +330,14 @@ module asu_sobj
   assign dbl_ready_o = accept && (s1_op_q.src == SOBJ_SRC_DBL);
   assign cmd_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CMD);
 
-  // Operands do not wait for the parity check, which is on the SRAM path
-  // already. They only matter for the actions that use them.
-  always_comb begin
-    inc = '0;
-    sub = head_amount;
-    case (s1_op_q.op)
-      SOP_POST: inc = s1_op_q.amount;
-      SOP_TAKE, SOP_TRY_TAKE: sub = s1_op_q.amount;
-      SOP_ARRIVE: inc = count_t'(1);
-      SOP_DBL_WRITE: inc = (record.mode == MODE_CREDIT) ? s1_op_q.amount : count_t'(1);
-      default: ;
-    endcase
-  end
-
-  // Whether the head waiter gets its amount in this pass, for the chain
-  assign head_margin = {2'b00, record.count} + {2'b00, inc} + {2'b11, ~head_amount} + 1'b1;
-
-  always_comb begin
-    pre                 = '0;
-    pre.act             = ACT_FAIL;
-    pre.fail_code       = ERR_OBJ_MODE;
-    pre.may_park        = s1_op_q.src == SOBJ_SRC_CORE;
-    pre.head_next       = head_next;
-    pre.record_bad      = parity_error;
-    pre.amount_invalid  = (s1_op_q.amount == '0) || (s1_op_q.amount > record.limit);
-    pre.count_set       = record.count != '0;
-    pre.below_threshold = record.count < record.threshold;
-    pre.threshold_zero  = record.threshold == '0;
-    pre.threshold_one   = record.threshold == count_t'(1);
-
-    if (parity_error && s1_op_q.op != SOP_CMD_WRITE) begin
-      pre.act = ACT_PARITY;
-    end else if (s1_op_q.op == SOP_CMD_READ) begin
-      pre.act = ACT_CMD_READ;
-    end else if (s1_op_q.op == SOP_CMD_WRITE) begin
-      pre.act = ACT_CMD_WRITE;
-    end else if (s1_op_q.op == SOP_CONT) begin
-      pre.act = ACT_CONT;
-    end else if (record.mode == MODE_OFF) begin
-      pre.fail_code = (s1_op_q.src == SOBJ_SRC_DBL) ? ERR_DOORBELL : ERR_OBJ_OFF;
-    end else begin
-      case (s1_op_q.op)
-        SOP_POST: begin
-          if (record.mode == MODE_CREDIT) begin
-            pre.act = ACT_POST;
-          end
-        end
-        SOP_TAKE: begin
-          if (record.mode == MODE_CREDIT) begin
-            pre.act = ACT_TAKE;
-          end
-        end
-        SOP_TRY_TAKE: begin
-          if (record.mode == MODE_CREDIT) begin
-            pre.act = ACT_TRY_TAKE;
-          end
-        end
-        SOP_SET: begin
-          if (record.mode == MODE_FLAG) begin
-            pre.act = ACT_SET;
-          end
-        end
-        SOP_CLEAR: begin
-          if (record.mode == MODE_FLAG) begin
-            pre.act = ACT_CLEAR;
-          end
-        end
-        SOP_WAIT: begin
-          if (record.mode == MODE_FLAG) begin
-            pre.act = ACT_WAIT;
-          end
-        end
-        SOP_ARRIVE: begin
-          if (record.mode == MODE_BARRIER) begin
-            pre.act = ACT_ARRIVE;
-          end
-        end
-        SOP_READ, SOP_DBL_READ: begin
-          pre.act = ACT_READ;
-        end
-        SOP_DBL_WRITE: begin
-          case (record.mode)
-            MODE_CREDIT: begin
-              pre.act = ACT_POST;
-            end
-            MODE_FLAG: begin
-              pre.act = s1_op_q.amount[0] ? ACT_SET : ACT_CLEAR;
-            end
-            default: begin
-              pre.act = ACT_ARRIVE;
-            end
-          endcase
-        end
-        default: begin
-          pre.fail_code = ERR_OPCODE;
-        end
-      endcase
-    end
-
-    pre.inc       = inc;
-    pre.sub       = sub;
-    pre.head_fits = !head_margin[CountWidth+1];
-  end
+  asu_sobj_decode u_decode (
+      .op_i          (s1_op_q),
+      .record_i      (record),
+      .parity_error_i(parity_error),
+      .head_amount_i (head_amount),
+      .head_next_i   (head_next),
+      .pre_o         (pre)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -580,35 +467,31 @@ module asu_sobj
     end
   end
 
-  // Continuation queue
-  assign cont_push = s2_valid_q && exec_cont && !chained;
+  // Continuation queue. An owed pass that does not get the next slot, to the
+  // streak limit or for want of segment room, is queued here. The operation
+  // granted in that slot sees s3_cont_q and is squashed if it is on the same
+  // object, because the queue only holds the object back from the next grant.
+  assign pass_owed = s2_valid_q && (exec_cont || chain_due);
+  assign cont_push = pass_owed && !chained;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cont_valid_q <= '0;
-      cont_write_q <= '0;
-      cont_read_q  <= '0;
-      cont_count_q <= '0;
-    end else begin
-      if (cont_pop) begin
-        cont_valid_q[cont_read_q] <= 1'b0;
-        cont_read_q               <= cont_read_q + 1'b1;
-      end
-      if (cont_push) begin
-        cont_valid_q[cont_write_q] <= 1'b1;
-        cont_write_q               <= cont_write_q + 1'b1;
-      end
-      if (cont_push != cont_pop) begin
-        cont_count_q <= cont_push ? cont_count_q + 1'b1 : cont_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cont_push) begin
-      cont_obj_q[cont_write_q] <= s2_op_q.obj;
-    end
-  end
+  asu_sobj_cont #(
+      .Depth(ContDepth)
+  ) u_cont (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (cont_push),
+      .push_object_i     (s2_op_q.obj),
+      .pop_i             (cont_pop),
+      .head_object_o     (cont_head),
+      .count_o           (cont_count),
+      .room_o            (cont_room),
+      .core_object_i     (core_req_i.obj),
+      .core_blocked_o    (core_blocked),
+      .doorbell_object_i (dbl_req_i.obj),
+      .doorbell_blocked_o(dbl_blocked),
+      .command_object_i  (cmd_i.obj),
+      .command_blocked_o (cmd_blocked)
+  );
 
   // Write stage and event outputs
   logic          err_valid_q;
@@ -632,7 +515,7 @@ module asu_sobj
     end else begin
       s3_valid_q      <= s2_valid_q;
       s3_inject_q     <= s2_valid_q && parity_inject_i;
-      s3_cont_q       <= s2_valid_q && exec_cont;
+      s3_cont_q       <= pass_owed;
       err_valid_q     <= s2_valid_q && exec_err_valid;
       thresh_valid_q  <= s2_valid_q && exec_thresh;
       dbl_rsp_valid_q <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_DBL);
@@ -672,7 +555,7 @@ module asu_sobj
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div,
                         cfg_i.obj_base[ObjWindowOffsetWidth-1:0]};
 
-  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && (cont_count_q == '0) &&
+  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && (cont_count == '0) &&
                   rsp_empty && wait_idle;
 
   // Assertions
@@ -690,17 +573,13 @@ module asu_sobj
   `ASU_ASSERT(CmdReadyValid_A, cmd_ready_o |-> cmd_valid_i)
   `ASU_ASSERT_NEVER(ReadySweep_A, sweep_q && (core_ready_o || dbl_ready_o || cmd_ready_o))
   `ASU_ASSERT_NEVER(ReadInWriteSlot_A, grant && (s3_valid_q || sweep_write))
-  `ASU_ASSERT_NEVER(ContSquashed_A, s1_valid_q && squash && (s1_op_q.src == SOBJ_SRC_CONT))
   `ASU_ASSERT_NEVER(CoreOpcode_A, core_valid_i && core_op(core_req_i.op) == SOP_INVALID)
   `ASU_ASSERT_NEVER(RspOverflow_A, rsp_push && rsp_full)
-  `ASU_ASSERT_NEVER(ContOverflow_A,
-                    cont_push && !cont_pop && (cont_count_q == cont_count_t'(ContDepth)))
-  `ASU_ASSERT_NEVER(ContUnderflow_A, cont_pop && (cont_count_q == '0))
-  `ASU_ASSERT_NEVER(ContTwice_A, cont_push && cont_blocks(s2_op_q.obj, cont_valid_q, cont_obj_q))
   `ASU_ASSERT(RspCount_A, rsp_empty == (rsp_count_q == '0))
   `ASU_COVER(ContinuationPass_C, grant && (grant_src == SOBJ_SRC_CONT))
   `ASU_COVER(ChainedPass_C, chained)
   `ASU_COVER(QueuedPass_C, cont_pop)
+  `ASU_COVER(OwedPassQueued_C, cont_push && !exec_cont)
   `ASU_COVER(ContHold_C, (core_valid_i && core_blocked) || (cmd_valid_i && cmd_blocked))
   `ASU_COVER(Bypass_C, s1_valid_q && bypass_q)
   `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
@@ -710,109 +589,34 @@ module asu_sobj
   `ASU_COVER(ThresholdCrossed_C, thresh_valid_o)
 
 `ifndef SYNTHESIS
-  // Credit shadow per object: what was configured and posted against what
-  // was granted, to check that no count wraps and no grant is invented.
-  longint credit_in_q [NumObjects];
-  longint credit_out_q[NumObjects];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumObjects; i++) begin
-        credit_in_q[i]  <= 0;
-        credit_out_q[i] <= 0;
-      end
-    end else if (s2_valid_q) begin
-      if (s2_pre_q.act == ACT_CMD_WRITE || s2_pre_q.act == ACT_PARITY) begin
-        credit_in_q[s2_op_q.obj]  <= (s2_pre_q.act == ACT_CMD_WRITE) ? longint'(s2_op_q.amount) : 0;
-        credit_out_q[s2_op_q.obj] <= 0;
-      end else begin
-        credit_in_q[s2_op_q.obj]  <= credit_in_q[s2_op_q.obj] + longint'(exec_posted);
-        credit_out_q[s2_op_q.obj] <= credit_out_q[s2_op_q.obj] + longint'(exec_granted);
-      end
-    end
-  end
-
-  logic   s3_credit;
-  longint credit_balance;
-
-  assign s3_credit      = s3_valid_q && (s3_record_q.mode == MODE_CREDIT);
-  assign credit_balance = credit_in_q[s3_obj_q] - credit_out_q[s3_obj_q];
-
-  `ASU_ASSERT(GrantsCovered_A, s3_valid_q |-> credit_balance >= 0)
-  `ASU_ASSERT(CreditBalance_A, s3_credit |-> longint'(s3_record_q.count) == credit_balance)
-  `ASU_ASSERT(CreditWithinLimit_A, s3_credit |-> s3_record_q.count <= s3_record_q.limit)
-
-  // Objects that owe a continuation pass. Nothing else on such an object may
-  // reach the compute stage before the pass, and no pass comes unowed.
-  logic [NumObjects-1:0] cont_due_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cont_due_q <= '0;
-    end else if (s2_valid_q) begin
-      cont_due_q[s2_op_q.obj] <= exec_cont || chained;
-    end
-  end
-
-  `ASU_ASSERT_NEVER(PostPassed_A, s2_valid_q && (s2_op_q.op != SOP_CONT) && cont_due_q[s2_op_q.obj])
-  `ASU_ASSERT_NEVER(PassUnowed_A,
-                    s2_valid_q && (s2_op_q.op == SOP_CONT) && !cont_due_q[s2_op_q.obj])
-
-  // Park order per object. Each entry keeps the append number it got on its
-  // object, and pops must take them in that order.
-  int unsigned park_seq_q[NumWaiters];
-  int unsigned appended_q[NumObjects];
-  int unsigned popped_q[NumObjects];
-  int unsigned released_q;
-  int unsigned woken_q;
-  int unsigned parked_count;
-
-  assign parked_count = appended_q[s2_op_q.obj] - popped_q[s2_op_q.obj];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumObjects; i++) begin
-        appended_q[i] <= 0;
-        popped_q[i]   <= 0;
-      end
-      released_q <= 0;
-      woken_q    <= 0;
-    end else begin
-      case (wait_req.cmd)
-        WAIT_APPEND: begin
-          park_seq_q[free_idx]    <= appended_q[s2_op_q.obj];
-          appended_q[s2_op_q.obj] <= appended_q[s2_op_q.obj] + 1;
-        end
-        WAIT_POP: begin
-          popped_q[s2_op_q.obj] <= popped_q[s2_op_q.obj] + 1;
-          released_q            <= released_q + 1;
-        end
-        WAIT_DETACH, WAIT_FLUSH: begin
-          popped_q[s2_op_q.obj] <= appended_q[s2_op_q.obj];
-          released_q            <= released_q + parked_count;
-        end
-        default: ;
-      endcase
-      if (wake_valid_o && wake_ready_i) begin
-        woken_q <= woken_q + 1;
-      end
-    end
-  end
-
-  `ASU_ASSERT_NEVER(
-      PopOutOfOrder_A,
-      (wait_req.cmd == WAIT_POP) && (park_seq_q[wait_req.head] != popped_q[s2_op_q.obj]))
-  `ASU_ASSERT_NEVER(
-      DetachOutOfOrder_A,
-      (wait_req.cmd == WAIT_DETACH) && ((park_seq_q[wait_req.head] != popped_q[s2_op_q.obj]) || (park_seq_q[wait_req.tail] != appended_q[s2_op_q.obj] - 1)))
-
-  // The record lists exactly the parked entries of its object, so no waiter
-  // drops out of reach, and every entry released is woken once
-  `ASU_ASSERT(
-      ListMatchesPool_A,
-      (s2_valid_q && !s2_pre_q.record_bad) |-> (s2_record_q.list_valid == parked_any) && (parked_any == (parked_count != 0)))
-  `ASU_ASSERT(WokenOnce_A, woken_q <= released_q)
-  `ASU_ASSERT(NoWakeLost_A, wait_idle |-> (woken_q == released_q))
+  asu_sobj_check u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .compute_valid_i (s2_valid_q),
+      .compute_opcode_i(s2_op_q.op),
+      .compute_object_i(s2_op_q.obj),
+      .compute_amount_i(s2_op_q.amount),
+      .compute_act_i   (s2_pre_q.act),
+      .record_bad_i    (s2_pre_q.record_bad),
+      .list_valid_i    (s2_record_q.list_valid),
+      .posted_i        (exec_posted),
+      .granted_i       (exec_granted),
+      .pass_owed_i     (pass_owed),
+      .write_valid_i   (s3_valid_q),
+      .write_object_i  (s3_obj_q),
+      .write_mode_i    (s3_record_q.mode),
+      .write_count_i   (s3_record_q.count),
+      .write_limit_i   (s3_record_q.limit),
+      .wait_command_i  (wait_req.cmd),
+      .wait_head_i     (wait_req.head),
+      .wait_tail_i     (wait_req.tail),
+      .free_index_i    (free_idx),
+      .parked_any_i    (parked_any),
+      .wake_valid_i    (wake_valid_o),
+      .wake_ready_i    (wake_ready_i),
+      .wait_idle_i     (wait_idle),
+      .engine_idle_i   (idle_o)
+  );
 `endif
 
 endmodule

@@ -23,5 +23,8 @@ rtl/asu_dma.sv
 rtl/asu_wait.sv
 rtl/asu_sobj_arb.sv
 rtl/asu_sobj_exec.sv
+rtl/asu_sobj_decode.sv
+rtl/asu_sobj_cont.sv
+rtl/asu_sobj_check.sv
 rtl/asu_sobj.sv
 rtl/asu_top.sv

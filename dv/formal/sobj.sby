@@ -37,6 +37,9 @@ fakeram_256x128.sv
 ../../rtl/asu_wait.sv
 ../../rtl/asu_sobj_arb.sv
 ../../rtl/asu_sobj_exec.sv
+../../rtl/asu_sobj_decode.sv
+../../rtl/asu_sobj_cont.sv
+../../rtl/asu_sobj_check.sv
 ../../rtl/asu_sobj.sv
 sobj_formal.sv
 
@@ -48,5 +51,8 @@ fakeram_256x128.sv
 asu_wait.sv
 asu_sobj_arb.sv
 asu_sobj_exec.sv
+asu_sobj_decode.sv
+asu_sobj_cont.sv
+asu_sobj_check.sv
 asu_sobj.sv
 sobj_formal.sv

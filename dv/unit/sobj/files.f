@@ -6,5 +6,8 @@ dv/models/fakeram_256x128.sv
 rtl/asu_wait.sv
 rtl/asu_sobj_arb.sv
 rtl/asu_sobj_exec.sv
+rtl/asu_sobj_decode.sv
+rtl/asu_sobj_cont.sv
+rtl/asu_sobj_check.sv
 rtl/asu_sobj.sv
 dv/unit/sobj/tb_sobj.sv

@@ -1,0 +1,163 @@
+// Simulation model of the object engine's credit, continuation passes and
+// park order, checked against its compute stage and waiter pool
+
+`include "asu_assert.svh"
+
+`ifndef SYNTHESIS
+module asu_sobj_check
+  import asu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Compute stage
+    input logic      compute_valid_i,
+    input sobj_op_e  compute_opcode_i,
+    input obj_idx_t  compute_object_i,
+    input count_t    compute_amount_i,
+    input sobj_act_e compute_act_i,
+    input logic      record_bad_i,
+    input logic      list_valid_i,
+    input count_t    posted_i,
+    input count_t    granted_i,
+    input logic      pass_owed_i,
+
+    // Write stage
+    input logic      write_valid_i,
+    input obj_idx_t  write_object_i,
+    input obj_mode_e write_mode_i,
+    input count_t    write_count_i,
+    input count_t    write_limit_i,
+
+    // Waiter pool
+    input wait_cmd_e   wait_command_i,
+    input waiter_idx_t wait_head_i,
+    input waiter_idx_t wait_tail_i,
+    input waiter_idx_t free_index_i,
+    input logic        parked_any_i,
+    input logic        wake_valid_i,
+    input logic        wake_ready_i,
+    input logic        wait_idle_i,
+
+    input logic engine_idle_i
+);
+
+  obj_idx_t object;
+
+  assign object = compute_object_i;
+
+  // Credit shadow per object: what was configured and posted against what
+  // was granted, to check that no count wraps and no grant is invented.
+  longint credit_in_q [NumObjects];
+  longint credit_out_q[NumObjects];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumObjects; i++) begin
+        credit_in_q[i]  <= 0;
+        credit_out_q[i] <= 0;
+      end
+    end else if (compute_valid_i) begin
+      if (compute_act_i == ACT_CMD_WRITE || compute_act_i == ACT_PARITY) begin
+        credit_in_q[object]  <= (compute_act_i == ACT_CMD_WRITE) ? longint'(compute_amount_i) : 0;
+        credit_out_q[object] <= 0;
+      end else begin
+        credit_in_q[object]  <= credit_in_q[object] + longint'(posted_i);
+        credit_out_q[object] <= credit_out_q[object] + longint'(granted_i);
+      end
+    end
+  end
+
+  logic   write_credit;
+  longint credit_balance;
+
+  assign write_credit   = write_valid_i && (write_mode_i == MODE_CREDIT);
+  assign credit_balance = credit_in_q[write_object_i] - credit_out_q[write_object_i];
+
+  `ASU_ASSERT(GrantsCovered_A, write_valid_i |-> credit_balance >= 0)
+  `ASU_ASSERT(CreditBalance_A, write_credit |-> longint'(write_count_i) == credit_balance)
+  `ASU_ASSERT(CreditWithinLimit_A, write_credit |-> write_count_i <= write_limit_i)
+
+  // Objects that owe a continuation pass. Nothing else on such an object may
+  // reach the compute stage before the pass, no pass comes unowed, and none
+  // is still owed once the engine is idle.
+  logic [NumObjects-1:0] cont_due_q;
+  logic                  compute_pass;
+
+  assign compute_pass = compute_opcode_i == SOP_CONT;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cont_due_q <= '0;
+    end else if (compute_valid_i) begin
+      cont_due_q[object] <= pass_owed_i;
+    end
+  end
+
+  `ASU_ASSERT_NEVER(PostPassed_A, compute_valid_i && !compute_pass && cont_due_q[object])
+  `ASU_ASSERT_NEVER(PassUnowed_A, compute_valid_i && compute_pass && !cont_due_q[object])
+  `ASU_ASSERT(PassRunsBeforeIdle_A, engine_idle_i |-> (cont_due_q == '0))
+
+  // Park order per object. Each entry keeps the append number it got on its
+  // object, and pops must take them in that order.
+  int unsigned park_seq_q        [NumWaiters];
+  int unsigned appended_q        [NumObjects];
+  int unsigned popped_q          [NumObjects];
+  int unsigned released_q;
+  int unsigned woken_q;
+  int unsigned parked_count;
+  logic        head_out_of_order;
+  logic        tail_out_of_order;
+
+  assign parked_count      = appended_q[object] - popped_q[object];
+  assign head_out_of_order = park_seq_q[wait_head_i] != popped_q[object];
+  assign tail_out_of_order = park_seq_q[wait_tail_i] != appended_q[object] - 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumObjects; i++) begin
+        appended_q[i] <= 0;
+        popped_q[i]   <= 0;
+      end
+      released_q <= 0;
+      woken_q    <= 0;
+    end else begin
+      case (wait_command_i)
+        WAIT_APPEND: begin
+          park_seq_q[free_index_i] <= appended_q[object];
+          appended_q[object]       <= appended_q[object] + 1;
+        end
+        WAIT_POP: begin
+          popped_q[object] <= popped_q[object] + 1;
+          released_q       <= released_q + 1;
+        end
+        WAIT_DETACH, WAIT_FLUSH: begin
+          popped_q[object] <= appended_q[object];
+          released_q       <= released_q + parked_count;
+        end
+        default: ;
+      endcase
+      if (wake_valid_i && wake_ready_i) begin
+        woken_q <= woken_q + 1;
+      end
+    end
+  end
+
+  `ASU_ASSERT_NEVER(PopOutOfOrder_A, (wait_command_i == WAIT_POP) && head_out_of_order)
+  `ASU_ASSERT_NEVER(DetachOutOfOrder_A,
+                    (wait_command_i == WAIT_DETACH) && (head_out_of_order || tail_out_of_order))
+
+  // The record lists exactly the parked entries of its object, so no waiter
+  // drops out of reach, and every entry released is woken once
+  logic record_sound;
+  logic list_matches;
+
+  assign record_sound = compute_valid_i && !record_bad_i;
+  assign list_matches = (list_valid_i == parked_any_i) && (parked_any_i == (parked_count != 0));
+
+  `ASU_ASSERT(ListMatchesPool_A, record_sound |-> list_matches)
+  `ASU_ASSERT(WokenOnce_A, woken_q <= released_q)
+  `ASU_ASSERT(NoWakeLost_A, wait_idle_i |-> (woken_q == released_q))
+
+endmodule
+`endif
