@@ -184,6 +184,7 @@ module tb_sobj;
   count_t       race_delta;
   bit           race_dbl_done;
   bit           parity_due;
+  int           parity_pass_obj;
 
   // Expected outputs
   expect_rsp_t  exp_rsp           [int];
@@ -316,14 +317,36 @@ module tb_sobj;
     end
   endfunction
 
-  // Takes at the head of the list go while the count covers them
+  // Takes at the head of the list go while the count covers them. The post
+  // grants the head in its own pass, and a pass that meets a bad record
+  // grants no more.
   function automatic void pop_takes(int obj);
     while (m_list[obj].size() != 0 && m_list[obj][0].amount <= m_obj[obj].count) begin
       waiter_t w;
       w = m_list[obj].pop_front();
       m_obj[obj].count -= w.amount;
       expect_wake(obj, w, ST_OK, '0);
+      if (parity_pass_obj == obj) break;
     end
+  endfunction
+
+  // A post to a credit object is followed by a pass when two or more waiters
+  // are parked and the count plus the amount covers the head, even when the
+  // post fails past the limit. With PARITY_INJECT due on the post's write,
+  // that pass meets the bad record.
+  function automatic void post_pass(int obj, logic [32:0] sum);
+    if (parity_due && m_list[obj].size() >= 2 && sum >= 33'(m_list[obj][0].amount)) begin
+      parity_pass_obj = obj;
+    end
+  endfunction
+
+  // The pass logs the parity error with source and tag 0 and flushes the
+  // waiters it has not granted
+  function automatic void run_parity_pass(int obj);
+    if (parity_pass_obj != obj) return;
+    parity_pass_obj = -1;
+    expect_error(ERR_PARITY, '0, '0, obj);
+    turn_off(obj);
   endfunction
 
   function automatic void turn_off(int obj);
@@ -341,6 +364,7 @@ module tb_sobj;
     int key;
     apply_core(req);
     land_parity(int'(req.obj));
+    run_parity_pass(int'(req.obj));
 
     // In a race with a doorbell post the engine may take either one first.
     // Only a READ or a POST without waiters meets it, whose order shows in
@@ -355,6 +379,7 @@ module tb_sobj;
   function automatic void model_dbl(sobj_dbl_req_t req);
     apply_dbl(req);
     land_parity(int'(req.obj));
+    run_parity_pass(int'(req.obj));
     if (race_obj == int'(req.obj)) race_dbl_done = 1'b1;
   endfunction
 
@@ -396,6 +421,7 @@ module tb_sobj;
         case (req.op)
           OP_OBJ_POST: begin
             sum = 33'(o.count) + 33'(req.amount);
+            post_pass(obj, sum);
             if (sum > 33'(o.limit)) begin
               expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
               expect_error(ERR_OBJ_LIMIT, req.source, req.tag, obj);
@@ -507,6 +533,7 @@ module tb_sobj;
       case (o.mode)
         MODE_CREDIT: begin
           sum = 33'(o.count) + 33'(req.data);
+          post_pass(obj, sum);
           if (sum > 33'(o.limit)) begin
             failed = 1'b1;
           end else begin
@@ -585,6 +612,7 @@ module tb_sobj;
     race_dbl_done   = 1'b0;
     parity_arm      = 1'b0;
     parity_due      = 1'b0;
+    parity_pass_obj = -1;
     exp_parity_done = 0;
   endfunction
 
@@ -1384,6 +1412,8 @@ module tb_sobj;
   `SOBJ_TEST(flush_behind_walk)
   `SOBJ_TEST(squash)
   `SOBJ_TEST(cont_hold)
+  `SOBJ_TEST(parity_pass_streak)
+  `SOBJ_TEST(parity_pass_segments)
 
   `undef SOBJ_TEST
 

@@ -961,3 +961,92 @@ task automatic test_cont_hold();
   if (tally_status[ST_ERROR] != 0) fail("ERROR status in a hold round");
   $display("%0d hold rounds", rounds);
 endtask
+
+// A post that owes a further pass comes as the fourth doorbell in a row while
+// a core READ waits, so the next slot goes to the READ and the pass must wait
+// in the queue. With PARITY_INJECT armed for the post's write, the pass meets
+// the bad record, logs it with source and tag 0 and answers the waiters it
+// has not granted with ERROR. Without it the pass finds nothing to do.
+task automatic parity_pass_once(int obj, count_t count, count_t post, count_t amounts[$],
+                                bit inject, count_t count_after, int waiters_after);
+  count_t rest;
+  configure(obj, MODE_CREDIT, count, 10);
+  foreach (amounts[i]) core(OP_OBJ_TAKE, obj, amounts[i]);
+  settle();
+  expect_state("parked", obj, MODE_CREDIT, count, amounts.size());
+
+  @(negedge clk);
+  core(OP_OBJ_READ, 70);
+  for (int i = 0; i < 3; i++) doorbell(1'b1, 71 + i);
+  doorbell(1'b0, obj, post);
+
+  // Arm while the post is in the read stage, after the beats ahead of it
+  // have written their records
+  if (inject) begin
+    do @(negedge clk); while (!(dbl_valid && dbl_ready && !dbl_req.read && int'(dbl_req.obj) == obj));
+    parity_arm = 1'b1;
+    parity_due = 1'b1;
+  end
+  settle();
+  if (parity_arm) fail("PARITY_INJECT still armed after the write");
+  if (inject) begin
+    expect_state("after the pass", obj, MODE_OFF, 0, 0);
+  end else begin
+    expect_state("after the pass", obj, MODE_CREDIT, count_after, waiters_after);
+    rest = 0;
+    foreach (m_list[obj][i]) rest += m_list[obj][i].amount;
+    core(OP_OBJ_POST, obj, rest - count_after);
+  end
+  core(OP_OBJ_READ, obj);
+  settle();
+endtask
+
+task automatic test_parity_pass_streak();
+  count_t amounts[$];
+  set_flow(100, 100, 0, 0, 0);
+  configure(70, MODE_CREDIT, 5, 10);
+  for (int i = 0; i < 3; i++) configure(71 + i, MODE_CREDIT, i, 10);
+
+  // Post fails past the limit but covers the head
+  amounts = '{4, 4};
+  parity_pass_once(74, 3, 8, amounts, 1'b0, 3, 2);
+  parity_pass_once(75, 3, 8, amounts, 1'b1, 0, 0);
+
+  // Post grants the head and leaves no credit
+  amounts = '{4, 4, 1};
+  parity_pass_once(76, 0, 4, amounts, 1'b0, 0, 2);
+  parity_pass_once(77, 0, 4, amounts, 1'b1, 0, 0);
+
+  if (tally_wake != 10) fail($sformatf("%0d of 10 waiters answered", tally_wake));
+endtask
+
+// The same pass when the chain misses its slot for want of segment room. The
+// wake port is closed, four posts each release one take, and a failing core
+// post follows them while the segment queue has one place left. The pass
+// waits in the queue until that place is free again.
+task automatic test_parity_pass_segments();
+  set_flow(100, 100, 0, 0, 0);
+  for (int i = 0; i < 4; i++) begin
+    configure(80 + i, MODE_CREDIT, 0, 10);
+    core(OP_OBJ_TAKE, 80 + i, 1);
+  end
+  configure(84, MODE_CREDIT, 3, 10);
+  core(OP_OBJ_TAKE, 84, 4);
+  core(OP_OBJ_TAKE, 84, 4);
+  settle();
+
+  @(negedge clk);
+  wake_ready_pct = 0;
+  for (int i = 0; i < 4; i++) core(OP_OBJ_POST, 80 + i, 1);
+  core(OP_OBJ_POST, 84, 8);
+  do @(negedge clk); while (!(core_valid && core_ready && int'(core_req.obj) == 84));
+  parity_arm = 1'b1;
+  parity_due = 1'b1;
+  cycles(40);
+  @(negedge clk);
+  wake_ready_pct = 100;
+  settle();
+  if (parity_arm) fail("PARITY_INJECT still armed after the write");
+  expect_state("after the pass", 84, MODE_OFF, 0, 0);
+  if (tally_wake != 6) fail($sformatf("%0d of 6 waiters answered", tally_wake));
+endtask
