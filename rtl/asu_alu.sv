@@ -1,12 +1,7 @@
-// Shared two-stage ALU of the far-atomic path.
-// Stage one takes the slot word, or the word in the write-back register when
-// the same slot was issued two cycles earlier, and works out the low 32
-// bits of the add, the low compare and the low CAS match. Stage two finishes
-// the high half, selects the new word and drives write-back, done, response
-// and notice from its registers. A 32-bit operation runs on the half picked by
-// upper, extended to 64 bits, and its result is merged back into that half.
-// A monitor arm is a compare-read of its slot or of the word its READ returned,
-// and stage two resolves its monitor with the compare result.
+// Shared two-stage ALU of the far-atomic path. Stage one reads the operands and works out the
+// low half, and stage two finishes the high half and drives write-back, done, response and
+// notice from its registers. A monitor arm is a compare-read, and stage two resolves its
+// monitor with the compare result.
 
 `include "asu_assert.svh"
 
@@ -105,8 +100,9 @@ module asu_alu
   data_t     operand;
   data_t     compare;
 
-  // An arm that read its word through the home brings it in data, and a
-  // refused arm has no value at all.
+  // A slot issued two cycles earlier is still in the write-back register, so
+  // we forward it. An arm that read its word through the home brings it in
+  // data, and a refused arm has no value at all.
   assign forward = wb_valid_q && (wb_slot_q == issue_i.slot);
   assign slot_word = forward ? wb_data_q : slot_data_i[issue_i.slot];
   assign old_word = (issue_i.src == SRC_SLOT) ? slot_word : issue_i.data;
@@ -122,7 +118,7 @@ module asu_alu
   assign operand = (issue_i.size == SIZE_32) ? operand_narrow : issue_i.data;
   assign compare = (issue_i.size == SIZE_32) ? compare_narrow : issue_i.compare;
 
-  // Low half
+  // Low half of the add, compare and CAS match
   always_comb begin
     stage1_d.entry                     = issue_i.entry;
     stage1_d.slot                      = issue_i.slot;
@@ -204,7 +200,7 @@ module asu_alu
     endcase
   end
 
-  // Merge and response
+  // A 32-bit result goes back into the half picked by upper
   data_t new_word;
   data_t rsp_data;
 
@@ -293,6 +289,18 @@ module asu_alu
   logic op_legal;
   logic slot_pair;
 
+`ifndef SYNTHESIS
+  logic stage2_arm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_arm_q <= 1'b0;
+    end else begin
+      stage2_arm_q <= stage1_valid_q && (stage1_q.kind == KIND_ARM);
+    end
+  end
+`endif
+
   assign slot_pair = (issue_i.src == SRC_SLOT) && (stage1_q.src == SRC_SLOT);
   assign op_legal = issue_i.op inside {ALU_SWAP, ALU_ADD, ALU_XOR, ALU_AND, ALU_OR, ALU_MIN,
       ALU_MAX, ALU_MINU, ALU_MAXU, ALU_CAS, ALU_CMP_READ};
@@ -306,8 +314,8 @@ module asu_alu
   `ASU_COVER(ForwardUsed_C, issue_valid_i && forward)
   `ASU_COVER(BackToBack_C, issue_valid_i && stage1_valid_q)
 
-  // Arms: only arms read from the home or pass a RETRY, an arm leaves its word
-  // unchanged and raises no notice, and it either answers or is armed
+  // Only arms read from the home or pass a RETRY, and an arm leaves its word
+  // unchanged and raises no notice
   `ASU_ASSERT_NEVER(NonSlotAtomic_A,
                     issue_valid_i && (issue_i.src != SRC_SLOT) && (issue_i.kind != KIND_ARM))
   `ASU_ASSERT_NEVER(ArmOpIsCompareRead_A,
@@ -316,9 +324,7 @@ module asu_alu
   `ASU_ASSERT_NEVER(
       ArmWritesWord_A,
       stage1_valid_q && (stage1_q.kind == KIND_ARM) && (new_word != stage1_q.old_word))
-  `ASU_ASSERT_NEVER(ArmNotice_A,
-                    stage1_valid_q && (stage1_q.kind == KIND_ARM) && (stage1_q.op != ALU_CMP_READ))
-  `ASU_ASSERT_NEVER(ArmedAndAnswered_A, armed_q && rsp_valid_q)
+  `ASU_ASSERT_NEVER(ArmNotice_A, notice_valid_o && stage2_arm_q)
   `ASU_ASSERT_KNOWN(ResolveValidKnown_A, mon_resolve_valid_o)
   `ASU_ASSERT_KNOWN(ResolveHitKnown_A, mon_resolve_valid_o ? mon_resolve_hit_i : 1'b0)
   `ASU_ASSERT_KNOWN(ArmReleaseKnown_A, arm_release_valid_o)

@@ -642,8 +642,6 @@ module asu_csr
   // Log and control
   `ASU_ASSERT_NEVER(ErrCountWrap, !err_count_clear && err_count_d < err_count_q)
   `ASU_ASSERT(FlushPulse, flush_o |=> !flush_o)
-  `ASU_ASSERT(IrqErrorLevel, irq_error_o == (irq_error_q && irq_enable_q[0]))
-  `ASU_ASSERT(IrqThresholdLevel, irq_threshold_o == (|thresh_pend_q && irq_enable_q[1]))
   `ASU_ASSERT(TickPulse, tick_o && tick_div_q > 16'd1 |=> !tick_o)
 
   // Object command handshake

@@ -438,7 +438,6 @@ module asu_ingress
       OneDestination,
       (to_tracker && (to_retry || to_error || to_sobj)) || (to_sobj && (to_retry || to_error)))
   `ASU_ASSERT_NEVER(HoldOverwrite, hold_set && hold_valid_q)
-  `ASU_ASSERT_NEVER(ErrUnsupported, err_valid_o && err_o.code == ERR_UNSUPPORTED)
   `ASU_ASSERT_NEVER(SobjOutOfRange, sobj_valid_o && 32'(sobj_req_o.obj) >= NumObjects)
 
   // Quota counts

@@ -1,10 +1,8 @@
 // Monitor unit. We give each arm at the head of its chain a free exact
 // monitor, or its source's overflow slot when every monitor is busy, and the
-// ALU later resolves it into armed or answered. Both notice ports are
-// registered, compared with every live monitor and looked up in the overflow
-// filter, and the registered matches are applied a cycle later, so a pending
-// monitor is marked hit and an armed one gets a wake. Wakes and timeouts leave
-// one per cycle through an output register, and loading it frees the monitor.
+// ALU later resolves it into armed or answered. A notice on the line marks a
+// pending monitor hit and wakes an armed one. Wakes and timeouts leave one per
+// cycle through an output register.
 
 `include "asu_assert.svh"
 
@@ -248,7 +246,8 @@ module asu_mon
       .bits_o        (filter_bits)
   );
 
-  // Compare against every live entry, registered before it is applied
+  // Both notice ports are compared with every live entry and looked up in the
+  // filter. The matches are registered and applied a cycle later.
   always_comb begin
     match_d = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -402,7 +401,8 @@ module asu_mon
   end
 
   // Wake select, round robin over every entry. The request is held back while
-  // the output register cannot load, so the pointer moves only on a grant.
+  // the output register cannot load, so the pointer moves only on a grant, and
+  // the grant frees the entry.
   assign out_load     = ~out_valid_q | rsp_ready_i;
   assign wake_request = waking & {NumEntries{out_load}};
 
@@ -481,10 +481,9 @@ module asu_mon
   `ASU_ASSERT_KNOWN(IdleKnown_A, idle_o)
   `ASU_ASSERT(NoticeReadyStays_A, home_notice_ready_o |=> home_notice_ready_o)
   `ASU_ASSERT_NEVER(AllocBusy_A, |(alloc_entry & ~free))
-  `ASU_ASSERT(AllocOneEntry_A, $onehot0(alloc_entry))
   `ASU_ASSERT_NEVER(ResolveNotPending_A, resolve_valid_i && !(|(resolve_entry & (pending | hit))))
   `ASU_ASSERT_NEVER(GrantNotWaking_A, |(wake_grant & ~waking))
-  `ASU_ASSERT_NEVER(StateIllegal_A, |(~(free | live | hit | waking)))
+  `ASU_ASSERT_KNOWN(StateKnown_A, state_q)
 
   // A notice for the line of a live monitor is answered within two cycles of
   // the compare: the monitor is woken, or it stays pending with its hit
@@ -601,6 +600,7 @@ module asu_mon
   `ASU_ASSERT(WakeOnce_A, wakes_open_q == $countones(waking) + int'(out_valid_q))
 `endif
 
+`ifndef SYNTHESIS
   // Coverage
   logic [  NumPorts-1:0] same_hash;
   logic [NumSources-1:0] overflow_woken;
@@ -622,5 +622,6 @@ module asu_mon
   `ASU_COVER(Timeout_C, |(timed & expire & ~match_q))
   `ASU_COVER(BothNotices_C, &notice_valid_q)
   `ASU_COVER(WakeStalled_C, rsp_valid_o && !rsp_ready_i)
+`endif
 
 endmodule

@@ -1,10 +1,8 @@
 // Home agent of the atomic path. Each slot holds one line owned from the home together with
-// the one word in use, and tracker lookups are answered in the cycle they arrive. A miss takes
-// a free slot or evicts an idle one and sends ACQUIRE in the next cycle. Recalls, forced
-// releases, word switches and flushes wait for the grant's first operation and for every
-// write-back, then hand the word back through asu_own_release. A monitor arm never allocates a
-// slot. It uses the slot that holds its word, gives up a slot that holds another word of its
-// line, and otherwise reads its word with a home READ.
+// the one word in use, and we answer a tracker lookup in the cycle it arrives. A miss takes a
+// free slot or evicts an idle one and sends ACQUIRE, and every line given back leaves through
+// asu_own_release. A monitor arm never allocates a slot and reads a word that no slot holds
+// with a home READ.
 
 `include "asu_assert.svh"
 
@@ -56,9 +54,6 @@ module asu_own
 );
 
   localparam int unsigned InflightWidth = 2;
-  localparam int unsigned ReleaseDepth = 4;
-  // One stale recall per line held or being released, the output register included
-  localparam int unsigned StaleDepth = NumOwnedLines + ReleaseDepth + 1;
 
   typedef logic [NumOwnedLines-1:0] slot_vec_t;
   typedef logic [InflightWidth-1:0] inflight_t;
@@ -227,7 +222,8 @@ module asu_own
       evictable[s] = owned[s] && !slot_held_i[s] && quiet[s] && !ctrl_q[s].recall &&
                      !ctrl_q[s].forced && !ctrl_q[s].switching && !(recall_valid && recall_hit[s]);
 
-      // A slot whose holder has not yet used its grant keeps it, unless nobody holds it
+      // Recalls, forced releases, word switches and flushes wait for every write-back. A slot
+      // whose holder has not yet used its grant keeps it, unless nobody holds it.
       give_up_ok[s] = owned[s] && quiet[s] && space_two &&
                       (release_due[s] || ctrl_q[s].switching) &&
                       (ctrl_q[s].first_done || ctrl_q[s].switching || !slot_held_i[s]);
@@ -469,8 +465,8 @@ module asu_own
 
   // Release channel
   asu_own_release #(
-      .QueueDepth(ReleaseDepth),
-      .StaleDepth(StaleDepth)
+      .QueueDepth(ReleaseQueueDepth),
+      .StaleDepth(StaleQueueDepth)
   ) u_release (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -557,8 +553,9 @@ module asu_own
   `ASU_ASSERT(ReqPayloadKnown, !home_req_valid_o || !$isunknown(home_req_o))
 
   // READ goes out only for a line that no slot holds and that has no release
-  // waiting, and an arm lookup never takes or forces a slot of its own
+  // with data waiting, and an arm lookup never takes or forces a slot of its own
   slot_vec_t read_line_held;
+  logic      release_pending;
 
   always_comb begin
     for (int unsigned s = 0; s < NumOwnedLines; s++) begin
@@ -566,9 +563,22 @@ module asu_own
     end
   end
 
+  always_comb begin
+    release_pending = u_release.out_valid_q && u_release.out_q.has_data &&
+        (u_release.out_q.line == home_req_o.line);
+    for (int unsigned e = 0; e < ReleaseQueueDepth; e++) begin
+      if (u_release.queue_valid_q[e] && (u_release.queue_q[e].line == home_req_o.line)) begin
+        release_pending = 1'b1;
+      end
+    end
+  end
+
   `ASU_ASSERT_NEVER(ReadForHeldLine,
                     home_req_valid_o && home_req_o.kind == HREQ_READ && read_line_held != '0)
-  `ASU_ASSERT_NEVER(ReadBehindRelease, load_read && query_match)
+  `ASU_ASSERT_NEVER(ReadBehindRelease,
+                    home_req_valid_o && home_req_o.kind == HREQ_READ && release_pending)
+  `ASU_ASSERT_NEVER(AcquireBehindRelease,
+                    home_req_valid_o && home_req_o.kind == HREQ_ACQUIRE && release_pending)
   `ASU_ASSERT_NEVER(ArmTakesSlot, lookup_arm_i && (alloc_free || alloc_evict || force_mark))
   `ASU_ASSERT_NEVER(ArmAckOtherWord, arm_take && ack_hit && (ack_vec & ~word_match) != '0)
   `ASU_ASSERT_NEVER(ReadDuringFlush, load_read && flush_busy_o)

@@ -9,8 +9,8 @@
 module asu_own_release
   import asu_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 4,
-    parameter int unsigned StaleDepth = 13
+    parameter int unsigned QueueDepth = ReleaseQueueDepth,
+    parameter int unsigned StaleDepth = StaleQueueDepth
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -73,7 +73,9 @@ package asu_pkg;
   parameter int unsigned WaiterIdxWidth = $clog2(NumWaiters);
   parameter int unsigned MonIdxWidth = $clog2(NumMonitors);
   parameter int unsigned FilterIdxWidth = $clog2(FilterBits);
-  parameter int unsigned HomeIdWidth = 5;
+  // A home id carries a slot index (ACQUIRE) or a tracker entry (READ)
+  parameter int unsigned HomeIdWidth =
+      (TrackerIdxWidth > SlotIdxWidth) ? TrackerIdxWidth : SlotIdxWidth;
   parameter int unsigned QuotaWidth = TrackerIdxWidth + 1;
 
   // Object window: one 8-byte doorbell word per object. The window keeps its
@@ -87,6 +89,19 @@ package asu_pkg;
   parameter int unsigned CountWidth = 4;
 `else
   parameter int unsigned CountWidth = 32;
+`endif
+
+  // Proof-only size in use
+`ifdef ASU_FORMAL_TRACKER
+  parameter bit ProofSizes = 1'b1;
+`elsif ASU_FORMAL_SOBJ
+  parameter bit ProofSizes = 1'b1;
+`elsif ASU_FORMAL_MON
+  parameter bit ProofSizes = 1'b1;
+`elsif ASU_FORMAL_POOL
+  parameter bit ProofSizes = 1'b1;
+`else
+  parameter bit ProofSizes = 1'b0;
 `endif
 
   // AXI4 doorbell port
@@ -104,6 +119,11 @@ package asu_pkg;
 
   // Response queue of the ALU, sized to cover every slot acquiring at once
   parameter int unsigned AluRspDepth = 12;
+
+  // Release channel of the home agent. The stale queue holds one recall per
+  // line held or being released, the output register included.
+  parameter int unsigned ReleaseQueueDepth = 4;
+  parameter int unsigned StaleQueueDepth = NumOwnedLines + ReleaseQueueDepth + 1;
 
   // Register reset values
   parameter int unsigned QuotaReset = 4;
@@ -156,7 +176,7 @@ package asu_pkg;
   typedef logic [MonIdxWidth-1:0] mon_idx_t;
   typedef logic [FilterIdxWidth-1:0] filter_idx_t;
 
-  // Request opcodes, see doc/interface.rst for each operation
+  // Request opcodes
   typedef enum logic [4:0] {
     OP_AMO_SWAP = 5'h00,
     OP_AMO_ADD = 5'h01,
@@ -407,7 +427,7 @@ package asu_pkg;
     ERR_OPCODE = 4'h3,
     ERR_WINDOW = 4'h4,
     ERR_CAS_BEAT = 4'h5,
-    ERR_UNSUPPORTED = 4'h6,
+    ERR_UNSUPPORTED = 4'h6,  // reserved, never logged
     ERR_OBJ_OFF = 4'h7,
     ERR_OBJ_MODE = 4'h8,
     ERR_OBJ_LIMIT = 4'h9,

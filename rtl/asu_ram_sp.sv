@@ -52,6 +52,7 @@ module asu_ram_sp #(
   `ASU_ASSERT_KNOWN(RequestKnown_A, req_i)
   `ASU_ASSERT_KNOWN(AccessKnown_A, req_i ? {we_i, addr_i} : '0)
 
+  // Non-power-of-two depths only
   if (Depth < (1 << AddrWidth)) begin : gen_addr_check
     `ASU_ASSERT_NEVER(AddrRange_A, req_i && (addr_i >= AddrWidth'(Depth)))
   end

@@ -1,10 +1,9 @@
-// Atomics and synchronization unit at one cluster's home node.
-// Far atomics and monitor arms enter through asu_ingress, chain per line in
-// asu_tracker, take line ownership through asu_own and run in the shared
-// asu_alu. Armed monitors then wait in asu_mon. Object operations from the
-// cores, the doorbell port (asu_dma) and the registers (asu_csr) run in
-// asu_sobj, whose waiter pool answers parked requests. Every answer leaves
-// through asu_resp. The reset is synchronized here and drives every unit.
+// Atomics and synchronization unit at one cluster's home node. Far atomics and monitor arms
+// pass through asu_ingress, asu_tracker and asu_own into the shared asu_alu, and armed
+// monitors wait in asu_mon. Object operations from the cores, the doorbell port and the
+// registers run in asu_sobj, and every answer leaves through asu_resp.
+
+`include "asu_assert.svh"
 
 module asu_top
   import asu_pkg::*;
@@ -65,7 +64,26 @@ module asu_top
   localparam int unsigned ErrSobj = 1;
   localparam int unsigned ErrDma = 2;
 
-  // Reset
+  // Id width of the home port
+  localparam int unsigned HomePortIdWidth = 5;
+
+  // Build checks. Verilator only warns about an elaboration $fatal under
+  // -Wno-fatal, so we stop the simulation at time zero as well.
+  if (ProofSizes) begin : g_proof_sizes
+    $fatal(1, "asu_top is built with a proof-only size of asu_pkg (ASU_FORMAL_*)");
+`ifndef SYNTHESIS
+    initial $fatal(1, "asu_top is built with a proof-only size of asu_pkg (ASU_FORMAL_*)");
+`endif
+  end
+
+  if (HomeIdWidth != HomePortIdWidth) begin : g_home_id_width
+    $fatal(1, "HomeIdWidth %0d is not the home port id width", HomeIdWidth);
+`ifndef SYNTHESIS
+    initial $fatal(1, "HomeIdWidth %0d is not the home port id width", HomeIdWidth);
+`endif
+  end
+
+  // Reset synchronizer
   logic rst_n;
 
   asu_rst_sync u_rst_sync (
@@ -447,5 +465,38 @@ module asu_top
       .rsp_o              (mon_rsp),
       .idle_o             (mon_idle)
   );
+
+`ifndef SYNTHESIS
+  // Port reset rule. Every ready and valid output is low while rst_ni is low and
+  // up to the third edge after it rises, and the readies of the core request and
+  // home ports are high from the fourth. A reset that is low from time zero only
+  // acts at the first edge, so we check from the second.
+  logic port_active;
+  logic first_edge_seen;
+  logic ports_open_q;
+
+  assign port_active = core_req_ready_o || core_rsp_valid_o || home_req_valid_o ||
+      home_rel_valid_o || home_rsp_ready_o || home_notice_ready_o || axi_aw_ready_o ||
+      axi_w_ready_o || axi_b_valid_o || axi_ar_ready_o || axi_r_valid_o || apb_o.pready;
+
+  initial begin
+    first_edge_seen = 1'b0;
+    @(posedge clk_i);
+    first_edge_seen <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open_q <= 1'b0;
+    end else begin
+      ports_open_q <= 1'b1;
+    end
+  end
+
+  `ASU_ASSERT_NEVER(PortQuietInReset_A, !ports_open_q && port_active, clk_i, first_edge_seen)
+  `ASU_ASSERT(ReadyAfterReset_A, $rose(ports_open_q) |-> core_req_ready_o, clk_i, first_edge_seen)
+  `ASU_ASSERT(HomeReadyHigh_A, home_rsp_ready_o && home_notice_ready_o, clk_i,
+              first_edge_seen && ports_open_q)
+`endif
 
 endmodule

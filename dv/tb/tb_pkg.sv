@@ -224,7 +224,6 @@ package tb_pkg;
     addr_t mem_mask;
     addr_t obj_base;
     int unsigned quota;
-    bit objects_built = 1;
     bit monitors_built = 1;
 
     // Requests. A broken CAS pair may leave two refused beats with one source and tag,
@@ -436,8 +435,6 @@ package tb_pkg;
       int unsigned high;
       line_t line = addr_line(req.addr);
 
-      if (code == ERR_NONE && req.opcode == OP_ARM && !monitors_built) code = ERR_UNSUPPORTED;
-      if (code == ERR_NONE && is_object_opcode(req.opcode) && !objects_built) code = ERR_UNSUPPORTED;
       if (code == ERR_NONE && is_object_opcode(req.opcode)) begin
         obj_accept_core(req, cycle);
         return;
