@@ -1362,6 +1362,73 @@
     flush_and_check();
   endtask
 
+  // OBJ_CMD reads 0, ERR_COUNT clears on any enabled byte only, and a first CAS beat that
+  // waits for its partner keeps STATUS.IDLE low
+  task automatic test_csr_spec_corners();
+    line_t line = fresh_line();
+    addr_t a = make_addr(line, 3'd2, 1'b0);
+    logic [31:0] data;
+    logic [3:0] strobes[] = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b1111};
+    random_home(10, 100);
+
+    // OBJ_CMD during the sweep, after it and after commands
+    csr_read(RegObjCmd, data);
+    if (data !== 32'h0) env.error($sformatf("OBJ_CMD reads %08h during the sweep", data));
+    obj_wait_init();
+    csr_write(RegObjIndex, 32'd5);
+    csr_read(RegObjCmd, data);
+    if (data !== 32'h0 || u_apb.last_wait_states != 0)
+      env.error($sformatf("OBJ_CMD reads %08h with %0d wait states after the sweep", data,
+                          u_apb.last_wait_states));
+    obj_config(5, MODE_CREDIT, 1, 8);
+    csr_expect(RegObjCmd, 32'h0, '1, "(after a WRITE command)");
+    obj_expect_state(5, MODE_CREDIT, 0, 0, 1, 8, 0, "object 5 after WRITE");
+    csr_expect(RegObjCmd, 32'h0, '1, "(after a READ command)");
+    csr_write(RegObjCmd, 32'd3, 4'hf, 1);
+    csr_expect(RegObjCmd, 32'h0, '1, "(after a refused command)");
+
+    // ERR_COUNT keeps its count on a write without strobes and clears on any byte
+    foreach (strobes[i]) begin
+      int unsigned errors = 2 + i;
+      clear_error_log();
+      repeat (errors) begin
+        env.push_beat(DirectedPort, make_beat(5'h1f, SIZE_64, a, '0, 5'd9, 6'(i)));
+        wait_quiet();
+      end
+      csr_expect(RegErrCount, errors, 32'hffff, "(before the writes)");
+      csr_write(RegErrCount, '1, 4'b0000);
+      csr_expect(RegErrCount, errors, 32'hffff, "(after a write with PSTRB 0)");
+      csr_write(RegErrCount, i % 2 ? '1 : 32'h0000_1234, strobes[i]);
+      csr_expect(RegErrCount, 32'h0, '1, $sformatf("(after a write with PSTRB %04b)", strobes[i]));
+    end
+    clear_error_log();
+
+    // IDLE while a first beat waits, whole pair
+    csr_expect(RegStatus, 32'h1, 32'h7, "(idle before the first beat)");
+    env.push_beat(DirectedPort, make_beat(OP_CAS, SIZE_64, a, 64'd7, 5'd10, 6'd20), 1);
+    wait_cycles(40);
+    for (int n = 0; n < 4; n++) begin
+      csr_expect(RegStatus, 32'h0, 32'h1, "(IDLE while a first CAS beat waits)");
+      wait_cycles($urandom_range(60));
+    end
+    env.push_beat(DirectedPort, make_beat(OP_CAS_NEW, SIZE_64, a, 64'd8, 5'd10, 6'd20));
+    expect_status(5'd10, 6'd20, ST_OK, "CAS64 completed after a long wait");
+    flush();
+    csr_expect(RegStatus, 32'h1, 32'h7, "(idle after the pair and the flush)");
+
+    // A misaligned pair also waits, then ends in one ERROR without a line
+    env.push_beat(DirectedPort, make_beat(OP_CAS, SIZE_64, a + 4, 64'd7, 5'd10, 6'd21), 1);
+    wait_cycles(40);
+    csr_expect(RegStatus, 32'h0, 32'h1, "(IDLE while a misaligned first beat waits)");
+    env.push_beat(DirectedPort, make_beat(OP_CAS_NEW, SIZE_64, a + 4, 64'd8, 5'd10, 6'd21));
+    expect_status(5'd10, 6'd21, ST_ERROR, "misaligned CAS64 pair");
+    wait_quiet();
+    wait_cycles(20);
+    csr_expect(RegStatus, 32'h1, 32'h7, "(idle after the misaligned pair)");
+    expect_error_log(ERR_ALIGN, 5'd10, 6'd21, a + 4, 1, "misaligned CAS64 pair");
+    flush_and_check();
+  endtask
+
   // Each test runs from its own process, which keeps the generated code of one test in
   // one function and the C++ build short.
   string test_names[] = '{
@@ -1397,7 +1464,8 @@
     "tail_selected",
     "issued_tail",
     "dr2_recall_before",
-    "gls_smoke"
+    "gls_smoke",
+    "csr_spec_corners"
   };
   int selected_test = -1;
   bit test_done = 0;
@@ -1597,6 +1665,12 @@
   initial begin
     wait (selected_test == 32);
     test_gls_smoke();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 33);
+    test_csr_spec_corners();
     test_done = 1;
   end
 

@@ -23,7 +23,8 @@
     "obj_random_pool",
     "obj_cmd_refused",
     "obj_parity_continuation",
-    "obj_parity_failed_post"
+    "obj_parity_failed_post",
+    "obj_parity_chain_lost"
   };
 
   // Keys of directed object requests
@@ -1662,6 +1663,223 @@
     wait_quiet();
   endtask
 
+  // Doorbell run for the lost follow-up pass: one burst posts 1 to each of the three objects
+  // below X and then past the limit of X, and a second burst may post 1 to the first of them.
+  // A core READ of that first object is sent read_at cycles after the bursts are queued, and
+  // PARITY_INJECT is armed arm_at cycles after them (never when negative).
+  localparam int unsigned ChainObject = 24;
+  localparam int unsigned ChainFirst = ChainObject - 3;
+
+  typedef struct {
+    count_t read_count;
+    bit read_done;
+    longint unsigned read_cycle;
+    bit inject_left;
+  } chain_result_t;
+
+  task automatic chain_setup(count_t start, count_t limit);
+    for (int unsigned i = ChainFirst; i < ChainObject; i++) dma_configure(i, MODE_CREDIT, '0, 32'd1000);
+    dma_configure(ChainObject, MODE_CREDIT, start, limit, 0);
+  endtask
+
+  task automatic chain_run(count_t amount, int read_at, int arm_at, bit with_after,
+                           axi_resp_e run_resp, output chain_result_t result);
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    logic [31:0] inject;
+    dma_burst run;
+    dma_burst after;
+    source_t source;
+    tag_t tag;
+    core_rsp_t rsp;
+
+    for (int i = 0; i < 4; i++) begin
+      data.push_back({$urandom, i == 3 ? amount : 32'd1});
+      strb.push_back('1);
+    end
+    obj_next_key(source, tag);
+    run = u_axi.write_burst(1, 4'd1, dma_addr(ChainFirst), 3'd3, AXI_BURST_INCR, data, strb);
+    if (with_after) after = dma_post(2, ChainFirst, 32'd1);
+    fork
+      if (read_at >= 0) begin
+        wait_cycles(read_at);
+        obj_send(OP_OBJ_READ, ChainFirst, 0, source, tag);
+      end
+      if (arm_at >= 0) begin
+        wait_cycles(arm_at);
+        csr_write(RegParityInject, 32'h1);
+      end
+    join
+    dma_expect_b(run, run_resp, "run ending in the post to X");
+    if (with_after) dma_expect_b(after, AXI_RESP_OKAY, "post after the run");
+    result.read_done = 0;
+    result.read_count = '0;
+    result.read_cycle = 0;
+    if (read_at >= 0) begin
+      for (int n = 0; n < 2000 && !answered(source, tag); n++) @(posedge clk);
+      if (answered(source, tag)) result.read_cycle = answers[int'({source, tag})].cycle;
+      wait_answer(source, tag, rsp, 2000);
+      result.read_done = rsp.status == ST_OK;
+      result.read_count = rsp.data[31:0];
+    end
+
+    // An arm that nothing took is withdrawn, so no later record gets it
+    csr_read(RegParityInject, inject);
+    result.inject_left = inject[0];
+    if (inject[0]) csr_write(RegParityInject, 32'h0);
+  endtask
+
+  // OBJ_CMD READ kept out of the model. Only used on objects without waiters, where a good
+  // record is written back unchanged, and a record with bad parity reads as off.
+  task automatic chain_record_bad(int unsigned index, output bit bad);
+    logic [31:0] mode;
+    csr_write(RegObjIndex, 32'(index));
+    csr_write(RegObjCmd, 32'd1);
+    csr_read(RegObjMode, mode);
+    bad = mode[1:0] == 2'(MODE_OFF);
+  endtask
+
+  // A post to X that fails past the limit while two or more takes are parked and the amount
+  // covers the head must be followed by a pass. With PARITY_INJECT armed for the refused
+  // post's write, that pass meets the bad record, logs ERR_PARITY with source and tag 0 and
+  // flushes every take. In the streak rounds a core READ waits through the run, so after the
+  // refused post, the fourth doorbell in a row, the READ is served before the pass.
+  task automatic test_obj_parity_chain_lost();
+    chain_result_t result;
+    int read_at = -1;
+    int arm_at = -1;
+    bit bad;
+    bit any_bad;
+    source_t sources[$];
+    tag_t tags[$];
+    source_t source;
+    tag_t tag;
+    core_rsp_t rsp_unused;
+    int unsigned model_errors;
+    count_t amounts[] = '{32'd7, 32'hffff_fffe};
+    obj_start();
+    env.spread_sources = 0;
+    u_axi.w_valid_pct = 100;
+    u_axi.ax_valid_pct = 100;
+    u_axi.b_ready_pct = 100;
+
+    // The READ must reach the engine inside the run: it then sees the first post of the run
+    // and not the one after it, which only the limit of four doorbells in a row allows
+    for (int at = 0; at < 24 && read_at < 0; at++) begin
+      chain_setup(32'd2, 32'd8);
+      chain_run(32'd7, at, -1, 1, AXI_RESP_SLVERR, result);
+      if (result.read_done && result.read_count == 32'd1) read_at = at;
+      wait_quiet();
+    end
+    if (read_at < 0) begin
+      env.error("no send time put the core READ between the run and the post after it");
+      return;
+    end
+
+    // The arm time at which the refused post writes the first record after the arm, found
+    // without takes, so that no pass is due. The READ is served after the refused post, so
+    // the run alone sets that time.
+    for (int at = 0; at < 40 && arm_at < 0; at++) begin
+      chain_setup(32'd2, 32'd8);
+      chain_run(32'd7, -1, at, 0, AXI_RESP_SLVERR, result);
+      any_bad = 0;
+      for (int unsigned i = ChainFirst; i <= ChainObject; i++) begin
+        chain_record_bad(i, bad);
+        if (bad && i == ChainObject) arm_at = at;
+        any_bad |= bad;
+      end
+      if (result.inject_left && any_bad) env.error("PARITY_INJECT still armed after a bad record");
+      wait_quiet();
+    end
+    if (arm_at < 0) begin
+      env.error("no arm time gave the refused post the bad record");
+      return;
+    end
+    $display("core READ sent at %0d, PARITY_INJECT armed at %0d cycles after the bursts", read_at,
+             arm_at);
+    obj_clear_errors();
+
+    // Rounds 8 to 11 post enough for the head only, so the pass that follows the grant finds
+    // the next take short
+    for (int round = 0; round < 12; round++) begin
+      bit granted = round >= 8;
+      bit streak = round < 4 || round == 8 || round == 9;
+      int unsigned parked = 2 + round % 2;
+      count_t amount = granted ? 32'd3 : amounts[(round / 2) % 2];
+      longint unsigned first_error = 0;
+      string what = $sformatf("round %0d (%0d takes, post of %0d%s)", round, parked, amount,
+                              streak ? ", core READ waiting" : "");
+      $display("%s", what);
+      chain_setup(32'd2, 32'd8);
+      sources.delete();
+      tags.delete();
+      for (int core = 0; core < int'(parked); core++) begin
+        obj_park_from(core, ChainObject, core == 0 ? 32'd5 : granted ? 32'd4 : 32'd1, source, tag,
+                      $sformatf("%s: TAKE %0d", what, core));
+        sources.push_back(source);
+        tags.push_back(tag);
+      end
+      obj_clear_errors();
+      model_errors = env.model.error_total;
+      env.model.obj_arm_parity(ChainObject);
+      chain_run(amount, streak ? read_at : -1, arm_at, 1, granted ? AXI_RESP_OKAY : AXI_RESP_SLVERR,
+                result);
+
+      // Expected by the rule, whatever the slot of the pass
+      foreach (sources[i]) begin
+        bit flushed = !granted || i > 0;
+        for (int n = 0; n < 2000 && !answered(sources[i], tags[i]); n++) @(posedge clk);
+        if (!answered(sources[i], tags[i])) begin
+          env.error($sformatf("%s: TAKE %0d still parked, expected %s", what, i,
+                              flushed ? "ERROR from the pass that meets the bad record" : "its grant"));
+          continue;
+        end
+        if (flushed && first_error == 0) first_error = answers[int'({sources[i], tags[i]})].cycle;
+        expect_answer(sources[i], tags[i], flushed ? ST_ERROR : ST_OK, '0,
+                      $sformatf("%s: TAKE %0d %s", what, i, flushed ? "flushed by the pass" : "granted by the post"));
+      end
+      if (granted)
+        expect_error_log(ERR_PARITY, '0, '0, dma_addr(ChainObject), 1,
+                         $sformatf("%s: ERR_PARITY of the pass", what));
+      else
+        expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(ChainObject), 2,
+                         $sformatf("%s: refused post, then ERR_PARITY of the pass", what));
+      if (result.inject_left) env.error($sformatf("%s: PARITY_INJECT was not taken", what));
+
+      // The stimulus reached the case: only X has the bad record, and the READ went between
+      for (int unsigned i = ChainFirst; i < ChainObject; i++) begin
+        chain_record_bad(i, bad);
+        if (bad) env.error($sformatf("%s: object %0d took the bad record instead of X", what, i));
+      end
+      if (streak && (!result.read_done || result.read_count != 32'd1))
+        env.error($sformatf("%s: core READ saw count %0d, so it was not served inside the run",
+                            what, result.read_count));
+
+      // Served after four doorbells in a row, the READ goes ahead of the pass
+      if (streak && first_error != 0 && result.read_cycle > first_error)
+        env.error($sformatf("%s: core READ answered at cycle %0d, after the pass flushed a take at %0d",
+                            what, result.read_cycle, first_error));
+      if (streak) env.hit("obj_chain_streak");
+
+      // Anything still parked is answered before the next round
+      wait_cycles(50);
+      if (!requests_done()) begin
+        obj_next_key(source, tag);
+        obj_send(OP_OBJ_READ, ChainObject, 0, source, tag);
+        wait_answer(source, tag, rsp_unused, 2000);
+      end
+      env.model.obj_settle();
+      if (env.model.error_total - model_errors != 1)
+        env.error($sformatf("%s: the model logged %0d object errors, expected the ERR_PARITY of the pass",
+                            what, env.model.error_total - model_errors));
+      obj_expect_state(ChainObject, MODE_OFF, 0, 0, 0, 0, 0, $sformatf("%s: X after the pass", what));
+      obj_clear_errors();
+    end
+    require_cover("obj_chain_streak", 6);
+    dma_wait_idle();
+    wait_quiet();
+  endtask
+
   // A string compare in a wait trips the C++ that Verilator writes, so the name becomes an index
   int obj_selected = -1;
 
@@ -1805,5 +2023,11 @@
   initial begin
     wait (obj_selected == 22);
     test_obj_parity_failed_post();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (obj_selected == 23);
+    test_obj_parity_chain_lost();
     test_done = 1;
   end
