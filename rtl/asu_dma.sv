@@ -66,7 +66,8 @@ module asu_dma
     ticket_t ticket;
   } pending_entry_t;
 
-  // Nothing is accepted until the object sweep is over
+  // Nothing is accepted until the object sweep is over. The sweep runs only
+  // after reset, so enable_q alone gates the slot arbiter below.
   logic enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,8 +259,8 @@ module asu_dma
 
   assign port_free = (port_fill_d != port_fill_t'(PortDepth)) &&
       (pending_d != pending_t'(MaxPending));
-  assign write_ok = enable_q && !init_busy_i && write_next_ok && (!write_next_port || port_free);
-  assign read_ok = enable_q && !init_busy_i && read_next_ok && (!read_next_port || port_free);
+  assign write_ok = enable_q && write_next_ok && (!write_next_port || port_free);
+  assign read_ok = enable_q && read_next_ok && (!read_next_port || port_free);
   assign write_slot_d = write_ok && (!read_ok || !prefer_read_q);
   assign read_slot_d = read_ok && (!write_ok || prefer_read_q);
 
