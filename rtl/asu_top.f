@@ -7,6 +7,9 @@ rtl/asu_ingress.sv
 rtl/asu_tracker_pick.sv
 rtl/asu_tracker_mux.sv
 rtl/asu_tracker_select.sv
+rtl/asu_tracker_operand.sv
+rtl/asu_tracker_lookup.sv
+rtl/asu_tracker_check.sv
 rtl/asu_tracker.sv
 rtl/asu_own_age.sv
 rtl/asu_own_release.sv

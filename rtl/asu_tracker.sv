@@ -1,10 +1,8 @@
-// Request tracker of the far-atomic path. Every accepted request takes an entry,
-// and requests to one line are linked into a chain in arrival order. The head of a
-// chain reserves a response place, looks up a slot in asu_own and issues to the ALU
-// once the slot is ready. Its successor takes the slot over without a lookup.
-// A monitor arm at the head first allocates its monitor through the lookup stage,
-// then reads its word from a slot it owns or through a home READ, and goes to the
-// ALU for the compare.
+// Request tracker of the far-atomic path. Every accepted request takes an entry, and
+// requests to one line are linked into a chain in arrival order. The head of a chain
+// looks up a slot in asu_own and issues to the ALU once the slot is ready, and its
+// successor takes the slot over without a lookup. A monitor arm at the head allocates
+// its monitor and reads its word before it issues for the compare.
 
 `include "asu_assert.svh"
 
@@ -57,12 +55,6 @@ module asu_tracker
     output logic idle_o
 );
 
-  localparam int unsigned CreditWidth = $clog2(AluRspDepth + 1);
-
-  // A head without a reservation may look up only while two credits are left,
-  // so that an issue in the same cycle still finds one.
-  localparam int unsigned LookupCreditMin = 2;
-
   localparam int unsigned HandleWidth = $bits(mon_handle_t);
 
   // Compare values of 64-bit CAS and the words that arms read from the home
@@ -70,8 +62,6 @@ module asu_tracker
   localparam int unsigned OperandIdxWidth = $clog2(OperandDepth);
 
   typedef logic [NumTrackers-1:0] entry_vec_t;
-  typedef logic [CreditWidth-1:0] credit_t;
-  typedef logic [OperandDepth-1:0] operand_vec_t;
   typedef logic [OperandIdxWidth-1:0] operand_idx_t;
 
   // Request as an entry keeps it. Only a 64-bit CAS and an arm carry a second
@@ -134,20 +124,8 @@ module asu_tracker
   entry_t       [NumTrackers-1:0] req_q;
   operand_idx_t [NumTrackers-1:0] operand_idx_q;
 
-  credit_t                        credits_q;
-  credit_t                        credits_d;
-
   // Output registers
   logic                           alloc_ready_q;
-  logic                           lookup_valid_q;
-  logic                           lookup_alloc_q;
-  logic                           lookup_arm_q;
-  line_t                          lookup_line_q;
-  word_idx_t                      lookup_word_q;
-  trk_idx_t                       lookup_entry_q;
-  source_t                        lookup_source_q;
-  tag_t                           lookup_tag_q;
-  arg_t                           lookup_timeout_q;
   logic                           issue_valid_q;
   alu_issue_t                     issue_q;
 
@@ -165,37 +143,18 @@ module asu_tracker
       .grant_o  (free_first)
   );
 
-  // Operand table. While it is full, every request waits at the port, even
-  // one that needs no operand. Ready then comes straight from registers and
-  // not from the decode of the request, which ingress forms in the same cycle.
-  operand_vec_t                    operand_valid_q;
-  operand_vec_t                    operand_valid_d;
-  logic                            operand_room_q;
-  data_t        [OperandDepth-1:0] operand_q;
-  operand_vec_t                    operand_pick;
-  operand_idx_t                    operand_pick_index;
-  logic                            alloc_needs_operand;
-  logic                            operand_take;
-  data_t                           alloc_operand;
-
-  asu_tracker_pick #(
-      .Width(OperandDepth)
-  ) u_operand_pick (
-      .request_i(~operand_valid_q),
-      .grant_o  (operand_pick)
-  );
-
-  always_comb begin
-    operand_pick_index = '0;
-    for (int unsigned k = 0; k < OperandDepth; k++) begin
-      if (operand_pick[k]) begin
-        operand_pick_index = operand_pick_index | operand_idx_t'(k);
-      end
-    end
-  end
+  // Operand table, full stalls the request port
+  // We hold every request while the table is full, even one that needs no
+  // operand, so that ready comes from registers and not from the request decode
+  // that ingress does in the same cycle.
+  logic         operand_full;
+  operand_idx_t operand_pick_index;
+  logic         alloc_needs_operand;
+  logic         operand_take;
+  data_t        alloc_operand;
 
   assign alloc_needs_operand = needs_operand(alloc_req_i.kind, alloc_req_i.op, alloc_req_i.size);
-  assign alloc_ready = alloc_ready_q & operand_room_q;
+  assign alloc_ready = alloc_ready_q & ~operand_full;
   assign alloc_fire = alloc_valid_i & alloc_ready;
   assign alloc_vec = alloc_fire ? free_first : '0;
   assign alloc_index = entry_index(free_first);
@@ -242,8 +201,6 @@ module asu_tracker
   logic       pred_found;
   logic       pred_issued;
   logic       pred_on_slot;
-  slot_idx_t  pred_slot;
-  word_idx_t  pred_word;
   logic       new_head;
   logic       new_slot_valid;
 
@@ -282,16 +239,13 @@ module asu_tracker
       .row_o   (pred)
   );
 
-  assign pred_slot      = pred.slot;
-  assign pred_word      = pred.word;
-
   // An issued entry keeps its slot until it is freed, because own gives a slot
   // up only after its write-back, which comes with the done.
   assign pred_found     = |tail_match;
   assign pred_issued    = |(tail_match & issued_q);
   assign pred_on_slot   = |(tail_match & issued_q & slot_valid_q);
   assign new_head       = ~pred_found | pred_issued;
-  assign new_slot_valid = pred_on_slot & (pred_word == alloc_req_i.word);
+  assign new_slot_valid = pred_on_slot & (pred.word == alloc_req_i.word);
 
   // The successor of the entry shown on issue_o becomes head one cycle after the
   // select. It can then be selected two cycles after its predecessor at the
@@ -312,6 +266,7 @@ module asu_tracker
   entry_vec_t                   issue_grant;
   logic                         issue_any;
   logic                         issue_fresh;
+  logic                         credit_free;
   alu_issue_t                   issue_payload;
 
   alu_issue_t [NumTrackers-1:0] issue_rows;
@@ -325,7 +280,7 @@ module asu_tracker
   // An arm reads its slot only once its monitor is pending
   assign issue_request = valid_q & head_q &
                          ((slot_valid_q & slot_fit & ~(arm_vec & ~mon_ok_q)) | free_issue) &
-                         (reserved_q | {NumTrackers{credits_q != '0}});
+                         (reserved_q | {NumTrackers{credit_free}});
 
   asu_tracker_select #(
       .Width(NumTrackers)
@@ -379,84 +334,68 @@ module asu_tracker
       .row_o   (issue_operand_idx)
   );
 
-  // Lookup select
-  entry_vec_t lookup_busy;
-  entry_vec_t alloc_want;
-  entry_vec_t lookup_want;
-  entry_vec_t lookup_request;
-  entry_vec_t lookup_grant;
-  logic       lookup_any;
-  logic       lookup_fresh;
-  line_t      lookup_line;
-  word_idx_t  lookup_word;
-  logic       lookup_hit;
-  logic       lookup_read;
-  logic       alloc_taken;
-  entry_vec_t lookup_vec;
+  // Lookup stage
+  // An arm head first allocates its monitor here. Once the monitor is pending it
+  // looks its line up, and then reads its word from a slot it owns or through a
+  // home READ, after which it does not look up again.
+  entry_vec_t                   alloc_want;
+  entry_vec_t                   lookup_want;
+  entry_vec_t                   lookup_grant;
+  entry_vec_t                   lookup_vec;
+  logic                         lookup_hit;
+  logic                         lookup_read;
+  logic                         alloc_taken;
 
-  typedef struct packed {
-    logic      alloc;
-    logic      arm;
-    line_t     line;
-    word_idx_t word;
-    source_t   source;
-    tag_t      tag;
-    arg_t      timeout;
-  } lookup_t;
+  line_t      [NumTrackers-1:0] entry_line;
+  word_idx_t  [NumTrackers-1:0] entry_word;
+  source_t    [NumTrackers-1:0] entry_source;
+  tag_t       [NumTrackers-1:0] entry_tag;
+  arg_t       [NumTrackers-1:0] entry_arg;
 
-  lookup_t [NumTrackers-1:0] lookup_rows;
-  lookup_t                   lookup_pick;
-
-  // The entry on lookup_o is left out for a cycle, because its answer only lands
-  // at the end of this one.
-  assign lookup_busy = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
-
-  // The lookup stage also carries the monitor allocation of an arm head. An arm
-  // looks its line up once the monitor is pending, and not again after READ.
-  assign alloc_want = arm_vec & ~mon_ok_q & ~refused_q;
+  assign alloc_want  = arm_vec & ~mon_ok_q & ~refused_q;
   assign lookup_want = ~slot_valid_q & ~(arm_vec & ~(mon_ok_q & ~reading_q & ~value_q));
-  assign lookup_request = valid_q & head_q & (alloc_want | lookup_want) & ~lookup_busy &
-                          (reserved_q | {NumTrackers{credits_q >= credit_t'(LookupCreditMin)}});
-
-  asu_tracker_select #(
-      .Width(NumTrackers)
-  ) u_lookup_select (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(lookup_request),
-      .grant_o  (lookup_grant),
-      .valid_o  (lookup_any)
-  );
-
-  assign lookup_fresh = lookup_any & ~|(lookup_grant & reserved_q);
-  assign lookup_hit   = lookup_valid_o & lookup_ack_i;
-  assign lookup_read  = lookup_valid_o & lookup_read_i;
-  assign alloc_taken  = mon_alloc_valid_o & mon_alloc_ok_i;
-  assign lookup_vec   = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < NumTrackers; i++) begin
-      lookup_rows[i].alloc   = alloc_want[i];
-      lookup_rows[i].arm     = arm_vec[i];
-      lookup_rows[i].line    = req_q[i].line;
-      lookup_rows[i].word    = req_q[i].word;
-      lookup_rows[i].source  = req_q[i].source;
-      lookup_rows[i].tag     = req_q[i].tag;
-      lookup_rows[i].timeout = req_q[i].arg;
+      entry_line[i]   = req_q[i].line;
+      entry_word[i]   = req_q[i].word;
+      entry_source[i] = req_q[i].source;
+      entry_tag[i]    = req_q[i].tag;
+      entry_arg[i]    = req_q[i].arg;
     end
   end
 
-  asu_tracker_mux #(
-      .Rows (NumTrackers),
-      .Width($bits(lookup_t))
-  ) u_lookup_mux (
-      .select_i(lookup_grant),
-      .rows_i  (lookup_rows),
-      .row_o   (lookup_pick)
+  asu_tracker_lookup u_lookup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_i           (valid_q & head_q),
+      .want_i           (alloc_want | lookup_want),
+      .alloc_i          (alloc_want),
+      .arm_i            (arm_vec),
+      .reserved_i       (reserved_q),
+      .line_i           (entry_line),
+      .word_i           (entry_word),
+      .source_i         (entry_source),
+      .tag_i            (entry_tag),
+      .timeout_i        (entry_arg),
+      .grant_o          (lookup_grant),
+      .busy_o           (lookup_vec),
+      .issue_fresh_i    (issue_fresh),
+      .rsp_credit_i     (rsp_credit_i),
+      .arm_credit_i     (arm_credit_i),
+      .credit_o         (credit_free),
+      .lookup_valid_o   (lookup_valid_o),
+      .lookup_line_o    (lookup_line_o),
+      .lookup_word_o    (lookup_word_o),
+      .lookup_entry_o   (lookup_entry_o),
+      .lookup_arm_o     (lookup_arm_o),
+      .mon_alloc_valid_o(mon_alloc_valid_o),
+      .mon_alloc_o      (mon_alloc_o)
   );
 
-  assign lookup_line = lookup_pick.line;
-  assign lookup_word = lookup_pick.word;
+  assign lookup_hit  = lookup_valid_o & lookup_ack_i;
+  assign lookup_read = lookup_valid_o & lookup_read_i;
+  assign alloc_taken = mon_alloc_valid_o & mon_alloc_ok_i;
 
   // READ_DATA names the entry that sent the READ
   logic       read_data;
@@ -475,9 +414,11 @@ module asu_tracker
   assign unused_rsp_line = ^home_rsp_i.line;
 
   // An operand is freed with its entry, two cycles after the ALU has read it
-  entry_vec_t   operand_vec;
-  logic         done_operand;
-  operand_idx_t done_operand_idx;
+  entry_vec_t                      operand_vec;
+  logic                            done_operand;
+  operand_idx_t                    done_operand_idx;
+  data_t                           issue_operand;
+  logic         [OperandDepth-1:0] operand_valid;
 
   always_comb begin
     for (int unsigned i = 0; i < NumTrackers; i++) begin
@@ -488,15 +429,24 @@ module asu_tracker
   assign done_operand     = |(done_vec & operand_vec);
   assign done_operand_idx = operand_idx_q[done_entry_i];
 
-  always_comb begin
-    operand_valid_d = operand_valid_q;
-    if (done_operand) begin
-      operand_valid_d[done_operand_idx] = 1'b0;
-    end
-    if (operand_take) begin
-      operand_valid_d = operand_valid_d | operand_pick;
-    end
-  end
+  asu_tracker_operand #(
+      .Depth(OperandDepth)
+  ) u_operand (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (operand_take),
+      .take_data_i (alloc_operand),
+      .take_index_o(operand_pick_index),
+      .full_o      (operand_full),
+      .free_i      (done_operand),
+      .free_index_i(done_operand_idx),
+      .fill_i      (read_data),
+      .fill_index_i(read_operand_idx),
+      .fill_data_i (home_rsp_i.data),
+      .read_index_i(issue_operand_idx_q),
+      .read_data_o (issue_operand),
+      .valid_o     (operand_valid)
+  );
 
   // Entry update
   always_comb begin
@@ -519,7 +469,7 @@ module asu_tracker
 
       // A clear in the cycle of the answer wins and the entry looks up again. This
       // costs a lookup at worst and never leaves an entry on a slot given up.
-      if (lookup_hit && lookup_entry_q == trk_idx_t'(i)) begin
+      if (lookup_hit && lookup_entry_o == trk_idx_t'(i)) begin
         slot_d[i]       = lookup_slot_i;
         slot_valid_d[i] = ~slot_clear_i[lookup_slot_i];
       end
@@ -572,7 +522,7 @@ module asu_tracker
         tail_d[i]       = 1'b1;
         issued_d[i]     = 1'b0;
         slot_valid_d[i] = new_slot_valid;
-        slot_d[i]       = pred_slot;
+        slot_d[i]       = pred.slot;
         reserved_d[i]   = 1'b0;
         mon_ok_d[i]     = 1'b0;
         refused_d[i]    = 1'b0;
@@ -582,68 +532,40 @@ module asu_tracker
     end
   end
 
-  // The three credit counts are formed ahead of the picks, which only select one.
-  credit_t credits_kept;
-  credit_t credits_less_one;
-  credit_t credits_less_two;
-
-  assign credits_kept     = credits_q + credit_t'(rsp_credit_i) + credit_t'(arm_credit_i);
-  assign credits_less_one = credits_kept - credit_t'(1);
-  assign credits_less_two = credits_kept - credit_t'(2);
-
-  always_comb begin
-    if (issue_fresh && lookup_fresh) begin
-      credits_d = credits_less_two;
-    end else if (issue_fresh || lookup_fresh) begin
-      credits_d = credits_less_one;
-    end else begin
-      credits_d = credits_kept;
-    end
-  end
-
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q         <= '0;
-      head_q          <= '0;
-      tail_q          <= '0;
-      issued_q        <= '0;
-      slot_valid_q    <= '0;
-      reserved_q      <= '0;
-      operand_valid_q <= '0;
-      mon_ok_q        <= '0;
-      refused_q       <= '0;
-      reading_q       <= '0;
-      value_q         <= '0;
-      credits_q       <= credit_t'(AluRspDepth);
-      alloc_ready_q   <= 1'b0;
-      operand_room_q  <= 1'b1;
-      lookup_valid_q  <= 1'b0;
-      issue_valid_q   <= 1'b0;
+      valid_q       <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      issued_q      <= '0;
+      slot_valid_q  <= '0;
+      reserved_q    <= '0;
+      mon_ok_q      <= '0;
+      refused_q     <= '0;
+      reading_q     <= '0;
+      value_q       <= '0;
+      alloc_ready_q <= 1'b0;
+      issue_valid_q <= 1'b0;
     end else begin
-      valid_q         <= valid_d;
-      head_q          <= head_d;
-      tail_q          <= tail_d;
-      issued_q        <= issued_d;
-      slot_valid_q    <= slot_valid_d;
-      reserved_q      <= reserved_d;
-      operand_valid_q <= operand_valid_d;
-      mon_ok_q        <= mon_ok_d;
-      refused_q       <= refused_d;
-      reading_q       <= reading_d;
-      value_q         <= value_d;
-      credits_q       <= credits_d;
-      alloc_ready_q   <= ~&valid_d;
-      operand_room_q  <= ~&operand_valid_d;
-      lookup_valid_q  <= lookup_any;
-      issue_valid_q   <= issue_any;
+      valid_q       <= valid_d;
+      head_q        <= head_d;
+      tail_q        <= tail_d;
+      issued_q      <= issued_d;
+      slot_valid_q  <= slot_valid_d;
+      reserved_q    <= reserved_d;
+      mon_ok_q      <= mon_ok_d;
+      refused_q     <= refused_d;
+      reading_q     <= reading_d;
+      value_q       <= value_d;
+      alloc_ready_q <= ~&valid_d;
+      issue_valid_q <= issue_any;
     end
   end
 
-  // We load the issue and lookup payloads every cycle to save the enable
-  // muxes. They are zero or stale while their valid is low. Once an arm has
-  // its monitor, the timeout in arg is no longer needed and arg holds the
-  // handle instead.
+  // We load the issue payload every cycle to save the enable muxes. It is zero
+  // or stale while issue_valid_q is low. Once an arm has its monitor, the
+  // timeout in arg is no longer needed and arg holds the handle instead.
   always_ff @(posedge clk_i) begin
     slot_q <= slot_d;
     for (int unsigned i = 0; i < NumTrackers; i++) begin
@@ -659,23 +581,8 @@ module asu_tracker
         next_q[i] <= alloc_index;
       end
     end
-    lookup_alloc_q      <= lookup_pick.alloc;
-    lookup_arm_q        <= lookup_pick.arm;
-    lookup_line_q       <= lookup_line;
-    lookup_word_q       <= lookup_word;
-    lookup_entry_q      <= entry_index(lookup_grant);
-    lookup_source_q     <= lookup_pick.source;
-    lookup_tag_q        <= lookup_pick.tag;
-    lookup_timeout_q    <= lookup_pick.timeout;
     issue_q             <= issue_payload;
     issue_operand_idx_q <= issue_operand_idx;
-    for (int unsigned k = 0; k < OperandDepth; k++) begin
-      if (operand_take && operand_pick[k]) begin
-        operand_q[k] <= alloc_operand;
-      end else if (read_data && read_operand_idx == operand_idx_t'(k)) begin
-        operand_q[k] <= home_rsp_i.data;
-      end
-    end
   end
 
   // The second operand joins the issued operation after its register, next to
@@ -686,10 +593,6 @@ module asu_tracker
 
   // An arm compares its expected value in data with the word from its slot or
   // from READ, which the ALU takes in data
-  data_t issue_operand;
-
-  assign issue_operand = operand_q[issue_operand_idx_q];
-
   always_comb begin
     issue_o = issue_q;
     if (issue_q.kind == KIND_ARM) begin
@@ -716,33 +619,12 @@ module asu_tracker
   end
 
   assign alloc_ready_o      = alloc_ready;
-  assign lookup_valid_o     = lookup_valid_q & ~lookup_alloc_q;
-  assign lookup_line_o      = lookup_line_q;
-  assign lookup_word_o      = lookup_word_q;
-  assign lookup_entry_o     = lookup_entry_q;
-  assign lookup_arm_o       = lookup_arm_q;
   assign issue_valid_o      = issue_valid_q;
   assign slot_issue_valid_o = slot_issue;
   assign idle_o             = ~|valid_q;
 
-  assign mon_alloc_valid_o  = lookup_valid_q & lookup_alloc_q;
-
-  always_comb begin
-    mon_alloc_o         = '0;
-    mon_alloc_o.line    = lookup_line_q;
-    mon_alloc_o.source  = lookup_source_q;
-    mon_alloc_o.tag     = lookup_tag_q;
-    mon_alloc_o.timeout = lookup_timeout_q;
-  end
-
   // Assertions
 `ifndef SYNTHESIS
-  logic                          tail_conflict;
-  logic      [NumOwnedLines-1:0] slot_shared;
-  logic      [NumOwnedLines-1:0] slot_ready_past_q;
-  word_idx_t [NumOwnedLines-1:0] slot_word_past_q;
-  slot_idx_t                     issue_slot_past_q;
-  logic                          issue_slot_fit;
   logic                          lookup_entry_waiting;
   logic                          alloc_entry_waiting;
   logic                          arm_lookup_fit;
@@ -751,54 +633,50 @@ module asu_tracker
   logic                          issue_read;
   logic                          issue_arm_value;
   logic                          issue_refused;
-  logic                          slot_issue_past_q;
-  logic                          handle_conflict;
-  logic                          operand_conflict;
+  mon_handle_t [NumTrackers-1:0] entry_handle;
 
   if (HandleWidth > ArgWidth) begin : g_handle_check
     $error("a monitor handle must fit in the arg field");
   end
 
   always_comb begin
-    tail_conflict = 1'b0;
     for (int unsigned i = 0; i < NumTrackers; i++) begin
-      for (int unsigned j = i + 1; j < NumTrackers; j++) begin
-        if (valid_q[i] && tail_q[i] && valid_q[j] && tail_q[j] &&
-            req_q[i].line == req_q[j].line) begin
-          tail_conflict = 1'b1;
-        end
-      end
+      entry_handle[i] = mon_handle_t'(req_q[i].arg[HandleWidth-1:0]);
     end
   end
 
-  always_comb begin
-    logic [NumOwnedLines-1:0] seen;
-    seen        = '0;
-    slot_shared = '0;
-    for (int unsigned i = 0; i < NumTrackers; i++) begin
-      if (valid_q[i] && !issued_q[i] && slot_valid_q[i]) begin
-        slot_shared[slot_q[i]] = slot_shared[slot_q[i]] | seen[slot_q[i]];
-        seen[slot_q[i]]        = 1'b1;
-      end
-    end
-  end
+  asu_tracker_check #(
+      .OperandDepth(OperandDepth)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (valid_q),
+      .head_i         (head_q),
+      .tail_i         (tail_q),
+      .issued_i       (issued_q),
+      .slot_valid_i   (slot_valid_q),
+      .mon_ok_i       (mon_ok_q),
+      .operand_i      (operand_vec),
+      .slot_i         (slot_q),
+      .next_i         (next_q),
+      .line_i         (entry_line),
+      .handle_i       (entry_handle),
+      .operand_index_i(operand_idx_q),
+      .operand_valid_i(operand_valid),
+      .alloc_i        (alloc_vec),
+      .done_i         (done_vec),
+      .issue_request_i(issue_request),
+      .issue_grant_i  (issue_grant),
+      .handoff_i      (handoff),
+      .successor_i    (successor),
+      .issue_line_i   (issue_q.line),
+      .slot_ready_i   (slot_ready_i),
+      .slot_word_i    (slot_word_i),
+      .slot_issue_i   (slot_issue_valid_o),
+      .issue_slot_i   (issue_o.slot),
+      .issue_word_i   (issue_o.word)
+  );
 
-  always_ff @(posedge clk_i) begin
-    slot_ready_past_q <= slot_ready_i;
-    slot_word_past_q  <= slot_word_i;
-    issue_slot_past_q <= issue_o.slot;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_issue_past_q <= 1'b0;
-    end else begin
-      slot_issue_past_q <= slot_issue_valid_o;
-    end
-  end
-
-  assign issue_slot_fit = slot_ready_past_q[issue_o.slot] &
-                          (slot_word_past_q[issue_o.slot] == issue_o.word);
   assign lookup_entry_waiting = valid_q[lookup_entry_o] & head_q[lookup_entry_o] &
                                 ~slot_valid_q[lookup_entry_o] & reserved_q[lookup_entry_o];
   assign alloc_entry_waiting = valid_q[lookup_entry_o] & head_q[lookup_entry_o] &
@@ -812,34 +690,6 @@ module asu_tracker
   assign issue_arm_value = issue_valid_o && issue_o.kind == KIND_ARM && issue_o.src != SRC_RETRY;
   assign issue_refused = issue_o.kind == KIND_ARM && refused_q[issue_o.entry] &&
                          !mon_ok_q[issue_o.entry];
-
-  // Two entries never hold one operand or one monitor
-  always_comb begin
-    operand_conflict = 1'b0;
-    for (int unsigned i = 0; i < NumTrackers; i++) begin
-      if (valid_q[i] && operand_vec[i] && !operand_valid_q[operand_idx_q[i]]) begin
-        operand_conflict = 1'b1;
-      end
-      for (int unsigned j = i + 1; j < NumTrackers; j++) begin
-        if (valid_q[i] && operand_vec[i] && valid_q[j] && operand_vec[j] &&
-            operand_idx_q[i] == operand_idx_q[j]) begin
-          operand_conflict = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    handle_conflict = 1'b0;
-    for (int unsigned i = 0; i < NumTrackers; i++) begin
-      for (int unsigned j = i + 1; j < NumTrackers; j++) begin
-        if (valid_q[i] && mon_ok_q[i] && valid_q[j] && mon_ok_q[j] &&
-            req_q[i].arg[HandleWidth-1:0] == req_q[j].arg[HandleWidth-1:0]) begin
-          handle_conflict = 1'b1;
-        end
-      end
-    end
-  end
 
   `ASU_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
   `ASU_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
@@ -856,24 +706,12 @@ module asu_tracker
   `ASU_ASSERT_HANDSHAKE(AllocHandshake, alloc_valid_i, alloc_ready_o, alloc_req_i)
 
   // Chains
-  `ASU_ASSERT_NEVER(TailPerLine, tail_conflict)
-  `ASU_ASSERT_NEVER(SlotSharedByHeads, |slot_shared)
   `ASU_ASSERT(HandoffToValid, handoff |-> valid_q[successor] && !head_q[successor])
   `ASU_ASSERT_NEVER(IssuedHoldsSlot, |(valid_q & issued_q & ~slot_valid_q & ~free_issue))
   `ASU_ASSERT_NEVER(FreeIssueHoldsNoSlot, |(valid_q & issued_q & slot_valid_q & free_issue))
 
   // Issue
-  `ASU_ASSERT(IssueSlotReady, slot_issue_valid_o |-> issue_slot_fit)
   `ASU_ASSERT(IssueEntryIssued, issue_valid_o |-> valid_q[issue_o.entry] && issued_q[issue_o.entry])
-  `ASU_ASSERT(IssueSlotSpacing,
-              slot_issue_valid_o && slot_issue_past_q |-> issue_o.slot != issue_slot_past_q)
-  `ASU_ASSERT_NEVER(IssueWithoutCredit, issue_fresh && credits_q == '0)
-
-  // Credits
-  `ASU_ASSERT(CreditsBounded, credits_q <= credit_t'(AluRspDepth))
-  `ASU_ASSERT(CreditsCovered, $countones(reserved_q) + int'(credits_q) <= int'(AluRspDepth))
-  `ASU_ASSERT_NEVER(CreditsUnderflow,
-                    int'(credits_q) + int'(rsp_credit_i) < int'(issue_fresh) + int'(lookup_fresh))
   `ASU_ASSERT_NEVER(ReservedNotHead, |(reserved_q & ~(valid_q & head_q)))
 
   // Lookup and slot state
@@ -895,131 +733,19 @@ module asu_tracker
   `ASU_ASSERT_NEVER(
       ArmStateExclusive,
       |(mon_ok_q & refused_q) || |(reading_q & value_q) || |((reading_q | value_q) & ~mon_ok_q))
-  `ASU_ASSERT_NEVER(HandleUnique, handle_conflict)
-  `ASU_ASSERT(OperandFreedValid, done_operand |-> operand_valid_q[done_operand_idx])
-  `ASU_ASSERT(OperandTakenFree, operand_take |-> operand_pick != '0)
-  `ASU_ASSERT(OperandRoomExact, operand_room_q == ~&operand_valid_q)
-  `ASU_ASSERT_NEVER(OperandShared, operand_conflict)
 
   // Allocation and done
   `ASU_ASSERT(DoneIssued, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
-  `ASU_ASSERT(ReadyMeansFree, alloc_ready_o |-> free_first != '0)
 
   `ASU_COVER(HandoffSeen, handoff && slot_valid_d[successor])
   `ASU_COVER(AllocBehindIssued, alloc_fire && pred_found && pred_issued)
   `ASU_COVER(AllocOnFreedTail, alloc_fire && |(done_vec & valid_q & tail_q))
   `ASU_COVER(LookupNack, lookup_valid_o && !lookup_ack_i)
-  `ASU_COVER(CreditsEmpty, credits_q == '0)
   `ASU_COVER(ArmRefused, mon_alloc_valid_o && !mon_alloc_ok_i)
   `ASU_COVER(ArmRead, lookup_read)
   `ASU_COVER(ArmOnSlot, slot_issue_valid_o && issue_o.kind == KIND_ARM)
   `ASU_COVER(ArmInheritsSlot, mon_alloc_valid_o && slot_valid_q[lookup_entry_o])
   `ASU_COVER(OperandTableFull, alloc_valid_i && alloc_ready_q && !alloc_ready)
-
-  // Arrival order. Row i marks the entries that were already in the table
-  // when entry i was allocated.
-  entry_vec_t [NumTrackers-1:0] older_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NumTrackers; i++) begin
-        if (alloc_vec[i]) begin
-          older_q[i] <= valid_q & ~done_vec;
-        end else begin
-          older_q[i] <= older_q[i] & ~alloc_vec;
-        end
-      end
-    end
-  end
-
-  logic       issue_overtakes;
-  logic       retire_overtakes;
-  logic       head_conflict;
-  logic       chain_broken;
-  logic       slot_two_lines;
-  entry_vec_t linked;
-
-  always_comb begin
-    issue_overtakes  = 1'b0;
-    retire_overtakes = 1'b0;
-    head_conflict    = 1'b0;
-    chain_broken     = 1'b0;
-    slot_two_lines   = 1'b0;
-    linked           = '0;
-    for (int unsigned i = 0; i < NumTrackers; i++) begin
-      if (valid_q[i] && !tail_q[i]) begin
-        linked[next_q[i]] = 1'b1;
-        if (!valid_q[next_q[i]] || req_q[next_q[i]].line != req_q[i].line ||
-            !older_q[next_q[i]][i]) begin
-          chain_broken = 1'b1;
-        end
-      end
-      for (int unsigned j = 0; j < NumTrackers; j++) begin
-        if (valid_q[i] && valid_q[j] && req_q[i].line == req_q[j].line) begin
-          if (issue_grant[i] && older_q[i][j] && !issued_q[j]) begin
-            issue_overtakes = 1'b1;
-          end
-          if (done_vec[i] && older_q[i][j]) begin
-            retire_overtakes = 1'b1;
-          end
-          if (i < j && head_q[i] && head_q[j]) begin
-            head_conflict = 1'b1;
-          end
-        end
-        if (valid_q[i] && valid_q[j] && slot_valid_q[i] && slot_valid_q[j] &&
-            slot_q[i] == slot_q[j] && req_q[i].line != req_q[j].line) begin
-          slot_two_lines = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Cycles that each head has asked for issue without a grant. The round robin
-  // grants in rising entry order from its pointer, so a waiting head sees at
-  // most one grant to every other entry.
-  localparam int unsigned IssueWaitBound = NumTrackers - 1;
-
-  logic [TrackerIdxWidth:0] issue_wait_q    [NumTrackers];
-  logic                     issue_wait_over;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumTrackers; i++) begin
-        issue_wait_q[i] <= '0;
-      end
-    end else begin
-      for (int unsigned i = 0; i < NumTrackers; i++) begin
-        if (issue_request[i] && !issue_grant[i]) begin
-          issue_wait_q[i] <= issue_wait_q[i] + 1'b1;
-        end else begin
-          issue_wait_q[i] <= '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    issue_wait_over = 1'b0;
-    for (int unsigned i = 0; i < NumTrackers; i++) begin
-      if (issue_request[i] && 32'(issue_wait_q[i]) > IssueWaitBound) begin
-        issue_wait_over = 1'b1;
-      end
-    end
-  end
-
-  // Order, once, chains and progress
-  `ASU_ASSERT_NEVER(IssueInArrivalOrder, issue_overtakes)
-  `ASU_ASSERT_NEVER(RetireInArrivalOrder, retire_overtakes)
-  `ASU_ASSERT_NEVER(IssueOnce, |(issue_grant & issued_q))
-  `ASU_ASSERT_NEVER(HeadPerLine, head_conflict)
-  `ASU_ASSERT_NEVER(ChainLinked, chain_broken)
-  `ASU_ASSERT_NEVER(WaiterLinked, |(valid_q & ~head_q & ~issued_q & ~linked))
-  `ASU_ASSERT_NEVER(HeadNotIssued, |(valid_q & head_q & issued_q))
-  `ASU_ASSERT_NEVER(SlotOneLine, slot_two_lines)
-  `ASU_ASSERT(HandoffSameLine, handoff |-> req_q[successor].line == issue_q.line)
-  `ASU_ASSERT_NEVER(IssueWaitBounded, issue_wait_over)
 `endif
 
 endmodule

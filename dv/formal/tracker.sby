@@ -41,6 +41,9 @@ prep -top tracker_formal
 ../../rtl/asu_tracker_pick.sv
 ../../rtl/asu_tracker_mux.sv
 ../../rtl/asu_tracker_select.sv
+../../rtl/asu_tracker_operand.sv
+../../rtl/asu_tracker_lookup.sv
+../../rtl/asu_tracker_check.sv
 ../../rtl/asu_tracker.sv
 tracker_formal.sv
 
@@ -49,5 +52,8 @@ asu_pkg.sv
 asu_tracker_pick.sv
 asu_tracker_mux.sv
 asu_tracker_select.sv
+asu_tracker_operand.sv
+asu_tracker_lookup.sv
+asu_tracker_check.sv
 asu_tracker.sv
 tracker_formal.sv

@@ -646,8 +646,8 @@ module tracker_formal
         assert (dut.req_q[dut.successor].line == issue.line);
       end
       if (alloc_fire && dut.new_slot_valid) begin
-        assert (dut.pred_found && in_use_q[dut.pred_slot]);
-        assert (slot_line_q[dut.pred_slot] == alloc_line_i);
+        assert (dut.pred_found && in_use_q[dut.pred.slot]);
+        assert (slot_line_q[dut.pred.slot] == alloc_line_i);
       end
 `endif
 `ifdef BOUND

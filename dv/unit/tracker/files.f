@@ -2,6 +2,9 @@ rtl/asu_pkg.sv
 rtl/asu_tracker_pick.sv
 rtl/asu_tracker_mux.sv
 rtl/asu_tracker_select.sv
+rtl/asu_tracker_operand.sv
+rtl/asu_tracker_lookup.sv
+rtl/asu_tracker_check.sv
 rtl/asu_tracker.sv
 dv/unit/tracker/tb_tracker_own.sv
 dv/unit/tracker/tb_tracker_alu.sv
