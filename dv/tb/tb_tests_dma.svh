@@ -753,7 +753,6 @@
     dma_burst b;
     dma_burst late_write;
     dma_burst late_read;
-    check_reset_ports = 1;
     random_home(10, 100);
     for (int round = 0; round < 4; round++) begin
       for (int i = 0; i < 4; i++) dma_configure(i, MODE_CREDIT, '0, 32'd100_000);

@@ -198,14 +198,9 @@ module tb_top;
     return names;
   endfunction
 
-  // The reset window and the first edge after it are checked as errors by the reset
-  // tests. Elsewhere they are counted only, so one reset fault does not hide every other.
-  bit check_reset_ports = 0;
-
   function automatic void report_reset(string text);
     env.hit("reset_port_fault");
-    if (check_reset_ports) env.error(text);
-    else if (env.covered("reset_port_fault") == 1) $display("note: %s (checked by the reset tests)", text);
+    env.error(text);
   endfunction
 
   function automatic void check_ports();
@@ -223,6 +218,8 @@ module tb_top;
       end
       return;
     end
+    if (edges_after_reset == FirstTransferEdge && !core_req_ready)
+      report_reset("core_req_ready_o low at the first edge after reset");
     if (!home_rsp_ready || !home_notice_ready) begin
       if (edges_after_reset == FirstTransferEdge)
         report_reset($sformatf("home_rsp_ready_o %0b home_notice_ready_o %0b at the first edge after reset",
@@ -230,6 +227,44 @@ module tb_top;
       else
         env.error($sformatf("home_rsp_ready_o %0b home_notice_ready_o %0b outside reset",
                             home_rsp_ready, home_notice_ready));
+    end
+  endfunction
+
+  // Open requests by source and tag. The second beat of a 64-bit CAS belongs to the first,
+  // also when it breaks the pair, so it is never taken as a reuse.
+  int unsigned open_tags[int unsigned];
+  longint unsigned open_since[int unsigned];
+  bit cas_first_open = 0;
+  core_req_t cas_first_beat;
+
+  function automatic void open_tag(core_req_t beat, int requester);
+    int unsigned k = {beat.source, beat.tag};
+    bit partner = cas_first_open && beat.opcode == OP_CAS_NEW &&
+        beat.source == cas_first_beat.source && beat.tag == cas_first_beat.tag;
+    bit joined = partner && beat.addr == cas_first_beat.addr && beat.size == cas_first_beat.size;
+
+    cas_first_open = 0;
+    if (joined) return;
+    if (!partner && open_tags.exists(k))
+      env.error($sformatf("requester %0d reuses source %0d tag %0d, open since cycle %0d", requester,
+                          beat.source, beat.tag, open_since[k]));
+    if (beat.opcode == OP_CAS && beat.size == SIZE_64) begin
+      cas_first_open = 1;
+      cas_first_beat = beat;
+    end
+    if (!open_tags.exists(k)) begin
+      open_tags[k] = 0;
+      open_since[k] = env.cycle;
+    end
+    open_tags[k]++;
+  endfunction
+
+  function automatic void close_tag(core_rsp_t rsp);
+    int unsigned k = {rsp.source, rsp.tag};
+    if (!open_tags.exists(k)) return;
+    if (--open_tags[k] == 0) begin
+      open_tags.delete(k);
+      open_since.delete(k);
     end
   endfunction
 
@@ -261,6 +296,7 @@ module tb_top;
       if (trace)
         $display("%0d: request %s%0d addr %010h src %0d tag %0d", env.cycle, op_name(core_req.opcode),
                  core_req.size == SIZE_64 ? 64 : 32, core_req.addr, core_req.source, core_req.tag);
+      open_tag(core_req, grant);
       env.model.accept_beat(core_req, grant, env.cycle,
                             rsp_fire ? int'({core_rsp.source, core_rsp.tag}) : -1);
       env.hit($sformatf("request_%s_%0d", op_name(core_req.opcode),
@@ -273,6 +309,7 @@ module tb_top;
       if (trace)
         $display("%0d: response %s data %016h src %0d tag %0d", env.cycle, core_rsp.status.name(),
                  core_rsp.data, core_rsp.source, core_rsp.tag);
+      close_tag(core_rsp);
       requester = env.model.check_response(core_rsp, req);
       case (core_rsp.status)
         ST_OK: begin
@@ -354,6 +391,9 @@ module tb_top;
     dma.reset();
     reset_csr_shadow();
     answers.delete();
+    open_tags.delete();
+    open_since.delete();
+    cas_first_open = 0;
     first_request_edge = 0;
     first_notice_edge = 0;
     repeat (low_cycles) @(posedge clk);
@@ -516,7 +556,6 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
     void'($urandom(seed));
-    check_reset_ports = name.substr(0, 5) == "reset_";
     env.seed = {seed, ~seed};
     env.model.seed = env.seed;
     reset_csr_shadow();
