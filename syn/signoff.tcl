@@ -1,7 +1,12 @@
 # Sign-off figures of one routed layout piece, run inside the flow's environment
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# Time the routed piece against the SDC and port budgets of this tree, not
+# the flow's copy, so that a piece laid out with an earlier budget file is
+# checked against the current one
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/signoff.sdc
+load_design 6_final.odb signoff.sdc
 
 set spef $::env(RESULTS_DIR)/6_final.spef
 if { ![file exists $spef] } {
