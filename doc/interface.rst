@@ -148,6 +148,8 @@ error code (``err_code_e``), which is logged:
    ``ERR_ALIGN``.
 5. A broken 64-bit compare-and-swap pair (below): ``ERR_CAS_BEAT``.
 
+Code 6 (``ERR_UNSUPPORTED``) is reserved and never logged.
+
 A request that passes these checks is then checked against its source's
 quota (below). A 64-bit CAS is checked once, when its two beats join, so a
 pair at quota gets one RETRY.
@@ -665,10 +667,13 @@ Reset
 
 While ``rst_ni`` is low no port accepts a transfer, and every ready output
 and every valid output is low. The synchronizer releases the internal reset
-at the second rising clock edge after ``rst_ni`` rises, and every ready
-output rises just after the third edge. The first transfer on any port can
-therefore happen at the fourth rising edge, and ``home_rsp_ready_o`` and
-``home_notice_ready_o`` are high in every cycle from then on. A request
+at the second rising clock edge after ``rst_ni`` rises, and
+``core_req_ready_o``, ``home_rsp_ready_o`` and ``home_notice_ready_o`` rise
+just after the third edge. The first transfer on those ports can therefore
+happen at the fourth rising edge, and ``home_rsp_ready_o`` and
+``home_notice_ready_o`` are high in every cycle from then on. The AXI readies
+stay low until the object sweep has ended (STATUS.INIT_BUSY), and PREADY
+answers an APB access only. A request
 presented from the first cycle after ``rst_ni`` rises is accepted at the
 fourth edge and answered normally. In simulation, ``rst_ni`` must fall once
 (or the clock must run) before the outputs are meaningful, because an
