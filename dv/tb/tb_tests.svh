@@ -1362,6 +1362,113 @@
     flush_and_check();
   endtask
 
+  // One reset while atomics, parked takes, armed monitors and doorbell bursts are all in
+  // flight, with an atomic held on the request channel through it
+  task automatic test_reset_all_ports();
+    source_t sources[$];
+    tag_t tags[$];
+    source_t source;
+    tag_t tag;
+    line_t line;
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strb[$];
+    dma_burst b;
+    for (int round = 0; round < 3; round++) begin
+      mon_setup(400);
+      random_home(30, 80);
+      use_lines(8, 2);
+      env.cache_rate_permille = 20;
+      env.rsp_ready_pct = 70;
+      env.cache_stop = 0;
+      obj_wait_init();
+      csr_write(RegTickDiv, 32);
+      obj_config(1, MODE_CREDIT, 0, 4);
+      dma_configure(2, MODE_CREDIT, '0, 32'd100_000);
+      sources.delete();
+      tags.delete();
+      for (int i = 0; i < 2; i++) begin
+        obj_park(OP_OBJ_TAKE, 1, 2 + i, source, tag, "TAKE parked before the reset");
+        sources.push_back(source);
+        tags.push_back(tag);
+      end
+
+      // Slow doorbell bursts on four channels until the reset, random atomics and arms
+      u_axi.w_valid_pct = 20;
+      data.delete();
+      strb.delete();
+      repeat (16) begin
+        data.push_back({$urandom, 32'd1});
+        strb.push_back('1);
+      end
+      b = dma_read(5, 2, 8);
+      env.ops_per_core = 100_000;
+      env.generate_requests = 1;
+      mon_traffic_run = 1;
+      fork
+        mon_arm_traffic(16, 40);
+        begin
+          wait_cycles(300 + $urandom_range(600));
+          mon_traffic_run = 0;
+        end
+        while (mon_traffic_run) begin
+          for (int c = 0; c < 4; c++)
+            if (u_axi.outstanding[c] < 2)
+              b = u_axi.write_burst(c, axi_id_t'(c), dma_addr(2), 3'd3, AXI_BURST_FIXED, data, strb);
+          @(posedge clk);
+        end
+      join
+      env.generate_requests = 0;
+      while (env.beat_queue[DirectedPort].size() != 0 || requester_valid[DirectedPort]) @(posedge clk);
+      if (env.model.arms_outstanding() == 0) env.error("no arm outstanding at the reset");
+      if (u_axi.idle()) env.error("the doorbell bursts ended before the reset");
+      env.hit("reset_all_ports");
+
+      env.hold_in_reset[DirectedPort] = 1;
+      fork
+        apply_reset(round == 0 ? 1 : 2 + $urandom_range(20));
+        begin
+          wait_cycles(1);
+          line = fresh_line();
+          send(OP_AMO_ADD, SIZE_64, make_addr(line, 3'd5, 1'b0), 64'd2, 5'd17, 6'd33);
+        end
+      join
+      env.hold_in_reset[DirectedPort] = 0;
+      u_axi.w_valid_pct = 100;
+      if (env.model.outstanding() > 1)
+        env.error($sformatf("%0d requests accepted during reset", env.model.outstanding()));
+
+      // Registers, objects and the held atomic after the reset. Nothing from before is answered.
+      csr_expect(RegTickDiv, TickDivReset, 32'hffff, "(after reset)");
+      csr_expect(RegErrCount, 0, 32'hffff, "(after reset)");
+      csr_expect(RegStatus, 32'h4, 32'h6, "(FLUSH_BUSY clear and INIT_BUSY set after reset)");
+      expect_status(5'd17, 6'd33, ST_OK, "atomic held through reset");
+      obj_wait_init();
+      obj_expect_state(1, MODE_OFF, 0, 0, 0, 0, 0, "object with takes parked before the reset");
+      obj_expect_state(2, MODE_OFF, 0, 0, 0, 0, 0, "object of the doorbell bursts");
+      foreach (env.address_pool[i]) store_line(addr_line(env.address_pool[i]), 3'd0, {$urandom, $urandom});
+      wait_cycles(300);
+      foreach (sources[i])
+        if (answered(sources[i], tags[i])) env.error("a TAKE parked before the reset was answered");
+      if (u_home.lines_held_by_asu() > 1) env.error("the home holds ASU lines from before the reset");
+    end
+
+    // Every port works again
+    mon_setup(400);
+    use_lines(8, 2);
+    env.cache_stop = 0;
+    obj_config(1, MODE_CREDIT, 0, 4);
+    dma_configure(2, MODE_CREDIT, '0, 32'd16, 0);
+    obj_park(OP_OBJ_TAKE, 2, 3, source, tag, "TAKE after the resets");
+    b = dma_post(0, 2, 32'd3);
+    dma_expect_b(b, AXI_RESP_OKAY, "post after the resets");
+    expect_answer(source, tag, ST_OK, '0, "TAKE woken by a doorbell after the resets");
+    obj_expect(OP_OBJ_POST, 1, 2, ST_OK, 64'd0, "core POST after the resets");
+    run_mixed(150, 16, 30);
+    mon_sweep();
+    dma_wait_idle();
+    flush_and_check();
+  endtask
+
   // OBJ_CMD reads 0, ERR_COUNT clears on any enabled byte only, and a first CAS beat that
   // waits for its partner keeps STATUS.IDLE low
   task automatic test_csr_spec_corners();
@@ -1465,7 +1572,8 @@
     "issued_tail",
     "dr2_recall_before",
     "gls_smoke",
-    "csr_spec_corners"
+    "csr_spec_corners",
+    "reset_all_ports"
   };
   int selected_test = -1;
   bit test_done = 0;
@@ -1671,6 +1779,12 @@
   initial begin
     wait (selected_test == 33);
     test_csr_spec_corners();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (selected_test == 34);
+    test_reset_all_ports();
     test_done = 1;
   end
 
