@@ -34,18 +34,21 @@ set reset_time [expr {0.1 * $period}]
 # Properties of pins read only after a full timing update
 report_wns
 
+# A pin that no timed path observes keeps its arrival and gets no required
+# time (1e30). A constant has no arrival, and the result is empty.
 proc pin_times { pin } {
   set arrival -1e30
   set required 1e30
   foreach edge {rise fall} {
     set arrival_edge [get_property $pin arrival_max_$edge]
-    set slack_edge [get_property $pin slack_max_$edge]
-    if { $arrival_edge eq "" || $slack_edge eq "" || abs($slack_edge) > 1e20
-         || abs($arrival_edge) > 1e20 } {
+    if { $arrival_edge eq "" || abs($arrival_edge) > 1e20 } {
       continue
     }
     set arrival [expr {max($arrival, $arrival_edge)}]
-    set required [expr {min($required, $arrival_edge + $slack_edge)}]
+    set slack_edge [get_property $pin slack_max_$edge]
+    if { $slack_edge ne "" && abs($slack_edge) < 1e20 } {
+      set required [expr {min($required, $arrival_edge + $slack_edge)}]
+    }
   }
   if { $arrival < -1e29 } {
     return {}
@@ -81,9 +84,10 @@ proc net_time { net } {
   }
   lassign $times arrival required
 
-  # A signal that no timed path observes reports a negative slack
-  if { $required < $arrival
-       && [llength [find_timing_paths -through $driver -path_delay max]] == 0 } {
+  # A signal that no timed path observes has no required time, or reports a
+  # negative slack
+  if { $required > 1e29 || ($required < $arrival
+       && [llength [find_timing_paths -through $driver -path_delay max]] == 0) } {
     return [expr {max(ceil($arrival / $grid) * $grid, $period / 2)}]
   }
   if { [$driver is_top_level_port] } {

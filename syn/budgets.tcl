@@ -4,34 +4,34 @@
 set asu_budgets [dict create]
 
 dict set asu_budgets asu_ingress {
-  {arm_release_source_i[0]}   340.0
-  {arm_release_source_i[1]}   335.0
-  {arm_release_source_i[2]}   345.0
-  {arm_release_source_i[3]}   330.0
-  {arm_release_source_i[4]}   335.0
-  arm_release_valid_i        465.0
-  {cfg_i[0]}                 875.0
-  {cfg_i[1]}                1040.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1065.0
-  {cfg_i[4]}                1065.0
-  {cfg_i[5]}                1065.0
-  {cfg_i[6]}                1020.0
-  {cfg_i[7]}                 830.0
-  {cfg_i[8]}                1040.0
-  {cfg_i[9]}                1040.0
-  {cfg_i[10]}               1065.0
-  {cfg_i[11]}               1065.0
-  {cfg_i[12]}               1190.0
-  {cfg_i[13]}               1065.0
-  {cfg_i[14]}               1045.0
-  {cfg_i[15]}               1045.0
-  {cfg_i[16]}                265.0
-  {cfg_i[17]}                270.0
+  {arm_release_source_i[0]}   310.0
+  {arm_release_source_i[1]}   310.0
+  {arm_release_source_i[2]}   355.0
+  {arm_release_source_i[3]}   350.0
+  {arm_release_source_i[4]}   315.0
+  arm_release_valid_i        490.0
+  {cfg_i[0]}                 770.0
+  {cfg_i[1]}                 938.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 938.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                938.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                938.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                938.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                270.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                265.0
-  {cfg_i[19]}                260.0
-  {cfg_i[20]}                280.0
-  {cfg_i[21]}                295.0
+  {cfg_i[19]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -43,35 +43,35 @@ dict set asu_budgets asu_ingress {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
+  {cfg_i[33]}                235.0
   {cfg_i[34]}                235.0
-  {cfg_i[35]}                240.0
-  {cfg_i[36]}                230.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                230.0
-  {cfg_i[39]}                240.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                235.0
+  {cfg_i[35]}                235.0
+  {cfg_i[36]}                255.0
+  {cfg_i[37]}                235.0
+  {cfg_i[38]}                245.0
+  {cfg_i[39]}                235.0
+  {cfg_i[40]}                240.0
+  {cfg_i[41]}                240.0
   {cfg_i[42]}                235.0
-  {cfg_i[43]}                245.0
-  {cfg_i[44]}                225.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                230.0
+  {cfg_i[43]}                235.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                235.0
+  {cfg_i[46]}                235.0
   {cfg_i[47]}                235.0
   {cfg_i[48]}                235.0
-  {cfg_i[49]}                240.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                230.0
-  {cfg_i[52]}                230.0
-  {cfg_i[53]}                230.0
-  {cfg_i[54]}                225.0
-  {cfg_i[55]}                230.0
-  {cfg_i[56]}                230.0
-  {cfg_i[57]}                245.0
-  {cfg_i[58]}                230.0
-  {cfg_i[59]}                245.0
-  {cfg_i[60]}                255.0
-  {cfg_i[61]}                250.0
+  {cfg_i[49]}                235.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                255.0
+  {cfg_i[53]}                245.0
+  {cfg_i[54]}                245.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                245.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                245.0
+  {cfg_i[59]}                235.0
+  {cfg_i[60]}                260.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
@@ -79,39 +79,39 @@ dict set asu_budgets asu_ingress {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                215.0
-  {cfg_i[69]}                235.0
-  {cfg_i[70]}                220.0
-  {cfg_i[71]}                210.0
-  {cfg_i[72]}                220.0
+  {cfg_i[69]}                220.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                205.0
   {cfg_i[73]}                205.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                210.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                205.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                215.0
+  {cfg_i[78]}                215.0
   {cfg_i[79]}                205.0
-  {cfg_i[80]}                205.0
-  {cfg_i[81]}                235.0
-  {cfg_i[82]}                215.0
-  {cfg_i[83]}                210.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                205.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
   {cfg_i[86]}                205.0
   {cfg_i[87]}                205.0
   {cfg_i[88]}                205.0
   {cfg_i[89]}                205.0
   {cfg_i[90]}                205.0
   {cfg_i[91]}                205.0
-  {cfg_i[92]}                205.0
-  {cfg_i[93]}                215.0
+  {cfg_i[92]}                210.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                220.0
-  {cfg_i[96]}                205.0
-  {cfg_i[97]}                215.0
-  {cfg_i[98]}                220.0
-  {cfg_i[99]}                220.0
-  {cfg_i[100]}               220.0
-  {cfg_i[101]}               220.0
+  {cfg_i[95]}                205.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
+  {cfg_i[98]}                205.0
+  {cfg_i[99]}                205.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
@@ -119,39 +119,39 @@ dict set asu_budgets asu_ingress {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               215.0
-  {cfg_i[109]}               230.0
-  {cfg_i[110]}               230.0
-  {cfg_i[111]}               210.0
-  {cfg_i[112]}               215.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
   {cfg_i[113]}               205.0
   {cfg_i[114]}               205.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
+  {cfg_i[116]}               215.0
   {cfg_i[117]}               205.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
-  {cfg_i[121]}               210.0
-  {cfg_i[122]}               220.0
+  {cfg_i[120]}               220.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
   {cfg_i[123]}               205.0
-  {cfg_i[124]}               220.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
   {cfg_i[126]}               205.0
   {cfg_i[127]}               205.0
-  {cfg_i[128]}               215.0
+  {cfg_i[128]}               205.0
   {cfg_i[129]}               205.0
   {cfg_i[130]}               205.0
   {cfg_i[131]}               205.0
-  {cfg_i[132]}               205.0
-  {cfg_i[133]}               210.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               205.0
-  {cfg_i[135]}               215.0
-  {cfg_i[136]}               205.0
-  {cfg_i[137]}               215.0
-  {cfg_i[138]}               220.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               220.0
-  {cfg_i[141]}               220.0
+  {cfg_i[135]}               205.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               210.0
+  {cfg_i[141]}               205.0
   core_req_i                 380.0
   core_req_ready_o          1500.0
   core_req_valid_i           380.0
@@ -210,9 +210,9 @@ dict set asu_budgets asu_ingress {
   {err_o[52]}                965.0
   {err_o[53]}                965.0
   {err_o[54]}                  0.0
-  err_valid_o                260.0
-  idle_o                     545.0
-  init_busy_i                355.0
+  err_valid_o                300.0
+  idle_o                     525.0
+  init_busy_i                375.0
   {rsp_o[0]}                1215.0
   {rsp_o[1]}                1215.0
   {rsp_o[2]}                1215.0
@@ -291,10 +291,10 @@ dict set asu_budgets asu_ingress {
   {rsp_o[75]}                  0.0
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
-  rsp_ready_i                270.0
-  rsp_valid_o                450.0
+  rsp_ready_i                275.0
+  rsp_valid_o                430.0
   rst_ni                     187.6
-  sobj_ready_i              1050.0
+  sobj_ready_i              1135.0
   {sobj_req_o[0]}           1190.0
   {sobj_req_o[1]}           1190.0
   {sobj_req_o[2]}           1190.0
@@ -302,10 +302,10 @@ dict set asu_budgets asu_ingress {
   {sobj_req_o[4]}           1190.0
   {sobj_req_o[5]}           1190.0
   {sobj_req_o[6]}           1190.0
-  {sobj_req_o[7]}           1210.0
-  {sobj_req_o[8]}           1170.0
+  {sobj_req_o[7]}           1175.0
+  {sobj_req_o[8]}           1190.0
   {sobj_req_o[9]}           1170.0
-  {sobj_req_o[10]}          1175.0
+  {sobj_req_o[10]}          1200.0
   {sobj_req_o[11]}          1070.0
   {sobj_req_o[12]}          1070.0
   {sobj_req_o[13]}          1070.0
@@ -338,27 +338,27 @@ dict set asu_budgets asu_ingress {
   {sobj_req_o[40]}          1070.0
   {sobj_req_o[41]}          1070.0
   {sobj_req_o[42]}          1085.0
-  {sobj_req_o[43]}           340.0
-  {sobj_req_o[44]}           335.0
-  {sobj_req_o[45]}           335.0
-  {sobj_req_o[46]}           340.0
-  {sobj_req_o[47]}           340.0
-  {sobj_req_o[48]}           335.0
-  {sobj_req_o[49]}           330.0
-  {sobj_req_o[50]}           340.0
+  {sobj_req_o[43]}           355.0
+  {sobj_req_o[44]}           350.0
+  {sobj_req_o[45]}           355.0
+  {sobj_req_o[46]}           350.0
+  {sobj_req_o[47]}           360.0
+  {sobj_req_o[48]}           350.0
+  {sobj_req_o[49]}           350.0
+  {sobj_req_o[50]}           350.0
   {sobj_req_o[51]}           835.0
-  {sobj_req_o[52]}          1155.0
-  {sobj_req_o[53]}          1160.0
-  {sobj_req_o[54]}           705.0
-  {sobj_req_o[55]}           775.0
-  sobj_valid_o               815.0
-  {src_release_source_i[0]}   330.0
-  {src_release_source_i[1]}   330.0
-  {src_release_source_i[2]}   345.0
-  {src_release_source_i[3]}   355.0
-  {src_release_source_i[4]}   320.0
-  src_release_valid_i        860.0
-  trk_ready_i                760.0
+  {sobj_req_o[52]}          1160.0
+  {sobj_req_o[53]}          1110.0
+  {sobj_req_o[54]}           710.0
+  {sobj_req_o[55]}           745.0
+  sobj_valid_o               900.0
+  {src_release_source_i[0]}   305.0
+  {src_release_source_i[1]}   295.0
+  {src_release_source_i[2]}   340.0
+  {src_release_source_i[3]}   340.0
+  {src_release_source_i[4]}   325.0
+  src_release_valid_i        855.0
+  trk_ready_i                385.0
   {trk_req_o[0]}             990.0
   {trk_req_o[1]}             990.0
   {trk_req_o[2]}             990.0
@@ -366,195 +366,195 @@ dict set asu_budgets asu_ingress {
   {trk_req_o[4]}             990.0
   {trk_req_o[5]}             990.0
   {trk_req_o[6]}             990.0
-  {trk_req_o[7]}            1010.0
-  {trk_req_o[8]}             970.0
+  {trk_req_o[7]}             980.0
+  {trk_req_o[8]}             995.0
   {trk_req_o[9]}             970.0
-  {trk_req_o[10]}            975.0
-  {trk_req_o[11]}            985.0
-  {trk_req_o[12]}            985.0
-  {trk_req_o[13]}            985.0
-  {trk_req_o[14]}            985.0
-  {trk_req_o[15]}            810.0
-  {trk_req_o[16]}            985.0
-  {trk_req_o[17]}            960.0
-  {trk_req_o[18]}            960.0
-  {trk_req_o[19]}           1240.0
-  {trk_req_o[20]}           1235.0
-  {trk_req_o[21]}           1235.0
-  {trk_req_o[22]}           1235.0
-  {trk_req_o[23]}           1235.0
-  {trk_req_o[24]}           1235.0
-  {trk_req_o[25]}           1235.0
-  {trk_req_o[26]}           1235.0
-  {trk_req_o[27]}           1235.0
-  {trk_req_o[28]}           1235.0
-  {trk_req_o[29]}           1235.0
-  {trk_req_o[30]}           1235.0
-  {trk_req_o[31]}           1235.0
-  {trk_req_o[32]}           1235.0
-  {trk_req_o[33]}           1235.0
-  {trk_req_o[34]}           1235.0
-  {trk_req_o[35]}           1235.0
-  {trk_req_o[36]}           1235.0
-  {trk_req_o[37]}           1235.0
-  {trk_req_o[38]}           1235.0
-  {trk_req_o[39]}           1235.0
-  {trk_req_o[40]}           1235.0
-  {trk_req_o[41]}           1235.0
-  {trk_req_o[42]}           1235.0
-  {trk_req_o[43]}           1235.0
-  {trk_req_o[44]}           1235.0
-  {trk_req_o[45]}           1235.0
-  {trk_req_o[46]}           1235.0
-  {trk_req_o[47]}           1235.0
-  {trk_req_o[48]}           1235.0
-  {trk_req_o[49]}           1235.0
-  {trk_req_o[50]}           1225.0
-  {trk_req_o[51]}           1375.0
-  {trk_req_o[52]}           1375.0
-  {trk_req_o[53]}           1420.0
-  {trk_req_o[54]}           1420.0
-  {trk_req_o[55]}           1420.0
-  {trk_req_o[56]}           1420.0
-  {trk_req_o[57]}           1420.0
-  {trk_req_o[58]}           1420.0
-  {trk_req_o[59]}           1420.0
-  {trk_req_o[60]}           1420.0
-  {trk_req_o[61]}           1420.0
-  {trk_req_o[62]}           1420.0
-  {trk_req_o[63]}           1420.0
-  {trk_req_o[64]}           1420.0
-  {trk_req_o[65]}           1420.0
-  {trk_req_o[66]}           1420.0
-  {trk_req_o[67]}           1420.0
-  {trk_req_o[68]}           1420.0
-  {trk_req_o[69]}           1420.0
-  {trk_req_o[70]}           1420.0
-  {trk_req_o[71]}           1420.0
-  {trk_req_o[72]}           1420.0
-  {trk_req_o[73]}           1420.0
-  {trk_req_o[74]}           1420.0
-  {trk_req_o[75]}           1420.0
-  {trk_req_o[76]}           1420.0
-  {trk_req_o[77]}           1420.0
-  {trk_req_o[78]}           1420.0
-  {trk_req_o[79]}           1420.0
-  {trk_req_o[80]}           1420.0
-  {trk_req_o[81]}           1420.0
-  {trk_req_o[82]}           1420.0
-  {trk_req_o[83]}           1380.0
-  {trk_req_o[84]}           1380.0
-  {trk_req_o[85]}           1390.0
-  {trk_req_o[86]}           1420.0
-  {trk_req_o[87]}           1420.0
-  {trk_req_o[88]}           1420.0
-  {trk_req_o[89]}           1420.0
-  {trk_req_o[90]}           1420.0
-  {trk_req_o[91]}           1420.0
-  {trk_req_o[92]}           1420.0
-  {trk_req_o[93]}           1420.0
-  {trk_req_o[94]}           1420.0
-  {trk_req_o[95]}           1420.0
-  {trk_req_o[96]}           1420.0
-  {trk_req_o[97]}           1420.0
-  {trk_req_o[98]}           1420.0
-  {trk_req_o[99]}           1420.0
-  {trk_req_o[100]}          1420.0
-  {trk_req_o[101]}          1420.0
-  {trk_req_o[102]}          1420.0
-  {trk_req_o[103]}          1420.0
-  {trk_req_o[104]}          1420.0
-  {trk_req_o[105]}          1420.0
-  {trk_req_o[106]}          1420.0
-  {trk_req_o[107]}          1420.0
-  {trk_req_o[108]}          1420.0
-  {trk_req_o[109]}          1420.0
-  {trk_req_o[110]}          1420.0
-  {trk_req_o[111]}          1420.0
-  {trk_req_o[112]}          1420.0
-  {trk_req_o[113]}          1420.0
-  {trk_req_o[114]}          1420.0
-  {trk_req_o[115]}          1215.0
-  {trk_req_o[116]}          1275.0
-  {trk_req_o[117]}          1275.0
-  {trk_req_o[118]}          1275.0
-  {trk_req_o[119]}          1275.0
-  {trk_req_o[120]}          1275.0
-  {trk_req_o[121]}          1275.0
-  {trk_req_o[122]}          1275.0
-  {trk_req_o[123]}          1275.0
-  {trk_req_o[124]}          1275.0
-  {trk_req_o[125]}          1275.0
-  {trk_req_o[126]}          1275.0
-  {trk_req_o[127]}          1275.0
-  {trk_req_o[128]}          1275.0
-  {trk_req_o[129]}          1275.0
-  {trk_req_o[130]}          1275.0
-  {trk_req_o[131]}          1275.0
-  {trk_req_o[132]}          1275.0
-  {trk_req_o[133]}          1275.0
-  {trk_req_o[134]}          1275.0
-  {trk_req_o[135]}          1275.0
-  {trk_req_o[136]}          1275.0
-  {trk_req_o[137]}          1275.0
-  {trk_req_o[138]}          1275.0
-  {trk_req_o[139]}          1275.0
-  {trk_req_o[140]}          1275.0
-  {trk_req_o[141]}          1275.0
-  {trk_req_o[142]}          1275.0
-  {trk_req_o[143]}          1275.0
-  {trk_req_o[144]}          1275.0
-  {trk_req_o[145]}          1275.0
-  {trk_req_o[146]}          1215.0
+  {trk_req_o[10]}           1005.0
+  {trk_req_o[11]}            875.0
+  {trk_req_o[12]}            875.0
+  {trk_req_o[13]}            875.0
+  {trk_req_o[14]}            875.0
+  {trk_req_o[15]}            700.0
+  {trk_req_o[16]}            875.0
+  {trk_req_o[17]}            965.0
+  {trk_req_o[18]}            965.0
+  {trk_req_o[19]}           1250.0
+  {trk_req_o[20]}           1245.0
+  {trk_req_o[21]}           1245.0
+  {trk_req_o[22]}           1245.0
+  {trk_req_o[23]}           1245.0
+  {trk_req_o[24]}           1245.0
+  {trk_req_o[25]}           1245.0
+  {trk_req_o[26]}           1245.0
+  {trk_req_o[27]}           1245.0
+  {trk_req_o[28]}           1245.0
+  {trk_req_o[29]}           1245.0
+  {trk_req_o[30]}           1245.0
+  {trk_req_o[31]}           1245.0
+  {trk_req_o[32]}           1245.0
+  {trk_req_o[33]}           1245.0
+  {trk_req_o[34]}           1245.0
+  {trk_req_o[35]}           1245.0
+  {trk_req_o[36]}           1245.0
+  {trk_req_o[37]}           1245.0
+  {trk_req_o[38]}           1245.0
+  {trk_req_o[39]}           1245.0
+  {trk_req_o[40]}           1245.0
+  {trk_req_o[41]}           1245.0
+  {trk_req_o[42]}           1245.0
+  {trk_req_o[43]}           1245.0
+  {trk_req_o[44]}           1245.0
+  {trk_req_o[45]}           1245.0
+  {trk_req_o[46]}           1245.0
+  {trk_req_o[47]}           1245.0
+  {trk_req_o[48]}           1245.0
+  {trk_req_o[49]}           1245.0
+  {trk_req_o[50]}           1235.0
+  {trk_req_o[51]}           1390.0
+  {trk_req_o[52]}           1390.0
+  {trk_req_o[53]}           1430.0
+  {trk_req_o[54]}           1430.0
+  {trk_req_o[55]}           1430.0
+  {trk_req_o[56]}           1430.0
+  {trk_req_o[57]}           1430.0
+  {trk_req_o[58]}           1430.0
+  {trk_req_o[59]}           1430.0
+  {trk_req_o[60]}           1430.0
+  {trk_req_o[61]}           1430.0
+  {trk_req_o[62]}           1430.0
+  {trk_req_o[63]}           1430.0
+  {trk_req_o[64]}           1430.0
+  {trk_req_o[65]}           1430.0
+  {trk_req_o[66]}           1430.0
+  {trk_req_o[67]}           1430.0
+  {trk_req_o[68]}           1430.0
+  {trk_req_o[69]}           1430.0
+  {trk_req_o[70]}           1430.0
+  {trk_req_o[71]}           1430.0
+  {trk_req_o[72]}           1430.0
+  {trk_req_o[73]}           1430.0
+  {trk_req_o[74]}           1430.0
+  {trk_req_o[75]}           1430.0
+  {trk_req_o[76]}           1430.0
+  {trk_req_o[77]}           1430.0
+  {trk_req_o[78]}           1430.0
+  {trk_req_o[79]}           1430.0
+  {trk_req_o[80]}           1430.0
+  {trk_req_o[81]}           1430.0
+  {trk_req_o[82]}           1430.0
+  {trk_req_o[83]}           1395.0
+  {trk_req_o[84]}           1395.0
+  {trk_req_o[85]}           1400.0
+  {trk_req_o[86]}           1435.0
+  {trk_req_o[87]}           1435.0
+  {trk_req_o[88]}           1435.0
+  {trk_req_o[89]}           1435.0
+  {trk_req_o[90]}           1435.0
+  {trk_req_o[91]}           1435.0
+  {trk_req_o[92]}           1435.0
+  {trk_req_o[93]}           1435.0
+  {trk_req_o[94]}           1435.0
+  {trk_req_o[95]}           1435.0
+  {trk_req_o[96]}           1435.0
+  {trk_req_o[97]}           1435.0
+  {trk_req_o[98]}           1435.0
+  {trk_req_o[99]}           1435.0
+  {trk_req_o[100]}          1435.0
+  {trk_req_o[101]}          1435.0
+  {trk_req_o[102]}          1435.0
+  {trk_req_o[103]}          1435.0
+  {trk_req_o[104]}          1435.0
+  {trk_req_o[105]}          1435.0
+  {trk_req_o[106]}          1435.0
+  {trk_req_o[107]}          1435.0
+  {trk_req_o[108]}          1435.0
+  {trk_req_o[109]}          1435.0
+  {trk_req_o[110]}          1435.0
+  {trk_req_o[111]}          1435.0
+  {trk_req_o[112]}          1435.0
+  {trk_req_o[113]}          1435.0
+  {trk_req_o[114]}          1435.0
+  {trk_req_o[115]}          1225.0
+  {trk_req_o[116]}          1280.0
+  {trk_req_o[117]}          1280.0
+  {trk_req_o[118]}          1280.0
+  {trk_req_o[119]}          1280.0
+  {trk_req_o[120]}          1280.0
+  {trk_req_o[121]}          1280.0
+  {trk_req_o[122]}          1280.0
+  {trk_req_o[123]}          1280.0
+  {trk_req_o[124]}          1280.0
+  {trk_req_o[125]}          1280.0
+  {trk_req_o[126]}          1280.0
+  {trk_req_o[127]}          1280.0
+  {trk_req_o[128]}          1280.0
+  {trk_req_o[129]}          1280.0
+  {trk_req_o[130]}          1280.0
+  {trk_req_o[131]}          1280.0
+  {trk_req_o[132]}          1280.0
+  {trk_req_o[133]}          1280.0
+  {trk_req_o[134]}          1280.0
+  {trk_req_o[135]}          1280.0
+  {trk_req_o[136]}          1280.0
+  {trk_req_o[137]}          1280.0
+  {trk_req_o[138]}          1280.0
+  {trk_req_o[139]}          1280.0
+  {trk_req_o[140]}          1280.0
+  {trk_req_o[141]}          1280.0
+  {trk_req_o[142]}          1280.0
+  {trk_req_o[143]}          1280.0
+  {trk_req_o[144]}          1280.0
+  {trk_req_o[145]}          1280.0
+  {trk_req_o[146]}          1225.0
   {trk_req_o[147]}          1000.0
-  {trk_req_o[148]}           740.0
-  {trk_req_o[149]}           735.0
-  {trk_req_o[150]}           735.0
-  {trk_req_o[151]}           295.0
-  {trk_req_o[152]}           295.0
-  {trk_req_o[153]}           295.0
-  {trk_req_o[154]}           295.0
-  {trk_req_o[155]}           295.0
-  {trk_req_o[156]}           280.0
-  {trk_req_o[157]}           295.0
-  {trk_req_o[158]}           300.0
-  {trk_req_o[159]}           295.0
-  {trk_req_o[160]}           295.0
-  {trk_req_o[161]}           295.0
-  {trk_req_o[162]}           295.0
-  {trk_req_o[163]}           295.0
-  {trk_req_o[164]}           295.0
-  {trk_req_o[165]}           295.0
-  {trk_req_o[166]}           295.0
-  {trk_req_o[167]}           300.0
+  {trk_req_o[148]}           675.0
+  {trk_req_o[149]}           680.0
+  {trk_req_o[150]}           675.0
+  {trk_req_o[151]}           280.0
+  {trk_req_o[152]}           285.0
+  {trk_req_o[153]}           275.0
+  {trk_req_o[154]}           305.0
+  {trk_req_o[155]}           305.0
+  {trk_req_o[156]}           285.0
+  {trk_req_o[157]}           285.0
+  {trk_req_o[158]}           285.0
+  {trk_req_o[159]}           315.0
+  {trk_req_o[160]}           290.0
+  {trk_req_o[161]}           290.0
+  {trk_req_o[162]}           280.0
+  {trk_req_o[163]}           280.0
+  {trk_req_o[164]}           285.0
+  {trk_req_o[165]}           285.0
+  {trk_req_o[166]}           280.0
+  {trk_req_o[167]}           275.0
   {trk_req_o[168]}           280.0
-  {trk_req_o[169]}           280.0
-  {trk_req_o[170]}           295.0
-  {trk_req_o[171]}           295.0
-  {trk_req_o[172]}           295.0
-  {trk_req_o[173]}           280.0
-  {trk_req_o[174]}           295.0
-  {trk_req_o[175]}           285.0
-  {trk_req_o[176]}           290.0
+  {trk_req_o[169]}           285.0
+  {trk_req_o[170]}           280.0
+  {trk_req_o[171]}           285.0
+  {trk_req_o[172]}           300.0
+  {trk_req_o[173]}           290.0
+  {trk_req_o[174]}           285.0
+  {trk_req_o[175]}           290.0
+  {trk_req_o[176]}           295.0
   {trk_req_o[177]}           285.0
-  {trk_req_o[178]}           275.0
-  {trk_req_o[179]}           295.0
-  {trk_req_o[180]}           295.0
-  {trk_req_o[181]}           305.0
-  {trk_req_o[182]}           295.0
-  {trk_req_o[183]}           295.0
-  {trk_req_o[184]}           300.0
-  {trk_req_o[185]}           330.0
-  {trk_req_o[186]}           370.0
-  {trk_req_o[187]}           380.0
-  {trk_req_o[188]}           385.0
-  {trk_req_o[189]}           370.0
-  {trk_req_o[190]}           545.0
-  trk_valid_o               1045.0
+  {trk_req_o[178]}           290.0
+  {trk_req_o[179]}           285.0
+  {trk_req_o[180]}           285.0
+  {trk_req_o[181]}           290.0
+  {trk_req_o[182]}           280.0
+  {trk_req_o[183]}           285.0
+  {trk_req_o[184]}           290.0
+  {trk_req_o[185]}           415.0
+  {trk_req_o[186]}           505.0
+  {trk_req_o[187]}           545.0
+  {trk_req_o[188]}           550.0
+  {trk_req_o[189]}           505.0
+  {trk_req_o[190]}           750.0
+  trk_valid_o               1115.0
 }
 
 dict set asu_budgets asu_tracker {
-  alloc_ready_o              760.0
+  alloc_ready_o              385.0
   {alloc_req_i[0]}           990.0
   {alloc_req_i[1]}           990.0
   {alloc_req_i[2]}           990.0
@@ -562,201 +562,201 @@ dict set asu_budgets asu_tracker {
   {alloc_req_i[4]}           990.0
   {alloc_req_i[5]}           990.0
   {alloc_req_i[6]}           990.0
-  {alloc_req_i[7]}          1010.0
-  {alloc_req_i[8]}           970.0
+  {alloc_req_i[7]}           980.0
+  {alloc_req_i[8]}           995.0
   {alloc_req_i[9]}           970.0
-  {alloc_req_i[10]}          975.0
-  {alloc_req_i[11]}          985.0
-  {alloc_req_i[12]}          985.0
-  {alloc_req_i[13]}          985.0
-  {alloc_req_i[14]}          985.0
-  {alloc_req_i[15]}          810.0
-  {alloc_req_i[16]}          985.0
-  {alloc_req_i[17]}          960.0
-  {alloc_req_i[18]}          960.0
-  {alloc_req_i[19]}         1240.0
-  {alloc_req_i[20]}         1235.0
-  {alloc_req_i[21]}         1235.0
-  {alloc_req_i[22]}         1235.0
-  {alloc_req_i[23]}         1235.0
-  {alloc_req_i[24]}         1235.0
-  {alloc_req_i[25]}         1235.0
-  {alloc_req_i[26]}         1235.0
-  {alloc_req_i[27]}         1235.0
-  {alloc_req_i[28]}         1235.0
-  {alloc_req_i[29]}         1235.0
-  {alloc_req_i[30]}         1235.0
-  {alloc_req_i[31]}         1235.0
-  {alloc_req_i[32]}         1235.0
-  {alloc_req_i[33]}         1235.0
-  {alloc_req_i[34]}         1235.0
-  {alloc_req_i[35]}         1235.0
-  {alloc_req_i[36]}         1235.0
-  {alloc_req_i[37]}         1235.0
-  {alloc_req_i[38]}         1235.0
-  {alloc_req_i[39]}         1235.0
-  {alloc_req_i[40]}         1235.0
-  {alloc_req_i[41]}         1235.0
-  {alloc_req_i[42]}         1235.0
-  {alloc_req_i[43]}         1235.0
-  {alloc_req_i[44]}         1235.0
-  {alloc_req_i[45]}         1235.0
-  {alloc_req_i[46]}         1235.0
-  {alloc_req_i[47]}         1235.0
-  {alloc_req_i[48]}         1235.0
-  {alloc_req_i[49]}         1235.0
-  {alloc_req_i[50]}         1225.0
-  {alloc_req_i[51]}         1375.0
-  {alloc_req_i[52]}         1375.0
-  {alloc_req_i[53]}         1420.0
-  {alloc_req_i[54]}         1420.0
-  {alloc_req_i[55]}         1420.0
-  {alloc_req_i[56]}         1420.0
-  {alloc_req_i[57]}         1420.0
-  {alloc_req_i[58]}         1420.0
-  {alloc_req_i[59]}         1420.0
-  {alloc_req_i[60]}         1420.0
-  {alloc_req_i[61]}         1420.0
-  {alloc_req_i[62]}         1420.0
-  {alloc_req_i[63]}         1420.0
-  {alloc_req_i[64]}         1420.0
-  {alloc_req_i[65]}         1420.0
-  {alloc_req_i[66]}         1420.0
-  {alloc_req_i[67]}         1420.0
-  {alloc_req_i[68]}         1420.0
-  {alloc_req_i[69]}         1420.0
-  {alloc_req_i[70]}         1420.0
-  {alloc_req_i[71]}         1420.0
-  {alloc_req_i[72]}         1420.0
-  {alloc_req_i[73]}         1420.0
-  {alloc_req_i[74]}         1420.0
-  {alloc_req_i[75]}         1420.0
-  {alloc_req_i[76]}         1420.0
-  {alloc_req_i[77]}         1420.0
-  {alloc_req_i[78]}         1420.0
-  {alloc_req_i[79]}         1420.0
-  {alloc_req_i[80]}         1420.0
-  {alloc_req_i[81]}         1420.0
-  {alloc_req_i[82]}         1420.0
-  {alloc_req_i[83]}         1380.0
-  {alloc_req_i[84]}         1380.0
-  {alloc_req_i[85]}         1390.0
-  {alloc_req_i[86]}         1420.0
-  {alloc_req_i[87]}         1420.0
-  {alloc_req_i[88]}         1420.0
-  {alloc_req_i[89]}         1420.0
-  {alloc_req_i[90]}         1420.0
-  {alloc_req_i[91]}         1420.0
-  {alloc_req_i[92]}         1420.0
-  {alloc_req_i[93]}         1420.0
-  {alloc_req_i[94]}         1420.0
-  {alloc_req_i[95]}         1420.0
-  {alloc_req_i[96]}         1420.0
-  {alloc_req_i[97]}         1420.0
-  {alloc_req_i[98]}         1420.0
-  {alloc_req_i[99]}         1420.0
-  {alloc_req_i[100]}        1420.0
-  {alloc_req_i[101]}        1420.0
-  {alloc_req_i[102]}        1420.0
-  {alloc_req_i[103]}        1420.0
-  {alloc_req_i[104]}        1420.0
-  {alloc_req_i[105]}        1420.0
-  {alloc_req_i[106]}        1420.0
-  {alloc_req_i[107]}        1420.0
-  {alloc_req_i[108]}        1420.0
-  {alloc_req_i[109]}        1420.0
-  {alloc_req_i[110]}        1420.0
-  {alloc_req_i[111]}        1420.0
-  {alloc_req_i[112]}        1420.0
-  {alloc_req_i[113]}        1420.0
-  {alloc_req_i[114]}        1420.0
-  {alloc_req_i[115]}        1215.0
-  {alloc_req_i[116]}        1275.0
-  {alloc_req_i[117]}        1275.0
-  {alloc_req_i[118]}        1275.0
-  {alloc_req_i[119]}        1275.0
-  {alloc_req_i[120]}        1275.0
-  {alloc_req_i[121]}        1275.0
-  {alloc_req_i[122]}        1275.0
-  {alloc_req_i[123]}        1275.0
-  {alloc_req_i[124]}        1275.0
-  {alloc_req_i[125]}        1275.0
-  {alloc_req_i[126]}        1275.0
-  {alloc_req_i[127]}        1275.0
-  {alloc_req_i[128]}        1275.0
-  {alloc_req_i[129]}        1275.0
-  {alloc_req_i[130]}        1275.0
-  {alloc_req_i[131]}        1275.0
-  {alloc_req_i[132]}        1275.0
-  {alloc_req_i[133]}        1275.0
-  {alloc_req_i[134]}        1275.0
-  {alloc_req_i[135]}        1275.0
-  {alloc_req_i[136]}        1275.0
-  {alloc_req_i[137]}        1275.0
-  {alloc_req_i[138]}        1275.0
-  {alloc_req_i[139]}        1275.0
-  {alloc_req_i[140]}        1275.0
-  {alloc_req_i[141]}        1275.0
-  {alloc_req_i[142]}        1275.0
-  {alloc_req_i[143]}        1275.0
-  {alloc_req_i[144]}        1275.0
-  {alloc_req_i[145]}        1275.0
-  {alloc_req_i[146]}        1215.0
+  {alloc_req_i[10]}         1005.0
+  {alloc_req_i[11]}          875.0
+  {alloc_req_i[12]}          875.0
+  {alloc_req_i[13]}          875.0
+  {alloc_req_i[14]}          875.0
+  {alloc_req_i[15]}          700.0
+  {alloc_req_i[16]}          875.0
+  {alloc_req_i[17]}          965.0
+  {alloc_req_i[18]}          965.0
+  {alloc_req_i[19]}         1250.0
+  {alloc_req_i[20]}         1245.0
+  {alloc_req_i[21]}         1245.0
+  {alloc_req_i[22]}         1245.0
+  {alloc_req_i[23]}         1245.0
+  {alloc_req_i[24]}         1245.0
+  {alloc_req_i[25]}         1245.0
+  {alloc_req_i[26]}         1245.0
+  {alloc_req_i[27]}         1245.0
+  {alloc_req_i[28]}         1245.0
+  {alloc_req_i[29]}         1245.0
+  {alloc_req_i[30]}         1245.0
+  {alloc_req_i[31]}         1245.0
+  {alloc_req_i[32]}         1245.0
+  {alloc_req_i[33]}         1245.0
+  {alloc_req_i[34]}         1245.0
+  {alloc_req_i[35]}         1245.0
+  {alloc_req_i[36]}         1245.0
+  {alloc_req_i[37]}         1245.0
+  {alloc_req_i[38]}         1245.0
+  {alloc_req_i[39]}         1245.0
+  {alloc_req_i[40]}         1245.0
+  {alloc_req_i[41]}         1245.0
+  {alloc_req_i[42]}         1245.0
+  {alloc_req_i[43]}         1245.0
+  {alloc_req_i[44]}         1245.0
+  {alloc_req_i[45]}         1245.0
+  {alloc_req_i[46]}         1245.0
+  {alloc_req_i[47]}         1245.0
+  {alloc_req_i[48]}         1245.0
+  {alloc_req_i[49]}         1245.0
+  {alloc_req_i[50]}         1235.0
+  {alloc_req_i[51]}         1390.0
+  {alloc_req_i[52]}         1390.0
+  {alloc_req_i[53]}         1430.0
+  {alloc_req_i[54]}         1430.0
+  {alloc_req_i[55]}         1430.0
+  {alloc_req_i[56]}         1430.0
+  {alloc_req_i[57]}         1430.0
+  {alloc_req_i[58]}         1430.0
+  {alloc_req_i[59]}         1430.0
+  {alloc_req_i[60]}         1430.0
+  {alloc_req_i[61]}         1430.0
+  {alloc_req_i[62]}         1430.0
+  {alloc_req_i[63]}         1430.0
+  {alloc_req_i[64]}         1430.0
+  {alloc_req_i[65]}         1430.0
+  {alloc_req_i[66]}         1430.0
+  {alloc_req_i[67]}         1430.0
+  {alloc_req_i[68]}         1430.0
+  {alloc_req_i[69]}         1430.0
+  {alloc_req_i[70]}         1430.0
+  {alloc_req_i[71]}         1430.0
+  {alloc_req_i[72]}         1430.0
+  {alloc_req_i[73]}         1430.0
+  {alloc_req_i[74]}         1430.0
+  {alloc_req_i[75]}         1430.0
+  {alloc_req_i[76]}         1430.0
+  {alloc_req_i[77]}         1430.0
+  {alloc_req_i[78]}         1430.0
+  {alloc_req_i[79]}         1430.0
+  {alloc_req_i[80]}         1430.0
+  {alloc_req_i[81]}         1430.0
+  {alloc_req_i[82]}         1430.0
+  {alloc_req_i[83]}         1395.0
+  {alloc_req_i[84]}         1395.0
+  {alloc_req_i[85]}         1400.0
+  {alloc_req_i[86]}         1435.0
+  {alloc_req_i[87]}         1435.0
+  {alloc_req_i[88]}         1435.0
+  {alloc_req_i[89]}         1435.0
+  {alloc_req_i[90]}         1435.0
+  {alloc_req_i[91]}         1435.0
+  {alloc_req_i[92]}         1435.0
+  {alloc_req_i[93]}         1435.0
+  {alloc_req_i[94]}         1435.0
+  {alloc_req_i[95]}         1435.0
+  {alloc_req_i[96]}         1435.0
+  {alloc_req_i[97]}         1435.0
+  {alloc_req_i[98]}         1435.0
+  {alloc_req_i[99]}         1435.0
+  {alloc_req_i[100]}        1435.0
+  {alloc_req_i[101]}        1435.0
+  {alloc_req_i[102]}        1435.0
+  {alloc_req_i[103]}        1435.0
+  {alloc_req_i[104]}        1435.0
+  {alloc_req_i[105]}        1435.0
+  {alloc_req_i[106]}        1435.0
+  {alloc_req_i[107]}        1435.0
+  {alloc_req_i[108]}        1435.0
+  {alloc_req_i[109]}        1435.0
+  {alloc_req_i[110]}        1435.0
+  {alloc_req_i[111]}        1435.0
+  {alloc_req_i[112]}        1435.0
+  {alloc_req_i[113]}        1435.0
+  {alloc_req_i[114]}        1435.0
+  {alloc_req_i[115]}        1225.0
+  {alloc_req_i[116]}        1280.0
+  {alloc_req_i[117]}        1280.0
+  {alloc_req_i[118]}        1280.0
+  {alloc_req_i[119]}        1280.0
+  {alloc_req_i[120]}        1280.0
+  {alloc_req_i[121]}        1280.0
+  {alloc_req_i[122]}        1280.0
+  {alloc_req_i[123]}        1280.0
+  {alloc_req_i[124]}        1280.0
+  {alloc_req_i[125]}        1280.0
+  {alloc_req_i[126]}        1280.0
+  {alloc_req_i[127]}        1280.0
+  {alloc_req_i[128]}        1280.0
+  {alloc_req_i[129]}        1280.0
+  {alloc_req_i[130]}        1280.0
+  {alloc_req_i[131]}        1280.0
+  {alloc_req_i[132]}        1280.0
+  {alloc_req_i[133]}        1280.0
+  {alloc_req_i[134]}        1280.0
+  {alloc_req_i[135]}        1280.0
+  {alloc_req_i[136]}        1280.0
+  {alloc_req_i[137]}        1280.0
+  {alloc_req_i[138]}        1280.0
+  {alloc_req_i[139]}        1280.0
+  {alloc_req_i[140]}        1280.0
+  {alloc_req_i[141]}        1280.0
+  {alloc_req_i[142]}        1280.0
+  {alloc_req_i[143]}        1280.0
+  {alloc_req_i[144]}        1280.0
+  {alloc_req_i[145]}        1280.0
+  {alloc_req_i[146]}        1225.0
   {alloc_req_i[147]}        1000.0
-  {alloc_req_i[148]}         740.0
-  {alloc_req_i[149]}         735.0
-  {alloc_req_i[150]}         735.0
-  {alloc_req_i[151]}         295.0
-  {alloc_req_i[152]}         295.0
-  {alloc_req_i[153]}         295.0
-  {alloc_req_i[154]}         295.0
-  {alloc_req_i[155]}         295.0
-  {alloc_req_i[156]}         280.0
-  {alloc_req_i[157]}         295.0
-  {alloc_req_i[158]}         300.0
-  {alloc_req_i[159]}         295.0
-  {alloc_req_i[160]}         295.0
-  {alloc_req_i[161]}         295.0
-  {alloc_req_i[162]}         295.0
-  {alloc_req_i[163]}         295.0
-  {alloc_req_i[164]}         295.0
-  {alloc_req_i[165]}         295.0
-  {alloc_req_i[166]}         295.0
-  {alloc_req_i[167]}         300.0
+  {alloc_req_i[148]}         675.0
+  {alloc_req_i[149]}         680.0
+  {alloc_req_i[150]}         675.0
+  {alloc_req_i[151]}         280.0
+  {alloc_req_i[152]}         285.0
+  {alloc_req_i[153]}         275.0
+  {alloc_req_i[154]}         305.0
+  {alloc_req_i[155]}         305.0
+  {alloc_req_i[156]}         285.0
+  {alloc_req_i[157]}         285.0
+  {alloc_req_i[158]}         285.0
+  {alloc_req_i[159]}         315.0
+  {alloc_req_i[160]}         290.0
+  {alloc_req_i[161]}         290.0
+  {alloc_req_i[162]}         280.0
+  {alloc_req_i[163]}         280.0
+  {alloc_req_i[164]}         285.0
+  {alloc_req_i[165]}         285.0
+  {alloc_req_i[166]}         280.0
+  {alloc_req_i[167]}         275.0
   {alloc_req_i[168]}         280.0
-  {alloc_req_i[169]}         280.0
-  {alloc_req_i[170]}         295.0
-  {alloc_req_i[171]}         295.0
-  {alloc_req_i[172]}         295.0
-  {alloc_req_i[173]}         280.0
-  {alloc_req_i[174]}         295.0
-  {alloc_req_i[175]}         285.0
-  {alloc_req_i[176]}         290.0
+  {alloc_req_i[169]}         285.0
+  {alloc_req_i[170]}         280.0
+  {alloc_req_i[171]}         285.0
+  {alloc_req_i[172]}         300.0
+  {alloc_req_i[173]}         290.0
+  {alloc_req_i[174]}         285.0
+  {alloc_req_i[175]}         290.0
+  {alloc_req_i[176]}         295.0
   {alloc_req_i[177]}         285.0
-  {alloc_req_i[178]}         275.0
-  {alloc_req_i[179]}         295.0
-  {alloc_req_i[180]}         295.0
-  {alloc_req_i[181]}         305.0
-  {alloc_req_i[182]}         295.0
-  {alloc_req_i[183]}         295.0
-  {alloc_req_i[184]}         300.0
-  {alloc_req_i[185]}         330.0
-  {alloc_req_i[186]}         370.0
-  {alloc_req_i[187]}         380.0
-  {alloc_req_i[188]}         385.0
-  {alloc_req_i[189]}         370.0
-  {alloc_req_i[190]}         545.0
-  alloc_valid_i             1045.0
-  arm_credit_i               330.0
-  {done_entry_i[0]}          240.0
-  {done_entry_i[1]}          255.0
-  {done_entry_i[2]}          250.0
-  {done_entry_i[3]}          260.0
+  {alloc_req_i[178]}         290.0
+  {alloc_req_i[179]}         285.0
+  {alloc_req_i[180]}         285.0
+  {alloc_req_i[181]}         290.0
+  {alloc_req_i[182]}         280.0
+  {alloc_req_i[183]}         285.0
+  {alloc_req_i[184]}         290.0
+  {alloc_req_i[185]}         415.0
+  {alloc_req_i[186]}         505.0
+  {alloc_req_i[187]}         545.0
+  {alloc_req_i[188]}         550.0
+  {alloc_req_i[189]}         505.0
+  {alloc_req_i[190]}         750.0
+  alloc_valid_i             1115.0
+  arm_credit_i               355.0
+  {done_entry_i[0]}          250.0
+  {done_entry_i[1]}          235.0
+  {done_entry_i[2]}          215.0
+  {done_entry_i[3]}          215.0
   {done_entry_i[4]}          225.0
   done_valid_i               290.0
   home_rsp_i                 380.0
   home_rsp_valid_i           380.0
-  idle_o                     775.0
+  idle_o                     840.0
   {issue_o[0]}              1630.0
   {issue_o[1]}              1630.0
   {issue_o[2]}              1630.0
@@ -774,37 +774,37 @@ dict set asu_budgets asu_tracker {
   {issue_o[14]}             1630.0
   {issue_o[15]}             1630.0
   {issue_o[16]}             1630.0
-  {issue_o[17]}             1185.0
-  {issue_o[18]}             1360.0
-  {issue_o[19]}             1370.0
-  {issue_o[20]}             1180.0
-  {issue_o[21]}             1190.0
-  {issue_o[22]}             1190.0
-  {issue_o[23]}             1190.0
-  {issue_o[24]}             1400.0
-  {issue_o[25]}             1295.0
-  {issue_o[26]}             1185.0
-  {issue_o[27]}             1275.0
-  {issue_o[28]}             1405.0
+  {issue_o[17]}             1325.0
+  {issue_o[18]}             1320.0
+  {issue_o[19]}             1315.0
+  {issue_o[20]}             1310.0
+  {issue_o[21]}             1315.0
+  {issue_o[22]}             1225.0
+  {issue_o[23]}             1400.0
+  {issue_o[24]}             1220.0
+  {issue_o[25]}             1230.0
+  {issue_o[26]}             1235.0
+  {issue_o[27]}             1295.0
+  {issue_o[28]}             1520.0
   {issue_o[29]}             1395.0
-  {issue_o[30]}             1400.0
-  {issue_o[31]}             1290.0
-  {issue_o[32]}             1190.0
-  {issue_o[33]}             1370.0
-  {issue_o[34]}             1365.0
-  {issue_o[35]}             1270.0
-  {issue_o[36]}             1380.0
-  {issue_o[37]}             1385.0
-  {issue_o[38]}             1405.0
-  {issue_o[39]}             1410.0
-  {issue_o[40]}             1405.0
-  {issue_o[41]}             1405.0
-  {issue_o[42]}             1365.0
-  {issue_o[43]}             1180.0
-  {issue_o[44]}             1260.0
-  {issue_o[45]}             1265.0
-  {issue_o[46]}             1195.0
-  {issue_o[47]}             1285.0
+  {issue_o[30]}             1295.0
+  {issue_o[31]}             1310.0
+  {issue_o[32]}             1405.0
+  {issue_o[33]}             1395.0
+  {issue_o[34]}             1395.0
+  {issue_o[35]}             1230.0
+  {issue_o[36]}             1230.0
+  {issue_o[37]}             1235.0
+  {issue_o[38]}             1300.0
+  {issue_o[39]}             1240.0
+  {issue_o[40]}             1305.0
+  {issue_o[41]}             1290.0
+  {issue_o[42]}             1290.0
+  {issue_o[43]}             1365.0
+  {issue_o[44]}             1300.0
+  {issue_o[45]}             1370.0
+  {issue_o[46]}             1385.0
+  {issue_o[47]}             1300.0
   {issue_o[48]}             1365.0
   {issue_o[49]}             1705.0
   {issue_o[50]}             1705.0
@@ -838,74 +838,74 @@ dict set asu_budgets asu_tracker {
   {issue_o[78]}             1705.0
   {issue_o[79]}             1705.0
   {issue_o[80]}             1705.0
-  {issue_o[81]}              770.0
-  {issue_o[82]}              705.0
-  {issue_o[83]}              705.0
-  {issue_o[84]}              700.0
-  {issue_o[85]}              730.0
-  {issue_o[86]}              735.0
-  {issue_o[87]}              790.0
-  {issue_o[88]}              740.0
-  {issue_o[89]}              760.0
-  {issue_o[90]}              790.0
-  {issue_o[91]}              880.0
-  {issue_o[92]}              835.0
-  {issue_o[93]}              775.0
-  {issue_o[94]}              770.0
-  {issue_o[95]}              725.0
-  {issue_o[96]}              740.0
-  {issue_o[97]}              725.0
-  {issue_o[98]}              740.0
-  {issue_o[99]}              785.0
-  {issue_o[100]}             860.0
-  {issue_o[101]}             925.0
-  {issue_o[102]}             890.0
-  {issue_o[103]}             865.0
-  {issue_o[104]}             945.0
-  {issue_o[105]}             865.0
-  {issue_o[106]}             850.0
-  {issue_o[107]}             910.0
-  {issue_o[108]}             920.0
-  {issue_o[109]}             930.0
-  {issue_o[110]}             970.0
-  {issue_o[111]}             930.0
-  {issue_o[112]}             900.0
-  {issue_o[113]}             795.0
-  {issue_o[114]}             790.0
-  {issue_o[115]}             795.0
-  {issue_o[116]}             790.0
-  {issue_o[117]}             770.0
-  {issue_o[118]}             795.0
-  {issue_o[119]}             845.0
-  {issue_o[120]}             830.0
-  {issue_o[121]}             835.0
-  {issue_o[122]}             835.0
-  {issue_o[123]}             875.0
-  {issue_o[124]}             915.0
-  {issue_o[125]}             785.0
-  {issue_o[126]}             785.0
-  {issue_o[127]}             790.0
-  {issue_o[128]}             775.0
-  {issue_o[129]}             765.0
-  {issue_o[130]}             810.0
-  {issue_o[131]}             830.0
-  {issue_o[132]}             850.0
-  {issue_o[133]}             940.0
-  {issue_o[134]}             925.0
-  {issue_o[135]}             955.0
-  {issue_o[136]}             935.0
-  {issue_o[137]}             880.0
-  {issue_o[138]}             850.0
-  {issue_o[139]}             900.0
-  {issue_o[140]}             905.0
-  {issue_o[141]}            1035.0
-  {issue_o[142]}             990.0
-  {issue_o[143]}             920.0
-  {issue_o[144]}             980.0
-  {issue_o[145]}             255.0
-  {issue_o[146]}               0.0
-  {issue_o[147]}               0.0
-  {issue_o[148]}               0.0
+  {issue_o[81]}              720.0
+  {issue_o[82]}              670.0
+  {issue_o[83]}              665.0
+  {issue_o[84]}              670.0
+  {issue_o[85]}              660.0
+  {issue_o[86]}              660.0
+  {issue_o[87]}              785.0
+  {issue_o[88]}              725.0
+  {issue_o[89]}              695.0
+  {issue_o[90]}              700.0
+  {issue_o[91]}              640.0
+  {issue_o[92]}              730.0
+  {issue_o[93]}              710.0
+  {issue_o[94]}              695.0
+  {issue_o[95]}              700.0
+  {issue_o[96]}              715.0
+  {issue_o[97]}              735.0
+  {issue_o[98]}              720.0
+  {issue_o[99]}              720.0
+  {issue_o[100]}             755.0
+  {issue_o[101]}             715.0
+  {issue_o[102]}             750.0
+  {issue_o[103]}             805.0
+  {issue_o[104]}             760.0
+  {issue_o[105]}             760.0
+  {issue_o[106]}             780.0
+  {issue_o[107]}             870.0
+  {issue_o[108]}            1060.0
+  {issue_o[109]}            1110.0
+  {issue_o[110]}            1140.0
+  {issue_o[111]}            1115.0
+  {issue_o[112]}            1095.0
+  {issue_o[113]}             740.0
+  {issue_o[114]}             745.0
+  {issue_o[115]}             745.0
+  {issue_o[116]}             760.0
+  {issue_o[117]}             740.0
+  {issue_o[118]}             755.0
+  {issue_o[119]}             870.0
+  {issue_o[120]}             765.0
+  {issue_o[121]}             735.0
+  {issue_o[122]}             775.0
+  {issue_o[123]}             695.0
+  {issue_o[124]}             760.0
+  {issue_o[125]}             745.0
+  {issue_o[126]}             710.0
+  {issue_o[127]}             770.0
+  {issue_o[128]}             800.0
+  {issue_o[129]}             750.0
+  {issue_o[130]}             740.0
+  {issue_o[131]}             740.0
+  {issue_o[132]}             770.0
+  {issue_o[133]}             780.0
+  {issue_o[134]}             815.0
+  {issue_o[135]}             815.0
+  {issue_o[136]}             850.0
+  {issue_o[137]}             820.0
+  {issue_o[138]}             830.0
+  {issue_o[139]}             910.0
+  {issue_o[140]}            1040.0
+  {issue_o[141]}            1095.0
+  {issue_o[142]}            1205.0
+  {issue_o[143]}            1090.0
+  {issue_o[144]}            1140.0
+  {issue_o[145]}             235.0
+  {issue_o[146]}             938.0
+  {issue_o[147]}             938.0
+  {issue_o[148]}             938.0
   {issue_o[149]}            1630.0
   {issue_o[150]}            1630.0
   {issue_o[151]}            1630.0
@@ -940,187 +940,189 @@ dict set asu_budgets asu_tracker {
   {issue_o[180]}            1630.0
   {issue_o[181]}            1630.0
   {issue_o[182]}            1630.0
-  {issue_o[183]}             275.0
-  {issue_o[184]}             705.0
-  {issue_o[185]}             700.0
-  {issue_o[186]}             715.0
-  {issue_o[187]}             670.0
-  {issue_o[188]}             270.0
-  {issue_o[189]}             270.0
+  {issue_o[183]}             250.0
+  {issue_o[184]}             720.0
+  {issue_o[185]}             715.0
+  {issue_o[186]}             735.0
+  {issue_o[187]}             685.0
+  {issue_o[188]}             250.0
+  {issue_o[189]}             250.0
   {issue_o[190]}            1640.0
-  {issue_o[191]}             220.0
-  {issue_o[192]}             215.0
-  {issue_o[193]}             210.0
+  {issue_o[191]}             215.0
+  {issue_o[192]}             220.0
+  {issue_o[193]}             195.0
   {issue_o[194]}            1640.0
   {issue_o[195]}            1640.0
-  {issue_o[196]}            1645.0
-  {issue_o[197]}            1640.0
-  {issue_o[198]}            1635.0
+  {issue_o[196]}            1650.0
+  {issue_o[197]}            1645.0
+  {issue_o[198]}            1650.0
   issue_valid_o             1400.0
-  lookup_ack_i              1410.0
-  lookup_arm_o               235.0
+  lookup_ack_i              1405.0
+  lookup_arm_o               205.0
   {lookup_entry_o[0]}        185.0
-  {lookup_entry_o[1]}        190.0
-  {lookup_entry_o[2]}        180.0
-  {lookup_entry_o[3]}        180.0
-  {lookup_entry_o[4]}        185.0
-  {lookup_line_o[0]}         170.0
-  {lookup_line_o[1]}         170.0
-  {lookup_line_o[2]}         170.0
-  {lookup_line_o[3]}         170.0
-  {lookup_line_o[4]}         170.0
-  {lookup_line_o[5]}         170.0
-  {lookup_line_o[6]}         175.0
-  {lookup_line_o[7]}         170.0
-  {lookup_line_o[8]}         170.0
-  {lookup_line_o[9]}         170.0
-  {lookup_line_o[10]}        170.0
-  {lookup_line_o[11]}        170.0
-  {lookup_line_o[12]}        170.0
-  {lookup_line_o[13]}        170.0
-  {lookup_line_o[14]}        170.0
-  {lookup_line_o[15]}        175.0
-  {lookup_line_o[16]}        170.0
-  {lookup_line_o[17]}        170.0
-  {lookup_line_o[18]}        170.0
-  {lookup_line_o[19]}        170.0
-  {lookup_line_o[20]}        170.0
-  {lookup_line_o[21]}        170.0
-  {lookup_line_o[22]}        170.0
-  {lookup_line_o[23]}        170.0
-  {lookup_line_o[24]}        170.0
-  {lookup_line_o[25]}        170.0
-  {lookup_line_o[26]}        170.0
-  {lookup_line_o[27]}        170.0
-  {lookup_line_o[28]}        175.0
-  {lookup_line_o[29]}        170.0
-  {lookup_line_o[30]}        170.0
-  {lookup_line_o[31]}        170.0
-  {lookup_line_o[32]}        170.0
-  {lookup_line_o[33]}        170.0
-  lookup_read_i             1470.0
-  {lookup_slot_i[0]}        1375.0
-  {lookup_slot_i[1]}        1385.0
-  {lookup_slot_i[2]}        1420.0
-  lookup_valid_o             305.0
-  lookup_word_o              190.0
-  {mon_alloc_handle_i[0]}   1080.0
-  {mon_alloc_handle_i[1]}   1195.0
-  {mon_alloc_handle_i[2]}   1170.0
-  {mon_alloc_handle_i[3]}   1110.0
-  {mon_alloc_handle_i[4]}   1055.0
-  {mon_alloc_handle_i[5]}    310.0
+  {lookup_entry_o[1]}        175.0
+  {lookup_entry_o[2]}        175.0
+  {lookup_entry_o[3]}        185.0
+  {lookup_entry_o[4]}        180.0
+  {lookup_line_o[0]}         160.0
+  {lookup_line_o[1]}         160.0
+  {lookup_line_o[2]}         160.0
+  {lookup_line_o[3]}         155.0
+  {lookup_line_o[4]}         160.0
+  {lookup_line_o[5]}         160.0
+  {lookup_line_o[6]}         160.0
+  {lookup_line_o[7]}         160.0
+  {lookup_line_o[8]}         165.0
+  {lookup_line_o[9]}         155.0
+  {lookup_line_o[10]}        160.0
+  {lookup_line_o[11]}        155.0
+  {lookup_line_o[12]}        160.0
+  {lookup_line_o[13]}        160.0
+  {lookup_line_o[14]}        160.0
+  {lookup_line_o[15]}        160.0
+  {lookup_line_o[16]}        160.0
+  {lookup_line_o[17]}        160.0
+  {lookup_line_o[18]}        160.0
+  {lookup_line_o[19]}        160.0
+  {lookup_line_o[20]}        160.0
+  {lookup_line_o[21]}        160.0
+  {lookup_line_o[22]}        155.0
+  {lookup_line_o[23]}        160.0
+  {lookup_line_o[24]}        160.0
+  {lookup_line_o[25]}        160.0
+  {lookup_line_o[26]}        160.0
+  {lookup_line_o[27]}        160.0
+  {lookup_line_o[28]}        160.0
+  {lookup_line_o[29]}        160.0
+  {lookup_line_o[30]}        160.0
+  {lookup_line_o[31]}        160.0
+  {lookup_line_o[32]}        155.0
+  {lookup_line_o[33]}        160.0
+  lookup_read_i             1440.0
+  {lookup_slot_i[0]}        1310.0
+  {lookup_slot_i[1]}        1345.0
+  {lookup_slot_i[2]}        1380.0
+  lookup_valid_o             345.0
+  {lookup_word_o[0]}         165.0
+  {lookup_word_o[1]}         170.0
+  {lookup_word_o[2]}         165.0
+  {mon_alloc_handle_i[0]}   1215.0
+  {mon_alloc_handle_i[1]}   1165.0
+  {mon_alloc_handle_i[2]}   1115.0
+  {mon_alloc_handle_i[3]}   1105.0
+  {mon_alloc_handle_i[4]}   1095.0
+  {mon_alloc_handle_i[5]}    305.0
   {mon_alloc_o[0]}           680.0
   {mon_alloc_o[1]}           770.0
-  {mon_alloc_o[2]}           675.0
-  {mon_alloc_o[3]}           675.0
-  {mon_alloc_o[4]}           770.0
-  {mon_alloc_o[5]}           675.0
-  {mon_alloc_o[6]}           675.0
-  {mon_alloc_o[7]}           700.0
+  {mon_alloc_o[2]}           770.0
+  {mon_alloc_o[3]}           770.0
+  {mon_alloc_o[4]}           685.0
+  {mon_alloc_o[5]}           705.0
+  {mon_alloc_o[6]}           700.0
+  {mon_alloc_o[7]}           745.0
   {mon_alloc_o[8]}           675.0
   {mon_alloc_o[9]}           675.0
   {mon_alloc_o[10]}          675.0
   {mon_alloc_o[11]}          675.0
   {mon_alloc_o[12]}          675.0
   {mon_alloc_o[13]}          675.0
-  {mon_alloc_o[14]}          245.0
-  {mon_alloc_o[15]}          235.0
-  {mon_alloc_o[16]}          230.0
-  {mon_alloc_o[17]}          290.0
-  {mon_alloc_o[18]}          270.0
+  {mon_alloc_o[14]}          200.0
+  {mon_alloc_o[15]}          210.0
+  {mon_alloc_o[16]}          265.0
+  {mon_alloc_o[17]}          265.0
+  {mon_alloc_o[18]}          290.0
   {mon_alloc_o[19]}          520.0
   {mon_alloc_o[20]}          525.0
-  {mon_alloc_o[21]}          525.0
+  {mon_alloc_o[21]}          530.0
   {mon_alloc_o[22]}          525.0
-  {mon_alloc_o[23]}          520.0
-  {mon_alloc_o[24]}          500.0
+  {mon_alloc_o[23]}          480.0
+  {mon_alloc_o[24]}          490.0
   {mon_alloc_o[25]}          520.0
-  {mon_alloc_o[26]}          520.0
-  {mon_alloc_o[27]}          490.0
-  {mon_alloc_o[28]}          500.0
+  {mon_alloc_o[26]}          515.0
+  {mon_alloc_o[27]}          500.0
+  {mon_alloc_o[28]}          490.0
   {mon_alloc_o[29]}          520.0
-  {mon_alloc_o[30]}          525.0
+  {mon_alloc_o[30]}          520.0
   {mon_alloc_o[31]}          525.0
   {mon_alloc_o[32]}          510.0
-  {mon_alloc_o[33]}          520.0
-  {mon_alloc_o[34]}          500.0
+  {mon_alloc_o[33]}          480.0
+  {mon_alloc_o[34]}          490.0
   {mon_alloc_o[35]}          520.0
-  {mon_alloc_o[36]}          520.0
-  {mon_alloc_o[37]}          490.0
-  {mon_alloc_o[38]}          500.0
-  {mon_alloc_o[39]}          505.0
+  {mon_alloc_o[36]}          515.0
+  {mon_alloc_o[37]}          500.0
+  {mon_alloc_o[38]}          490.0
+  {mon_alloc_o[39]}          510.0
   {mon_alloc_o[40]}          510.0
-  {mon_alloc_o[41]}          510.0
+  {mon_alloc_o[41]}          515.0
   {mon_alloc_o[42]}          510.0
-  {mon_alloc_o[43]}          515.0
-  {mon_alloc_o[44]}          480.0
-  {mon_alloc_o[45]}          515.0
-  {mon_alloc_o[46]}          510.0
-  {mon_alloc_o[47]}          535.0
-  {mon_alloc_o[48]}          540.0
-  {mon_alloc_o[49]}          505.0
+  {mon_alloc_o[43]}          530.0
+  {mon_alloc_o[44]}          535.0
+  {mon_alloc_o[45]}          570.0
+  {mon_alloc_o[46]}          565.0
+  {mon_alloc_o[47]}          550.0
+  {mon_alloc_o[48]}          535.0
+  {mon_alloc_o[49]}          510.0
   {mon_alloc_o[50]}          510.0
-  {mon_alloc_o[51]}          510.0
+  {mon_alloc_o[51]}          515.0
   {mon_alloc_o[52]}          525.0
-  mon_alloc_ok_i            1155.0
-  mon_alloc_valid_o          715.0
-  rsp_credit_i               570.0
+  mon_alloc_ok_i            1105.0
+  mon_alloc_valid_o          795.0
+  rsp_credit_i               425.0
   rst_ni                     187.6
-  {slot_clear_i[0]}         1275.0
-  {slot_clear_i[1]}         1205.0
-  {slot_clear_i[2]}         1260.0
+  {slot_clear_i[0]}         1250.0
+  {slot_clear_i[1]}         1245.0
+  {slot_clear_i[2]}         1255.0
   {slot_clear_i[3]}         1200.0
-  {slot_clear_i[4]}         1290.0
-  {slot_clear_i[5]}         1250.0
-  {slot_clear_i[6]}         1255.0
-  {slot_clear_i[7]}         1230.0
-  {slot_held_o[0]}           610.0
-  {slot_held_o[1]}           580.0
-  {slot_held_o[2]}           600.0
-  {slot_held_o[3]}           615.0
-  {slot_held_o[4]}           625.0
-  {slot_held_o[5]}           625.0
-  {slot_held_o[6]}           630.0
-  {slot_held_o[7]}           590.0
-  slot_issue_valid_o         345.0
-  {slot_ready_i[0]}          410.0
-  {slot_ready_i[1]}          385.0
-  {slot_ready_i[2]}          355.0
-  {slot_ready_i[3]}          435.0
-  {slot_ready_i[4]}          410.0
-  {slot_ready_i[5]}          435.0
-  {slot_ready_i[6]}          410.0
-  {slot_ready_i[7]}          415.0
-  {slot_word_i[0]}           280.0
-  {slot_word_i[1]}           285.0
-  {slot_word_i[2]}           280.0
-  {slot_word_i[3]}           280.0
-  {slot_word_i[4]}           280.0
-  {slot_word_i[5]}           285.0
+  {slot_clear_i[4]}         1225.0
+  {slot_clear_i[5]}         1210.0
+  {slot_clear_i[6]}         1265.0
+  {slot_clear_i[7]}         1210.0
+  {slot_held_o[0]}           580.0
+  {slot_held_o[1]}           540.0
+  {slot_held_o[2]}           585.0
+  {slot_held_o[3]}           595.0
+  {slot_held_o[4]}           565.0
+  {slot_held_o[5]}           575.0
+  {slot_held_o[6]}           615.0
+  {slot_held_o[7]}           635.0
+  slot_issue_valid_o         370.0
+  {slot_ready_i[0]}          445.0
+  {slot_ready_i[1]}          380.0
+  {slot_ready_i[2]}          345.0
+  {slot_ready_i[3]}          360.0
+  {slot_ready_i[4]}          365.0
+  {slot_ready_i[5]}          355.0
+  {slot_ready_i[6]}          430.0
+  {slot_ready_i[7]}          370.0
+  {slot_word_i[0]}           290.0
+  {slot_word_i[1]}           260.0
+  {slot_word_i[2]}           265.0
+  {slot_word_i[3]}           260.0
+  {slot_word_i[4]}           275.0
+  {slot_word_i[5]}           270.0
   {slot_word_i[6]}           270.0
-  {slot_word_i[7]}           270.0
-  {slot_word_i[8]}           295.0
-  {slot_word_i[9]}           280.0
-  {slot_word_i[10]}          295.0
-  {slot_word_i[11]}          295.0
-  {slot_word_i[12]}          285.0
-  {slot_word_i[13]}          270.0
-  {slot_word_i[14]}          265.0
-  {slot_word_i[15]}          285.0
-  {slot_word_i[16]}          285.0
-  {slot_word_i[17]}          300.0
-  {slot_word_i[18]}          285.0
-  {slot_word_i[19]}          275.0
-  {slot_word_i[20]}          295.0
-  {slot_word_i[21]}          265.0
-  {slot_word_i[22]}          265.0
+  {slot_word_i[7]}           265.0
+  {slot_word_i[8]}           270.0
+  {slot_word_i[9]}           265.0
+  {slot_word_i[10]}          270.0
+  {slot_word_i[11]}          285.0
+  {slot_word_i[12]}          260.0
+  {slot_word_i[13]}          265.0
+  {slot_word_i[14]}          260.0
+  {slot_word_i[15]}          260.0
+  {slot_word_i[16]}          265.0
+  {slot_word_i[17]}          270.0
+  {slot_word_i[18]}          280.0
+  {slot_word_i[19]}          265.0
+  {slot_word_i[20]}          270.0
+  {slot_word_i[21]}          270.0
+  {slot_word_i[22]}          275.0
   {slot_word_i[23]}          285.0
 }
 
 dict set asu_budgets asu_own {
-  flush_busy_o               375.0
-  flush_i                    180.0
+  flush_busy_o               430.0
+  flush_i                    175.0
   {home_rel_o[0]}           1500.0
   {home_rel_o[1]}           1500.0
   {home_rel_o[2]}           1500.0
@@ -1185,751 +1187,753 @@ dict set asu_budgets asu_own {
   {home_rel_o[61]}          1500.0
   {home_rel_o[62]}          1500.0
   {home_rel_o[63]}          1500.0
-  {home_rel_o[64]}          1355.0
+  {home_rel_o[64]}          1270.0
   {home_rel_o[65]}          1500.0
   {home_rel_o[66]}          1500.0
   {home_rel_o[67]}          1500.0
-  {home_rel_o[68]}          1335.0
-  {home_rel_o[69]}          1280.0
-  {home_rel_o[70]}          1330.0
-  {home_rel_o[71]}          1325.0
-  {home_rel_o[72]}          1285.0
-  {home_rel_o[73]}          1270.0
-  {home_rel_o[74]}          1265.0
-  {home_rel_o[75]}          1310.0
-  {home_rel_o[76]}          1260.0
-  {home_rel_o[77]}          1310.0
-  {home_rel_o[78]}          1280.0
-  {home_rel_o[79]}          1285.0
-  {home_rel_o[80]}          1310.0
-  {home_rel_o[81]}          1280.0
-  {home_rel_o[82]}          1310.0
-  {home_rel_o[83]}          1325.0
-  {home_rel_o[84]}          1275.0
-  {home_rel_o[85]}          1320.0
-  {home_rel_o[86]}          1335.0
-  {home_rel_o[87]}          1300.0
-  {home_rel_o[88]}          1280.0
-  {home_rel_o[89]}          1335.0
-  {home_rel_o[90]}          1275.0
-  {home_rel_o[91]}          1275.0
-  {home_rel_o[92]}          1275.0
-  {home_rel_o[93]}          1315.0
-  {home_rel_o[94]}          1315.0
-  {home_rel_o[95]}          1320.0
-  {home_rel_o[96]}          1300.0
-  {home_rel_o[97]}          1285.0
-  {home_rel_o[98]}          1330.0
-  {home_rel_o[99]}          1325.0
-  {home_rel_o[100]}         1295.0
-  {home_rel_o[101]}         1285.0
+  {home_rel_o[68]}          1255.0
+  {home_rel_o[69]}          1240.0
+  {home_rel_o[70]}          1235.0
+  {home_rel_o[71]}          1180.0
+  {home_rel_o[72]}          1200.0
+  {home_rel_o[73]}          1200.0
+  {home_rel_o[74]}          1170.0
+  {home_rel_o[75]}          1260.0
+  {home_rel_o[76]}          1195.0
+  {home_rel_o[77]}          1265.0
+  {home_rel_o[78]}          1200.0
+  {home_rel_o[79]}          1180.0
+  {home_rel_o[80]}          1235.0
+  {home_rel_o[81]}          1240.0
+  {home_rel_o[82]}          1220.0
+  {home_rel_o[83]}          1205.0
+  {home_rel_o[84]}          1265.0
+  {home_rel_o[85]}          1220.0
+  {home_rel_o[86]}          1205.0
+  {home_rel_o[87]}          1270.0
+  {home_rel_o[88]}          1170.0
+  {home_rel_o[89]}          1245.0
+  {home_rel_o[90]}          1255.0
+  {home_rel_o[91]}          1255.0
+  {home_rel_o[92]}          1240.0
+  {home_rel_o[93]}          1175.0
+  {home_rel_o[94]}          1195.0
+  {home_rel_o[95]}          1195.0
+  {home_rel_o[96]}          1220.0
+  {home_rel_o[97]}          1265.0
+  {home_rel_o[98]}          1260.0
+  {home_rel_o[99]}          1175.0
+  {home_rel_o[100]}         1240.0
+  {home_rel_o[101]}         1220.0
   {home_rel_o[102]}         1500.0
   home_rel_ready_i           380.0
-  home_rel_valid_o          1385.0
+  home_rel_valid_o          1265.0
   home_req_o                1500.0
   home_req_ready_i           380.0
-  home_req_valid_o          1500.0
+  home_req_valid_o          1350.0
   home_rsp_i                 380.0
-  home_rsp_ready_o           855.0
+  home_rsp_ready_o           825.0
   home_rsp_valid_i           380.0
-  idle_o                     815.0
-  {issue_slot_i[0]}          220.0
-  {issue_slot_i[1]}          215.0
-  {issue_slot_i[2]}          210.0
-  issue_valid_i              345.0
-  lookup_ack_o              1410.0
-  lookup_arm_i               235.0
+  idle_o                     820.0
+  {issue_slot_i[0]}          215.0
+  {issue_slot_i[1]}          220.0
+  {issue_slot_i[2]}          195.0
+  issue_valid_i              370.0
+  lookup_ack_o              1405.0
+  lookup_arm_i               205.0
   {lookup_entry_i[0]}        185.0
-  {lookup_entry_i[1]}        190.0
-  {lookup_entry_i[2]}        180.0
-  {lookup_entry_i[3]}        180.0
-  {lookup_entry_i[4]}        185.0
-  {lookup_line_i[0]}         170.0
-  {lookup_line_i[1]}         170.0
-  {lookup_line_i[2]}         170.0
-  {lookup_line_i[3]}         170.0
-  {lookup_line_i[4]}         170.0
-  {lookup_line_i[5]}         170.0
-  {lookup_line_i[6]}         175.0
-  {lookup_line_i[7]}         170.0
-  {lookup_line_i[8]}         170.0
-  {lookup_line_i[9]}         170.0
-  {lookup_line_i[10]}        170.0
-  {lookup_line_i[11]}        170.0
-  {lookup_line_i[12]}        170.0
-  {lookup_line_i[13]}        170.0
-  {lookup_line_i[14]}        170.0
-  {lookup_line_i[15]}        175.0
-  {lookup_line_i[16]}        170.0
-  {lookup_line_i[17]}        170.0
-  {lookup_line_i[18]}        170.0
-  {lookup_line_i[19]}        170.0
-  {lookup_line_i[20]}        170.0
-  {lookup_line_i[21]}        170.0
-  {lookup_line_i[22]}        170.0
-  {lookup_line_i[23]}        170.0
-  {lookup_line_i[24]}        170.0
-  {lookup_line_i[25]}        170.0
-  {lookup_line_i[26]}        170.0
-  {lookup_line_i[27]}        170.0
-  {lookup_line_i[28]}        175.0
-  {lookup_line_i[29]}        170.0
-  {lookup_line_i[30]}        170.0
-  {lookup_line_i[31]}        170.0
-  {lookup_line_i[32]}        170.0
-  {lookup_line_i[33]}        170.0
-  lookup_read_o             1470.0
-  {lookup_slot_o[0]}        1375.0
-  {lookup_slot_o[1]}        1385.0
-  {lookup_slot_o[2]}        1420.0
-  lookup_valid_i             305.0
-  lookup_word_i              190.0
+  {lookup_entry_i[1]}        175.0
+  {lookup_entry_i[2]}        175.0
+  {lookup_entry_i[3]}        185.0
+  {lookup_entry_i[4]}        180.0
+  {lookup_line_i[0]}         160.0
+  {lookup_line_i[1]}         160.0
+  {lookup_line_i[2]}         160.0
+  {lookup_line_i[3]}         155.0
+  {lookup_line_i[4]}         160.0
+  {lookup_line_i[5]}         160.0
+  {lookup_line_i[6]}         160.0
+  {lookup_line_i[7]}         160.0
+  {lookup_line_i[8]}         165.0
+  {lookup_line_i[9]}         155.0
+  {lookup_line_i[10]}        160.0
+  {lookup_line_i[11]}        155.0
+  {lookup_line_i[12]}        160.0
+  {lookup_line_i[13]}        160.0
+  {lookup_line_i[14]}        160.0
+  {lookup_line_i[15]}        160.0
+  {lookup_line_i[16]}        160.0
+  {lookup_line_i[17]}        160.0
+  {lookup_line_i[18]}        160.0
+  {lookup_line_i[19]}        160.0
+  {lookup_line_i[20]}        160.0
+  {lookup_line_i[21]}        160.0
+  {lookup_line_i[22]}        155.0
+  {lookup_line_i[23]}        160.0
+  {lookup_line_i[24]}        160.0
+  {lookup_line_i[25]}        160.0
+  {lookup_line_i[26]}        160.0
+  {lookup_line_i[27]}        160.0
+  {lookup_line_i[28]}        160.0
+  {lookup_line_i[29]}        160.0
+  {lookup_line_i[30]}        160.0
+  {lookup_line_i[31]}        160.0
+  {lookup_line_i[32]}        155.0
+  {lookup_line_i[33]}        160.0
+  lookup_read_o             1440.0
+  {lookup_slot_o[0]}        1310.0
+  {lookup_slot_o[1]}        1345.0
+  {lookup_slot_o[2]}        1380.0
+  lookup_valid_i             345.0
+  {lookup_word_i[0]}         165.0
+  {lookup_word_i[1]}         170.0
+  {lookup_word_i[2]}         165.0
   rst_ni                     187.6
-  {slot_clear_o[0]}         1275.0
-  {slot_clear_o[1]}         1205.0
-  {slot_clear_o[2]}         1260.0
+  {slot_clear_o[0]}         1250.0
+  {slot_clear_o[1]}         1245.0
+  {slot_clear_o[2]}         1255.0
   {slot_clear_o[3]}         1200.0
-  {slot_clear_o[4]}         1290.0
-  {slot_clear_o[5]}         1250.0
-  {slot_clear_o[6]}         1255.0
-  {slot_clear_o[7]}         1230.0
-  {slot_data_o[0]}           240.0
-  {slot_data_o[1]}           235.0
-  {slot_data_o[2]}           245.0
-  {slot_data_o[3]}           235.0
-  {slot_data_o[4]}           230.0
-  {slot_data_o[5]}           235.0
-  {slot_data_o[6]}           235.0
-  {slot_data_o[7]}           245.0
-  {slot_data_o[8]}           235.0
-  {slot_data_o[9]}           240.0
-  {slot_data_o[10]}          250.0
-  {slot_data_o[11]}          260.0
-  {slot_data_o[12]}          245.0
-  {slot_data_o[13]}          245.0
-  {slot_data_o[14]}          250.0
-  {slot_data_o[15]}          240.0
-  {slot_data_o[16]}          235.0
-  {slot_data_o[17]}          235.0
-  {slot_data_o[18]}          240.0
-  {slot_data_o[19]}          255.0
-  {slot_data_o[20]}          285.0
-  {slot_data_o[21]}          280.0
-  {slot_data_o[22]}          265.0
-  {slot_data_o[23]}          275.0
-  {slot_data_o[24]}          235.0
-  {slot_data_o[25]}          230.0
-  {slot_data_o[26]}          245.0
-  {slot_data_o[27]}          250.0
-  {slot_data_o[28]}          290.0
-  {slot_data_o[29]}          285.0
-  {slot_data_o[30]}          255.0
-  {slot_data_o[31]}          250.0
-  {slot_data_o[32]}          240.0
-  {slot_data_o[33]}          235.0
-  {slot_data_o[34]}          245.0
-  {slot_data_o[35]}          230.0
-  {slot_data_o[36]}          230.0
-  {slot_data_o[37]}          235.0
-  {slot_data_o[38]}          235.0
-  {slot_data_o[39]}          245.0
-  {slot_data_o[40]}          235.0
-  {slot_data_o[41]}          240.0
-  {slot_data_o[42]}          240.0
-  {slot_data_o[43]}          255.0
-  {slot_data_o[44]}          250.0
-  {slot_data_o[45]}          250.0
-  {slot_data_o[46]}          250.0
-  {slot_data_o[47]}          240.0
-  {slot_data_o[48]}          235.0
-  {slot_data_o[49]}          230.0
-  {slot_data_o[50]}          225.0
-  {slot_data_o[51]}          240.0
-  {slot_data_o[52]}          260.0
-  {slot_data_o[53]}          255.0
-  {slot_data_o[54]}          265.0
-  {slot_data_o[55]}          260.0
-  {slot_data_o[56]}          245.0
-  {slot_data_o[57]}          225.0
-  {slot_data_o[58]}          235.0
-  {slot_data_o[59]}          235.0
-  {slot_data_o[60]}          295.0
-  {slot_data_o[61]}          280.0
-  {slot_data_o[62]}          265.0
-  {slot_data_o[63]}          270.0
-  {slot_data_o[64]}          240.0
-  {slot_data_o[65]}          235.0
-  {slot_data_o[66]}          245.0
-  {slot_data_o[67]}          235.0
-  {slot_data_o[68]}          225.0
-  {slot_data_o[69]}          235.0
-  {slot_data_o[70]}          225.0
-  {slot_data_o[71]}          245.0
-  {slot_data_o[72]}          235.0
-  {slot_data_o[73]}          240.0
-  {slot_data_o[74]}          255.0
-  {slot_data_o[75]}          260.0
-  {slot_data_o[76]}          235.0
-  {slot_data_o[77]}          235.0
-  {slot_data_o[78]}          240.0
-  {slot_data_o[79]}          240.0
-  {slot_data_o[80]}          235.0
-  {slot_data_o[81]}          235.0
-  {slot_data_o[82]}          240.0
-  {slot_data_o[83]}          245.0
-  {slot_data_o[84]}          285.0
-  {slot_data_o[85]}          280.0
-  {slot_data_o[86]}          265.0
-  {slot_data_o[87]}          275.0
+  {slot_clear_o[4]}         1225.0
+  {slot_clear_o[5]}         1210.0
+  {slot_clear_o[6]}         1265.0
+  {slot_clear_o[7]}         1210.0
+  {slot_data_o[0]}           220.0
+  {slot_data_o[1]}           215.0
+  {slot_data_o[2]}           225.0
+  {slot_data_o[3]}           220.0
+  {slot_data_o[4]}           210.0
+  {slot_data_o[5]}           220.0
+  {slot_data_o[6]}           220.0
+  {slot_data_o[7]}           240.0
+  {slot_data_o[8]}           220.0
+  {slot_data_o[9]}           235.0
+  {slot_data_o[10]}          210.0
+  {slot_data_o[11]}          225.0
+  {slot_data_o[12]}          220.0
+  {slot_data_o[13]}          215.0
+  {slot_data_o[14]}          215.0
+  {slot_data_o[15]}          230.0
+  {slot_data_o[16]}          225.0
+  {slot_data_o[17]}          215.0
+  {slot_data_o[18]}          220.0
+  {slot_data_o[19]}          225.0
+  {slot_data_o[20]}          235.0
+  {slot_data_o[21]}          230.0
+  {slot_data_o[22]}          235.0
+  {slot_data_o[23]}          235.0
+  {slot_data_o[24]}          230.0
+  {slot_data_o[25]}          235.0
+  {slot_data_o[26]}          265.0
+  {slot_data_o[27]}          320.0
+  {slot_data_o[28]}          345.0
+  {slot_data_o[29]}          355.0
+  {slot_data_o[30]}          345.0
+  {slot_data_o[31]}          370.0
+  {slot_data_o[32]}          215.0
+  {slot_data_o[33]}          215.0
+  {slot_data_o[34]}          220.0
+  {slot_data_o[35]}          220.0
+  {slot_data_o[36]}          210.0
+  {slot_data_o[37]}          215.0
+  {slot_data_o[38]}          230.0
+  {slot_data_o[39]}          240.0
+  {slot_data_o[40]}          220.0
+  {slot_data_o[41]}          235.0
+  {slot_data_o[42]}          220.0
+  {slot_data_o[43]}          230.0
+  {slot_data_o[44]}          220.0
+  {slot_data_o[45]}          220.0
+  {slot_data_o[46]}          215.0
+  {slot_data_o[47]}          220.0
+  {slot_data_o[48]}          230.0
+  {slot_data_o[49]}          220.0
+  {slot_data_o[50]}          220.0
+  {slot_data_o[51]}          225.0
+  {slot_data_o[52]}          235.0
+  {slot_data_o[53]}          240.0
+  {slot_data_o[54]}          235.0
+  {slot_data_o[55]}          230.0
+  {slot_data_o[56]}          230.0
+  {slot_data_o[57]}          230.0
+  {slot_data_o[58]}          250.0
+  {slot_data_o[59]}          295.0
+  {slot_data_o[60]}          315.0
+  {slot_data_o[61]}          355.0
+  {slot_data_o[62]}          320.0
+  {slot_data_o[63]}          340.0
+  {slot_data_o[64]}          220.0
+  {slot_data_o[65]}          220.0
+  {slot_data_o[66]}          225.0
+  {slot_data_o[67]}          220.0
+  {slot_data_o[68]}          210.0
+  {slot_data_o[69]}          220.0
+  {slot_data_o[70]}          220.0
+  {slot_data_o[71]}          230.0
+  {slot_data_o[72]}          225.0
+  {slot_data_o[73]}          235.0
+  {slot_data_o[74]}          215.0
+  {slot_data_o[75]}          225.0
+  {slot_data_o[76]}          220.0
+  {slot_data_o[77]}          220.0
+  {slot_data_o[78]}          215.0
+  {slot_data_o[79]}          230.0
+  {slot_data_o[80]}          225.0
+  {slot_data_o[81]}          215.0
+  {slot_data_o[82]}          220.0
+  {slot_data_o[83]}          225.0
+  {slot_data_o[84]}          235.0
+  {slot_data_o[85]}          230.0
+  {slot_data_o[86]}          235.0
+  {slot_data_o[87]}          235.0
   {slot_data_o[88]}          230.0
-  {slot_data_o[89]}          220.0
-  {slot_data_o[90]}          240.0
-  {slot_data_o[91]}          240.0
-  {slot_data_o[92]}          290.0
-  {slot_data_o[93]}          285.0
-  {slot_data_o[94]}          245.0
-  {slot_data_o[95]}          240.0
-  {slot_data_o[96]}          245.0
-  {slot_data_o[97]}          240.0
-  {slot_data_o[98]}          245.0
-  {slot_data_o[99]}          230.0
-  {slot_data_o[100]}         220.0
-  {slot_data_o[101]}         235.0
-  {slot_data_o[102]}         225.0
-  {slot_data_o[103]}         245.0
-  {slot_data_o[104]}         235.0
-  {slot_data_o[105]}         240.0
-  {slot_data_o[106]}         240.0
-  {slot_data_o[107]}         255.0
-  {slot_data_o[108]}         250.0
-  {slot_data_o[109]}         250.0
-  {slot_data_o[110]}         250.0
-  {slot_data_o[111]}         240.0
-  {slot_data_o[112]}         235.0
-  {slot_data_o[113]}         230.0
-  {slot_data_o[114]}         225.0
-  {slot_data_o[115]}         240.0
-  {slot_data_o[116]}         260.0
-  {slot_data_o[117]}         255.0
-  {slot_data_o[118]}         265.0
-  {slot_data_o[119]}         260.0
-  {slot_data_o[120]}         250.0
-  {slot_data_o[121]}         220.0
-  {slot_data_o[122]}         225.0
-  {slot_data_o[123]}         225.0
-  {slot_data_o[124]}         295.0
-  {slot_data_o[125]}         280.0
-  {slot_data_o[126]}         265.0
-  {slot_data_o[127]}         270.0
-  {slot_data_o[128]}         240.0
-  {slot_data_o[129]}         235.0
-  {slot_data_o[130]}         245.0
-  {slot_data_o[131]}         240.0
-  {slot_data_o[132]}         230.0
-  {slot_data_o[133]}         240.0
-  {slot_data_o[134]}         235.0
-  {slot_data_o[135]}         250.0
-  {slot_data_o[136]}         240.0
+  {slot_data_o[89]}          235.0
+  {slot_data_o[90]}          270.0
+  {slot_data_o[91]}          320.0
+  {slot_data_o[92]}          345.0
+  {slot_data_o[93]}          355.0
+  {slot_data_o[94]}          345.0
+  {slot_data_o[95]}          370.0
+  {slot_data_o[96]}          220.0
+  {slot_data_o[97]}          220.0
+  {slot_data_o[98]}          220.0
+  {slot_data_o[99]}          220.0
+  {slot_data_o[100]}         215.0
+  {slot_data_o[101]}         215.0
+  {slot_data_o[102]}         230.0
+  {slot_data_o[103]}         230.0
+  {slot_data_o[104]}         225.0
+  {slot_data_o[105]}         235.0
+  {slot_data_o[106]}         220.0
+  {slot_data_o[107]}         230.0
+  {slot_data_o[108]}         225.0
+  {slot_data_o[109]}         220.0
+  {slot_data_o[110]}         215.0
+  {slot_data_o[111]}         220.0
+  {slot_data_o[112]}         230.0
+  {slot_data_o[113]}         220.0
+  {slot_data_o[114]}         220.0
+  {slot_data_o[115]}         225.0
+  {slot_data_o[116]}         235.0
+  {slot_data_o[117]}         240.0
+  {slot_data_o[118]}         235.0
+  {slot_data_o[119]}         230.0
+  {slot_data_o[120]}         230.0
+  {slot_data_o[121]}         230.0
+  {slot_data_o[122]}         250.0
+  {slot_data_o[123]}         295.0
+  {slot_data_o[124]}         315.0
+  {slot_data_o[125]}         355.0
+  {slot_data_o[126]}         315.0
+  {slot_data_o[127]}         340.0
+  {slot_data_o[128]}         220.0
+  {slot_data_o[129]}         220.0
+  {slot_data_o[130]}         225.0
+  {slot_data_o[131]}         225.0
+  {slot_data_o[132]}         220.0
+  {slot_data_o[133]}         220.0
+  {slot_data_o[134]}         225.0
+  {slot_data_o[135]}         240.0
+  {slot_data_o[136]}         225.0
   {slot_data_o[137]}         240.0
-  {slot_data_o[138]}         255.0
-  {slot_data_o[139]}         260.0
-  {slot_data_o[140]}         245.0
-  {slot_data_o[141]}         245.0
-  {slot_data_o[142]}         250.0
-  {slot_data_o[143]}         240.0
-  {slot_data_o[144]}         235.0
-  {slot_data_o[145]}         240.0
-  {slot_data_o[146]}         240.0
-  {slot_data_o[147]}         255.0
-  {slot_data_o[148]}         285.0
-  {slot_data_o[149]}         285.0
-  {slot_data_o[150]}         270.0
-  {slot_data_o[151]}         265.0
-  {slot_data_o[152]}         240.0
-  {slot_data_o[153]}         230.0
-  {slot_data_o[154]}         250.0
-  {slot_data_o[155]}         250.0
-  {slot_data_o[156]}         295.0
-  {slot_data_o[157]}         275.0
-  {slot_data_o[158]}         260.0
-  {slot_data_o[159]}         250.0
-  {slot_data_o[160]}         245.0
-  {slot_data_o[161]}         240.0
-  {slot_data_o[162]}         245.0
-  {slot_data_o[163]}         240.0
-  {slot_data_o[164]}         230.0
-  {slot_data_o[165]}         240.0
+  {slot_data_o[138]}         215.0
+  {slot_data_o[139]}         230.0
+  {slot_data_o[140]}         225.0
+  {slot_data_o[141]}         220.0
+  {slot_data_o[142]}         220.0
+  {slot_data_o[143]}         230.0
+  {slot_data_o[144]}         225.0
+  {slot_data_o[145]}         215.0
+  {slot_data_o[146]}         225.0
+  {slot_data_o[147]}         230.0
+  {slot_data_o[148]}         245.0
+  {slot_data_o[149]}         230.0
+  {slot_data_o[150]}         240.0
+  {slot_data_o[151]}         235.0
+  {slot_data_o[152]}         235.0
+  {slot_data_o[153]}         235.0
+  {slot_data_o[154]}         270.0
+  {slot_data_o[155]}         310.0
+  {slot_data_o[156]}         325.0
+  {slot_data_o[157]}         340.0
+  {slot_data_o[158]}         330.0
+  {slot_data_o[159]}         350.0
+  {slot_data_o[160]}         220.0
+  {slot_data_o[161]}         220.0
+  {slot_data_o[162]}         225.0
+  {slot_data_o[163]}         225.0
+  {slot_data_o[164]}         220.0
+  {slot_data_o[165]}         220.0
   {slot_data_o[166]}         235.0
-  {slot_data_o[167]}         245.0
-  {slot_data_o[168]}         240.0
-  {slot_data_o[169]}         245.0
-  {slot_data_o[170]}         240.0
-  {slot_data_o[171]}         255.0
-  {slot_data_o[172]}         250.0
-  {slot_data_o[173]}         250.0
-  {slot_data_o[174]}         255.0
-  {slot_data_o[175]}         240.0
-  {slot_data_o[176]}         235.0
-  {slot_data_o[177]}         230.0
+  {slot_data_o[167]}         240.0
+  {slot_data_o[168]}         225.0
+  {slot_data_o[169]}         240.0
+  {slot_data_o[170]}         220.0
+  {slot_data_o[171]}         235.0
+  {slot_data_o[172]}         225.0
+  {slot_data_o[173]}         220.0
+  {slot_data_o[174]}         215.0
+  {slot_data_o[175]}         220.0
+  {slot_data_o[176]}         230.0
+  {slot_data_o[177]}         225.0
   {slot_data_o[178]}         225.0
-  {slot_data_o[179]}         240.0
-  {slot_data_o[180]}         255.0
-  {slot_data_o[181]}         255.0
-  {slot_data_o[182]}         265.0
-  {slot_data_o[183]}         250.0
-  {slot_data_o[184]}         240.0
+  {slot_data_o[179]}         230.0
+  {slot_data_o[180]}         245.0
+  {slot_data_o[181]}         240.0
+  {slot_data_o[182]}         240.0
+  {slot_data_o[183]}         235.0
+  {slot_data_o[184]}         235.0
   {slot_data_o[185]}         230.0
-  {slot_data_o[186]}         235.0
-  {slot_data_o[187]}         240.0
-  {slot_data_o[188]}         280.0
-  {slot_data_o[189]}         270.0
-  {slot_data_o[190]}         265.0
-  {slot_data_o[191]}         260.0
-  {slot_data_o[192]}         245.0
-  {slot_data_o[193]}         240.0
-  {slot_data_o[194]}         245.0
-  {slot_data_o[195]}         250.0
-  {slot_data_o[196]}         220.0
-  {slot_data_o[197]}         255.0
+  {slot_data_o[186]}         250.0
+  {slot_data_o[187]}         290.0
+  {slot_data_o[188]}         305.0
+  {slot_data_o[189]}         335.0
+  {slot_data_o[190]}         305.0
+  {slot_data_o[191]}         325.0
+  {slot_data_o[192]}         220.0
+  {slot_data_o[193]}         220.0
+  {slot_data_o[194]}         225.0
+  {slot_data_o[195]}         235.0
+  {slot_data_o[196]}         225.0
+  {slot_data_o[197]}         230.0
   {slot_data_o[198]}         225.0
-  {slot_data_o[199]}         250.0
-  {slot_data_o[200]}         240.0
-  {slot_data_o[201]}         240.0
-  {slot_data_o[202]}         255.0
-  {slot_data_o[203]}         260.0
-  {slot_data_o[204]}         235.0
-  {slot_data_o[205]}         235.0
-  {slot_data_o[206]}         235.0
-  {slot_data_o[207]}         240.0
-  {slot_data_o[208]}         235.0
-  {slot_data_o[209]}         240.0
-  {slot_data_o[210]}         240.0
-  {slot_data_o[211]}         245.0
-  {slot_data_o[212]}         285.0
-  {slot_data_o[213]}         285.0
-  {slot_data_o[214]}         270.0
-  {slot_data_o[215]}         255.0
+  {slot_data_o[199]}         230.0
+  {slot_data_o[200]}         225.0
+  {slot_data_o[201]}         235.0
+  {slot_data_o[202]}         215.0
+  {slot_data_o[203]}         240.0
+  {slot_data_o[204]}         225.0
+  {slot_data_o[205]}         220.0
+  {slot_data_o[206]}         215.0
+  {slot_data_o[207]}         230.0
+  {slot_data_o[208]}         225.0
+  {slot_data_o[209]}         215.0
+  {slot_data_o[210]}         235.0
+  {slot_data_o[211]}         240.0
+  {slot_data_o[212]}         255.0
+  {slot_data_o[213]}         230.0
+  {slot_data_o[214]}         240.0
+  {slot_data_o[215]}         235.0
   {slot_data_o[216]}         230.0
-  {slot_data_o[217]}         225.0
-  {slot_data_o[218]}         240.0
-  {slot_data_o[219]}         240.0
-  {slot_data_o[220]}         295.0
-  {slot_data_o[221]}         265.0
-  {slot_data_o[222]}         250.0
-  {slot_data_o[223]}         240.0
-  {slot_data_o[224]}         245.0
-  {slot_data_o[225]}         240.0
-  {slot_data_o[226]}         245.0
-  {slot_data_o[227]}         250.0
-  {slot_data_o[228]}         220.0
-  {slot_data_o[229]}         255.0
-  {slot_data_o[230]}         230.0
-  {slot_data_o[231]}         255.0
-  {slot_data_o[232]}         240.0
-  {slot_data_o[233]}         245.0
-  {slot_data_o[234]}         240.0
-  {slot_data_o[235]}         255.0
-  {slot_data_o[236]}         250.0
-  {slot_data_o[237]}         250.0
-  {slot_data_o[238]}         255.0
-  {slot_data_o[239]}         255.0
-  {slot_data_o[240]}         250.0
-  {slot_data_o[241]}         230.0
-  {slot_data_o[242]}         225.0
+  {slot_data_o[217]}         235.0
+  {slot_data_o[218]}         270.0
+  {slot_data_o[219]}         290.0
+  {slot_data_o[220]}         310.0
+  {slot_data_o[221]}         320.0
+  {slot_data_o[222]}         310.0
+  {slot_data_o[223]}         330.0
+  {slot_data_o[224]}         210.0
+  {slot_data_o[225]}         220.0
+  {slot_data_o[226]}         225.0
+  {slot_data_o[227]}         235.0
+  {slot_data_o[228]}         225.0
+  {slot_data_o[229]}         230.0
+  {slot_data_o[230]}         235.0
+  {slot_data_o[231]}         230.0
+  {slot_data_o[232]}         225.0
+  {slot_data_o[233]}         235.0
+  {slot_data_o[234]}         220.0
+  {slot_data_o[235]}         235.0
+  {slot_data_o[236]}         225.0
+  {slot_data_o[237]}         220.0
+  {slot_data_o[238]}         215.0
+  {slot_data_o[239]}         220.0
+  {slot_data_o[240]}         230.0
+  {slot_data_o[241]}         235.0
+  {slot_data_o[242]}         235.0
   {slot_data_o[243]}         240.0
-  {slot_data_o[244]}         245.0
-  {slot_data_o[245]}         255.0
-  {slot_data_o[246]}         265.0
-  {slot_data_o[247]}         240.0
+  {slot_data_o[244]}         255.0
+  {slot_data_o[245]}         240.0
+  {slot_data_o[246]}         240.0
+  {slot_data_o[247]}         235.0
   {slot_data_o[248]}         230.0
-  {slot_data_o[249]}         220.0
-  {slot_data_o[250]}         225.0
-  {slot_data_o[251]}         230.0
-  {slot_data_o[252]}         270.0
-  {slot_data_o[253]}         255.0
-  {slot_data_o[254]}         265.0
-  {slot_data_o[255]}         250.0
-  {slot_data_o[256]}         240.0
-  {slot_data_o[257]}         255.0
-  {slot_data_o[258]}         245.0
-  {slot_data_o[259]}         235.0
-  {slot_data_o[260]}         230.0
-  {slot_data_o[261]}         235.0
-  {slot_data_o[262]}         235.0
-  {slot_data_o[263]}         245.0
-  {slot_data_o[264]}         235.0
-  {slot_data_o[265]}         240.0
-  {slot_data_o[266]}         255.0
-  {slot_data_o[267]}         250.0
-  {slot_data_o[268]}         245.0
-  {slot_data_o[269]}         245.0
-  {slot_data_o[270]}         250.0
-  {slot_data_o[271]}         240.0
-  {slot_data_o[272]}         235.0
-  {slot_data_o[273]}         235.0
-  {slot_data_o[274]}         240.0
-  {slot_data_o[275]}         255.0
-  {slot_data_o[276]}         285.0
-  {slot_data_o[277]}         280.0
-  {slot_data_o[278]}         255.0
-  {slot_data_o[279]}         275.0
-  {slot_data_o[280]}         250.0
-  {slot_data_o[281]}         240.0
-  {slot_data_o[282]}         260.0
-  {slot_data_o[283]}         265.0
-  {slot_data_o[284]}         290.0
-  {slot_data_o[285]}         285.0
-  {slot_data_o[286]}         270.0
-  {slot_data_o[287]}         260.0
-  {slot_data_o[288]}         245.0
-  {slot_data_o[289]}         255.0
-  {slot_data_o[290]}         245.0
-  {slot_data_o[291]}         230.0
-  {slot_data_o[292]}         230.0
-  {slot_data_o[293]}         235.0
-  {slot_data_o[294]}         235.0
+  {slot_data_o[249]}         230.0
+  {slot_data_o[250]}         250.0
+  {slot_data_o[251]}         275.0
+  {slot_data_o[252]}         290.0
+  {slot_data_o[253]}         320.0
+  {slot_data_o[254]}         290.0
+  {slot_data_o[255]}         305.0
+  {slot_data_o[256]}         220.0
+  {slot_data_o[257]}         220.0
+  {slot_data_o[258]}         225.0
+  {slot_data_o[259]}         220.0
+  {slot_data_o[260]}         210.0
+  {slot_data_o[261]}         220.0
+  {slot_data_o[262]}         220.0
+  {slot_data_o[263]}         240.0
+  {slot_data_o[264]}         225.0
+  {slot_data_o[265]}         235.0
+  {slot_data_o[266]}         210.0
+  {slot_data_o[267]}         225.0
+  {slot_data_o[268]}         235.0
+  {slot_data_o[269]}         220.0
+  {slot_data_o[270]}         215.0
+  {slot_data_o[271]}         225.0
+  {slot_data_o[272]}         225.0
+  {slot_data_o[273]}         215.0
+  {slot_data_o[274]}         220.0
+  {slot_data_o[275]}         225.0
+  {slot_data_o[276]}         235.0
+  {slot_data_o[277]}         230.0
+  {slot_data_o[278]}         240.0
+  {slot_data_o[279]}         235.0
+  {slot_data_o[280]}         230.0
+  {slot_data_o[281]}         235.0
+  {slot_data_o[282]}         265.0
+  {slot_data_o[283]}         320.0
+  {slot_data_o[284]}         345.0
+  {slot_data_o[285]}         355.0
+  {slot_data_o[286]}         345.0
+  {slot_data_o[287]}         370.0
+  {slot_data_o[288]}         215.0
+  {slot_data_o[289]}         225.0
+  {slot_data_o[290]}         220.0
+  {slot_data_o[291]}         220.0
+  {slot_data_o[292]}         210.0
+  {slot_data_o[293]}         215.0
+  {slot_data_o[294]}         230.0
   {slot_data_o[295]}         240.0
-  {slot_data_o[296]}         235.0
-  {slot_data_o[297]}         240.0
-  {slot_data_o[298]}         240.0
-  {slot_data_o[299]}         255.0
-  {slot_data_o[300]}         250.0
-  {slot_data_o[301]}         250.0
-  {slot_data_o[302]}         250.0
-  {slot_data_o[303]}         240.0
-  {slot_data_o[304]}         235.0
-  {slot_data_o[305]}         230.0
-  {slot_data_o[306]}         225.0
-  {slot_data_o[307]}         240.0
-  {slot_data_o[308]}         260.0
+  {slot_data_o[296]}         225.0
+  {slot_data_o[297]}         235.0
+  {slot_data_o[298]}         220.0
+  {slot_data_o[299]}         235.0
+  {slot_data_o[300]}         225.0
+  {slot_data_o[301]}         220.0
+  {slot_data_o[302]}         215.0
+  {slot_data_o[303]}         220.0
+  {slot_data_o[304]}         225.0
+  {slot_data_o[305]}         220.0
+  {slot_data_o[306]}         220.0
+  {slot_data_o[307]}         225.0
+  {slot_data_o[308]}         235.0
   {slot_data_o[309]}         240.0
-  {slot_data_o[310]}         250.0
-  {slot_data_o[311]}         260.0
-  {slot_data_o[312]}         245.0
-  {slot_data_o[313]}         225.0
-  {slot_data_o[314]}         245.0
-  {slot_data_o[315]}         250.0
-  {slot_data_o[316]}         295.0
-  {slot_data_o[317]}         280.0
-  {slot_data_o[318]}         265.0
-  {slot_data_o[319]}         270.0
-  {slot_data_o[320]}         240.0
-  {slot_data_o[321]}         240.0
-  {slot_data_o[322]}         245.0
-  {slot_data_o[323]}         235.0
-  {slot_data_o[324]}         225.0
-  {slot_data_o[325]}         235.0
-  {slot_data_o[326]}         225.0
-  {slot_data_o[327]}         245.0
-  {slot_data_o[328]}         235.0
-  {slot_data_o[329]}         240.0
-  {slot_data_o[330]}         255.0
+  {slot_data_o[310]}         240.0
+  {slot_data_o[311]}         230.0
+  {slot_data_o[312]}         230.0
+  {slot_data_o[313]}         230.0
+  {slot_data_o[314]}         250.0
+  {slot_data_o[315]}         295.0
+  {slot_data_o[316]}         315.0
+  {slot_data_o[317]}         355.0
+  {slot_data_o[318]}         320.0
+  {slot_data_o[319]}         340.0
+  {slot_data_o[320]}         220.0
+  {slot_data_o[321]}         230.0
+  {slot_data_o[322]}         225.0
+  {slot_data_o[323]}         220.0
+  {slot_data_o[324]}         210.0
+  {slot_data_o[325]}         220.0
+  {slot_data_o[326]}         220.0
+  {slot_data_o[327]}         230.0
+  {slot_data_o[328]}         240.0
+  {slot_data_o[329]}         235.0
+  {slot_data_o[330]}         215.0
   {slot_data_o[331]}         240.0
-  {slot_data_o[332]}         235.0
-  {slot_data_o[333]}         235.0
-  {slot_data_o[334]}         240.0
-  {slot_data_o[335]}         240.0
-  {slot_data_o[336]}         235.0
-  {slot_data_o[337]}         235.0
-  {slot_data_o[338]}         240.0
-  {slot_data_o[339]}         245.0
-  {slot_data_o[340]}         280.0
-  {slot_data_o[341]}         280.0
-  {slot_data_o[342]}         245.0
-  {slot_data_o[343]}         275.0
-  {slot_data_o[344]}         240.0
-  {slot_data_o[345]}         230.0
-  {slot_data_o[346]}         250.0
-  {slot_data_o[347]}         250.0
-  {slot_data_o[348]}         290.0
-  {slot_data_o[349]}         285.0
-  {slot_data_o[350]}         260.0
-  {slot_data_o[351]}         250.0
-  {slot_data_o[352]}         245.0
-  {slot_data_o[353]}         240.0
-  {slot_data_o[354]}         245.0
-  {slot_data_o[355]}         230.0
-  {slot_data_o[356]}         220.0
-  {slot_data_o[357]}         235.0
-  {slot_data_o[358]}         225.0
-  {slot_data_o[359]}         240.0
-  {slot_data_o[360]}         235.0
-  {slot_data_o[361]}         240.0
-  {slot_data_o[362]}         240.0
-  {slot_data_o[363]}         255.0
-  {slot_data_o[364]}         250.0
-  {slot_data_o[365]}         250.0
-  {slot_data_o[366]}         250.0
-  {slot_data_o[367]}         240.0
-  {slot_data_o[368]}         235.0
-  {slot_data_o[369]}         230.0
-  {slot_data_o[370]}         225.0
-  {slot_data_o[371]}         240.0
-  {slot_data_o[372]}         260.0
-  {slot_data_o[373]}         230.0
-  {slot_data_o[374]}         240.0
-  {slot_data_o[375]}         260.0
-  {slot_data_o[376]}         245.0
-  {slot_data_o[377]}         215.0
-  {slot_data_o[378]}         235.0
-  {slot_data_o[379]}         240.0
-  {slot_data_o[380]}         295.0
-  {slot_data_o[381]}         280.0
-  {slot_data_o[382]}         265.0
-  {slot_data_o[383]}         270.0
-  {slot_data_o[384]}         245.0
-  {slot_data_o[385]}         255.0
-  {slot_data_o[386]}         245.0
-  {slot_data_o[387]}         235.0
-  {slot_data_o[388]}         230.0
-  {slot_data_o[389]}         235.0
-  {slot_data_o[390]}         235.0
+  {slot_data_o[332]}         230.0
+  {slot_data_o[333]}         215.0
+  {slot_data_o[334]}         215.0
+  {slot_data_o[335]}         225.0
+  {slot_data_o[336]}         225.0
+  {slot_data_o[337]}         215.0
+  {slot_data_o[338]}         220.0
+  {slot_data_o[339]}         225.0
+  {slot_data_o[340]}         235.0
+  {slot_data_o[341]}         230.0
+  {slot_data_o[342]}         255.0
+  {slot_data_o[343]}         235.0
+  {slot_data_o[344]}         230.0
+  {slot_data_o[345]}         235.0
+  {slot_data_o[346]}         265.0
+  {slot_data_o[347]}         320.0
+  {slot_data_o[348]}         345.0
+  {slot_data_o[349]}         355.0
+  {slot_data_o[350]}         345.0
+  {slot_data_o[351]}         370.0
+  {slot_data_o[352]}         215.0
+  {slot_data_o[353]}         235.0
+  {slot_data_o[354]}         220.0
+  {slot_data_o[355]}         220.0
+  {slot_data_o[356]}         210.0
+  {slot_data_o[357]}         215.0
+  {slot_data_o[358]}         230.0
+  {slot_data_o[359]}         230.0
+  {slot_data_o[360]}         240.0
+  {slot_data_o[361]}         235.0
+  {slot_data_o[362]}         220.0
+  {slot_data_o[363]}         230.0
+  {slot_data_o[364]}         225.0
+  {slot_data_o[365]}         220.0
+  {slot_data_o[366]}         215.0
+  {slot_data_o[367]}         220.0
+  {slot_data_o[368]}         225.0
+  {slot_data_o[369]}         220.0
+  {slot_data_o[370]}         220.0
+  {slot_data_o[371]}         225.0
+  {slot_data_o[372]}         235.0
+  {slot_data_o[373]}         240.0
+  {slot_data_o[374]}         255.0
+  {slot_data_o[375]}         230.0
+  {slot_data_o[376]}         230.0
+  {slot_data_o[377]}         230.0
+  {slot_data_o[378]}         250.0
+  {slot_data_o[379]}         295.0
+  {slot_data_o[380]}         315.0
+  {slot_data_o[381]}         355.0
+  {slot_data_o[382]}         315.0
+  {slot_data_o[383]}         335.0
+  {slot_data_o[384]}         220.0
+  {slot_data_o[385]}         225.0
+  {slot_data_o[386]}         225.0
+  {slot_data_o[387]}         225.0
+  {slot_data_o[388]}         215.0
+  {slot_data_o[389]}         220.0
+  {slot_data_o[390]}         225.0
   {slot_data_o[391]}         245.0
-  {slot_data_o[392]}         240.0
-  {slot_data_o[393]}         245.0
-  {slot_data_o[394]}         255.0
-  {slot_data_o[395]}         265.0
-  {slot_data_o[396]}         250.0
-  {slot_data_o[397]}         250.0
-  {slot_data_o[398]}         250.0
-  {slot_data_o[399]}         245.0
-  {slot_data_o[400]}         235.0
-  {slot_data_o[401]}         240.0
-  {slot_data_o[402]}         240.0
-  {slot_data_o[403]}         255.0
-  {slot_data_o[404]}         285.0
-  {slot_data_o[405]}         285.0
-  {slot_data_o[406]}         270.0
-  {slot_data_o[407]}         280.0
-  {slot_data_o[408]}         250.0
-  {slot_data_o[409]}         245.0
-  {slot_data_o[410]}         265.0
-  {slot_data_o[411]}         265.0
-  {slot_data_o[412]}         295.0
-  {slot_data_o[413]}         290.0
-  {slot_data_o[414]}         275.0
-  {slot_data_o[415]}         265.0
-  {slot_data_o[416]}         245.0
-  {slot_data_o[417]}         255.0
-  {slot_data_o[418]}         245.0
-  {slot_data_o[419]}         235.0
-  {slot_data_o[420]}         230.0
-  {slot_data_o[421]}         240.0
+  {slot_data_o[392]}         230.0
+  {slot_data_o[393]}         240.0
+  {slot_data_o[394]}         215.0
+  {slot_data_o[395]}         230.0
+  {slot_data_o[396]}         235.0
+  {slot_data_o[397]}         220.0
+  {slot_data_o[398]}         220.0
+  {slot_data_o[399]}         230.0
+  {slot_data_o[400]}         230.0
+  {slot_data_o[401]}         215.0
+  {slot_data_o[402]}         220.0
+  {slot_data_o[403]}         225.0
+  {slot_data_o[404]}         240.0
+  {slot_data_o[405]}         230.0
+  {slot_data_o[406]}         240.0
+  {slot_data_o[407]}         235.0
+  {slot_data_o[408]}         235.0
+  {slot_data_o[409]}         235.0
+  {slot_data_o[410]}         270.0
+  {slot_data_o[411]}         330.0
+  {slot_data_o[412]}         350.0
+  {slot_data_o[413]}         365.0
+  {slot_data_o[414]}         350.0
+  {slot_data_o[415]}         375.0
+  {slot_data_o[416]}         220.0
+  {slot_data_o[417]}         225.0
+  {slot_data_o[418]}         225.0
+  {slot_data_o[419]}         220.0
+  {slot_data_o[420]}         215.0
+  {slot_data_o[421]}         220.0
   {slot_data_o[422]}         235.0
-  {slot_data_o[423]}         245.0
-  {slot_data_o[424]}         240.0
-  {slot_data_o[425]}         245.0
-  {slot_data_o[426]}         240.0
-  {slot_data_o[427]}         255.0
-  {slot_data_o[428]}         250.0
-  {slot_data_o[429]}         250.0
-  {slot_data_o[430]}         255.0
-  {slot_data_o[431]}         245.0
-  {slot_data_o[432]}         240.0
-  {slot_data_o[433]}         235.0
-  {slot_data_o[434]}         225.0
-  {slot_data_o[435]}         240.0
-  {slot_data_o[436]}         270.0
-  {slot_data_o[437]}         255.0
-  {slot_data_o[438]}         270.0
-  {slot_data_o[439]}         260.0
-  {slot_data_o[440]}         250.0
+  {slot_data_o[423]}         240.0
+  {slot_data_o[424]}         230.0
+  {slot_data_o[425]}         240.0
+  {slot_data_o[426]}         225.0
+  {slot_data_o[427]}         235.0
+  {slot_data_o[428]}         225.0
+  {slot_data_o[429]}         220.0
+  {slot_data_o[430]}         220.0
+  {slot_data_o[431]}         220.0
+  {slot_data_o[432]}         230.0
+  {slot_data_o[433]}         220.0
+  {slot_data_o[434]}         220.0
+  {slot_data_o[435]}         225.0
+  {slot_data_o[436]}         240.0
+  {slot_data_o[437]}         240.0
+  {slot_data_o[438]}         240.0
+  {slot_data_o[439]}         235.0
+  {slot_data_o[440]}         235.0
   {slot_data_o[441]}         230.0
-  {slot_data_o[442]}         245.0
-  {slot_data_o[443]}         250.0
-  {slot_data_o[444]}         295.0
-  {slot_data_o[445]}         285.0
-  {slot_data_o[446]}         265.0
-  {slot_data_o[447]}         275.0
-  {slot_data_o[448]}         245.0
-  {slot_data_o[449]}         240.0
-  {slot_data_o[450]}         245.0
-  {slot_data_o[451]}         235.0
-  {slot_data_o[452]}         225.0
-  {slot_data_o[453]}         235.0
+  {slot_data_o[442]}         250.0
+  {slot_data_o[443]}         305.0
+  {slot_data_o[444]}         325.0
+  {slot_data_o[445]}         360.0
+  {slot_data_o[446]}         325.0
+  {slot_data_o[447]}         345.0
+  {slot_data_o[448]}         220.0
+  {slot_data_o[449]}         235.0
+  {slot_data_o[450]}         225.0
+  {slot_data_o[451]}         220.0
+  {slot_data_o[452]}         215.0
+  {slot_data_o[453]}         220.0
   {slot_data_o[454]}         225.0
-  {slot_data_o[455]}         260.0
+  {slot_data_o[455]}         230.0
   {slot_data_o[456]}         240.0
-  {slot_data_o[457]}         245.0
-  {slot_data_o[458]}         255.0
-  {slot_data_o[459]}         255.0
-  {slot_data_o[460]}         240.0
-  {slot_data_o[461]}         240.0
-  {slot_data_o[462]}         240.0
-  {slot_data_o[463]}         245.0
-  {slot_data_o[464]}         240.0
-  {slot_data_o[465]}         240.0
-  {slot_data_o[466]}         240.0
-  {slot_data_o[467]}         245.0
-  {slot_data_o[468]}         285.0
-  {slot_data_o[469]}         285.0
-  {slot_data_o[470]}         255.0
-  {slot_data_o[471]}         270.0
-  {slot_data_o[472]}         240.0
+  {slot_data_o[457]}         235.0
+  {slot_data_o[458]}         215.0
+  {slot_data_o[459]}         230.0
+  {slot_data_o[460]}         230.0
+  {slot_data_o[461]}         220.0
+  {slot_data_o[462]}         215.0
+  {slot_data_o[463]}         225.0
+  {slot_data_o[464]}         225.0
+  {slot_data_o[465]}         215.0
+  {slot_data_o[466]}         220.0
+  {slot_data_o[467]}         225.0
+  {slot_data_o[468]}         235.0
+  {slot_data_o[469]}         230.0
+  {slot_data_o[470]}         240.0
+  {slot_data_o[471]}         235.0
+  {slot_data_o[472]}         230.0
   {slot_data_o[473]}         235.0
-  {slot_data_o[474]}         250.0
-  {slot_data_o[475]}         255.0
-  {slot_data_o[476]}         295.0
-  {slot_data_o[477]}         280.0
-  {slot_data_o[478]}         260.0
-  {slot_data_o[479]}         255.0
-  {slot_data_o[480]}         245.0
-  {slot_data_o[481]}         245.0
-  {slot_data_o[482]}         245.0
-  {slot_data_o[483]}         235.0
-  {slot_data_o[484]}         220.0
-  {slot_data_o[485]}         240.0
-  {slot_data_o[486]}         225.0
-  {slot_data_o[487]}         245.0
+  {slot_data_o[474]}         270.0
+  {slot_data_o[475]}         310.0
+  {slot_data_o[476]}         330.0
+  {slot_data_o[477]}         340.0
+  {slot_data_o[478]}         330.0
+  {slot_data_o[479]}         355.0
+  {slot_data_o[480]}         210.0
+  {slot_data_o[481]}         235.0
+  {slot_data_o[482]}         225.0
+  {slot_data_o[483]}         220.0
+  {slot_data_o[484]}         215.0
+  {slot_data_o[485]}         220.0
+  {slot_data_o[486]}         235.0
+  {slot_data_o[487]}         230.0
   {slot_data_o[488]}         240.0
-  {slot_data_o[489]}         245.0
-  {slot_data_o[490]}         240.0
-  {slot_data_o[491]}         255.0
-  {slot_data_o[492]}         250.0
-  {slot_data_o[493]}         250.0
-  {slot_data_o[494]}         255.0
-  {slot_data_o[495]}         245.0
-  {slot_data_o[496]}         240.0
-  {slot_data_o[497]}         235.0
-  {slot_data_o[498]}         225.0
-  {slot_data_o[499]}         240.0
-  {slot_data_o[500]}         255.0
-  {slot_data_o[501]}         245.0
-  {slot_data_o[502]}         255.0
-  {slot_data_o[503]}         250.0
-  {slot_data_o[504]}         240.0
-  {slot_data_o[505]}         220.0
-  {slot_data_o[506]}         240.0
-  {slot_data_o[507]}         240.0
-  {slot_data_o[508]}         285.0
-  {slot_data_o[509]}         270.0
-  {slot_data_o[510]}         265.0
-  {slot_data_o[511]}         265.0
-  {slot_held_i[0]}           610.0
-  {slot_held_i[1]}           580.0
-  {slot_held_i[2]}           600.0
-  {slot_held_i[3]}           615.0
-  {slot_held_i[4]}           625.0
-  {slot_held_i[5]}           625.0
-  {slot_held_i[6]}           630.0
-  {slot_held_i[7]}           590.0
-  {slot_ready_o[0]}          410.0
-  {slot_ready_o[1]}          385.0
-  {slot_ready_o[2]}          355.0
-  {slot_ready_o[3]}          435.0
-  {slot_ready_o[4]}          410.0
-  {slot_ready_o[5]}          435.0
-  {slot_ready_o[6]}          410.0
-  {slot_ready_o[7]}          415.0
-  {slot_word_o[0]}           280.0
-  {slot_word_o[1]}           285.0
-  {slot_word_o[2]}           280.0
-  {slot_word_o[3]}           280.0
-  {slot_word_o[4]}           280.0
-  {slot_word_o[5]}           285.0
+  {slot_data_o[489]}         235.0
+  {slot_data_o[490]}         225.0
+  {slot_data_o[491]}         235.0
+  {slot_data_o[492]}         225.0
+  {slot_data_o[493]}         220.0
+  {slot_data_o[494]}         215.0
+  {slot_data_o[495]}         220.0
+  {slot_data_o[496]}         230.0
+  {slot_data_o[497]}         220.0
+  {slot_data_o[498]}         220.0
+  {slot_data_o[499]}         225.0
+  {slot_data_o[500]}         235.0
+  {slot_data_o[501]}         240.0
+  {slot_data_o[502]}         240.0
+  {slot_data_o[503]}         235.0
+  {slot_data_o[504]}         230.0
+  {slot_data_o[505]}         230.0
+  {slot_data_o[506]}         250.0
+  {slot_data_o[507]}         290.0
+  {slot_data_o[508]}         305.0
+  {slot_data_o[509]}         340.0
+  {slot_data_o[510]}         305.0
+  {slot_data_o[511]}         325.0
+  {slot_held_i[0]}           580.0
+  {slot_held_i[1]}           540.0
+  {slot_held_i[2]}           585.0
+  {slot_held_i[3]}           595.0
+  {slot_held_i[4]}           565.0
+  {slot_held_i[5]}           575.0
+  {slot_held_i[6]}           615.0
+  {slot_held_i[7]}           635.0
+  {slot_ready_o[0]}          445.0
+  {slot_ready_o[1]}          380.0
+  {slot_ready_o[2]}          345.0
+  {slot_ready_o[3]}          360.0
+  {slot_ready_o[4]}          365.0
+  {slot_ready_o[5]}          355.0
+  {slot_ready_o[6]}          430.0
+  {slot_ready_o[7]}          370.0
+  {slot_word_o[0]}           290.0
+  {slot_word_o[1]}           260.0
+  {slot_word_o[2]}           265.0
+  {slot_word_o[3]}           260.0
+  {slot_word_o[4]}           275.0
+  {slot_word_o[5]}           270.0
   {slot_word_o[6]}           270.0
-  {slot_word_o[7]}           270.0
-  {slot_word_o[8]}           295.0
-  {slot_word_o[9]}           280.0
-  {slot_word_o[10]}          295.0
-  {slot_word_o[11]}          295.0
-  {slot_word_o[12]}          285.0
-  {slot_word_o[13]}          270.0
-  {slot_word_o[14]}          265.0
-  {slot_word_o[15]}          285.0
-  {slot_word_o[16]}          285.0
-  {slot_word_o[17]}          300.0
-  {slot_word_o[18]}          285.0
-  {slot_word_o[19]}          275.0
-  {slot_word_o[20]}          295.0
-  {slot_word_o[21]}          265.0
-  {slot_word_o[22]}          265.0
+  {slot_word_o[7]}           265.0
+  {slot_word_o[8]}           270.0
+  {slot_word_o[9]}           265.0
+  {slot_word_o[10]}          270.0
+  {slot_word_o[11]}          285.0
+  {slot_word_o[12]}          260.0
+  {slot_word_o[13]}          265.0
+  {slot_word_o[14]}          260.0
+  {slot_word_o[15]}          260.0
+  {slot_word_o[16]}          265.0
+  {slot_word_o[17]}          270.0
+  {slot_word_o[18]}          280.0
+  {slot_word_o[19]}          265.0
+  {slot_word_o[20]}          270.0
+  {slot_word_o[21]}          270.0
+  {slot_word_o[22]}          275.0
   {slot_word_o[23]}          285.0
-  {wb_data_i[0]}             280.0
-  {wb_data_i[1]}             260.0
-  {wb_data_i[2]}             265.0
-  {wb_data_i[3]}             260.0
-  {wb_data_i[4]}             255.0
-  {wb_data_i[5]}             265.0
-  {wb_data_i[6]}             290.0
+  {wb_data_i[0]}             245.0
+  {wb_data_i[1]}             240.0
+  {wb_data_i[2]}             245.0
+  {wb_data_i[3]}             250.0
+  {wb_data_i[4]}             240.0
+  {wb_data_i[5]}             245.0
+  {wb_data_i[6]}             265.0
   {wb_data_i[7]}             275.0
-  {wb_data_i[8]}             275.0
-  {wb_data_i[9]}             280.0
-  {wb_data_i[10]}            310.0
-  {wb_data_i[11]}            325.0
-  {wb_data_i[12]}            285.0
-  {wb_data_i[13]}            285.0
-  {wb_data_i[14]}            290.0
-  {wb_data_i[15]}            290.0
-  {wb_data_i[16]}            285.0
-  {wb_data_i[17]}            285.0
-  {wb_data_i[18]}            290.0
-  {wb_data_i[19]}            305.0
-  {wb_data_i[20]}            355.0
-  {wb_data_i[21]}            340.0
-  {wb_data_i[22]}            335.0
-  {wb_data_i[23]}            350.0
-  {wb_data_i[24]}            305.0
-  {wb_data_i[25]}            295.0
-  {wb_data_i[26]}            325.0
-  {wb_data_i[27]}            330.0
-  {wb_data_i[28]}            370.0
-  {wb_data_i[29]}            370.0
-  {wb_data_i[30]}            340.0
-  {wb_data_i[31]}            325.0
-  {wb_data_i[32]}            280.0
-  {wb_data_i[33]}            250.0
-  {wb_data_i[34]}            255.0
-  {wb_data_i[35]}            250.0
-  {wb_data_i[36]}            250.0
-  {wb_data_i[37]}            255.0
-  {wb_data_i[38]}            290.0
-  {wb_data_i[39]}            275.0
-  {wb_data_i[40]}            280.0
-  {wb_data_i[41]}            290.0
-  {wb_data_i[42]}            285.0
-  {wb_data_i[43]}            315.0
-  {wb_data_i[44]}            270.0
-  {wb_data_i[45]}            270.0
-  {wb_data_i[46]}            270.0
-  {wb_data_i[47]}            265.0
-  {wb_data_i[48]}            260.0
-  {wb_data_i[49]}            270.0
-  {wb_data_i[50]}            265.0
-  {wb_data_i[51]}            290.0
-  {wb_data_i[52]}            330.0
-  {wb_data_i[53]}            315.0
-  {wb_data_i[54]}            330.0
-  {wb_data_i[55]}            325.0
-  {wb_data_i[56]}            305.0
-  {wb_data_i[57]}            275.0
-  {wb_data_i[58]}            300.0
-  {wb_data_i[59]}            305.0
-  {wb_data_i[60]}            375.0
-  {wb_data_i[61]}            355.0
-  {wb_data_i[62]}            315.0
-  {wb_data_i[63]}            345.0
+  {wb_data_i[8]}             235.0
+  {wb_data_i[9]}             255.0
+  {wb_data_i[10]}            250.0
+  {wb_data_i[11]}            245.0
+  {wb_data_i[12]}            240.0
+  {wb_data_i[13]}            240.0
+  {wb_data_i[14]}            230.0
+  {wb_data_i[15]}            275.0
+  {wb_data_i[16]}            255.0
+  {wb_data_i[17]}            250.0
+  {wb_data_i[18]}            255.0
+  {wb_data_i[19]}            265.0
+  {wb_data_i[20]}            275.0
+  {wb_data_i[21]}            275.0
+  {wb_data_i[22]}            280.0
+  {wb_data_i[23]}            285.0
+  {wb_data_i[24]}            280.0
+  {wb_data_i[25]}            280.0
+  {wb_data_i[26]}            335.0
+  {wb_data_i[27]}            425.0
+  {wb_data_i[28]}            460.0
+  {wb_data_i[29]}            485.0
+  {wb_data_i[30]}            465.0
+  {wb_data_i[31]}            510.0
+  {wb_data_i[32]}            240.0
+  {wb_data_i[33]}            230.0
+  {wb_data_i[34]}            230.0
+  {wb_data_i[35]}            240.0
+  {wb_data_i[36]}            230.0
+  {wb_data_i[37]}            235.0
+  {wb_data_i[38]}            280.0
+  {wb_data_i[39]}            265.0
+  {wb_data_i[40]}            235.0
+  {wb_data_i[41]}            245.0
+  {wb_data_i[42]}            235.0
+  {wb_data_i[43]}            260.0
+  {wb_data_i[44]}            265.0
+  {wb_data_i[45]}            235.0
+  {wb_data_i[46]}            240.0
+  {wb_data_i[47]}            255.0
+  {wb_data_i[48]}            265.0
+  {wb_data_i[49]}            250.0
+  {wb_data_i[50]}            245.0
+  {wb_data_i[51]}            255.0
+  {wb_data_i[52]}            265.0
+  {wb_data_i[53]}            280.0
+  {wb_data_i[54]}            275.0
+  {wb_data_i[55]}            280.0
+  {wb_data_i[56]}            275.0
+  {wb_data_i[57]}            270.0
+  {wb_data_i[58]}            315.0
+  {wb_data_i[59]}            385.0
+  {wb_data_i[60]}            420.0
+  {wb_data_i[61]}            480.0
+  {wb_data_i[62]}            420.0
+  {wb_data_i[63]}            460.0
   {wb_slot_i[0]}             205.0
   {wb_slot_i[1]}             195.0
   {wb_slot_i[2]}             195.0
-  wb_valid_i                 230.0
+  wb_valid_i                 220.0
 }
 
 dict set asu_budgets asu_alu {
-  arm_credit_o               330.0
-  {arm_release_source_o[0]}   340.0
-  {arm_release_source_o[1]}   335.0
-  {arm_release_source_o[2]}   345.0
-  {arm_release_source_o[3]}   330.0
-  {arm_release_source_o[4]}   335.0
-  arm_release_valid_o        465.0
-  {done_entry_o[0]}          240.0
-  {done_entry_o[1]}          255.0
-  {done_entry_o[2]}          250.0
-  {done_entry_o[3]}          260.0
+  arm_credit_o               355.0
+  {arm_release_source_o[0]}   310.0
+  {arm_release_source_o[1]}   310.0
+  {arm_release_source_o[2]}   355.0
+  {arm_release_source_o[3]}   350.0
+  {arm_release_source_o[4]}   315.0
+  arm_release_valid_o        490.0
+  {done_entry_o[0]}          250.0
+  {done_entry_o[1]}          235.0
+  {done_entry_o[2]}          215.0
+  {done_entry_o[3]}          215.0
   {done_entry_o[4]}          225.0
   done_valid_o               290.0
-  idle_o                     505.0
+  idle_o                     590.0
   {issue_i[0]}              1630.0
   {issue_i[1]}              1630.0
   {issue_i[2]}              1630.0
@@ -1947,37 +1951,37 @@ dict set asu_budgets asu_alu {
   {issue_i[14]}             1630.0
   {issue_i[15]}             1630.0
   {issue_i[16]}             1630.0
-  {issue_i[17]}             1185.0
-  {issue_i[18]}             1360.0
-  {issue_i[19]}             1370.0
-  {issue_i[20]}             1180.0
-  {issue_i[21]}             1190.0
-  {issue_i[22]}             1190.0
-  {issue_i[23]}             1190.0
-  {issue_i[24]}             1400.0
-  {issue_i[25]}             1295.0
-  {issue_i[26]}             1185.0
-  {issue_i[27]}             1275.0
-  {issue_i[28]}             1405.0
+  {issue_i[17]}             1325.0
+  {issue_i[18]}             1320.0
+  {issue_i[19]}             1315.0
+  {issue_i[20]}             1310.0
+  {issue_i[21]}             1315.0
+  {issue_i[22]}             1225.0
+  {issue_i[23]}             1400.0
+  {issue_i[24]}             1220.0
+  {issue_i[25]}             1230.0
+  {issue_i[26]}             1235.0
+  {issue_i[27]}             1295.0
+  {issue_i[28]}             1520.0
   {issue_i[29]}             1395.0
-  {issue_i[30]}             1400.0
-  {issue_i[31]}             1290.0
-  {issue_i[32]}             1190.0
-  {issue_i[33]}             1370.0
-  {issue_i[34]}             1365.0
-  {issue_i[35]}             1270.0
-  {issue_i[36]}             1380.0
-  {issue_i[37]}             1385.0
-  {issue_i[38]}             1405.0
-  {issue_i[39]}             1410.0
-  {issue_i[40]}             1405.0
-  {issue_i[41]}             1405.0
-  {issue_i[42]}             1365.0
-  {issue_i[43]}             1180.0
-  {issue_i[44]}             1260.0
-  {issue_i[45]}             1265.0
-  {issue_i[46]}             1195.0
-  {issue_i[47]}             1285.0
+  {issue_i[30]}             1295.0
+  {issue_i[31]}             1310.0
+  {issue_i[32]}             1405.0
+  {issue_i[33]}             1395.0
+  {issue_i[34]}             1395.0
+  {issue_i[35]}             1230.0
+  {issue_i[36]}             1230.0
+  {issue_i[37]}             1235.0
+  {issue_i[38]}             1300.0
+  {issue_i[39]}             1240.0
+  {issue_i[40]}             1305.0
+  {issue_i[41]}             1290.0
+  {issue_i[42]}             1290.0
+  {issue_i[43]}             1365.0
+  {issue_i[44]}             1300.0
+  {issue_i[45]}             1370.0
+  {issue_i[46]}             1385.0
+  {issue_i[47]}             1300.0
   {issue_i[48]}             1365.0
   {issue_i[49]}             1705.0
   {issue_i[50]}             1705.0
@@ -2011,74 +2015,74 @@ dict set asu_budgets asu_alu {
   {issue_i[78]}             1705.0
   {issue_i[79]}             1705.0
   {issue_i[80]}             1705.0
-  {issue_i[81]}              770.0
-  {issue_i[82]}              705.0
-  {issue_i[83]}              705.0
-  {issue_i[84]}              700.0
-  {issue_i[85]}              730.0
-  {issue_i[86]}              735.0
-  {issue_i[87]}              790.0
-  {issue_i[88]}              740.0
-  {issue_i[89]}              760.0
-  {issue_i[90]}              790.0
-  {issue_i[91]}              880.0
-  {issue_i[92]}              835.0
-  {issue_i[93]}              775.0
-  {issue_i[94]}              770.0
-  {issue_i[95]}              725.0
-  {issue_i[96]}              740.0
-  {issue_i[97]}              725.0
-  {issue_i[98]}              740.0
-  {issue_i[99]}              785.0
-  {issue_i[100]}             860.0
-  {issue_i[101]}             925.0
-  {issue_i[102]}             890.0
-  {issue_i[103]}             865.0
-  {issue_i[104]}             945.0
-  {issue_i[105]}             865.0
-  {issue_i[106]}             850.0
-  {issue_i[107]}             910.0
-  {issue_i[108]}             920.0
-  {issue_i[109]}             930.0
-  {issue_i[110]}             970.0
-  {issue_i[111]}             930.0
-  {issue_i[112]}             900.0
-  {issue_i[113]}             795.0
-  {issue_i[114]}             790.0
-  {issue_i[115]}             795.0
-  {issue_i[116]}             790.0
-  {issue_i[117]}             770.0
-  {issue_i[118]}             795.0
-  {issue_i[119]}             845.0
-  {issue_i[120]}             830.0
-  {issue_i[121]}             835.0
-  {issue_i[122]}             835.0
-  {issue_i[123]}             875.0
-  {issue_i[124]}             915.0
-  {issue_i[125]}             785.0
-  {issue_i[126]}             785.0
-  {issue_i[127]}             790.0
-  {issue_i[128]}             775.0
-  {issue_i[129]}             765.0
-  {issue_i[130]}             810.0
-  {issue_i[131]}             830.0
-  {issue_i[132]}             850.0
-  {issue_i[133]}             940.0
-  {issue_i[134]}             925.0
-  {issue_i[135]}             955.0
-  {issue_i[136]}             935.0
-  {issue_i[137]}             880.0
-  {issue_i[138]}             850.0
-  {issue_i[139]}             900.0
-  {issue_i[140]}             905.0
-  {issue_i[141]}            1035.0
-  {issue_i[142]}             990.0
-  {issue_i[143]}             920.0
-  {issue_i[144]}             980.0
-  {issue_i[145]}             255.0
-  {issue_i[146]}               0.0
-  {issue_i[147]}               0.0
-  {issue_i[148]}               0.0
+  {issue_i[81]}              720.0
+  {issue_i[82]}              670.0
+  {issue_i[83]}              665.0
+  {issue_i[84]}              670.0
+  {issue_i[85]}              660.0
+  {issue_i[86]}              660.0
+  {issue_i[87]}              785.0
+  {issue_i[88]}              725.0
+  {issue_i[89]}              695.0
+  {issue_i[90]}              700.0
+  {issue_i[91]}              640.0
+  {issue_i[92]}              730.0
+  {issue_i[93]}              710.0
+  {issue_i[94]}              695.0
+  {issue_i[95]}              700.0
+  {issue_i[96]}              715.0
+  {issue_i[97]}              735.0
+  {issue_i[98]}              720.0
+  {issue_i[99]}              720.0
+  {issue_i[100]}             755.0
+  {issue_i[101]}             715.0
+  {issue_i[102]}             750.0
+  {issue_i[103]}             805.0
+  {issue_i[104]}             760.0
+  {issue_i[105]}             760.0
+  {issue_i[106]}             780.0
+  {issue_i[107]}             870.0
+  {issue_i[108]}            1060.0
+  {issue_i[109]}            1110.0
+  {issue_i[110]}            1140.0
+  {issue_i[111]}            1115.0
+  {issue_i[112]}            1095.0
+  {issue_i[113]}             740.0
+  {issue_i[114]}             745.0
+  {issue_i[115]}             745.0
+  {issue_i[116]}             760.0
+  {issue_i[117]}             740.0
+  {issue_i[118]}             755.0
+  {issue_i[119]}             870.0
+  {issue_i[120]}             765.0
+  {issue_i[121]}             735.0
+  {issue_i[122]}             775.0
+  {issue_i[123]}             695.0
+  {issue_i[124]}             760.0
+  {issue_i[125]}             745.0
+  {issue_i[126]}             710.0
+  {issue_i[127]}             770.0
+  {issue_i[128]}             800.0
+  {issue_i[129]}             750.0
+  {issue_i[130]}             740.0
+  {issue_i[131]}             740.0
+  {issue_i[132]}             770.0
+  {issue_i[133]}             780.0
+  {issue_i[134]}             815.0
+  {issue_i[135]}             815.0
+  {issue_i[136]}             850.0
+  {issue_i[137]}             820.0
+  {issue_i[138]}             830.0
+  {issue_i[139]}             910.0
+  {issue_i[140]}            1040.0
+  {issue_i[141]}            1095.0
+  {issue_i[142]}            1205.0
+  {issue_i[143]}            1090.0
+  {issue_i[144]}            1140.0
+  {issue_i[145]}             235.0
+  {issue_i[146]}             938.0
+  {issue_i[147]}             938.0
+  {issue_i[148]}             938.0
   {issue_i[149]}            1630.0
   {issue_i[150]}            1630.0
   {issue_i[151]}            1630.0
@@ -2113,32 +2117,32 @@ dict set asu_budgets asu_alu {
   {issue_i[180]}            1630.0
   {issue_i[181]}            1630.0
   {issue_i[182]}            1630.0
-  {issue_i[183]}             275.0
-  {issue_i[184]}             705.0
-  {issue_i[185]}             700.0
-  {issue_i[186]}             715.0
-  {issue_i[187]}             670.0
-  {issue_i[188]}             270.0
-  {issue_i[189]}             270.0
+  {issue_i[183]}             250.0
+  {issue_i[184]}             720.0
+  {issue_i[185]}             715.0
+  {issue_i[186]}             735.0
+  {issue_i[187]}             685.0
+  {issue_i[188]}             250.0
+  {issue_i[189]}             250.0
   {issue_i[190]}            1640.0
-  {issue_i[191]}             220.0
-  {issue_i[192]}             215.0
-  {issue_i[193]}             210.0
+  {issue_i[191]}             215.0
+  {issue_i[192]}             220.0
+  {issue_i[193]}             195.0
   {issue_i[194]}            1640.0
   {issue_i[195]}            1640.0
-  {issue_i[196]}            1645.0
-  {issue_i[197]}            1640.0
-  {issue_i[198]}            1635.0
+  {issue_i[196]}            1650.0
+  {issue_i[197]}            1645.0
+  {issue_i[198]}            1650.0
   issue_valid_i             1400.0
-  mon_resolve_equal_o       1085.0
-  {mon_resolve_handle_o[0]}   265.0
-  {mon_resolve_handle_o[1]}   255.0
+  mon_resolve_equal_o       1210.0
+  {mon_resolve_handle_o[0]}   240.0
+  {mon_resolve_handle_o[1]}   245.0
   {mon_resolve_handle_o[2]}   270.0
-  {mon_resolve_handle_o[3]}   245.0
-  {mon_resolve_handle_o[4]}   270.0
+  {mon_resolve_handle_o[3]}   240.0
+  {mon_resolve_handle_o[4]}   240.0
   {mon_resolve_handle_o[5]}   265.0
-  mon_resolve_hit_i         1650.0
-  mon_resolve_valid_o        375.0
+  mon_resolve_hit_i         1640.0
+  mon_resolve_valid_o        325.0
   notice_line_o             1570.0
   notice_valid_o            1355.0
   {rsp_o[0]}                 835.0
@@ -2147,11 +2151,11 @@ dict set asu_budgets asu_alu {
   {rsp_o[3]}                 835.0
   {rsp_o[4]}                 835.0
   {rsp_o[5]}                 835.0
-  {rsp_o[6]}                 980.0
-  {rsp_o[7]}                 970.0
+  {rsp_o[6]}                 950.0
+  {rsp_o[7]}                 950.0
   {rsp_o[8]}                 980.0
-  {rsp_o[9]}                 970.0
-  {rsp_o[10]}                980.0
+  {rsp_o[9]}                 980.0
+  {rsp_o[10]}                955.0
   {rsp_o[11]}                  0.0
   {rsp_o[12]}                835.0
   {rsp_o[13]}                  0.0
@@ -2221,601 +2225,601 @@ dict set asu_budgets asu_alu {
   {rsp_o[77]}                835.0
   rsp_valid_o                330.0
   rst_ni                     187.6
-  {slot_data_i[0]}           240.0
-  {slot_data_i[1]}           235.0
-  {slot_data_i[2]}           245.0
-  {slot_data_i[3]}           235.0
-  {slot_data_i[4]}           230.0
-  {slot_data_i[5]}           235.0
-  {slot_data_i[6]}           235.0
-  {slot_data_i[7]}           245.0
-  {slot_data_i[8]}           235.0
-  {slot_data_i[9]}           240.0
-  {slot_data_i[10]}          250.0
-  {slot_data_i[11]}          260.0
-  {slot_data_i[12]}          245.0
-  {slot_data_i[13]}          245.0
-  {slot_data_i[14]}          250.0
-  {slot_data_i[15]}          240.0
-  {slot_data_i[16]}          235.0
-  {slot_data_i[17]}          235.0
-  {slot_data_i[18]}          240.0
-  {slot_data_i[19]}          255.0
-  {slot_data_i[20]}          285.0
-  {slot_data_i[21]}          280.0
-  {slot_data_i[22]}          265.0
-  {slot_data_i[23]}          275.0
-  {slot_data_i[24]}          235.0
-  {slot_data_i[25]}          230.0
-  {slot_data_i[26]}          245.0
-  {slot_data_i[27]}          250.0
-  {slot_data_i[28]}          290.0
-  {slot_data_i[29]}          285.0
-  {slot_data_i[30]}          255.0
-  {slot_data_i[31]}          250.0
-  {slot_data_i[32]}          240.0
-  {slot_data_i[33]}          235.0
-  {slot_data_i[34]}          245.0
-  {slot_data_i[35]}          230.0
-  {slot_data_i[36]}          230.0
-  {slot_data_i[37]}          235.0
-  {slot_data_i[38]}          235.0
-  {slot_data_i[39]}          245.0
-  {slot_data_i[40]}          235.0
-  {slot_data_i[41]}          240.0
-  {slot_data_i[42]}          240.0
-  {slot_data_i[43]}          255.0
-  {slot_data_i[44]}          250.0
-  {slot_data_i[45]}          250.0
-  {slot_data_i[46]}          250.0
-  {slot_data_i[47]}          240.0
-  {slot_data_i[48]}          235.0
-  {slot_data_i[49]}          230.0
-  {slot_data_i[50]}          225.0
-  {slot_data_i[51]}          240.0
-  {slot_data_i[52]}          260.0
-  {slot_data_i[53]}          255.0
-  {slot_data_i[54]}          265.0
-  {slot_data_i[55]}          260.0
-  {slot_data_i[56]}          245.0
-  {slot_data_i[57]}          225.0
-  {slot_data_i[58]}          235.0
-  {slot_data_i[59]}          235.0
-  {slot_data_i[60]}          295.0
-  {slot_data_i[61]}          280.0
-  {slot_data_i[62]}          265.0
-  {slot_data_i[63]}          270.0
-  {slot_data_i[64]}          240.0
-  {slot_data_i[65]}          235.0
-  {slot_data_i[66]}          245.0
-  {slot_data_i[67]}          235.0
-  {slot_data_i[68]}          225.0
-  {slot_data_i[69]}          235.0
-  {slot_data_i[70]}          225.0
-  {slot_data_i[71]}          245.0
-  {slot_data_i[72]}          235.0
-  {slot_data_i[73]}          240.0
-  {slot_data_i[74]}          255.0
-  {slot_data_i[75]}          260.0
-  {slot_data_i[76]}          235.0
-  {slot_data_i[77]}          235.0
-  {slot_data_i[78]}          240.0
-  {slot_data_i[79]}          240.0
-  {slot_data_i[80]}          235.0
-  {slot_data_i[81]}          235.0
-  {slot_data_i[82]}          240.0
-  {slot_data_i[83]}          245.0
-  {slot_data_i[84]}          285.0
-  {slot_data_i[85]}          280.0
-  {slot_data_i[86]}          265.0
-  {slot_data_i[87]}          275.0
+  {slot_data_i[0]}           220.0
+  {slot_data_i[1]}           215.0
+  {slot_data_i[2]}           225.0
+  {slot_data_i[3]}           220.0
+  {slot_data_i[4]}           210.0
+  {slot_data_i[5]}           220.0
+  {slot_data_i[6]}           220.0
+  {slot_data_i[7]}           240.0
+  {slot_data_i[8]}           220.0
+  {slot_data_i[9]}           235.0
+  {slot_data_i[10]}          210.0
+  {slot_data_i[11]}          225.0
+  {slot_data_i[12]}          220.0
+  {slot_data_i[13]}          215.0
+  {slot_data_i[14]}          215.0
+  {slot_data_i[15]}          230.0
+  {slot_data_i[16]}          225.0
+  {slot_data_i[17]}          215.0
+  {slot_data_i[18]}          220.0
+  {slot_data_i[19]}          225.0
+  {slot_data_i[20]}          235.0
+  {slot_data_i[21]}          230.0
+  {slot_data_i[22]}          235.0
+  {slot_data_i[23]}          235.0
+  {slot_data_i[24]}          230.0
+  {slot_data_i[25]}          235.0
+  {slot_data_i[26]}          265.0
+  {slot_data_i[27]}          320.0
+  {slot_data_i[28]}          345.0
+  {slot_data_i[29]}          355.0
+  {slot_data_i[30]}          345.0
+  {slot_data_i[31]}          370.0
+  {slot_data_i[32]}          215.0
+  {slot_data_i[33]}          215.0
+  {slot_data_i[34]}          220.0
+  {slot_data_i[35]}          220.0
+  {slot_data_i[36]}          210.0
+  {slot_data_i[37]}          215.0
+  {slot_data_i[38]}          230.0
+  {slot_data_i[39]}          240.0
+  {slot_data_i[40]}          220.0
+  {slot_data_i[41]}          235.0
+  {slot_data_i[42]}          220.0
+  {slot_data_i[43]}          230.0
+  {slot_data_i[44]}          220.0
+  {slot_data_i[45]}          220.0
+  {slot_data_i[46]}          215.0
+  {slot_data_i[47]}          220.0
+  {slot_data_i[48]}          230.0
+  {slot_data_i[49]}          220.0
+  {slot_data_i[50]}          220.0
+  {slot_data_i[51]}          225.0
+  {slot_data_i[52]}          235.0
+  {slot_data_i[53]}          240.0
+  {slot_data_i[54]}          235.0
+  {slot_data_i[55]}          230.0
+  {slot_data_i[56]}          230.0
+  {slot_data_i[57]}          230.0
+  {slot_data_i[58]}          250.0
+  {slot_data_i[59]}          295.0
+  {slot_data_i[60]}          315.0
+  {slot_data_i[61]}          355.0
+  {slot_data_i[62]}          320.0
+  {slot_data_i[63]}          340.0
+  {slot_data_i[64]}          220.0
+  {slot_data_i[65]}          220.0
+  {slot_data_i[66]}          225.0
+  {slot_data_i[67]}          220.0
+  {slot_data_i[68]}          210.0
+  {slot_data_i[69]}          220.0
+  {slot_data_i[70]}          220.0
+  {slot_data_i[71]}          230.0
+  {slot_data_i[72]}          225.0
+  {slot_data_i[73]}          235.0
+  {slot_data_i[74]}          215.0
+  {slot_data_i[75]}          225.0
+  {slot_data_i[76]}          220.0
+  {slot_data_i[77]}          220.0
+  {slot_data_i[78]}          215.0
+  {slot_data_i[79]}          230.0
+  {slot_data_i[80]}          225.0
+  {slot_data_i[81]}          215.0
+  {slot_data_i[82]}          220.0
+  {slot_data_i[83]}          225.0
+  {slot_data_i[84]}          235.0
+  {slot_data_i[85]}          230.0
+  {slot_data_i[86]}          235.0
+  {slot_data_i[87]}          235.0
   {slot_data_i[88]}          230.0
-  {slot_data_i[89]}          220.0
-  {slot_data_i[90]}          240.0
-  {slot_data_i[91]}          240.0
-  {slot_data_i[92]}          290.0
-  {slot_data_i[93]}          285.0
-  {slot_data_i[94]}          245.0
-  {slot_data_i[95]}          240.0
-  {slot_data_i[96]}          245.0
-  {slot_data_i[97]}          240.0
-  {slot_data_i[98]}          245.0
-  {slot_data_i[99]}          230.0
-  {slot_data_i[100]}         220.0
-  {slot_data_i[101]}         235.0
-  {slot_data_i[102]}         225.0
-  {slot_data_i[103]}         245.0
-  {slot_data_i[104]}         235.0
-  {slot_data_i[105]}         240.0
-  {slot_data_i[106]}         240.0
-  {slot_data_i[107]}         255.0
-  {slot_data_i[108]}         250.0
-  {slot_data_i[109]}         250.0
-  {slot_data_i[110]}         250.0
-  {slot_data_i[111]}         240.0
-  {slot_data_i[112]}         235.0
-  {slot_data_i[113]}         230.0
-  {slot_data_i[114]}         225.0
-  {slot_data_i[115]}         240.0
-  {slot_data_i[116]}         260.0
-  {slot_data_i[117]}         255.0
-  {slot_data_i[118]}         265.0
-  {slot_data_i[119]}         260.0
-  {slot_data_i[120]}         250.0
-  {slot_data_i[121]}         220.0
-  {slot_data_i[122]}         225.0
-  {slot_data_i[123]}         225.0
-  {slot_data_i[124]}         295.0
-  {slot_data_i[125]}         280.0
-  {slot_data_i[126]}         265.0
-  {slot_data_i[127]}         270.0
-  {slot_data_i[128]}         240.0
-  {slot_data_i[129]}         235.0
-  {slot_data_i[130]}         245.0
-  {slot_data_i[131]}         240.0
-  {slot_data_i[132]}         230.0
-  {slot_data_i[133]}         240.0
-  {slot_data_i[134]}         235.0
-  {slot_data_i[135]}         250.0
-  {slot_data_i[136]}         240.0
+  {slot_data_i[89]}          235.0
+  {slot_data_i[90]}          270.0
+  {slot_data_i[91]}          320.0
+  {slot_data_i[92]}          345.0
+  {slot_data_i[93]}          355.0
+  {slot_data_i[94]}          345.0
+  {slot_data_i[95]}          370.0
+  {slot_data_i[96]}          220.0
+  {slot_data_i[97]}          220.0
+  {slot_data_i[98]}          220.0
+  {slot_data_i[99]}          220.0
+  {slot_data_i[100]}         215.0
+  {slot_data_i[101]}         215.0
+  {slot_data_i[102]}         230.0
+  {slot_data_i[103]}         230.0
+  {slot_data_i[104]}         225.0
+  {slot_data_i[105]}         235.0
+  {slot_data_i[106]}         220.0
+  {slot_data_i[107]}         230.0
+  {slot_data_i[108]}         225.0
+  {slot_data_i[109]}         220.0
+  {slot_data_i[110]}         215.0
+  {slot_data_i[111]}         220.0
+  {slot_data_i[112]}         230.0
+  {slot_data_i[113]}         220.0
+  {slot_data_i[114]}         220.0
+  {slot_data_i[115]}         225.0
+  {slot_data_i[116]}         235.0
+  {slot_data_i[117]}         240.0
+  {slot_data_i[118]}         235.0
+  {slot_data_i[119]}         230.0
+  {slot_data_i[120]}         230.0
+  {slot_data_i[121]}         230.0
+  {slot_data_i[122]}         250.0
+  {slot_data_i[123]}         295.0
+  {slot_data_i[124]}         315.0
+  {slot_data_i[125]}         355.0
+  {slot_data_i[126]}         315.0
+  {slot_data_i[127]}         340.0
+  {slot_data_i[128]}         220.0
+  {slot_data_i[129]}         220.0
+  {slot_data_i[130]}         225.0
+  {slot_data_i[131]}         225.0
+  {slot_data_i[132]}         220.0
+  {slot_data_i[133]}         220.0
+  {slot_data_i[134]}         225.0
+  {slot_data_i[135]}         240.0
+  {slot_data_i[136]}         225.0
   {slot_data_i[137]}         240.0
-  {slot_data_i[138]}         255.0
-  {slot_data_i[139]}         260.0
-  {slot_data_i[140]}         245.0
-  {slot_data_i[141]}         245.0
-  {slot_data_i[142]}         250.0
-  {slot_data_i[143]}         240.0
-  {slot_data_i[144]}         235.0
-  {slot_data_i[145]}         240.0
-  {slot_data_i[146]}         240.0
-  {slot_data_i[147]}         255.0
-  {slot_data_i[148]}         285.0
-  {slot_data_i[149]}         285.0
-  {slot_data_i[150]}         270.0
-  {slot_data_i[151]}         265.0
-  {slot_data_i[152]}         240.0
-  {slot_data_i[153]}         230.0
-  {slot_data_i[154]}         250.0
-  {slot_data_i[155]}         250.0
-  {slot_data_i[156]}         295.0
-  {slot_data_i[157]}         275.0
-  {slot_data_i[158]}         260.0
-  {slot_data_i[159]}         250.0
-  {slot_data_i[160]}         245.0
-  {slot_data_i[161]}         240.0
-  {slot_data_i[162]}         245.0
-  {slot_data_i[163]}         240.0
-  {slot_data_i[164]}         230.0
-  {slot_data_i[165]}         240.0
+  {slot_data_i[138]}         215.0
+  {slot_data_i[139]}         230.0
+  {slot_data_i[140]}         225.0
+  {slot_data_i[141]}         220.0
+  {slot_data_i[142]}         220.0
+  {slot_data_i[143]}         230.0
+  {slot_data_i[144]}         225.0
+  {slot_data_i[145]}         215.0
+  {slot_data_i[146]}         225.0
+  {slot_data_i[147]}         230.0
+  {slot_data_i[148]}         245.0
+  {slot_data_i[149]}         230.0
+  {slot_data_i[150]}         240.0
+  {slot_data_i[151]}         235.0
+  {slot_data_i[152]}         235.0
+  {slot_data_i[153]}         235.0
+  {slot_data_i[154]}         270.0
+  {slot_data_i[155]}         310.0
+  {slot_data_i[156]}         325.0
+  {slot_data_i[157]}         340.0
+  {slot_data_i[158]}         330.0
+  {slot_data_i[159]}         350.0
+  {slot_data_i[160]}         220.0
+  {slot_data_i[161]}         220.0
+  {slot_data_i[162]}         225.0
+  {slot_data_i[163]}         225.0
+  {slot_data_i[164]}         220.0
+  {slot_data_i[165]}         220.0
   {slot_data_i[166]}         235.0
-  {slot_data_i[167]}         245.0
-  {slot_data_i[168]}         240.0
-  {slot_data_i[169]}         245.0
-  {slot_data_i[170]}         240.0
-  {slot_data_i[171]}         255.0
-  {slot_data_i[172]}         250.0
-  {slot_data_i[173]}         250.0
-  {slot_data_i[174]}         255.0
-  {slot_data_i[175]}         240.0
-  {slot_data_i[176]}         235.0
-  {slot_data_i[177]}         230.0
+  {slot_data_i[167]}         240.0
+  {slot_data_i[168]}         225.0
+  {slot_data_i[169]}         240.0
+  {slot_data_i[170]}         220.0
+  {slot_data_i[171]}         235.0
+  {slot_data_i[172]}         225.0
+  {slot_data_i[173]}         220.0
+  {slot_data_i[174]}         215.0
+  {slot_data_i[175]}         220.0
+  {slot_data_i[176]}         230.0
+  {slot_data_i[177]}         225.0
   {slot_data_i[178]}         225.0
-  {slot_data_i[179]}         240.0
-  {slot_data_i[180]}         255.0
-  {slot_data_i[181]}         255.0
-  {slot_data_i[182]}         265.0
-  {slot_data_i[183]}         250.0
-  {slot_data_i[184]}         240.0
+  {slot_data_i[179]}         230.0
+  {slot_data_i[180]}         245.0
+  {slot_data_i[181]}         240.0
+  {slot_data_i[182]}         240.0
+  {slot_data_i[183]}         235.0
+  {slot_data_i[184]}         235.0
   {slot_data_i[185]}         230.0
-  {slot_data_i[186]}         235.0
-  {slot_data_i[187]}         240.0
-  {slot_data_i[188]}         280.0
-  {slot_data_i[189]}         270.0
-  {slot_data_i[190]}         265.0
-  {slot_data_i[191]}         260.0
-  {slot_data_i[192]}         245.0
-  {slot_data_i[193]}         240.0
-  {slot_data_i[194]}         245.0
-  {slot_data_i[195]}         250.0
-  {slot_data_i[196]}         220.0
-  {slot_data_i[197]}         255.0
+  {slot_data_i[186]}         250.0
+  {slot_data_i[187]}         290.0
+  {slot_data_i[188]}         305.0
+  {slot_data_i[189]}         335.0
+  {slot_data_i[190]}         305.0
+  {slot_data_i[191]}         325.0
+  {slot_data_i[192]}         220.0
+  {slot_data_i[193]}         220.0
+  {slot_data_i[194]}         225.0
+  {slot_data_i[195]}         235.0
+  {slot_data_i[196]}         225.0
+  {slot_data_i[197]}         230.0
   {slot_data_i[198]}         225.0
-  {slot_data_i[199]}         250.0
-  {slot_data_i[200]}         240.0
-  {slot_data_i[201]}         240.0
-  {slot_data_i[202]}         255.0
-  {slot_data_i[203]}         260.0
-  {slot_data_i[204]}         235.0
-  {slot_data_i[205]}         235.0
-  {slot_data_i[206]}         235.0
-  {slot_data_i[207]}         240.0
-  {slot_data_i[208]}         235.0
-  {slot_data_i[209]}         240.0
-  {slot_data_i[210]}         240.0
-  {slot_data_i[211]}         245.0
-  {slot_data_i[212]}         285.0
-  {slot_data_i[213]}         285.0
-  {slot_data_i[214]}         270.0
-  {slot_data_i[215]}         255.0
+  {slot_data_i[199]}         230.0
+  {slot_data_i[200]}         225.0
+  {slot_data_i[201]}         235.0
+  {slot_data_i[202]}         215.0
+  {slot_data_i[203]}         240.0
+  {slot_data_i[204]}         225.0
+  {slot_data_i[205]}         220.0
+  {slot_data_i[206]}         215.0
+  {slot_data_i[207]}         230.0
+  {slot_data_i[208]}         225.0
+  {slot_data_i[209]}         215.0
+  {slot_data_i[210]}         235.0
+  {slot_data_i[211]}         240.0
+  {slot_data_i[212]}         255.0
+  {slot_data_i[213]}         230.0
+  {slot_data_i[214]}         240.0
+  {slot_data_i[215]}         235.0
   {slot_data_i[216]}         230.0
-  {slot_data_i[217]}         225.0
-  {slot_data_i[218]}         240.0
-  {slot_data_i[219]}         240.0
-  {slot_data_i[220]}         295.0
-  {slot_data_i[221]}         265.0
-  {slot_data_i[222]}         250.0
-  {slot_data_i[223]}         240.0
-  {slot_data_i[224]}         245.0
-  {slot_data_i[225]}         240.0
-  {slot_data_i[226]}         245.0
-  {slot_data_i[227]}         250.0
-  {slot_data_i[228]}         220.0
-  {slot_data_i[229]}         255.0
-  {slot_data_i[230]}         230.0
-  {slot_data_i[231]}         255.0
-  {slot_data_i[232]}         240.0
-  {slot_data_i[233]}         245.0
-  {slot_data_i[234]}         240.0
-  {slot_data_i[235]}         255.0
-  {slot_data_i[236]}         250.0
-  {slot_data_i[237]}         250.0
-  {slot_data_i[238]}         255.0
-  {slot_data_i[239]}         255.0
-  {slot_data_i[240]}         250.0
-  {slot_data_i[241]}         230.0
-  {slot_data_i[242]}         225.0
+  {slot_data_i[217]}         235.0
+  {slot_data_i[218]}         270.0
+  {slot_data_i[219]}         290.0
+  {slot_data_i[220]}         310.0
+  {slot_data_i[221]}         320.0
+  {slot_data_i[222]}         310.0
+  {slot_data_i[223]}         330.0
+  {slot_data_i[224]}         210.0
+  {slot_data_i[225]}         220.0
+  {slot_data_i[226]}         225.0
+  {slot_data_i[227]}         235.0
+  {slot_data_i[228]}         225.0
+  {slot_data_i[229]}         230.0
+  {slot_data_i[230]}         235.0
+  {slot_data_i[231]}         230.0
+  {slot_data_i[232]}         225.0
+  {slot_data_i[233]}         235.0
+  {slot_data_i[234]}         220.0
+  {slot_data_i[235]}         235.0
+  {slot_data_i[236]}         225.0
+  {slot_data_i[237]}         220.0
+  {slot_data_i[238]}         215.0
+  {slot_data_i[239]}         220.0
+  {slot_data_i[240]}         230.0
+  {slot_data_i[241]}         235.0
+  {slot_data_i[242]}         235.0
   {slot_data_i[243]}         240.0
-  {slot_data_i[244]}         245.0
-  {slot_data_i[245]}         255.0
-  {slot_data_i[246]}         265.0
-  {slot_data_i[247]}         240.0
+  {slot_data_i[244]}         255.0
+  {slot_data_i[245]}         240.0
+  {slot_data_i[246]}         240.0
+  {slot_data_i[247]}         235.0
   {slot_data_i[248]}         230.0
-  {slot_data_i[249]}         220.0
-  {slot_data_i[250]}         225.0
-  {slot_data_i[251]}         230.0
-  {slot_data_i[252]}         270.0
-  {slot_data_i[253]}         255.0
-  {slot_data_i[254]}         265.0
-  {slot_data_i[255]}         250.0
-  {slot_data_i[256]}         240.0
-  {slot_data_i[257]}         255.0
-  {slot_data_i[258]}         245.0
-  {slot_data_i[259]}         235.0
-  {slot_data_i[260]}         230.0
-  {slot_data_i[261]}         235.0
-  {slot_data_i[262]}         235.0
-  {slot_data_i[263]}         245.0
-  {slot_data_i[264]}         235.0
-  {slot_data_i[265]}         240.0
-  {slot_data_i[266]}         255.0
-  {slot_data_i[267]}         250.0
-  {slot_data_i[268]}         245.0
-  {slot_data_i[269]}         245.0
-  {slot_data_i[270]}         250.0
-  {slot_data_i[271]}         240.0
-  {slot_data_i[272]}         235.0
-  {slot_data_i[273]}         235.0
-  {slot_data_i[274]}         240.0
-  {slot_data_i[275]}         255.0
-  {slot_data_i[276]}         285.0
-  {slot_data_i[277]}         280.0
-  {slot_data_i[278]}         255.0
-  {slot_data_i[279]}         275.0
-  {slot_data_i[280]}         250.0
-  {slot_data_i[281]}         240.0
-  {slot_data_i[282]}         260.0
-  {slot_data_i[283]}         265.0
-  {slot_data_i[284]}         290.0
-  {slot_data_i[285]}         285.0
-  {slot_data_i[286]}         270.0
-  {slot_data_i[287]}         260.0
-  {slot_data_i[288]}         245.0
-  {slot_data_i[289]}         255.0
-  {slot_data_i[290]}         245.0
-  {slot_data_i[291]}         230.0
-  {slot_data_i[292]}         230.0
-  {slot_data_i[293]}         235.0
-  {slot_data_i[294]}         235.0
+  {slot_data_i[249]}         230.0
+  {slot_data_i[250]}         250.0
+  {slot_data_i[251]}         275.0
+  {slot_data_i[252]}         290.0
+  {slot_data_i[253]}         320.0
+  {slot_data_i[254]}         290.0
+  {slot_data_i[255]}         305.0
+  {slot_data_i[256]}         220.0
+  {slot_data_i[257]}         220.0
+  {slot_data_i[258]}         225.0
+  {slot_data_i[259]}         220.0
+  {slot_data_i[260]}         210.0
+  {slot_data_i[261]}         220.0
+  {slot_data_i[262]}         220.0
+  {slot_data_i[263]}         240.0
+  {slot_data_i[264]}         225.0
+  {slot_data_i[265]}         235.0
+  {slot_data_i[266]}         210.0
+  {slot_data_i[267]}         225.0
+  {slot_data_i[268]}         235.0
+  {slot_data_i[269]}         220.0
+  {slot_data_i[270]}         215.0
+  {slot_data_i[271]}         225.0
+  {slot_data_i[272]}         225.0
+  {slot_data_i[273]}         215.0
+  {slot_data_i[274]}         220.0
+  {slot_data_i[275]}         225.0
+  {slot_data_i[276]}         235.0
+  {slot_data_i[277]}         230.0
+  {slot_data_i[278]}         240.0
+  {slot_data_i[279]}         235.0
+  {slot_data_i[280]}         230.0
+  {slot_data_i[281]}         235.0
+  {slot_data_i[282]}         265.0
+  {slot_data_i[283]}         320.0
+  {slot_data_i[284]}         345.0
+  {slot_data_i[285]}         355.0
+  {slot_data_i[286]}         345.0
+  {slot_data_i[287]}         370.0
+  {slot_data_i[288]}         215.0
+  {slot_data_i[289]}         225.0
+  {slot_data_i[290]}         220.0
+  {slot_data_i[291]}         220.0
+  {slot_data_i[292]}         210.0
+  {slot_data_i[293]}         215.0
+  {slot_data_i[294]}         230.0
   {slot_data_i[295]}         240.0
-  {slot_data_i[296]}         235.0
-  {slot_data_i[297]}         240.0
-  {slot_data_i[298]}         240.0
-  {slot_data_i[299]}         255.0
-  {slot_data_i[300]}         250.0
-  {slot_data_i[301]}         250.0
-  {slot_data_i[302]}         250.0
-  {slot_data_i[303]}         240.0
-  {slot_data_i[304]}         235.0
-  {slot_data_i[305]}         230.0
-  {slot_data_i[306]}         225.0
-  {slot_data_i[307]}         240.0
-  {slot_data_i[308]}         260.0
+  {slot_data_i[296]}         225.0
+  {slot_data_i[297]}         235.0
+  {slot_data_i[298]}         220.0
+  {slot_data_i[299]}         235.0
+  {slot_data_i[300]}         225.0
+  {slot_data_i[301]}         220.0
+  {slot_data_i[302]}         215.0
+  {slot_data_i[303]}         220.0
+  {slot_data_i[304]}         225.0
+  {slot_data_i[305]}         220.0
+  {slot_data_i[306]}         220.0
+  {slot_data_i[307]}         225.0
+  {slot_data_i[308]}         235.0
   {slot_data_i[309]}         240.0
-  {slot_data_i[310]}         250.0
-  {slot_data_i[311]}         260.0
-  {slot_data_i[312]}         245.0
-  {slot_data_i[313]}         225.0
-  {slot_data_i[314]}         245.0
-  {slot_data_i[315]}         250.0
-  {slot_data_i[316]}         295.0
-  {slot_data_i[317]}         280.0
-  {slot_data_i[318]}         265.0
-  {slot_data_i[319]}         270.0
-  {slot_data_i[320]}         240.0
-  {slot_data_i[321]}         240.0
-  {slot_data_i[322]}         245.0
-  {slot_data_i[323]}         235.0
-  {slot_data_i[324]}         225.0
-  {slot_data_i[325]}         235.0
-  {slot_data_i[326]}         225.0
-  {slot_data_i[327]}         245.0
-  {slot_data_i[328]}         235.0
-  {slot_data_i[329]}         240.0
-  {slot_data_i[330]}         255.0
+  {slot_data_i[310]}         240.0
+  {slot_data_i[311]}         230.0
+  {slot_data_i[312]}         230.0
+  {slot_data_i[313]}         230.0
+  {slot_data_i[314]}         250.0
+  {slot_data_i[315]}         295.0
+  {slot_data_i[316]}         315.0
+  {slot_data_i[317]}         355.0
+  {slot_data_i[318]}         320.0
+  {slot_data_i[319]}         340.0
+  {slot_data_i[320]}         220.0
+  {slot_data_i[321]}         230.0
+  {slot_data_i[322]}         225.0
+  {slot_data_i[323]}         220.0
+  {slot_data_i[324]}         210.0
+  {slot_data_i[325]}         220.0
+  {slot_data_i[326]}         220.0
+  {slot_data_i[327]}         230.0
+  {slot_data_i[328]}         240.0
+  {slot_data_i[329]}         235.0
+  {slot_data_i[330]}         215.0
   {slot_data_i[331]}         240.0
-  {slot_data_i[332]}         235.0
-  {slot_data_i[333]}         235.0
-  {slot_data_i[334]}         240.0
-  {slot_data_i[335]}         240.0
-  {slot_data_i[336]}         235.0
-  {slot_data_i[337]}         235.0
-  {slot_data_i[338]}         240.0
-  {slot_data_i[339]}         245.0
-  {slot_data_i[340]}         280.0
-  {slot_data_i[341]}         280.0
-  {slot_data_i[342]}         245.0
-  {slot_data_i[343]}         275.0
-  {slot_data_i[344]}         240.0
-  {slot_data_i[345]}         230.0
-  {slot_data_i[346]}         250.0
-  {slot_data_i[347]}         250.0
-  {slot_data_i[348]}         290.0
-  {slot_data_i[349]}         285.0
-  {slot_data_i[350]}         260.0
-  {slot_data_i[351]}         250.0
-  {slot_data_i[352]}         245.0
-  {slot_data_i[353]}         240.0
-  {slot_data_i[354]}         245.0
-  {slot_data_i[355]}         230.0
-  {slot_data_i[356]}         220.0
-  {slot_data_i[357]}         235.0
-  {slot_data_i[358]}         225.0
-  {slot_data_i[359]}         240.0
-  {slot_data_i[360]}         235.0
-  {slot_data_i[361]}         240.0
-  {slot_data_i[362]}         240.0
-  {slot_data_i[363]}         255.0
-  {slot_data_i[364]}         250.0
-  {slot_data_i[365]}         250.0
-  {slot_data_i[366]}         250.0
-  {slot_data_i[367]}         240.0
-  {slot_data_i[368]}         235.0
-  {slot_data_i[369]}         230.0
-  {slot_data_i[370]}         225.0
-  {slot_data_i[371]}         240.0
-  {slot_data_i[372]}         260.0
-  {slot_data_i[373]}         230.0
-  {slot_data_i[374]}         240.0
-  {slot_data_i[375]}         260.0
-  {slot_data_i[376]}         245.0
-  {slot_data_i[377]}         215.0
-  {slot_data_i[378]}         235.0
-  {slot_data_i[379]}         240.0
-  {slot_data_i[380]}         295.0
-  {slot_data_i[381]}         280.0
-  {slot_data_i[382]}         265.0
-  {slot_data_i[383]}         270.0
-  {slot_data_i[384]}         245.0
-  {slot_data_i[385]}         255.0
-  {slot_data_i[386]}         245.0
-  {slot_data_i[387]}         235.0
-  {slot_data_i[388]}         230.0
-  {slot_data_i[389]}         235.0
-  {slot_data_i[390]}         235.0
+  {slot_data_i[332]}         230.0
+  {slot_data_i[333]}         215.0
+  {slot_data_i[334]}         215.0
+  {slot_data_i[335]}         225.0
+  {slot_data_i[336]}         225.0
+  {slot_data_i[337]}         215.0
+  {slot_data_i[338]}         220.0
+  {slot_data_i[339]}         225.0
+  {slot_data_i[340]}         235.0
+  {slot_data_i[341]}         230.0
+  {slot_data_i[342]}         255.0
+  {slot_data_i[343]}         235.0
+  {slot_data_i[344]}         230.0
+  {slot_data_i[345]}         235.0
+  {slot_data_i[346]}         265.0
+  {slot_data_i[347]}         320.0
+  {slot_data_i[348]}         345.0
+  {slot_data_i[349]}         355.0
+  {slot_data_i[350]}         345.0
+  {slot_data_i[351]}         370.0
+  {slot_data_i[352]}         215.0
+  {slot_data_i[353]}         235.0
+  {slot_data_i[354]}         220.0
+  {slot_data_i[355]}         220.0
+  {slot_data_i[356]}         210.0
+  {slot_data_i[357]}         215.0
+  {slot_data_i[358]}         230.0
+  {slot_data_i[359]}         230.0
+  {slot_data_i[360]}         240.0
+  {slot_data_i[361]}         235.0
+  {slot_data_i[362]}         220.0
+  {slot_data_i[363]}         230.0
+  {slot_data_i[364]}         225.0
+  {slot_data_i[365]}         220.0
+  {slot_data_i[366]}         215.0
+  {slot_data_i[367]}         220.0
+  {slot_data_i[368]}         225.0
+  {slot_data_i[369]}         220.0
+  {slot_data_i[370]}         220.0
+  {slot_data_i[371]}         225.0
+  {slot_data_i[372]}         235.0
+  {slot_data_i[373]}         240.0
+  {slot_data_i[374]}         255.0
+  {slot_data_i[375]}         230.0
+  {slot_data_i[376]}         230.0
+  {slot_data_i[377]}         230.0
+  {slot_data_i[378]}         250.0
+  {slot_data_i[379]}         295.0
+  {slot_data_i[380]}         315.0
+  {slot_data_i[381]}         355.0
+  {slot_data_i[382]}         315.0
+  {slot_data_i[383]}         335.0
+  {slot_data_i[384]}         220.0
+  {slot_data_i[385]}         225.0
+  {slot_data_i[386]}         225.0
+  {slot_data_i[387]}         225.0
+  {slot_data_i[388]}         215.0
+  {slot_data_i[389]}         220.0
+  {slot_data_i[390]}         225.0
   {slot_data_i[391]}         245.0
-  {slot_data_i[392]}         240.0
-  {slot_data_i[393]}         245.0
-  {slot_data_i[394]}         255.0
-  {slot_data_i[395]}         265.0
-  {slot_data_i[396]}         250.0
-  {slot_data_i[397]}         250.0
-  {slot_data_i[398]}         250.0
-  {slot_data_i[399]}         245.0
-  {slot_data_i[400]}         235.0
-  {slot_data_i[401]}         240.0
-  {slot_data_i[402]}         240.0
-  {slot_data_i[403]}         255.0
-  {slot_data_i[404]}         285.0
-  {slot_data_i[405]}         285.0
-  {slot_data_i[406]}         270.0
-  {slot_data_i[407]}         280.0
-  {slot_data_i[408]}         250.0
-  {slot_data_i[409]}         245.0
-  {slot_data_i[410]}         265.0
-  {slot_data_i[411]}         265.0
-  {slot_data_i[412]}         295.0
-  {slot_data_i[413]}         290.0
-  {slot_data_i[414]}         275.0
-  {slot_data_i[415]}         265.0
-  {slot_data_i[416]}         245.0
-  {slot_data_i[417]}         255.0
-  {slot_data_i[418]}         245.0
-  {slot_data_i[419]}         235.0
-  {slot_data_i[420]}         230.0
-  {slot_data_i[421]}         240.0
+  {slot_data_i[392]}         230.0
+  {slot_data_i[393]}         240.0
+  {slot_data_i[394]}         215.0
+  {slot_data_i[395]}         230.0
+  {slot_data_i[396]}         235.0
+  {slot_data_i[397]}         220.0
+  {slot_data_i[398]}         220.0
+  {slot_data_i[399]}         230.0
+  {slot_data_i[400]}         230.0
+  {slot_data_i[401]}         215.0
+  {slot_data_i[402]}         220.0
+  {slot_data_i[403]}         225.0
+  {slot_data_i[404]}         240.0
+  {slot_data_i[405]}         230.0
+  {slot_data_i[406]}         240.0
+  {slot_data_i[407]}         235.0
+  {slot_data_i[408]}         235.0
+  {slot_data_i[409]}         235.0
+  {slot_data_i[410]}         270.0
+  {slot_data_i[411]}         330.0
+  {slot_data_i[412]}         350.0
+  {slot_data_i[413]}         365.0
+  {slot_data_i[414]}         350.0
+  {slot_data_i[415]}         375.0
+  {slot_data_i[416]}         220.0
+  {slot_data_i[417]}         225.0
+  {slot_data_i[418]}         225.0
+  {slot_data_i[419]}         220.0
+  {slot_data_i[420]}         215.0
+  {slot_data_i[421]}         220.0
   {slot_data_i[422]}         235.0
-  {slot_data_i[423]}         245.0
-  {slot_data_i[424]}         240.0
-  {slot_data_i[425]}         245.0
-  {slot_data_i[426]}         240.0
-  {slot_data_i[427]}         255.0
-  {slot_data_i[428]}         250.0
-  {slot_data_i[429]}         250.0
-  {slot_data_i[430]}         255.0
-  {slot_data_i[431]}         245.0
-  {slot_data_i[432]}         240.0
-  {slot_data_i[433]}         235.0
-  {slot_data_i[434]}         225.0
-  {slot_data_i[435]}         240.0
-  {slot_data_i[436]}         270.0
-  {slot_data_i[437]}         255.0
-  {slot_data_i[438]}         270.0
-  {slot_data_i[439]}         260.0
-  {slot_data_i[440]}         250.0
+  {slot_data_i[423]}         240.0
+  {slot_data_i[424]}         230.0
+  {slot_data_i[425]}         240.0
+  {slot_data_i[426]}         225.0
+  {slot_data_i[427]}         235.0
+  {slot_data_i[428]}         225.0
+  {slot_data_i[429]}         220.0
+  {slot_data_i[430]}         220.0
+  {slot_data_i[431]}         220.0
+  {slot_data_i[432]}         230.0
+  {slot_data_i[433]}         220.0
+  {slot_data_i[434]}         220.0
+  {slot_data_i[435]}         225.0
+  {slot_data_i[436]}         240.0
+  {slot_data_i[437]}         240.0
+  {slot_data_i[438]}         240.0
+  {slot_data_i[439]}         235.0
+  {slot_data_i[440]}         235.0
   {slot_data_i[441]}         230.0
-  {slot_data_i[442]}         245.0
-  {slot_data_i[443]}         250.0
-  {slot_data_i[444]}         295.0
-  {slot_data_i[445]}         285.0
-  {slot_data_i[446]}         265.0
-  {slot_data_i[447]}         275.0
-  {slot_data_i[448]}         245.0
-  {slot_data_i[449]}         240.0
-  {slot_data_i[450]}         245.0
-  {slot_data_i[451]}         235.0
-  {slot_data_i[452]}         225.0
-  {slot_data_i[453]}         235.0
+  {slot_data_i[442]}         250.0
+  {slot_data_i[443]}         305.0
+  {slot_data_i[444]}         325.0
+  {slot_data_i[445]}         360.0
+  {slot_data_i[446]}         325.0
+  {slot_data_i[447]}         345.0
+  {slot_data_i[448]}         220.0
+  {slot_data_i[449]}         235.0
+  {slot_data_i[450]}         225.0
+  {slot_data_i[451]}         220.0
+  {slot_data_i[452]}         215.0
+  {slot_data_i[453]}         220.0
   {slot_data_i[454]}         225.0
-  {slot_data_i[455]}         260.0
+  {slot_data_i[455]}         230.0
   {slot_data_i[456]}         240.0
-  {slot_data_i[457]}         245.0
-  {slot_data_i[458]}         255.0
-  {slot_data_i[459]}         255.0
-  {slot_data_i[460]}         240.0
-  {slot_data_i[461]}         240.0
-  {slot_data_i[462]}         240.0
-  {slot_data_i[463]}         245.0
-  {slot_data_i[464]}         240.0
-  {slot_data_i[465]}         240.0
-  {slot_data_i[466]}         240.0
-  {slot_data_i[467]}         245.0
-  {slot_data_i[468]}         285.0
-  {slot_data_i[469]}         285.0
-  {slot_data_i[470]}         255.0
-  {slot_data_i[471]}         270.0
-  {slot_data_i[472]}         240.0
+  {slot_data_i[457]}         235.0
+  {slot_data_i[458]}         215.0
+  {slot_data_i[459]}         230.0
+  {slot_data_i[460]}         230.0
+  {slot_data_i[461]}         220.0
+  {slot_data_i[462]}         215.0
+  {slot_data_i[463]}         225.0
+  {slot_data_i[464]}         225.0
+  {slot_data_i[465]}         215.0
+  {slot_data_i[466]}         220.0
+  {slot_data_i[467]}         225.0
+  {slot_data_i[468]}         235.0
+  {slot_data_i[469]}         230.0
+  {slot_data_i[470]}         240.0
+  {slot_data_i[471]}         235.0
+  {slot_data_i[472]}         230.0
   {slot_data_i[473]}         235.0
-  {slot_data_i[474]}         250.0
-  {slot_data_i[475]}         255.0
-  {slot_data_i[476]}         295.0
-  {slot_data_i[477]}         280.0
-  {slot_data_i[478]}         260.0
-  {slot_data_i[479]}         255.0
-  {slot_data_i[480]}         245.0
-  {slot_data_i[481]}         245.0
-  {slot_data_i[482]}         245.0
-  {slot_data_i[483]}         235.0
-  {slot_data_i[484]}         220.0
-  {slot_data_i[485]}         240.0
-  {slot_data_i[486]}         225.0
-  {slot_data_i[487]}         245.0
+  {slot_data_i[474]}         270.0
+  {slot_data_i[475]}         310.0
+  {slot_data_i[476]}         330.0
+  {slot_data_i[477]}         340.0
+  {slot_data_i[478]}         330.0
+  {slot_data_i[479]}         355.0
+  {slot_data_i[480]}         210.0
+  {slot_data_i[481]}         235.0
+  {slot_data_i[482]}         225.0
+  {slot_data_i[483]}         220.0
+  {slot_data_i[484]}         215.0
+  {slot_data_i[485]}         220.0
+  {slot_data_i[486]}         235.0
+  {slot_data_i[487]}         230.0
   {slot_data_i[488]}         240.0
-  {slot_data_i[489]}         245.0
-  {slot_data_i[490]}         240.0
-  {slot_data_i[491]}         255.0
-  {slot_data_i[492]}         250.0
-  {slot_data_i[493]}         250.0
-  {slot_data_i[494]}         255.0
-  {slot_data_i[495]}         245.0
-  {slot_data_i[496]}         240.0
-  {slot_data_i[497]}         235.0
-  {slot_data_i[498]}         225.0
-  {slot_data_i[499]}         240.0
-  {slot_data_i[500]}         255.0
-  {slot_data_i[501]}         245.0
-  {slot_data_i[502]}         255.0
-  {slot_data_i[503]}         250.0
-  {slot_data_i[504]}         240.0
-  {slot_data_i[505]}         220.0
-  {slot_data_i[506]}         240.0
-  {slot_data_i[507]}         240.0
-  {slot_data_i[508]}         285.0
-  {slot_data_i[509]}         270.0
-  {slot_data_i[510]}         265.0
-  {slot_data_i[511]}         265.0
-  {wb_data_o[0]}             280.0
-  {wb_data_o[1]}             260.0
-  {wb_data_o[2]}             265.0
-  {wb_data_o[3]}             260.0
-  {wb_data_o[4]}             255.0
-  {wb_data_o[5]}             265.0
-  {wb_data_o[6]}             290.0
+  {slot_data_i[489]}         235.0
+  {slot_data_i[490]}         225.0
+  {slot_data_i[491]}         235.0
+  {slot_data_i[492]}         225.0
+  {slot_data_i[493]}         220.0
+  {slot_data_i[494]}         215.0
+  {slot_data_i[495]}         220.0
+  {slot_data_i[496]}         230.0
+  {slot_data_i[497]}         220.0
+  {slot_data_i[498]}         220.0
+  {slot_data_i[499]}         225.0
+  {slot_data_i[500]}         235.0
+  {slot_data_i[501]}         240.0
+  {slot_data_i[502]}         240.0
+  {slot_data_i[503]}         235.0
+  {slot_data_i[504]}         230.0
+  {slot_data_i[505]}         230.0
+  {slot_data_i[506]}         250.0
+  {slot_data_i[507]}         290.0
+  {slot_data_i[508]}         305.0
+  {slot_data_i[509]}         340.0
+  {slot_data_i[510]}         305.0
+  {slot_data_i[511]}         325.0
+  {wb_data_o[0]}             245.0
+  {wb_data_o[1]}             240.0
+  {wb_data_o[2]}             245.0
+  {wb_data_o[3]}             250.0
+  {wb_data_o[4]}             240.0
+  {wb_data_o[5]}             245.0
+  {wb_data_o[6]}             265.0
   {wb_data_o[7]}             275.0
-  {wb_data_o[8]}             275.0
-  {wb_data_o[9]}             280.0
-  {wb_data_o[10]}            310.0
-  {wb_data_o[11]}            325.0
-  {wb_data_o[12]}            285.0
-  {wb_data_o[13]}            285.0
-  {wb_data_o[14]}            290.0
-  {wb_data_o[15]}            290.0
-  {wb_data_o[16]}            285.0
-  {wb_data_o[17]}            285.0
-  {wb_data_o[18]}            290.0
-  {wb_data_o[19]}            305.0
-  {wb_data_o[20]}            355.0
-  {wb_data_o[21]}            340.0
-  {wb_data_o[22]}            335.0
-  {wb_data_o[23]}            350.0
-  {wb_data_o[24]}            305.0
-  {wb_data_o[25]}            295.0
-  {wb_data_o[26]}            325.0
-  {wb_data_o[27]}            330.0
-  {wb_data_o[28]}            370.0
-  {wb_data_o[29]}            370.0
-  {wb_data_o[30]}            340.0
-  {wb_data_o[31]}            325.0
-  {wb_data_o[32]}            280.0
-  {wb_data_o[33]}            250.0
-  {wb_data_o[34]}            255.0
-  {wb_data_o[35]}            250.0
-  {wb_data_o[36]}            250.0
-  {wb_data_o[37]}            255.0
-  {wb_data_o[38]}            290.0
-  {wb_data_o[39]}            275.0
-  {wb_data_o[40]}            280.0
-  {wb_data_o[41]}            290.0
-  {wb_data_o[42]}            285.0
-  {wb_data_o[43]}            315.0
-  {wb_data_o[44]}            270.0
-  {wb_data_o[45]}            270.0
-  {wb_data_o[46]}            270.0
-  {wb_data_o[47]}            265.0
-  {wb_data_o[48]}            260.0
-  {wb_data_o[49]}            270.0
-  {wb_data_o[50]}            265.0
-  {wb_data_o[51]}            290.0
-  {wb_data_o[52]}            330.0
-  {wb_data_o[53]}            315.0
-  {wb_data_o[54]}            330.0
-  {wb_data_o[55]}            325.0
-  {wb_data_o[56]}            305.0
-  {wb_data_o[57]}            275.0
-  {wb_data_o[58]}            300.0
-  {wb_data_o[59]}            305.0
-  {wb_data_o[60]}            375.0
-  {wb_data_o[61]}            355.0
-  {wb_data_o[62]}            315.0
-  {wb_data_o[63]}            345.0
+  {wb_data_o[8]}             235.0
+  {wb_data_o[9]}             255.0
+  {wb_data_o[10]}            250.0
+  {wb_data_o[11]}            245.0
+  {wb_data_o[12]}            240.0
+  {wb_data_o[13]}            240.0
+  {wb_data_o[14]}            230.0
+  {wb_data_o[15]}            275.0
+  {wb_data_o[16]}            255.0
+  {wb_data_o[17]}            250.0
+  {wb_data_o[18]}            255.0
+  {wb_data_o[19]}            265.0
+  {wb_data_o[20]}            275.0
+  {wb_data_o[21]}            275.0
+  {wb_data_o[22]}            280.0
+  {wb_data_o[23]}            285.0
+  {wb_data_o[24]}            280.0
+  {wb_data_o[25]}            280.0
+  {wb_data_o[26]}            335.0
+  {wb_data_o[27]}            425.0
+  {wb_data_o[28]}            460.0
+  {wb_data_o[29]}            485.0
+  {wb_data_o[30]}            465.0
+  {wb_data_o[31]}            510.0
+  {wb_data_o[32]}            240.0
+  {wb_data_o[33]}            230.0
+  {wb_data_o[34]}            230.0
+  {wb_data_o[35]}            240.0
+  {wb_data_o[36]}            230.0
+  {wb_data_o[37]}            235.0
+  {wb_data_o[38]}            280.0
+  {wb_data_o[39]}            265.0
+  {wb_data_o[40]}            235.0
+  {wb_data_o[41]}            245.0
+  {wb_data_o[42]}            235.0
+  {wb_data_o[43]}            260.0
+  {wb_data_o[44]}            265.0
+  {wb_data_o[45]}            235.0
+  {wb_data_o[46]}            240.0
+  {wb_data_o[47]}            255.0
+  {wb_data_o[48]}            265.0
+  {wb_data_o[49]}            250.0
+  {wb_data_o[50]}            245.0
+  {wb_data_o[51]}            255.0
+  {wb_data_o[52]}            265.0
+  {wb_data_o[53]}            280.0
+  {wb_data_o[54]}            275.0
+  {wb_data_o[55]}            280.0
+  {wb_data_o[56]}            275.0
+  {wb_data_o[57]}            270.0
+  {wb_data_o[58]}            315.0
+  {wb_data_o[59]}            385.0
+  {wb_data_o[60]}            420.0
+  {wb_data_o[61]}            480.0
+  {wb_data_o[62]}            420.0
+  {wb_data_o[63]}            460.0
   {wb_slot_o[0]}             205.0
   {wb_slot_o[1]}             195.0
   {wb_slot_o[2]}             195.0
-  wb_valid_o                 230.0
+  wb_valid_o                 220.0
 }
 
 dict set asu_budgets asu_resp {
-  alu_pop_o                  570.0
+  alu_pop_o                  425.0
   {alu_rsp_i[0]}             835.0
   {alu_rsp_i[1]}             835.0
   {alu_rsp_i[2]}             835.0
   {alu_rsp_i[3]}             835.0
   {alu_rsp_i[4]}             835.0
   {alu_rsp_i[5]}             835.0
-  {alu_rsp_i[6]}             980.0
-  {alu_rsp_i[7]}             970.0
+  {alu_rsp_i[6]}             950.0
+  {alu_rsp_i[7]}             950.0
   {alu_rsp_i[8]}             980.0
-  {alu_rsp_i[9]}             970.0
-  {alu_rsp_i[10]}            980.0
+  {alu_rsp_i[9]}             980.0
+  {alu_rsp_i[10]}            955.0
   {alu_rsp_i[11]}              0.0
   {alu_rsp_i[12]}            835.0
   {alu_rsp_i[13]}              0.0
@@ -2883,18 +2887,18 @@ dict set asu_budgets asu_resp {
   {alu_rsp_i[75]}            835.0
   {alu_rsp_i[76]}            835.0
   {alu_rsp_i[77]}            835.0
-  alu_sent_o                 860.0
-  {alu_sent_source_o[0]}     330.0
-  {alu_sent_source_o[1]}     330.0
-  {alu_sent_source_o[2]}     345.0
-  {alu_sent_source_o[3]}     355.0
-  {alu_sent_source_o[4]}     320.0
+  alu_sent_o                 855.0
+  {alu_sent_source_o[0]}     305.0
+  {alu_sent_source_o[1]}     295.0
+  {alu_sent_source_o[2]}     340.0
+  {alu_sent_source_o[3]}     340.0
+  {alu_sent_source_o[4]}     325.0
   alu_valid_i                330.0
   core_rsp_o                1500.0
   core_rsp_ready_i           380.0
-  core_rsp_valid_o          1300.0
-  idle_o                     565.0
-  ing_ready_o                270.0
+  core_rsp_valid_o          1315.0
+  idle_o                     645.0
+  ing_ready_o                275.0
   {ing_rsp_i[0]}            1215.0
   {ing_rsp_i[1]}            1215.0
   {ing_rsp_i[2]}            1215.0
@@ -2973,17 +2977,17 @@ dict set asu_budgets asu_resp {
   {ing_rsp_i[75]}              0.0
   {ing_rsp_i[76]}              0.0
   {ing_rsp_i[77]}              0.0
-  ing_valid_i                450.0
-  mon_ready_o                230.0
+  ing_valid_i                430.0
+  mon_ready_o                225.0
   {mon_rsp_i[0]}            1110.0
-  {mon_rsp_i[1]}            1110.0
+  {mon_rsp_i[1]}            1020.0
   {mon_rsp_i[2]}            1110.0
   {mon_rsp_i[3]}            1110.0
   {mon_rsp_i[4]}            1110.0
   {mon_rsp_i[5]}            1110.0
   {mon_rsp_i[6]}            1110.0
-  {mon_rsp_i[7]}            1110.0
-  {mon_rsp_i[8]}            1110.0
+  {mon_rsp_i[7]}            1065.0
+  {mon_rsp_i[8]}            1070.0
   {mon_rsp_i[9]}            1110.0
   {mon_rsp_i[10]}           1110.0
   {mon_rsp_i[11]}            955.0
@@ -3053,7 +3057,7 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[75]}              0.0
   {mon_rsp_i[76]}              0.0
   {mon_rsp_i[77]}              0.0
-  mon_valid_i                350.0
+  mon_valid_i                330.0
   rst_ni                     187.6
   sobj_ready_o               350.0
   {sobj_rsp_i[0]}           1440.0
@@ -3134,18 +3138,18 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[75]}             0.0
   {sobj_rsp_i[76]}             0.0
   {sobj_rsp_i[77]}             0.0
-  sobj_valid_i               325.0
-  wake_ready_o               265.0
-  {wake_rsp_i[0]}           1020.0
-  {wake_rsp_i[1]}           1110.0
-  {wake_rsp_i[2]}           1110.0
-  {wake_rsp_i[3]}           1020.0
-  {wake_rsp_i[4]}           1020.0
+  sobj_valid_i               360.0
+  wake_ready_o               270.0
+  {wake_rsp_i[0]}           1045.0
+  {wake_rsp_i[1]}           1045.0
+  {wake_rsp_i[2]}           1045.0
+  {wake_rsp_i[3]}           1110.0
+  {wake_rsp_i[4]}           1080.0
   {wake_rsp_i[5]}           1110.0
-  {wake_rsp_i[6]}           1020.0
-  {wake_rsp_i[7]}           1020.0
+  {wake_rsp_i[6]}           1045.0
+  {wake_rsp_i[7]}           1110.0
   {wake_rsp_i[8]}           1110.0
-  {wake_rsp_i[9]}           1110.0
+  {wake_rsp_i[9]}            895.0
   {wake_rsp_i[10]}          1110.0
   {wake_rsp_i[11]}             0.0
   {wake_rsp_i[12]}             0.0
@@ -3214,7 +3218,7 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[75]}             0.0
   {wake_rsp_i[76]}             0.0
   {wake_rsp_i[77]}             0.0
-  wake_valid_i               450.0
+  wake_valid_i               420.0
 }
 
 dict set asu_budgets asu_csr {
@@ -3273,28 +3277,28 @@ dict set asu_budgets asu_csr {
   {apb_i[52]}                380.0
   {apb_i[53]}                380.0
   apb_o                     1500.0
-  {cfg_o[0]}                 875.0
-  {cfg_o[1]}                1040.0
-  {cfg_o[2]}                1185.0
-  {cfg_o[3]}                1065.0
-  {cfg_o[4]}                1065.0
-  {cfg_o[5]}                1065.0
-  {cfg_o[6]}                1020.0
-  {cfg_o[7]}                 830.0
-  {cfg_o[8]}                1040.0
-  {cfg_o[9]}                1040.0
-  {cfg_o[10]}               1065.0
-  {cfg_o[11]}               1065.0
-  {cfg_o[12]}               1190.0
-  {cfg_o[13]}               1065.0
-  {cfg_o[14]}               1045.0
-  {cfg_o[15]}               1045.0
-  {cfg_o[16]}                265.0
-  {cfg_o[17]}                270.0
+  {cfg_o[0]}                 770.0
+  {cfg_o[1]}                 938.0
+  {cfg_o[2]}                 938.0
+  {cfg_o[3]}                 938.0
+  {cfg_o[4]}                 938.0
+  {cfg_o[5]}                 938.0
+  {cfg_o[6]}                 938.0
+  {cfg_o[7]}                 938.0
+  {cfg_o[8]}                 938.0
+  {cfg_o[9]}                 938.0
+  {cfg_o[10]}                938.0
+  {cfg_o[11]}                938.0
+  {cfg_o[12]}                938.0
+  {cfg_o[13]}                938.0
+  {cfg_o[14]}                938.0
+  {cfg_o[15]}                938.0
+  {cfg_o[16]}                270.0
+  {cfg_o[17]}                255.0
   {cfg_o[18]}                265.0
-  {cfg_o[19]}                260.0
-  {cfg_o[20]}                280.0
-  {cfg_o[21]}                295.0
+  {cfg_o[19]}                255.0
+  {cfg_o[20]}                255.0
+  {cfg_o[21]}                275.0
   {cfg_o[22]}                  0.0
   {cfg_o[23]}                  0.0
   {cfg_o[24]}                  0.0
@@ -3306,35 +3310,35 @@ dict set asu_budgets asu_csr {
   {cfg_o[30]}                  0.0
   {cfg_o[31]}                  0.0
   {cfg_o[32]}                  0.0
-  {cfg_o[33]}                255.0
+  {cfg_o[33]}                235.0
   {cfg_o[34]}                235.0
-  {cfg_o[35]}                240.0
-  {cfg_o[36]}                230.0
-  {cfg_o[37]}                230.0
-  {cfg_o[38]}                230.0
-  {cfg_o[39]}                240.0
-  {cfg_o[40]}                230.0
-  {cfg_o[41]}                235.0
+  {cfg_o[35]}                235.0
+  {cfg_o[36]}                255.0
+  {cfg_o[37]}                235.0
+  {cfg_o[38]}                245.0
+  {cfg_o[39]}                235.0
+  {cfg_o[40]}                240.0
+  {cfg_o[41]}                240.0
   {cfg_o[42]}                235.0
-  {cfg_o[43]}                245.0
-  {cfg_o[44]}                225.0
-  {cfg_o[45]}                225.0
-  {cfg_o[46]}                230.0
+  {cfg_o[43]}                235.0
+  {cfg_o[44]}                245.0
+  {cfg_o[45]}                235.0
+  {cfg_o[46]}                235.0
   {cfg_o[47]}                235.0
   {cfg_o[48]}                235.0
-  {cfg_o[49]}                240.0
-  {cfg_o[50]}                235.0
-  {cfg_o[51]}                230.0
-  {cfg_o[52]}                230.0
-  {cfg_o[53]}                230.0
-  {cfg_o[54]}                225.0
-  {cfg_o[55]}                230.0
-  {cfg_o[56]}                230.0
-  {cfg_o[57]}                245.0
-  {cfg_o[58]}                230.0
-  {cfg_o[59]}                245.0
-  {cfg_o[60]}                255.0
-  {cfg_o[61]}                250.0
+  {cfg_o[49]}                235.0
+  {cfg_o[50]}                240.0
+  {cfg_o[51]}                235.0
+  {cfg_o[52]}                255.0
+  {cfg_o[53]}                245.0
+  {cfg_o[54]}                245.0
+  {cfg_o[55]}                235.0
+  {cfg_o[56]}                245.0
+  {cfg_o[57]}                235.0
+  {cfg_o[58]}                245.0
+  {cfg_o[59]}                235.0
+  {cfg_o[60]}                260.0
+  {cfg_o[61]}                245.0
   {cfg_o[62]}                  0.0
   {cfg_o[63]}                  0.0
   {cfg_o[64]}                  0.0
@@ -3342,39 +3346,39 @@ dict set asu_budgets asu_csr {
   {cfg_o[66]}                  0.0
   {cfg_o[67]}                  0.0
   {cfg_o[68]}                215.0
-  {cfg_o[69]}                235.0
-  {cfg_o[70]}                220.0
-  {cfg_o[71]}                210.0
-  {cfg_o[72]}                220.0
+  {cfg_o[69]}                220.0
+  {cfg_o[70]}                205.0
+  {cfg_o[71]}                205.0
+  {cfg_o[72]}                205.0
   {cfg_o[73]}                205.0
   {cfg_o[74]}                205.0
-  {cfg_o[75]}                210.0
-  {cfg_o[76]}                205.0
-  {cfg_o[77]}                205.0
-  {cfg_o[78]}                205.0
+  {cfg_o[75]}                205.0
+  {cfg_o[76]}                215.0
+  {cfg_o[77]}                215.0
+  {cfg_o[78]}                215.0
   {cfg_o[79]}                205.0
-  {cfg_o[80]}                205.0
-  {cfg_o[81]}                235.0
-  {cfg_o[82]}                215.0
-  {cfg_o[83]}                210.0
-  {cfg_o[84]}                220.0
-  {cfg_o[85]}                205.0
+  {cfg_o[80]}                215.0
+  {cfg_o[81]}                205.0
+  {cfg_o[82]}                205.0
+  {cfg_o[83]}                205.0
+  {cfg_o[84]}                205.0
+  {cfg_o[85]}                215.0
   {cfg_o[86]}                205.0
   {cfg_o[87]}                205.0
   {cfg_o[88]}                205.0
   {cfg_o[89]}                205.0
   {cfg_o[90]}                205.0
   {cfg_o[91]}                205.0
-  {cfg_o[92]}                205.0
-  {cfg_o[93]}                215.0
+  {cfg_o[92]}                210.0
+  {cfg_o[93]}                220.0
   {cfg_o[94]}                205.0
-  {cfg_o[95]}                220.0
-  {cfg_o[96]}                205.0
-  {cfg_o[97]}                215.0
-  {cfg_o[98]}                220.0
-  {cfg_o[99]}                220.0
-  {cfg_o[100]}               220.0
-  {cfg_o[101]}               220.0
+  {cfg_o[95]}                205.0
+  {cfg_o[96]}                225.0
+  {cfg_o[97]}                205.0
+  {cfg_o[98]}                205.0
+  {cfg_o[99]}                205.0
+  {cfg_o[100]}               205.0
+  {cfg_o[101]}               205.0
   {cfg_o[102]}                 0.0
   {cfg_o[103]}                 0.0
   {cfg_o[104]}                 0.0
@@ -3382,39 +3386,39 @@ dict set asu_budgets asu_csr {
   {cfg_o[106]}                 0.0
   {cfg_o[107]}                 0.0
   {cfg_o[108]}               215.0
-  {cfg_o[109]}               230.0
-  {cfg_o[110]}               230.0
-  {cfg_o[111]}               210.0
-  {cfg_o[112]}               215.0
+  {cfg_o[109]}               215.0
+  {cfg_o[110]}               205.0
+  {cfg_o[111]}               205.0
+  {cfg_o[112]}               205.0
   {cfg_o[113]}               205.0
   {cfg_o[114]}               205.0
   {cfg_o[115]}               205.0
-  {cfg_o[116]}               205.0
+  {cfg_o[116]}               215.0
   {cfg_o[117]}               205.0
   {cfg_o[118]}               215.0
   {cfg_o[119]}               205.0
-  {cfg_o[120]}               205.0
-  {cfg_o[121]}               210.0
-  {cfg_o[122]}               220.0
+  {cfg_o[120]}               220.0
+  {cfg_o[121]}               205.0
+  {cfg_o[122]}               205.0
   {cfg_o[123]}               205.0
-  {cfg_o[124]}               220.0
-  {cfg_o[125]}               205.0
+  {cfg_o[124]}               205.0
+  {cfg_o[125]}               215.0
   {cfg_o[126]}               205.0
   {cfg_o[127]}               205.0
-  {cfg_o[128]}               215.0
+  {cfg_o[128]}               205.0
   {cfg_o[129]}               205.0
   {cfg_o[130]}               205.0
   {cfg_o[131]}               205.0
-  {cfg_o[132]}               205.0
-  {cfg_o[133]}               210.0
+  {cfg_o[132]}               215.0
+  {cfg_o[133]}               220.0
   {cfg_o[134]}               205.0
-  {cfg_o[135]}               215.0
-  {cfg_o[136]}               205.0
-  {cfg_o[137]}               215.0
-  {cfg_o[138]}               220.0
-  {cfg_o[139]}               215.0
-  {cfg_o[140]}               220.0
-  {cfg_o[141]}               220.0
+  {cfg_o[135]}               205.0
+  {cfg_o[136]}               215.0
+  {cfg_o[137]}               205.0
+  {cfg_o[138]}               205.0
+  {cfg_o[139]}               205.0
+  {cfg_o[140]}               210.0
+  {cfg_o[141]}               205.0
   {err_i[0]}                 965.0
   {err_i[1]}                 965.0
   {err_i[2]}                 965.0
@@ -3474,13 +3478,13 @@ dict set asu_budgets asu_csr {
   {err_i[56]}                  0.0
   {err_i[57]}                  0.0
   {err_i[58]}                285.0
-  {err_i[59]}                295.0
-  {err_i[60]}                290.0
-  {err_i[61]}                280.0
+  {err_i[59]}                300.0
+  {err_i[60]}                295.0
+  {err_i[61]}                295.0
   {err_i[62]}                305.0
-  {err_i[63]}                295.0
-  {err_i[64]}                310.0
-  {err_i[65]}                295.0
+  {err_i[63]}                300.0
+  {err_i[64]}                300.0
+  {err_i[65]}                300.0
   {err_i[66]}                835.0
   {err_i[67]}                835.0
   {err_i[68]}                835.0
@@ -3523,8 +3527,8 @@ dict set asu_budgets asu_csr {
   {err_i[105]}               830.0
   {err_i[106]}               835.0
   {err_i[107]}               835.0
-  {err_i[108]}               860.0
-  {err_i[109]}               830.0
+  {err_i[108]}               865.0
+  {err_i[109]}               835.0
   {err_i[110]}               840.0
   {err_i[111]}               840.0
   {err_i[112]}               840.0
@@ -3532,39 +3536,39 @@ dict set asu_budgets asu_csr {
   {err_i[114]}               840.0
   {err_i[115]}               840.0
   {err_i[116]}               840.0
-  {err_i[117]}               825.0
-  {err_i[118]}               825.0
-  {err_i[119]}               825.0
+  {err_i[117]}               840.0
+  {err_i[118]}               840.0
+  {err_i[119]}               840.0
   {err_i[120]}               840.0
   {err_i[121]}               840.0
-  {err_i[122]}               825.0
-  {err_i[123]}               825.0
-  {err_i[124]}               825.0
-  {err_i[125]}               825.0
-  {err_i[126]}               825.0
-  {err_i[127]}               825.0
-  {err_i[128]}               825.0
-  {err_i[129]}               825.0
-  {err_i[130]}               825.0
-  {err_i[131]}               825.0
-  {err_i[132]}               825.0
-  {err_i[133]}               825.0
-  {err_i[134]}               825.0
-  {err_i[135]}               825.0
-  {err_i[136]}               825.0
-  {err_i[137]}               825.0
-  {err_i[138]}               825.0
-  {err_i[139]}               825.0
-  {err_i[140]}               825.0
-  {err_i[141]}               825.0
-  {err_i[142]}               825.0
-  {err_i[143]}               825.0
-  {err_i[144]}               825.0
-  {err_i[145]}               825.0
-  {err_i[146]}               825.0
-  {err_i[147]}               825.0
-  {err_i[148]}               825.0
-  {err_i[149]}               835.0
+  {err_i[122]}               840.0
+  {err_i[123]}               840.0
+  {err_i[124]}               840.0
+  {err_i[125]}               840.0
+  {err_i[126]}               840.0
+  {err_i[127]}               840.0
+  {err_i[128]}               840.0
+  {err_i[129]}               840.0
+  {err_i[130]}               840.0
+  {err_i[131]}               840.0
+  {err_i[132]}               840.0
+  {err_i[133]}               840.0
+  {err_i[134]}               840.0
+  {err_i[135]}               840.0
+  {err_i[136]}               840.0
+  {err_i[137]}               840.0
+  {err_i[138]}               840.0
+  {err_i[139]}               840.0
+  {err_i[140]}               840.0
+  {err_i[141]}               840.0
+  {err_i[142]}               840.0
+  {err_i[143]}               840.0
+  {err_i[144]}               840.0
+  {err_i[145]}               840.0
+  {err_i[146]}               840.0
+  {err_i[147]}               840.0
+  {err_i[148]}               840.0
+  {err_i[149]}               840.0
   {err_i[150]}                 0.0
   {err_i[151]}                 0.0
   {err_i[152]}                 0.0
@@ -3580,16 +3584,16 @@ dict set asu_budgets asu_csr {
   {err_i[162]}                 0.0
   {err_i[163]}                 0.0
   {err_i[164]}                 0.0
-  {err_valid_i[0]}           260.0
-  {err_valid_i[1]}           330.0
-  {err_valid_i[2]}           245.0
-  flush_busy_i               375.0
-  flush_o                    180.0
-  idle_i                    1170.0
-  init_busy_i                355.0
+  {err_valid_i[0]}           300.0
+  {err_valid_i[1]}           295.0
+  {err_valid_i[2]}           330.0
+  flush_busy_i               430.0
+  flush_o                    175.0
+  idle_i                    1280.0
+  init_busy_i                375.0
   irq_error_o               1500.0
   irq_threshold_o           1500.0
-  obj_cmd_done_i             455.0
+  obj_cmd_done_i             420.0
   {obj_cmd_o[0]}            1235.0
   {obj_cmd_o[1]}            1235.0
   {obj_cmd_o[2]}            1235.0
@@ -3688,155 +3692,155 @@ dict set asu_budgets asu_csr {
   {obj_cmd_o[95]}            820.0
   {obj_cmd_o[96]}           1235.0
   {obj_cmd_o[97]}           1235.0
-  {obj_cmd_o[98]}            260.0
-  {obj_cmd_o[99]}            255.0
-  {obj_cmd_o[100]}           255.0
-  {obj_cmd_o[101]}           255.0
-  {obj_cmd_o[102]}           255.0
-  {obj_cmd_o[103]}           255.0
-  {obj_cmd_o[104]}           260.0
-  {obj_cmd_o[105]}           260.0
-  {obj_cmd_o[106]}           495.0
-  obj_cmd_ready_i           1260.0
-  {obj_cmd_state_i[0]}       920.0
+  {obj_cmd_o[98]}            270.0
+  {obj_cmd_o[99]}            275.0
+  {obj_cmd_o[100]}           270.0
+  {obj_cmd_o[101]}           270.0
+  {obj_cmd_o[102]}           270.0
+  {obj_cmd_o[103]}           270.0
+  {obj_cmd_o[104]}           275.0
+  {obj_cmd_o[105]}           270.0
+  {obj_cmd_o[106]}           480.0
+  obj_cmd_ready_i           1285.0
+  {obj_cmd_state_i[0]}      1070.0
   {obj_cmd_state_i[1]}      1140.0
-  {obj_cmd_state_i[2]}      1140.0
-  {obj_cmd_state_i[3]}      1070.0
-  {obj_cmd_state_i[4]}      1070.0
-  {obj_cmd_state_i[5]}      1070.0
-  {obj_cmd_state_i[6]}       910.0
-  {obj_cmd_state_i[7]}       940.0
-  {obj_cmd_state_i[8]}      1070.0
-  {obj_cmd_state_i[9]}      1070.0
-  {obj_cmd_state_i[10]}     1070.0
-  {obj_cmd_state_i[11]}     1070.0
-  {obj_cmd_state_i[12]}     1070.0
-  {obj_cmd_state_i[13]}     1070.0
-  {obj_cmd_state_i[14]}     1140.0
-  {obj_cmd_state_i[15]}     1140.0
-  {obj_cmd_state_i[16]}     1140.0
-  {obj_cmd_state_i[17]}     1070.0
-  {obj_cmd_state_i[18]}     1140.0
-  {obj_cmd_state_i[19]}     1140.0
-  {obj_cmd_state_i[20]}     1070.0
-  {obj_cmd_state_i[21]}     1070.0
-  {obj_cmd_state_i[22]}     1140.0
-  {obj_cmd_state_i[23]}     1140.0
-  {obj_cmd_state_i[24]}     1140.0
+  {obj_cmd_state_i[2]}       960.0
+  {obj_cmd_state_i[3]}       960.0
+  {obj_cmd_state_i[4]}       960.0
+  {obj_cmd_state_i[5]}       965.0
+  {obj_cmd_state_i[6]}       930.0
+  {obj_cmd_state_i[7]}       965.0
+  {obj_cmd_state_i[8]}      1140.0
+  {obj_cmd_state_i[9]}       965.0
+  {obj_cmd_state_i[10]}      930.0
+  {obj_cmd_state_i[11]}      965.0
+  {obj_cmd_state_i[12]}      965.0
+  {obj_cmd_state_i[13]}      965.0
+  {obj_cmd_state_i[14]}      965.0
+  {obj_cmd_state_i[15]}      965.0
+  {obj_cmd_state_i[16]}      965.0
+  {obj_cmd_state_i[17]}      965.0
+  {obj_cmd_state_i[18]}      965.0
+  {obj_cmd_state_i[19]}      965.0
+  {obj_cmd_state_i[20]}      965.0
+  {obj_cmd_state_i[21]}      965.0
+  {obj_cmd_state_i[22]}      965.0
+  {obj_cmd_state_i[23]}      965.0
+  {obj_cmd_state_i[24]}      965.0
   {obj_cmd_state_i[25]}      965.0
-  {obj_cmd_state_i[26]}     1140.0
-  {obj_cmd_state_i[27]}     1140.0
-  {obj_cmd_state_i[28]}     1070.0
-  {obj_cmd_state_i[29]}     1140.0
-  {obj_cmd_state_i[30]}     1070.0
-  {obj_cmd_state_i[31]}     1140.0
+  {obj_cmd_state_i[26]}      965.0
+  {obj_cmd_state_i[27]}      965.0
+  {obj_cmd_state_i[28]}      965.0
+  {obj_cmd_state_i[29]}      965.0
+  {obj_cmd_state_i[30]}      930.0
+  {obj_cmd_state_i[31]}      960.0
   {obj_cmd_state_i[32]}     1070.0
-  {obj_cmd_state_i[33]}      965.0
+  {obj_cmd_state_i[33]}     1140.0
   {obj_cmd_state_i[34]}      965.0
-  {obj_cmd_state_i[35]}     1070.0
-  {obj_cmd_state_i[36]}     1070.0
-  {obj_cmd_state_i[37]}     1070.0
-  {obj_cmd_state_i[38]}      905.0
-  {obj_cmd_state_i[39]}      955.0
-  {obj_cmd_state_i[40]}     1070.0
-  {obj_cmd_state_i[41]}     1070.0
-  {obj_cmd_state_i[42]}     1070.0
-  {obj_cmd_state_i[43]}     1070.0
-  {obj_cmd_state_i[44]}     1070.0
-  {obj_cmd_state_i[45]}     1070.0
-  {obj_cmd_state_i[46]}     1140.0
-  {obj_cmd_state_i[47]}     1140.0
-  {obj_cmd_state_i[48]}     1140.0
-  {obj_cmd_state_i[49]}     1070.0
-  {obj_cmd_state_i[50]}     1140.0
-  {obj_cmd_state_i[51]}     1140.0
-  {obj_cmd_state_i[52]}     1070.0
-  {obj_cmd_state_i[53]}     1070.0
+  {obj_cmd_state_i[35]}      965.0
+  {obj_cmd_state_i[36]}      965.0
+  {obj_cmd_state_i[37]}      965.0
+  {obj_cmd_state_i[38]}      930.0
+  {obj_cmd_state_i[39]}      965.0
+  {obj_cmd_state_i[40]}     1140.0
+  {obj_cmd_state_i[41]}      965.0
+  {obj_cmd_state_i[42]}      930.0
+  {obj_cmd_state_i[43]}      965.0
+  {obj_cmd_state_i[44]}      965.0
+  {obj_cmd_state_i[45]}      965.0
+  {obj_cmd_state_i[46]}      965.0
+  {obj_cmd_state_i[47]}      965.0
+  {obj_cmd_state_i[48]}      965.0
+  {obj_cmd_state_i[49]}      965.0
+  {obj_cmd_state_i[50]}      965.0
+  {obj_cmd_state_i[51]}      965.0
+  {obj_cmd_state_i[52]}      965.0
+  {obj_cmd_state_i[53]}      965.0
   {obj_cmd_state_i[54]}      965.0
   {obj_cmd_state_i[55]}      965.0
-  {obj_cmd_state_i[56]}     1140.0
+  {obj_cmd_state_i[56]}      965.0
   {obj_cmd_state_i[57]}      965.0
-  {obj_cmd_state_i[58]}     1140.0
-  {obj_cmd_state_i[59]}     1140.0
-  {obj_cmd_state_i[60]}     1070.0
-  {obj_cmd_state_i[61]}     1140.0
-  {obj_cmd_state_i[62]}     1070.0
+  {obj_cmd_state_i[58]}      965.0
+  {obj_cmd_state_i[59]}      965.0
+  {obj_cmd_state_i[60]}      965.0
+  {obj_cmd_state_i[61]}      965.0
+  {obj_cmd_state_i[62]}      930.0
   {obj_cmd_state_i[63]}      965.0
-  {obj_cmd_state_i[64]}      920.0
+  {obj_cmd_state_i[64]}     1070.0
   {obj_cmd_state_i[65]}     1140.0
-  {obj_cmd_state_i[66]}     1140.0
-  {obj_cmd_state_i[67]}     1070.0
-  {obj_cmd_state_i[68]}     1070.0
-  {obj_cmd_state_i[69]}      990.0
-  {obj_cmd_state_i[70]}     1065.0
-  {obj_cmd_state_i[71]}      940.0
-  {obj_cmd_state_i[72]}      990.0
-  {obj_cmd_state_i[73]}      985.0
-  {obj_cmd_state_i[74]}      990.0
-  {obj_cmd_state_i[75]}      990.0
-  {obj_cmd_state_i[76]}      990.0
-  {obj_cmd_state_i[77]}      985.0
+  {obj_cmd_state_i[66]}      965.0
+  {obj_cmd_state_i[67]}      965.0
+  {obj_cmd_state_i[68]}      965.0
+  {obj_cmd_state_i[69]}      965.0
+  {obj_cmd_state_i[70]}      930.0
+  {obj_cmd_state_i[71]}      965.0
+  {obj_cmd_state_i[72]}     1130.0
+  {obj_cmd_state_i[73]}      965.0
+  {obj_cmd_state_i[74]}      930.0
+  {obj_cmd_state_i[75]}      965.0
+  {obj_cmd_state_i[76]}      965.0
+  {obj_cmd_state_i[77]}      965.0
   {obj_cmd_state_i[78]}      965.0
-  {obj_cmd_state_i[79]}     1140.0
-  {obj_cmd_state_i[80]}     1140.0
-  {obj_cmd_state_i[81]}      985.0
+  {obj_cmd_state_i[79]}      965.0
+  {obj_cmd_state_i[80]}      965.0
+  {obj_cmd_state_i[81]}      965.0
   {obj_cmd_state_i[82]}      965.0
-  {obj_cmd_state_i[83]}     1140.0
-  {obj_cmd_state_i[84]}     1070.0
-  {obj_cmd_state_i[85]}     1070.0
-  {obj_cmd_state_i[86]}     1140.0
-  {obj_cmd_state_i[87]}     1140.0
-  {obj_cmd_state_i[88]}     1140.0
+  {obj_cmd_state_i[83]}      965.0
+  {obj_cmd_state_i[84]}      965.0
+  {obj_cmd_state_i[85]}      965.0
+  {obj_cmd_state_i[86]}      965.0
+  {obj_cmd_state_i[87]}      965.0
+  {obj_cmd_state_i[88]}      965.0
   {obj_cmd_state_i[89]}      965.0
   {obj_cmd_state_i[90]}      965.0
   {obj_cmd_state_i[91]}      965.0
-  {obj_cmd_state_i[92]}      985.0
+  {obj_cmd_state_i[92]}      965.0
   {obj_cmd_state_i[93]}      965.0
-  {obj_cmd_state_i[94]}      985.0
+  {obj_cmd_state_i[94]}      930.0
   {obj_cmd_state_i[95]}      960.0
   {obj_cmd_state_i[96]}     1165.0
   {obj_cmd_state_i[97]}     1165.0
-  {obj_cmd_state_i[98]}      920.0
+  {obj_cmd_state_i[98]}     1070.0
   {obj_cmd_state_i[99]}     1140.0
-  obj_cmd_valid_o            340.0
-  parity_inject_done_i      1100.0
-  parity_inject_o           1180.0
+  obj_cmd_valid_o            345.0
+  parity_inject_done_i      1225.0
+  parity_inject_o           1200.0
   rst_ni                     187.6
-  {thresh_obj_i[0]}          390.0
-  {thresh_obj_i[1]}          385.0
-  {thresh_obj_i[2]}          365.0
-  {thresh_obj_i[3]}          355.0
-  {thresh_obj_i[4]}          400.0
-  {thresh_obj_i[5]}          375.0
+  {thresh_obj_i[0]}          360.0
+  {thresh_obj_i[1]}          395.0
+  {thresh_obj_i[2]}          370.0
+  {thresh_obj_i[3]}          370.0
+  {thresh_obj_i[4]}          420.0
+  {thresh_obj_i[5]}          405.0
   {thresh_obj_i[6]}          405.0
-  {thresh_obj_i[7]}          375.0
-  thresh_valid_i             270.0
-  tick_o                     245.0
+  {thresh_obj_i[7]}          405.0
+  thresh_valid_i             325.0
+  tick_o                     275.0
 }
 
 dict set asu_budgets asu_sobj {
-  {cfg_i[0]}                 875.0
-  {cfg_i[1]}                1040.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1065.0
-  {cfg_i[4]}                1065.0
-  {cfg_i[5]}                1065.0
-  {cfg_i[6]}                1020.0
-  {cfg_i[7]}                 830.0
-  {cfg_i[8]}                1040.0
-  {cfg_i[9]}                1040.0
-  {cfg_i[10]}               1065.0
-  {cfg_i[11]}               1065.0
-  {cfg_i[12]}               1190.0
-  {cfg_i[13]}               1065.0
-  {cfg_i[14]}               1045.0
-  {cfg_i[15]}               1045.0
-  {cfg_i[16]}                265.0
-  {cfg_i[17]}                270.0
+  {cfg_i[0]}                 770.0
+  {cfg_i[1]}                 938.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 938.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                938.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                938.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                938.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                270.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                265.0
-  {cfg_i[19]}                260.0
-  {cfg_i[20]}                280.0
-  {cfg_i[21]}                295.0
+  {cfg_i[19]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -3848,35 +3852,35 @@ dict set asu_budgets asu_sobj {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
+  {cfg_i[33]}                235.0
   {cfg_i[34]}                235.0
-  {cfg_i[35]}                240.0
-  {cfg_i[36]}                230.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                230.0
-  {cfg_i[39]}                240.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                235.0
+  {cfg_i[35]}                235.0
+  {cfg_i[36]}                255.0
+  {cfg_i[37]}                235.0
+  {cfg_i[38]}                245.0
+  {cfg_i[39]}                235.0
+  {cfg_i[40]}                240.0
+  {cfg_i[41]}                240.0
   {cfg_i[42]}                235.0
-  {cfg_i[43]}                245.0
-  {cfg_i[44]}                225.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                230.0
+  {cfg_i[43]}                235.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                235.0
+  {cfg_i[46]}                235.0
   {cfg_i[47]}                235.0
   {cfg_i[48]}                235.0
-  {cfg_i[49]}                240.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                230.0
-  {cfg_i[52]}                230.0
-  {cfg_i[53]}                230.0
-  {cfg_i[54]}                225.0
-  {cfg_i[55]}                230.0
-  {cfg_i[56]}                230.0
-  {cfg_i[57]}                245.0
-  {cfg_i[58]}                230.0
-  {cfg_i[59]}                245.0
-  {cfg_i[60]}                255.0
-  {cfg_i[61]}                250.0
+  {cfg_i[49]}                235.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                255.0
+  {cfg_i[53]}                245.0
+  {cfg_i[54]}                245.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                245.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                245.0
+  {cfg_i[59]}                235.0
+  {cfg_i[60]}                260.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
@@ -3884,39 +3888,39 @@ dict set asu_budgets asu_sobj {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                215.0
-  {cfg_i[69]}                235.0
-  {cfg_i[70]}                220.0
-  {cfg_i[71]}                210.0
-  {cfg_i[72]}                220.0
+  {cfg_i[69]}                220.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                205.0
   {cfg_i[73]}                205.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                210.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                205.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                215.0
+  {cfg_i[78]}                215.0
   {cfg_i[79]}                205.0
-  {cfg_i[80]}                205.0
-  {cfg_i[81]}                235.0
-  {cfg_i[82]}                215.0
-  {cfg_i[83]}                210.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                205.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
   {cfg_i[86]}                205.0
   {cfg_i[87]}                205.0
   {cfg_i[88]}                205.0
   {cfg_i[89]}                205.0
   {cfg_i[90]}                205.0
   {cfg_i[91]}                205.0
-  {cfg_i[92]}                205.0
-  {cfg_i[93]}                215.0
+  {cfg_i[92]}                210.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                220.0
-  {cfg_i[96]}                205.0
-  {cfg_i[97]}                215.0
-  {cfg_i[98]}                220.0
-  {cfg_i[99]}                220.0
-  {cfg_i[100]}               220.0
-  {cfg_i[101]}               220.0
+  {cfg_i[95]}                205.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
+  {cfg_i[98]}                205.0
+  {cfg_i[99]}                205.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
@@ -3924,40 +3928,40 @@ dict set asu_budgets asu_sobj {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               215.0
-  {cfg_i[109]}               230.0
-  {cfg_i[110]}               230.0
-  {cfg_i[111]}               210.0
-  {cfg_i[112]}               215.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
   {cfg_i[113]}               205.0
   {cfg_i[114]}               205.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
+  {cfg_i[116]}               215.0
   {cfg_i[117]}               205.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
-  {cfg_i[121]}               210.0
-  {cfg_i[122]}               220.0
+  {cfg_i[120]}               220.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
   {cfg_i[123]}               205.0
-  {cfg_i[124]}               220.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
   {cfg_i[126]}               205.0
   {cfg_i[127]}               205.0
-  {cfg_i[128]}               215.0
+  {cfg_i[128]}               205.0
   {cfg_i[129]}               205.0
   {cfg_i[130]}               205.0
   {cfg_i[131]}               205.0
-  {cfg_i[132]}               205.0
-  {cfg_i[133]}               210.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               205.0
-  {cfg_i[135]}               215.0
-  {cfg_i[136]}               205.0
-  {cfg_i[137]}               215.0
-  {cfg_i[138]}               220.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               220.0
-  {cfg_i[141]}               220.0
-  cmd_done_o                 455.0
+  {cfg_i[135]}               205.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               210.0
+  {cfg_i[141]}               205.0
+  cmd_done_o                 420.0
   {cmd_i[0]}                1235.0
   {cmd_i[1]}                1235.0
   {cmd_i[2]}                1235.0
@@ -4056,118 +4060,118 @@ dict set asu_budgets asu_sobj {
   {cmd_i[95]}                820.0
   {cmd_i[96]}               1235.0
   {cmd_i[97]}               1235.0
-  {cmd_i[98]}                260.0
-  {cmd_i[99]}                255.0
-  {cmd_i[100]}               255.0
-  {cmd_i[101]}               255.0
-  {cmd_i[102]}               255.0
-  {cmd_i[103]}               255.0
-  {cmd_i[104]}               260.0
-  {cmd_i[105]}               260.0
-  {cmd_i[106]}               495.0
-  cmd_ready_o               1260.0
-  {cmd_state_o[0]}           920.0
+  {cmd_i[98]}                270.0
+  {cmd_i[99]}                275.0
+  {cmd_i[100]}               270.0
+  {cmd_i[101]}               270.0
+  {cmd_i[102]}               270.0
+  {cmd_i[103]}               270.0
+  {cmd_i[104]}               275.0
+  {cmd_i[105]}               270.0
+  {cmd_i[106]}               480.0
+  cmd_ready_o               1285.0
+  {cmd_state_o[0]}          1070.0
   {cmd_state_o[1]}          1140.0
-  {cmd_state_o[2]}          1140.0
-  {cmd_state_o[3]}          1070.0
-  {cmd_state_o[4]}          1070.0
-  {cmd_state_o[5]}          1070.0
-  {cmd_state_o[6]}           910.0
-  {cmd_state_o[7]}           940.0
-  {cmd_state_o[8]}          1070.0
-  {cmd_state_o[9]}          1070.0
-  {cmd_state_o[10]}         1070.0
-  {cmd_state_o[11]}         1070.0
-  {cmd_state_o[12]}         1070.0
-  {cmd_state_o[13]}         1070.0
-  {cmd_state_o[14]}         1140.0
-  {cmd_state_o[15]}         1140.0
-  {cmd_state_o[16]}         1140.0
-  {cmd_state_o[17]}         1070.0
-  {cmd_state_o[18]}         1140.0
-  {cmd_state_o[19]}         1140.0
-  {cmd_state_o[20]}         1070.0
-  {cmd_state_o[21]}         1070.0
-  {cmd_state_o[22]}         1140.0
-  {cmd_state_o[23]}         1140.0
-  {cmd_state_o[24]}         1140.0
+  {cmd_state_o[2]}           960.0
+  {cmd_state_o[3]}           960.0
+  {cmd_state_o[4]}           960.0
+  {cmd_state_o[5]}           965.0
+  {cmd_state_o[6]}           930.0
+  {cmd_state_o[7]}           965.0
+  {cmd_state_o[8]}          1140.0
+  {cmd_state_o[9]}           965.0
+  {cmd_state_o[10]}          930.0
+  {cmd_state_o[11]}          965.0
+  {cmd_state_o[12]}          965.0
+  {cmd_state_o[13]}          965.0
+  {cmd_state_o[14]}          965.0
+  {cmd_state_o[15]}          965.0
+  {cmd_state_o[16]}          965.0
+  {cmd_state_o[17]}          965.0
+  {cmd_state_o[18]}          965.0
+  {cmd_state_o[19]}          965.0
+  {cmd_state_o[20]}          965.0
+  {cmd_state_o[21]}          965.0
+  {cmd_state_o[22]}          965.0
+  {cmd_state_o[23]}          965.0
+  {cmd_state_o[24]}          965.0
   {cmd_state_o[25]}          965.0
-  {cmd_state_o[26]}         1140.0
-  {cmd_state_o[27]}         1140.0
-  {cmd_state_o[28]}         1070.0
-  {cmd_state_o[29]}         1140.0
-  {cmd_state_o[30]}         1070.0
-  {cmd_state_o[31]}         1140.0
+  {cmd_state_o[26]}          965.0
+  {cmd_state_o[27]}          965.0
+  {cmd_state_o[28]}          965.0
+  {cmd_state_o[29]}          965.0
+  {cmd_state_o[30]}          930.0
+  {cmd_state_o[31]}          960.0
   {cmd_state_o[32]}         1070.0
-  {cmd_state_o[33]}          965.0
+  {cmd_state_o[33]}         1140.0
   {cmd_state_o[34]}          965.0
-  {cmd_state_o[35]}         1070.0
-  {cmd_state_o[36]}         1070.0
-  {cmd_state_o[37]}         1070.0
-  {cmd_state_o[38]}          905.0
-  {cmd_state_o[39]}          955.0
-  {cmd_state_o[40]}         1070.0
-  {cmd_state_o[41]}         1070.0
-  {cmd_state_o[42]}         1070.0
-  {cmd_state_o[43]}         1070.0
-  {cmd_state_o[44]}         1070.0
-  {cmd_state_o[45]}         1070.0
-  {cmd_state_o[46]}         1140.0
-  {cmd_state_o[47]}         1140.0
-  {cmd_state_o[48]}         1140.0
-  {cmd_state_o[49]}         1070.0
-  {cmd_state_o[50]}         1140.0
-  {cmd_state_o[51]}         1140.0
-  {cmd_state_o[52]}         1070.0
-  {cmd_state_o[53]}         1070.0
+  {cmd_state_o[35]}          965.0
+  {cmd_state_o[36]}          965.0
+  {cmd_state_o[37]}          965.0
+  {cmd_state_o[38]}          930.0
+  {cmd_state_o[39]}          965.0
+  {cmd_state_o[40]}         1140.0
+  {cmd_state_o[41]}          965.0
+  {cmd_state_o[42]}          930.0
+  {cmd_state_o[43]}          965.0
+  {cmd_state_o[44]}          965.0
+  {cmd_state_o[45]}          965.0
+  {cmd_state_o[46]}          965.0
+  {cmd_state_o[47]}          965.0
+  {cmd_state_o[48]}          965.0
+  {cmd_state_o[49]}          965.0
+  {cmd_state_o[50]}          965.0
+  {cmd_state_o[51]}          965.0
+  {cmd_state_o[52]}          965.0
+  {cmd_state_o[53]}          965.0
   {cmd_state_o[54]}          965.0
   {cmd_state_o[55]}          965.0
-  {cmd_state_o[56]}         1140.0
+  {cmd_state_o[56]}          965.0
   {cmd_state_o[57]}          965.0
-  {cmd_state_o[58]}         1140.0
-  {cmd_state_o[59]}         1140.0
-  {cmd_state_o[60]}         1070.0
-  {cmd_state_o[61]}         1140.0
-  {cmd_state_o[62]}         1070.0
+  {cmd_state_o[58]}          965.0
+  {cmd_state_o[59]}          965.0
+  {cmd_state_o[60]}          965.0
+  {cmd_state_o[61]}          965.0
+  {cmd_state_o[62]}          930.0
   {cmd_state_o[63]}          965.0
-  {cmd_state_o[64]}          920.0
+  {cmd_state_o[64]}         1070.0
   {cmd_state_o[65]}         1140.0
-  {cmd_state_o[66]}         1140.0
-  {cmd_state_o[67]}         1070.0
-  {cmd_state_o[68]}         1070.0
-  {cmd_state_o[69]}          990.0
-  {cmd_state_o[70]}         1065.0
-  {cmd_state_o[71]}          940.0
-  {cmd_state_o[72]}          990.0
-  {cmd_state_o[73]}          985.0
-  {cmd_state_o[74]}          990.0
-  {cmd_state_o[75]}          990.0
-  {cmd_state_o[76]}          990.0
-  {cmd_state_o[77]}          985.0
+  {cmd_state_o[66]}          965.0
+  {cmd_state_o[67]}          965.0
+  {cmd_state_o[68]}          965.0
+  {cmd_state_o[69]}          965.0
+  {cmd_state_o[70]}          930.0
+  {cmd_state_o[71]}          965.0
+  {cmd_state_o[72]}         1130.0
+  {cmd_state_o[73]}          965.0
+  {cmd_state_o[74]}          930.0
+  {cmd_state_o[75]}          965.0
+  {cmd_state_o[76]}          965.0
+  {cmd_state_o[77]}          965.0
   {cmd_state_o[78]}          965.0
-  {cmd_state_o[79]}         1140.0
-  {cmd_state_o[80]}         1140.0
-  {cmd_state_o[81]}          985.0
+  {cmd_state_o[79]}          965.0
+  {cmd_state_o[80]}          965.0
+  {cmd_state_o[81]}          965.0
   {cmd_state_o[82]}          965.0
-  {cmd_state_o[83]}         1140.0
-  {cmd_state_o[84]}         1070.0
-  {cmd_state_o[85]}         1070.0
-  {cmd_state_o[86]}         1140.0
-  {cmd_state_o[87]}         1140.0
-  {cmd_state_o[88]}         1140.0
+  {cmd_state_o[83]}          965.0
+  {cmd_state_o[84]}          965.0
+  {cmd_state_o[85]}          965.0
+  {cmd_state_o[86]}          965.0
+  {cmd_state_o[87]}          965.0
+  {cmd_state_o[88]}          965.0
   {cmd_state_o[89]}          965.0
   {cmd_state_o[90]}          965.0
   {cmd_state_o[91]}          965.0
-  {cmd_state_o[92]}          985.0
+  {cmd_state_o[92]}          965.0
   {cmd_state_o[93]}          965.0
-  {cmd_state_o[94]}          985.0
+  {cmd_state_o[94]}          930.0
   {cmd_state_o[95]}          960.0
   {cmd_state_o[96]}         1165.0
   {cmd_state_o[97]}         1165.0
-  {cmd_state_o[98]}          920.0
+  {cmd_state_o[98]}         1070.0
   {cmd_state_o[99]}         1140.0
-  cmd_valid_i                340.0
-  core_ready_o              1050.0
+  cmd_valid_i                345.0
+  core_ready_o              1135.0
   {core_req_i[0]}           1190.0
   {core_req_i[1]}           1190.0
   {core_req_i[2]}           1190.0
@@ -4175,10 +4179,10 @@ dict set asu_budgets asu_sobj {
   {core_req_i[4]}           1190.0
   {core_req_i[5]}           1190.0
   {core_req_i[6]}           1190.0
-  {core_req_i[7]}           1210.0
-  {core_req_i[8]}           1170.0
+  {core_req_i[7]}           1175.0
+  {core_req_i[8]}           1190.0
   {core_req_i[9]}           1170.0
-  {core_req_i[10]}          1175.0
+  {core_req_i[10]}          1200.0
   {core_req_i[11]}          1070.0
   {core_req_i[12]}          1070.0
   {core_req_i[13]}          1070.0
@@ -4211,21 +4215,21 @@ dict set asu_budgets asu_sobj {
   {core_req_i[40]}          1070.0
   {core_req_i[41]}          1070.0
   {core_req_i[42]}          1085.0
-  {core_req_i[43]}           340.0
-  {core_req_i[44]}           335.0
-  {core_req_i[45]}           335.0
-  {core_req_i[46]}           340.0
-  {core_req_i[47]}           340.0
-  {core_req_i[48]}           335.0
-  {core_req_i[49]}           330.0
-  {core_req_i[50]}           340.0
+  {core_req_i[43]}           355.0
+  {core_req_i[44]}           350.0
+  {core_req_i[45]}           355.0
+  {core_req_i[46]}           350.0
+  {core_req_i[47]}           360.0
+  {core_req_i[48]}           350.0
+  {core_req_i[49]}           350.0
+  {core_req_i[50]}           350.0
   {core_req_i[51]}           835.0
-  {core_req_i[52]}          1155.0
-  {core_req_i[53]}          1160.0
-  {core_req_i[54]}           705.0
-  {core_req_i[55]}           775.0
-  core_valid_i               815.0
-  dbl_ready_o               1345.0
+  {core_req_i[52]}          1160.0
+  {core_req_i[53]}          1110.0
+  {core_req_i[54]}           710.0
+  {core_req_i[55]}           745.0
+  core_valid_i               900.0
+  dbl_ready_o               1310.0
   {dbl_req_i[0]}            1300.0
   {dbl_req_i[1]}            1300.0
   {dbl_req_i[2]}            1300.0
@@ -4258,19 +4262,19 @@ dict set asu_budgets asu_sobj {
   {dbl_req_i[29]}           1300.0
   {dbl_req_i[30]}           1300.0
   {dbl_req_i[31]}           1300.0
-  {dbl_req_i[32]}            515.0
+  {dbl_req_i[32]}            530.0
   {dbl_req_i[33]}            520.0
-  {dbl_req_i[34]}            510.0
-  {dbl_req_i[35]}            515.0
-  {dbl_req_i[36]}            515.0
-  {dbl_req_i[37]}            515.0
-  {dbl_req_i[38]}            515.0
-  {dbl_req_i[39]}            515.0
+  {dbl_req_i[34]}            520.0
+  {dbl_req_i[35]}            520.0
+  {dbl_req_i[36]}            520.0
+  {dbl_req_i[37]}            520.0
+  {dbl_req_i[38]}            520.0
+  {dbl_req_i[39]}            525.0
   {dbl_req_i[40]}           1195.0
-  {dbl_rsp_o[0]}            1070.0
-  {dbl_rsp_o[1]}            1070.0
-  {dbl_rsp_o[2]}            1070.0
-  {dbl_rsp_o[3]}            1070.0
+  {dbl_rsp_o[0]}            1065.0
+  {dbl_rsp_o[1]}            1065.0
+  {dbl_rsp_o[2]}            1065.0
+  {dbl_rsp_o[3]}            1065.0
   {dbl_rsp_o[4]}            1065.0
   {dbl_rsp_o[5]}            1065.0
   {dbl_rsp_o[6]}            1065.0
@@ -4331,20 +4335,20 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[61]}              0.0
   {dbl_rsp_o[62]}              0.0
   {dbl_rsp_o[63]}              0.0
-  {dbl_rsp_o[64]}            550.0
-  dbl_rsp_valid_o            385.0
-  dbl_valid_i                280.0
+  {dbl_rsp_o[64]}            540.0
+  dbl_rsp_valid_o            320.0
+  dbl_valid_i                300.0
   {err_o[0]}                   0.0
   {err_o[1]}                   0.0
   {err_o[2]}                   0.0
   {err_o[3]}                 285.0
-  {err_o[4]}                 295.0
-  {err_o[5]}                 290.0
-  {err_o[6]}                 280.0
+  {err_o[4]}                 300.0
+  {err_o[5]}                 295.0
+  {err_o[6]}                 295.0
   {err_o[7]}                 305.0
-  {err_o[8]}                 295.0
-  {err_o[9]}                 310.0
-  {err_o[10]}                295.0
+  {err_o[8]}                 300.0
+  {err_o[9]}                 300.0
+  {err_o[10]}                300.0
   {err_o[11]}                835.0
   {err_o[12]}                835.0
   {err_o[13]}                835.0
@@ -4387,13 +4391,13 @@ dict set asu_budgets asu_sobj {
   {err_o[50]}                830.0
   {err_o[51]}                835.0
   {err_o[52]}                835.0
-  {err_o[53]}                860.0
-  {err_o[54]}                830.0
-  err_valid_o                330.0
-  idle_o                     985.0
-  init_busy_o                355.0
-  parity_inject_done_o      1100.0
-  parity_inject_i           1180.0
+  {err_o[53]}                865.0
+  {err_o[54]}                835.0
+  err_valid_o                295.0
+  idle_o                    1090.0
+  init_busy_o                375.0
+  parity_inject_done_o      1225.0
+  parity_inject_i           1200.0
   {rsp_o[0]}                1440.0
   {rsp_o[1]}                1440.0
   {rsp_o[2]}                1440.0
@@ -4473,27 +4477,27 @@ dict set asu_budgets asu_sobj {
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
   rsp_ready_i                350.0
-  rsp_valid_o                325.0
+  rsp_valid_o                360.0
   rst_ni                     187.6
-  {thresh_obj_o[0]}          390.0
-  {thresh_obj_o[1]}          385.0
-  {thresh_obj_o[2]}          365.0
-  {thresh_obj_o[3]}          355.0
-  {thresh_obj_o[4]}          400.0
-  {thresh_obj_o[5]}          375.0
+  {thresh_obj_o[0]}          360.0
+  {thresh_obj_o[1]}          395.0
+  {thresh_obj_o[2]}          370.0
+  {thresh_obj_o[3]}          370.0
+  {thresh_obj_o[4]}          420.0
+  {thresh_obj_o[5]}          405.0
   {thresh_obj_o[6]}          405.0
-  {thresh_obj_o[7]}          375.0
-  thresh_valid_o             270.0
-  {wake_o[0]}               1020.0
-  {wake_o[1]}               1110.0
-  {wake_o[2]}               1110.0
-  {wake_o[3]}               1020.0
-  {wake_o[4]}               1020.0
+  {thresh_obj_o[7]}          405.0
+  thresh_valid_o             325.0
+  {wake_o[0]}               1045.0
+  {wake_o[1]}               1045.0
+  {wake_o[2]}               1045.0
+  {wake_o[3]}               1110.0
+  {wake_o[4]}               1080.0
   {wake_o[5]}               1110.0
-  {wake_o[6]}               1020.0
-  {wake_o[7]}               1020.0
+  {wake_o[6]}               1045.0
+  {wake_o[7]}               1110.0
   {wake_o[8]}               1110.0
-  {wake_o[9]}               1110.0
+  {wake_o[9]}                895.0
   {wake_o[10]}              1110.0
   {wake_o[11]}                 0.0
   {wake_o[12]}                 0.0
@@ -4562,8 +4566,8 @@ dict set asu_budgets asu_sobj {
   {wake_o[75]}                 0.0
   {wake_o[76]}                 0.0
   {wake_o[77]}                 0.0
-  wake_ready_i               265.0
-  wake_valid_o               450.0
+  wake_ready_i               270.0
+  wake_valid_o               420.0
 }
 
 dict set asu_budgets asu_dma {
@@ -4714,7 +4718,7 @@ dict set asu_budgets asu_dma {
   axi_b_valid_o             1500.0
   axi_r_o                   1500.0
   axi_r_ready_i              380.0
-  axi_r_valid_o             1500.0
+  axi_r_valid_o             1445.0
   {axi_w_i[0]}               938.0
   {axi_w_i[1]}               380.0
   {axi_w_i[2]}               380.0
@@ -4788,30 +4792,30 @@ dict set asu_budgets asu_dma {
   {axi_w_i[70]}              938.0
   {axi_w_i[71]}              938.0
   {axi_w_i[72]}              938.0
-  axi_w_ready_o             1445.0
+  axi_w_ready_o             1405.0
   axi_w_valid_i              380.0
-  {cfg_i[0]}                 875.0
-  {cfg_i[1]}                1040.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1065.0
-  {cfg_i[4]}                1065.0
-  {cfg_i[5]}                1065.0
-  {cfg_i[6]}                1020.0
-  {cfg_i[7]}                 830.0
-  {cfg_i[8]}                1040.0
-  {cfg_i[9]}                1040.0
-  {cfg_i[10]}               1065.0
-  {cfg_i[11]}               1065.0
-  {cfg_i[12]}               1190.0
-  {cfg_i[13]}               1065.0
-  {cfg_i[14]}               1045.0
-  {cfg_i[15]}               1045.0
-  {cfg_i[16]}                265.0
-  {cfg_i[17]}                270.0
+  {cfg_i[0]}                 770.0
+  {cfg_i[1]}                 938.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 938.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                938.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                938.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                938.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                270.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                265.0
-  {cfg_i[19]}                260.0
-  {cfg_i[20]}                280.0
-  {cfg_i[21]}                295.0
+  {cfg_i[19]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -4823,35 +4827,35 @@ dict set asu_budgets asu_dma {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
+  {cfg_i[33]}                235.0
   {cfg_i[34]}                235.0
-  {cfg_i[35]}                240.0
-  {cfg_i[36]}                230.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                230.0
-  {cfg_i[39]}                240.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                235.0
+  {cfg_i[35]}                235.0
+  {cfg_i[36]}                255.0
+  {cfg_i[37]}                235.0
+  {cfg_i[38]}                245.0
+  {cfg_i[39]}                235.0
+  {cfg_i[40]}                240.0
+  {cfg_i[41]}                240.0
   {cfg_i[42]}                235.0
-  {cfg_i[43]}                245.0
-  {cfg_i[44]}                225.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                230.0
+  {cfg_i[43]}                235.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                235.0
+  {cfg_i[46]}                235.0
   {cfg_i[47]}                235.0
   {cfg_i[48]}                235.0
-  {cfg_i[49]}                240.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                230.0
-  {cfg_i[52]}                230.0
-  {cfg_i[53]}                230.0
-  {cfg_i[54]}                225.0
-  {cfg_i[55]}                230.0
-  {cfg_i[56]}                230.0
-  {cfg_i[57]}                245.0
-  {cfg_i[58]}                230.0
-  {cfg_i[59]}                245.0
-  {cfg_i[60]}                255.0
-  {cfg_i[61]}                250.0
+  {cfg_i[49]}                235.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                255.0
+  {cfg_i[53]}                245.0
+  {cfg_i[54]}                245.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                245.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                245.0
+  {cfg_i[59]}                235.0
+  {cfg_i[60]}                260.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
@@ -4859,39 +4863,39 @@ dict set asu_budgets asu_dma {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                215.0
-  {cfg_i[69]}                235.0
-  {cfg_i[70]}                220.0
-  {cfg_i[71]}                210.0
-  {cfg_i[72]}                220.0
+  {cfg_i[69]}                220.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                205.0
   {cfg_i[73]}                205.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                210.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                205.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                215.0
+  {cfg_i[78]}                215.0
   {cfg_i[79]}                205.0
-  {cfg_i[80]}                205.0
-  {cfg_i[81]}                235.0
-  {cfg_i[82]}                215.0
-  {cfg_i[83]}                210.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                205.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
   {cfg_i[86]}                205.0
   {cfg_i[87]}                205.0
   {cfg_i[88]}                205.0
   {cfg_i[89]}                205.0
   {cfg_i[90]}                205.0
   {cfg_i[91]}                205.0
-  {cfg_i[92]}                205.0
-  {cfg_i[93]}                215.0
+  {cfg_i[92]}                210.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                220.0
-  {cfg_i[96]}                205.0
-  {cfg_i[97]}                215.0
-  {cfg_i[98]}                220.0
-  {cfg_i[99]}                220.0
-  {cfg_i[100]}               220.0
-  {cfg_i[101]}               220.0
+  {cfg_i[95]}                205.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
+  {cfg_i[98]}                205.0
+  {cfg_i[99]}                205.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
@@ -4899,40 +4903,40 @@ dict set asu_budgets asu_dma {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               215.0
-  {cfg_i[109]}               230.0
-  {cfg_i[110]}               230.0
-  {cfg_i[111]}               210.0
-  {cfg_i[112]}               215.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
   {cfg_i[113]}               205.0
   {cfg_i[114]}               205.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
+  {cfg_i[116]}               215.0
   {cfg_i[117]}               205.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
-  {cfg_i[121]}               210.0
-  {cfg_i[122]}               220.0
+  {cfg_i[120]}               220.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
   {cfg_i[123]}               205.0
-  {cfg_i[124]}               220.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
   {cfg_i[126]}               205.0
   {cfg_i[127]}               205.0
-  {cfg_i[128]}               215.0
+  {cfg_i[128]}               205.0
   {cfg_i[129]}               205.0
   {cfg_i[130]}               205.0
   {cfg_i[131]}               205.0
-  {cfg_i[132]}               205.0
-  {cfg_i[133]}               210.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               205.0
-  {cfg_i[135]}               215.0
-  {cfg_i[136]}               205.0
-  {cfg_i[137]}               215.0
-  {cfg_i[138]}               220.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               220.0
-  {cfg_i[141]}               220.0
-  dbl_ready_i               1345.0
+  {cfg_i[135]}               205.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               210.0
+  {cfg_i[141]}               205.0
+  dbl_ready_i               1310.0
   {dbl_req_o[0]}            1300.0
   {dbl_req_o[1]}            1300.0
   {dbl_req_o[2]}            1300.0
@@ -4965,19 +4969,19 @@ dict set asu_budgets asu_dma {
   {dbl_req_o[29]}           1300.0
   {dbl_req_o[30]}           1300.0
   {dbl_req_o[31]}           1300.0
-  {dbl_req_o[32]}            515.0
+  {dbl_req_o[32]}            530.0
   {dbl_req_o[33]}            520.0
-  {dbl_req_o[34]}            510.0
-  {dbl_req_o[35]}            515.0
-  {dbl_req_o[36]}            515.0
-  {dbl_req_o[37]}            515.0
-  {dbl_req_o[38]}            515.0
-  {dbl_req_o[39]}            515.0
+  {dbl_req_o[34]}            520.0
+  {dbl_req_o[35]}            520.0
+  {dbl_req_o[36]}            520.0
+  {dbl_req_o[37]}            520.0
+  {dbl_req_o[38]}            520.0
+  {dbl_req_o[39]}            525.0
   {dbl_req_o[40]}           1195.0
-  {dbl_rsp_i[0]}            1070.0
-  {dbl_rsp_i[1]}            1070.0
-  {dbl_rsp_i[2]}            1070.0
-  {dbl_rsp_i[3]}            1070.0
+  {dbl_rsp_i[0]}            1065.0
+  {dbl_rsp_i[1]}            1065.0
+  {dbl_rsp_i[2]}            1065.0
+  {dbl_rsp_i[3]}            1065.0
   {dbl_rsp_i[4]}            1065.0
   {dbl_rsp_i[5]}            1065.0
   {dbl_rsp_i[6]}            1065.0
@@ -5038,9 +5042,9 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[61]}              0.0
   {dbl_rsp_i[62]}              0.0
   {dbl_rsp_i[63]}              0.0
-  {dbl_rsp_i[64]}            550.0
-  dbl_rsp_valid_i            385.0
-  dbl_valid_o                280.0
+  {dbl_rsp_i[64]}            540.0
+  dbl_rsp_valid_i            320.0
+  dbl_valid_o                300.0
   {err_o[0]}                 840.0
   {err_o[1]}                 840.0
   {err_o[2]}                 840.0
@@ -5048,39 +5052,39 @@ dict set asu_budgets asu_dma {
   {err_o[4]}                 840.0
   {err_o[5]}                 840.0
   {err_o[6]}                 840.0
-  {err_o[7]}                 825.0
-  {err_o[8]}                 825.0
-  {err_o[9]}                 825.0
+  {err_o[7]}                 840.0
+  {err_o[8]}                 840.0
+  {err_o[9]}                 840.0
   {err_o[10]}                840.0
   {err_o[11]}                840.0
-  {err_o[12]}                825.0
-  {err_o[13]}                825.0
-  {err_o[14]}                825.0
-  {err_o[15]}                825.0
-  {err_o[16]}                825.0
-  {err_o[17]}                825.0
-  {err_o[18]}                825.0
-  {err_o[19]}                825.0
-  {err_o[20]}                825.0
-  {err_o[21]}                825.0
-  {err_o[22]}                825.0
-  {err_o[23]}                825.0
-  {err_o[24]}                825.0
-  {err_o[25]}                825.0
-  {err_o[26]}                825.0
-  {err_o[27]}                825.0
-  {err_o[28]}                825.0
-  {err_o[29]}                825.0
-  {err_o[30]}                825.0
-  {err_o[31]}                825.0
-  {err_o[32]}                825.0
-  {err_o[33]}                825.0
-  {err_o[34]}                825.0
-  {err_o[35]}                825.0
-  {err_o[36]}                825.0
-  {err_o[37]}                825.0
-  {err_o[38]}                825.0
-  {err_o[39]}                835.0
+  {err_o[12]}                840.0
+  {err_o[13]}                840.0
+  {err_o[14]}                840.0
+  {err_o[15]}                840.0
+  {err_o[16]}                840.0
+  {err_o[17]}                840.0
+  {err_o[18]}                840.0
+  {err_o[19]}                840.0
+  {err_o[20]}                840.0
+  {err_o[21]}                840.0
+  {err_o[22]}                840.0
+  {err_o[23]}                840.0
+  {err_o[24]}                840.0
+  {err_o[25]}                840.0
+  {err_o[26]}                840.0
+  {err_o[27]}                840.0
+  {err_o[28]}                840.0
+  {err_o[29]}                840.0
+  {err_o[30]}                840.0
+  {err_o[31]}                840.0
+  {err_o[32]}                840.0
+  {err_o[33]}                840.0
+  {err_o[34]}                840.0
+  {err_o[35]}                840.0
+  {err_o[36]}                840.0
+  {err_o[37]}                840.0
+  {err_o[38]}                840.0
+  {err_o[39]}                840.0
   {err_o[40]}                  0.0
   {err_o[41]}                  0.0
   {err_o[42]}                  0.0
@@ -5096,98 +5100,98 @@ dict set asu_budgets asu_dma {
   {err_o[52]}                  0.0
   {err_o[53]}                  0.0
   {err_o[54]}                  0.0
-  err_valid_o                245.0
-  idle_o                     810.0
-  init_busy_i                355.0
+  err_valid_o                330.0
+  idle_o                     830.0
+  init_busy_i                375.0
   rst_ni                     187.6
 }
 
 dict set asu_budgets asu_mon {
-  {alloc_handle_o[0]}       1080.0
-  {alloc_handle_o[1]}       1195.0
-  {alloc_handle_o[2]}       1170.0
-  {alloc_handle_o[3]}       1110.0
-  {alloc_handle_o[4]}       1055.0
-  {alloc_handle_o[5]}        310.0
+  {alloc_handle_o[0]}       1215.0
+  {alloc_handle_o[1]}       1165.0
+  {alloc_handle_o[2]}       1115.0
+  {alloc_handle_o[3]}       1105.0
+  {alloc_handle_o[4]}       1095.0
+  {alloc_handle_o[5]}        305.0
   {alloc_i[0]}               680.0
   {alloc_i[1]}               770.0
-  {alloc_i[2]}               675.0
-  {alloc_i[3]}               675.0
-  {alloc_i[4]}               770.0
-  {alloc_i[5]}               675.0
-  {alloc_i[6]}               675.0
-  {alloc_i[7]}               700.0
+  {alloc_i[2]}               770.0
+  {alloc_i[3]}               770.0
+  {alloc_i[4]}               685.0
+  {alloc_i[5]}               705.0
+  {alloc_i[6]}               700.0
+  {alloc_i[7]}               745.0
   {alloc_i[8]}               675.0
   {alloc_i[9]}               675.0
   {alloc_i[10]}              675.0
   {alloc_i[11]}              675.0
   {alloc_i[12]}              675.0
   {alloc_i[13]}              675.0
-  {alloc_i[14]}              245.0
-  {alloc_i[15]}              235.0
-  {alloc_i[16]}              230.0
-  {alloc_i[17]}              290.0
-  {alloc_i[18]}              270.0
+  {alloc_i[14]}              200.0
+  {alloc_i[15]}              210.0
+  {alloc_i[16]}              265.0
+  {alloc_i[17]}              265.0
+  {alloc_i[18]}              290.0
   {alloc_i[19]}              520.0
   {alloc_i[20]}              525.0
-  {alloc_i[21]}              525.0
+  {alloc_i[21]}              530.0
   {alloc_i[22]}              525.0
-  {alloc_i[23]}              520.0
-  {alloc_i[24]}              500.0
+  {alloc_i[23]}              480.0
+  {alloc_i[24]}              490.0
   {alloc_i[25]}              520.0
-  {alloc_i[26]}              520.0
-  {alloc_i[27]}              490.0
-  {alloc_i[28]}              500.0
+  {alloc_i[26]}              515.0
+  {alloc_i[27]}              500.0
+  {alloc_i[28]}              490.0
   {alloc_i[29]}              520.0
-  {alloc_i[30]}              525.0
+  {alloc_i[30]}              520.0
   {alloc_i[31]}              525.0
   {alloc_i[32]}              510.0
-  {alloc_i[33]}              520.0
-  {alloc_i[34]}              500.0
+  {alloc_i[33]}              480.0
+  {alloc_i[34]}              490.0
   {alloc_i[35]}              520.0
-  {alloc_i[36]}              520.0
-  {alloc_i[37]}              490.0
-  {alloc_i[38]}              500.0
-  {alloc_i[39]}              505.0
+  {alloc_i[36]}              515.0
+  {alloc_i[37]}              500.0
+  {alloc_i[38]}              490.0
+  {alloc_i[39]}              510.0
   {alloc_i[40]}              510.0
-  {alloc_i[41]}              510.0
+  {alloc_i[41]}              515.0
   {alloc_i[42]}              510.0
-  {alloc_i[43]}              515.0
-  {alloc_i[44]}              480.0
-  {alloc_i[45]}              515.0
-  {alloc_i[46]}              510.0
-  {alloc_i[47]}              535.0
-  {alloc_i[48]}              540.0
-  {alloc_i[49]}              505.0
+  {alloc_i[43]}              530.0
+  {alloc_i[44]}              535.0
+  {alloc_i[45]}              570.0
+  {alloc_i[46]}              565.0
+  {alloc_i[47]}              550.0
+  {alloc_i[48]}              535.0
+  {alloc_i[49]}              510.0
   {alloc_i[50]}              510.0
-  {alloc_i[51]}              510.0
+  {alloc_i[51]}              515.0
   {alloc_i[52]}              525.0
-  alloc_ok_o                1155.0
-  alloc_valid_i              715.0
+  alloc_ok_o                1105.0
+  alloc_valid_i              795.0
   home_notice_i              380.0
   home_notice_ready_o       1500.0
   home_notice_valid_i        380.0
-  idle_o                    1015.0
+  idle_o                    1070.0
   int_notice_line_i         1570.0
   int_notice_valid_i        1355.0
-  resolve_equal_i           1085.0
-  {resolve_handle_i[0]}      265.0
-  {resolve_handle_i[1]}      255.0
+  resolve_equal_i           1210.0
+  {resolve_handle_i[0]}      240.0
+  {resolve_handle_i[1]}      245.0
   {resolve_handle_i[2]}      270.0
-  {resolve_handle_i[3]}      245.0
-  {resolve_handle_i[4]}      270.0
+  {resolve_handle_i[3]}      240.0
+  {resolve_handle_i[4]}      240.0
   {resolve_handle_i[5]}      265.0
-  resolve_hit_o             1650.0
-  resolve_valid_i            375.0
+  resolve_hit_o             1640.0
+  resolve_valid_i            325.0
   {rsp_o[0]}                1110.0
-  {rsp_o[1]}                1110.0
+  {rsp_o[1]}                1020.0
   {rsp_o[2]}                1110.0
   {rsp_o[3]}                1110.0
   {rsp_o[4]}                1110.0
   {rsp_o[5]}                1110.0
   {rsp_o[6]}                1110.0
-  {rsp_o[7]}                1110.0
-  {rsp_o[8]}                1110.0
+  {rsp_o[7]}                1065.0
+  {rsp_o[8]}                1070.0
   {rsp_o[9]}                1110.0
   {rsp_o[10]}               1110.0
   {rsp_o[11]}                955.0
@@ -5257,8 +5261,8 @@ dict set asu_budgets asu_mon {
   {rsp_o[75]}                  0.0
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
-  rsp_ready_i                230.0
-  rsp_valid_o                350.0
+  rsp_ready_i                225.0
+  rsp_valid_o                330.0
   rst_ni                     187.6
-  tick_i                     245.0
+  tick_i                     275.0
 }
