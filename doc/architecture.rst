@@ -95,6 +95,15 @@ missed setup by 9 ps. The cost is latency for plain atomics only while eight
 64-bit CAS or arms are in flight, so the hot counter and distinct-line
 figures are unchanged.
 
+The tracker RTL is split over four modules. ``asu_tracker`` holds the entry
+table, the chains, the hand-over and the issue select. ``asu_tracker_lookup``
+picks the head that looks up its line or allocates its monitor, and keeps the
+response credits. ``asu_tracker_operand`` is the operand table. The fourth,
+``asu_tracker_check``, exists only in simulation and checks arrival order, the
+chains and the issue wait bound. The small pick, select and mux modules
+(``asu_tracker_pick``, ``asu_tracker_select``, ``asu_tracker_mux``) are shared
+helpers.
+
 Home agent
 ~~~~~~~~~~
 
@@ -200,6 +209,13 @@ cannot grant it at once, the pass waits in a four-entry queue, and requests
 for an object in that queue are held at the grant stage. A post and the takes
 it frees are therefore one operation for the object (R-15).
 
+A post owes that pass whenever two or more waiters are listed and the count
+plus the amount covers the head, also when the post itself fails past the
+limit or grants the head and leaves too little for the next waiter. Such a
+pass usually finds nothing to do. It must still run, because PARITY_INJECT may
+have spoilt the record that the post wrote, and then the pass has to log
+ERR_PARITY, turn the object off and answer the waiters with ERROR.
+
 The arbiter serves continuation passes first, then doorbells, then core and
 APB operations. After four continuation or doorbell grants in a row while a
 core or APB operation waits, it serves one of those, alternating between
@@ -220,6 +236,13 @@ walker loads one wake per cycle into its output register, following next
 pointers from the segment head and stopping at its tail, and frees each entry
 as it loads it. Flushed entries are woken with ERROR, lowest index first, in
 cycles in which no segment waits.
+
+Inside ``asu_sobj`` the arbiter (``asu_sobj_arb``), the decision of the
+registered read stage (``asu_sobj_decode``), the compute stage
+(``asu_sobj_exec``) and the continuation queue with its holds at the grant
+(``asu_sobj_cont``) are modules of their own. ``asu_sobj_check`` is a
+simulation model of the credit, the owed passes and the park order, and is
+left out of synthesis. The waiter pool is ``asu_wait``.
 
 Doorbell port
 -------------

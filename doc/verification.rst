@@ -44,8 +44,8 @@ Bench structure
    * - ``tb_model_mon.svh``
      - Monitor arms in the reference model.
    * - ``tb_top.sv``
-     - The design, the models, port monitors, reset checks, the watchdog and
-       the helper tasks of the tests.
+     - The design, the models, port monitors, the tag and reset checks, the
+       watchdog and the helper tasks of the tests.
    * - ``tb_tests.svh``, ``tb_tests_obj.svh``, ``tb_tests_dma.svh``,
        ``tb_tests_mon.svh``
      - The tests, included into ``tb_top``.
@@ -70,6 +70,13 @@ payload stay stable. The first beat of a 64-bit CAS keeps the channel for its
 requester until the second beat has been transferred, even across idle
 cycles. The directed requester can send raw beats, which is how the tests
 break CAS pairs on purpose.
+
+In every test the bench also checks the tag rule of the specification at the
+port. A source and tag is open from the transfer of its request to the
+transfer of its response, and a request beat with an open source and tag
+fails the test. The second beat of a 64-bit CAS belongs to its first beat,
+also when it breaks the pair with another address or size, so it is not
+taken as a reuse.
 
 The response channel has its own ready, drawn each cycle from
 ``rsp_ready_pct`` or held low by ``rsp_stall``. It never looks at the request
@@ -209,14 +216,20 @@ Reset and port checks
 
 The bench resets the ASU and the home together. ``rst_ni`` falls and rises
 between clock edges. While it is low, and at the first three rising edges
-after it rises, every ready and valid output of the design must be low.
-``home_rsp_ready_o`` and ``home_notice_ready_o`` must be high from the fourth
-edge on, in every cycle, in every test. The checks inside the reset window,
-and the ready check at the fourth edge, report an error in the reset tests
-and are only counted (``reset_port_fault``) in the other tests, so that one
-reset fault does not hide every other result. The first edge of a run is not
-checked, because from random initial state the synchronized reset may be low
-from time zero and acts only at that edge.
+after it rises, every ready and valid output of the design must be low. At
+the fourth edge ``core_req_ready_o``, ``home_rsp_ready_o`` and
+``home_notice_ready_o`` must be high, and the last two stay high in every
+cycle from then on. The doorbell readies are not checked there, because they
+stay low until the object sweep ends (``dma_reset_mid_burst`` checks them
+through the sweep). A fault fails the test, in every test and at every
+reset, and a fault in the reset window or at the fourth edge is also counted
+as ``reset_port_fault``. The first edge of a run is not checked, because from
+random initial state the synchronized reset may be low from time zero and
+acts only at that edge.
+
+``asu_top`` checks the same rule from the inside with three assertions
+(``PortQuietInReset_A``, ``ReadyAfterReset_A`` and ``HomeReadyHigh_A``), which
+run in every top-level simulation.
 
 A cycle watchdog ends a test with ``TEST FAILED`` after 2,000,000 cycles
 (``+watchdog=<cycles>`` changes it), and also when requests are outstanding
@@ -268,8 +281,8 @@ apb_registers       CONFIG reports 8 monitors and log2 NumObjects = 6
 ==================  ===========================================================
 
 The list holds 27 tests on fixed seeds: object operations and errors, the
-full waiter pool, doorbell bursts, a frame scenario, monitor arms, resets and
-short random mixes. They take about a minute of simulation on one core. The
+full waiter pool, doorbell bursts, a frame scenario, monitor arms, register
+corners, resets and short random mixes. They take about a minute of simulation on one core. The
 atomic path has the same sizes in both builds, so its long random, throughput
 and decode tests run on the full build only. Every other test of
 ``dv/tb/tests.list`` passed once on the reduced build, but only the listed ones
@@ -381,6 +394,16 @@ Test plan
        completes without wait states.
      - first cycle after reset
      - none
+   * - ``reset_all_ports``
+     - Three resets, one of them a single cycle long, while random atomics,
+       monitor arms, parked takes and slow doorbell write and read bursts are
+       in flight, with an atomic held on the request channel through each.
+       The held atomic is answered and nothing from before the reset is, the
+       registers read their reset values, INIT_BUSY is set and both objects
+       are off after the sweep. Then every port is used again, and memory is
+       compared after a flush.
+     - reset under traffic, ports in reset
+     - none
    * - ``flush_idle``
      - STATUS after reset, IDLE low with 8 lines held, CTRL.FLUSH and
        FLUSH_BUSY while a slow release channel keeps the flush visible, all
@@ -395,10 +418,14 @@ Test plan
        bits, no wait states.
      - registers
      - none
-   * - ``axi_closed``
-     - A write and a read burst wait on the doorbell port while atomics run.
-       The port takes and answers nothing.
-     - doorbell port not built
+   * - ``csr_spec_corners``
+     - OBJ_CMD reads 0 with OKAY and no wait states, during the sweep and
+       after commands. ERR_COUNT keeps its count after a write with PSTRB 0
+       and clears on a write with any byte enabled. STATUS.IDLE reads 0 while
+       the first beat of a 64-bit CAS waits for its second, for a good pair
+       (IDLE again after a flush) and for a misaligned one (IDLE again after
+       its one ERROR).
+     - registers
      - none
    * - ``perf_hot_counter``
      - Eight cores, one 64-bit counter, AMOADD 1, 10,000 operations, four
@@ -983,6 +1010,22 @@ keep moving, and a drain that reconfigures objects until nothing is parked.
        record with its own source and tag. Seeds 257, 263 and 269.
      - parity
      -
+   * - ``obj_parity_chain_lost``
+     - A doorbell run posts 1 to three objects and then to X, where two or
+       three takes are parked, and PARITY_INJECT is armed for the write of
+       the post to X. The post fails past the limit (7, and 2^32 - 2 to check
+       that the sum does not wrap) or grants the head and leaves the next
+       take short. Either way the pass that follows must meet the bad
+       record: every take not granted gets ERROR, ERR_PARITY is logged with
+       source and tag 0, X reads back off and the other objects keep good
+       records. In six of the twelve rounds a core READ of the first object
+       waits through the run, so it takes the slot after the fourth doorbell
+       and the pass must wait. The test first finds, at the ports, the send
+       time at which the READ sees only the first post of the run, and with
+       no takes parked the arm time at which only X gets the bad record.
+       Seeds 281 and 283.
+     - parity, R-14
+     - ``obj_chain_streak`` 6
 
 What the object checks leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1172,6 +1215,26 @@ powered-up macro holds.
        second object chains, and it must see every take of the first post
        done. Fixed rounds come first, then rounds under random backpressure.
      - R-14, R-15, R-16
+   * - ``parity_pass_streak``
+     - 1
+     - A doorbell post that owes a further pass is the fourth doorbell in a
+       row while a core READ of another object waits, so the READ gets the
+       next slot and the pass goes to the queue. The post fails past the
+       limit (count 3, limit 10, takes of 4 and 4, post of 8) or grants the
+       head and leaves no credit (count 0, takes of 4, 4 and 1, post of 4).
+       Without PARITY_INJECT the pass changes nothing. With it armed for the
+       post's write, the pass logs ERR_PARITY with source and tag 0, turns
+       the object off and answers every waiter it has not granted with
+       ERROR.
+     - R-15
+   * - ``parity_pass_segments``
+     - 1
+     - A core post that fails past the limit in the same way, with
+       PARITY_INJECT armed, while the wake path is closed and four posts that
+       each release one take leave one place in the segment queue. The pass
+       misses its slot for want of segment room and waits in the queue until
+       that place is free again.
+     - R-15
    * - ``parity_parked``
      - 1
      - Bad parity injected on the record of the next operation, then met by
@@ -1230,11 +1293,12 @@ sobj_wake_latency_core                 cycles  <= 6    3
 sobj_wake_latency_doorbell             cycles  <= 6    3
 =====================================  ======  ======  =======
 
-Every test in the table passes on the full build and on the reduced build
-(compiled with ``ASU_REDUCED``). Not covered here: races
-between ports on one object other than those of ``port_race`` (the claims
-keep the ports apart in the random traffic), RETRY for a full pool under
-random traffic, and a parity injection met by a continuation pass.
+Every test in the table passes on the full build. All of them except
+``parity_pass_streak`` and ``parity_pass_segments`` also passed on the
+reduced build (compiled with ``ASU_REDUCED``), and those two have not been
+run there. Not covered here: races between ports on one object other than
+those of ``port_race`` (the claims keep the ports apart in the random
+traffic) and RETRY for a full pool under random traffic.
 
 Register block and ingress unit benches
 ---------------------------------------
@@ -1872,7 +1936,9 @@ and to depth 9 with the shipped 64 entries. The home agent is proved against
 a directory home on three lines to depth 13 and on nine lines, where eviction
 happens, to depth 11. No two slots hold one line, no ACQUIRE or READ goes out
 for a granted line or past its waiting release, a returned word carries every
-write-back, and a recall is answered within ten cycles (to depth 19).
+write-back, and a recall is answered within ten cycles (to depth 19). In
+simulation ``ReadBehindRelease`` and ``AcquireBehindRelease`` check the rule
+on the waiting release at the home request port.
 
 The tracker is proved with four entries on two lines, where chains meet, to
 depths 14 and 16: atomics and arms of one line issue and retire in arrival
@@ -1896,11 +1962,18 @@ Apart from the response flow, the FIFO, the tracker's issue bound and the
 ingress quota, these proofs are bounded, because deeper runs did not finish
 in the time CI allows. ``make formal`` runs one proof per core at a time.
 
+The top has no proof of its own. The proofs shrink their units with
+proof-only sizes (the ``ASU_FORMAL_*`` defines of ``asu_pkg``), and a build of
+``asu_top`` with any of them stops at elaboration, and in simulation at time
+zero, so those sizes cannot reach a test, synthesis or layout run of the
+block.
+
 Not covered yet
 ---------------
 
-* A post whose follow-up continuation pass loses its slot to another port
-  (after four doorbells or passes in a row) while PARITY_INJECT is armed. By
-  reading the RTL, that pass is then not run, which the specification does
-  not allow (README, known issues). No test or proof reaches the case.
+* A continuation pass that misses its slot for want of segment room is
+  reached only by the unit test ``parity_pass_segments``, not by a top-level
+  test or a proof. Losing the slot to a core READ after four doorbells in a
+  row is reached by both benches (``parity_pass_streak``,
+  ``obj_parity_chain_lost``).
 * Layout pieces that have not finished ``make pnr`` (README).
