@@ -754,7 +754,8 @@ test plan names the ones a test must reach.
    * - ``reset_under_traffic``
      - reset with traffic in flight
    * - ``reset_port_fault``
-     - port active in the reset window (see above)
+     - port active in the reset window, or a ready low at the fourth edge
+       (see above)
 
 Objects and waiters in the reference model
 ------------------------------------------
