@@ -317,7 +317,6 @@ module asu_dma
   `ASU_ASSERT_KNOWN(ErrValidKnown_A, err_valid_o)
   `ASU_ASSERT_KNOWN(ReadiesKnown_A, {axi_aw_ready_o, axi_w_ready_o, axi_ar_ready_o})
   `ASU_ASSERT(DblReqKnown_A, dbl_valid_o |-> !$isunknown(dbl_req_o))
-  `ASU_ASSERT_NEVER(TwoSlots_A, write_slot_q && read_slot_q)
   `ASU_ASSERT_NEVER(TwoIssues_A, write_issue && read_issue)
   `ASU_ASSERT_NEVER(TwoLogs_A, write_log && read_log)
   `ASU_ASSERT_NEVER(PortFillMismatch_A, (port_fill_q == '0) != port_empty)

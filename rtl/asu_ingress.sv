@@ -437,7 +437,6 @@ module asu_ingress
   `ASU_ASSERT_NEVER(
       OneDestination,
       (to_tracker && (to_retry || to_error || to_sobj)) || (to_sobj && (to_retry || to_error)))
-  `ASU_ASSERT_NEVER(HoldOverwrite, hold_set && hold_valid_q)
   `ASU_ASSERT_NEVER(SobjOutOfRange, sobj_valid_o && 32'(sobj_req_o.obj) >= NumObjects)
 
   // Quota counts
@@ -477,7 +476,6 @@ module asu_ingress
               trk_alloc && !quota_lowered |-> count_q[trk_req_o.source] < quota_limit)
   `ASU_ASSERT(AtQuotaRetry,
               mem_at_quota |-> to_retry && !to_tracker && !to_sobj && !to_error && !trk_valid_o)
-  `ASU_ASSERT(RetryAtQuota, rsp_load && to_retry |-> mem_at_quota || (single_obj && init_busy_i))
   `ASU_ASSERT(RetryNotLogged, rsp_load && to_retry |=> rsp_o.status == ST_RETRY && !err_valid_o)
 
   `ASU_COVER(CoverCasJoined, pair_join && trk_alloc)

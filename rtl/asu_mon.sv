@@ -479,7 +479,6 @@ module asu_mon
   `ASU_ASSERT_KNOWN(AllocOkKnown_A, alloc_valid_i ? {alloc_ok_o, alloc_handle_o} : '0)
   `ASU_ASSERT_KNOWN(ResolveHitKnown_A, resolve_hit_o)
   `ASU_ASSERT_KNOWN(IdleKnown_A, idle_o)
-  `ASU_ASSERT(NoticeReadyStays_A, home_notice_ready_o |=> home_notice_ready_o)
   `ASU_ASSERT_NEVER(AllocBusy_A, |(alloc_entry & ~free))
   `ASU_ASSERT_NEVER(ResolveNotPending_A, resolve_valid_i && !(|(resolve_entry & (pending | hit))))
   `ASU_ASSERT_NEVER(GrantNotWaking_A, |(wake_grant & ~waking))

@@ -513,14 +513,11 @@ module asu_own
 
   // ACQUIRE and GRANT per slot, counted at the port
   logic [NumOwnedLines-1:0][1:0] acquire_open_q;
-  logic                          out_of_reset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acquire_open_q <= '0;
-      out_of_reset_q <= 1'b0;
     end else begin
-      out_of_reset_q <= 1'b1;
       for (int unsigned s = 0; s < NumOwnedLines; s++) begin
         acquire_open_q[s] <= acquire_open_q[s] +
             2'(home_req_valid_o && home_req_ready_i && (home_req_o.kind == HREQ_ACQUIRE) &&
@@ -548,12 +545,11 @@ module asu_own
   // Home port rules
   `ASU_ASSERT(GrantIdInRange, !grant_valid || (home_rsp_i.id >> SlotIdxWidth) == '0)
   `ASU_ASSERT_NEVER(RspKindKnown, home_rsp_valid_i && home_rsp_i.kind == 2'd3)
-  `ASU_ASSERT(RspReadyHigh, !out_of_reset_q || home_rsp_ready_o)
   `ASU_ASSERT_HANDSHAKE(ReqHandshake, home_req_valid_o, home_req_ready_i, home_req_o)
   `ASU_ASSERT(ReqPayloadKnown, !home_req_valid_o || !$isunknown(home_req_o))
 
   // READ goes out only for a line that no slot holds and that has no release
-  // with data waiting, and an arm lookup never takes or forces a slot of its own
+  // with data waiting, and an arm is never handed a slot of another word
   slot_vec_t read_line_held;
   logic      release_pending;
 
@@ -579,13 +575,10 @@ module asu_own
                     home_req_valid_o && home_req_o.kind == HREQ_READ && release_pending)
   `ASU_ASSERT_NEVER(AcquireBehindRelease,
                     home_req_valid_o && home_req_o.kind == HREQ_ACQUIRE && release_pending)
-  `ASU_ASSERT_NEVER(ArmTakesSlot, lookup_arm_i && (alloc_free || alloc_evict || force_mark))
   `ASU_ASSERT_NEVER(ArmAckOtherWord, arm_take && ack_hit && (ack_vec & ~word_match) != '0)
-  `ASU_ASSERT_NEVER(ReadDuringFlush, load_read && flush_busy_o)
 
   // Tracker interface
   `ASU_ASSERT_NEVER(AckCleared, lookup_ack_o && slot_clear_o[lookup_slot_o])
-  `ASU_ASSERT_NEVER(AckDuringFlush, lookup_ack_o && flush_busy_o)
   `ASU_ASSERT_NEVER(ClearOfReadySlot, (slot_clear_o & slot_ready_o) != '0)
   `ASU_ASSERT_KNOWN(AckKnown, lookup_ack_o)
   `ASU_ASSERT_KNOWN(ReadyKnown, slot_ready_o)

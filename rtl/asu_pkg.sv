@@ -2,8 +2,8 @@
 
 package asu_pkg;
 
-  // Sizes of one instance. ASU_REDUCED selects the smaller build that the
-  // layout run takes, with the same macro.
+  // Sizes of one instance. ASU_REDUCED selects the smaller build, which keeps
+  // the same SRAM macro.
   parameter int unsigned NumObjectsFull = 256;
   parameter int unsigned NumMonitorsFull = 32;
   parameter int unsigned NumObjectsReduced = 64;
@@ -444,7 +444,7 @@ package asu_pkg;
     addr_t addr;
   } err_event_t;
 
-  // Object engine pipeline, shared by asu_sobj, asu_sobj_arb and asu_sobj_exec
+  // Object engine pipeline
   typedef enum logic [1:0] {
     SOBJ_SRC_CORE = 2'd0,
     SOBJ_SRC_DBL  = 2'd1,
@@ -470,7 +470,7 @@ package asu_pkg;
   } sobj_op_e;
 
   // One operation in the pipeline. The amount is the core amount, the
-  // doorbell data or the written count; mode, limit and threshold are used
+  // doorbell data or the written count. Mode, limit and threshold are used
   // by OBJ_CMD WRITE only.
   typedef struct packed {
     sobj_op_e op;
@@ -537,8 +537,8 @@ package asu_pkg;
   } wait_cmd_e;
 
   // List command from the compute stage. An append links behind tail when
-  // linked is set; a pop wakes head alone; a detach wakes head to tail, with
-  // ERROR when error is set.
+  // linked is set, and a pop wakes head alone. A detach wakes head to tail,
+  // with ERROR when error is set.
   typedef struct packed {
     wait_cmd_e cmd;
     source_t source;

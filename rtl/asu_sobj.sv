@@ -207,10 +207,11 @@ module asu_sobj
   assign cont_ok = cont_room > cont_count_t'(s2_valid_q);
   assign rsp_ok = (rsp_count_t'(RspDepth) - rsp_count_q) > rsp_count_t'(s2_valid_q && s2_core);
 
-  // A pass whose head fits owes a continuation pass for its object. A post
-  // owes one even when it turns out to fail or to leave no credit, and that
-  // pass then finds nothing to do unless the record has gone bad. The pass
-  // follows at once when it wins the next slot and is queued otherwise.
+  // A post or pass whose head fits, with a second waiter behind it, owes a
+  // continuation pass. A post owes one even when it turns out to fail or to
+  // leave no credit, and that pass then finds nothing to do unless the record
+  // has gone bad. The pass follows at once when it wins the next slot and is
+  // queued otherwise.
   assign chain_due = s2_valid_q && (s2_pre_q.act == ACT_POST || s2_pre_q.act == ACT_CONT) &&
       s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_pre_q.head_fits;
   assign chain = chain_due && segment_ok;

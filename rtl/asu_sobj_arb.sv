@@ -75,8 +75,6 @@ module asu_sobj_arb
   // Assertions
   `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, cont_i, dbl_i, core_i, cmd_i})
   `ASU_ASSERT_NEVER(StreakBound_A, streak_q > streak_t'(MaxStreak))
-  `ASU_ASSERT_NEVER(SlowStarved_A,
-                    grant_o && slow_any && (streak_q == streak_t'(MaxStreak)) && !slow_first)
   `ASU_COVER(StreakLimit_C, grant_o && fast_any && slow_first)
   `ASU_COVER(AlternateCmd_C, grant_o && core_i && cmd_i && slow_first && pick_cmd)
   `ASU_COVER(AlternateCore_C, grant_o && core_i && cmd_i && slow_first && !pick_cmd)

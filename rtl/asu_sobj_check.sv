@@ -46,8 +46,8 @@ module asu_sobj_check
 
   assign object = compute_object_i;
 
-  // Credit shadow per object: what was configured and posted against what
-  // was granted, to check that no count wraps and no grant is invented.
+  // Credit shadow per object. We add up what was configured and posted and
+  // what was granted, to check that no count wraps and no grant is invented.
   longint credit_in_q [NumObjects];
   longint credit_out_q[NumObjects];
 

@@ -18,8 +18,7 @@ module asu_sobj_decode
   count_t                  sub;
   logic   [CountWidth+1:0] head_margin;
 
-  // Only the kind, source and amount of the operation and the record's
-  // mode and counts are needed here
+  // Fields not needed here
   logic                    unused_fields;
   assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.mode, op_i.limit, op_i.threshold,
                            record_i.parity, record_i.reserved, record_i.generation,

@@ -192,7 +192,7 @@ module asu_tracker
     end
   end
 
-  // Arms whose value is in data or that were refused a monitor issue without a slot
+  // Arms that hold their READ word, or were refused a monitor, issue without a slot
   assign free_issue = arm_vec & (value_q | refused_q);
 
   // Link behind the tail of the line
@@ -563,9 +563,9 @@ module asu_tracker
     end
   end
 
-  // We load the issue payload every cycle to save the enable muxes. It is zero
-  // or stale while issue_valid_q is low. Once an arm has its monitor, the
-  // timeout in arg is no longer needed and arg holds the handle instead.
+  // Payload registers. The issue payload is zero or stale while issue_valid_q
+  // is low. Once an arm has its monitor, the timeout in arg is no longer
+  // needed and arg holds the handle instead.
   always_ff @(posedge clk_i) begin
     slot_q <= slot_d;
     for (int unsigned i = 0; i < NumTrackers; i++) begin

@@ -98,8 +98,8 @@ module asu_tracker_lookup
   lookup_t    [NumTrackers-1:0] lookup_rows;
   lookup_t                      lookup_pick;
 
-  // The entry on lookup_o is left out for a cycle, because its answer only lands
-  // at the end of this one.
+  // The entry in the lookup register is left out for a cycle, because its
+  // answer only lands at the end of this one.
   assign lookup_busy = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
 
   assign lookup_request = head_i & want_i & ~lookup_busy &
@@ -169,8 +169,7 @@ module asu_tracker_lookup
     end
   end
 
-  // We load the payload every cycle to save the enable muxes. It is stale while
-  // lookup_valid_q is low.
+  // Payload, stale while lookup_valid_q is low
   always_ff @(posedge clk_i) begin
     lookup_alloc_q   <= lookup_pick.alloc;
     lookup_arm_q     <= lookup_pick.arm;

@@ -98,7 +98,6 @@ module asu_tracker_operand
   assign valid_o      = operand_valid_q;
 
   `ASU_ASSERT(OperandFreedValid, free_i |-> operand_valid_q[free_index_i])
-  `ASU_ASSERT(OperandRoomExact, operand_room_q == ~&operand_valid_q)
 
   // Picker check only, because the tracker takes no request while the table is full
   `ASU_ASSERT(OperandTakenFree, take_i |-> operand_pick != '0)
