@@ -21,7 +21,7 @@ active-low asynchronous reset. It is synchronized inside the block, so the
 internal reset is released two clock edges after ``rst_ni`` rises.
 
 =================  ======  =============  ==========================================
-Parameter          Full    pnr reduced    Meaning
+Parameter          Full    Reduced        Meaning
 =================  ======  =============  ==========================================
 NumTrackers        32      32             atomic requests in flight
 NumOwnedLines      8       8              lines held at once

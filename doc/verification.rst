@@ -252,8 +252,9 @@ summary of the responses and the home's traffic, and ``TEST PASSED`` or
 Reduced build
 ~~~~~~~~~~~~~
 
-The reduced build (``ASU_REDUCED``, 64 objects and 8 exact monitors) is the
-one a layout run takes, so it has a bench of its own in ``dv/reduced``. It
+The reduced build (``ASU_REDUCED``, 64 objects and 8 exact monitors) is
+shipped beside the full one and synthesized by ``make synth
+SYNTH_BUILD=reduced``, so it has a bench of its own in ``dv/reduced``. It
 compiles the top testbench with the define set and runs
 ``dv/reduced/tests.list``. The testbench and the reference model take their
 sizes from ``asu_pkg`` (``NumObjects``, ``NumMonitors``), so the same tests
