@@ -281,7 +281,7 @@ mon_hash_collision  all 8 exact monitors busy while overflow arms on
 apb_registers       CONFIG reports 8 monitors and log2 NumObjects = 6
 ==================  ===========================================================
 
-The list holds 27 tests on fixed seeds: object operations and errors, the
+The list holds 30 tests on fixed seeds: object operations and errors, the
 full waiter pool, doorbell bursts, a frame scenario, monitor arms, register
 corners, resets and short random mixes. They take about a minute of simulation on one core. The
 atomic path has the same sizes in both builds, so its long random, throughput
