@@ -286,8 +286,8 @@ area under 40,000 um2          18,791 um2 of standard cells in the full
 Layout
 ------
 
-The full instance synthesizes to 138,697 cells and the reduced build of 64
-objects and 8 monitors to 126,290 (``make synth``), because the tracker, the
+The full instance synthesizes to 136,606 cells and the reduced build of 64
+objects and 8 monitors to 126,542 (``make synth``), because the tracker, the
 waiter pool and the filter keep their sizes in both. Both are far above the
 40,000 cells up to which the specification has ``make pnr`` take a whole
 instance, and above what the flow routes in a few hours here. So ``make pnr``
@@ -324,7 +324,10 @@ reason. A signal that is constant in the assembled block gets 0, because it
 has settled before any edge. Such signals are common: the register block ties
 off the unused fields of its configuration bus, which the other units still
 see as inputs, so their piece would otherwise time paths that never switch.
-A signal that nothing timed observes gets half the period. The reset gets a
+A signal that nothing timed observes gets half the period, or its arrival
+if that is later. Such a signal still has an arrival at its driver, which
+tells it from a constant (the tracker's issue word bits, which the ALU
+ignores, are an example). The reset gets a
 tenth of the period in every piece, because it comes from one flop and each
 piece buffers its own reset tree. The times are written to
 ``syn/budgets.tcl``, which is generated and committed.
@@ -343,3 +346,12 @@ every input of the first trial run needed the whole tree latency in hold
 buffers, and the flow gave up. The rule assumes that the assembled tree
 reaches every unit with the latency its piece saw, within the skew of one
 piece.
+
+The flow repairs setup and hold on its estimate of the wires after global
+routing, which the extracted wires of the routed piece miss by a few ps. We
+ask the repair for 15 ps of setup margin and 20 ps of hold margin
+(``syn/config.mk``), so that the routed piece still meets both. The sign-off
+run of ``make pnr-report`` times the routed piece against the SDC and the
+budget file of the tree it runs from, not the copy that the flow kept, so a
+piece laid out before the budgets were generated again is checked against
+the current ones.

@@ -134,14 +134,14 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        has no 64-deep 128-bit macro.
      - recorded
      - The reduced build keeps fakeram_256x128 with its top address bits
-       tied. Because it still has 126,207 cells, ``make pnr`` lays out the
+       tied. Because it still has 126,542 cells, ``make pnr`` lays out the
        full build unit by unit instead, with port budgets derived from
        synthesis, and the README states each piece's cells and run time.
-     - ``make synth`` of both builds; ``make pnr`` of every piece
-     - synthesis runs both builds (README). ``make pnr`` met every check on four
-       pieces (``asu_alu``, ``asu_dma``, ``asu_ingress``, ``asu_resp``),
-       missed hold on ``asu_csr`` and setup on the first ``asu_tracker`` run,
-       and did not finish the other three (README).
+     - ``make synth`` of both builds; ``make pnr`` of every piece;
+       ``make gls`` on the full netlist
+     - passes. ``make synth`` runs both builds, ``make pnr`` met every check
+       on all nine pieces at both corners, and ``make gls`` passed
+       ``gls_smoke`` and the reset check on the full netlist (README).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.
