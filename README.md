@@ -24,6 +24,19 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
  asu_ingress, asu_alu, asu_sobj, asu_wait, asu_mon --> asu_resp --> core response
 ```
 
+## Release 1.0
+
+This tree is Release 1.0 of the block. Every feature of the specification
+(`doc/interface.rst`) is in the RTL and tested at the top level: far atomics
+and compare-and-swap, the home agent, credit, flag and barrier objects with
+the waiter pool, the AXI4 doorbell port, wait on address with exact monitors
+and the overflow filter, the quota, the error log and the interrupts. The
+release runs were made on this tree's logic: `.ci/run` on a clean clone with
+an empty HOME, `make model`, `make synth` of both builds, `make pnr` of every
+piece and `make gls` (the Layout results say which tree each ran from).
+Their figures are in the results below, and the known issues at the end hold
+no data corruption and no hang.
+
 ## Features
 
 - RISC-V AMOs (SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU, MAXU) on 32 and 64
@@ -95,107 +108,103 @@ keeps the same macro.
 | wake latency, accepted doorbell beat to the parked take's response | at most 10 cycles | 7 | `make test` (dma_wake_latency) |
 | wake latency, accepted write notice to the arm's response | at most 10 cycles | 6, exact monitor and overflow slot | `make test` (mon_wake_latency) |
 | later wakes of one event | none set | 1 per cycle for a released list, 1 per 2 cycles for takes freed by one post | `make test` (obj_wake_latency) |
-| standard-cell area, full instance | at most 40,000 um2 plus the macro | 18,721 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
-| cells, full instance | none set | 137,526 | `make synth` |
-| cells, reduced build (64 objects, 8 monitors) | none set | 126,207, 17,077 um2 | `make synth SYNTH_BUILD=reduced` |
-| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +312 ps full, +305 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 4 of 9 pieces met, 2 missed, 3 not finished (below) | `make pnr` |
-| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | reset from X: every one of 18 control outputs known on this tree's netlist. `gls_smoke` passed on the netlist of an earlier tree, before the R channel and tracker ready changes, and its run on this tree's netlist was stopped to free memory | `make gls` |
-| protocol models | no error | home_msg 1.8 million states, home_pipe 133,000 states, no error | `make model` |
+| standard-cell area, full instance | at most 40,000 um2 plus the macro | 18,638 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
+| cells, full instance | none set | 136,606 | `make synth` |
+| cells, reduced build (64 objects, 8 monitors) | none set | 126,542, 17,087 um2 | `make synth SYNTH_BUILD=reduced` |
+| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +320 ps full, +325 ps reduced | `make synth` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | every one of the 9 pieces met every check at both corners (below) | `make pnr` |
+| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` passes (488 responses, 233 grants and releases, one arm woken by a notice), and all 18 control outputs are known in reset and for 200 idle cycles after it | `make gls` |
 
 The synthesis figures are before placement, with ideal clocks and an
 unbuffered reset tree. The units keep their hierarchy in synthesis. The worst
-path of the full instance runs inside the tracker, from its issue rows into
-its slot registers, and the worst of the reduced build from the home response
-port through the recall line compare into the same registers.
+path of both builds runs from the home response port through the recall line
+compare in `asu_own` into the tracker's slot registers.
 
 Standard cells per unit, full instance (`make synth`):
 
 | Unit | Cells | Area (um2) |
 |---|---|---|
-| asu_tracker | 33,329 | 4,709 |
-| asu_mon | 28,463 | 3,922 |
-| asu_wait | 26,435 | 3,438 |
-| asu_own | 16,714 | 2,191 |
+| asu_tracker | 33,192 | 4,697 |
+| asu_mon | 28,821 | 3,951 |
+| asu_wait | 26,470 | 3,438 |
+| asu_own | 15,599 | 2,096 |
 | asu_resp | 9,216 | 1,295 |
-| asu_sobj | 7,059 | 970 |
-| asu_csr | 4,440 | 627 |
+| asu_sobj | 7,119 | 980 |
+| asu_csr | 4,485 | 626 |
 | asu_alu | 4,414 | 544 |
-| asu_ingress | 3,967 | 527 |
-| asu_dma | 3,482 | 496 |
+| asu_ingress | 3,810 | 514 |
+| asu_dma | 3,473 | 496 |
 
 ### Layout
 
-The full instance has 137,526 cells and the reduced build 126,207 after
+The full instance has 136,606 cells and the reduced build 126,542 after
 `make synth`. Both are far above the 40,000 cells up to which the
 specification has `make pnr` take a whole instance, and above what the flow
 routes here in a few hours. So `make pnr` lays the block out unit by unit, at
 the shipped sizes of the full build, from the one `syn/config.mk` and the one
 `syn/constraints.sdc`. `asu_sobj` carries its waiter pool and the macro. The
-port budgets (`syn/budgets.tcl`, written by `make budgets`) give every signal
-between two units a boundary time that both units meet, so the assembled
-block fits the period when every piece does. `doc/architecture.rst`
-(Layout) gives the rule. Each row is one `make pnr UNIT=<piece>`, with the
-sign-off figures that `syn/pnr_report.py` reads from the routed piece.
+port budgets (`syn/budgets.tcl`, written by `make budgets` from the netlist of
+`make synth`) give every signal between two units a boundary time that both
+units meet, so the assembled block fits the period when every piece does.
+`doc/architecture.rst` (Layout) gives the rule. Each row is one
+`make pnr UNIT=<piece>`, with the sign-off figures that `syn/pnr_report.py`
+reads from the routed piece, timed against this tree's SDC and budget file.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| asu_alu | 5,238 | 618 | 57 % | 5,926 / 0 | 0 | +36.4 / 0.0 | +2.8 / 0.0 | +127.1 / 0.0 | +0.2 / 0.0 | 44 | met |
-| asu_dma | 3,783 | 524 | 55 % | 4,006 / 0 | 0 | +108.4 / 0.0 | +15.8 / 0.0 | +182.3 / 0.0 | +4.8 / 0.0 | 32 | met |
-| asu_ingress | 4,209 | 537 | 55 % | 4,445 / 0 | 0 | +90.6 / 0.0 | +7.4 / 0.0 | +195.7 / 0.0 | +1.2 / 0.0 | 47 | met |
-| asu_resp | 8,970 | 1,334 | 53 % | 9,280 / 0 | 0 | +69.2 / 0.0 | +12.1 / 0.0 | +156.6 / 0.0 | +4.4 / 0.0 | 19 | met |
-| asu_csr | 5,519 | 707 | 57 % | 5,820 / 0 | 0 | +18.3 / 0.0 | -7.7 / -27.4 | +117.4 / 0.0 | -2.8 / -7.1 | 62 | missed |
-| asu_tracker | first run: `alloc_ready_o` missed setup by 8.6 ps at WC after global routing, on a path from `alloc_req_i`; the RTL now takes that ready from registers, and the piece has not been laid out again | | | | | | | | | | missed |
-| asu_mon | stopped in detailed routing when the machine ran out of memory | | | | | | | | | | not finished |
-| asu_sobj | stopped in detailed routing when the machine ran out of memory | | | | | | | | | | not finished |
-| asu_own | stopped in detailed routing when the machine ran out of memory | | | | | | | | | | not finished |
+| asu_tracker | 33,089 | 4,853 | 52 % | 33,151 / 0 | 0 | +12.5 / 0.0 | +46.5 / 0.0 | +93.3 / 0.0 | +25.9 / 0.0 | 97 | met |
+| asu_mon | 28,554 | 4,042 | 52 % | 28,482 / 0 | 0 | +57.9 / 0.0 | +55.8 / 0.0 | +208.0 / 0.0 | +23.1 / 0.0 | 93 | met |
+| asu_sobj | 28,115 | 4,091 | 51 % | 28,262 / 0 | 0 | +122.3 / 0.0 | +30.5 / 0.0 | +215.9 / 0.0 | +20.2 / 0.0 | 63 | met |
+| asu_own | 15,966 | 2,200 | 52 % | 16,096 / 0 | 0 | +42.0 / 0.0 | +33.6 / 0.0 | +139.6 / 0.0 | +20.5 / 0.0 | 51 | met |
+| asu_resp | 9,038 | 1,340 | 53 % | 9,343 / 0 | 0 | +63.1 / 0.0 | +47.8 / 0.0 | +150.8 / 0.0 | +21.6 / 0.0 | 21 | met |
+| asu_csr | 5,627 | 714 | 57 % | 5,925 / 0 | 0 | +24.3 / 0.0 | +41.0 / 0.0 | +111.0 / 0.0 | +18.3 / 0.0 | 17 | met |
+| asu_alu | 5,413 | 628 | 58 % | 6,101 / 0 | 0 | +33.3 / 0.0 | +33.9 / 0.0 | +116.8 / 0.0 | +18.8 / 0.0 | 13 | met |
+| asu_ingress | 4,237 | 539 | 56 % | 4,474 / 0 | 0 | +88.2 / 0.0 | +34.4 / 0.0 | +204.0 / 0.0 | +18.2 / 0.0 | 8 | met |
+| asu_dma | 3,802 | 528 | 54 % | 4,024 / 0 | 0 | +73.1 / 0.0 | +40.2 / 0.0 | +219.0 / 0.0 | +19.8 / 0.0 | 10 | met |
 
-The flow times were taken with up to six pieces and the simulations side by
-side on eight cores, so a piece alone runs faster (`asu_resp` ran with one
-other piece). The ASAP7 slow corner is
-WC and the fast one BC. Cells and area count standard cells without fill and
-tap cells. `asu_csr` misses hold on the reset removal check of a few
-error-log flops, where the reset buffer is faster than the skew between the
-piece's reference flop and those flops. The pieces were laid out on this
-tree's logic. Later changes to those units added only assertions and
-proof-only parameters, and `asu_tracker` has changed since its run.
+`make synth`, `make gls` and `make pnr` ran on trees whose RTL differs from
+this one only in comments and simulation-only checks, so each RTL file read
+with `SYNTHESIS` defined is the same as here. The layout of `asu_mon` is the
+exception. It ran from an earlier tree and budget file, but the synthesized
+netlist of `asu_mon` is the same on both trees (two signals that
+only fed cover points are now simulation-only and were removed by synthesis
+before too), and its routed layout meets this tree's budgets in the row
+above. The flow times were taken with two to four pieces side by side on
+eight cores. The ASAP7 slow corner is WC and the fast one BC. Cells and area
+count standard cells without fill and tap cells.
+
+The flow repairs timing on its estimate of the wires after global routing,
+and the extracted wires of the routed piece differ by a few ps. The first
+`asu_csr` run missed hold by 7.7 ps on reset removal checks for that reason,
+so `syn/config.mk` now asks the repair for 20 ps of hold margin and 15 ps of
+setup margin. The first `asu_tracker` run missed setup on `alloc_ready_o`,
+which the RTL now takes from registers. A second run of the tracker stopped
+after global routing had shown 134 ps of negative slack at `issue_o` bits that
+the budget file had wrongly treated as constants: the ALU ignores them, and
+`syn/budget.tcl` took a signal with no timed load for a tie. It now gives such
+a signal half the period, and the budgets were generated again.
 
 Tests and sign-off checks, from `.ci/run` on a clean clone of this tree with
-an empty HOME (all documentation commits aside). That run found M05 and M21
-with their lines moved by new code. Their line numbers were updated and both
-were run again:
+an empty HOME (documentation commits aside). It passed in 1,362 s: lint 28 s,
+elab 9 s, formal 290 s, test 281 s, coverage 331 s and mutants 423 s, with
+one layout piece running beside it for its first 18 minutes.
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 110 tests on the full build and 27 on the reduced build, unit benches of tracker, home agent, ALU, responses, ingress, registers and object engine) | 269 pass, 1 known issue (below) | `make test` |
+| unit and top-level tests (top bench 115 runs on the full build and 30 on the reduced build, unit benches of tracker, home agent, ALU, responses, ingress, registers and object engine) | 279 pass, 1 known issue (below) | `make test` |
 | formal proofs | 43 of 43 pass: the FIFO, the response arbiter's flow, the tracker's issue bound and the ingress quota unbounded, the rest bounded (doorbell port depth 12 to 14, response order 10, waiter pool 9 to 16, home agent 11 to 19, tracker 14 and 16, ingress 9, monitor unit 12 to 14, object engine 15 to 20) | `make formal` |
 | mutants, 30 one-line faults across the units | every one killed, at most two waived: 28 killed, M04 and M26 proved equivalent by eqy, none waived | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % each: 99.3 % of lines, 98.8 % of branches, 94 of 94 cover points; one cover point excluded with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % each: 99.4 % of lines, 98.8 % of branches, 95 of 95 cover points; one cover point excluded with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
+| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states | `make model` |
+
+`make coverage` also names `rtl/asu_sobj.sv` alone below 90 % of branches
+(92.8 % of lines, 86.2 % of branches). Its nine unhit lines are the case
+items of the opcode map `core_op`, which Verilator reports as never run,
+although every core object operation passes through it.
 
 ## Known issues
 
-- Layout is not complete. Of the nine pieces that `make pnr` lays out,
-  `asu_alu`, `asu_dma`, `asu_ingress` and `asu_resp` met every check. `asu_csr` misses
-  hold by 7.7 ps at WC and 2.8 ps at BC on reset removal checks (first
-  attempt). The first run of `asu_tracker` missed setup by 8.6 ps on
-  `alloc_ready_o`, which the RTL has fixed since, and the piece has not been
-  run again. `asu_mon`, `asu_sobj` and `asu_own` did not finish, because the
-  machine ran out of memory with several pieces and the test builds side by
-  side.
-- `asu_alu`, `asu_dma` and `asu_csr` were laid out with the budget file as it
-  stood before signals that are constant in the assembled block got a
-  boundary time of 0. They had half the period then, which is stricter on
-  those inputs only. `asu_ingress` and `asu_resp` ran with the current file. The budgets
-  come from `make synth` of the tree before the R channel and tracker ready
-  changes, and `make budgets` has not been run again since.
-- A continuation pass that a post asks for can be lost when the post fails or
-  leaves no credit and its follow-up slot goes to another port (the
-  arbiter's streak of four doorbells or passes). Normal traffic cannot see
-  it, because such a pass finds nothing to do, but with PARITY_INJECT armed
-  the waiters then stay parked until the next operation on the object, which
-  is answered ERROR and logged with its own source and tag. The
-  specification asks for the pass. No test reaches this case.
 - The doorbell port's cover point `PendingFull_C` (four doorbells at the
   object engine at once) is excluded from coverage. Behind the real engine at
   most three can be out, because the engine accepts one operation every two
@@ -220,12 +229,19 @@ were run again:
   overflow slot, so random traffic accepts a wake by another line of the
   same hash for every arm. Only `mon_hash_collision` checks that an exact
   monitor ignores a colliding line.
-- The full instance has 137,526 cells after synthesis, more than twice the
+- The full instance has 136,606 cells after synthesis, more than twice the
   plan's estimate of about 60,000. The tracker, the monitor unit and the
   waiter pool are the largest units. The area is still below half of the
   target.
-- `make gls` has not passed as a whole on this tree's netlist: its reset
-  check passes, and `gls_smoke` passed only on the netlist of an earlier tree
-  (see the results table).
 - Our simulation model of `fakeram_256x128` returns X as read data after a
   write cycle, which is stricter than the macro promises.
+- A post whose follow-up pass loses its slot for want of segment room is
+  reached only by the object engine's unit bench (`parity_pass_segments`).
+  The `asu_sobj` proofs keep PARITY_INJECT off, and without it such a pass
+  finds nothing to do, so the proofs cannot see a lost pass.
+- That the AXI readies stay low until the object sweep has ended is checked
+  by `dma_reset_mid_burst` and one assertion in `asu_dma`, not in every test.
+- Four counters repeat the fill of a FIFO (`port_fill_q` and `pending_q` in
+  `asu_dma`, `rsp_count_q` in `asu_sobj`, `segment_count_q` in `asu_wait`).
+  They cost flops and nothing else. A fill output on `asu_fifo` would remove
+  them.
