@@ -15,7 +15,9 @@ module asu_fifo #(
 
     input  logic   pop_i,
     output entry_t data_o,
-    output logic   empty_o
+    output logic   empty_o,
+
+    output logic [$clog2(Depth + 1)-1:0] fill_o
 );
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -78,6 +80,7 @@ module asu_fifo #(
   assign data_o  = storage_q[read_ptr_q];
   assign full_o  = full_q;
   assign empty_o = empty_q;
+  assign fill_o  = fill_q;
 
   // Assertions
   `ASU_ASSERT_KNOWN(ControlKnown_A, {push_i, pop_i})

@@ -16,6 +16,7 @@ module fifo_formal (
   logic   full;
   logic   empty;
   entry_t head;
+  count_t fill;
 
   asu_fifo #(
       .Depth  (Depth),
@@ -28,7 +29,8 @@ module fifo_formal (
       .full_o (full),
       .pop_i  (pop_i),
       .data_o (head),
-      .empty_o(empty)
+      .empty_o(empty),
+      .fill_o (fill)
   );
 
   // Reset in the first cycle, and checks from the first edge after reset
@@ -84,6 +86,7 @@ module fifo_formal (
     if (rst_ni && live_q) begin
       assert (empty == (count_q == '0));
       assert (full == (count_q == count_t'(Depth)));
+      assert (fill == count_q);
       if (!empty) begin
         assert (head == ref_q[0]);
       end
