@@ -104,6 +104,14 @@ package asu_pkg;
   parameter bit ProofSizes = 1'b0;
 `endif
 
+  // Barriers combined across clusters. Combined barrier b is object b in every
+  // cluster of its group.
+  parameter int unsigned NumClusters = 4;
+  parameter int unsigned ClusterIdWidth = $clog2(NumClusters);
+  parameter int unsigned NumCombined = 16;
+  parameter int unsigned CombinedIdxWidth = $clog2(NumCombined);
+  parameter int unsigned EpochWidth = 4;
+
   // AXI4 doorbell port
   parameter int unsigned AxiIdWidth = 4;
   parameter int unsigned AxiAddrWidth = AddrWidth;
@@ -125,6 +133,9 @@ package asu_pkg;
   parameter int unsigned ReleaseQueueDepth = 4;
   parameter int unsigned StaleQueueDepth = NumOwnedLines + ReleaseQueueDepth + 1;
 
+  // Monitor tick divider
+  parameter int unsigned TickDivWidth = 16;
+
   // Register reset values
   parameter int unsigned QuotaReset = 4;
   parameter int unsigned TickDivReset = 64;
@@ -143,6 +154,7 @@ package asu_pkg;
   parameter logic [ApbAddrWidth-1:0] RegQuota = 12'h028;
   parameter logic [ApbAddrWidth-1:0] RegTickDiv = 12'h02c;
   parameter logic [ApbAddrWidth-1:0] RegParityInject = 12'h030;
+  parameter logic [ApbAddrWidth-1:0] RegClusterId = 12'h034;
   parameter logic [ApbAddrWidth-1:0] RegErrInfo = 12'h040;
   parameter logic [ApbAddrWidth-1:0] RegErrAddrLo = 12'h044;
   parameter logic [ApbAddrWidth-1:0] RegErrAddrHi = 12'h048;
@@ -157,6 +169,8 @@ package asu_pkg;
   parameter logic [ApbAddrWidth-1:0] RegObjCmd = 12'h074;
   parameter logic [ApbAddrWidth-1:0] RegThreshPend0 = 12'h100;
   parameter int unsigned NumThreshPendRegs = NumObjects / 32;
+  parameter logic [ApbAddrWidth-1:0] RegLinkCfg0 = 12'h200;
+  parameter logic [ApbAddrWidth-1:0] RegLinkState0 = 12'h240;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [DataWidth-1:0] data_t;
@@ -175,6 +189,10 @@ package asu_pkg;
   typedef logic [WaiterIdxWidth-1:0] waiter_idx_t;
   typedef logic [MonIdxWidth-1:0] mon_idx_t;
   typedef logic [FilterIdxWidth-1:0] filter_idx_t;
+  typedef logic [ClusterIdWidth-1:0] cluster_id_t;
+  typedef logic [NumClusters-1:0] cluster_mask_t;
+  typedef logic [CombinedIdxWidth-1:0] combined_idx_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
 
   // Request opcodes
   typedef enum logic [4:0] {
@@ -364,7 +382,8 @@ package asu_pkg;
   // One object record as stored in a 128-bit word of the SRAM macro
   typedef struct packed {
     logic [1:0] parity;
-    logic [5:0] reserved;
+    logic [4:0] reserved;
+    logic held;
     obj_mode_e mode;
     logic generation;
     logic list_valid;
@@ -377,6 +396,7 @@ package asu_pkg;
 
   // Object state as OP_OBJ_READ, a doorbell read and OBJ_CMD READ report it
   typedef struct packed {
+    logic held;
     obj_mode_e mode;
     logic generation;
     logic waiters;
@@ -427,14 +447,16 @@ package asu_pkg;
     ERR_OPCODE = 4'h3,
     ERR_WINDOW = 4'h4,
     ERR_CAS_BEAT = 4'h5,
-    ERR_UNSUPPORTED = 4'h6,  // reserved, never logged
+    ERR_ABORT = 4'h6,
     ERR_OBJ_OFF = 4'h7,
     ERR_OBJ_MODE = 4'h8,
     ERR_OBJ_LIMIT = 4'h9,
     ERR_OBJ_AMOUNT = 4'ha,
     ERR_PARITY = 4'hb,
     ERR_RECONFIG = 4'hc,
-    ERR_DOORBELL = 4'hd
+    ERR_DOORBELL = 4'hd,
+    ERR_HELD = 4'he,
+    ERR_LINK = 4'hf
   } err_code_e;
 
   typedef struct packed {
@@ -445,11 +467,12 @@ package asu_pkg;
   } err_event_t;
 
   // Object engine pipeline
-  typedef enum logic [1:0] {
-    SOBJ_SRC_CORE = 2'd0,
-    SOBJ_SRC_DBL  = 2'd1,
-    SOBJ_SRC_CMD  = 2'd2,
-    SOBJ_SRC_CONT = 2'd3
+  typedef enum logic [2:0] {
+    SOBJ_SRC_CORE = 3'd0,
+    SOBJ_SRC_DBL  = 3'd1,
+    SOBJ_SRC_CMD  = 3'd2,
+    SOBJ_SRC_CONT = 3'd3,
+    SOBJ_SRC_LINK = 3'd4
   } sobj_src_e;
 
   typedef enum logic [3:0] {
@@ -466,6 +489,8 @@ package asu_pkg;
     SOP_CMD_READ = 4'ha,
     SOP_CMD_WRITE = 4'hb,
     SOP_CONT = 4'hc,
+    SOP_LINK_RELEASE = 4'hd,
+    SOP_LINK_ABORT = 4'he,
     SOP_INVALID = 4'hf
   } sobj_op_e;
 
@@ -499,13 +524,15 @@ package asu_pkg;
     ACT_READ = 4'h9,
     ACT_CONT = 4'ha,
     ACT_CMD_READ = 4'hb,
-    ACT_CMD_WRITE = 4'hc
+    ACT_CMD_WRITE = 4'hc,
+    ACT_LINK_RELEASE = 4'hd,
+    ACT_LINK_ABORT = 4'he
   } sobj_act_e;
 
   // Operands and compares prepared for the compute stage. The compute stage
   // forms count + inc, count + inc - sub and limit - count - inc.
   typedef struct packed {
-    sobj_act_e act;
+    sobj_act_e action;
     err_code_e fail_code;
     logic may_park;
     count_t inc;
@@ -518,7 +545,7 @@ package asu_pkg;
     logic below_threshold;
     logic threshold_zero;
     logic threshold_one;
-  } sobj_pre_t;
+  } sobj_decision_t;
 
   // Waiter pool
   typedef enum logic [1:0] {
@@ -566,8 +593,82 @@ package asu_pkg;
     addr_t mem_mask;
     addr_t obj_base;
     quota_t quota;
-    logic [15:0] tick_div;
+    logic [TickDivWidth-1:0] tick_div;
   } csr_cfg_t;
+
+  // Cluster link messages of combined barriers. Every message carries the
+  // sender's epoch, and the generation is 0 in an ABORT.
+  typedef enum logic [1:0] {
+    LINK_ARRIVE  = 2'd0,
+    LINK_RELEASE = 2'd1,
+    LINK_ABORT   = 2'd2
+  } link_kind_e;
+
+  typedef struct packed {
+    link_kind_e kind;
+    cluster_id_t destination;
+    cluster_id_t source;
+    combined_idx_t barrier;
+    epoch_t epoch;
+    logic generation;
+  } link_msg_t;
+
+  // Why a link message was dropped, logged in the tag field of ERR_LINK
+  typedef enum logic [3:0] {
+    DROP_NONE       = 4'h0,
+    DROP_DISABLED   = 4'h1,
+    DROP_EPOCH      = 4'h2,
+    DROP_NOT_ROOT   = 4'h3,
+    DROP_SOURCE     = 4'h4,
+    DROP_COUNTED    = 4'h5,
+    DROP_GENERATION = 4'h6,
+    DROP_OWED       = 4'h7,
+    DROP_NO_EFFECT  = 4'h8,
+    DROP_FORMAT     = 4'h9
+  } link_drop_e;
+
+  // Link table entry as LINK_CFG writes it and LINK_STATE shows it
+  typedef struct packed {
+    logic enable;
+    cluster_id_t root;
+    cluster_mask_t mask;
+    epoch_t epoch;
+  } link_cfg_t;
+
+  typedef struct packed {
+    logic generation;
+    cluster_mask_t arrived;
+    cluster_mask_t owed;
+    logic owed_abort;
+    logic local_owed;
+    logic local_abort;
+    logic local_generation;
+  } link_state_t;
+
+  // Object engine to link: the local count of a combined barrier completed
+  // for a generation, or its object was turned off or rewritten
+  typedef enum logic {
+    LINK_EVENT_COMPLETE = 1'b0,
+    LINK_EVENT_ABORT    = 1'b1
+  } link_event_e;
+
+  typedef struct packed {
+    link_event_e kind;
+    combined_idx_t barrier;
+    logic generation;
+  } link_event_t;
+
+  // Link to object engine: release or abort a combined barrier's object
+  typedef enum logic {
+    LINK_OP_RELEASE = 1'b0,
+    LINK_OP_ABORT   = 1'b1
+  } link_op_e;
+
+  typedef struct packed {
+    link_op_e kind;
+    combined_idx_t barrier;
+    logic generation;
+  } link_op_t;
 
   // AXI4 channels
   typedef logic [AxiIdWidth-1:0] axi_id_t;

@@ -115,58 +115,58 @@ module asu_sobj
   assign init_busy_o = sweep_q;
 
   // Pipeline registers
-  logic                                s1_valid_q;
-  sobj_op_t                            s1_op_q;
-  logic                                s2_valid_q;
-  sobj_op_t                            s2_op_q;
-  sobj_pre_t                           s2_pre_q;
-  obj_record_t                         s2_record_q;
-  logic                                s3_valid_q;
-  obj_idx_t                            s3_obj_q;
-  obj_record_t                         s3_record_q;
-  logic                                s3_inject_q;
-  logic                                s3_cont_q;
+  logic                                   s1_valid_q;
+  sobj_op_t                               s1_op_q;
+  logic                                   s2_valid_q;
+  sobj_op_t                               s2_op_q;
+  sobj_decision_t                         s2_decision_q;
+  obj_record_t                            s2_record_q;
+  logic                                   s3_valid_q;
+  obj_idx_t                               s3_obj_q;
+  obj_record_t                            s3_record_q;
+  logic                                   s3_inject_q;
+  logic                                   s3_cont_q;
 
   // Continuation queue
-  obj_idx_t                            cont_head;
-  cont_count_t                         cont_count;
-  cont_count_t                         cont_room;
-  logic                                cont_push;
-  logic                                cont_pop;
+  obj_idx_t                               cont_head;
+  cont_count_t                            cont_count;
+  cont_count_t                            cont_room;
+  logic                                   cont_push;
+  logic                                   cont_pop;
 
   // Room in the response and segment queues
-  rsp_count_t                          rsp_count_q;
-  logic                                rsp_push;
-  logic                                rsp_pop;
-  logic                                rsp_full;
-  logic                                rsp_empty;
-  core_rsp_t                           rsp_in;
-  logic        [SegmentCountWidth-1:0] segment_room;
+  rsp_count_t                             rsp_count_q;
+  logic                                   rsp_push;
+  logic                                   rsp_pop;
+  logic                                   rsp_full;
+  logic                                   rsp_empty;
+  core_rsp_t                              rsp_in;
+  logic           [SegmentCountWidth-1:0] segment_room;
 
   // Arbitrate and read
-  logic                                s2_core;
-  sobj_op_t                            core_op_in;
-  sobj_op_t                            dbl_op_in;
-  sobj_op_t                            cmd_op_in;
-  sobj_op_t                            cont_op_in;
-  sobj_op_t                            grant_op;
-  logic                                slot;
-  logic                                segment_ok;
-  logic                                cont_ok;
-  logic                                rsp_ok;
-  logic                                dbl_blocked;
-  logic                                core_blocked;
-  logic                                cmd_blocked;
-  logic                                chain_due;
-  logic                                chain;
-  logic                                chained;
-  logic                                pass_owed;
-  logic                                cont_req;
-  logic                                dbl_req;
-  logic                                core_req;
-  logic                                cmd_req;
-  logic                                grant;
-  sobj_src_e                           grant_src;
+  logic                                   s2_core;
+  sobj_op_t                               core_op_in;
+  sobj_op_t                               dbl_op_in;
+  sobj_op_t                               cmd_op_in;
+  sobj_op_t                               cont_op_in;
+  sobj_op_t                               grant_op;
+  logic                                   slot;
+  logic                                   segment_ok;
+  logic                                   cont_ok;
+  logic                                   rsp_ok;
+  logic                                   dbl_blocked;
+  logic                                   core_blocked;
+  logic                                   cmd_blocked;
+  logic                                   chain_due;
+  logic                                   chain;
+  logic                                   chained;
+  logic                                   pass_owed;
+  logic                                   cont_req;
+  logic                                   dbl_req;
+  logic                                   core_req;
+  logic                                   cmd_req;
+  logic                                   grant;
+  sobj_src_e                              grant_src;
 
   always_comb begin
     core_op_in          = '0;
@@ -212,8 +212,8 @@ module asu_sobj
   // leave no credit, and that pass then finds nothing to do unless the record
   // has gone bad. The pass follows at once when it wins the next slot and is
   // queued otherwise.
-  assign chain_due = s2_valid_q && (s2_pre_q.act == ACT_POST || s2_pre_q.act == ACT_CONT) &&
-      s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_pre_q.head_fits;
+  assign chain_due = s2_valid_q && (s2_decision_q.action == ACT_POST || s2_decision_q.action == ACT_CONT) &&
+      s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_decision_q.head_fits;
   assign chain = chain_due && segment_ok;
 
   assign cont_req = chain || ((cont_count != '0) && segment_ok);
@@ -290,20 +290,20 @@ module asu_sobj
 
   // Registered read. The record written in this cycle is newer than the
   // SRAM data, and its parity is good unless it carries the injection.
-  obj_record_t sram_record;
-  obj_record_t record;
-  logic        bypass_q;
-  logic        sram_parity_error;
-  logic        parity_error;
-  logic        squash;
-  logic        accept;
-  count_t      head_amount;
-  waiter_idx_t head_next;
-  count_t      read_amount;
-  waiter_idx_t read_next;
-  count_t      write_amount;
-  waiter_idx_t write_next;
-  sobj_pre_t   pre;
+  obj_record_t    sram_record;
+  obj_record_t    record;
+  logic           bypass_q;
+  logic           sram_parity_error;
+  logic           parity_error;
+  logic           squash;
+  logic           accept;
+  count_t         head_amount;
+  waiter_idx_t    head_next;
+  count_t         read_amount;
+  waiter_idx_t    read_next;
+  count_t         write_amount;
+  waiter_idx_t    write_next;
+  sobj_decision_t decision;
 
   // The bypass select is decided at the grant, where both objects are
   // known, because it fans out to the whole record and the head lookup.
@@ -337,7 +337,7 @@ module asu_sobj
       .parity_error_i(parity_error),
       .head_amount_i (head_amount),
       .head_next_i   (head_next),
-      .pre_o         (pre)
+      .decision_o    (decision)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,9 +350,9 @@ module asu_sobj
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s2_op_q     <= s1_op_q;
-      s2_pre_q    <= pre;
-      s2_record_q <= record;
+      s2_op_q       <= s1_op_q;
+      s2_decision_q <= decision;
+      s2_record_q   <= record;
     end
   end
 
@@ -382,7 +382,7 @@ module asu_sobj
       .rst_ni      (rst_ni),
       .valid_i     (s2_valid_q),
       .op_i        (s2_op_q),
-      .pre_i       (s2_pre_q),
+      .decision_i  (s2_decision_q),
       .record_i    (s2_record_q),
       .free_valid_i(free_valid),
       .free_idx_i  (free_idx),
@@ -586,7 +586,7 @@ module asu_sobj
   `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
   `ASU_COVER(Squash_C, s1_valid_q && squash)
   `ASU_COVER(PoolFullRetry_C, rsp_push && (rsp_in.status == ST_RETRY))
-  `ASU_COVER(ParityError_C, s2_valid_q && (s2_pre_q.act == ACT_PARITY))
+  `ASU_COVER(ParityError_C, s2_valid_q && (s2_decision_q.action == ACT_PARITY))
   `ASU_COVER(ThresholdCrossed_C, thresh_valid_o)
 
 `ifndef SYNTHESIS
@@ -597,8 +597,8 @@ module asu_sobj
       .compute_opcode_i(s2_op_q.op),
       .compute_object_i(s2_op_q.obj),
       .compute_amount_i(s2_op_q.amount),
-      .compute_act_i   (s2_pre_q.act),
-      .record_bad_i    (s2_pre_q.record_bad),
+      .compute_act_i   (s2_decision_q.action),
+      .record_bad_i    (s2_decision_q.record_bad),
       .list_valid_i    (s2_record_q.list_valid),
       .posted_i        (exec_posted),
       .granted_i       (exec_granted),

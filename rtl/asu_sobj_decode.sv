@@ -11,7 +11,7 @@ module asu_sobj_decode
     input count_t      head_amount_i,
     input waiter_idx_t head_next_i,
 
-    output sobj_pre_t pre_o
+    output sobj_decision_t decision_o
 );
 
   count_t                  inc;
@@ -21,7 +21,7 @@ module asu_sobj_decode
   // Fields not needed here
   logic                    unused_fields;
   assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.mode, op_i.limit, op_i.threshold,
-                           record_i.parity, record_i.reserved, record_i.generation,
+                           record_i.parity, record_i.reserved, record_i.held, record_i.generation,
                            record_i.list_valid, record_i.head, record_i.tail};
 
   // Operands do not wait for the parity check, which is on the SRAM path
@@ -42,90 +42,90 @@ module asu_sobj_decode
   assign head_margin = {2'b00, record_i.count} + {2'b00, inc} + {2'b11, ~head_amount_i} + 1'b1;
 
   always_comb begin
-    pre_o                 = '0;
-    pre_o.act             = ACT_FAIL;
-    pre_o.fail_code       = ERR_OBJ_MODE;
-    pre_o.may_park        = op_i.src == SOBJ_SRC_CORE;
-    pre_o.head_next       = head_next_i;
-    pre_o.record_bad      = parity_error_i;
-    pre_o.amount_invalid  = (op_i.amount == '0) || (op_i.amount > record_i.limit);
-    pre_o.count_set       = record_i.count != '0;
-    pre_o.below_threshold = record_i.count < record_i.threshold;
-    pre_o.threshold_zero  = record_i.threshold == '0;
-    pre_o.threshold_one   = record_i.threshold == count_t'(1);
+    decision_o                 = '0;
+    decision_o.action          = ACT_FAIL;
+    decision_o.fail_code       = ERR_OBJ_MODE;
+    decision_o.may_park        = op_i.src == SOBJ_SRC_CORE;
+    decision_o.head_next       = head_next_i;
+    decision_o.record_bad      = parity_error_i;
+    decision_o.amount_invalid  = (op_i.amount == '0) || (op_i.amount > record_i.limit);
+    decision_o.count_set       = record_i.count != '0;
+    decision_o.below_threshold = record_i.count < record_i.threshold;
+    decision_o.threshold_zero  = record_i.threshold == '0;
+    decision_o.threshold_one   = record_i.threshold == count_t'(1);
 
     if (parity_error_i && op_i.op != SOP_CMD_WRITE) begin
-      pre_o.act = ACT_PARITY;
+      decision_o.action = ACT_PARITY;
     end else if (op_i.op == SOP_CMD_READ) begin
-      pre_o.act = ACT_CMD_READ;
+      decision_o.action = ACT_CMD_READ;
     end else if (op_i.op == SOP_CMD_WRITE) begin
-      pre_o.act = ACT_CMD_WRITE;
+      decision_o.action = ACT_CMD_WRITE;
     end else if (op_i.op == SOP_CONT) begin
-      pre_o.act = ACT_CONT;
+      decision_o.action = ACT_CONT;
     end else if (record_i.mode == MODE_OFF) begin
-      pre_o.fail_code = (op_i.src == SOBJ_SRC_DBL) ? ERR_DOORBELL : ERR_OBJ_OFF;
+      decision_o.fail_code = (op_i.src == SOBJ_SRC_DBL) ? ERR_DOORBELL : ERR_OBJ_OFF;
     end else begin
       case (op_i.op)
         SOP_POST: begin
           if (record_i.mode == MODE_CREDIT) begin
-            pre_o.act = ACT_POST;
+            decision_o.action = ACT_POST;
           end
         end
         SOP_TAKE: begin
           if (record_i.mode == MODE_CREDIT) begin
-            pre_o.act = ACT_TAKE;
+            decision_o.action = ACT_TAKE;
           end
         end
         SOP_TRY_TAKE: begin
           if (record_i.mode == MODE_CREDIT) begin
-            pre_o.act = ACT_TRY_TAKE;
+            decision_o.action = ACT_TRY_TAKE;
           end
         end
         SOP_SET: begin
           if (record_i.mode == MODE_FLAG) begin
-            pre_o.act = ACT_SET;
+            decision_o.action = ACT_SET;
           end
         end
         SOP_CLEAR: begin
           if (record_i.mode == MODE_FLAG) begin
-            pre_o.act = ACT_CLEAR;
+            decision_o.action = ACT_CLEAR;
           end
         end
         SOP_WAIT: begin
           if (record_i.mode == MODE_FLAG) begin
-            pre_o.act = ACT_WAIT;
+            decision_o.action = ACT_WAIT;
           end
         end
         SOP_ARRIVE: begin
           if (record_i.mode == MODE_BARRIER) begin
-            pre_o.act = ACT_ARRIVE;
+            decision_o.action = ACT_ARRIVE;
           end
         end
         SOP_READ, SOP_DBL_READ: begin
-          pre_o.act = ACT_READ;
+          decision_o.action = ACT_READ;
         end
         SOP_DBL_WRITE: begin
           case (record_i.mode)
             MODE_CREDIT: begin
-              pre_o.act = ACT_POST;
+              decision_o.action = ACT_POST;
             end
             MODE_FLAG: begin
-              pre_o.act = op_i.amount[0] ? ACT_SET : ACT_CLEAR;
+              decision_o.action = op_i.amount[0] ? ACT_SET : ACT_CLEAR;
             end
             default: begin
-              pre_o.act = ACT_ARRIVE;
+              decision_o.action = ACT_ARRIVE;
             end
           endcase
         end
         default: begin
-          pre_o.fail_code = ERR_OPCODE;
+          decision_o.fail_code = ERR_OPCODE;
         end
       endcase
     end
 
-    pre_o.inc       = inc;
-    pre_o.sub       = sub;
-    pre_o.head_fits = !head_margin[CountWidth+1];
+    decision_o.inc       = inc;
+    decision_o.sub       = sub;
+    decision_o.head_fits = !head_margin[CountWidth+1];
   end
 
 endmodule

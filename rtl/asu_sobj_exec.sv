@@ -14,7 +14,7 @@ module asu_sobj_exec
     input logic valid_i,
 
     input sobj_op_t    op_i,
-    input sobj_pre_t   pre_i,
+    input sobj_decision_t   decision_i,
     input obj_record_t record_i,
 
     // Pool state
@@ -81,12 +81,12 @@ module asu_sobj_exec
   logic   crosses;
 
   assign count_wide = wide_t'(record_i.count);
-  assign inc_wide = wide_t'(pre_i.inc);
-  assign sub_wide = wide_t'(pre_i.sub);
+  assign inc_wide = wide_t'(decision_i.inc);
+  assign sub_wide = wide_t'(decision_i.sub);
   assign limit_wide = wide_t'(record_i.limit);
   assign threshold_wide = wide_t'(record_i.threshold);
 
-  assign after_inc = record_i.count + pre_i.inc;
+  assign after_inc = record_i.count + decision_i.inc;
   assign remainder = add3(count_wide, inc_wide, ~sub_wide, 1'b0, 1'b1);
   assign margin = add3(limit_wide, ~count_wide, ~inc_wide, 1'b1, 1'b1);
   assign threshold_margin = add3(count_wide, inc_wide, ~threshold_wide, 1'b0, 1'b1);
@@ -95,7 +95,7 @@ module asu_sobj_exec
   assign reaches_limit = margin[WideWidth-1] || (margin == '0);
   assign fits = !remainder[WideWidth-1];
   assign remainder_zero = remainder[CountWidth-1:0] == '0;
-  assign crosses = pre_i.below_threshold && !pre_i.threshold_zero && !threshold_margin[WideWidth-1];
+  assign crosses = decision_i.below_threshold && !decision_i.threshold_zero && !threshold_margin[WideWidth-1];
 
   // Record, response and list command
   logic    from_core;
@@ -134,10 +134,10 @@ module asu_sobj_exec
     wait_o          = '0;
     wait_o.cmd      = WAIT_NONE;
 
-    case (pre_i.act)
+    case (decision_i.action)
       ACT_FAIL: begin
         failed = 1'b1;
-        code   = pre_i.fail_code;
+        code   = decision_i.fail_code;
       end
 
       // The object is written off and its parked waiters flushed
@@ -155,7 +155,7 @@ module asu_sobj_exec
         end else begin
           data           = data_t'(record_i.count);
           thresh_o       = crosses;
-          posted_o       = pre_i.inc;
+          posted_o       = decision_i.inc;
           record_o.count = after_inc;
           if (record_i.list_valid && fits) begin
             pop            = 1'b1;
@@ -174,12 +174,12 @@ module asu_sobj_exec
       end
 
       ACT_TAKE: begin
-        if (pre_i.amount_invalid) begin
+        if (decision_i.amount_invalid) begin
           failed = 1'b1;
           code   = ERR_OBJ_AMOUNT;
         end else if (!record_i.list_valid && fits) begin
           data           = data_t'(record_i.count);
-          granted_o      = pre_i.sub;
+          granted_o      = decision_i.sub;
           record_o.count = remainder[CountWidth-1:0];
         end else begin
           park = 1'b1;
@@ -191,14 +191,14 @@ module asu_sobj_exec
         if (record_i.list_valid || !fits) begin
           status = ST_FAIL;
         end else begin
-          granted_o      = pre_i.sub;
+          granted_o      = decision_i.sub;
           record_o.count = remainder[CountWidth-1:0];
         end
       end
 
       ACT_SET: begin
         data           = data_t'(record_i.count);
-        thresh_o       = pre_i.below_threshold && pre_i.threshold_one;
+        thresh_o       = decision_i.below_threshold && decision_i.threshold_one;
         record_o.count = count_t'(1);
         detach         = record_i.list_valid;
       end
@@ -209,7 +209,7 @@ module asu_sobj_exec
       end
 
       ACT_WAIT: begin
-        if (pre_i.count_set) begin
+        if (decision_i.count_set) begin
           data = data_t'(1);
         end else begin
           park = 1'b1;
@@ -225,10 +225,10 @@ module asu_sobj_exec
           record_o.count      = '0;
           record_o.generation = !record_i.generation;
           detach              = record_i.list_valid;
-        end else if (!pre_i.may_park || free_valid_i) begin
+        end else if (!decision_i.may_park || free_valid_i) begin
           thresh_o       = crosses;
           record_o.count = after_inc;
-          park           = pre_i.may_park;
+          park           = decision_i.may_park;
         end else begin
           park = 1'b1;
         end
@@ -250,7 +250,7 @@ module asu_sobj_exec
         record_o.threshold = op_i.threshold;
         failed             = parked_any_i;
         code               = ERR_RECONFIG;
-        if (pre_i.record_bad) begin
+        if (decision_i.record_bad) begin
           wait_o.cmd = WAIT_FLUSH;
         end else begin
           detach = record_i.list_valid;
@@ -286,8 +286,8 @@ module asu_sobj_exec
     if (pop) begin
       wait_o.cmd          = WAIT_POP;
       wait_o.head         = record_i.head;
-      granted_o           = pre_i.sub;
-      record_o.head       = pre_i.head_next;
+      granted_o           = decision_i.sub;
+      record_o.head       = decision_i.head_next;
       record_o.list_valid = more;
     end
 
@@ -296,11 +296,11 @@ module asu_sobj_exec
       wait_o.head         = record_i.head;
       wait_o.tail         = record_i.tail;
       wait_o.generation   = (record_i.mode == MODE_BARRIER) && record_i.generation;
-      wait_o.error        = pre_i.act == ACT_CMD_WRITE;
+      wait_o.error        = decision_i.action == ACT_CMD_WRITE;
       record_o.list_valid = 1'b0;
     end
 
-    if (failed && pre_i.act != ACT_CMD_WRITE) begin
+    if (failed && decision_i.action != ACT_CMD_WRITE) begin
       status = ST_ERROR;
       data   = '0;
     end
@@ -320,8 +320,9 @@ module asu_sobj_exec
   assign err_code_o = code;
 
   always_comb begin
-    if (pre_i.act == ACT_CMD_WRITE) begin
+    if (decision_i.action == ACT_CMD_WRITE) begin
       state_o = '{
+          held: 1'b0,
           mode: op_i.mode,
           generation: 1'b0,
           waiters: 1'b0,
@@ -329,10 +330,11 @@ module asu_sobj_exec
           limit: op_i.limit,
           threshold: op_i.threshold
       };
-    end else if (pre_i.act == ACT_PARITY) begin
+    end else if (decision_i.action == ACT_PARITY) begin
       state_o = '0;
     end else begin
       state_o = '{
+          held: record_i.held,
           mode: record_i.mode,
           generation: record_i.generation,
           waiters: record_i.list_valid,
@@ -344,32 +346,32 @@ module asu_sobj_exec
   end
 
   // Assertions
-  `ASU_ASSERT_KNOWN(ActionKnown_A, valid_i ? pre_i.act : ACT_FAIL)
+  `ASU_ASSERT_KNOWN(ActionKnown_A, valid_i ? decision_i.action : ACT_FAIL)
   `ASU_ASSERT_NEVER(PostPastLimit_A, valid_i && (posted_o != '0) && past_limit)
   `ASU_ASSERT_NEVER(GrantUnderflow_A, valid_i && (granted_o != '0) && !fits)
   `ASU_ASSERT_NEVER(
       CreditAboveLimit_A,
-      valid_i && (record_i.mode == MODE_CREDIT) && (record_i.count <= record_i.limit) && (pre_i.act != ACT_CMD_WRITE) && (record_o.count > record_o.limit))
+      valid_i && (record_i.mode == MODE_CREDIT) && (record_i.count <= record_i.limit) && (decision_i.action != ACT_CMD_WRITE) && (record_o.count > record_o.limit))
   `ASU_ASSERT_NEVER(AppendWithoutEntry_A, valid_i && (wait_o.cmd == WAIT_APPEND) && !free_valid_i)
   `ASU_ASSERT_NEVER(
       FitsDisagree_A,
-      valid_i && (pre_i.act == ACT_POST || pre_i.act == ACT_CONT) && (fits != pre_i.head_fits))
+      valid_i && (decision_i.action == ACT_POST || decision_i.action == ACT_CONT) && (fits != decision_i.head_fits))
   `ASU_ASSERT_NEVER(ContWithoutPop_A, valid_i && cont_o && (wait_o.cmd != WAIT_POP))
 
   // A post past the limit is refused and leaves the record as it was
   `ASU_ASSERT(
       PostRefused_A,
-      (valid_i && (pre_i.act == ACT_POST) && past_limit) |-> failed && (record_o.count == record_i.count) && (record_o.list_valid == record_i.list_valid) && (wait_o.cmd == WAIT_NONE) && (posted_o == '0) && (granted_o == '0))
+      (valid_i && (decision_i.action == ACT_POST) && past_limit) |-> failed && (record_o.count == record_i.count) && (record_o.list_valid == record_i.list_valid) && (wait_o.cmd == WAIT_NONE) && (posted_o == '0) && (granted_o == '0))
 
   // With waiters parked a take parks behind them and a try-take fails
   `ASU_ASSERT(
       TakeBehindWaiters_A,
-      (valid_i && (pre_i.act == ACT_TAKE) && !pre_i.amount_invalid && record_i.list_valid) |-> park && (granted_o == '0) && (!free_valid_i || wait_o.linked))
+      (valid_i && (decision_i.action == ACT_TAKE) && !decision_i.amount_invalid && record_i.list_valid) |-> park && (granted_o == '0) && (!free_valid_i || wait_o.linked))
   `ASU_ASSERT(
       TryTakeFails_A,
-      (valid_i && (pre_i.act == ACT_TRY_TAKE) && record_i.list_valid) |-> (status == ST_FAIL) && (granted_o == '0))
-  `ASU_COVER(PostPops_C, valid_i && (pre_i.act == ACT_POST) && (wait_o.cmd == WAIT_POP))
-  `ASU_COVER(BarrierRelease_C, valid_i && (pre_i.act == ACT_ARRIVE) && reaches_limit)
-  `ASU_COVER(PostPastLimit_C, valid_i && (pre_i.act == ACT_POST) && past_limit)
+      (valid_i && (decision_i.action == ACT_TRY_TAKE) && record_i.list_valid) |-> (status == ST_FAIL) && (granted_o == '0))
+  `ASU_COVER(PostPops_C, valid_i && (decision_i.action == ACT_POST) && (wait_o.cmd == WAIT_POP))
+  `ASU_COVER(BarrierRelease_C, valid_i && (decision_i.action == ACT_ARRIVE) && reaches_limit)
+  `ASU_COVER(PostPastLimit_C, valid_i && (decision_i.action == ACT_POST) && past_limit)
 
 endmodule

@@ -167,7 +167,7 @@
 #define ASU_ERR_OPCODE          0x3u
 #define ASU_ERR_WINDOW          0x4u
 #define ASU_ERR_CAS_BEAT        0x5u
-#define ASU_ERR_UNSUPPORTED     0x6u    /* reserved, never logged */
+#define ASU_ERR_ABORT           0x6u
 #define ASU_ERR_OBJ_OFF         0x7u
 #define ASU_ERR_OBJ_MODE        0x8u
 #define ASU_ERR_OBJ_LIMIT       0x9u
@@ -175,5 +175,7 @@
 #define ASU_ERR_PARITY          0xBu
 #define ASU_ERR_RECONFIG        0xCu
 #define ASU_ERR_DOORBELL        0xDu
+#define ASU_ERR_HELD            0xEu
+#define ASU_ERR_LINK            0xFu
 
 #endif /* ASU_REGS_H */

@@ -1068,7 +1068,7 @@ module tb_csr;
     raise_errors(3'b110,
                  '{
                      '0,
-                     make_event(ERR_UNSUPPORTED, 9, 10, 40'h77_0000_0008),
+                     make_event(ERR_ABORT, 9, 10, 40'h77_0000_0008),
                      make_event(ERR_DOORBELL, 11, 12, 40'h5)
                  });
     read_expect(OffErrInfo, 32'h000a_0961);

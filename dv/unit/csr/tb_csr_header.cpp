@@ -136,7 +136,7 @@ const HeaderEntry kEntries[] = {
     {"ERR_OPCODE", ASU_ERR_OPCODE},
     {"ERR_WINDOW", ASU_ERR_WINDOW},
     {"ERR_CAS_BEAT", ASU_ERR_CAS_BEAT},
-    {"ERR_UNSUPPORTED", ASU_ERR_UNSUPPORTED},
+    {"ERR_ABORT", ASU_ERR_ABORT},
     {"ERR_OBJ_OFF", ASU_ERR_OBJ_OFF},
     {"ERR_OBJ_MODE", ASU_ERR_OBJ_MODE},
     {"ERR_OBJ_LIMIT", ASU_ERR_OBJ_LIMIT},
@@ -144,6 +144,8 @@ const HeaderEntry kEntries[] = {
     {"ERR_PARITY", ASU_ERR_PARITY},
     {"ERR_RECONFIG", ASU_ERR_RECONFIG},
     {"ERR_DOORBELL", ASU_ERR_DOORBELL},
+    {"ERR_HELD", ASU_ERR_HELD},
+    {"ERR_LINK", ASU_ERR_LINK},
 };
 
 }  // namespace
