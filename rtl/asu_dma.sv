@@ -83,8 +83,8 @@ module asu_dma
   pending_entry_t pending_head;
   logic           pending_full;
   logic           pending_empty;
-  pending_t       pending_q;
-  pending_t       pending_d;
+  pending_t       pending_fill;
+  pending_t       pending_next;
 
   // Write half
   logic           write_slot_q;
@@ -182,13 +182,13 @@ module asu_dma
   logic          port_pop;
   logic          port_full;
   logic          port_empty;
-  port_fill_t    port_fill_q;
-  port_fill_t    port_fill_d;
+  port_fill_t    port_fill;
+  port_fill_t    port_fill_next;
   sobj_dbl_req_t port_in;
 
   assign load = write_issue || read_issue;
   assign port_pop = dbl_valid_o && dbl_ready_i;
-  assign port_fill_d = port_fill_q + port_fill_t'(load) - port_fill_t'(port_pop);
+  assign port_fill_next = port_fill + port_fill_t'(load) - port_fill_t'(port_pop);
 
   assign port_in.read = read_issue;
   assign port_in.obj = write_issue ? write_obj : read_obj;
@@ -205,21 +205,14 @@ module asu_dma
       .full_o (port_full),
       .pop_i  (port_pop),
       .data_o (dbl_req_o),
-      .empty_o(port_empty)
+      .empty_o(port_empty),
+      .fill_o (port_fill)
   );
 
   assign dbl_valid_o = !port_empty;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_fill_q <= '0;
-    end else begin
-      port_fill_q <= port_fill_d;
-    end
-  end
-
   // Ticket queue
-  assign pending_in.read   = read_issue;
+  assign pending_in.read = read_issue;
   assign pending_in.ticket = write_issue ? write_ticket : read_ticket;
 
   asu_fifo #(
@@ -233,20 +226,13 @@ module asu_dma
       .full_o (pending_full),
       .pop_i  (dbl_rsp_valid_i),
       .data_o (pending_head),
-      .empty_o(pending_empty)
+      .empty_o(pending_empty),
+      .fill_o (pending_fill)
   );
 
   assign write_rsp_valid = dbl_rsp_valid_i && !pending_head.read;
   assign read_rsp_valid = dbl_rsp_valid_i && pending_head.read;
-  assign pending_d = pending_q + pending_t'(load) - pending_t'(dbl_rsp_valid_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      pending_q <= pending_d;
-    end
-  end
+  assign pending_next = pending_fill + pending_t'(load) - pending_t'(dbl_rsp_valid_i);
 
   // Slot arbiter. A half that may send a beat to the engine gets the next
   // cycle only if the request queue is sure to have room then.
@@ -257,8 +243,8 @@ module asu_dma
   logic read_slot_d;
   logic prefer_read_q;
 
-  assign port_free = (port_fill_d != port_fill_t'(PortDepth)) &&
-      (pending_d != pending_t'(MaxPending));
+  assign port_free = (port_fill_next != port_fill_t'(PortDepth)) &&
+      (pending_next != pending_t'(MaxPending));
   assign write_ok = enable_q && write_next_ok && (!write_next_port || port_free);
   assign read_ok = enable_q && read_next_ok && (!read_next_port || port_free);
   assign write_slot_d = write_ok && (!read_ok || !prefer_read_q);
@@ -304,11 +290,11 @@ module asu_dma
   assign err_o.tag = '0;
   assign err_o.addr = err_addr_q;
 
-  assign idle_o = write_idle && read_idle && port_empty && (pending_q == '0);
+  assign idle_o = write_idle && read_idle && port_empty && pending_empty;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div, pending_full,
-                        pending_empty, port_full};
+                        port_full};
 
   // Assertions
   `ASU_ASSERT_HANDSHAKE(DblStable_A, dbl_valid_o, dbl_ready_i, dbl_req_o)
@@ -319,15 +305,15 @@ module asu_dma
   `ASU_ASSERT(DblReqKnown_A, dbl_valid_o |-> !$isunknown(dbl_req_o))
   `ASU_ASSERT_NEVER(TwoIssues_A, write_issue && read_issue)
   `ASU_ASSERT_NEVER(TwoLogs_A, write_log && read_log)
-  `ASU_ASSERT_NEVER(PortFillMismatch_A, (port_fill_q == '0) != port_empty)
-  `ASU_ASSERT_NEVER(RspWithoutDoorbell_A, dbl_rsp_valid_i && (pending_q == '0))
-  `ASU_ASSERT_NEVER(PendingOverflow_A, pending_q > pending_t'(MaxPending))
+  `ASU_ASSERT_NEVER(PortFillMismatch_A, (port_fill == '0) != port_empty)
+  `ASU_ASSERT_NEVER(RspWithoutDoorbell_A, dbl_rsp_valid_i && pending_empty)
+  `ASU_ASSERT_NEVER(PendingOverflow_A, pending_fill > pending_t'(MaxPending))
   `ASU_ASSERT_NEVER(ReadyInSweep_A,
                     init_busy_i && (axi_aw_ready_o || axi_w_ready_o || axi_ar_ready_o))
   `ASU_ASSERT_NEVER(DblOutOfRange_A, dbl_valid_o && (32'(dbl_req_o.obj) >= NumObjects))
   `ASU_COVER(BothWant_C, write_ok && read_ok)
   `ASU_COVER(EngineStall_C, dbl_valid_o && !dbl_ready_i)
-  `ASU_COVER(PendingFull_C, pending_q == pending_t'(MaxPending))
+  `ASU_COVER(PendingFull_C, pending_fill == pending_t'(MaxPending))
   `ASU_COVER(WriteLog_C, write_log)
   `ASU_COVER(ReadLog_C, read_log)
   `ASU_COVER(ReadAfterWrite_C, write_issue ##2 read_issue)

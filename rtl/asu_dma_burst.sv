@@ -38,18 +38,29 @@ module asu_dma_burst
 );
 
   localparam int unsigned WordBit = $clog2(ObjStrideBytes);
-  localparam int unsigned LaneWidth = ObjWindowOffsetWidth - 2;
+  localparam int unsigned LaneBytes = 4;
+  localparam int unsigned LaneOffsetWidth = $clog2(LaneBytes);
+  localparam int unsigned LaneWidth = ObjWindowOffsetWidth - LaneOffsetWidth;
+  localparam int unsigned LanesPerWord = WordBytes / LaneBytes;
+  localparam int unsigned QueueFillWidth = $clog2(Depth + 1);
 
   typedef logic [ObjWindowOffsetWidth-1:0] offset_t;
   typedef logic [LaneWidth-1:0] lane_t;
+  typedef logic [$bits(ax_i.len)-1:0] len_t;
+  typedef logic [$bits(ax_i.size)-1:0] size_t;
+  typedef logic [QueueFillWidth-1:0] queue_fill_t;
+
+  // AXI size codes of a 4-byte and an 8-byte beat
+  localparam size_t SizeLane = size_t'(LaneOffsetWidth);
+  localparam size_t SizeWord = size_t'($clog2(WordBytes));
 
   typedef struct packed {
-    axi_id_t    id;
-    addr_t      addr;
-    logic [7:0] len;
-    logic       wide;
-    logic       fixed;
-    axi_resp_e  resp;
+    axi_id_t   id;
+    addr_t     addr;
+    len_t      len;
+    logic      wide;
+    logic      fixed;
+    axi_resp_e resp;
   } burst_t;
 
   // Decode at acceptance
@@ -60,14 +71,14 @@ module asu_dma_burst
 
   assign in_window = ax_i.addr[AddrWidth-1:ObjWindowOffsetWidth] ==
       obj_base_i[AddrWidth-1:ObjWindowOffsetWidth];
-  assign size_ok = (ax_i.size == 3'd2) || (ax_i.size == 3'd3);
+  assign size_ok = (ax_i.size == SizeLane) || (ax_i.size == SizeWord);
   assign type_ok = (ax_i.burst == AXI_BURST_INCR) || (ax_i.burst == AXI_BURST_FIXED);
 
   always_comb begin
     incoming.id    = ax_i.id;
     incoming.addr  = ax_i.addr;
     incoming.len   = ax_i.len;
-    incoming.wide  = ax_i.size == 3'd3;
+    incoming.wide  = ax_i.size == SizeWord;
     incoming.fixed = ax_i.burst == AXI_BURST_FIXED;
     if (!in_window) begin
       incoming.resp = AXI_RESP_DECERR;
@@ -79,11 +90,12 @@ module asu_dma_burst
   end
 
   // Address queue
-  logic   queue_full;
-  logic   queue_empty;
-  logic   push;
-  logic   pop;
-  burst_t head;
+  logic        queue_full;
+  logic        queue_empty;
+  queue_fill_t queue_fill;
+  logic        push;
+  logic        pop;
+  burst_t      head;
 
   assign push = ax_valid_i && ax_ready_o;
 
@@ -98,23 +110,24 @@ module asu_dma_burst
       .full_o (queue_full),
       .pop_i  (pop),
       .data_o (head),
-      .empty_o(queue_empty)
+      .empty_o(queue_empty),
+      .fill_o (queue_fill)
   );
 
   assign ax_ready_o = accept_i && !queue_full;
 
   // Beat walk
-  logic    [7:0] beat_q;
-  offset_t       offset_q;
-  logic          past_q;
-  logic          first;
-  logic          last;
-  offset_t       offset;
-  logic          past;
-  lane_t         lane_base;
-  lane_t         lane_next;
-  logic    [1:0] lane_step;
-  logic          carry;
+  len_t    beat_q;
+  offset_t offset_q;
+  logic    past_q;
+  logic    first;
+  logic    last;
+  offset_t offset;
+  logic    past;
+  lane_t   lane_base;
+  lane_t   lane_next;
+  lane_t   lane_step;
+  logic    carry;
 
   assign first = beat_q == '0;
   assign last = beat_q == head.len;
@@ -122,9 +135,9 @@ module asu_dma_burst
   assign past = !first && past_q;
 
   // An 8-byte beat steps two lanes from its aligned address, a 4-byte beat one
-  assign lane_base = offset[ObjWindowOffsetWidth-1:2] & ~lane_t'(head.wide);
-  assign lane_step = head.wide ? 2'd2 : 2'd1;
-  assign {carry, lane_next} = {1'b0, lane_base} + (LaneWidth + 1)'(lane_step);
+  assign lane_base = offset[ObjWindowOffsetWidth-1:LaneOffsetWidth] & ~lane_t'(head.wide);
+  assign lane_step = head.wide ? lane_t'(LanesPerWord) : lane_t'(1);
+  assign {carry, lane_next} = {1'b0, lane_base} + {1'b0, lane_step};
 
   assign pop = step_i && last;
 
@@ -136,7 +149,7 @@ module asu_dma_burst
     end else if (step_i) begin
       beat_q <= last ? '0 : beat_q + 1'b1;
       if (!head.fixed) begin
-        offset_q <= {lane_next, 2'b00};
+        offset_q <= {lane_next, LaneOffsetWidth'(0)};
         past_q   <= past || carry;
       end else begin
         offset_q <= offset;
@@ -175,7 +188,7 @@ module asu_dma_burst
   // Attributes and the low base bits have no meaning here
   logic unused_ax;
   assign unused_ax = ^{ax_i.lock, ax_i.cache, ax_i.prot, ax_i.qos,
-                       obj_base_i[ObjWindowOffsetWidth-1:0]};
+                       obj_base_i[ObjWindowOffsetWidth-1:0], queue_fill};
 
   // Assertions
   `ASU_ASSERT_HANDSHAKE(AxStable_A, ax_valid_i, ax_ready_o, ax_i)
@@ -185,7 +198,7 @@ module asu_dma_burst
   `ASU_COVER(Decerr_C, push && incoming.resp == AXI_RESP_DECERR)
   `ASU_COVER(Slverr_C, push && incoming.resp == AXI_RESP_SLVERR)
   `ASU_COVER(PastWindow_C, step_i && past && head.resp == AXI_RESP_OKAY)
-  `ASU_COVER(LongBurst_C, pop && head.len == 8'hff)
+  `ASU_COVER(LongBurst_C, pop && head.len == '1)
   `ASU_COVER(QueueFull_C, queue_full && accept_i)
 
 endmodule

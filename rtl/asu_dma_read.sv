@@ -126,6 +126,7 @@ module asu_dma_read
   logic    r_pop;
   logic    r_full;
   logic    r_empty;
+  used_t   r_fill;
 
   assign rsp_ticket = ticket_t'(rsp_ticket_i);
   assign r_push = rsp_valid_i || local_beat;
@@ -157,7 +158,8 @@ module asu_dma_read
       .full_o (r_full),
       .pop_i  (r_pop),
       .data_o (r_head),
-      .empty_o(r_empty)
+      .empty_o(r_empty),
+      .fill_o (r_fill)
   );
 
   // The queue entries have no reset, so RRESP and RLAST are held at OKAY and
@@ -174,7 +176,9 @@ module asu_dma_read
   assign axi_r_valid_o = !r_empty;
   assign r_pop = axi_r_valid_o && axi_r_ready_i;
 
-  // Room in the R queue, reads in flight included
+  // Room in the R queue, reads in flight included. We keep this sum in its own
+  // register, so that no adder of the queue fill and the reads in flight sits
+  // on the slot arbiter path.
   assign used_d = used_q + used_t'(step) - used_t'(r_pop);
   assign flight_d = flight_q + used_t'(issue_o) - used_t'(rsp_valid_i);
 
@@ -204,6 +208,7 @@ module asu_dma_read
   `ASU_ASSERT_NEVER(RspWithoutRead_A, rsp_valid_i && (flight_q == '0))
   `ASU_ASSERT_NEVER(UsedOverflow_A, used_q > used_t'(RDepth))
   `ASU_ASSERT_NEVER(FlightAboveUsed_A, flight_q > used_q)
+  `ASU_ASSERT(UsedIsQueueAndFlight_A, used_q == r_fill + flight_q)
   `ASU_COVER(EngineRead_C, issue_o)
   `ASU_COVER(RefusedRead_C, local_beat && refused)
   `ASU_COVER(FailedRead_C, rsp_valid_i && rsp_fail_i)
@@ -217,15 +222,16 @@ module asu_dma_read
   localparam int unsigned ShadowIdxWidth = $clog2(ShadowDepth);
 
   typedef logic [ShadowIdxWidth-1:0] shadow_idx_t;
+  typedef logic [$bits(axi_ar_i.len)-1:0] len_t;
 
-  axi_id_t     [ ShadowDepth-1:0]      shadow_id_q;
-  logic        [ ShadowDepth-1:0][7:0] shadow_len_q;
-  shadow_idx_t                         shadow_head_q;
-  shadow_idx_t                         shadow_tail_q;
-  logic        [ShadowIdxWidth:0]      shadow_fill_q;
-  logic        [             7:0]      shadow_beat_q;
-  logic                                ar_fire;
-  logic                                r_done;
+  axi_id_t     [ ShadowDepth-1:0] shadow_id_q;
+  len_t        [ ShadowDepth-1:0] shadow_len_q;
+  shadow_idx_t                    shadow_head_q;
+  shadow_idx_t                    shadow_tail_q;
+  logic        [ShadowIdxWidth:0] shadow_fill_q;
+  len_t                           shadow_beat_q;
+  logic                           ar_fire;
+  logic                           r_done;
 
   assign ar_fire = axi_ar_valid_i && axi_ar_ready_o;
   assign r_done  = r_pop && axi_r_o.last;

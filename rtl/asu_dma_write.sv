@@ -260,18 +260,19 @@ module asu_dma_write
   localparam int unsigned ShadowIdxWidth = $clog2(ShadowDepth);
 
   typedef logic [ShadowIdxWidth-1:0] shadow_idx_t;
+  typedef logic [$bits(axi_aw_i.len)-1:0] len_t;
 
-  axi_id_t     [ ShadowDepth-1:0]      shadow_id_q;
-  logic        [ ShadowDepth-1:0][7:0] shadow_len_q;
-  shadow_idx_t                         shadow_tail_q;
-  shadow_idx_t                         shadow_w_q;
-  shadow_idx_t                         shadow_b_q;
-  logic        [ShadowIdxWidth:0]      shadow_open_q;
-  logic        [ShadowIdxWidth:0]      shadow_w_open_q;
-  logic        [             7:0]      shadow_beat_q;
-  logic                                aw_fire;
-  logic                                w_end;
-  logic                                b_fire;
+  axi_id_t     [ ShadowDepth-1:0] shadow_id_q;
+  len_t        [ ShadowDepth-1:0] shadow_len_q;
+  shadow_idx_t                    shadow_tail_q;
+  shadow_idx_t                    shadow_w_q;
+  shadow_idx_t                    shadow_b_q;
+  logic        [ShadowIdxWidth:0] shadow_open_q;
+  logic        [ShadowIdxWidth:0] shadow_w_open_q;
+  len_t                           shadow_beat_q;
+  logic                           aw_fire;
+  logic                           w_end;
+  logic                           b_fire;
 
   assign aw_fire = axi_aw_valid_i && axi_aw_ready_o;
   assign w_end   = step && (shadow_beat_q == shadow_len_q[shadow_w_q]);
