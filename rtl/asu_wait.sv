@@ -73,7 +73,7 @@ module asu_wait
   logic          free_valid_q;
   waiter_idx_t   free_idx_q;
 
-  for (genvar i = 0; i < NumWaiters; i++) begin : gen_vec
+  for (genvar i = 0; i < NumWaiters; i++) begin : g_vec
     assign parked[i]   = state_q[i] == WAITER_PARKED;
     assign match[i]    = parked[i] && (obj_q[i] == obj_i);
     assign flushed[i]  = state_q[i] == WAITER_FLUSHED;
@@ -93,7 +93,7 @@ module asu_wait
   logic           segment_empty;
   wait_segment_t  segment_in;
   wait_segment_t  segment_head;
-  segment_count_t segment_count_q;
+  segment_count_t segment_fill;
 
   assign segment_push = (req_i.cmd == WAIT_POP) || (req_i.cmd == WAIT_DETACH);
 
@@ -115,18 +115,11 @@ module asu_wait
       .full_o (segment_full),
       .pop_i  (segment_pop),
       .data_o (segment_head),
-      .empty_o(segment_empty)
+      .empty_o(segment_empty),
+      .fill_o (segment_fill)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      segment_count_q <= '0;
-    end else if (segment_push != segment_pop) begin
-      segment_count_q <= segment_push ? segment_count_q + 1'b1 : segment_count_q - 1'b1;
-    end
-  end
-
-  assign segment_room_o = segment_count_t'(SegmentDepth) - segment_count_q;
+  assign segment_room_o = segment_count_t'(SegmentDepth) - segment_fill;
 
   // Walker and flush scan. The walker continues an active segment or takes
   // the queue head in the same cycle, and flushed entries go out only when
@@ -273,15 +266,15 @@ module asu_wait
   `ASU_ASSERT_NEVER(DetachNotParked_A,
                     (req_i.cmd == WAIT_DETACH) && !(match[req_i.head] && match[req_i.tail]))
   `ASU_ASSERT_NEVER(SegmentOverflow_A, segment_push && segment_full)
-  `ASU_ASSERT_NEVER(SegmentCount_A, segment_count_q > segment_count_t'(SegmentDepth))
+  `ASU_ASSERT_NEVER(SegmentCount_A, segment_fill > segment_count_t'(SegmentDepth))
   `ASU_ASSERT_NEVER(WalkNotWaking_A, walk_take && (state_q[walk_cur] != WAITER_WAKING))
   `ASU_ASSERT_NEVER(WalkTailNotWaking_A, walk_take && (state_q[walk_tail] != WAITER_WAKING))
   `ASU_ASSERT_NEVER(FlushNotFlushed_A, flush_take && (state_q[flush_idx] != WAITER_FLUSHED))
-  `ASU_ASSERT(SegmentEmpty_A, segment_empty == (segment_count_q == '0))
+  `ASU_ASSERT(SegmentEmpty_A, segment_empty == (segment_fill == '0))
 
   // The queue holds full for the first cycle after reset
-  `ASU_ASSERT(SegmentFull_A,
-              $past(rst_ni) |-> segment_full == (segment_count_q == segment_count_t'(SegmentDepth)))
+  `ASU_ASSERT(SegmentFull_A, $past(rst_ni)
+                             |-> segment_full == (segment_fill == segment_count_t'(SegmentDepth)))
 
   `ASU_COVER(PoolFull_C, !free_valid_q)
   `ASU_COVER(LongSegment_C, walk_take && walk_active_q)
@@ -303,7 +296,7 @@ module asu_wait
     end
   end
 
-  `ASU_ASSERT(WakingCovered_A, waking_count >= int'(segment_count_q) + int'(walk_active_q))
+  `ASU_ASSERT(WakingCovered_A, waking_count >= int'(segment_fill) + int'(walk_active_q))
   `ASU_ASSERT(FreeFlag_A, !free_valid_q |-> free_count <= 1)
   `ASU_ASSERT(IdleNoWaking_A, idle_o |-> (waking_count == 0))
 

@@ -178,7 +178,7 @@ module wait_formal
 
   assign new_wake = wake_valid && !wake_hold_q;
 
-  for (genvar e = 0; e < NumWaiters; e++) begin : gen_ref
+  for (genvar e = 0; e < NumWaiters; e++) begin : g_ref
     assign parked[e]     = ref_state_q[e] == WAITER_PARKED;
     assign released[e]   = ref_state_q[e] == WAITER_WAKING;
     assign flushed[e]    = ref_state_q[e] == WAITER_FLUSHED;
