@@ -59,33 +59,19 @@ module asu_sobj
 
   localparam int unsigned RecordWidth = $bits(obj_record_t);
   localparam int unsigned PayloadWidth = RecordWidth - 2;
-  localparam int unsigned ContDepth = 4;
+  localparam int unsigned ContinuationDepth = 4;
   localparam int unsigned RspDepth = 2;
   localparam int unsigned SegmentDepth = 4;
-  localparam int unsigned ContCountWidth = $clog2(ContDepth + 1);
-  localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
+  localparam int unsigned ContinuationCountWidth = $clog2(ContinuationDepth + 1);
+  localparam int unsigned RspFillWidth = $clog2(RspDepth + 1);
   localparam int unsigned SegmentCountWidth = $clog2(SegmentDepth + 1);
 
-  typedef logic [ContCountWidth-1:0] cont_count_t;
-  typedef logic [RspCountWidth-1:0] rsp_count_t;
+  typedef logic [ContinuationCountWidth-1:0] continuation_count_t;
+  typedef logic [RspFillWidth-1:0] rsp_fill_t;
 
   // Two parity bits, one over each half of the record
   function automatic logic [1:0] record_parity(input logic [PayloadWidth-1:0] payload);
     return {^payload[PayloadWidth-1:PayloadWidth/2], ^payload[PayloadWidth/2-1:0]};
-  endfunction
-
-  function automatic sobj_op_e core_op(input opcode_e opcode);
-    case (opcode)
-      OP_OBJ_POST:     return SOP_POST;
-      OP_OBJ_TAKE:     return SOP_TAKE;
-      OP_OBJ_TRY_TAKE: return SOP_TRY_TAKE;
-      OP_OBJ_SET:      return SOP_SET;
-      OP_OBJ_CLEAR:    return SOP_CLEAR;
-      OP_OBJ_WAIT:     return SOP_WAIT;
-      OP_OBJ_ARRIVE:   return SOP_ARRIVE;
-      OP_OBJ_READ:     return SOP_READ;
-      default:         return SOP_INVALID;
-    endcase
   endfunction
 
   // Reset sweep, one record every other cycle
@@ -115,87 +101,103 @@ module asu_sobj
   assign init_busy_o = sweep_q;
 
   // Pipeline registers
-  logic                                   s1_valid_q;
-  sobj_op_t                               s1_op_q;
-  logic                                   s2_valid_q;
-  sobj_op_t                               s2_op_q;
-  sobj_decision_t                         s2_decision_q;
-  obj_record_t                            s2_record_q;
-  logic                                   s3_valid_q;
-  obj_idx_t                               s3_obj_q;
-  obj_record_t                            s3_record_q;
-  logic                                   s3_inject_q;
-  logic                                   s3_cont_q;
+  logic                                        s1_valid_q;
+  sobj_op_t                                    s1_op_q;
+  logic                                        s2_valid_q;
+  sobj_op_t                                    s2_op_q;
+  sobj_decision_t                              s2_decision_q;
+  obj_record_t                                 s2_record_q;
+  logic                                        s3_valid_q;
+  obj_idx_t                                    s3_obj_q;
+  obj_record_t                                 s3_record_q;
+  logic                                        s3_inject_q;
+  logic                                        s3_continuation_q;
 
   // Continuation queue
-  obj_idx_t                               cont_head;
-  cont_count_t                            cont_count;
-  cont_count_t                            cont_room;
-  logic                                   cont_push;
-  logic                                   cont_pop;
+  obj_idx_t                                    continuation_head;
+  continuation_count_t                         continuation_count;
+  continuation_count_t                         continuation_room;
+  logic                                        continuation_push;
+  logic                                        continuation_pop;
 
   // Room in the response and segment queues
-  rsp_count_t                             rsp_count_q;
-  logic                                   rsp_push;
-  logic                                   rsp_pop;
-  logic                                   rsp_full;
-  logic                                   rsp_empty;
-  core_rsp_t                              rsp_in;
-  logic           [SegmentCountWidth-1:0] segment_room;
+  rsp_fill_t                                   rsp_fill;
+  logic                                        rsp_push;
+  logic                                        rsp_pop;
+  logic                                        rsp_full;
+  logic                                        rsp_empty;
+  core_rsp_t                                   rsp_in;
+  logic                [SegmentCountWidth-1:0] segment_room;
 
   // Arbitrate and read
-  logic                                   s2_core;
-  sobj_op_t                               core_op_in;
-  sobj_op_t                               dbl_op_in;
-  sobj_op_t                               cmd_op_in;
-  sobj_op_t                               cont_op_in;
-  sobj_op_t                               grant_op;
-  logic                                   slot;
-  logic                                   segment_ok;
-  logic                                   cont_ok;
-  logic                                   rsp_ok;
-  logic                                   dbl_blocked;
-  logic                                   core_blocked;
-  logic                                   cmd_blocked;
-  logic                                   chain_due;
-  logic                                   chain;
-  logic                                   chained;
-  logic                                   pass_owed;
-  logic                                   cont_req;
-  logic                                   dbl_req;
-  logic                                   core_req;
-  logic                                   cmd_req;
-  logic                                   grant;
-  sobj_src_e                              grant_src;
+  logic                                        s2_core;
+  sobj_op_e                                    core_opcode;
+  sobj_op_t                                    core_op;
+  sobj_op_t                                    doorbell_op;
+  sobj_op_t                                    cmd_op;
+  sobj_op_t                                    continuation_op;
+  sobj_op_t                                    grant_op;
+  logic                                        slot;
+  logic                                        segment_ok;
+  logic                                        continuation_ok;
+  logic                                        rsp_ok;
+  logic                                        doorbell_blocked;
+  logic                                        core_blocked;
+  logic                                        cmd_blocked;
+  logic                                        chain_due;
+  logic                                        chain;
+  logic                                        chained;
+  logic                                        pass_owed;
+  logic                                        continuation_req;
+  logic                                        doorbell_req;
+  logic                                        core_req;
+  logic                                        cmd_req;
+  logic                                        grant;
+  sobj_src_e                                   grant_src;
+
+  // Opcode map of the core port
+  always_comb begin
+    case (core_req_i.op)
+      OP_OBJ_POST:     core_opcode = SOP_POST;
+      OP_OBJ_TAKE:     core_opcode = SOP_TAKE;
+      OP_OBJ_TRY_TAKE: core_opcode = SOP_TRY_TAKE;
+      OP_OBJ_SET:      core_opcode = SOP_SET;
+      OP_OBJ_CLEAR:    core_opcode = SOP_CLEAR;
+      OP_OBJ_WAIT:     core_opcode = SOP_WAIT;
+      OP_OBJ_ARRIVE:   core_opcode = SOP_ARRIVE;
+      OP_OBJ_READ:     core_opcode = SOP_READ;
+      default:         core_opcode = SOP_INVALID;
+    endcase
+  end
 
   always_comb begin
-    core_op_in          = '0;
-    core_op_in.op       = core_op(core_req_i.op);
-    core_op_in.src      = SOBJ_SRC_CORE;
-    core_op_in.obj      = core_req_i.obj;
-    core_op_in.amount   = core_req_i.amount;
-    core_op_in.source   = core_req_i.source;
-    core_op_in.tag      = core_req_i.tag;
+    core_op             = '0;
+    core_op.op          = core_opcode;
+    core_op.src         = SOBJ_SRC_CORE;
+    core_op.obj         = core_req_i.obj;
+    core_op.amount      = core_req_i.amount;
+    core_op.source      = core_req_i.source;
+    core_op.tag         = core_req_i.tag;
 
-    dbl_op_in           = '0;
-    dbl_op_in.op        = dbl_req_i.read ? SOP_DBL_READ : SOP_DBL_WRITE;
-    dbl_op_in.src       = SOBJ_SRC_DBL;
-    dbl_op_in.obj       = dbl_req_i.obj;
-    dbl_op_in.amount    = dbl_req_i.data;
+    doorbell_op         = '0;
+    doorbell_op.op      = dbl_req_i.read ? SOP_DBL_READ : SOP_DBL_WRITE;
+    doorbell_op.src     = SOBJ_SRC_DBL;
+    doorbell_op.obj     = dbl_req_i.obj;
+    doorbell_op.amount  = dbl_req_i.data;
 
-    cmd_op_in           = '0;
-    cmd_op_in.op        = cmd_i.write ? SOP_CMD_WRITE : SOP_CMD_READ;
-    cmd_op_in.src       = SOBJ_SRC_CMD;
-    cmd_op_in.obj       = cmd_i.obj;
-    cmd_op_in.amount    = cmd_i.count;
-    cmd_op_in.mode      = cmd_i.mode;
-    cmd_op_in.limit     = cmd_i.limit;
-    cmd_op_in.threshold = cmd_i.threshold;
+    cmd_op              = '0;
+    cmd_op.op           = cmd_i.write ? SOP_CMD_WRITE : SOP_CMD_READ;
+    cmd_op.src          = SOBJ_SRC_CMD;
+    cmd_op.obj          = cmd_i.obj;
+    cmd_op.amount       = cmd_i.count;
+    cmd_op.mode         = cmd_i.mode;
+    cmd_op.limit        = cmd_i.limit;
+    cmd_op.threshold    = cmd_i.threshold;
 
-    cont_op_in          = '0;
-    cont_op_in.op       = SOP_CONT;
-    cont_op_in.src      = SOBJ_SRC_CONT;
-    cont_op_in.obj      = chain ? s2_op_q.obj : cont_head;
+    continuation_op     = '0;
+    continuation_op.op  = SOP_CONT;
+    continuation_op.src = SOBJ_SRC_CONT;
+    continuation_op.obj = chain ? s2_op_q.obj : continuation_head;
   end
 
   assign s2_core = s2_op_q.src == SOBJ_SRC_CORE;
@@ -204,8 +206,8 @@ module asu_sobj
   // land before this grant reaches that stage.
   assign slot = !sweep_q && !s1_valid_q && !s3_valid_q;
   assign segment_ok = segment_room > SegmentCountWidth'(s2_valid_q);
-  assign cont_ok = cont_room > cont_count_t'(s2_valid_q);
-  assign rsp_ok = (rsp_count_t'(RspDepth) - rsp_count_q) > rsp_count_t'(s2_valid_q && s2_core);
+  assign continuation_ok = continuation_room > continuation_count_t'(s2_valid_q);
+  assign rsp_ok = (rsp_fill_t'(RspDepth) - rsp_fill) > rsp_fill_t'(s2_valid_q && s2_core);
 
   // A post or pass whose head fits, with a second waiter behind it, owes a
   // continuation pass. A post owes one even when it turns out to fail or to
@@ -216,36 +218,36 @@ module asu_sobj
       s2_record_q.list_valid && (s2_record_q.head != s2_record_q.tail) && s2_decision_q.head_fits;
   assign chain = chain_due && segment_ok;
 
-  assign cont_req = chain || ((cont_count != '0) && segment_ok);
-  assign dbl_req = dbl_valid_i && !dbl_blocked && segment_ok && cont_ok;
-  assign core_req = core_valid_i && !core_blocked && segment_ok && cont_ok && rsp_ok;
-  assign cmd_req = cmd_valid_i && !cmd_blocked && segment_ok && cont_ok;
+  assign continuation_req = chain || ((continuation_count != '0) && segment_ok);
+  assign doorbell_req = dbl_valid_i && !doorbell_blocked && segment_ok && continuation_ok;
+  assign core_req = core_valid_i && !core_blocked && segment_ok && continuation_ok && rsp_ok;
+  assign cmd_req = cmd_valid_i && !cmd_blocked && segment_ok && continuation_ok;
 
   asu_sobj_arb #(
       .MaxStreak(MaxStreak)
   ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .slot_i     (slot),
-      .cont_i     (cont_req),
-      .dbl_i      (dbl_req),
-      .core_i     (core_req),
-      .cmd_i      (cmd_req),
-      .grant_o    (grant),
-      .grant_src_o(grant_src)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_i        (slot),
+      .continuation_i(continuation_req),
+      .doorbell_i    (doorbell_req),
+      .core_i        (core_req),
+      .cmd_i         (cmd_req),
+      .grant_o       (grant),
+      .grant_src_o   (grant_src)
   );
 
   always_comb begin
     case (grant_src)
-      SOBJ_SRC_CONT: grant_op = cont_op_in;
-      SOBJ_SRC_DBL:  grant_op = dbl_op_in;
-      SOBJ_SRC_CMD:  grant_op = cmd_op_in;
-      default:       grant_op = core_op_in;
+      SOBJ_SRC_CONT: grant_op = continuation_op;
+      SOBJ_SRC_DBL:  grant_op = doorbell_op;
+      SOBJ_SRC_CMD:  grant_op = cmd_op;
+      default:       grant_op = core_op;
     endcase
   end
 
-  assign chained  = grant && (grant_src == SOBJ_SRC_CONT) && chain;
-  assign cont_pop = grant && (grant_src == SOBJ_SRC_CONT) && !chain;
+  assign chained = grant && (grant_src == SOBJ_SRC_CONT) && chain;
+  assign continuation_pop = grant && (grant_src == SOBJ_SRC_CONT) && !chain;
 
   // Record SRAM
   logic        [RecordWidth-1:0] ram_wdata;
@@ -324,7 +326,7 @@ module asu_sobj
 
   // An operation that meets an unfinished post of its object is not
   // accepted, and its port offers it again.
-  assign squash = bypass_q && s3_cont_q && (s1_op_q.src != SOBJ_SRC_CONT);
+  assign squash = bypass_q && s3_continuation_q && (s1_op_q.src != SOBJ_SRC_CONT);
   assign accept = s1_valid_q && !squash;
 
   assign core_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CORE);
@@ -361,14 +363,14 @@ module asu_sobj
   logic        exec_rsp_valid;
   status_e     exec_rsp_status;
   data_t       exec_rsp_data;
-  logic        exec_dbl_fail;
-  data_t       exec_dbl_data;
+  logic        exec_doorbell_fail;
+  data_t       exec_doorbell_data;
   obj_state_t  exec_state;
   wait_req_t   exec_wait;
-  logic        exec_cont;
+  logic        exec_continuation;
   logic        exec_err_valid;
   err_code_e   exec_err_code;
-  logic        exec_thresh;
+  logic        exec_threshold;
   count_t      exec_posted;
   count_t      exec_granted;
   wait_req_t   wait_req;
@@ -378,29 +380,29 @@ module asu_sobj
   logic        wait_idle;
 
   asu_sobj_exec u_exec (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (s2_valid_q),
-      .op_i        (s2_op_q),
-      .decision_i  (s2_decision_q),
-      .record_i    (s2_record_q),
-      .free_valid_i(free_valid),
-      .free_idx_i  (free_idx),
-      .parked_any_i(parked_any),
-      .record_o    (exec_record),
-      .rsp_valid_o (exec_rsp_valid),
-      .rsp_status_o(exec_rsp_status),
-      .rsp_data_o  (exec_rsp_data),
-      .dbl_fail_o  (exec_dbl_fail),
-      .dbl_data_o  (exec_dbl_data),
-      .state_o     (exec_state),
-      .wait_o      (exec_wait),
-      .cont_o      (exec_cont),
-      .err_valid_o (exec_err_valid),
-      .err_code_o  (exec_err_code),
-      .thresh_o    (exec_thresh),
-      .posted_o    (exec_posted),
-      .granted_o   (exec_granted)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (s2_valid_q),
+      .op_i           (s2_op_q),
+      .decision_i     (s2_decision_q),
+      .record_i       (s2_record_q),
+      .free_valid_i   (free_valid),
+      .free_idx_i     (free_idx),
+      .parked_any_i   (parked_any),
+      .record_o       (exec_record),
+      .rsp_valid_o    (exec_rsp_valid),
+      .rsp_status_o   (exec_rsp_status),
+      .rsp_data_o     (exec_rsp_data),
+      .doorbell_fail_o(exec_doorbell_fail),
+      .doorbell_data_o(exec_doorbell_data),
+      .state_o        (exec_state),
+      .wait_o         (exec_wait),
+      .continuation_o (exec_continuation),
+      .err_valid_o    (exec_err_valid),
+      .err_code_o     (exec_err_code),
+      .threshold_o    (exec_threshold),
+      .posted_o       (exec_posted),
+      .granted_o      (exec_granted)
   );
 
   always_comb begin
@@ -455,41 +457,34 @@ module asu_sobj
       .full_o (rsp_full),
       .pop_i  (rsp_pop),
       .data_o (rsp_o),
-      .empty_o(rsp_empty)
+      .empty_o(rsp_empty),
+      .fill_o (rsp_fill)
   );
 
   assign rsp_valid_o = !rsp_empty;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_count_q <= '0;
-    end else if (rsp_push != rsp_pop) begin
-      rsp_count_q <= rsp_push ? rsp_count_q + 1'b1 : rsp_count_q - 1'b1;
-    end
-  end
-
   // Continuation queue. An owed pass that does not get the next slot, to the
   // streak limit or for want of segment room, is queued here. The operation
-  // granted in that slot sees s3_cont_q and is squashed if it is on the same
+  // granted in that slot sees s3_continuation_q and is squashed if it is on the same
   // object, because the queue only holds the object back from the next grant.
-  assign pass_owed = s2_valid_q && (exec_cont || chain_due);
-  assign cont_push = pass_owed && !chained;
+  assign pass_owed = s2_valid_q && (exec_continuation || chain_due);
+  assign continuation_push = pass_owed && !chained;
 
   asu_sobj_cont #(
-      .Depth(ContDepth)
-  ) u_cont (
+      .Depth(ContinuationDepth)
+  ) u_continuation (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .push_i            (cont_push),
+      .push_i            (continuation_push),
       .push_object_i     (s2_op_q.obj),
-      .pop_i             (cont_pop),
-      .head_object_o     (cont_head),
-      .count_o           (cont_count),
-      .room_o            (cont_room),
+      .pop_i             (continuation_pop),
+      .head_object_o     (continuation_head),
+      .count_o           (continuation_count),
+      .room_o            (continuation_room),
       .core_object_i     (core_req_i.obj),
       .core_blocked_o    (core_blocked),
       .doorbell_object_i (dbl_req_i.obj),
-      .doorbell_blocked_o(dbl_blocked),
+      .doorbell_blocked_o(doorbell_blocked),
       .command_object_i  (cmd_i.obj),
       .command_blocked_o (cmd_blocked)
   );
@@ -497,30 +492,30 @@ module asu_sobj
   // Write stage and event outputs
   logic          err_valid_q;
   err_event_t    err_q;
-  logic          thresh_valid_q;
-  obj_idx_t      thresh_obj_q;
-  logic          dbl_rsp_valid_q;
-  sobj_dbl_rsp_t dbl_rsp_q;
+  logic          threshold_valid_q;
+  obj_idx_t      threshold_obj_q;
+  logic          doorbell_rsp_valid_q;
+  sobj_dbl_rsp_t doorbell_rsp_q;
   logic          cmd_done_q;
   obj_state_t    cmd_state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q      <= 1'b0;
-      s3_inject_q     <= 1'b0;
-      s3_cont_q       <= 1'b0;
-      err_valid_q     <= 1'b0;
-      thresh_valid_q  <= 1'b0;
-      dbl_rsp_valid_q <= 1'b0;
-      cmd_done_q      <= 1'b0;
+      s3_valid_q           <= 1'b0;
+      s3_inject_q          <= 1'b0;
+      s3_continuation_q    <= 1'b0;
+      err_valid_q          <= 1'b0;
+      threshold_valid_q    <= 1'b0;
+      doorbell_rsp_valid_q <= 1'b0;
+      cmd_done_q           <= 1'b0;
     end else begin
-      s3_valid_q      <= s2_valid_q;
-      s3_inject_q     <= s2_valid_q && parity_inject_i;
-      s3_cont_q       <= pass_owed;
-      err_valid_q     <= s2_valid_q && exec_err_valid;
-      thresh_valid_q  <= s2_valid_q && exec_thresh;
-      dbl_rsp_valid_q <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_DBL);
-      cmd_done_q      <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_CMD);
+      s3_valid_q           <= s2_valid_q;
+      s3_inject_q          <= s2_valid_q && parity_inject_i;
+      s3_continuation_q    <= pass_owed;
+      err_valid_q          <= s2_valid_q && exec_err_valid;
+      threshold_valid_q    <= s2_valid_q && exec_threshold;
+      doorbell_rsp_valid_q <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_DBL);
+      cmd_done_q           <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_CMD);
     end
   end
 
@@ -534,29 +529,29 @@ module asu_sobj
       err_q.addr <= {
         cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth], obj_window_idx_t'(s2_op_q.obj), 3'b000
       };
-      thresh_obj_q <= s2_op_q.obj;
-      dbl_rsp_q.fail <= exec_dbl_fail;
-      dbl_rsp_q.data <= exec_dbl_data;
+      threshold_obj_q <= s2_op_q.obj;
+      doorbell_rsp_q.fail <= exec_doorbell_fail;
+      doorbell_rsp_q.data <= exec_doorbell_data;
       cmd_state_q <= exec_state;
     end
   end
 
   assign err_valid_o          = err_valid_q;
   assign err_o                = err_q;
-  assign thresh_valid_o       = thresh_valid_q;
-  assign thresh_obj_o         = thresh_obj_q;
-  assign dbl_rsp_valid_o      = dbl_rsp_valid_q;
-  assign dbl_rsp_o            = dbl_rsp_q;
+  assign thresh_valid_o       = threshold_valid_q;
+  assign thresh_obj_o         = threshold_obj_q;
+  assign dbl_rsp_valid_o      = doorbell_rsp_valid_q;
+  assign dbl_rsp_o            = doorbell_rsp_q;
   assign cmd_done_o           = cmd_done_q;
   assign cmd_state_o          = cmd_state_q;
-  assign parity_inject_done_o = s3_valid_q && s3_inject_q;
+  assign parity_inject_done_o = s3_inject_q;
 
   // Only the object window base is needed, for error addresses
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div,
                         cfg_i.obj_base[ObjWindowOffsetWidth-1:0]};
 
-  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && (cont_count == '0) &&
+  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && (continuation_count == '0) &&
                   rsp_empty && wait_idle;
 
   // Assertions
@@ -566,22 +561,21 @@ module asu_sobj
   `ASU_ASSERT_KNOWN(InValidKnown_A, {core_valid_i, dbl_valid_i, cmd_valid_i, rsp_ready_i,
                                      wake_ready_i})
   `ASU_ASSERT_HANDSHAKE(CoreStable_A, core_valid_i, core_ready_o, core_req_i)
-  `ASU_ASSERT_HANDSHAKE(DblStable_A, dbl_valid_i, dbl_ready_o, dbl_req_i)
+  `ASU_ASSERT_HANDSHAKE(DoorbellStable_A, dbl_valid_i, dbl_ready_o, dbl_req_i)
   `ASU_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
   `ASU_ASSERT_HANDSHAKE(RspStable_A, rsp_valid_o, rsp_ready_i, rsp_o)
   `ASU_ASSERT(CoreReadyValid_A, core_ready_o |-> core_valid_i)
-  `ASU_ASSERT(DblReadyValid_A, dbl_ready_o |-> dbl_valid_i)
+  `ASU_ASSERT(DoorbellReadyValid_A, dbl_ready_o |-> dbl_valid_i)
   `ASU_ASSERT(CmdReadyValid_A, cmd_ready_o |-> cmd_valid_i)
   `ASU_ASSERT_NEVER(ReadySweep_A, sweep_q && (core_ready_o || dbl_ready_o || cmd_ready_o))
   `ASU_ASSERT_NEVER(ReadInWriteSlot_A, grant && (s3_valid_q || sweep_write))
-  `ASU_ASSERT_NEVER(CoreOpcode_A, core_valid_i && core_op(core_req_i.op) == SOP_INVALID)
+  `ASU_ASSERT_NEVER(CoreOpcode_A, core_valid_i && (core_opcode == SOP_INVALID))
   `ASU_ASSERT_NEVER(RspOverflow_A, rsp_push && rsp_full)
-  `ASU_ASSERT(RspCount_A, rsp_empty == (rsp_count_q == '0))
   `ASU_COVER(ContinuationPass_C, grant && (grant_src == SOBJ_SRC_CONT))
   `ASU_COVER(ChainedPass_C, chained)
-  `ASU_COVER(QueuedPass_C, cont_pop)
-  `ASU_COVER(OwedPassQueued_C, cont_push && !exec_cont)
-  `ASU_COVER(ContHold_C, (core_valid_i && core_blocked) || (cmd_valid_i && cmd_blocked))
+  `ASU_COVER(QueuedPass_C, continuation_pop)
+  `ASU_COVER(OwedPassQueued_C, continuation_push && !exec_continuation)
+  `ASU_COVER(ContinuationHold_C, (core_valid_i && core_blocked) || (cmd_valid_i && cmd_blocked))
   `ASU_COVER(Bypass_C, s1_valid_q && bypass_q)
   `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
   `ASU_COVER(Squash_C, s1_valid_q && squash)
@@ -597,7 +591,7 @@ module asu_sobj
       .compute_opcode_i(s2_op_q.op),
       .compute_object_i(s2_op_q.obj),
       .compute_amount_i(s2_op_q.amount),
-      .compute_act_i   (s2_decision_q.action),
+      .compute_action_i(s2_decision_q.action),
       .record_bad_i    (s2_decision_q.record_bad),
       .list_valid_i    (s2_record_q.list_valid),
       .posted_i        (exec_posted),

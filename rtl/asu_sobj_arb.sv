@@ -16,8 +16,8 @@ module asu_sobj_arb
     // A read slot is free this cycle
     input logic slot_i,
 
-    input logic cont_i,
-    input logic dbl_i,
+    input logic continuation_i,
+    input logic doorbell_i,
     input logic core_i,
     input logic cmd_i,
 
@@ -37,7 +37,7 @@ module asu_sobj_arb
   logic      pick_cmd;
   sobj_src_e src;
 
-  assign fast_any   = cont_i || dbl_i;
+  assign fast_any   = continuation_i || doorbell_i;
   assign slow_any   = core_i || cmd_i;
   assign slow_first = slow_any && (!fast_any || streak_q == streak_t'(MaxStreak));
   assign pick_cmd   = cmd_i && (cmd_turn_q || !core_i);
@@ -45,7 +45,7 @@ module asu_sobj_arb
   always_comb begin
     if (slow_first) begin
       src = pick_cmd ? SOBJ_SRC_CMD : SOBJ_SRC_CORE;
-    end else if (cont_i) begin
+    end else if (continuation_i) begin
       src = SOBJ_SRC_CONT;
     end else begin
       src = SOBJ_SRC_DBL;
@@ -73,7 +73,7 @@ module asu_sobj_arb
   end
 
   // Assertions
-  `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, cont_i, dbl_i, core_i, cmd_i})
+  `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, continuation_i, doorbell_i, core_i, cmd_i})
   `ASU_ASSERT_NEVER(StreakBound_A, streak_q > streak_t'(MaxStreak))
   `ASU_COVER(StreakLimit_C, grant_o && fast_any && slow_first)
   `ASU_COVER(AlternateCmd_C, grant_o && core_i && cmd_i && slow_first && pick_cmd)

@@ -15,7 +15,7 @@ module asu_sobj_check
     input sobj_op_e  compute_opcode_i,
     input obj_idx_t  compute_object_i,
     input count_t    compute_amount_i,
-    input sobj_act_e compute_act_i,
+    input sobj_act_e compute_action_i,
     input logic      record_bad_i,
     input logic      list_valid_i,
     input count_t    posted_i,
@@ -58,8 +58,8 @@ module asu_sobj_check
         credit_out_q[i] <= 0;
       end
     end else if (compute_valid_i) begin
-      if (compute_act_i == ACT_CMD_WRITE || compute_act_i == ACT_PARITY) begin
-        credit_in_q[object]  <= (compute_act_i == ACT_CMD_WRITE) ? longint'(compute_amount_i) : 0;
+      if (compute_action_i == ACT_CMD_WRITE || compute_action_i == ACT_PARITY) begin
+        credit_in_q[object] <= (compute_action_i == ACT_CMD_WRITE) ? longint'(compute_amount_i) : 0;
         credit_out_q[object] <= 0;
       end else begin
         credit_in_q[object]  <= credit_in_q[object] + longint'(posted_i);
@@ -81,26 +81,26 @@ module asu_sobj_check
   // Objects that owe a continuation pass. Nothing else on such an object may
   // reach the compute stage before the pass, no pass comes unowed, and none
   // is still owed once the engine is idle.
-  logic [NumObjects-1:0] cont_due_q;
+  logic [NumObjects-1:0] continuation_due_q;
   logic                  compute_pass;
 
   assign compute_pass = compute_opcode_i == SOP_CONT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cont_due_q <= '0;
+      continuation_due_q <= '0;
     end else if (compute_valid_i) begin
-      cont_due_q[object] <= pass_owed_i;
+      continuation_due_q[object] <= pass_owed_i;
     end
   end
 
-  `ASU_ASSERT_NEVER(PostPassed_A, compute_valid_i && !compute_pass && cont_due_q[object])
-  `ASU_ASSERT_NEVER(PassUnowed_A, compute_valid_i && compute_pass && !cont_due_q[object])
-  `ASU_ASSERT(PassRunsBeforeIdle_A, engine_idle_i |-> (cont_due_q == '0))
+  `ASU_ASSERT_NEVER(PostPassed_A, compute_valid_i && !compute_pass && continuation_due_q[object])
+  `ASU_ASSERT_NEVER(PassUnowed_A, compute_valid_i && compute_pass && !continuation_due_q[object])
+  `ASU_ASSERT(PassRunsBeforeIdle_A, engine_idle_i |-> (continuation_due_q == '0))
 
   // Park order per object. Each entry keeps the append number it got on its
   // object, and pops must take them in that order.
-  int unsigned park_seq_q        [NumWaiters];
+  int unsigned park_number_q     [NumWaiters];
   int unsigned appended_q        [NumObjects];
   int unsigned popped_q          [NumObjects];
   int unsigned released_q;
@@ -110,8 +110,8 @@ module asu_sobj_check
   logic        tail_out_of_order;
 
   assign parked_count      = appended_q[object] - popped_q[object];
-  assign head_out_of_order = park_seq_q[wait_head_i] != popped_q[object];
-  assign tail_out_of_order = park_seq_q[wait_tail_i] != appended_q[object] - 1;
+  assign head_out_of_order = park_number_q[wait_head_i] != popped_q[object];
+  assign tail_out_of_order = park_number_q[wait_tail_i] != appended_q[object] - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,8 +124,8 @@ module asu_sobj_check
     end else begin
       case (wait_command_i)
         WAIT_APPEND: begin
-          park_seq_q[free_index_i] <= appended_q[object];
-          appended_q[object]       <= appended_q[object] + 1;
+          park_number_q[free_index_i] <= appended_q[object];
+          appended_q[object]          <= appended_q[object] + 1;
         end
         WAIT_POP: begin
           popped_q[object] <= popped_q[object] + 1;

@@ -33,11 +33,11 @@ module asu_sobj_cont
   typedef logic [PointerWidth-1:0] pointer_t;
   typedef logic [FillWidth-1:0] fill_t;
 
-  obj_idx_t             cont_obj_q   [Depth];
-  logic     [Depth-1:0] cont_valid_q;
-  pointer_t             cont_write_q;
-  pointer_t             cont_read_q;
-  fill_t                cont_count_q;
+  obj_idx_t             object_q        [Depth];
+  logic     [Depth-1:0] valid_q;
+  pointer_t             write_pointer_q;
+  pointer_t             read_pointer_q;
+  fill_t                count;
 
   function automatic logic queued(input obj_idx_t obj, input logic [Depth-1:0] valid,
                                   input obj_idx_t objects[Depth]);
@@ -52,48 +52,44 @@ module asu_sobj_cont
   // Pointers wrap by overflow, so Depth is a power of two
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cont_valid_q <= '0;
-      cont_write_q <= '0;
-      cont_read_q  <= '0;
-      cont_count_q <= '0;
+      valid_q         <= '0;
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
     end else begin
       if (pop_i) begin
-        cont_valid_q[cont_read_q] <= 1'b0;
-        cont_read_q               <= cont_read_q + 1'b1;
+        valid_q[read_pointer_q] <= 1'b0;
+        read_pointer_q          <= read_pointer_q + 1'b1;
       end
       if (push_i) begin
-        cont_valid_q[cont_write_q] <= 1'b1;
-        cont_write_q               <= cont_write_q + 1'b1;
-      end
-      if (push_i != pop_i) begin
-        cont_count_q <= push_i ? cont_count_q + 1'b1 : cont_count_q - 1'b1;
+        valid_q[write_pointer_q] <= 1'b1;
+        write_pointer_q          <= write_pointer_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      cont_obj_q[cont_write_q] <= push_object_i;
+      object_q[write_pointer_q] <= push_object_i;
     end
   end
 
-  assign head_object_o      = cont_obj_q[cont_read_q];
-  assign count_o            = cont_count_q;
-  assign room_o             = fill_t'(Depth) - cont_count_q;
+  assign count              = fill_t'($countones(valid_q));
+  assign head_object_o      = object_q[read_pointer_q];
+  assign count_o            = count;
+  assign room_o             = fill_t'(Depth) - count;
 
   // Port holds
-  assign core_blocked_o     = queued(core_object_i, cont_valid_q, cont_obj_q);
-  assign doorbell_blocked_o = queued(doorbell_object_i, cont_valid_q, cont_obj_q);
-  assign command_blocked_o  = queued(command_object_i, cont_valid_q, cont_obj_q);
+  assign core_blocked_o     = queued(core_object_i, valid_q, object_q);
+  assign doorbell_blocked_o = queued(doorbell_object_i, valid_q, object_q);
+  assign command_blocked_o  = queued(command_object_i, valid_q, object_q);
 
   // Assertions
-  if (Depth != 2 ** PointerWidth) begin : gen_depth_check
+  if (Depth != 2 ** PointerWidth) begin : g_depth_check
     $error("asu_sobj_cont: Depth must be a power of two");
   end
 
-  `ASU_ASSERT_NEVER(ContOverflow_A, push_i && !pop_i && (cont_count_q == fill_t'(Depth)))
-  `ASU_ASSERT_NEVER(ContUnderflow_A, pop_i && (cont_count_q == '0))
-  `ASU_ASSERT_NEVER(ContTwice_A, push_i && queued(push_object_i, cont_valid_q, cont_obj_q))
-  `ASU_ASSERT(ContCount_A, cont_count_q == fill_t'($countones(cont_valid_q)))
+  `ASU_ASSERT_NEVER(Overflow_A, push_i && !pop_i && (count == fill_t'(Depth)))
+  `ASU_ASSERT_NEVER(Underflow_A, pop_i && (count == '0))
+  `ASU_ASSERT_NEVER(QueuedTwice_A, push_i && queued(push_object_i, valid_q, object_q))
 
 endmodule

@@ -26,14 +26,14 @@ module asu_sobj_exec
     output logic        rsp_valid_o,
     output status_e     rsp_status_o,
     output data_t       rsp_data_o,
-    output logic        dbl_fail_o,
-    output data_t       dbl_data_o,
+    output logic        doorbell_fail_o,
+    output data_t       doorbell_data_o,
     output obj_state_t  state_o,
     output wait_req_t   wait_o,
-    output logic        cont_o,
+    output logic        continuation_o,
     output logic        err_valid_o,
     output err_code_e   err_code_o,
-    output logic        thresh_o,
+    output logic        threshold_o,
 
     // Credit moved by this operation, for the engine's invariant checks
     output count_t posted_o,
@@ -99,7 +99,7 @@ module asu_sobj_exec
 
   // Record, response and list command
   logic    from_core;
-  logic    from_dbl;
+  logic    from_doorbell;
   logic    park;
   logic    pop;
   logic    detach;
@@ -111,11 +111,11 @@ module asu_sobj_exec
 
   // The object index only matters to the engine
   logic unused_obj;
-  assign unused_obj = ^op_i.obj;
+  assign unused_obj    = ^op_i.obj;
 
-  assign from_core  = op_i.src == SOBJ_SRC_CORE;
-  assign from_dbl   = op_i.src == SOBJ_SRC_DBL;
-  assign more       = record_i.head != record_i.tail;
+  assign from_core     = op_i.src == SOBJ_SRC_CORE;
+  assign from_doorbell = op_i.src == SOBJ_SRC_DBL;
+  assign more          = record_i.head != record_i.tail;
 
   always_comb begin
     record_o        = record_i;
@@ -127,8 +127,8 @@ module asu_sobj_exec
     park            = 1'b0;
     pop             = 1'b0;
     detach          = 1'b0;
-    cont_o          = 1'b0;
-    thresh_o        = 1'b0;
+    continuation_o  = 1'b0;
+    threshold_o     = 1'b0;
     posted_o        = '0;
     granted_o       = '0;
     wait_o          = '0;
@@ -151,16 +151,16 @@ module asu_sobj_exec
       ACT_POST: begin
         if (past_limit) begin
           failed = 1'b1;
-          code   = from_dbl ? ERR_DOORBELL : ERR_OBJ_LIMIT;
+          code   = from_doorbell ? ERR_DOORBELL : ERR_OBJ_LIMIT;
         end else begin
           data           = data_t'(record_i.count);
-          thresh_o       = crosses;
+          threshold_o    = crosses;
           posted_o       = decision_i.inc;
           record_o.count = after_inc;
           if (record_i.list_valid && fits) begin
             pop            = 1'b1;
             record_o.count = remainder[CountWidth-1:0];
-            cont_o         = more && !remainder_zero;
+            continuation_o = more && !remainder_zero;
           end
         end
       end
@@ -169,7 +169,7 @@ module asu_sobj_exec
         if (record_i.mode == MODE_CREDIT && record_i.list_valid && fits) begin
           pop            = 1'b1;
           record_o.count = remainder[CountWidth-1:0];
-          cont_o         = more && !remainder_zero;
+          continuation_o = more && !remainder_zero;
         end
       end
 
@@ -198,7 +198,7 @@ module asu_sobj_exec
 
       ACT_SET: begin
         data           = data_t'(record_i.count);
-        thresh_o       = decision_i.below_threshold && decision_i.threshold_one;
+        threshold_o    = decision_i.below_threshold && decision_i.threshold_one;
         record_o.count = count_t'(1);
         detach         = record_i.list_valid;
       end
@@ -221,12 +221,12 @@ module asu_sobj_exec
       ACT_ARRIVE: begin
         data = data_t'(record_i.generation);
         if (reaches_limit) begin
-          thresh_o            = crosses;
+          threshold_o         = crosses;
           record_o.count      = '0;
           record_o.generation = !record_i.generation;
           detach              = record_i.list_valid;
         end else if (!decision_i.may_park || free_valid_i) begin
-          thresh_o       = crosses;
+          threshold_o    = crosses;
           record_o.count = after_inc;
           park           = decision_i.may_park;
         end else begin
@@ -311,8 +311,8 @@ module asu_sobj_exec
   assign rsp_status_o = status;
   assign rsp_data_o = data;
 
-  assign dbl_fail_o = failed;
-  assign dbl_data_o = (op_i.op == SOP_DBL_READ && !failed) ? read_data(
+  assign doorbell_fail_o = failed;
+  assign doorbell_data_o = (op_i.op == SOP_DBL_READ && !failed) ? read_data(
       record_i.list_valid, record_i.mode, record_i.generation, record_i.count
   ) : '0;
 
@@ -356,7 +356,7 @@ module asu_sobj_exec
   `ASU_ASSERT_NEVER(
       FitsDisagree_A,
       valid_i && (decision_i.action == ACT_POST || decision_i.action == ACT_CONT) && (fits != decision_i.head_fits))
-  `ASU_ASSERT_NEVER(ContWithoutPop_A, valid_i && cont_o && (wait_o.cmd != WAIT_POP))
+  `ASU_ASSERT_NEVER(ContinuationWithoutPop_A, valid_i && continuation_o && (wait_o.cmd != WAIT_POP))
 
   // A post past the limit is refused and leaves the record as it was
   `ASU_ASSERT(
