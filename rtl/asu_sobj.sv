@@ -334,6 +334,9 @@ module asu_sobj
   assign cmd_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CMD);
 
   asu_sobj_decode u_decode (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (s1_valid_q),
       .op_i          (s1_op_q),
       .record_i      (record),
       .parity_error_i(parity_error),

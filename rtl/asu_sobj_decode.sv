@@ -2,9 +2,16 @@
 // the record it read and the head waiter, we choose the action and its
 // operands, so the compute stage only forms sums and selects by their signs.
 
+`include "asu_assert.svh"
+
 module asu_sobj_decode
   import asu_pkg::*;
 (
+    // Clock, reset and valid serve the assertions only
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+
     input sobj_op_t    op_i,
     input obj_record_t record_i,
     input logic        parity_error_i,
@@ -127,5 +134,47 @@ module asu_sobj_decode
     decision_o.sub       = sub;
     decision_o.head_fits = !head_margin[CountWidth+1];
   end
+
+  // Assertions
+  sobj_act_e action;
+  logic      mode_off;
+  logic      head_covered;
+
+  assign action = decision_o.action;
+  assign mode_off = record_i.mode == MODE_OFF;
+  assign head_covered = ({1'b0, record_i.count} + {1'b0, inc}) >= {1'b0, head_amount_i};
+
+  `ASU_ASSERT_KNOWN(ActionKnown_A, valid_i ? action : ACT_FAIL)
+  `ASU_ASSERT(ParityAction_A,
+              valid_i |-> (action == ACT_PARITY) == (parity_error_i && (op_i.op != SOP_CMD_WRITE)))
+  `ASU_ASSERT(RecordBad_A, valid_i |-> decision_o.record_bad == parity_error_i)
+  `ASU_ASSERT(MayPark_A, valid_i |-> decision_o.may_park == (op_i.src == SOBJ_SRC_CORE))
+  `ASU_ASSERT(
+      OffObjectAction_A,
+      (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_PARITY, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT})
+
+  // Each action only in the mode that allows it
+  `ASU_ASSERT(
+      CreditAction_A,
+      (valid_i && action inside {ACT_POST, ACT_TAKE, ACT_TRY_TAKE}) |-> record_i.mode == MODE_CREDIT)
+  `ASU_ASSERT(
+      FlagAction_A,
+      (valid_i && action inside {ACT_SET, ACT_CLEAR, ACT_WAIT}) |-> record_i.mode == MODE_FLAG)
+  `ASU_ASSERT(ArriveAction_A, (valid_i && (action == ACT_ARRIVE)) |-> record_i.mode == MODE_BARRIER)
+
+  // Operands as the operation asks
+  `ASU_ASSERT(PostOperand_A, (valid_i && (op_i.op == SOP_POST)) |-> decision_o.inc == op_i.amount)
+  `ASU_ASSERT(
+      TakeOperand_A,
+      (valid_i && (op_i.op inside {SOP_TAKE, SOP_TRY_TAKE})) |-> (decision_o.sub == op_i.amount) && (decision_o.inc == '0))
+  `ASU_ASSERT(ArriveOperand_A,
+              (valid_i && (op_i.op == SOP_ARRIVE)) |-> decision_o.inc == count_t'(1))
+  `ASU_ASSERT(
+      DoorbellOperand_A,
+      (valid_i && (op_i.op == SOP_DBL_WRITE)) |-> decision_o.inc == ((record_i.mode == MODE_CREDIT) ? op_i.amount : count_t'(1)))
+  `ASU_ASSERT(
+      HeadOperand_A,
+      (valid_i && !(op_i.op inside {SOP_TAKE, SOP_TRY_TAKE})) |-> decision_o.sub == head_amount_i)
+  `ASU_ASSERT(HeadFits_A, valid_i |-> decision_o.head_fits == head_covered)
 
 endmodule
