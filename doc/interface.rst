@@ -30,6 +30,8 @@ NumWaiters         64      64             waiter pool entries
 NumMonitors        32      8              exact wait-on-address monitors
 FilterBits         1024    1024           overflow filter bits
 NumSources         32      32             request sources (5-bit source field)
+NumClusters        4       4              clusters on the cluster link (2-bit cluster id)
+NumCombined        16      16             objects that can be combined across clusters
 =================  ======  =============  ==========================================
 
 Lines are 64 bytes and words 8 bytes. A line address is ``addr[39:6]`` and
@@ -61,6 +63,9 @@ axi_aw/w/b/ar/r_*      mixed  axi_*_t          AXI4 doorbell subordinate, 64-bit
 apb_i, apb_o           mixed  apb_req_t/rsp_t  APB4 configuration, 12-bit address
 irq_error_o            out    logic            error interrupt, level
 irq_threshold_o        out    logic            threshold interrupt, level
+cluster_id_i           in     cluster_id_t     this instance's cluster number, a static strap
+link_out_*             out    link_msg_t       combined-barrier messages to the cluster link
+link_in_*              in     link_msg_t       combined-barrier messages from the cluster link
 =====================  =====  ===============  ======================================
 
 Core request channel
@@ -147,8 +152,6 @@ error code (``err_code_e``), which is logged:
    ``addr[2:0] != 0``, or an object operation that is not ``SIZE_64``:
    ``ERR_ALIGN``.
 5. A broken 64-bit compare-and-swap pair (below): ``ERR_CAS_BEAT``.
-
-Code 6 (``ERR_UNSUPPORTED``) is reserved and never logged.
 
 A request that passes these checks is then checked against its source's
 quota (below). A 64-bit CAS is checked once, when its two beats join, so a
@@ -279,7 +282,9 @@ ring it through the doorbell port.
 
 In flag mode the count is the flag (0 clear, 1 set). In barrier mode the
 count is the number of arrivals in the current generation and the limit is
-the number of arrivals that releases it.
+the number of arrivals that releases it. Objects 0 to 15 can also be combined
+with the same object in other clusters, which changes what an arrival does
+(see Combined barriers).
 
 =================  ==========================================  ===================  ================================
 Operation          Credit                                      Flag                 Barrier
@@ -321,7 +326,9 @@ Response data:
   and an amount above the limit answers FAIL.
 * A READ of an off object is answered ERROR like any other operation on it.
 * READ returns ``count`` in ``data[31:0]``, the generation in ``data[32]``,
-  the mode in ``data[34:33]`` and 1 in ``data[35]`` when waiters are parked.
+  the mode in ``data[34:33]``, 1 in ``data[35]`` when waiters are parked and
+  1 in ``data[36]`` when the object is a held combined barrier. The other
+  bits are 0.
 
 Waiters of one object are served first in, first out, and the OK wakes of one
 object leave in list order. The ERROR wakes of a flush (reconfiguration or
@@ -366,7 +373,9 @@ core and APB operations, but never for more than four operations in a row
 while a core or APB operation waits. It then serves one core or APB
 operation, alternating between the two. A waiting core object operation is
 therefore served within a bounded number of cycles, whatever the doorbell
-traffic.
+traffic. Operations owed by the cluster link (see Combined barriers) are
+served ahead of all of these. There is at most one per combined barrier and
+generation, so they cannot hold the others off.
 
 Reconfiguring an object (OBJ_CMD WRITE) replaces its record with the
 written mode, count, limit and threshold, generation 0 and an empty list, and
@@ -536,10 +545,12 @@ all zero is ignored and does not fail, unless it points at an index of
 ``NumObjects`` or more or past the window's end (below), which fails it
 whatever its strobes. Any other strobe on the low word fails
 the beat. A beat also fails for every case in which the same core operation
-would be answered ERROR, and for an object index of ``NumObjects`` or more. A
-failed beat is not applied and is logged (``ERR_DOORBELL``, source and tag 0,
-the beat's address, or ``ERR_PARITY`` for a parity error as in Sync objects).
-The other beats of the burst still take effect.
+would be answered ERROR, and for an object index of ``NumObjects`` or more.
+A held combined barrier is the exception. It refuses a core arrival but
+counts a doorbell below the limit (see Combined barriers). A failed beat is
+not applied and is logged (``ERR_DOORBELL``, source and tag 0, the beat's
+address, or ``ERR_PARITY`` for a parity error as in Sync objects). The other
+beats of the burst still take effect.
 
 Bursts of type INCR advance by the beat size. FIXED bursts repeat the same
 object. A 4-byte beat carries its data on the byte lanes of its address, so a
@@ -572,6 +583,394 @@ The 2 KiB window starts at a 2 KiB boundary, so with ``OBJ_BASE[11] = 0`` a
 legal INCR burst can run past the window's end. Each beat past the end fails
 and is logged with its address. No beat wraps to object 0.
 
+Cluster link
+------------
+
+The four ASUs of the chip meet at combined barriers (next section) by
+exchanging short messages over a cluster link fabric outside the block. Each
+ASU has one valid/ready channel to the fabric and one from it, each carrying
+one ``link_msg_t`` per transfer. The strap ``cluster_id_i`` gives the ASU its
+own cluster number. The four instances must have different numbers, and the
+strap must not change while ``rst_ni`` is high.
+
+================  ===  ============  ============================================
+Port              Dir  Type          Content
+================  ===  ============  ============================================
+cluster_id_i      in   cluster_id_t  this instance's cluster number, 0 to 3
+link_out_valid_o  out  logic         a message is offered to the fabric
+link_out_ready_i  in   logic         the fabric takes it
+link_out_o        out  link_msg_t    the message, from one output register
+link_in_valid_i   in   logic         the fabric offers a message
+link_in_ready_o   out  logic         high in every cycle out of reset
+link_in_i         in   link_msg_t    the message
+================  ===  ============  ============================================
+
+A message is 15 bits wide. Its fields, from the most significant bit, are:
+
+=====  ===========  ==================================================================
+Bits   Field        Content
+=====  ===========  ==================================================================
+14:13  kind         0 ARRIVE, 1 RELEASE, 2 ABORT (``link_kind_e``), 3 is reserved
+12:11  destination  the cluster that acts on the message
+10:9   source       the cluster that sent it
+8:5    barrier      combined barrier index, which is also the object index
+4:1    epoch        the sender's entry epoch when the message was built
+0      generation   the generation that completed, 0 in an ABORT
+=====  ===========  ==================================================================
+
+=============  ========================================  ================================
+Message        Sent by and to                            Generation field
+=============  ========================================  ================================
+ARRIVE(b, g)   a member that is not the root, to the     the local generation that
+               root                                      completed
+RELEASE(b, g)  the root, to every other member           the generation that completed
+ABORT(b)       a member, to the root                     0, ignored when received
+ABORT(b)       the root, to every other member except    0, ignored when received
+               the one whose ABORT started the abort
+=============  ========================================  ================================
+
+The output follows the rules of every valid/ready channel, so valid stays
+high and the message stable until the transfer. The fabric may hold
+``link_out_ready_i`` low for as long as it likes. Messages then wait inside
+the block as owed bits of the link table, none is lost, and the barriers
+concerned wait with them. At most one message leaves per cycle. When several
+are owed, the entries of the link table take turns round robin, and an entry
+that owes several messages sends to the lowest-numbered destination first. A
+message is built, with its entry's epoch at that moment, when it enters the
+output register, and from then on it leaves whatever happens to the entry.
+
+The input never waits. ``link_in_ready_o`` is high in every cycle out of
+reset, so every message offered is accepted in the cycle it is offered. A
+message that fails a check is dropped and logged (see Combined barriers).
+Neither channel transfers during reset (see Reset).
+
+The fabric must deliver every message exactly once, to the ASU whose cluster
+is the message's destination. It may delay a message for any time and deliver
+messages in any order, also two messages between the same two clusters. An
+ASU never sends a message to itself.
+
+Combined barriers
+-----------------
+
+A combined barrier lets cores and DMA channels of several clusters meet at
+one barrier, for example at the end of a radar frame. It counts in two
+levels. Every member cluster counts its own participants on an ordinary
+barrier object. When that local count completes, the cluster's ASU reports it
+to the root, a member chosen by software, which counts member clusters. When
+every member has arrived, the root releases its own object and tells every
+other member to release theirs. Parked cores wait in the waiter pool of their
+own cluster, and the link carries one ARRIVE and one RELEASE per member and
+generation.
+
+Objects 0 to 15 can be combined. Combined barrier b is object b in every
+cluster of its group, so messages carry the barrier index and never an
+address. Each ASU has a link table with one entry per combined barrier,
+written through LINK_CFG[b] and shown through LINK_STATE[b] (see
+Configuration registers).
+
+Configuration
+~~~~~~~~~~~~~
+
+An entry holds ENABLE, the ROOT cluster, the member MASK (one bit per
+cluster) and a 4-bit EPOCH. Software writes the same root, mask and epoch
+into the entry in every member cluster, and writes object b there as a
+barrier whose limit is the number of local participants (cores and doorbell
+arrivals of that cluster). The mask must contain the root and the cluster
+itself. A LINK_CFG write with ENABLE = 1 that breaks this rule is refused
+with PSLVERR and changes nothing. A write clears the entry's state
+(generation 0, nothing arrived, nothing owed) and sends no message. A message
+already in the link output register still leaves, and an operation already
+presented to the object engine still runs.
+
+Object b acts as a combined barrier while it is a barrier object and entry b
+is enabled, and also after an abort has disabled the entry until the entry's
+owed abort operation has been taken by the object engine (see Abort).
+Otherwise it acts as described in Sync objects, except that a held object
+(below) stays held. The entry does not look at the object's mode, so an
+enabled entry over an object that is not a barrier has no effect on it, apart
+from aborts.
+
+Local count
+~~~~~~~~~~~
+
+An arrival on a combined barrier that is not held, from a core or a doorbell,
+adds one to the count, and the threshold works as on any barrier. A core
+arrival that leaves the count below the limit parks, or it is answered RETRY
+and not counted when the waiter pool is full.
+
+The arrival that brings the count to the limit completes the local
+generation. The count is cleared and the object becomes held. It keeps its
+generation and its list of parked arrivals, and the completion goes to the
+link entry. A core arrival that completes the count takes no waiter pool
+entry, so it never gets RETRY. Its source and tag are kept with the object,
+and this kept completer is answered when the barrier is released. The kept
+completer is not part of the waiter list and does not show in READ
+``data[35]``. A doorbell arrival that completes the count is applied like any
+beat, and the write response of its burst does not wait for the release.
+
+Collection at the root
+~~~~~~~~~~~~~~~~~~~~~~
+
+A member that is not the root sends ARRIVE(b, g) to the root when its local
+generation g completes. The root entry keeps the generation it is collecting
+and a mask of the members that have arrived for it. The root's own local
+completion sets its own bit, and an accepted ARRIVE from cluster m sets bit m.
+When both happen in one cycle, both count.
+
+When the arrived mask equals the member mask, the root entry flips its
+generation, clears the arrived mask, owes RELEASE(b, g) to every other member
+and owes its own object a release of generation g. The flip comes before any
+RELEASE leaves, so an ARRIVE of generation g + 1 from a fast member is counted
+at once, even while the RELEASE to a slower member is still owed or in the
+fabric.
+
+Release
+~~~~~~~
+
+A member that accepts RELEASE(b, g) owes its own object a release of
+generation g. The releases owed at the root and at the members are operations
+of the object engine, served ahead of every other operation. A release of
+generation g that finds the object a held barrier of generation g does this:
+
+1. It answers every parked arrival of the object with OK and ``data[0]`` = g,
+   in list order, and the kept completer with OK and the same data.
+2. It flips the object's generation.
+3. When the count is below the limit, the object is no longer held. When the
+   count is at the limit, doorbells of the next generation have completed it
+   already (see Held barriers). The count is then cleared, the object stays
+   held, and the new generation goes to the link entry at once, so the
+   member's next ARRIVE follows without another arrival.
+
+A release that finds the object not a held barrier, or held with another
+generation, has no effect and is logged (``ERR_LINK``, drop reason
+NO_EFFECT). The answer to the kept completer and the wakes of the list leave
+in any order relative to each other.
+
+Held barriers
+~~~~~~~~~~~~~
+
+An object is held from its local completion until its release. Every local
+core of the generation is then parked or kept, so a core arrival can only
+come from a core outside the barrier. DMA channels are different. They never
+park, and at a member whose participants are doorbells they ring again for
+the next frame before the release comes. A held barrier handles arrivals as
+follows.
+
+================================  ==================================================
+Arrival on a held barrier         Outcome
+================================  ==================================================
+core ARRIVE                       ERROR (``ERR_HELD``), not counted
+doorbell, count below the limit   counted for the next generation. It may bring the
+                                  count to the limit, which completes nothing until
+                                  the release.
+doorbell, count at the limit      the beat fails (SLVERR, ``ERR_DOORBELL``), not
+                                  counted
+================================  ==================================================
+
+These rules hold as long as the object is held, whatever its link entry. Only
+a release, an abort operation, an OBJ_CMD WRITE or a parity error ends the
+held state. READ and doorbell reads report it in ``data[36]``, and an OBJ_CMD
+READ loads it into OBJ_MODE.HELD.
+
+Generations and epochs
+~~~~~~~~~~~~~~~~~~~~~~
+
+At the root, the entry's generation is the one being collected. At any other
+member, it is the generation of the last local completion, which its ARRIVE
+carries. The root counts an ARRIVE only for the generation it is collecting.
+In a run without aborts a member sends ARRIVE(g + 1) only after the release
+of g in its cluster, which the root's RELEASE(g) caused, and the root sent
+that only after it had counted ARRIVE(g). So each member has at most one
+message per barrier in flight in each direction, and the fabric may reorder
+messages freely.
+
+Every message carries its sender's epoch, and a receiver drops one whose
+epoch differs from its entry's. Software writes a new epoch at every
+reconfiguration, so a message from an earlier configuration, left in the
+fabric or in an output register, is never counted or acted on. For example,
+with root 0 and members {0, 1}, cluster 1's ARRIVE(3, 0) of epoch 4 may still
+be in the fabric when software reconfigures barrier 3 with epoch 5. Cluster 0
+drops it when it arrives and logs it with drop reason EPOCH. The new epoch
+must differ from that of every message still in the fabric. Counting the
+epoch up by one at every reconfiguration does that, unless a message stays in
+the fabric across 15 reconfigurations.
+
+Abort
+~~~~~
+
+A combined barrier fails as a whole, so that no arrival parked anywhere on it
+is stranded. An abort starts in a cluster when a parity error turns object b
+off, or an OBJ_CMD WRITE rewrites it, while entry b is enabled. That operation
+has already answered the object's parked arrivals and its kept completer with
+ERROR. The entry is then disabled, any release owed to the object is
+cancelled. A member that is not the root then owes an ABORT to the root,
+which replaces an owed ARRIVE. The root owes an ABORT to every other member,
+which replaces owed RELEASEs.
+
+When the root accepts an ABORT for an enabled entry, it disables the entry,
+owes an ABORT to every other member except the sender and owes its object an
+abort operation. When any other member accepts one, it disables the entry,
+drops the messages it owes and owes its object an abort operation. In both
+cases the abort operation takes the place of an owed release.
+
+The abort operation writes the object off (every field 0, not held). It
+answers the parked arrivals with ERROR, in list order when the list is sound,
+and the kept completer with ERROR. Until the engine takes the abort
+operation, the object still acts as a combined barrier, so an arrival in the
+meantime parks or is counted and cannot release the list. A disabled entry
+still sends the ABORTs it owes, and its owed abort operation still runs.
+
+A cluster logs an abort once, with ``ERR_ABORT``, when the abort disables its
+enabled entry, whether the abort started there or was received. The log has
+SOURCE 0, TAG 0 and ERR_ADDR = OBJ_BASE + 8b. The cluster where the abort
+started also logs the operation that started it (``ERR_PARITY``, or
+``ERR_RECONFIG`` when arrivals were parked or a completer was kept). An
+ABORT that finds its entry already disabled, with the same epoch, is ignored
+and not logged. This happens when two clusters abort one barrier at once,
+because the root then sends an ABORT to a member that has aborted already.
+
+After an abort every entry of the group is disabled, and every member's
+object is off, except in a cluster where an OBJ_CMD WRITE started the abort,
+which keeps the record software wrote. Software configures the barrier again
+with a new epoch (see Software sequence).
+
+Errors
+~~~~~~
+
+A received message is checked in the order below, and the first check that
+fails decides. The checks of a row apply only to the kinds it names.
+
+=====  ===============  ================================================  ==============
+Order  Message          Dropped when                                      Drop reason
+=====  ===============  ================================================  ==============
+1      any              kind is 3, or destination is not this cluster     FORMAT (9)
+2      ABORT            epoch differs from the entry's                    EPOCH (2)
+3      ARRIVE, RELEASE  entry disabled                                    DISABLED (1)
+4      ARRIVE, RELEASE  epoch differs from the entry's                    EPOCH (2)
+5      ARRIVE           this cluster is not the entry's root              NOT_ROOT (3)
+6      ARRIVE           source outside the mask, or source is the root    SOURCE (4)
+7      ARRIVE           source already counted for this generation        COUNTED (5)
+8      ARRIVE           generation is not the one being collected         GENERATION (6)
+9      RELEASE          source is not the root, or this cluster is the    SOURCE (4)
+                        root
+10     RELEASE          an object operation is owed already               OWED (7)
+=====  ===============  ================================================  ==============
+
+An ABORT that passes its check is ignored without a log when its entry is
+disabled, and acted on otherwise. An ARRIVE or a RELEASE that passes every
+check is counted or owes its release. The source of an ABORT and the
+generation field of every ABORT are not checked.
+
+Every drop is logged once with ``ERR_LINK``. ERR_INFO.SOURCE is 0,
+ERR_INFO.TAG is the drop reason (``link_drop_e``), ERR_ADDR_LO[14:0] holds the
+message and every other address bit is 0. The table below lists every
+outcome of a combined barrier other than the normal ones.
+
+=================================================  ==========================  ==========================
+Case                                               Outcome                     Logged
+=================================================  ==========================  ==========================
+core arrival on a held barrier                     ERROR, not counted          ``ERR_HELD``
+doorbell arrival on a held barrier at its limit    beat fails, burst SLVERR    ``ERR_DOORBELL``
+core arrival below the limit, waiter pool full     RETRY, not counted          not logged
+message failing a check                            dropped                     ``ERR_LINK``, its reason
+ABORT for a disabled entry of the same epoch       ignored                     not logged
+root's own completion of another generation        dropped                     ``ERR_LINK``, GENERATION
+release that finds no held barrier of its          no effect                   ``ERR_LINK``, NO_EFFECT
+generation
+completion while the entry is disabled             ignored. The object stays   not logged
+                                                   held until an abort
+                                                   operation or software ends
+                                                   it.
+abort started here or received                     see Abort                   ``ERR_ABORT``
+LINK_CFG write with ENABLE = 1 and a mask          refused with PSLVERR        not logged
+without ROOT or without this cluster
+=================================================  ==========================  ==========================
+
+A completion of the root's own object is dropped when its generation is not
+the one the entry collects, which happens when software wrote the entry
+without writing the object. It is logged as a message would be, with the
+message ARRIVE(b, g) from this cluster to itself carrying the entry's epoch.
+A release with no effect is logged with SOURCE 0, TAG 8 and ERR_ADDR =
+OBJ_BASE + 8b. An OBJ_CMD WRITE or a parity error on a combined object
+answers its kept completer with ERROR, as for a parked arrival, and the kept
+completer counts as parked for ``ERR_RECONFIG``.
+
+Software sequence
+~~~~~~~~~~~~~~~~~
+
+To configure combined barrier b, software does this in every member cluster,
+before any participant of any member arrives:
+
+1. OBJ_CMD WRITE object b as a barrier with count 0 and the number of local
+   participants as its limit.
+2. Write LINK_CFG[b] with ENABLE = 1 and the group's ROOT, MASK and new EPOCH.
+
+The object is written first, because an OBJ_CMD WRITE of an object whose entry
+is enabled aborts the barrier. Every member is configured before anyone
+arrives, because an ARRIVE that reaches a root whose entry is not yet enabled
+is dropped.
+
+To reconfigure a barrier, or to use it again after an abort:
+
+1. Write LINK_CFG[b] with ENABLE = 0 in every member. This sends no message.
+2. OBJ_CMD WRITE object b in every member. This answers its parked arrivals
+   and kept completer with ERROR and starts no abort, because the entry is
+   disabled.
+3. Configure the barrier as above, with a new epoch.
+
+No participant may arrive between steps 1 and 3, because an object that is
+not held acts as a local barrier while its entry is disabled. Messages of the
+old configuration that are still in the fabric are dropped and logged, as
+DISABLED while the entry is off and as EPOCH after step 3.
+
+A reset of one ASU loses its part of every combined barrier (see Reset).
+Before resetting one ASU alone, software runs steps 1 and 2 in every member
+of each barrier the ASU belongs to, and after the reset it configures them
+again. The other way is to reset every ASU of the group together and then
+configure with a new epoch, which drops whatever the fabric still holds.
+
+As an example, barrier 3 joins clusters 0 and 2 with root 0. In cluster 0
+eight cores meet at it. In cluster 2 two DMA channels ring it once per frame,
+and nothing parks there. Software writes in each cluster:
+
+=======  ===================================  ==============================================
+Cluster  Object 3 (OBJ_CMD WRITE)             LINK_CFG[3] (offset 0x20C)
+=======  ===================================  ==============================================
+0        barrier, count 0, limit 8            0x0001_0501 (ENABLE, ROOT 0, MASK 0b0101,
+                                              EPOCH 1)
+2        barrier, count 0, limit 2            0x0001_0501
+=======  ===================================  ==============================================
+
+One frame then runs like this:
+
+1. In cluster 0 seven cores arrive and park, and the eighth completes the
+   local count. Object 3 becomes held with the eighth core kept, and the
+   ARRIVED field of LINK_STATE[3] becomes 0b0001.
+2. In cluster 2 the second doorbell completes the local count. Object 3
+   becomes held, and ARRIVE(3, 0) leaves on ``link_out_o`` as 0x0462.
+3. Cluster 0 accepts it. ARRIVED now equals MASK, so the entry moves to
+   generation 1, and RELEASE(3, 0) leaves as 0x3062. The release of object 3
+   answers the seven parked cores and the kept one with OK and data 0.
+4. Cluster 2 accepts the RELEASE and releases object 3, which has nothing
+   parked. If both channels have already rung for the next frame, the count
+   is at the limit, so the object stays held and ARRIVE(3, 1) leaves at once
+   as 0x0463.
+
+Latency
+~~~~~~~
+
+Two figures are seen at the ports. Both assume the link output free
+(``link_out_ready_i`` high and nothing else owed) and no other traffic on the
+object engine.
+
+* At the root, the first RELEASE is valid on ``link_out_o`` at most 4 cycles
+  after the cycle in which the ARRIVE that completes the mask is accepted. The
+  other RELEASEs follow one per cycle while the fabric takes them.
+* At a member that is not the root, the response to the first woken arrival
+  is valid on the core response channel at most 10 cycles after the cycle in
+  which the RELEASE is accepted, with that channel otherwise idle. Later
+  wakes of the list follow one per cycle.
+
 Configuration registers
 -----------------------
 
@@ -603,6 +1002,7 @@ Offset  Register        Access   Reset        Fields
 0x02C   TICK_DIV        RW       64           [15:0] monitor tick period in cycles, 0 stops it
 0x030   PARITY_INJECT   RW       0            [0] ARM: the next record the object engine writes
                                               gets bad parity; clears after that write
+0x034   CLUSTER_ID      RO       strap        [1:0] ``cluster_id_i``
 0x040   ERR_INFO        RW1C     0            [0] VALID (write 1 clears), [7:4] CODE,
                                               [12:8] SOURCE, [21:16] TAG
 0x044   ERR_ADDR_LO     RO       0            address bits 31:0 of the captured error
@@ -612,8 +1012,8 @@ Offset  Register        Access   Reset        Fields
 0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO)
 0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD
 0x060   OBJ_INDEX       RW       0            [7:0] object selected for OBJ_CMD
-0x064   OBJ_MODE        RW       0            [1:0] mode; [4] generation and [5] waiters
-                                              parked (RO, loaded by READ)
+0x064   OBJ_MODE        RW       0            [1:0] mode; [4] generation, [5] waiters
+                                              parked and [6] HELD (RO, loaded by READ)
 0x068   OBJ_COUNT       RW       0            count
 0x06C   OBJ_LIMIT       RW       0            limit
 0x070   OBJ_THRESHOLD   RW       0            threshold
@@ -624,13 +1024,22 @@ Offset  Register        Access   Reset        Fields
 + 4k                                          k = 0 to NumObjects / 32 - 1 (7, or 1 in
                                               the reduced build, whose k = 2 to 7 are
                                               unmapped)
+0x200   LINK_CFG[b]     RW       0            [0] ENABLE, [5:4] ROOT, [11:8] MASK,
++ 4b                                          [19:16] EPOCH of combined barrier b,
+                                              b = 0 to 15
+0x240   LINK_STATE[b]   RO       0            [0] GENERATION, [7:4] ARRIVED, [11:8] OWED,
++ 4b                                          [12] OWED_ABORT, [13] LOCAL_OWED,
+                                              [14] LOCAL_ABORT, [15] LOCAL_GENERATION
 ======  ==============  =======  ===========  =================================================
 
 STATUS.IDLE is 1 when no request is in flight on the atomic path, no line is
 held, no home message waits to be sent, no object operation, doorbell burst or
-wake is in progress, no first 64-bit CAS beat waits for its second and no
-response is queued. Parked waiters and armed
-monitors do not count, because they may wait indefinitely. To compare
+wake is in progress, no first 64-bit CAS beat waits for its second, no
+response is queued, no combined-barrier message or object operation is owed
+and the link output register is empty. Parked waiters, kept completers, held
+barriers and armed monitors do not count, because they may wait
+indefinitely. A fabric that holds ``link_out_ready_i`` low keeps STATUS.IDLE
+at 0 while a message waits. To compare
 memory with the home after traffic, software sets CTRL.FLUSH and waits for
 STATUS.IDLE.
 
@@ -656,6 +1065,55 @@ The monitor tick is a pulse every TICK_DIV cycles. The first comes TICK_DIV
 cycles after reset or after a write to TICK_DIV, so a write restarts the
 count, and TICK_DIV = 1 gives a tick in every cycle.
 
+LINK_CFG[b] and LINK_STATE[b] are the entry of combined barrier b (see
+Combined barriers). A LINK_CFG write is checked on the value it leaves, where
+the bytes not enabled by PSTRB keep the value they had in the setup phase of
+the write. It answers PSLVERR and changes nothing when that value has
+ENABLE = 1 and a MASK without the ROOT bit or without this cluster's bit.
+Unused bits read 0 and are ignored on write. LINK_STATE reads the entry's
+state as it stands:
+
+================  ===============================================================
+Field             Meaning
+================  ===============================================================
+GENERATION        at the root the generation being collected, at any other member
+                  the generation of the last local completion
+ARRIVED           members counted for the generation being collected (root only)
+OWED              one bit per destination cluster owed a message that has not yet
+                  entered the link output register
+OWED_ABORT        the owed messages are ABORTs, otherwise ARRIVEs at a member or
+                  RELEASEs at the root
+LOCAL_OWED        an operation is owed to the object, until the object engine takes it
+LOCAL_ABORT       the owed operation is an abort, otherwise a release
+LOCAL_GENERATION  the generation that the owed release names
+================  ===============================================================
+
+Error codes
+~~~~~~~~~~~
+
+ERR_INFO.CODE takes these values (``err_code_e``). Code 0 is never logged.
+
+=====  ==============  ===================================================================
+Code   Name            Logged for
+=====  ==============  ===================================================================
+0x1    ERR_ADDR        an address outside both windows
+0x2    ERR_ALIGN       a misaligned address, or an object operation that is not SIZE_64
+0x3    ERR_OPCODE      an opcode not in the table
+0x4    ERR_WINDOW      an object opcode in the memory window, or the reverse
+0x5    ERR_CAS_BEAT    a broken 64-bit compare-and-swap pair
+0x6    ERR_ABORT       a combined barrier aborted in this cluster
+0x7    ERR_OBJ_OFF     an operation on an off object or on an index of NumObjects or more
+0x8    ERR_OBJ_MODE    an operation not allowed in the object's mode
+0x9    ERR_OBJ_LIMIT   a post past the limit
+0xA    ERR_OBJ_AMOUNT  a take of 0 or above the limit
+0xB    ERR_PARITY      a parity error on an object record
+0xC    ERR_RECONFIG    an OBJ_CMD WRITE that found waiters parked or a completer kept
+0xD    ERR_DOORBELL    a failed doorbell beat or a refused burst
+0xE    ERR_HELD        a core arrival on a held combined barrier
+0xF    ERR_LINK        a dropped link message, or a release of a combined barrier with no
+                       effect
+=====  ==============  ===================================================================
+
 Interrupts
 ~~~~~~~~~~
 
@@ -666,16 +1124,18 @@ Reset
 -----
 
 While ``rst_ni`` is low no port accepts a transfer, and every ready output
-and every valid output is low. The synchronizer releases the internal reset
-at the second rising clock edge after ``rst_ni`` rises, and
-``core_req_ready_o``, ``home_rsp_ready_o`` and ``home_notice_ready_o`` rise
-just after the third edge. The first transfer on those ports can therefore
-happen at the fourth rising edge, and ``home_rsp_ready_o`` and
-``home_notice_ready_o`` are high in every cycle from then on. The AXI readies
-stay low until the object sweep has ended (STATUS.INIT_BUSY), and PREADY
-answers an APB access only. A request
+and every valid output is low. A message offered on ``link_out_o`` when
+``rst_ni`` falls is withdrawn and lost. The synchronizer releases the internal
+reset at the second rising clock edge after ``rst_ni`` rises, and
+``core_req_ready_o``, ``home_rsp_ready_o``, ``home_notice_ready_o`` and
+``link_in_ready_o`` rise just after the third edge. The first transfer on
+those ports can therefore happen at the fourth rising edge, and
+``home_rsp_ready_o``, ``home_notice_ready_o`` and ``link_in_ready_o`` are high
+in every cycle from then on. The AXI readies stay low until the object sweep
+has ended (STATUS.INIT_BUSY), and PREADY answers an APB access only. A request
 presented from the first cycle after ``rst_ni`` rises is accepted at the
-fourth edge and answered normally. In simulation, ``rst_ni`` must fall once
+fourth edge and answered normally. ``link_out_valid_o`` stays low until a
+message is owed, which needs an enabled link entry. In simulation, ``rst_ni`` must fall once
 (or the clock must run) before the outputs are meaningful, because an
 asynchronous reset that is low from time zero has no edge to act on.
 
@@ -684,6 +1144,16 @@ monitor and every owned word without an answer. The home must therefore be
 reset with the ASU, or software sets CTRL.FLUSH and waits for STATUS.IDLE
 before it resets the ASU alone. After reset every object is off with an empty
 waiter list (see the sweep above), and the registers hold their reset values.
+
+A reset also loses the cluster's part of every combined barrier. Every link
+entry comes back disabled with epoch 0 and nothing owed, and the messages and
+object operations it owed are gone. The sweep turns every object off, which
+drops held states, and kept completers are lost without an answer like
+parked requests. The other clusters of the group are not told. Their parked
+arrivals stay parked, and what they send to the reset ASU is dropped: ARRIVE
+and RELEASE as DISABLED, an ABORT of another epoch as EPOCH, and an ABORT of
+epoch 0 without a log. Software avoids this with the sequence in Combined
+barriers (Software sequence).
 
 Where requests meet
 -------------------
@@ -704,5 +1174,49 @@ an arm and a notice for its line                   a notice in or after the cycl
                                                    its value wakes it (at once or later)
 responses                                          order in which they became ready
 AXI B and R                                        AW order and AR order
+an ARRIVE and the root's own completion of one     both count, and when they complete the mask the
+combined barrier in one cycle                      release follows
+a release operation and an arrival on one object   object engine order, free. An arrival before the
+                                                   release meets the held barrier, one after it
+                                                   counts for the new generation.
+the answer to a kept completer and the wakes of    free order
+its released list
+an abort and a completion or release of its        the abort wins for what has not been done. An
+barrier                                            owed ARRIVE or RELEASE still in the link table
+                                                   is replaced by an ABORT or dropped, a
+                                                   completion that reaches a disabled entry is
+                                                   ignored, and an owed release not yet presented
+                                                   to the object engine is replaced or cancelled.
+                                                   A message already in the link output register
+                                                   still leaves, and a release operation already
+                                                   presented to the engine still runs. Where the
+                                                   abort was received, the abort operation
+                                                   follows it. Where the abort started, that
+                                                   release finds no held barrier and logs
+                                                   NO_EFFECT, unless an arrival has completed the
+                                                   rewritten object (two rows below).
+an arrival and an ABORT received for its barrier   object engine order, free. An arrival before
+                                                   the abort operation is handled as on the
+                                                   combined barrier, and if it parks or is kept,
+                                                   the abort operation answers it ERROR. One
+                                                   after it finds the object off. No arrival is
+                                                   released with OK.
+an arrival and the OBJ_CMD WRITE that starts an    free whether the arrival still sees the entry
+abort                                              enabled. If it does and completes the count of
+                                                   the rewritten object, that object stays held,
+                                                   with its completer kept, until software writes
+                                                   it again.
+two clusters aborting one barrier at once          every cluster aborts and logs ``ERR_ABORT``
+                                                   once. An ABORT that finds its entry disabled
+                                                   with the same epoch is ignored.
+an OBJ_CMD WRITE or a parity error while a         the released arrivals are answered OK exactly
+released list is still being walked                once. The flush answers with ERROR only
+                                                   arrivals that parked after the release, and a
+                                                   kept completer of the next generation.
+a message and a LINK_CFG write of its entry        a message accepted in the cycle of the write's
+                                                   access phase is judged against the written
+                                                   entry. One accepted in the cycle before may be
+                                                   judged against either, and what it did to the
+                                                   old state is cleared by the write.
 two APB masters                                    not supported; APB has one master
 =================================================  ===============================================
