@@ -28,12 +28,19 @@ Block diagram
                                   |
    AXI4 doorbells -> asu_dma -----+--> asu_sobj <--> asu_wait
    APB4 ----------> asu_csr ------+      (SRAM)
+                       |                 ^    | completion,
+                       | link entries    |    | abort trigger
+                       |   release, abort|    v
+                       +-------------> asu_link ------------------> link out
+   link in ------------------------------^
    asu_ingress, asu_alu, asu_sobj, asu_wait, asu_mon --> asu_resp --> core response
 
 Every unit of the plan is built. Far atomics and monitor arms share the
 tracker, the home agent and the ALU. Object operations from the cores, the
 doorbell port and the registers share the object engine and its waiter pool.
-All answers leave through ``asu_resp``.
+All answers leave through ``asu_resp``. ``asu_link``, added for barriers
+combined across clusters, keeps the link table and the cluster link ports and
+sends its release and abort operations to the object engine.
 
 Far-atomic path
 ---------------
@@ -263,6 +270,172 @@ so B leaves in AW order once the count reaches zero. Engine results come back
 in issue order, and a small ticket queue steers each one to its burst or to
 the read half. The engine result has no ready, so a read beat is issued only
 while the two-entry R queue has room for it, counting the reads in flight.
+
+Combined barriers
+-----------------
+
+A combined barrier counts in two levels (see Combined barriers in the
+interface specification). The object engine counts each cluster's own
+participants on an ordinary barrier record, and ``asu_link`` counts member
+clusters at the root. The two units meet at three narrow points. The engine
+reports a local completion or an abort trigger to the link, the link owes the
+engine a release or an abort operation, and the link's ``combined_o`` vector
+tells the engine which of objects 0 to 15 are combined.
+
+The link never waits. It accepts a message from the fabric in every cycle,
+and the message only sets bits in the link table. Whatever the link has to
+send, to the fabric or to the engine, stays in the table as owed bits until
+there is room. An owed message costs one bit until it is sent, so the table
+cannot overflow however long the fabric holds the output, and no chain of
+waiting can form between ASUs through the fabric.
+
+Link table
+~~~~~~~~~~
+
+``asu_link`` keeps 16 entries of 24 bits in flops, each in an
+``asu_link_entry``:
+
+================  ====  ==============================================================
+Field             Bits  Use
+================  ====  ==============================================================
+enable            1     configuration from LINK_CFG
+root              2     configuration from LINK_CFG
+mask              4     configuration from LINK_CFG
+epoch             4     configuration from LINK_CFG
+generation        1     at the root the generation being collected, at another member
+                        the generation of the last local completion
+arrived           4     members counted so far (root only)
+owed              4     one bit per destination owed a message
+owed_abort        1     the owed messages are ABORTs
+local_owed        1     an operation on the object is owed
+local_abort       1     the owed operation is an abort, otherwise a release
+local_generation  1     the generation the owed release names
+================  ====  ==============================================================
+
+An entry applies the updates of one cycle in a fixed order: the register
+write, the hand-offs to the output and operation registers, the engine's
+event and then the received message. Each is judged against the state that
+the one before left. A LINK_CFG write and a message in one cycle therefore
+meet the written entry, and when the root's own completion and the last
+ARRIVE come in one cycle, both count and the second completes the mask.
+
+The generation of a RELEASE is not stored. The root sends the inverse of the
+generation it now collects. That is safe because the entry cannot flip again
+before every member, the slow one included, has arrived for the next
+generation, and the slow one cannot before it has had its RELEASE.
+
+Owed messages
+~~~~~~~~~~~~~
+
+One output register drives ``link_out_o``. A round-robin pick
+(``asu_link_select``) over the entries that owe something chooses the entry,
+and a priority encoder takes its lowest owed destination. The message is built
+from the entry (the kind from owed_abort and from whether this cluster is the
+root, then the entry's epoch and generation) and loaded at the same edge that
+clears its owed bit. Every message carries the epoch, so that a receiver drops
+one left over from an earlier configuration (DR-14). The register reloads in
+the cycle its message is taken, so a fabric that keeps ready high takes one
+message per cycle. An entry offers nothing in a cycle in which it is written,
+so a message is never built from a configuration that the write replaces.
+
+Owed operations
+~~~~~~~~~~~~~~~
+
+Owed releases and aborts go to the object engine through one operation
+register, picked round robin in the same way, one operation at a time. An
+operation stays attached to its entry until the engine takes it, and the
+entry's local_owed clears then. A register write, an abort or a new release
+of the entry in the meantime detaches it. The detached operation still runs,
+because a valid request is never withdrawn, but its acceptance no longer
+clears what the entry owes by then. This is how an abort that meets a
+release already presented lets the release run first and then presents the
+abort.
+
+``combined_o`` is high while an entry is enabled and also while it owes its
+object an operation. After an abort has disabled the entry, the object thus
+stays combined until the engine takes the abort operation, and an arrival in
+that window parks or is counted instead of releasing the list as a local
+barrier would. Without this rule, an arrival between the received ABORT and
+the abort operation could complete the local count and release the parked
+arrivals with OK, although the barrier has failed in another cluster
+(DR-15).
+
+Input checks and logging
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A message taken from ``link_in_i`` is registered and checked against its entry
+in the next cycle. The check is a 16-to-1 select of the entry, compares of 2-
+and 4-bit fields and a 4-bit mask update, and registering the message first
+keeps the wires from the fabric out of that path. Kind and destination are
+checked before the entry is selected, and the entry then applies the checks in
+the order of the interface specification.
+
+The link has two error ports, which ``asu_top`` connects as error sources 3
+and 4 of ``asu_csr``. Port 0 logs what a received message caused (every drop,
+and an accepted ABORT), and port 1 what an engine event caused (an abort
+trigger, and a root completion of another generation). At most one message
+and one event reach the table per cycle, so each port has at most one log per
+cycle, and an assertion checks this. Logs are registered before they leave,
+and the ERR_ABORT address is formed at the output from OBJ_BASE and the
+barrier index.
+
+Object engine
+~~~~~~~~~~~~~
+
+The record's held bit is one of its reserved bits, so it travels with the
+record through the bypass and every operation sees it in pipeline order. The
+held rules apply to every held record. Only a barrier record of an object
+below 16 whose ``combined_o`` bit is set starts a new held generation. While
+a record is held, doorbell arrivals count on up to the limit, and a release
+that finds the count at the limit clears it, keeps the record held and
+reports the next generation complete at once. A member whose participants
+are all doorbells therefore never loses its next frame (DR-13).
+
+The core arrival that completes a local count is kept in flops, a valid bit,
+a 5-bit source and a 6-bit tag for each of the 16 combined objects, rather
+than in the waiter pool. Its own parked peers may hold the last pool entries
+for the whole remote round trip, and a completer that needed an entry could
+then never complete the barrier (DR-16). The kept completer is answered
+through the engine's response queue, with OK by the release, or with ERROR by
+an abort operation, an OBJ_CMD WRITE or a parity error.
+
+Link operations enter the arbiter through a port of their own with the
+highest priority, ahead of continuation passes and doorbells. There is at
+most one per barrier and generation, so they cannot starve anyone. A link
+operation is granted only with room in the core response queue for the kept
+completer's answer. A release detaches the whole list as one segment with
+OK, as a local barrier release does, and the walker wakes it. Detach marks
+every parked entry of the object as waking in the same cycle, so a flush by
+object index while the list is still being walked never finds them (DR-17).
+An abort operation writes the record off and flushes the object's waiters
+with ERROR.
+
+The write stage registers at most one event per operation for the link: a
+completion (barrier index and generation), or an abort trigger for an
+OBJ_CMD WRITE or a parity error on an object below 16. The link ignores a
+trigger for a disabled entry, and events are never back-pressured.
+
+Combined-barrier budgets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================================  ======  ===============================================
+Budget                              Target  How the design meets it
+==================================  ======  ===============================================
+completing arrival's compute stage  4       event register in the write stage 1, entry
+to ARRIVE valid on ``link_out_o``           update 1, output register 1, so 3
+last ARRIVE accepted to first       4       input register 1, entry update and flip 1,
+RELEASE valid                               output register 1, so 3
+RELEASE accepted at a member to     10      input register 1, entry update 1, operation
+first wake valid on the core                register 1, then as for a doorbell operation
+response port                               SRAM read 1, registered read 1, compute and
+                                            detach 1, segment and walker 1, response
+                                            queue 1, output 1, so 9
+==================================  ======  ===============================================
+
+These are counts of the design's stages. The member's figure leaves one
+cycle for the object engine's port, which alternates read and write slots.
+The link table is 384 flops, its message, operation and log registers add
+about 100, and the kept completers add 192 in the engine.
 
 Budgets
 -------
