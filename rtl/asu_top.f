@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/asu_pkg.sv
 rtl/asu_fifo.sv
+rtl/asu_onehot_index.sv
 rtl/asu_rst_sync.sv
 rtl/asu_ram_sp.sv
 rtl/asu_ingress.sv

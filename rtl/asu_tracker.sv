@@ -85,18 +85,6 @@ module asu_tracker
     return (kind == KIND_ARM) || (op == ALU_CAS && size == SIZE_64);
   endfunction
 
-  function automatic trk_idx_t entry_index(input entry_vec_t onehot);
-    trk_idx_t index;
-    for (int unsigned k = 0; k < TrackerIdxWidth; k++) begin
-      entry_vec_t with_bit;
-      for (int unsigned i = 0; i < NumTrackers; i++) begin
-        with_bit[i] = onehot[i] & i[k];
-      end
-      index[k] = |with_bit;
-    end
-    return index;
-  endfunction
-
   // Entry state
   entry_vec_t                     valid_q;
   entry_vec_t                     valid_d;
@@ -143,6 +131,13 @@ module asu_tracker
       .grant_o  (free_first)
   );
 
+  asu_onehot_index #(
+      .Width(NumTrackers)
+  ) u_alloc_index (
+      .onehot_i(free_first),
+      .index_o (alloc_index)
+  );
+
   // Operand table, full stalls the request port
   // We hold every request while the table is full, even one that needs no
   // operand, so that ready comes from registers and not from the request decode
@@ -157,7 +152,6 @@ module asu_tracker
   assign alloc_ready = alloc_ready_q & ~operand_full;
   assign alloc_fire = alloc_valid_i & alloc_ready;
   assign alloc_vec = alloc_fire ? free_first : '0;
-  assign alloc_index = entry_index(free_first);
   assign operand_take = alloc_fire & alloc_needs_operand;
 
   // An arm keeps its expected value in data, and its table entry takes the
@@ -338,8 +332,8 @@ module asu_tracker
   // An arm head first allocates its monitor here. Once the monitor is pending it
   // looks its line up, and then reads its word from a slot it owns or through a
   // home READ, after which it does not look up again.
-  entry_vec_t                   alloc_want;
-  entry_vec_t                   lookup_want;
+  entry_vec_t                   monitor_request;
+  entry_vec_t                   lookup_request;
   entry_vec_t                   lookup_grant;
   entry_vec_t                   lookup_vec;
   logic                         lookup_hit;
@@ -352,8 +346,8 @@ module asu_tracker
   tag_t       [NumTrackers-1:0] entry_tag;
   arg_t       [NumTrackers-1:0] entry_arg;
 
-  assign alloc_want  = arm_vec & ~mon_ok_q & ~refused_q;
-  assign lookup_want = ~slot_valid_q & ~(arm_vec & ~(mon_ok_q & ~reading_q & ~value_q));
+  assign monitor_request = arm_vec & ~mon_ok_q & ~refused_q;
+  assign lookup_request  = ~slot_valid_q & ~(arm_vec & ~(mon_ok_q & ~reading_q & ~value_q));
 
   always_comb begin
     for (int unsigned i = 0; i < NumTrackers; i++) begin
@@ -369,8 +363,8 @@ module asu_tracker
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .head_i           (valid_q & head_q),
-      .want_i           (alloc_want | lookup_want),
-      .alloc_i          (alloc_want),
+      .request_i        (monitor_request | lookup_request),
+      .allocate_i       (monitor_request),
       .arm_i            (arm_vec),
       .reserved_i       (reserved_q),
       .line_i           (entry_line),
@@ -663,7 +657,7 @@ module asu_tracker
       .handle_i       (entry_handle),
       .operand_index_i(operand_idx_q),
       .operand_valid_i(operand_valid),
-      .alloc_i        (alloc_vec),
+      .allocate_i     (alloc_vec),
       .done_i         (done_vec),
       .issue_request_i(issue_request),
       .issue_grant_i  (issue_grant),
@@ -691,61 +685,63 @@ module asu_tracker
   assign issue_refused = issue_o.kind == KIND_ARM && refused_q[issue_o.entry] &&
                          !mon_ok_q[issue_o.entry];
 
-  `ASU_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
-  `ASU_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
-  `ASU_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
-  `ASU_ASSERT_KNOWN(SlotHeldKnown, slot_held_o)
-  `ASU_ASSERT_KNOWN(IdleKnown, idle_o)
-  `ASU_ASSERT_KNOWN(MonAllocValidKnown, mon_alloc_valid_o)
-  `ASU_ASSERT_KNOWN(SlotIssueValidKnown, slot_issue_valid_o)
-  `ASU_ASSERT(MonAllocKnown, mon_alloc_valid_o |-> !$isunknown(mon_alloc_o))
-  `ASU_ASSERT(IssueKnown, issue_valid_o |-> !$isunknown(issue_o))
-  `ASU_ASSERT(LookupKnown, lookup_valid_o |-> !$isunknown({lookup_line_o, lookup_word_o,
-                                                           lookup_entry_o}))
+  `ASU_ASSERT_KNOWN(AllocReadyKnown_A, alloc_ready_o)
+  `ASU_ASSERT_KNOWN(LookupValidKnown_A, lookup_valid_o)
+  `ASU_ASSERT_KNOWN(IssueValidKnown_A, issue_valid_o)
+  `ASU_ASSERT_KNOWN(SlotHeldKnown_A, slot_held_o)
+  `ASU_ASSERT_KNOWN(IdleKnown_A, idle_o)
+  `ASU_ASSERT_KNOWN(MonAllocValidKnown_A, mon_alloc_valid_o)
+  `ASU_ASSERT_KNOWN(SlotIssueValidKnown_A, slot_issue_valid_o)
+  `ASU_ASSERT(MonAllocKnown_A, mon_alloc_valid_o |-> !$isunknown(mon_alloc_o))
+  `ASU_ASSERT(IssueKnown_A, issue_valid_o |-> !$isunknown(issue_o))
+  `ASU_ASSERT(LookupKnown_A, lookup_valid_o |-> !$isunknown({lookup_line_o, lookup_word_o,
+                                                             lookup_entry_o}))
 
-  `ASU_ASSERT_HANDSHAKE(AllocHandshake, alloc_valid_i, alloc_ready_o, alloc_req_i)
+  `ASU_ASSERT_HANDSHAKE(AllocHandshake_A, alloc_valid_i, alloc_ready_o, alloc_req_i)
 
   // Chains
-  `ASU_ASSERT(HandoffToValid, handoff |-> valid_q[successor] && !head_q[successor])
-  `ASU_ASSERT_NEVER(IssuedHoldsSlot, |(valid_q & issued_q & ~slot_valid_q & ~free_issue))
-  `ASU_ASSERT_NEVER(FreeIssueHoldsNoSlot, |(valid_q & issued_q & slot_valid_q & free_issue))
+  `ASU_ASSERT(HandoffToValid_A, handoff |-> valid_q[successor] && !head_q[successor])
+  `ASU_ASSERT_NEVER(IssuedHoldsSlot_A, |(valid_q & issued_q & ~slot_valid_q & ~free_issue))
+  `ASU_ASSERT_NEVER(FreeIssueHoldsNoSlot_A, |(valid_q & issued_q & slot_valid_q & free_issue))
 
   // Issue
-  `ASU_ASSERT(IssueEntryIssued, issue_valid_o |-> valid_q[issue_o.entry] && issued_q[issue_o.entry])
-  `ASU_ASSERT_NEVER(ReservedNotHead, |(reserved_q & ~(valid_q & head_q)))
+  `ASU_ASSERT(IssueEntryIssued_A,
+              issue_valid_o |-> valid_q[issue_o.entry] && issued_q[issue_o.entry])
+  `ASU_ASSERT_NEVER(ReservedNotHead_A, |(reserved_q & ~(valid_q & head_q)))
 
   // Lookup and slot state
-  `ASU_ASSERT(LookupFromHead, lookup_valid_o |-> lookup_entry_waiting)
-  `ASU_ASSERT_NEVER(ClearOfReadySlot, |(slot_clear_i & slot_ready_i))
+  `ASU_ASSERT(LookupFromHead_A, lookup_valid_o |-> lookup_entry_waiting)
+  `ASU_ASSERT_NEVER(ClearOfReadySlot_A, |(slot_clear_i & slot_ready_i))
 
   // Arms: one allocation each, the monitor pending before READ and before the
   // value is read, one READ each, and READ_DATA only for an entry that sent READ
-  `ASU_ASSERT(AllocFromArmHead, mon_alloc_valid_o |-> alloc_entry_waiting)
-  `ASU_ASSERT(ArmLookupAllocated, lookup_valid_o && lookup_arm_o |-> arm_lookup_fit)
-  `ASU_ASSERT_NEVER(ReadWithoutArm, lookup_read_i && !(lookup_valid_o && lookup_arm_o))
-  `ASU_ASSERT_NEVER(ReadAndAck, lookup_read_i && lookup_ack_i)
-  `ASU_ASSERT(ReadDataExpected, read_data |-> valid_q[read_entry] && reading_q[read_entry])
-  `ASU_ASSERT(ArmIssueAllocated, issue_arm_value |-> mon_ok_q[issue_o.entry])
-  `ASU_ASSERT(RetryOnlyRefused, issue_retry |-> issue_refused)
-  `ASU_ASSERT(ReadIssueHasValue, issue_read |-> issue_o.kind == KIND_ARM && value_q[issue_o.entry])
-  `ASU_ASSERT_NEVER(AtomicArmState,
+  `ASU_ASSERT(AllocFromArmHead_A, mon_alloc_valid_o |-> alloc_entry_waiting)
+  `ASU_ASSERT(ArmLookupAllocated_A, lookup_valid_o && lookup_arm_o |-> arm_lookup_fit)
+  `ASU_ASSERT_NEVER(ReadWithoutArm_A, lookup_read_i && !(lookup_valid_o && lookup_arm_o))
+  `ASU_ASSERT_NEVER(ReadAndAck_A, lookup_read_i && lookup_ack_i)
+  `ASU_ASSERT(ReadDataExpected_A, read_data |-> valid_q[read_entry] && reading_q[read_entry])
+  `ASU_ASSERT(ArmIssueAllocated_A, issue_arm_value |-> mon_ok_q[issue_o.entry])
+  `ASU_ASSERT(RetryOnlyRefused_A, issue_retry |-> issue_refused)
+  `ASU_ASSERT(ReadIssueHasValue_A,
+              issue_read |-> issue_o.kind == KIND_ARM && value_q[issue_o.entry])
+  `ASU_ASSERT_NEVER(AtomicArmState_A,
                     |(valid_q & ~arm_vec & (mon_ok_q | refused_q | reading_q | value_q)))
   `ASU_ASSERT_NEVER(
-      ArmStateExclusive,
+      ArmStateExclusive_A,
       |(mon_ok_q & refused_q) || |(reading_q & value_q) || |((reading_q | value_q) & ~mon_ok_q))
 
   // Allocation and done
-  `ASU_ASSERT(DoneIssued, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
+  `ASU_ASSERT(DoneIssued_A, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
 
-  `ASU_COVER(HandoffSeen, handoff && slot_valid_d[successor])
-  `ASU_COVER(AllocBehindIssued, alloc_fire && pred_found && pred_issued)
-  `ASU_COVER(AllocOnFreedTail, alloc_fire && |(done_vec & valid_q & tail_q))
-  `ASU_COVER(LookupNack, lookup_valid_o && !lookup_ack_i)
-  `ASU_COVER(ArmRefused, mon_alloc_valid_o && !mon_alloc_ok_i)
-  `ASU_COVER(ArmRead, lookup_read)
-  `ASU_COVER(ArmOnSlot, slot_issue_valid_o && issue_o.kind == KIND_ARM)
-  `ASU_COVER(ArmInheritsSlot, mon_alloc_valid_o && slot_valid_q[lookup_entry_o])
-  `ASU_COVER(OperandTableFull, alloc_valid_i && alloc_ready_q && !alloc_ready)
+  `ASU_COVER(HandoffSeen_C, handoff && slot_valid_d[successor])
+  `ASU_COVER(AllocBehindIssued_C, alloc_fire && pred_found && pred_issued)
+  `ASU_COVER(AllocOnFreedTail_C, alloc_fire && |(done_vec & valid_q & tail_q))
+  `ASU_COVER(LookupNack_C, lookup_valid_o && !lookup_ack_i)
+  `ASU_COVER(ArmRefused_C, mon_alloc_valid_o && !mon_alloc_ok_i)
+  `ASU_COVER(ArmRead_C, lookup_read)
+  `ASU_COVER(ArmOnSlot_C, slot_issue_valid_o && issue_o.kind == KIND_ARM)
+  `ASU_COVER(ArmInheritsSlot_C, mon_alloc_valid_o && slot_valid_q[lookup_entry_o])
+  `ASU_COVER(OperandTableFull_C, alloc_valid_i && alloc_ready_q && !alloc_ready)
 `endif
 
 endmodule

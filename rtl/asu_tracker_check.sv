@@ -29,7 +29,7 @@ module asu_tracker_check
     input logic [OperandDepth-1:0]                        operand_valid_i,
 
     // Entry events
-    input logic     [NumTrackers-1:0] alloc_i,
+    input logic     [NumTrackers-1:0] allocate_i,
     input logic     [NumTrackers-1:0] done_i,
     input logic     [NumTrackers-1:0] issue_request_i,
     input logic     [NumTrackers-1:0] issue_grant_i,
@@ -128,13 +128,13 @@ module asu_tracker_check
     end
   end
 
-  `ASU_ASSERT_NEVER(TailPerLine, tail_conflict)
-  `ASU_ASSERT_NEVER(SlotSharedByHeads, |slot_shared)
-  `ASU_ASSERT(IssueSlotReady, slot_issue_i |-> issue_slot_fit)
-  `ASU_ASSERT(IssueSlotSpacing,
+  `ASU_ASSERT_NEVER(TailPerLine_A, tail_conflict)
+  `ASU_ASSERT_NEVER(SlotSharedByHeads_A, |slot_shared)
+  `ASU_ASSERT(IssueSlotReady_A, slot_issue_i |-> issue_slot_fit)
+  `ASU_ASSERT(IssueSlotSpacing_A,
               slot_issue_i && slot_issue_past_q |-> issue_slot_i != issue_slot_past_q)
-  `ASU_ASSERT_NEVER(HandleUnique, handle_conflict)
-  `ASU_ASSERT_NEVER(OperandShared, operand_conflict)
+  `ASU_ASSERT_NEVER(HandleUnique_A, handle_conflict)
+  `ASU_ASSERT_NEVER(OperandShared_A, operand_conflict)
 
   // Arrival order. Row i marks the entries that were already in the table
   // when entry i was allocated.
@@ -145,10 +145,10 @@ module asu_tracker_check
       older_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NumTrackers; i++) begin
-        if (alloc_i[i]) begin
+        if (allocate_i[i]) begin
           older_q[i] <= valid_i & ~done_i;
         end else begin
-          older_q[i] <= older_q[i] & ~alloc_i;
+          older_q[i] <= older_q[i] & ~allocate_i;
         end
       end
     end
@@ -229,15 +229,15 @@ module asu_tracker_check
   end
 
   // Order, once, chains and progress
-  `ASU_ASSERT_NEVER(IssueInArrivalOrder, issue_overtakes)
-  `ASU_ASSERT_NEVER(RetireInArrivalOrder, retire_overtakes)
-  `ASU_ASSERT_NEVER(IssueOnce, |(issue_grant_i & issued_i))
-  `ASU_ASSERT_NEVER(HeadPerLine, head_conflict)
-  `ASU_ASSERT_NEVER(ChainLinked, chain_broken)
-  `ASU_ASSERT_NEVER(WaiterLinked, |(valid_i & ~head_i & ~issued_i & ~linked))
-  `ASU_ASSERT_NEVER(HeadNotIssued, |(valid_i & head_i & issued_i))
-  `ASU_ASSERT_NEVER(SlotOneLine, slot_two_lines)
-  `ASU_ASSERT(HandoffSameLine, handoff_i |-> line_i[successor_i] == issue_line_i)
-  `ASU_ASSERT_NEVER(IssueWaitBounded, issue_wait_over)
+  `ASU_ASSERT_NEVER(IssueInArrivalOrder_A, issue_overtakes)
+  `ASU_ASSERT_NEVER(RetireInArrivalOrder_A, retire_overtakes)
+  `ASU_ASSERT_NEVER(IssueOnce_A, |(issue_grant_i & issued_i))
+  `ASU_ASSERT_NEVER(HeadPerLine_A, head_conflict)
+  `ASU_ASSERT_NEVER(ChainLinked_A, chain_broken)
+  `ASU_ASSERT_NEVER(WaiterLinked_A, |(valid_i & ~head_i & ~issued_i & ~linked))
+  `ASU_ASSERT_NEVER(HeadNotIssued_A, |(valid_i & head_i & issued_i))
+  `ASU_ASSERT_NEVER(SlotOneLine_A, slot_two_lines)
+  `ASU_ASSERT(HandoffSameLine_A, handoff_i |-> line_i[successor_i] == issue_line_i)
+  `ASU_ASSERT_NEVER(IssueWaitBounded_A, issue_wait_over)
 
 endmodule

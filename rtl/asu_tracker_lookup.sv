@@ -13,8 +13,8 @@ module asu_tracker_lookup
 
     // Entries
     input logic      [NumTrackers-1:0] head_i,
-    input logic      [NumTrackers-1:0] want_i,
-    input logic      [NumTrackers-1:0] alloc_i,
+    input logic      [NumTrackers-1:0] request_i,
+    input logic      [NumTrackers-1:0] allocate_i,
     input logic      [NumTrackers-1:0] arm_i,
     input logic      [NumTrackers-1:0] reserved_i,
     input line_t     [NumTrackers-1:0] line_i,
@@ -54,7 +54,7 @@ module asu_tracker_lookup
   typedef logic [CreditWidth-1:0] credit_t;
 
   typedef struct packed {
-    logic      alloc;
+    logic      allocate;
     logic      arm;
     line_t     line;
     word_idx_t word;
@@ -63,23 +63,11 @@ module asu_tracker_lookup
     arg_t      timeout;
   } lookup_t;
 
-  function automatic trk_idx_t entry_index(input entry_vec_t onehot);
-    trk_idx_t index;
-    for (int unsigned k = 0; k < TrackerIdxWidth; k++) begin
-      entry_vec_t with_bit;
-      for (int unsigned i = 0; i < NumTrackers; i++) begin
-        with_bit[i] = onehot[i] & i[k];
-      end
-      index[k] = |with_bit;
-    end
-    return index;
-  endfunction
-
   credit_t                      credits_q;
   credit_t                      credits_d;
 
   logic                         lookup_valid_q;
-  logic                         lookup_alloc_q;
+  logic                         lookup_allocate_q;
   logic                         lookup_arm_q;
   line_t                        lookup_line_q;
   word_idx_t                    lookup_word_q;
@@ -92,6 +80,7 @@ module asu_tracker_lookup
   entry_vec_t                   lookup_busy;
   entry_vec_t                   lookup_request;
   entry_vec_t                   lookup_grant;
+  trk_idx_t                     lookup_grant_index;
   logic                         lookup_any;
   logic                         lookup_fresh;
 
@@ -102,7 +91,7 @@ module asu_tracker_lookup
   // answer only lands at the end of this one.
   assign lookup_busy = lookup_valid_q ? entry_vec_t'(1) << lookup_entry_q : '0;
 
-  assign lookup_request = head_i & want_i & ~lookup_busy &
+  assign lookup_request = head_i & request_i & ~lookup_busy &
                           (reserved_i | {NumTrackers{credits_q >= credit_t'(LookupCreditMin)}});
 
   asu_tracker_select #(
@@ -117,16 +106,23 @@ module asu_tracker_lookup
 
   assign lookup_fresh = lookup_any & ~|(lookup_grant & reserved_i);
 
+  asu_onehot_index #(
+      .Width(NumTrackers)
+  ) u_lookup_index (
+      .onehot_i(lookup_grant),
+      .index_o (lookup_grant_index)
+  );
+
   // Row mux
   always_comb begin
     for (int unsigned i = 0; i < NumTrackers; i++) begin
-      lookup_rows[i].alloc   = alloc_i[i];
-      lookup_rows[i].arm     = arm_i[i];
-      lookup_rows[i].line    = line_i[i];
-      lookup_rows[i].word    = word_i[i];
-      lookup_rows[i].source  = source_i[i];
-      lookup_rows[i].tag     = tag_i[i];
-      lookup_rows[i].timeout = timeout_i[i];
+      lookup_rows[i].allocate = allocate_i[i];
+      lookup_rows[i].arm      = arm_i[i];
+      lookup_rows[i].line     = line_i[i];
+      lookup_rows[i].word     = word_i[i];
+      lookup_rows[i].source   = source_i[i];
+      lookup_rows[i].tag      = tag_i[i];
+      lookup_rows[i].timeout  = timeout_i[i];
     end
   end
 
@@ -171,14 +167,14 @@ module asu_tracker_lookup
 
   // Payload, stale while lookup_valid_q is low
   always_ff @(posedge clk_i) begin
-    lookup_alloc_q   <= lookup_pick.alloc;
-    lookup_arm_q     <= lookup_pick.arm;
-    lookup_line_q    <= lookup_pick.line;
-    lookup_word_q    <= lookup_pick.word;
-    lookup_entry_q   <= entry_index(lookup_grant);
-    lookup_source_q  <= lookup_pick.source;
-    lookup_tag_q     <= lookup_pick.tag;
-    lookup_timeout_q <= lookup_pick.timeout;
+    lookup_allocate_q <= lookup_pick.allocate;
+    lookup_arm_q      <= lookup_pick.arm;
+    lookup_line_q     <= lookup_pick.line;
+    lookup_word_q     <= lookup_pick.word;
+    lookup_entry_q    <= lookup_grant_index;
+    lookup_source_q   <= lookup_pick.source;
+    lookup_tag_q      <= lookup_pick.tag;
+    lookup_timeout_q  <= lookup_pick.timeout;
   end
 
   // Outputs
@@ -186,13 +182,13 @@ module asu_tracker_lookup
   assign busy_o            = lookup_busy;
   assign credit_o          = credits_q != '0;
 
-  assign lookup_valid_o    = lookup_valid_q & ~lookup_alloc_q;
+  assign lookup_valid_o    = lookup_valid_q & ~lookup_allocate_q;
   assign lookup_line_o     = lookup_line_q;
   assign lookup_word_o     = lookup_word_q;
   assign lookup_entry_o    = lookup_entry_q;
   assign lookup_arm_o      = lookup_arm_q;
 
-  assign mon_alloc_valid_o = lookup_valid_q & lookup_alloc_q;
+  assign mon_alloc_valid_o = lookup_valid_q & lookup_allocate_q;
 
   always_comb begin
     mon_alloc_o         = '0;
@@ -203,11 +199,11 @@ module asu_tracker_lookup
   end
 
   // Credits
-  `ASU_ASSERT(CreditsBounded, credits_q <= credit_t'(AluRspDepth))
-  `ASU_ASSERT(CreditsCovered, $countones(reserved_i) + int'(credits_q) <= int'(AluRspDepth))
-  `ASU_ASSERT_NEVER(CreditsUnderflow,
+  `ASU_ASSERT(CreditsBounded_A, credits_q <= credit_t'(AluRspDepth))
+  `ASU_ASSERT(CreditsCovered_A, $countones(reserved_i) + int'(credits_q) <= int'(AluRspDepth))
+  `ASU_ASSERT_NEVER(CreditsUnderflow_A,
                     int'(credits_q) + int'(rsp_credit_i) < int'(issue_fresh_i) + int'(lookup_fresh))
 
-  `ASU_COVER(CreditsEmpty, credits_q == '0)
+  `ASU_COVER(CreditsEmpty_C, credits_q == '0)
 
 endmodule

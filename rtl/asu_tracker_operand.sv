@@ -51,14 +51,12 @@ module asu_tracker_operand
       .grant_o  (operand_pick)
   );
 
-  always_comb begin
-    operand_pick_index = '0;
-    for (int unsigned k = 0; k < Depth; k++) begin
-      if (operand_pick[k]) begin
-        operand_pick_index = operand_pick_index | operand_idx_t'(k);
-      end
-    end
-  end
+  asu_onehot_index #(
+      .Width(Depth)
+  ) u_operand_index (
+      .onehot_i(operand_pick),
+      .index_o (operand_pick_index)
+  );
 
   // Take and free
   always_comb begin
@@ -97,9 +95,9 @@ module asu_tracker_operand
   assign read_data_o  = operand_q[read_index_i];
   assign valid_o      = operand_valid_q;
 
-  `ASU_ASSERT(OperandFreedValid, free_i |-> operand_valid_q[free_index_i])
+  `ASU_ASSERT(OperandFreedValid_A, free_i |-> operand_valid_q[free_index_i])
 
   // Picker check only, because the tracker takes no request while the table is full
-  `ASU_ASSERT(OperandTakenFree, take_i |-> operand_pick != '0)
+  `ASU_ASSERT(OperandTakenFree_A, take_i |-> operand_pick != '0)
 
 endmodule

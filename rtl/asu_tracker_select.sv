@@ -54,8 +54,8 @@ module asu_tracker_select #(
     end
   end
 
-  `ASU_ASSERT(GrantOneHot, $onehot0(grant_o))
-  `ASU_ASSERT(GrantRequested, (grant_o & ~request_i) == '0)
-  `ASU_ASSERT(GrantWhenRequested, valid_o == (grant_o != '0))
+  `ASU_ASSERT(GrantOneHot_A, $onehot0(grant_o))
+  `ASU_ASSERT(GrantRequested_A, (grant_o & ~request_i) == '0)
+  `ASU_ASSERT(GrantWhenRequested_A, valid_o == (grant_o != '0))
 
 endmodule

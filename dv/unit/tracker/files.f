@@ -1,4 +1,5 @@
 rtl/asu_pkg.sv
+rtl/asu_onehot_index.sv
 rtl/asu_tracker_pick.sv
 rtl/asu_tracker_mux.sv
 rtl/asu_tracker_select.sv
