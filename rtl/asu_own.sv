@@ -90,17 +90,6 @@ module asu_own
     return (upper != '0) ? lowest_one(upper) : lowest_one(request);
   endfunction
 
-  function automatic slot_idx_t encode(slot_vec_t onehot);
-    slot_idx_t index;
-    index = '0;
-    for (int unsigned s = 0; s < NumOwnedLines; s++) begin
-      if (onehot[s]) begin
-        index = index | slot_idx_t'(s);
-      end
-    end
-    return index;
-  endfunction
-
   // Registers
   slot_ctrl_t [NumOwnedLines-1:0] ctrl_q;
   slot_ctrl_t [NumOwnedLines-1:0] ctrl_d;
@@ -171,8 +160,8 @@ module asu_own
   logic                           give_up_any;
   slot_idx_t                      give_up_idx;
   slot_idx_t                      evict_idx;
-  home_rel_t                      give_up_msg;
-  home_rel_t                      evict_msg;
+  home_rel_t                      give_up_message;
+  home_rel_t                      evict_message;
 
   // Home responses
   logic                           rsp_take;
@@ -185,6 +174,7 @@ module asu_own
   // Request channel
   logic                           req_free;
   slot_vec_t                      acquire_sel;
+  slot_idx_t                      acquire_idx;
   logic                           load_queued;
   logic                           load_direct;
   slot_vec_t                      acquire_vec;
@@ -233,15 +223,21 @@ module asu_own
   // Give-up of one slot per cycle
   assign give_up_sel = pick_after(give_up_ok, give_up_last_q);
   assign give_up_any = give_up_ok != '0;
-  assign give_up_idx = encode(give_up_sel);
+
+  asu_onehot_index #(
+      .Width(NumOwnedLines)
+  ) u_give_up_index (
+      .onehot_i(give_up_sel),
+      .index_o (give_up_idx)
+  );
 
   always_comb begin
-    give_up_msg          = '0;
-    give_up_msg.kind     = ctrl_q[give_up_idx].recall ? HREL_RECALL_ACK : HREL_RELEASE;
-    give_up_msg.line     = line_q[give_up_idx];
-    give_up_msg.word     = ctrl_q[give_up_idx].word;
-    give_up_msg.has_data = 1'b1;
-    give_up_msg.data     = data_q[give_up_idx];
+    give_up_message          = '0;
+    give_up_message.kind     = ctrl_q[give_up_idx].recall ? HREL_RECALL_ACK : HREL_RELEASE;
+    give_up_message.line     = line_q[give_up_idx];
+    give_up_message.word     = ctrl_q[give_up_idx].word;
+    give_up_message.has_data = 1'b1;
+    give_up_message.data     = data_q[give_up_idx];
   end
 
   // Lookup
@@ -273,18 +269,29 @@ module asu_own
   assign drop_vec = arm_drop ? (lookup_hit & owned) : '0;
 
   assign lookup_ack_o = ack_hit || alloc_free || alloc_evict;
-  assign lookup_slot_o = encode(ack_vec);
   assign lookup_read_o = load_read;
 
-  assign evict_idx = encode(lru_oldest);
+  asu_onehot_index #(
+      .Width(NumOwnedLines)
+  ) u_lookup_index (
+      .onehot_i(ack_vec),
+      .index_o (lookup_slot_o)
+  );
+
+  asu_onehot_index #(
+      .Width(NumOwnedLines)
+  ) u_evict_index (
+      .onehot_i(lru_oldest),
+      .index_o (evict_idx)
+  );
 
   always_comb begin
-    evict_msg          = '0;
-    evict_msg.kind     = HREL_RELEASE;
-    evict_msg.line     = line_q[evict_idx];
-    evict_msg.word     = ctrl_q[evict_idx].word;
-    evict_msg.has_data = 1'b1;
-    evict_msg.data     = data_q[evict_idx];
+    evict_message          = '0;
+    evict_message.kind     = HREL_RELEASE;
+    evict_message.line     = line_q[evict_idx];
+    evict_message.word     = ctrl_q[evict_idx].word;
+    evict_message.has_data = 1'b1;
+    evict_message.data     = data_q[evict_idx];
   end
 
   // Use and grant order
@@ -328,6 +335,13 @@ module asu_own
       !query_match;
   assign acquire_vec = load_queued ? acquire_sel : (load_direct ? alloc_vec : '0);
 
+  asu_onehot_index #(
+      .Width(NumOwnedLines)
+  ) u_acquire_index (
+      .onehot_i(acquire_sel),
+      .index_o (acquire_idx)
+  );
+
   always_comb begin
     req_valid_d    = req_valid_q && !home_req_ready_i;
     req_d          = req_q;
@@ -336,10 +350,10 @@ module asu_own
       req_valid_d    = 1'b1;
       req_d          = '0;
       req_d.kind     = HREQ_ACQUIRE;
-      req_d.line     = line_q[encode(acquire_sel)];
-      req_d.word     = ctrl_q[encode(acquire_sel)].word;
-      req_d.id       = home_id_t'(encode(acquire_sel));
-      acquire_last_d = encode(acquire_sel);
+      req_d.line     = line_q[acquire_idx];
+      req_d.word     = ctrl_q[acquire_idx].word;
+      req_d.id       = home_id_t'(acquire_idx);
+      acquire_last_d = acquire_idx;
     end else if (load_direct) begin
       req_valid_d = 1'b1;
       req_d       = '0;
@@ -468,24 +482,24 @@ module asu_own
       .QueueDepth(ReleaseQueueDepth),
       .StaleDepth(StaleQueueDepth)
   ) u_release (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .evict_valid_i   (alloc_evict),
-      .evict_msg_i     (evict_msg),
-      .give_up_valid_i (give_up_any),
-      .give_up_msg_i   (give_up_msg),
-      .space_one_o     (space_one),
-      .space_two_o     (space_two),
-      .stale_valid_i   (stale_valid),
-      .stale_line_i    (home_rsp_i.line),
-      .query_line_i    (lookup_line_i),
-      .query_match_o   (query_match),
-      .accept_valid_o  (accept_valid),
-      .accept_line_o   (accept_line),
-      .home_rel_valid_o(home_rel_valid_o),
-      .home_rel_ready_i(home_rel_ready_i),
-      .home_rel_o      (home_rel_o),
-      .empty_o         (release_empty)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .evict_valid_i       (alloc_evict),
+      .evict_message_i     (evict_message),
+      .give_up_valid_i     (give_up_any),
+      .give_up_message_i   (give_up_message),
+      .space_one_o         (space_one),
+      .space_two_o         (space_two),
+      .stale_valid_i       (stale_valid),
+      .stale_line_i        (home_rsp_i.line),
+      .query_line_i        (lookup_line_i),
+      .query_match_o       (query_match),
+      .accept_valid_o      (accept_valid),
+      .accept_line_o       (accept_line),
+      .home_release_valid_o(home_rel_valid_o),
+      .home_release_ready_i(home_rel_ready_i),
+      .home_release_o      (home_rel_o),
+      .empty_o             (release_empty)
   );
 
   // Outputs
@@ -507,12 +521,14 @@ module asu_own
   // Slot table invariants
   for (genvar i = 0; i < NumOwnedLines; i++) begin : g_pair_i
     for (genvar j = i + 1; j < NumOwnedLines; j++) begin : g_pair_j
-      `ASU_ASSERT_NEVER(OneSlotPerLine, in_use[i] && in_use[j] && (line_q[i] == line_q[j]))
+      `ASU_ASSERT_NEVER(OneSlotPerLine_A, in_use[i] && in_use[j] && (line_q[i] == line_q[j]))
     end
   end
 
-  // ACQUIRE and GRANT per slot, counted at the port
-  logic [NumOwnedLines-1:0][1:0] acquire_open_q;
+  // ACQUIRE and GRANT per slot, counted at the port, with room to see a second ACQUIRE
+  typedef logic [1:0] acquire_count_t;
+
+  acquire_count_t [NumOwnedLines-1:0] acquire_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,33 +536,34 @@ module asu_own
     end else begin
       for (int unsigned s = 0; s < NumOwnedLines; s++) begin
         acquire_open_q[s] <= acquire_open_q[s] +
-            2'(home_req_valid_o && home_req_ready_i && (home_req_o.kind == HREQ_ACQUIRE) &&
-               (home_req_o.id == home_id_t'(s))) -
-            2'(grant_hit[s]);
+            acquire_count_t'(home_req_valid_o && home_req_ready_i &&
+                             (home_req_o.kind == HREQ_ACQUIRE) && (home_req_o.id == home_id_t'(s))) -
+            acquire_count_t'(grant_hit[s]);
       end
     end
   end
 
   for (genvar s = 0; s < NumOwnedLines; s++) begin : g_slot_check
-    `ASU_ASSERT(AcquireOnePerSlot, acquire_open_q[s] <= 2'd1)
-    `ASU_ASSERT(
-        GrantOnlyAcquiring,
-        !grant_hit[s] || (acquiring[s] && ctrl_q[s].acquire_sent && acquire_open_q[s] == 2'd1))
-    `ASU_ASSERT(InflightNoUnderflow, !wb_hit[s] || ctrl_q[s].inflight != '0)
-    `ASU_ASSERT(InflightNoOverflow, !issue_hit[s] || wb_hit[s] || ctrl_q[s].inflight != '1)
-    `ASU_ASSERT(WriteBackOwned, !wb_hit[s] || owned[s])
-    `ASU_ASSERT(IssueOnReady, issue_hit[s] |-> $past(slot_ready_o[s]))
-    `ASU_ASSERT(GiveUpQuiet,
+    `ASU_ASSERT(AcquireOnePerSlot_A, acquire_open_q[s] <= acquire_count_t'(1))
+    `ASU_ASSERT(GrantOnlyAcquiring_A,
+                !grant_hit[s] || (acquiring[s] && ctrl_q[s].acquire_sent && acquire_open_q[s] == acquire_count_t'(1)))
+    `ASU_ASSERT(InflightNoUnderflow_A, !wb_hit[s] || ctrl_q[s].inflight != '0)
+    `ASU_ASSERT(InflightNoOverflow_A, !issue_hit[s] || wb_hit[s] || ctrl_q[s].inflight != '1)
+    `ASU_ASSERT(WriteBackOwned_A, !wb_hit[s] || owned[s])
+    `ASU_ASSERT(IssueOnReady_A, issue_hit[s] |-> $past(slot_ready_o[s]))
+    `ASU_ASSERT(GiveUpQuiet_A,
                 !(give_up_sel[s] || evict_vec[s]) || (ctrl_q[s].inflight == '0 && !issue_hit[s]))
-    `ASU_ASSERT(RecallOnce, !(recall_valid && recall_hit[s] && owned[s] && ctrl_q[s].recall))
-    `ASU_ASSERT(AcquireLoadOnce, !acquire_vec[s] || !ctrl_q[s].acquire_sent || alloc_vec[s])
+    `ASU_ASSERT(RecallOnce_A, !(recall_valid && recall_hit[s] && owned[s] && ctrl_q[s].recall))
+    `ASU_ASSERT(AcquireLoadOnce_A, !acquire_vec[s] || !ctrl_q[s].acquire_sent || alloc_vec[s])
   end
 
   // Home port rules
-  `ASU_ASSERT(GrantIdInRange, !grant_valid || (home_rsp_i.id >> SlotIdxWidth) == '0)
-  `ASU_ASSERT_NEVER(RspKindKnown, home_rsp_valid_i && home_rsp_i.kind == 2'd3)
-  `ASU_ASSERT_HANDSHAKE(ReqHandshake, home_req_valid_o, home_req_ready_i, home_req_o)
-  `ASU_ASSERT(ReqPayloadKnown, !home_req_valid_o || !$isunknown(home_req_o))
+  `ASU_ASSERT(GrantIdInRange_A, !grant_valid || (home_rsp_i.id >> SlotIdxWidth) == '0)
+  `ASU_ASSERT_NEVER(
+      RspKindKnown_A,
+      home_rsp_valid_i && !(home_rsp_i.kind inside {HRSP_GRANT, HRSP_READ_DATA, HRSP_RECALL}))
+  `ASU_ASSERT_HANDSHAKE(ReqHandshake_A, home_req_valid_o, home_req_ready_i, home_req_o)
+  `ASU_ASSERT(ReqPayloadKnown_A, !home_req_valid_o || !$isunknown(home_req_o))
 
   // READ goes out only for a line that no slot holds and that has no release
   // with data waiting, and an arm is never handed a slot of another word
@@ -569,33 +586,33 @@ module asu_own
     end
   end
 
-  `ASU_ASSERT_NEVER(ReadForHeldLine,
+  `ASU_ASSERT_NEVER(ReadForHeldLine_A,
                     home_req_valid_o && home_req_o.kind == HREQ_READ && read_line_held != '0)
-  `ASU_ASSERT_NEVER(ReadBehindRelease,
+  `ASU_ASSERT_NEVER(ReadBehindRelease_A,
                     home_req_valid_o && home_req_o.kind == HREQ_READ && release_pending)
-  `ASU_ASSERT_NEVER(AcquireBehindRelease,
+  `ASU_ASSERT_NEVER(AcquireBehindRelease_A,
                     home_req_valid_o && home_req_o.kind == HREQ_ACQUIRE && release_pending)
-  `ASU_ASSERT_NEVER(ArmAckOtherWord, arm_take && ack_hit && (ack_vec & ~word_match) != '0)
+  `ASU_ASSERT_NEVER(ArmAckOtherWord_A, arm_take && ack_hit && (ack_vec & ~word_match) != '0)
 
   // Tracker interface
-  `ASU_ASSERT_NEVER(AckCleared, lookup_ack_o && slot_clear_o[lookup_slot_o])
-  `ASU_ASSERT_NEVER(ClearOfReadySlot, (slot_clear_o & slot_ready_o) != '0)
-  `ASU_ASSERT_KNOWN(AckKnown, lookup_ack_o)
-  `ASU_ASSERT_KNOWN(ReadyKnown, slot_ready_o)
-  `ASU_ASSERT_KNOWN(ClearKnown, slot_clear_o)
-  `ASU_ASSERT_KNOWN(ReqValidKnown, home_req_valid_o)
-  `ASU_ASSERT_KNOWN(IdleKnown, idle_o)
+  `ASU_ASSERT_NEVER(AckCleared_A, lookup_ack_o && slot_clear_o[lookup_slot_o])
+  `ASU_ASSERT_NEVER(ClearOfReadySlot_A, (slot_clear_o & slot_ready_o) != '0)
+  `ASU_ASSERT_KNOWN(AckKnown_A, lookup_ack_o)
+  `ASU_ASSERT_KNOWN(ReadyKnown_A, slot_ready_o)
+  `ASU_ASSERT_KNOWN(ClearKnown_A, slot_clear_o)
+  `ASU_ASSERT_KNOWN(ReqValidKnown_A, home_req_valid_o)
+  `ASU_ASSERT_KNOWN(IdleKnown_A, idle_o)
 
   // Cases worth seeing
-  `ASU_COVER(CoverStale, stale_valid)
-  `ASU_COVER(CoverEvict, alloc_evict)
-  `ASU_COVER(CoverForce, force_mark)
-  `ASU_COVER(CoverSwitch, give_up_any && switch_only[give_up_idx])
-  `ASU_COVER(CoverRecallBeforeFirst, recall_valid && (recall_keep & ~blocked) != '0)
-  `ASU_COVER(CoverRecallStaleAcquiring, recall_valid && (recall_hit & acquiring) != '0)
-  `ASU_COVER(CoverArmRead, load_read)
-  `ASU_COVER(CoverArmDrop, drop_vec != '0)
-  `ASU_COVER(CoverArmReadBlocked, arm_take && !hit_any && query_match)
+  `ASU_COVER(Stale_C, stale_valid)
+  `ASU_COVER(Evict_C, alloc_evict)
+  `ASU_COVER(Force_C, force_mark)
+  `ASU_COVER(Switch_C, give_up_any && switch_only[give_up_idx])
+  `ASU_COVER(RecallBeforeFirst_C, recall_valid && (recall_keep & ~blocked) != '0)
+  `ASU_COVER(RecallStaleAcquiring_C, recall_valid && (recall_hit & acquiring) != '0)
+  `ASU_COVER(ArmRead_C, load_read)
+  `ASU_COVER(ArmDrop_C, drop_vec != '0)
+  `ASU_COVER(ArmReadBlocked_C, arm_take && !hit_any && query_match)
 `endif
 
 endmodule

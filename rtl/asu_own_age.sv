@@ -46,8 +46,8 @@ module asu_own_age #(
   end
 
 `ifndef SYNTHESIS
-  `ASU_ASSERT(OldestOneHot, $onehot0(oldest_o))
-  `ASU_ASSERT(OldestFound, (|candidate_i) == (|oldest_o))
+  `ASU_ASSERT(OldestOneHot_A, $onehot0(oldest_o))
+  `ASU_ASSERT(OldestFound_A, (|candidate_i) == (|oldest_o))
 `endif
 
 endmodule

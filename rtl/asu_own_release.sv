@@ -17,9 +17,9 @@ module asu_own_release
 
     // Messages with data
     input  logic      evict_valid_i,
-    input  home_rel_t evict_msg_i,
+    input  home_rel_t evict_message_i,
     input  logic      give_up_valid_i,
-    input  home_rel_t give_up_msg_i,
+    input  home_rel_t give_up_message_i,
     output logic      space_one_o,
     output logic      space_two_o,
 
@@ -34,9 +34,9 @@ module asu_own_release
     output line_t accept_line_o,
 
     // Home release channel
-    output logic      home_rel_valid_o,
-    input  logic      home_rel_ready_i,
-    output home_rel_t home_rel_o,
+    output logic      home_release_valid_o,
+    input  logic      home_release_ready_i,
+    output home_rel_t home_release_o,
 
     output logic empty_o
 );
@@ -66,7 +66,7 @@ module asu_own_release
   queue_count_t                  queue_count_q;
   queue_count_t                  queue_count_d;
   logic                          first_valid;
-  home_rel_t                     first_msg;
+  home_rel_t                     first_message;
   logic                          second_valid;
   queue_count_t                  push_count;
   logic                          queue_pop;
@@ -92,17 +92,19 @@ module asu_own_release
   logic                          out_accept;
   logic                          out_pending;
 
-  assign out_accept  = out_valid_q && home_rel_ready_i;
-  assign out_free    = !out_valid_q || home_rel_ready_i;
+  assign out_accept  = out_valid_q && home_release_ready_i;
+  assign out_free    = !out_valid_q || home_release_ready_i;
   assign out_pending = out_valid_q && out_q.has_data;
 
-  // Space is judged on the registered count alone, so a pop in the same cycle is not counted
+  // Space is judged on the registered count alone, so a pop in the same cycle is not counted.
+  // The count repeats the number of valid bits in a register of its own, which keeps an adder
+  // of those bits off the give-up path in asu_own.
   assign space_one_o = queue_count_q <= queue_count_t'(QueueDepth - 1);
   assign space_two_o = queue_count_q <= queue_count_t'(QueueDepth - 2);
 
   // Pushes
   assign first_valid  = evict_valid_i || give_up_valid_i;
-  assign first_msg    = evict_valid_i ? evict_msg_i : give_up_msg_i;
+  assign first_message = evict_valid_i ? evict_message_i : give_up_message_i;
   assign second_valid = evict_valid_i && give_up_valid_i;
   assign push_count   = queue_count_t'(first_valid) + queue_count_t'(second_valid);
 
@@ -121,7 +123,7 @@ module asu_own_release
   assign queue_pop   = out_free && !stale_ready && (queue_count_q != '0);
 
   always_comb begin
-    out_valid_d = out_valid_q && !home_rel_ready_i;
+    out_valid_d = out_valid_q && !home_release_ready_i;
     out_d       = out_q;
     if (stale_pop) begin
       out_valid_d    = 1'b1;
@@ -193,10 +195,10 @@ module asu_own_release
   // Payload registers
   always_ff @(posedge clk_i) begin
     if (first_valid) begin
-      queue_q[queue_tail_q] <= first_msg;
+      queue_q[queue_tail_q] <= first_message;
     end
     if (second_valid) begin
-      queue_q[queue_tail_q+queue_idx_t'(1)] <= give_up_msg_i;
+      queue_q[queue_tail_q+queue_idx_t'(1)] <= give_up_message_i;
     end
     if (stale_valid_i) begin
       stale_q[stale_tail_q] <= stale_line_i;
@@ -206,7 +208,7 @@ module asu_own_release
 
   // Pending release lookup. A message accepted in this cycle no longer counts.
   always_comb begin
-    query_match_o = out_pending && !home_rel_ready_i && (out_q.line == query_line_i);
+    query_match_o = out_pending && !home_release_ready_i && (out_q.line == query_line_i);
     for (int unsigned e = 0; e < QueueDepth; e++) begin
       if (queue_valid_q[e] && queue_q[e].line == query_line_i) begin
         query_match_o = 1'b1;
@@ -214,27 +216,29 @@ module asu_own_release
     end
   end
 
-  assign accept_valid_o   = out_accept && out_q.has_data;
-  assign accept_line_o    = out_q.line;
+  assign accept_valid_o       = out_accept && out_q.has_data;
+  assign accept_line_o        = out_q.line;
 
-  assign home_rel_valid_o = out_valid_q;
-  assign home_rel_o       = out_q;
+  assign home_release_valid_o = out_valid_q;
+  assign home_release_o       = out_q;
 
-  assign empty_o          = (queue_count_q == '0) && (stale_count_q == '0) && !out_valid_q;
+  assign empty_o              = (queue_count_q == '0) && (stale_count_q == '0) && !out_valid_q;
 
 `ifndef SYNTHESIS
   if ((QueueDepth & (QueueDepth - 1)) != 0 || QueueDepth < 2) begin : g_depth_check
     $error("QueueDepth must be a power of two of at least 2");
   end
 
-  `ASU_ASSERT(QueueNoOverflow, queue_count_q + push_count <= queue_count_t'(QueueDepth))
-  `ASU_ASSERT(StaleNoOverflow, !stale_valid_i || stale_count_q < stale_count_t'(StaleDepth))
-  `ASU_ASSERT(GiveUpNeedsTwo, !give_up_valid_i || space_two_o)
-  `ASU_ASSERT(EvictNeedsOne, !evict_valid_i || space_one_o)
-  `ASU_ASSERT(QueueDataOnly, !first_valid || first_msg.has_data)
-  `ASU_ASSERT_HANDSHAKE(RelHandshake, home_rel_valid_o, home_rel_ready_i, home_rel_o)
-  `ASU_ASSERT_KNOWN(RelValidKnown, home_rel_valid_o)
-  `ASU_ASSERT(RelPayloadKnown, !home_rel_valid_o || !$isunknown(home_rel_o))
+  `ASU_ASSERT(QueueNoOverflow_A, queue_count_q + push_count <= queue_count_t'(QueueDepth))
+  `ASU_ASSERT(QueueCountValid_A, int'(queue_count_q) == $countones(queue_valid_q))
+  `ASU_ASSERT(StaleNoOverflow_A, !stale_valid_i || stale_count_q < stale_count_t'(StaleDepth))
+  `ASU_ASSERT(GiveUpNeedsTwo_A, !give_up_valid_i || space_two_o)
+  `ASU_ASSERT(EvictNeedsOne_A, !evict_valid_i || space_one_o)
+  `ASU_ASSERT(QueueDataOnly_A, !first_valid || first_message.has_data)
+  `ASU_ASSERT_HANDSHAKE(ReleaseHandshake_A, home_release_valid_o, home_release_ready_i,
+                        home_release_o)
+  `ASU_ASSERT_KNOWN(ReleaseValidKnown_A, home_release_valid_o)
+  `ASU_ASSERT(ReleasePayloadKnown_A, !home_release_valid_o || !$isunknown(home_release_o))
 `endif
 
 endmodule

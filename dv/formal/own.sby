@@ -37,6 +37,7 @@ prep -top own_formal
 [files]
 ../../rtl/asu_pkg.sv
 ../../rtl/asu_assert.svh
+../../rtl/asu_onehot_index.sv
 ../../rtl/asu_own_age.sv
 ../../rtl/asu_own_release.sv
 ../../rtl/asu_own.sv
@@ -44,6 +45,7 @@ own_formal.sv
 
 [file files.f]
 asu_pkg.sv
+asu_onehot_index.sv
 asu_own_age.sv
 asu_own_release.sv
 asu_own.sv

@@ -1,4 +1,5 @@
 rtl/asu_pkg.sv
+rtl/asu_onehot_index.sv
 rtl/asu_own_age.sv
 rtl/asu_own_release.sv
 rtl/asu_own.sv
