@@ -320,7 +320,8 @@ module asu_alu
                     issue_valid_i && (issue_i.src != SRC_SLOT) && (issue_i.kind != KIND_ARM))
   `ASU_ASSERT_NEVER(ArmOpIsCompareRead_A,
                     issue_valid_i && (issue_i.kind == KIND_ARM) && (issue_i.op != ALU_CMP_READ))
-  `ASU_ASSERT_NEVER(IllegalSource_A, issue_valid_i && (issue_i.src == 2'd3))
+  `ASU_ASSERT_NEVER(IllegalSource_A,
+                    issue_valid_i && !(issue_i.src inside {SRC_SLOT, SRC_READ, SRC_RETRY}))
   `ASU_ASSERT_NEVER(
       ArmWritesWord_A,
       stage1_valid_q && (stage1_q.kind == KIND_ARM) && (new_word != stage1_q.old_word))
