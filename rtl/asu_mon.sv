@@ -98,13 +98,12 @@ module asu_mon
   logic        [NumMonitors-1:0] exact_open;
   logic        [NumMonitors-1:0] exact_first;
   mon_idx_t                      exact_index_d;
-  mon_idx_t    [NumMonitors-1:0] monitor_index;
   logic        [ NumSources-1:0] overflow_open;
   logic                          overflow_free;
-  logic                          alloc_exact;
-  logic                          alloc_overflow;
-  filter_idx_t                   alloc_hash;
-  entry_mask_t                   alloc_entry;
+  logic                          allocate_exact;
+  logic                          allocate_overflow;
+  filter_idx_t                   allocate_hash;
+  entry_mask_t                   allocate_entry;
 
   // Notice pipeline
   logic                          notice_ready_q;
@@ -146,16 +145,16 @@ module asu_mon
     end
   end
 
-  assign live           = pending | armed;
+  assign live              = pending | armed;
 
   // Allocation takes the registered first free monitor, so alloc_ok_o depends
   // on flops and the source only. The overflow slot is the fallback.
-  assign overflow_open  = free[NumEntries-1:NumMonitors];
-  assign overflow_free  = overflow_open[alloc_i.source];
-  assign alloc_ok_o     = exact_free_q | overflow_free;
-  assign alloc_exact    = alloc_valid_i & exact_free_q;
-  assign alloc_overflow = alloc_valid_i & ~exact_free_q & overflow_free;
-  assign alloc_hash     = line_hash(alloc_i.line);
+  assign overflow_open     = free[NumEntries-1:NumMonitors];
+  assign overflow_free     = overflow_open[alloc_i.source];
+  assign alloc_ok_o        = exact_free_q | overflow_free;
+  assign allocate_exact    = alloc_valid_i & exact_free_q;
+  assign allocate_overflow = alloc_valid_i & ~exact_free_q & overflow_free;
+  assign allocate_hash     = line_hash(alloc_i.line);
 
   always_comb begin
     alloc_handle_o.overflow = ~exact_free_q;
@@ -163,17 +162,17 @@ module asu_mon
   end
 
   always_comb begin
-    alloc_entry = '0;
+    allocate_entry = '0;
     for (int unsigned entry = 0; entry < NumMonitors; entry++) begin
-      alloc_entry[entry] = alloc_exact & (exact_index_q == mon_idx_t'(entry));
+      allocate_entry[entry] = allocate_exact & (exact_index_q == mon_idx_t'(entry));
     end
     for (int unsigned source = 0; source < NumSources; source++) begin
-      alloc_entry[NumMonitors+source] = alloc_overflow & (alloc_i.source == source_t'(source));
+      allocate_entry[NumMonitors+source] = allocate_overflow & (alloc_i.source == source_t'(source));
     end
   end
 
   // Next free monitor, leaving out the one taken in this cycle
-  assign exact_open = free[NumMonitors-1:0] & ~alloc_entry[NumMonitors-1:0];
+  assign exact_open = free[NumMonitors-1:0] & ~allocate_entry[NumMonitors-1:0];
 
   asu_tracker_pick #(
       .Width(NumMonitors)
@@ -182,19 +181,11 @@ module asu_mon
       .grant_o  (exact_first)
   );
 
-  always_comb begin
-    for (int unsigned entry = 0; entry < NumMonitors; entry++) begin
-      monitor_index[entry] = mon_idx_t'(entry);
-    end
-  end
-
-  asu_tracker_mux #(
-      .Rows (NumMonitors),
-      .Width(MonIdxWidth)
+  asu_onehot_index #(
+      .Width(NumMonitors)
   ) u_free_index (
-      .select_i(exact_first),
-      .rows_i  (monitor_index),
-      .row_o   (exact_index_d)
+      .onehot_i(exact_first),
+      .index_o (exact_index_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,8 +232,8 @@ module asu_mon
       .lookup_valid_i(notice_valid_q),
       .lookup_index_i(notice_hash),
       .lookup_hit_o  (filter_hit),
-      .set_valid_i   (alloc_overflow),
-      .set_index_i   (alloc_hash),
+      .set_valid_i   (allocate_overflow),
+      .set_index_i   (allocate_hash),
       .bits_o        (filter_bits)
   );
 
@@ -322,7 +313,7 @@ module asu_mon
       state_d[entry] = state_q[entry];
       case (state_q[entry])
         MON_FREE: begin
-          if (alloc_entry[entry]) begin
+          if (allocate_entry[entry]) begin
             state_d[entry] = MON_PENDING;
           end
         end
@@ -380,7 +371,7 @@ module asu_mon
   // entry is pending and its deadline once it is armed.
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      if (alloc_entry[entry]) begin
+      if (allocate_entry[entry]) begin
         tag_q[entry]     <= alloc_i.tag;
         timeout_q[entry] <= alloc_i.timeout;
       end else if (resolve_entry[entry]) begin
@@ -388,14 +379,14 @@ module asu_mon
       end
     end
     for (int unsigned entry = 0; entry < NumMonitors; entry++) begin
-      if (alloc_entry[entry]) begin
+      if (allocate_entry[entry]) begin
         line_q[entry]   <= alloc_i.line;
         source_q[entry] <= alloc_i.source;
       end
     end
     for (int unsigned source = 0; source < NumSources; source++) begin
-      if (alloc_entry[NumMonitors+source]) begin
-        hash_q[source] <= alloc_hash;
+      if (allocate_entry[NumMonitors+source]) begin
+        hash_q[source] <= allocate_hash;
       end
     end
   end
@@ -479,7 +470,7 @@ module asu_mon
   `ASU_ASSERT_KNOWN(AllocOkKnown_A, alloc_valid_i ? {alloc_ok_o, alloc_handle_o} : '0)
   `ASU_ASSERT_KNOWN(ResolveHitKnown_A, resolve_hit_o)
   `ASU_ASSERT_KNOWN(IdleKnown_A, idle_o)
-  `ASU_ASSERT_NEVER(AllocBusy_A, |(alloc_entry & ~free))
+  `ASU_ASSERT_NEVER(AllocBusy_A, |(allocate_entry & ~free))
   `ASU_ASSERT_NEVER(ResolveNotPending_A, resolve_valid_i && !(|(resolve_entry & (pending | hit))))
   `ASU_ASSERT_NEVER(GrantNotWaking_A, |(wake_grant & ~waking))
   `ASU_ASSERT_KNOWN(StateKnown_A, state_q)
@@ -551,7 +542,7 @@ module asu_mon
       age_q        <= '0;
       wakes_open_q <= 0;
     end else begin
-      owed_q       <= (owed_q | meet) & ~alloc_entry;
+      owed_q       <= (owed_q | meet) & ~allocate_entry;
       wakes_open_q <= wakes_open_q + wakes_entering - int'(rsp_valid_o && rsp_ready_i);
       for (int unsigned entry = 0; entry < NumEntries; entry++) begin
         if (!waking[entry]) begin
@@ -565,7 +556,7 @@ module asu_mon
 
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      if (alloc_entry[entry]) begin
+      if (allocate_entry[entry]) begin
         arg_q[entry] <= alloc_i.timeout;
       end
       if (resolve_entry[entry]) begin
@@ -605,7 +596,7 @@ module asu_mon
   logic [NumSources-1:0] overflow_woken;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_same_hash
-    assign same_hash[port] = (notice_hash[port] == alloc_hash);
+    assign same_hash[port] = (notice_hash[port] == allocate_hash);
   end
 
   assign overflow_woken = match_q[NumEntries-1:NumMonitors] & armed[NumEntries-1:NumMonitors];
@@ -613,10 +604,10 @@ module asu_mon
   `ASU_COVER(HitWhilePending_C, |(pending & match_q))
   `ASU_COVER(ResolveHit_C, resolve_valid_i && resolve_hit_o)
   `ASU_COVER(ResolveArmed_C, resolve_valid_i && resolve_equal_i && !resolve_hit_o)
-  `ASU_COVER(OverflowAlloc_C, alloc_overflow)
+  `ASU_COVER(OverflowAlloc_C, allocate_overflow)
   `ASU_COVER(AllocRefused_C, alloc_valid_i && !alloc_ok_o)
-  `ASU_COVER(FilterClearRealloc_C, alloc_overflow && |(filter_hit & same_hash))
-  `ASU_COVER(HashCollision_C, alloc_overflow && filter_bits[alloc_hash])
+  `ASU_COVER(FilterClearRealloc_C, allocate_overflow && |(filter_hit & same_hash))
+  `ASU_COVER(HashCollision_C, allocate_overflow && filter_bits[allocate_hash])
   `ASU_COVER(OverflowMultiWake_C, $countones(overflow_woken) > 1)
   `ASU_COVER(Timeout_C, |(timed & expire & ~match_q))
   `ASU_COVER(BothNotices_C, &notice_valid_q)

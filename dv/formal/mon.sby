@@ -40,6 +40,7 @@ prep -top mon_formal
 [files]
 ../../rtl/asu_pkg.sv
 ../../rtl/asu_assert.svh
+../../rtl/asu_onehot_index.sv
 ../../rtl/asu_tracker_pick.sv
 ../../rtl/asu_tracker_mux.sv
 ../../rtl/asu_tracker_select.sv
@@ -49,6 +50,7 @@ mon_formal.sv
 
 [file files.f]
 asu_pkg.sv
+asu_onehot_index.sv
 asu_tracker_pick.sv
 asu_tracker_mux.sv
 asu_tracker_select.sv
