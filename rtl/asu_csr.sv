@@ -48,24 +48,33 @@ module asu_csr
     output logic irq_threshold_o
 );
 
-  localparam int unsigned StrbWidth = ApbDataWidth / 8;
+  localparam int unsigned StrobeWidth = ApbDataWidth / 8;
   localparam int unsigned AddrHiWidth = AddrWidth - ApbDataWidth;
   localparam int unsigned ErrCountWidth = 16;
   localparam int unsigned ErrSumWidth = ErrCountWidth + unsigned'($clog2(NumErrSources + 1));
-  localparam int unsigned ThreshPendIdxWidth = $clog2(NumThreshPendRegs);
+  localparam int unsigned ThreshPendIndexWidth = $clog2(NumThreshPendRegs);
+  localparam int unsigned ObjModeWidth = $bits(obj_mode_e);
+  localparam int unsigned NumIrqs = 2;
 
   typedef logic [ApbDataWidth-1:0] word_t;
   typedef logic [ErrCountWidth-1:0] err_count_t;
 
-  localparam word_t ConfigValue = {
-    4'($clog2(NumOwnedLines)),
-    4'($clog2(NumObjects)),
-    8'(NumMonitors),
-    8'(NumWaiters),
-    8'(NumTrackers)
-  };
-
   // Register fields
+  typedef struct packed {
+    logic [3:0] log2_lines;
+    logic [3:0] log2_objects;
+    logic [7:0] monitors;
+    logic [7:0] waiters;
+    logic [7:0] trackers;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [28:0] unused_31_3;
+    logic        init_busy;
+    logic        flush_busy;
+    logic        idle;
+  } status_reg_t;
+
   typedef struct packed {
     logic [9:0] unused_31_22;
     tag_t       tag;
@@ -83,6 +92,14 @@ module asu_csr
     logic [1:0]  unused_3_2;
     obj_mode_e   mode;
   } obj_mode_reg_t;
+
+  localparam config_reg_t ConfigValue = '{
+      log2_lines: 4'($clog2(NumOwnedLines)),
+      log2_objects: 4'($clog2(NumObjects)),
+      monitors: 8'(NumMonitors),
+      waiters: 8'(NumWaiters),
+      trackers: 8'(NumTrackers)
+  };
 
   // Address decode
   typedef enum logic [4:0] {
@@ -118,10 +135,10 @@ module asu_csr
   typedef logic [AddrWidth-1:LineOffsetWidth] mem_field_t;
   typedef logic [AddrWidth-1:ObjWindowOffsetWidth] obj_field_t;
   typedef logic [ErrSumWidth-1:0] err_sum_t;
-  typedef logic [ThreshPendIdxWidth-1:0] thresh_idx_t;
+  typedef logic [ThreshPendIndexWidth-1:0] thresh_index_t;
   typedef logic [NumObjects-1:0] obj_bits_t;
-  typedef logic [1:0] irq_bits_t;
-  typedef logic [15:0] tick_div_t;
+  typedef logic [NumIrqs-1:0] irq_bits_t;
+  typedef logic [TickDivWidth-1:0] tick_div_t;
   typedef word_t [NumThreshPendRegs-1:0] thresh_words_t;
 
   // OBJ_CMD values
@@ -135,7 +152,7 @@ module asu_csr
   } cmd_state_e;
 
   reg_sel_e        reg_sel;
-  thresh_idx_t     thresh_index;
+  thresh_index_t   thresh_index;
   logic            read_only;
   logic            apb_setup;
   logic            apb_access;
@@ -249,7 +266,7 @@ module asu_csr
         for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
           if (apb_i.paddr == RegThreshPend0 + ApbAddrWidth'(4 * k)) begin
             reg_sel      = SEL_THRESH_PEND;
-            thresh_index = ThreshPendIdxWidth'(k);
+            thresh_index = ThreshPendIndexWidth'(k);
           end
         end
       end
@@ -281,7 +298,7 @@ module asu_csr
   assign write_bit0 = write_en & apb_i.pstrb[0] & apb_i.pwdata[0];
 
   always_comb begin
-    for (int unsigned b = 0; b < StrbWidth; b++) begin
+    for (int unsigned b = 0; b < StrobeWidth; b++) begin
       write_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
     end
   end
@@ -298,8 +315,14 @@ module asu_csr
   end
 
   always_comb begin
+    status_reg_t   status;
     err_info_reg_t err_info;
     obj_mode_reg_t obj_mode;
+
+    status              = '0;
+    status.idle         = idle_i;
+    status.flush_busy   = flush_busy_i;
+    status.init_busy    = init_busy_i;
 
     err_info            = '0;
     err_info.valid      = err_valid_q;
@@ -317,7 +340,7 @@ module asu_csr
       SEL_ID:            read_data = AsuIdValue;
       SEL_CONFIG:        read_data = ConfigValue;
       SEL_CTRL:          read_data[0] = flush_busy_i;
-      SEL_STATUS:        read_data[2:0] = {init_busy_i, flush_busy_i, idle_i};
+      SEL_STATUS:        read_data = status;
       SEL_MEM_BASE_LO:   read_data[31:LineOffsetWidth] = mem_base_q[31:LineOffsetWidth];
       SEL_MEM_BASE_HI:   read_data[AddrHiWidth-1:0] = mem_base_q[AddrWidth-1:32];
       SEL_MEM_MASK_LO:   read_data[31:LineOffsetWidth] = mem_mask_q[31:LineOffsetWidth];
@@ -325,14 +348,14 @@ module asu_csr
       SEL_OBJ_BASE_LO:   read_data[31:ObjWindowOffsetWidth] = obj_base_q[31:ObjWindowOffsetWidth];
       SEL_OBJ_BASE_HI:   read_data[AddrHiWidth-1:0] = obj_base_q[AddrWidth-1:32];
       SEL_QUOTA:         read_data[QuotaWidth-1:0] = quota_q;
-      SEL_TICK_DIV:      read_data[15:0] = tick_div_q;
+      SEL_TICK_DIV:      read_data[TickDivWidth-1:0] = tick_div_q;
       SEL_PARITY_INJECT: read_data[0] = parity_inject_q;
       SEL_ERR_INFO:      read_data = err_info;
       SEL_ERR_ADDR_LO:   read_data = err_event_q.addr[31:0];
       SEL_ERR_ADDR_HI:   read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
       SEL_ERR_COUNT:     read_data[ErrCountWidth-1:0] = err_count_q;
-      SEL_IRQ_STATUS:    read_data[1:0] = {|thresh_pend_q, irq_error_q};
-      SEL_IRQ_ENABLE:    read_data[1:0] = irq_enable_q;
+      SEL_IRQ_STATUS:    read_data[NumIrqs-1:0] = {|thresh_pend_q, irq_error_q};
+      SEL_IRQ_ENABLE:    read_data[NumIrqs-1:0] = irq_enable_q;
       SEL_OBJ_INDEX:     read_data[ObjWindowIdxWidth-1:0] = obj_index_q;
       SEL_OBJ_MODE:      read_data = obj_mode;
       SEL_OBJ_COUNT:     read_data = obj_count_q;
@@ -402,9 +425,9 @@ module asu_csr
         SEL_OBJ_BASE_LO: obj_base_q[31:ObjWindowOffsetWidth] <= write_data[31:ObjWindowOffsetWidth];
         SEL_OBJ_BASE_HI: obj_base_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
         SEL_QUOTA: quota_q <= write_data[QuotaWidth-1:0];
-        SEL_TICK_DIV: tick_div_q <= write_data[15:0];
+        SEL_TICK_DIV: tick_div_q <= write_data[TickDivWidth-1:0];
         SEL_OBJ_INDEX: obj_index_q <= write_data[ObjWindowIdxWidth-1:0];
-        SEL_OBJ_MODE: obj_mode_q <= obj_mode_e'(write_data[1:0]);
+        SEL_OBJ_MODE: obj_mode_q <= obj_mode_e'(write_data[ObjModeWidth-1:0]);
         SEL_OBJ_COUNT: obj_count_q <= write_data;
         SEL_OBJ_LIMIT: obj_limit_q <= write_data;
         SEL_OBJ_THRESHOLD: obj_threshold_q <= write_data;
@@ -493,7 +516,7 @@ module asu_csr
       tick_left_q <= tick_div_t'(TickDivReset);
       tick_q      <= 1'b0;
     end else if (tick_div_write) begin
-      tick_left_q <= write_data[15:0];
+      tick_left_q <= write_data[TickDivWidth-1:0];
       tick_q      <= 1'b0;
     end else begin
       tick_q <= tick_left_q == tick_div_t'(1);
@@ -571,7 +594,7 @@ module asu_csr
   always_comb begin
     irq_enable_d = irq_enable_q;
     if (write_en && reg_sel == SEL_IRQ_ENABLE) begin
-      irq_enable_d = write_data[1:0];
+      irq_enable_d = write_data[NumIrqs-1:0];
     end
   end
 
@@ -629,36 +652,36 @@ module asu_csr
   end
 
   // APB protocol
-  `ASU_ASSERT_NEVER(ApbEnableWithoutSelect, apb_i.penable && !apb_i.psel)
-  `ASU_ASSERT(ApbSetupThenAccess, apb_setup |=> apb_access)
-  `ASU_ASSERT(ApbAccessAfterSetup, apb_access |-> $past(apb_wait))
-  `ASU_ASSERT(ApbAddrStable, apb_access |-> $stable(apb_i.paddr) && $stable(apb_i.pwrite))
-  `ASU_ASSERT(ApbDataStable, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
-  `ASU_ASSERT(ApbNoWaitState, apb_access && apb_setup_q && cmd_state_q == CMD_IDLE |-> apb_o.pready)
-  `ASU_ASSERT_NEVER(ApbReadyDuringCommand, apb_o.pready && cmd_state_q != CMD_IDLE)
-  `ASU_ASSERT_NEVER(ApbErrorWithoutReady, apb_o.pslverr && !apb_o.pready)
-  `ASU_ASSERT_KNOWN(ApbReadyKnown, apb_o.pready)
+  `ASU_ASSERT_NEVER(ApbEnableWithoutSelect_A, apb_i.penable && !apb_i.psel)
+  `ASU_ASSERT(ApbSetupThenAccess_A, apb_setup |=> apb_access)
+  `ASU_ASSERT(ApbAccessAfterSetup_A, apb_access |-> $past(apb_wait))
+  `ASU_ASSERT(ApbAddrStable_A, apb_access |-> $stable(apb_i.paddr) && $stable(apb_i.pwrite))
+  `ASU_ASSERT(ApbDataStable_A, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
+  `ASU_ASSERT(ApbNoWaitState_A,
+              apb_access && apb_setup_q && cmd_state_q == CMD_IDLE |-> apb_o.pready)
+  `ASU_ASSERT_NEVER(ApbReadyDuringCommand_A, apb_o.pready && cmd_state_q != CMD_IDLE)
+  `ASU_ASSERT_NEVER(ApbErrorWithoutReady_A, apb_o.pslverr && !apb_o.pready)
+  `ASU_ASSERT_KNOWN(ApbReadyKnown_A, apb_o.pready)
 
   // Log and control
-  `ASU_ASSERT_NEVER(ErrCountWrap, !err_count_clear && err_count_d < err_count_q)
-  `ASU_ASSERT(FlushPulse, flush_o |=> !flush_o)
-  `ASU_ASSERT(TickPulse, tick_o && tick_div_q > 16'd1 |=> !tick_o)
+  `ASU_ASSERT_NEVER(ErrCountWrap_A, !err_count_clear && err_count_d < err_count_q)
+  `ASU_ASSERT(FlushPulse_A, flush_o |=> !flush_o)
+  `ASU_ASSERT(TickPulse_A, tick_o && tick_div_q > tick_div_t'(1) |=> !tick_o)
 
   // Object command handshake
-  `ASU_ASSERT_HANDSHAKE(ObjCmdStable, obj_cmd_valid_o, obj_cmd_ready_i, obj_cmd_o)
-  `ASU_ASSERT_KNOWN(ObjCmdValidKnown, obj_cmd_valid_o)
-  `ASU_ASSERT(ObjCmdKnown, obj_cmd_valid_o |-> !$isunknown(obj_cmd_o))
+  `ASU_ASSERT_HANDSHAKE(ObjCmdStable_A, obj_cmd_valid_o, obj_cmd_ready_i, obj_cmd_o)
+  `ASU_ASSERT_KNOWN(ObjCmdValidKnown_A, obj_cmd_valid_o)
+  `ASU_ASSERT(ObjCmdKnown_A, obj_cmd_valid_o |-> !$isunknown(obj_cmd_o))
   `ASU_ASSERT_NEVER(
-      ObjCmdDoneUnexpected,
+      ObjCmdDoneUnexpected_A,
       obj_cmd_done_i && cmd_state_q != CMD_WAIT && !(obj_cmd_valid_o && obj_cmd_ready_i))
-  `ASU_ASSERT(ObjCmdHeldByApb, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
+  `ASU_ASSERT(ObjCmdHeldByApb_A, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
 
-  `ASU_COVER(CoverErrCountSaturated, err_count_q == '1 && err_any)
-  `ASU_COVER(CoverCaptureOnClear, err_info_clear && err_any)
-  `ASU_COVER(CoverCommandWaits, obj_cmd_valid_o && !obj_cmd_ready_i)
-  `ASU_COVER(CoverThresholdSetAndClear, |(thresh_set & thresh_clear))
-  `ASU_COVER(CoverParityWriteAndDone,
-             parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
+  `ASU_COVER(ErrCountSaturated_C, err_count_q == '1 && err_any)
+  `ASU_COVER(CaptureOnClear_C, err_info_clear && err_any)
+  `ASU_COVER(CommandWaits_C, obj_cmd_valid_o && !obj_cmd_ready_i)
+  `ASU_COVER(ThresholdSetAndClear_C, |(thresh_set & thresh_clear))
+  `ASU_COVER(ParityWriteAndDone_C, parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
