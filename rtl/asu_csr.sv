@@ -1,9 +1,11 @@
 // APB4 register block with the configuration, flush control, error log,
-// interrupts and the indirect object window. Address decode and read data are
-// registered in the setup phase, so PREADY, PRDATA and PSLVERR all come from
-// flops and a transfer ends in its first access cycle. The one exception is an
-// OBJ_CMD write, which is handed to the object engine and holds PREADY low
-// until the engine reports it done.
+// interrupts, the indirect object window and the link table registers. Address
+// decode and read data are registered in the setup phase, so PREADY, PRDATA and
+// PSLVERR all come from flops and a transfer ends in its first access cycle. The
+// one exception is an OBJ_CMD write, which is handed to the object engine and
+// holds PREADY low until the engine reports it done. The link table itself lives
+// in asu_link, and we read its entries and merge LINK_CFG writes over them in the
+// setup phase like any other register.
 
 `include "asu_assert.svh"
 
@@ -41,6 +43,15 @@ module asu_csr
     output logic       parity_inject_o,
     input  logic       parity_inject_done_i,
 
+    // Cluster link
+    input  cluster_id_t   cluster_id_i,
+    output combined_idx_t link_reg_index_o,
+    input  link_cfg_t     link_reg_cfg_i,
+    input  link_state_t   link_reg_state_i,
+    output logic          link_cfg_write_o,
+    output combined_idx_t link_cfg_write_index_o,
+    output link_cfg_t     link_cfg_write_data_o,
+
     // Monitor tick
     output logic tick_o,
 
@@ -49,6 +60,7 @@ module asu_csr
 );
 
   localparam int unsigned StrobeWidth = ApbDataWidth / 8;
+  localparam int unsigned WordOffsetWidth = $clog2(StrobeWidth);
   localparam int unsigned AddrHiWidth = AddrWidth - ApbDataWidth;
   localparam int unsigned ErrCountWidth = 16;
   localparam int unsigned ErrSumWidth = ErrCountWidth + unsigned'($clog2(NumErrSources + 1));
@@ -56,6 +68,7 @@ module asu_csr
   localparam int unsigned ObjModeWidth = $bits(obj_mode_e);
   localparam int unsigned NumIrqs = 2;
 
+  typedef logic [ApbAddrWidth-1:0] reg_addr_t;
   typedef logic [ApbDataWidth-1:0] word_t;
   typedef logic [ErrCountWidth-1:0] err_count_t;
 
@@ -86,12 +99,36 @@ module asu_csr
   } err_info_reg_t;
 
   typedef struct packed {
-    logic [25:0] unused_31_6;
+    logic [24:0] unused_31_7;
+    logic        held;
     logic        waiters;
     logic        generation;
     logic [1:0]  unused_3_2;
     obj_mode_e   mode;
   } obj_mode_reg_t;
+
+  typedef struct packed {
+    logic [11:0]   unused_31_20;
+    epoch_t        epoch;
+    logic [3:0]    unused_15_12;
+    cluster_mask_t mask;
+    logic [1:0]    unused_7_6;
+    cluster_id_t   root;
+    logic [2:0]    unused_3_1;
+    logic          enable;
+  } link_cfg_reg_t;
+
+  typedef struct packed {
+    logic [15:0]   unused_31_16;
+    logic          local_generation;
+    logic          local_abort;
+    logic          local_owed;
+    logic          owed_abort;
+    cluster_mask_t owed;
+    cluster_mask_t arrived;
+    logic [2:0]    unused_3_1;
+    logic          generation;
+  } link_state_reg_t;
 
   localparam config_reg_t ConfigValue = '{
       log2_lines: 4'($clog2(NumOwnedLines)),
@@ -100,6 +137,9 @@ module asu_csr
       waiters: 8'(NumWaiters),
       trackers: 8'(NumTrackers)
   };
+
+  // Entry index bits of the LINK_CFG and LINK_STATE arrays
+  localparam reg_addr_t LinkIndexMask = ApbAddrWidth'((NumCombined - 1) << WordOffsetWidth);
 
   // Address decode
   typedef enum logic [4:0] {
@@ -129,7 +169,10 @@ module asu_csr
     SEL_OBJ_LIMIT,
     SEL_OBJ_THRESHOLD,
     SEL_OBJ_CMD,
-    SEL_THRESH_PEND
+    SEL_THRESH_PEND,
+    SEL_CLUSTER_ID,
+    SEL_LINK_CFG,
+    SEL_LINK_STATE
   } reg_sel_e;
 
   typedef logic [AddrWidth-1:LineOffsetWidth] mem_field_t;
@@ -153,6 +196,7 @@ module asu_csr
 
   reg_sel_e        reg_sel;
   thresh_index_t   thresh_index;
+  reg_addr_t       link_base;
   logic            read_only;
   logic            apb_setup;
   logic            apb_access;
@@ -183,6 +227,7 @@ module asu_csr
   obj_mode_e       obj_mode_q;
   logic            obj_generation_q;
   logic            obj_waiters_q;
+  logic            obj_held_q;
   count_t          obj_count_q;
   count_t          obj_limit_q;
   count_t          obj_threshold_q;
@@ -198,6 +243,14 @@ module asu_csr
   cmd_state_e      cmd_state_d;
   cmd_state_e      cmd_state_q;
   obj_cmd_t        cmd_q;
+
+  // Link table write
+  link_cfg_reg_t   link_written;
+  link_cfg_t       link_write_cfg;
+  logic            link_write_refused;
+  logic            link_write_q;
+  combined_idx_t   link_write_index_q;
+  link_cfg_t       link_write_cfg_q;
 
   // Monitor tick
   tick_div_t       tick_left_q;
@@ -250,6 +303,7 @@ module asu_csr
       RegQuota:        reg_sel = SEL_QUOTA;
       RegTickDiv:      reg_sel = SEL_TICK_DIV;
       RegParityInject: reg_sel = SEL_PARITY_INJECT;
+      RegClusterId:    reg_sel = SEL_CLUSTER_ID;
       RegErrInfo:      reg_sel = SEL_ERR_INFO;
       RegErrAddrLo:    reg_sel = SEL_ERR_ADDR_LO;
       RegErrAddrHi:    reg_sel = SEL_ERR_ADDR_HI;
@@ -269,12 +323,21 @@ module asu_csr
             thresh_index = ThreshPendIndexWidth'(k);
           end
         end
+        if (link_base == RegLinkCfg0) begin
+          reg_sel = SEL_LINK_CFG;
+        end
+        if (link_base == RegLinkState0) begin
+          reg_sel = SEL_LINK_STATE;
+        end
       end
     endcase
   end
 
+  assign link_base = apb_i.paddr & ~LinkIndexMask;
+  assign link_reg_index_o = apb_i.paddr[WordOffsetWidth+:CombinedIdxWidth];
+
   assign read_only = reg_sel inside {SEL_ID, SEL_CONFIG, SEL_STATUS, SEL_ERR_ADDR_LO,
-                                     SEL_ERR_ADDR_HI};
+                                     SEL_ERR_ADDR_HI, SEL_CLUSTER_ID, SEL_LINK_STATE};
 
   // OBJ_CMD checks. A command on an object the build does not have, and a
   // WRITE that would leave an object unusable, are refused here, so the
@@ -289,8 +352,21 @@ module asu_csr
   assign cmd_valid_value = !cmd_object_missing &&
       ((cmd_value == ObjCmdRead) || (cmd_value == ObjCmdWrite && !cmd_write_refused));
 
+  // LINK_CFG checks. The merged value must keep the root and this cluster in
+  // the mask whenever it enables the entry.
+  assign link_written = link_cfg_reg_t'(write_data);
+  assign link_write_cfg = '{
+          enable: link_written.enable,
+          root: link_written.root,
+          mask: link_written.mask,
+          epoch: link_written.epoch
+      };
+  assign link_write_refused = link_write_cfg.enable &&
+      (!link_write_cfg.mask[link_write_cfg.root] || !link_write_cfg.mask[cluster_id_i]);
+
   assign apb_error = (reg_sel == SEL_NONE) ||
-      (apb_i.pwrite && (read_only || (reg_sel == SEL_OBJ_CMD && !cmd_valid_value)));
+      (apb_i.pwrite && (read_only || (reg_sel == SEL_OBJ_CMD && !cmd_valid_value) ||
+                        (reg_sel == SEL_LINK_CFG && link_write_refused)));
 
   assign apb_setup = apb_i.psel & ~apb_i.penable;
   assign apb_access = apb_i.psel & apb_i.penable;
@@ -315,27 +391,45 @@ module asu_csr
   end
 
   always_comb begin
-    status_reg_t   status;
-    err_info_reg_t err_info;
-    obj_mode_reg_t obj_mode;
+    status_reg_t     status;
+    err_info_reg_t   err_info;
+    obj_mode_reg_t   obj_mode;
+    link_cfg_reg_t   link_cfg;
+    link_state_reg_t link_state;
 
-    status              = '0;
-    status.idle         = idle_i;
-    status.flush_busy   = flush_busy_i;
-    status.init_busy    = init_busy_i;
+    status                      = '0;
+    status.idle                 = idle_i;
+    status.flush_busy           = flush_busy_i;
+    status.init_busy            = init_busy_i;
 
-    err_info            = '0;
-    err_info.valid      = err_valid_q;
-    err_info.code       = err_event_q.code;
-    err_info.source     = err_event_q.source;
-    err_info.tag        = err_event_q.tag;
+    err_info                    = '0;
+    err_info.valid              = err_valid_q;
+    err_info.code               = err_event_q.code;
+    err_info.source             = err_event_q.source;
+    err_info.tag                = err_event_q.tag;
 
-    obj_mode            = '0;
-    obj_mode.mode       = obj_mode_q;
-    obj_mode.generation = obj_generation_q;
-    obj_mode.waiters    = obj_waiters_q;
+    obj_mode                    = '0;
+    obj_mode.mode               = obj_mode_q;
+    obj_mode.generation         = obj_generation_q;
+    obj_mode.waiters            = obj_waiters_q;
+    obj_mode.held               = obj_held_q;
 
-    read_data           = '0;
+    link_cfg                    = '0;
+    link_cfg.enable             = link_reg_cfg_i.enable;
+    link_cfg.root               = link_reg_cfg_i.root;
+    link_cfg.mask               = link_reg_cfg_i.mask;
+    link_cfg.epoch              = link_reg_cfg_i.epoch;
+
+    link_state                  = '0;
+    link_state.generation       = link_reg_state_i.generation;
+    link_state.arrived          = link_reg_state_i.arrived;
+    link_state.owed             = link_reg_state_i.owed;
+    link_state.owed_abort       = link_reg_state_i.owed_abort;
+    link_state.local_owed       = link_reg_state_i.local_owed;
+    link_state.local_abort      = link_reg_state_i.local_abort;
+    link_state.local_generation = link_reg_state_i.local_generation;
+
+    read_data                   = '0;
     case (reg_sel)
       SEL_ID:            read_data = AsuIdValue;
       SEL_CONFIG:        read_data = ConfigValue;
@@ -350,6 +444,7 @@ module asu_csr
       SEL_QUOTA:         read_data[QuotaWidth-1:0] = quota_q;
       SEL_TICK_DIV:      read_data[TickDivWidth-1:0] = tick_div_q;
       SEL_PARITY_INJECT: read_data[0] = parity_inject_q;
+      SEL_CLUSTER_ID:    read_data[ClusterIdWidth-1:0] = cluster_id_i;
       SEL_ERR_INFO:      read_data = err_info;
       SEL_ERR_ADDR_LO:   read_data = err_event_q.addr[31:0];
       SEL_ERR_ADDR_HI:   read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
@@ -362,6 +457,8 @@ module asu_csr
       SEL_OBJ_LIMIT:     read_data = obj_limit_q;
       SEL_OBJ_THRESHOLD: read_data = obj_threshold_q;
       SEL_THRESH_PEND:   read_data = thresh_pend_words[thresh_index];
+      SEL_LINK_CFG:      read_data = link_cfg;
+      SEL_LINK_STATE:    read_data = link_state;
       default:           read_data = '0;
     endcase
   end
@@ -406,6 +503,7 @@ module asu_csr
       obj_mode_q       <= MODE_OFF;
       obj_generation_q <= 1'b0;
       obj_waiters_q    <= 1'b0;
+      obj_held_q       <= 1'b0;
       obj_count_q      <= '0;
       obj_limit_q      <= '0;
       obj_threshold_q  <= '0;
@@ -413,6 +511,7 @@ module asu_csr
       obj_mode_q       <= obj_cmd_state_i.mode;
       obj_generation_q <= obj_cmd_state_i.generation;
       obj_waiters_q    <= obj_cmd_state_i.waiters;
+      obj_held_q       <= obj_cmd_state_i.held;
       obj_count_q      <= obj_cmd_state_i.count;
       obj_limit_q      <= obj_cmd_state_i.limit;
       obj_threshold_q  <= obj_cmd_state_i.threshold;
@@ -455,6 +554,27 @@ module asu_csr
   end
 
   assign parity_inject_o = parity_inject_q;
+
+  // Link table write. The merged value is taken in the setup phase, and the
+  // write reaches asu_link in the access cycle that ends the transfer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_write_q <= 1'b0;
+    end else begin
+      link_write_q <= apb_decide & apb_i.pwrite & (reg_sel == SEL_LINK_CFG) & ~apb_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (apb_decide) begin
+      link_write_index_q <= link_reg_index_o;
+      link_write_cfg_q   <= link_write_cfg;
+    end
+  end
+
+  assign link_cfg_write_o = link_write_q;
+  assign link_cfg_write_index_o = link_write_index_q;
+  assign link_cfg_write_data_o = link_write_cfg_q;
 
   // Object command
   assign cmd_finish = obj_cmd_done_i &
@@ -634,8 +754,15 @@ module asu_csr
   assign irq_error_o     = irq_error_out_q;
   assign irq_threshold_o = irq_threshold_out_q;
 
-  logic unused_apb;
-  assign unused_apb = ^apb_i.pprot;
+  // PPROT and the reserved bits of LINK_CFG are ignored
+  logic unused_bits;
+  assign unused_bits = ^{
+      apb_i.pprot,
+      link_written.unused_31_20,
+      link_written.unused_15_12,
+      link_written.unused_7_6,
+      link_written.unused_3_1
+  };
 
 `ifndef SYNTHESIS
   // The disable iff of every assertion samples the reset as data
@@ -677,11 +804,29 @@ module asu_csr
       obj_cmd_done_i && cmd_state_q != CMD_WAIT && !(obj_cmd_valid_o && obj_cmd_ready_i))
   `ASU_ASSERT(ObjCmdHeldByApb_A, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
 
+  // Cluster link
+  logic link_members;
+  assign link_members = link_cfg_write_data_o.mask[link_cfg_write_data_o.root] &&
+      link_cfg_write_data_o.mask[cluster_id_i];
+  logic [$bits(combined_idx_t)+$bits(link_cfg_t)-1:0] link_write_payload;
+  assign link_write_payload = {link_cfg_write_index_o, link_cfg_write_data_o};
+
+  `ASU_ASSERT(ClusterIdStable_A, $stable(cluster_id_i))
+  `ASU_ASSERT(LinkWriteInAccess_A,
+              link_cfg_write_o |-> apb_access && apb_o.pready && !apb_o.pslverr && apb_i.pwrite)
+  `ASU_ASSERT(LinkWriteIndex_A, link_cfg_write_o |-> link_cfg_write_index_o == link_reg_index_o)
+  `ASU_ASSERT(LinkWritePulse_A, link_cfg_write_o |=> !link_cfg_write_o)
+  `ASU_ASSERT(LinkWriteMembers_A, link_cfg_write_o && link_cfg_write_data_o.enable |-> link_members)
+  `ASU_ASSERT(LinkWriteKnown_A, link_cfg_write_o |-> !$isunknown(link_write_payload))
+
   `ASU_COVER(ErrCountSaturated_C, err_count_q == '1 && err_any)
   `ASU_COVER(CaptureOnClear_C, err_info_clear && err_any)
   `ASU_COVER(CommandWaits_C, obj_cmd_valid_o && !obj_cmd_ready_i)
   `ASU_COVER(ThresholdSetAndClear_C, |(thresh_set & thresh_clear))
   `ASU_COVER(ParityWriteAndDone_C, parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
+  `ASU_COVER(LinkWriteRefused_C,
+             apb_decide && apb_i.pwrite && reg_sel == SEL_LINK_CFG && link_write_refused)
+  `ASU_COVER(LinkWritePartial_C, link_cfg_write_o && apb_i.pstrb != '1 && apb_i.pstrb != '0)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
