@@ -17,6 +17,7 @@
 #define ASU_REG_QUOTA           0x028u
 #define ASU_REG_TICK_DIV        0x02Cu
 #define ASU_REG_PARITY_INJECT   0x030u
+#define ASU_REG_CLUSTER_ID      0x034u
 #define ASU_REG_ERR_INFO        0x040u
 #define ASU_REG_ERR_ADDR_LO     0x044u
 #define ASU_REG_ERR_ADDR_HI     0x048u
@@ -31,6 +32,9 @@
 #define ASU_REG_OBJ_CMD         0x074u
 #define ASU_REG_THRESH_PEND(k)  (0x100u + 4u * (unsigned)(k))
 #define ASU_THRESH_PEND_REGS    8u
+#define ASU_REG_LINK_CFG(b)     (0x200u + 4u * (unsigned)(b))
+#define ASU_REG_LINK_STATE(b)   (0x240u + 4u * (unsigned)(b))
+#define ASU_LINK_ENTRIES        16u
 
 /* ID */
 #define ASU_ID_VALUE            0x41535510u
@@ -82,6 +86,10 @@
 #define ASU_PARITY_INJECT_ARM_SHIFT  0u
 #define ASU_PARITY_INJECT_ARM_MASK   0x00000001u
 
+/* CLUSTER_ID */
+#define ASU_CLUSTER_ID_SHIFT    0u
+#define ASU_CLUSTER_ID_MASK     0x00000003u
+
 /* ERR_INFO */
 #define ASU_ERR_INFO_VALID_SHIFT     0u
 #define ASU_ERR_INFO_VALID_MASK      0x00000001u
@@ -116,10 +124,38 @@
 #define ASU_OBJ_MODE_GENERATION_MASK   0x00000010u
 #define ASU_OBJ_MODE_WAITERS_SHIFT     5u
 #define ASU_OBJ_MODE_WAITERS_MASK      0x00000020u
+#define ASU_OBJ_MODE_HELD_SHIFT        6u
+#define ASU_OBJ_MODE_HELD_MASK         0x00000040u
 
 /* OBJ_CMD */
 #define ASU_OBJ_CMD_READ        1u
 #define ASU_OBJ_CMD_WRITE       2u
+
+/* LINK_CFG: an entry with ENABLE set must have ROOT and this cluster in MASK */
+#define ASU_LINK_CFG_ENABLE_SHIFT      0u
+#define ASU_LINK_CFG_ENABLE_MASK       0x00000001u
+#define ASU_LINK_CFG_ROOT_SHIFT        4u
+#define ASU_LINK_CFG_ROOT_MASK         0x00000030u
+#define ASU_LINK_CFG_MASK_SHIFT        8u
+#define ASU_LINK_CFG_MASK_MASK         0x00000F00u
+#define ASU_LINK_CFG_EPOCH_SHIFT       16u
+#define ASU_LINK_CFG_EPOCH_MASK        0x000F0000u
+
+/* LINK_STATE */
+#define ASU_LINK_STATE_GENERATION_SHIFT        0u
+#define ASU_LINK_STATE_GENERATION_MASK         0x00000001u
+#define ASU_LINK_STATE_ARRIVED_SHIFT           4u
+#define ASU_LINK_STATE_ARRIVED_MASK            0x000000F0u
+#define ASU_LINK_STATE_OWED_SHIFT              8u
+#define ASU_LINK_STATE_OWED_MASK               0x00000F00u
+#define ASU_LINK_STATE_OWED_ABORT_SHIFT        12u
+#define ASU_LINK_STATE_OWED_ABORT_MASK         0x00001000u
+#define ASU_LINK_STATE_LOCAL_OWED_SHIFT        13u
+#define ASU_LINK_STATE_LOCAL_OWED_MASK         0x00002000u
+#define ASU_LINK_STATE_LOCAL_ABORT_SHIFT       14u
+#define ASU_LINK_STATE_LOCAL_ABORT_MASK        0x00004000u
+#define ASU_LINK_STATE_LOCAL_GENERATION_SHIFT  15u
+#define ASU_LINK_STATE_LOCAL_GENERATION_MASK   0x00008000u
 
 /* Object modes */
 #define ASU_MODE_OFF            0u
@@ -177,5 +213,37 @@
 #define ASU_ERR_DOORBELL        0xDu
 #define ASU_ERR_HELD            0xEu
 #define ASU_ERR_LINK            0xFu
+
+/* Link messages, also in ERR_ADDR_LO of an ERR_LINK log entry */
+#define ASU_LINK_MSG_BITS                  15u
+#define ASU_LINK_MSG_GENERATION_SHIFT      0u
+#define ASU_LINK_MSG_GENERATION_MASK       0x00000001u
+#define ASU_LINK_MSG_EPOCH_SHIFT           1u
+#define ASU_LINK_MSG_EPOCH_MASK            0x0000001Eu
+#define ASU_LINK_MSG_BARRIER_SHIFT         5u
+#define ASU_LINK_MSG_BARRIER_MASK          0x000001E0u
+#define ASU_LINK_MSG_SOURCE_SHIFT          9u
+#define ASU_LINK_MSG_SOURCE_MASK           0x00000600u
+#define ASU_LINK_MSG_DESTINATION_SHIFT     11u
+#define ASU_LINK_MSG_DESTINATION_MASK      0x00001800u
+#define ASU_LINK_MSG_KIND_SHIFT            13u
+#define ASU_LINK_MSG_KIND_MASK             0x00006000u
+
+/* Link message kinds */
+#define ASU_LINK_ARRIVE         0u
+#define ASU_LINK_RELEASE        1u
+#define ASU_LINK_ABORT          2u
+
+/* Drop reasons in ERR_INFO.TAG of an ERR_LINK log entry */
+#define ASU_LINK_DROP_NONE        0x0u
+#define ASU_LINK_DROP_DISABLED    0x1u
+#define ASU_LINK_DROP_EPOCH       0x2u
+#define ASU_LINK_DROP_NOT_ROOT    0x3u
+#define ASU_LINK_DROP_SOURCE      0x4u
+#define ASU_LINK_DROP_COUNTED     0x5u
+#define ASU_LINK_DROP_GENERATION  0x6u
+#define ASU_LINK_DROP_OWED        0x7u
+#define ASU_LINK_DROP_NO_EFFECT   0x8u
+#define ASU_LINK_DROP_FORMAT      0x9u
 
 #endif /* ASU_REGS_H */
