@@ -3,7 +3,7 @@
 module tb_csr;
   import asu_pkg::*;
 
-  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned MaxReportedErrors = 20;
 
@@ -34,6 +34,10 @@ module tb_csr;
   localparam logic [11:0] OffObjThreshold = 12'h070;
   localparam logic [11:0] OffObjCmd = 12'h074;
   localparam logic [11:0] OffThreshPend = 12'h100;
+  localparam logic [11:0] OffClusterId = 12'h034;
+  localparam logic [11:0] OffLinkCfg = 12'h200;
+  localparam logic [11:0] OffLinkState = 12'h240;
+  localparam int unsigned LinkEntries = 16;
 
   // 32 trackers, 64 waiters, 8 lines, and 32 monitors with 256 objects or
   // 8 monitors with 64 objects
@@ -89,113 +93,149 @@ module tb_csr;
   import "DPI-C" function int asu_header_entries();
 
   // DUT ports
-  logic                           clk;
-  logic                           rst_n;
-  apb_req_t                       apb;
-  apb_rsp_t                       apb_rsp;
-  csr_cfg_t                       cfg;
-  logic                           flush;
-  logic                           flush_busy;
-  logic                           idle;
-  logic       [NumErrSources-1:0] err_valid;
-  err_event_t [NumErrSources-1:0] err_events;
-  logic                           irq_error;
-  logic                           irq_threshold;
-  logic                           cmd_valid;
-  logic                           cmd_ready;
-  obj_cmd_t                       cmd;
-  logic                           cmd_done;
-  obj_state_t                     cmd_state;
-  logic                           init_busy;
-  logic                           thresh_valid;
-  obj_idx_t                       thresh_obj;
-  logic                           parity_inject;
-  logic                           parity_done;
-  logic                           tick;
+  logic                              clk;
+  logic                              rst_n;
+  apb_req_t                          apb;
+  apb_rsp_t                          apb_rsp;
+  csr_cfg_t                          cfg;
+  logic                              flush;
+  logic                              flush_busy;
+  logic                              idle;
+  logic          [NumErrSources-1:0] err_valid;
+  err_event_t    [NumErrSources-1:0] err_events;
+  logic                              irq_error;
+  logic                              irq_threshold;
+  logic                              cmd_valid;
+  logic                              cmd_ready;
+  obj_cmd_t                          cmd;
+  logic                              cmd_done;
+  obj_state_t                        cmd_state;
+  logic                              init_busy;
+  logic                              thresh_valid;
+  obj_idx_t                          thresh_obj;
+  logic                              parity_inject;
+  logic                              parity_done;
+  logic                              tick;
+  cluster_id_t                       cluster_id;
+  combined_idx_t                     link_reg_index;
+  link_cfg_t                         link_reg_cfg;
+  link_state_t                       link_reg_state;
+  logic                              link_write;
+  combined_idx_t                     link_write_index;
+  link_cfg_t                         link_write_data;
 
   asu_csr #(
       .NumErrSources(NumErrSources)
   ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .apb_i               (apb),
-      .apb_o               (apb_rsp),
-      .cfg_o               (cfg),
-      .flush_o             (flush),
-      .flush_busy_i        (flush_busy),
-      .idle_i              (idle),
-      .err_valid_i         (err_valid),
-      .err_i               (err_events),
-      .obj_cmd_valid_o     (cmd_valid),
-      .obj_cmd_ready_i     (cmd_ready),
-      .obj_cmd_o           (cmd),
-      .obj_cmd_done_i      (cmd_done),
-      .obj_cmd_state_i     (cmd_state),
-      .init_busy_i         (init_busy),
-      .thresh_valid_i      (thresh_valid),
-      .thresh_obj_i        (thresh_obj),
-      .parity_inject_o     (parity_inject),
-      .parity_inject_done_i(parity_done),
-      .tick_o              (tick),
-      .irq_error_o         (irq_error),
-      .irq_threshold_o     (irq_threshold)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .apb_i                 (apb),
+      .apb_o                 (apb_rsp),
+      .cfg_o                 (cfg),
+      .flush_o               (flush),
+      .flush_busy_i          (flush_busy),
+      .idle_i                (idle),
+      .err_valid_i           (err_valid),
+      .err_i                 (err_events),
+      .obj_cmd_valid_o       (cmd_valid),
+      .obj_cmd_ready_i       (cmd_ready),
+      .obj_cmd_o             (cmd),
+      .obj_cmd_done_i        (cmd_done),
+      .obj_cmd_state_i       (cmd_state),
+      .init_busy_i           (init_busy),
+      .thresh_valid_i        (thresh_valid),
+      .thresh_obj_i          (thresh_obj),
+      .parity_inject_o       (parity_inject),
+      .parity_inject_done_i  (parity_done),
+      .cluster_id_i          (cluster_id),
+      .link_reg_index_o      (link_reg_index),
+      .link_reg_cfg_i        (link_reg_cfg),
+      .link_reg_state_i      (link_reg_state),
+      .link_cfg_write_o      (link_write),
+      .link_cfg_write_index_o(link_write_index),
+      .link_cfg_write_data_o (link_write_data),
+      .tick_o                (tick),
+      .irq_error_o           (irq_error),
+      .irq_threshold_o       (irq_threshold)
   );
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  string              test_name;
-  int unsigned        seed;
-  int                 error_count;
-  longint             cycle;
+  string                test_name;
+  int unsigned          seed;
+  int                   error_count;
+  longint               cycle;
 
   // Stimulus knobs
-  int unsigned        err_pct;
-  int unsigned        idle_pct;
-  int unsigned        busy_pct;
-  bit                 err_random;
-  int unsigned        cmd_ready_pct;
-  int unsigned        cmd_latency_max;
-  int unsigned        thresh_pct;
-  int unsigned        parity_done_pct;
-  int unsigned        sweep_cycles;
-  bit                 thresh_manual;
-  bit                 parity_manual;
-  bit                 manual_thresh_valid;
-  obj_idx_t           manual_thresh_obj;
-  bit                 manual_parity_done;
+  int unsigned          err_pct;
+  int unsigned          idle_pct;
+  int unsigned          busy_pct;
+  bit                   err_random;
+  int unsigned          cmd_ready_pct;
+  int unsigned          cmd_latency_max;
+  int unsigned          thresh_pct;
+  int unsigned          parity_done_pct;
+  int unsigned          sweep_cycles;
+  bit                   thresh_manual;
+  bit                   parity_manual;
+  bit                   manual_thresh_valid;
+  obj_idx_t             manual_thresh_obj;
+  bit                   manual_parity_done;
+  int unsigned          link_state_pct;
+  int unsigned          link_abort_pct;
 
   // Reference model of the register map
-  logic        [31:0] m_plain             [NumPlainRegs];
-  bit                 m_err_valid;
-  err_event_t         m_err_event;
-  int                 m_err_count;
-  bit                 m_irq_error;
-  bit                 m_flush;
-  bit                 m_setup_seen;
-  logic        [31:0] m_read_expect;
-  bit                 m_slverr_expect;
-  int                 flush_pulses;
-  int                 flush_busy_left;
-  bit                 flush_busy_extra;
+  logic          [31:0] m_plain             [NumPlainRegs];
+  bit                   m_err_valid;
+  err_event_t           m_err_event;
+  int                   m_err_count;
+  bit                   m_irq_error;
+  bit                   m_flush;
+  bit                   m_setup_seen;
+  logic          [31:0] m_read_expect;
+  bit                   m_slverr_expect;
+  int                   flush_pulses;
+  int                   flush_busy_left;
+  bit                   flush_busy_extra;
 
   // Model of the object command window and threshold bits
-  bit                 m_pend              [BuiltObjects];
-  int                 m_cmd_phase;
-  obj_cmd_t           m_cmd_expect;
-  bit                 m_cmd_sent;
-  int                 m_tick_edges;
-  int                 m_tick_period;
-  int                 cmds_read;
-  int                 cmds_written;
-  int                 ticks_seen;
+  bit                   m_pend              [BuiltObjects];
+  int                   m_cmd_phase;
+  obj_cmd_t             m_cmd_expect;
+  bit                   m_cmd_sent;
+  int                   m_tick_edges;
+  int                   m_tick_period;
+  int                   cmds_read;
+  int                   cmds_written;
+  int                   ticks_seen;
+
+  // Model of the link table writes
+  bit                   m_link_write;
+  combined_idx_t        m_link_index;
+  link_cfg_t            m_link_cfg;
 
   // Object engine stub: its own record per object and the command in service
-  obj_state_t         stub_objects        [BuiltObjects];
-  bit                 stub_busy;
-  int                 stub_wait;
-  obj_cmd_t           stub_cmd;
-  int                 sweep_left;
+  obj_state_t           stub_objects        [BuiltObjects];
+  bit                   stub_busy;
+  int                   stub_wait;
+  obj_cmd_t             stub_cmd;
+  int                   sweep_left;
+  bit                   stub_churn;
+
+  // Link table stub: the configuration as the write port leaves it and the
+  // state as the bench drives it. An abort request clears one entry's enable,
+  // as asu_link does when a combined barrier is aborted.
+  link_cfg_t            link_table          [ LinkEntries];
+  link_state_t          link_states         [ LinkEntries];
+  bit                   abort_request;
+  combined_idx_t        abort_index;
+  bit                   state_request;
+  combined_idx_t        state_index;
+  link_state_t          state_value;
+  int                   link_writes;
+  combined_idx_t        last_write_index;
+  link_cfg_t            last_write_cfg;
 
   // Reports
 
@@ -226,13 +266,71 @@ module tb_csr;
         offset[1:0] == 2'b00;
   endfunction
 
+  function automatic bit is_link_cfg(logic [11:0] offset);
+    return offset >= OffLinkCfg && offset < OffLinkCfg + 12'(4 * LinkEntries) &&
+        offset[1:0] == 2'b00;
+  endfunction
+
+  function automatic bit is_link_state(logic [11:0] offset);
+    return offset >= OffLinkState && offset < OffLinkState + 12'(4 * LinkEntries) &&
+        offset[1:0] == 2'b00;
+  endfunction
+
+  function automatic combined_idx_t link_entry(logic [11:0] offset);
+    return combined_idx_t'(offset[11:2]);
+  endfunction
+
   function automatic bit is_read_only(logic [11:0] offset);
-    return offset inside {OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi};
+    return offset inside {OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi, OffClusterId} ||
+        is_link_state(offset);
   endfunction
 
   function automatic bit is_mapped(logic [11:0] offset);
     return plain_index(offset) >= 0 || is_read_only(offset) || is_thresh_pend(offset) ||
+        is_link_cfg(offset) ||
         offset inside {OffCtrl, OffErrInfo, OffErrCount, OffIrqStatus, OffObjCmd};
+  endfunction
+
+  // LINK_CFG: ENABLE [0], ROOT [5:4], MASK [11:8], EPOCH [19:16]
+  function automatic logic [31:0] link_cfg_word(link_cfg_t entry);
+    return {12'b0, entry.epoch, 4'b0, entry.mask, 2'b0, entry.root, 3'b0, entry.enable};
+  endfunction
+
+  function automatic link_cfg_t link_cfg_value(logic [31:0] word);
+    link_cfg_t entry;
+    entry.enable = word[0];
+    entry.root   = word[5:4];
+    entry.mask   = word[11:8];
+    entry.epoch  = word[19:16];
+    return entry;
+  endfunction
+
+  // LINK_STATE: GENERATION [0], ARRIVED [7:4], OWED [11:8], OWED_ABORT [12],
+  // LOCAL_OWED [13], LOCAL_ABORT [14], LOCAL_GENERATION [15]
+  function automatic logic [31:0] link_state_word(link_state_t state);
+    return {
+      16'b0,
+      state.local_generation,
+      state.local_abort,
+      state.local_owed,
+      state.owed_abort,
+      state.owed,
+      state.arrived,
+      3'b0,
+      state.generation
+    };
+  endfunction
+
+  // The bytes a LINK_CFG write leaves out keep the entry's value of its setup cycle
+  function automatic link_cfg_t link_merge(logic [11:0] offset, logic [31:0] data,
+                                           logic [3:0] strb);
+    logic [31:0] mask;
+    mask = byte_mask(strb);
+    return link_cfg_value((link_cfg_word(link_table[link_entry(offset)]) & ~mask) | (data & mask));
+  endfunction
+
+  function automatic bit link_refused(link_cfg_t entry);
+    return entry.enable && (!entry.mask[entry.root] || !entry.mask[cluster_id]);
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] offset);
@@ -253,8 +351,11 @@ module tb_csr;
       OffErrAddrHi: return {24'b0, m_err_event.addr[39:32]};
       OffErrCount: return 32'(m_err_count);
       OffIrqStatus: return {30'b0, any_pending(), m_irq_error};
+      OffClusterId: return {30'b0, cluster_id};
       default: begin
         if (is_thresh_pend(offset)) return pending_word((offset - OffThreshPend) / 4);
+        if (is_link_cfg(offset)) return link_cfg_word(link_table[link_entry(offset)]);
+        if (is_link_state(offset)) return link_state_word(link_states[link_entry(offset)]);
         return 32'h0;
       end
     endcase
@@ -290,9 +391,11 @@ module tb_csr;
     return 1'b0;
   endfunction
 
-  function automatic bit model_error(bit write, logic [11:0] offset, logic [31:0] value);
+  function automatic bit model_error(bit write, logic [11:0] offset, logic [31:0] data,
+                                     logic [3:0] strb);
     if (!is_mapped(offset)) return 1'b1;
-    if (write && offset == OffObjCmd) return command_refused(value);
+    if (write && offset == OffObjCmd) return command_refused(data & byte_mask(strb));
+    if (write && is_link_cfg(offset)) return link_refused(link_merge(offset, data, strb));
     return write && is_read_only(offset);
   endfunction
 
@@ -305,6 +408,11 @@ module tb_csr;
     c.limit     = m_plain[PlainObjLimit];
     c.threshold = m_plain[PlainObjThreshold];
     return c;
+  endfunction
+
+  // OBJ_MODE: MODE [1:0], GENERATION [4], WAITERS [5], HELD [6]
+  function automatic logic [31:0] obj_mode_word(obj_state_t state);
+    return {25'b0, state.held, state.waiters, state.generation, 2'b0, 2'(state.mode)};
   endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strb);
@@ -326,6 +434,7 @@ module tb_csr;
     m_cmd_sent    = 1'b0;
     m_tick_edges  = 0;
     m_tick_period = 64;
+    m_link_write  = 1'b0;
   endfunction
 
   function automatic csr_cfg_t model_cfg();
@@ -343,7 +452,7 @@ module tb_csr;
     if (!rst_n) begin
       model_reset();
       if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold || cmd_valid ||
-                         tick || parity_inject)) begin
+                         tick || parity_inject || link_write)) begin
         fail("output asserted in reset");
       end
     end else begin
@@ -355,6 +464,7 @@ module tb_csr;
       bit              wrote_tick;
       bit              tick_expected;
       bit              ready_expected;
+      bit              link_write_expected;
       logic     [31:0] thresh_clear;
       int              thresh_word;
       int              first;
@@ -409,6 +519,7 @@ module tb_csr;
       wrote_tick   = 1'b0;
       thresh_clear = '0;
       thresh_word  = -1;
+      link_write_expected = 1'b0;
 
       // The slave samples a transfer at the end of its setup phase, or in the
       // first access cycle of a transfer whose setup it missed in reset
@@ -416,8 +527,11 @@ module tb_csr;
         logic [31:0] value;
         value           = apb.pwdata & byte_mask(apb.pstrb);
         m_read_expect   = model_read(apb.paddr);
-        m_slverr_expect = model_error(apb.pwrite, apb.paddr, value);
+        m_slverr_expect = model_error(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb);
         m_setup_seen    = 1'b1;
+        m_link_write    = apb.pwrite && is_link_cfg(apb.paddr) && !m_slverr_expect;
+        m_link_index    = link_entry(apb.paddr);
+        m_link_cfg      = link_merge(apb.paddr, apb.pwdata, apb.pstrb);
         if (apb.pwrite && apb.paddr == OffObjCmd && !m_slverr_expect) begin
           m_cmd_phase  = 1;
           m_cmd_sent   = 1'b0;
@@ -461,8 +575,24 @@ module tb_csr;
             thresh_clear = apb.pwdata & byte_mask(apb.pstrb);
           end
         end
-        m_setup_seen = 1'b0;
-        m_cmd_phase  = 0;
+        link_write_expected = m_link_write;
+        m_link_write        = 1'b0;
+        m_setup_seen        = 1'b0;
+        m_cmd_phase         = 0;
+      end
+
+      // Link table write in the access cycle that ends an accepted LINK_CFG write
+      if (link_write != link_write_expected) begin
+        fail($sformatf("link_cfg_write_o %0d, expected %0d", link_write, link_write_expected));
+      end else if (link_write && (link_write_index != m_link_index ||
+                                  link_write_data != m_link_cfg)) begin
+        fail($sformatf(
+             "link write of entry %0d with %p, expected entry %0d with %p",
+             link_write_index,
+             link_write_data,
+             m_link_index,
+             m_link_cfg
+             ));
       end
 
       // Object command handshake and completion
@@ -484,9 +614,7 @@ module tb_csr;
             cmds_written++;
           end else begin
             cmds_read++;
-            m_plain[PlainObjMode] = {
-              26'b0, cmd_state.waiters, cmd_state.generation, 2'b0, 2'(cmd_state.mode)
-            };
+            m_plain[PlainObjMode] = obj_mode_word(cmd_state);
             m_plain[PlainObjCount] = cmd_state.count;
             m_plain[PlainObjLimit] = cmd_state.limit;
             m_plain[PlainObjThreshold] = cmd_state.threshold;
@@ -560,6 +688,7 @@ module tb_csr;
   // random delay, sometimes in the cycle it takes it.
   function automatic obj_state_t random_state();
     obj_state_t state;
+    state.held       = 1'($urandom);
     state.mode       = obj_mode_e'($urandom_range(3));
     state.generation = 1'($urandom);
     state.waiters    = 1'($urandom);
@@ -571,11 +700,20 @@ module tb_csr;
 
   function automatic obj_state_t serve_command(obj_cmd_t c);
     if (c.write) begin
-      stub_objects[c.obj] = '{c.mode, 1'b0, 1'b0, c.count, c.limit, c.threshold};
-    end else if ($urandom_range(3) == 0) begin
-      // Waiters come and go and barriers flip between commands
+      stub_objects[c.obj] = '{
+          held: 1'b0,
+          mode: c.mode,
+          generation: 1'b0,
+          waiters: 1'b0,
+          count: c.count,
+          limit: c.limit,
+          threshold: c.threshold
+      };
+    end else if (stub_churn && $urandom_range(3) == 0) begin
+      // Waiters come and go, barriers flip and combined barriers hold between commands
       stub_objects[c.obj].generation = 1'($urandom);
       stub_objects[c.obj].waiters    = 1'($urandom);
+      stub_objects[c.obj].held       = 1'($urandom);
     end
     return stub_objects[c.obj];
   endfunction
@@ -615,6 +753,36 @@ module tb_csr;
       if (ready_next && valid_next && !stub_busy && $urandom_range(3) == 0) begin
         cmd_done  <= 1'b1;
         cmd_state <= serve_command(cmd);
+      end
+    end
+  end
+
+  // Link table stub. A write sets the entry and clears its state, and wins
+  // over an abort of the same entry in the same cycle.
+  assign link_reg_cfg   = link_table[link_reg_index];
+  assign link_reg_state = link_states[link_reg_index];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (link_table[i]) link_table[i] <= '0;
+      foreach (link_states[i]) link_states[i] <= '0;
+    end else begin
+      if (state_request) begin
+        link_states[state_index] <= state_value;
+      end else if ($urandom_range(99) < link_state_pct) begin
+        link_states[$urandom_range(LinkEntries-1)] <= link_state_t'($urandom);
+      end
+      if (abort_request) begin
+        link_table[abort_index].enable <= 1'b0;
+      end else if ($urandom_range(99) < link_abort_pct) begin
+        link_table[$urandom_range(LinkEntries-1)].enable <= 1'b0;
+      end
+      if (link_write) begin
+        link_table[link_write_index]  <= link_write_data;
+        link_states[link_write_index] <= '0;
+        link_writes                   <= link_writes + 1;
+        last_write_index              <= link_write_index;
+        last_write_cfg                <= link_write_data;
       end
     end
   end
@@ -854,6 +1022,11 @@ module tb_csr;
     read_expect(OffObjThreshold, 32'h0);
     read_expect(OffObjCmd, 32'h0);
     for (int k = 0; k < ThreshPendRegs; k++) read_expect(OffThreshPend + 12'(4 * k), 32'h0);
+    read_expect(OffClusterId, {30'b0, cluster_id});
+    for (int b = 0; b < LinkEntries; b++) begin
+      read_expect(OffLinkCfg + 12'(4 * b), 32'h0);
+      read_expect(OffLinkState + 12'(4 * b), 32'h0);
+    end
     idle_pct = 0;
     cycles(2);
     read_expect(OffStatus, 32'h0);
@@ -923,7 +1096,7 @@ module tb_csr;
 
     // A write clear needs the strobe of its byte
     apb_write(OffIrqEnable, 32'h3);
-    raise_errors(3'b001, '{make_event(ERR_ADDR, 1, 2, 40'h10), '0, '0});
+    raise_errors(5'b00001, '{make_event(ERR_ADDR, 1, 2, 40'h10), '0, '0, '0, '0});
     apb_write(OffErrInfo, 32'h1, 4'he);
     apb_write(OffIrqStatus, 32'h1, 4'he);
     apb_write(OffErrCount, 32'h0, 4'h0);
@@ -943,7 +1116,6 @@ module tb_csr;
 
   task automatic test_slverr();
     logic [11:0] unmapped[$] = '{
-        12'h034,
         12'h038,
         12'h03c,
         12'h058,
@@ -953,7 +1125,12 @@ module tb_csr;
         12'h0fc,
         12'h120,
         12'h124,
-        12'h200,
+        12'h1fc,
+        12'h201,
+        12'h242,
+        12'h27e,
+        12'h280,
+        12'h2fc,
         12'h7fc,
         12'hffc,
         12'h001,
@@ -963,7 +1140,16 @@ module tb_csr;
         12'h102,
         12'h103
     };
-    logic [11:0] read_only[$] = '{OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi};
+    logic [11:0] read_only[$] = '{
+        OffId,
+        OffConfig,
+        OffStatus,
+        OffErrAddrLo,
+        OffErrAddrHi,
+        OffClusterId,
+        OffLinkState,
+        OffLinkState + 12'h3c
+    };
     logic [31:0] bad_commands[$] = '{32'h0, 32'h3, 32'h4, 32'h101, 32'h8000_0001, 32'hffff_ffff};
 
     foreach (plain_regs[i]) apb_write(plain_regs[i].offset, $urandom);
@@ -1037,13 +1223,11 @@ module tb_csr;
   endtask
 
   task automatic test_error_log();
-    err_event_t none  [NumErrSources];
-    err_event_t events[NumErrSources];
+    err_event_t none[NumErrSources];
     foreach (none[i]) none[i] = '0;
 
     apb_write(OffIrqEnable, 32'h1);
-    events[0] = make_event(ERR_ALIGN, 5, 33, 40'hab_cdef_0124);
-    raise_errors(3'b001, '{events[0], '0, '0});
+    raise_errors(5'b00001, '{make_event(ERR_ALIGN, 5, 33, 40'hab_cdef_0124), '0, '0, '0, '0});
     if (!irq_error) fail("no error interrupt in the cycle after the error");
     read_expect(OffErrInfo, 32'h0021_0521);
     read_expect(OffErrAddrLo, 32'hcdef_0124);
@@ -1051,37 +1235,65 @@ module tb_csr;
     read_expect(OffErrCount, 32'h1);
     read_expect(OffIrqStatus, 32'h1);
 
-    // Later errors count but keep the capture
-    raise_errors(3'b010, '{'0, make_event(ERR_OPCODE, 7, 1, 40'h1), '0});
-    raise_errors(3'b111,
+    // Later errors count but keep the capture, all five producers in one cycle
+    raise_errors(5'b00010, '{'0, make_event(ERR_OPCODE, 7, 1, 40'h1), '0, '0, '0});
+    raise_errors(5'b11111,
                  '{
                      make_event(ERR_WINDOW, 1, 1, 40'h2),
                      make_event(ERR_ADDR, 2, 2, 40'h3),
-                     make_event(ERR_CAS_BEAT, 3, 3, 40'h4)
+                     make_event(ERR_CAS_BEAT, 3, 3, 40'h4),
+                     make_event(ERR_LINK, 0, 2, 40'h5),
+                     make_event(ERR_ABORT, 0, 0, 40'h6)
                  });
     read_expect(OffErrInfo, 32'h0021_0521);
-    read_expect(OffErrCount, 32'h5);
+    read_expect(OffErrCount, 32'h7);
 
     // Clear and capture again, lowest producer first
     apb_write(OffErrInfo, 32'h1);
     read_expect(OffErrInfo, 32'h0021_0520);
-    raise_errors(3'b110,
+    raise_errors(5'b00110,
                  '{
                      '0,
                      make_event(ERR_ABORT, 9, 10, 40'h77_0000_0008),
-                     make_event(ERR_DOORBELL, 11, 12, 40'h5)
+                     make_event(ERR_DOORBELL, 11, 12, 40'h5),
+                     '0,
+                     '0
                  });
     read_expect(OffErrInfo, 32'h000a_0961);
     read_expect(OffErrAddrLo, 32'h0000_0008);
     read_expect(OffErrAddrHi, 32'h0000_0077);
-    read_expect(OffErrCount, 32'h7);
+    read_expect(OffErrCount, 32'h9);
+
+    // The link producers: a dropped message with its reason in TAG and its
+    // bits in ERR_ADDR_LO, then an abort and a held refusal
+    apb_write(OffErrInfo, 32'h1);
+    raise_errors(5'b11000,
+                 '{
+                     '0,
+                     '0,
+                     '0,
+                     make_event(ERR_LINK, 0, int'(DROP_EPOCH), 40'h0000_0000_2a5b),
+                     make_event(ERR_ABORT, 0, 0, 40'h12_3456_7818)
+                 });
+    read_expect(OffErrInfo, 32'h0002_00f1);
+    read_expect(OffErrAddrLo, 32'h0000_2a5b);
+    read_expect(OffErrAddrHi, 32'h0000_0000);
+    apb_write(OffErrInfo, 32'h1);
+    raise_errors(5'b10000, '{'0, '0, '0, '0, make_event(ERR_ABORT, 0, 0, 40'h12_3456_7818)});
+    read_expect(OffErrInfo, 32'h0000_0061);
+    read_expect(OffErrAddrLo, 32'h3456_7818);
+    read_expect(OffErrAddrHi, 32'h0000_0012);
+    apb_write(OffErrInfo, 32'h1);
+    raise_errors(5'b00010, '{'0, make_event(ERR_HELD, 17, 40, 40'h12_3456_7800), '0, '0, '0});
+    read_expect(OffErrInfo, 32'h0028_11e1);
+    read_expect(OffErrCount, 32'd13);
 
     // Interrupt clear and enable
     apb_write(OffIrqStatus, 32'h1);
     if (irq_error) fail("error interrupt after its clear");
     read_expect(OffIrqStatus, 32'h0);
     apb_write(OffIrqEnable, 32'h0);
-    raise_errors(3'b100, '{'0, '0, make_event(ERR_PARITY, 1, 1, 40'h8)});
+    raise_errors(5'b00100, '{'0, '0, make_event(ERR_PARITY, 1, 1, 40'h8), '0, '0});
     cycles(2);
     if (irq_error) fail("error interrupt while disabled");
     read_expect(OffIrqStatus, 32'h1);
@@ -1100,7 +1312,7 @@ module tb_csr;
       apb_write(OffErrInfo, 32'h1);
       begin
         cycles(2);
-        raise_errors(3'b010, '{'0, make_event(ERR_RECONFIG, 4, 4, 40'h44), '0});
+        raise_errors(5'b00010, '{'0, make_event(ERR_RECONFIG, 4, 4, 40'h44), '0, '0, '0});
       end
     join
     read_expect(OffErrInfo, 32'h0004_04c1);
@@ -1108,8 +1320,9 @@ module tb_csr;
       apb_write(OffErrCount, 32'h0);
       begin
         cycles(2);
-        raise_errors(3'b011,
-                     '{make_event(ERR_ADDR, 1, 1, 40'h1), make_event(ERR_ADDR, 1, 1, 40'h1), '0});
+        raise_errors(
+            5'b01001,
+            '{make_event(ERR_ADDR, 1, 1, 40'h1), '0, '0, make_event(ERR_LINK, 0, 1, 40'h1), '0});
       end
     join
     read_expect(OffErrCount, 32'h2);
@@ -1117,21 +1330,21 @@ module tb_csr;
       apb_write(OffIrqStatus, 32'h1);
       begin
         cycles(2);
-        raise_errors(3'b100, '{'0, '0, make_event(ERR_ADDR, 1, 1, 40'h1)});
+        raise_errors(5'b10000, '{'0, '0, '0, '0, make_event(ERR_ABORT, 0, 0, 40'h1)});
       end
     join
     read_expect(OffIrqStatus, 32'h1);
 
-    // Saturation
+    // Saturation, five at a time up to 0xfffa
     apb_write(OffErrCount, 32'h0);
     err_valid = '1;
-    cycles(21844);
+    cycles(13106);
     err_valid = '0;
-    read_expect(OffErrCount, 32'h0000_fffc);
-    raise_errors(3'b111, none);
+    read_expect(OffErrCount, 32'h0000_fffa);
+    raise_errors(5'b11111, none);
     read_expect(OffErrCount, 32'h0000_ffff);
-    raise_errors(3'b111, none);
-    raise_errors(3'b001, none);
+    raise_errors(5'b11111, none);
+    raise_errors(5'b00001, none);
     read_expect(OffErrCount, 32'h0000_ffff);
     apb_write(OffErrCount, 32'h0);
     read_expect(OffErrCount, 32'h0);
@@ -1157,7 +1370,7 @@ module tb_csr;
       case ($urandom_range(
           3
       ))
-        0: raise_errors(3'($urandom), events);
+        0: raise_errors(NumErrSources'($urandom), events);
         1: apb_write(OffIrqStatus, $urandom);
         2: apb_write(OffIrqEnable, $urandom);
         default: cycles($urandom_range(3));
@@ -1171,8 +1384,11 @@ module tb_csr;
     bit          slverr;
     int          pick;
     pick = $urandom_range(99);
-    if (pick < 60) addr = plain_regs[$urandom_range(NumPlainRegs-1)].offset;
-    else if (pick < 85) begin
+    if (pick < 50) addr = plain_regs[$urandom_range(NumPlainRegs-1)].offset;
+    else if (pick < 65) begin
+      addr = ($urandom_range(1) == 0 ? OffLinkCfg : OffLinkState) +
+          12'(4 * $urandom_range(LinkEntries - 1));
+    end else if (pick < 85) begin
       logic [11:0] special[$] = '{
           OffId,
           OffConfig,
@@ -1184,7 +1400,8 @@ module tb_csr;
           OffErrCount,
           OffIrqStatus,
           OffObjCmd,
-          OffThreshPend
+          OffThreshPend,
+          OffClusterId
       };
       addr = special[$urandom_range(special.size()-1)];
     end else addr = 12'($urandom);
@@ -1192,6 +1409,11 @@ module tb_csr;
     if (addr == OffObjCmd && $urandom_range(1) == 0) begin
       apb_transfer(1'b1, addr, 32'($urandom_range(2, 1)), 4'($urandom_range(15, 1) | 1), rdata,
                    slverr, gap < 0 ? 0 : gap);
+      return;
+    end
+    if (is_link_cfg(addr) && $urandom_range(1) == 0) begin
+      apb_transfer(1'b1, addr, link_cfg_word(random_link_cfg(1'($urandom))) | 32'($urandom),
+                   4'($urandom), rdata, slverr, gap < 0 ? 0 : gap);
       return;
     end
     if (gap < 0) begin
@@ -1215,6 +1437,8 @@ module tb_csr;
       parity_done_pct = $urandom_range(10);
       cmd_ready_pct   = $urandom_range(100, 10);
       cmd_latency_max = $urandom_range(12);
+      link_state_pct  = $urandom_range(100);
+      link_abort_pct  = $urandom_range(5);
       for (int i = 0; i < 1500; i++) random_access(int'($urandom_range(4)) - 1);
     end
     stop_random_errors();
@@ -1229,6 +1453,8 @@ module tb_csr;
     parity_done_pct = 5;
     cmd_ready_pct   = 50;
     cmd_latency_max = 6;
+    link_state_pct  = 20;
+    link_abort_pct  = 2;
     for (int round = 0; round < 6; round++) begin
       sweep_cycles = $urandom_range(60);
       for (int i = 0; i < 200; i++) random_access($urandom_range(2));
@@ -1292,7 +1518,7 @@ module tb_csr;
     apb_write(OffObjIndex, 32'(index));
     apb_write(OffObjCmd, 32'h1);
     state = stub_objects[index];
-    read_expect(OffObjMode, {26'b0, state.waiters, state.generation, 2'b0, 2'(state.mode)});
+    read_expect(OffObjMode, obj_mode_word(state));
     read_expect(OffObjCount, state.count);
     read_expect(OffObjLimit, state.limit);
     read_expect(OffObjThreshold, state.threshold);
@@ -1541,6 +1767,307 @@ module tb_csr;
     read_expect(OffParityInject, 32'h0);
   endtask
 
+  // Cluster link registers
+
+  function automatic link_cfg_t make_link_cfg(bit enable, int root, logic [3:0] mask, int epoch);
+    link_cfg_t entry;
+    entry.enable = enable;
+    entry.root   = cluster_id_t'(root);
+    entry.mask   = mask;
+    entry.epoch  = epoch_t'(epoch);
+    return entry;
+  endfunction
+
+  // A configuration that is never refused here: the root and this cluster are members
+  function automatic link_cfg_t random_link_cfg(bit enable);
+    link_cfg_t entry;
+    entry = make_link_cfg(enable, $urandom_range(3), 4'($urandom), $urandom_range(15));
+    entry.mask[entry.root] = 1'b1;
+    entry.mask[cluster_id] = 1'b1;
+    return entry;
+  endfunction
+
+  // A write with its outcome checked at the register and at the link port
+  task automatic link_write_check(int entry, logic [31:0] data, logic [3:0] strb, bit refused);
+    int          writes;
+    logic [31:0] previous;
+    logic [31:0] expected;
+    logic [11:0] offset;
+    offset = OffLinkCfg + 12'(4 * entry);
+    writes = link_writes;
+    previous = link_cfg_word(link_table[entry]);
+    expected = refused ?
+        previous : (previous & ~byte_mask(strb)) | (data & byte_mask(strb) & 32'h000f_0f31);
+    apb_write(offset, data, strb, refused);
+    if (refused && link_writes != writes)
+      fail($sformatf("refused write of entry %0d reached the link", entry));
+    if (!refused && (link_writes != writes + 1 || last_write_index != combined_idx_t'(entry))) begin
+      fail($sformatf("write of entry %0d not seen once at the link port", entry));
+    end
+    if (link_cfg_word(link_table[entry]) != expected) begin
+      fail($sformatf(
+           "entry %0d holds 0x%08h after the write, expected 0x%08h",
+           entry,
+           link_cfg_word(
+               link_table[entry]
+           ),
+           expected
+           ));
+    end
+    read_expect(offset, expected);
+  endtask
+
+  task automatic reset_with_cluster(int id);
+    rst_n = 1'b0;
+    cycles(1);
+    cluster_id = cluster_id_t'(id);
+    cycles(2);
+    rst_n = 1'b1;
+    cycles(1);
+  endtask
+
+  task automatic test_cluster_id();
+    for (int id = 0; id < 4; id++) begin
+      int other;
+      reset_with_cluster(id);
+      read_expect(OffClusterId, 32'(id));
+      apb_write(OffClusterId, 32'hffff_ffff, 4'hf, 1'b1);
+      apb_write(OffClusterId, 32'h0, 4'h0, 1'b1);
+      read_expect(OffClusterId, 32'(id));
+
+      // An enabled entry must have this cluster as a member
+      for (int root = 0; root < 4; root++) begin
+        for (int mask = 0; mask < 16; mask++) begin
+          bit refused;
+          refused = !mask[root] || !mask[id];
+          link_write_check(root, link_cfg_word(make_link_cfg(1'b1, root, 4'(mask), mask)), 4'hf,
+                           refused);
+        end
+      end
+      other = (id + 1) % 4;
+      link_write_check(4, link_cfg_word(make_link_cfg(1'b1, other, 4'(1 << other), 3)), 4'hf, 1'b1);
+      link_write_check(4, link_cfg_word(make_link_cfg(1'b1, id, 4'(1 << id), 3)), 4'hf, 1'b0);
+    end
+  endtask
+
+  task automatic test_link_cfg();
+    link_cfg_t        entries[LinkEntries];
+    logic      [31:0] rdata;
+    bit               slverr;
+
+    // Every entry takes a full write and reads back with its reserved bits 0
+    foreach (entries[b]) begin
+      entries[b] = random_link_cfg(1'($urandom));
+      link_write_check(b, link_cfg_word(entries[b]) | ($urandom & 32'hfff0_f0ce), 4'hf, 1'b0);
+    end
+    foreach (entries[b]) read_expect(OffLinkCfg + 12'(4 * b), link_cfg_word(entries[b]));
+
+    // All ones sets every field and no reserved bit
+    link_write_check(0, 32'hffff_ffff, 4'hf, 1'b0);
+    read_expect(OffLinkCfg, 32'h000f_0f31);
+
+    // Each strobe pattern: bytes left out keep their value, and a merged value
+    // that loses the root or this cluster is refused
+    for (int strb = 0; strb < 16; strb++) begin
+      repeat (6) begin
+        int          entry;
+        logic [31:0] data;
+        logic [31:0] merged;
+        entry = $urandom_range(LinkEntries - 1);
+        data  = link_cfg_word(random_link_cfg(1'($urandom))) | ($urandom & 32'hfff0_f0ce);
+        if ($urandom_range(3) == 0) data = $urandom;
+        merged = (link_cfg_word(link_table[entry]) & ~byte_mask(4'(strb))) |
+            (data & byte_mask(4'(strb)));
+        link_write_check(entry, data, 4'(strb), link_refused(link_cfg_value(merged)));
+      end
+    end
+
+    // A read right after a write sees the new value
+    for (int i = 0; i < 20; i++) begin
+      apb_txn_t    txns   [$];
+      apb_result_t results[$];
+      link_cfg_t   first;
+      link_cfg_t   second;
+      int          entry;
+      entry = $urandom_range(LinkEntries - 1);
+      first = random_link_cfg(1'($urandom));
+      second = random_link_cfg(1'($urandom));
+      txns = '{
+          '{1'b1, OffLinkCfg + 12'(4 * entry), link_cfg_word(first), 4'hf},
+          '{1'b0, OffLinkCfg + 12'(4 * entry), 32'h0, 4'h0},
+          '{1'b1, OffLinkCfg + 12'(4 * entry), link_cfg_word(second), 4'h2},
+          '{1'b0, OffLinkCfg + 12'(4 * entry), 32'h0, 4'h0}
+      };
+      apb_back_to_back(txns, results);
+      if (results[1].rdata != link_cfg_word(first)) fail("LINK_CFG read right after its write");
+    end
+
+    // An abort of the entry that lands in the access phase does not reach the
+    // merge: the bytes left out keep the value of the setup cycle
+    link_write_check(3, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 9)), 4'hf, 1'b0);
+    fork
+      apb_transfer(1'b1, OffLinkCfg + 12'h00c, 32'h0005_0000, 4'h4, rdata, slverr);
+      begin
+        while (!(apb.psel && !apb.penable)) @(negedge clk);
+        abort_request = 1'b1;
+        abort_index   = 3;
+        @(negedge clk);
+        abort_request = 1'b0;
+        if (link_table[3].enable) fail("the abort did not land in the access phase");
+      end
+    join
+    if (slverr) fail("LINK_CFG write across an abort refused");
+    read_expect(OffLinkCfg + 12'h00c, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 5)));
+
+    // The same race with ENABLE written: the written value wins
+    fork
+      apb_transfer(1'b1, OffLinkCfg + 12'h00c, link_cfg_word(
+                   make_link_cfg(1'b1, cluster_id, 4'h0, 0)), 4'h1, rdata, slverr);
+      begin
+        while (!(apb.psel && !apb.penable)) @(negedge clk);
+        abort_request = 1'b1;
+        abort_index   = 3;
+        @(negedge clk);
+        abort_request = 1'b0;
+      end
+    join
+    read_expect(OffLinkCfg + 12'h00c, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 5)));
+    $display("link table writes: %0d", link_writes);
+  endtask
+
+  task automatic test_link_refused();
+    int other;
+    int third;
+    other = (int'(cluster_id) + 1) % 4;
+    third = (int'(cluster_id) + 2) % 4;
+
+    // Full writes with ENABLE set
+    link_write_check(5, link_cfg_word(make_link_cfg(1'b1, other, 4'(1 << cluster_id), 1)), 4'hf,
+                     1'b1);
+    link_write_check(5, link_cfg_word(make_link_cfg(1'b1, other, 4'(1 << other), 1)), 4'hf, 1'b1);
+    link_write_check(5, link_cfg_word(make_link_cfg(1'b1, other, 4'h0, 1)), 4'hf, 1'b1);
+    link_write_check(5, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'(1 << other), 1)), 4'hf,
+                     1'b1);
+    link_write_check(5, link_cfg_word(
+                     make_link_cfg(1'b1, third, 4'(1 << other | 1 << cluster_id), 1)), 4'hf, 1'b1);
+
+    // A disabled entry takes any mask
+    link_write_check(6, link_cfg_word(make_link_cfg(1'b0, other, 4'h0, 2)), 4'hf, 1'b0);
+    link_write_check(6, link_cfg_word(make_link_cfg(1'b0, other, 4'(1 << cluster_id), 2)), 4'hf,
+                     1'b0);
+
+    // ENABLE alone over a mask without the root
+    link_write_check(6, 32'h0000_0001, 4'h1, 1'b1);
+    link_write_check(6, 32'hffff_ff01, 4'h1, 1'b1);
+
+    // MASK alone, then ENABLE alone
+    link_write_check(6, 32'(1 << (8 + other) | 1 << (8 + cluster_id)), 4'h2, 1'b0);
+    link_write_check(6, 32'(other << 4) | 32'h1, 4'h1, 1'b0);
+
+    // MASK alone over an enabled entry: without this cluster, without the root
+    link_write_check(6, 32'(1 << (8 + other)), 4'h2, 1'b1);
+    if (other != int'(cluster_id)) link_write_check(6, 32'(1 << (8 + cluster_id)), 4'h2, 1'b1);
+    link_write_check(6, 32'h0, 4'h2, 1'b1);
+
+    // ROOT moved outside the mask, with and without ENABLE
+    link_write_check(6, 32'(third << 4) | 32'h1, 4'h1, 1'b1);
+    link_write_check(6, 32'(third << 4), 4'h1, 1'b0);
+
+    // No byte enabled: the entry is written again with its own value
+    link_write_check(7, link_cfg_word(random_link_cfg(1'b1)), 4'hf, 1'b0);
+    link_write_check(7, 32'h0, 4'h0, 1'b0);
+    link_write_check(7, 32'hffff_ffff, 4'h8, 1'b0);
+
+    // ENABLE = 0 with an empty mask
+    link_write_check(7, 32'h000f_0000, 4'hf, 1'b0);
+  endtask
+
+  task automatic set_link_state(int entry, link_state_t value);
+    state_index   = combined_idx_t'(entry);
+    state_value   = value;
+    state_request = 1'b1;
+    @(negedge clk);
+    state_request = 1'b0;
+  endtask
+
+  task automatic test_link_state();
+    // Register bit of each bit of the state, LOCAL_GENERATION first
+    int register_bit[13] = '{15, 14, 13, 12, 8, 9, 10, 11, 4, 5, 6, 7, 0};
+
+    // One field bit at a time on every entry
+    for (int b = 0; b < LinkEntries; b++) begin
+      for (int k = 0; k < 13; k++) begin
+        set_link_state(b, link_state_t'(1 << k));
+        read_expect(OffLinkState + 12'(4 * b), 32'(1) << register_bit[k]);
+      end
+      set_link_state(b, '1);
+      read_expect(OffLinkState + 12'(4 * b), 32'h0000_fff1);
+    end
+
+    // Read only: writes are refused, change nothing and never reach the link
+    for (int b = 0; b < LinkEntries; b++) begin
+      int writes;
+      writes = link_writes;
+      set_link_state(b, link_state_t'($urandom));
+      apb_write(OffLinkState + 12'(4 * b), 32'hffff_ffff, 4'hf, 1'b1);
+      apb_write(OffLinkState + 12'(4 * b), 32'h0, 4'h0, 1'b1);
+      apb_write(OffLinkState + 12'(4 * b), $urandom, 4'($urandom), 1'b1);
+      if (link_writes != writes) fail("LINK_STATE write reached the link");
+      read_expect(OffLinkState + 12'(4 * b), link_state_word(link_states[b]));
+    end
+
+    // A LINK_CFG write clears the entry's state in the link table
+    set_link_state(2, '1);
+    link_write_check(2, 32'h0, 4'hf, 1'b0);
+    read_expect(OffLinkState + 12'h008, 32'h0);
+
+    // State that changes every cycle reads as it was in the setup cycle
+    link_state_pct = 100;
+    for (int i = 0; i < 300; i++) begin
+      logic [31:0] rdata;
+      apb_read(OffLinkState + 12'(4 * $urandom_range(LinkEntries - 1)), rdata);
+    end
+    link_state_pct = 0;
+  endtask
+
+  task automatic test_obj_held();
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 0;
+    stub_churn      = 1'b0;
+
+    // READ loads HELD with the rest of the state
+    for (int i = 0; i < 16; i++) begin
+      int index;
+      index = $urandom_range(BuiltObjects - 1);
+      stub_objects[index].held = 1'(i);
+      read_object(index);
+      if (m_plain[PlainObjMode][6] != 1'(i)) fail("OBJ_MODE.HELD after READ");
+    end
+
+    // HELD is read only, and a mode write keeps it
+    stub_objects[3]      = random_state();
+    stub_objects[3].held = 1'b1;
+    read_object(3);
+    apb_write(OffObjMode, 32'hffff_ffff);
+    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h3
+                });
+    apb_write(OffObjMode, 32'h0);
+    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h0
+                });
+    apb_write(OffObjMode, 32'h40, 4'h1);
+    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h0
+                });
+
+    // A WRITE loads nothing, and the engine clears HELD with the record
+    set_object_window(3, MODE_BARRIER, 32'd0, 32'd4, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h3
+                });
+    read_object(3);
+    read_expect(OffObjMode, 32'h3);
+    stub_churn = 1'b1;
+  endtask
+
   // Monitor tick
 
   task automatic test_tick();
@@ -1615,7 +2142,13 @@ module tb_csr;
         "REG_THRESH_PEND0",
         "REG_THRESH_PEND7",
         "THRESH_PEND_REGS",
-        "ID_VALUE"
+        "ID_VALUE",
+        "REG_CLUSTER_ID",
+        "REG_LINK_CFG0",
+        "REG_LINK_CFG15",
+        "REG_LINK_STATE0",
+        "REG_LINK_STATE15",
+        "LINK_ENTRIES"
     };
     values = '{
         OffId,
@@ -1646,7 +2179,13 @@ module tb_csr;
         OffThreshPend,
         OffThreshPend + 12'h1c,
         32'd8,
-        IdExpected
+        IdExpected,
+        OffClusterId,
+        OffLinkCfg,
+        OffLinkCfg + 12'h3c,
+        OffLinkState,
+        OffLinkState + 12'h3c,
+        32'd16
     };
 
     // Fields
@@ -1709,7 +2248,33 @@ module tb_csr;
       "OBJ_INDEX_SHIFT",
       "OBJ_MODE_MODE_SHIFT",
       "OBJ_MODE_GENERATION_SHIFT",
-      "OBJ_MODE_WAITERS_SHIFT"
+      "OBJ_MODE_WAITERS_SHIFT",
+      "OBJ_MODE_HELD_SHIFT",
+      "OBJ_MODE_HELD_MASK",
+      "CLUSTER_ID_SHIFT",
+      "CLUSTER_ID_MASK",
+      "LINK_CFG_ENABLE_SHIFT",
+      "LINK_CFG_ENABLE_MASK",
+      "LINK_CFG_ROOT_SHIFT",
+      "LINK_CFG_ROOT_MASK",
+      "LINK_CFG_MASK_SHIFT",
+      "LINK_CFG_MASK_MASK",
+      "LINK_CFG_EPOCH_SHIFT",
+      "LINK_CFG_EPOCH_MASK",
+      "LINK_STATE_GENERATION_SHIFT",
+      "LINK_STATE_GENERATION_MASK",
+      "LINK_STATE_ARRIVED_SHIFT",
+      "LINK_STATE_ARRIVED_MASK",
+      "LINK_STATE_OWED_SHIFT",
+      "LINK_STATE_OWED_MASK",
+      "LINK_STATE_OWED_ABORT_SHIFT",
+      "LINK_STATE_OWED_ABORT_MASK",
+      "LINK_STATE_LOCAL_OWED_SHIFT",
+      "LINK_STATE_LOCAL_OWED_MASK",
+      "LINK_STATE_LOCAL_ABORT_SHIFT",
+      "LINK_STATE_LOCAL_ABORT_MASK",
+      "LINK_STATE_LOCAL_GENERATION_SHIFT",
+      "LINK_STATE_LOCAL_GENERATION_MASK"
     };
     values = {
       values,
@@ -1770,7 +2335,33 @@ module tb_csr;
       32'd0,
       32'd0,
       32'd4,
-      32'd5
+      32'd5,
+      32'd6,
+      32'h40,
+      32'd0,
+      32'h3,
+      32'd0,
+      32'h1,
+      32'd4,
+      32'h30,
+      32'd8,
+      32'hf00,
+      32'd16,
+      32'hf_0000,
+      32'd0,
+      32'h1,
+      32'd4,
+      32'hf0,
+      32'd8,
+      32'hf00,
+      32'd12,
+      32'h1000,
+      32'd13,
+      32'h2000,
+      32'd14,
+      32'h4000,
+      32'd15,
+      32'h8000
     };
 
     // Encodings shared with the package
@@ -1818,11 +2409,73 @@ module tb_csr;
         values.push_back(32'(e));
       end
     end
+    for (int k = 0; k < 4; k++) begin
+      link_kind_e kind;
+      kind = link_kind_e'(k);
+      if (kind.name() != "") begin
+        names.push_back(kind.name());
+        values.push_back(32'(k));
+      end
+    end
+    for (int d = 0; d < 16; d++) begin
+      link_drop_e reason;
+      reason = link_drop_e'(d);
+      if (reason.name() != "") begin
+        names.push_back({"LINK_", reason.name()});
+        values.push_back(32'(d));
+      end
+    end
+
+    // Link message fields as the package packs them
+    names.push_back("LINK_MSG_BITS");
+    values.push_back($bits(link_msg_t));
+    for (int f = 0; f < 6; f++) begin
+      string            field;
+      link_msg_t        message;
+      logic      [31:0] mask;
+      int               shift;
+      message = '0;
+      case (f)
+        0: begin
+          field = "GENERATION";
+          message.generation = '1;
+        end
+        1: begin
+          field = "EPOCH";
+          message.epoch = '1;
+        end
+        2: begin
+          field = "BARRIER";
+          message.barrier = '1;
+        end
+        3: begin
+          field = "SOURCE";
+          message.source = '1;
+        end
+        4: begin
+          field = "DESTINATION";
+          message.destination = '1;
+        end
+        default: begin
+          field = "KIND";
+          message.kind = link_kind_e'('1);
+        end
+      endcase
+      mask  = 32'(message);
+      shift = 0;
+      while (!mask[shift]) shift++;
+      names.push_back({"LINK_MSG_", field, "_MASK"});
+      values.push_back(mask);
+      names.push_back({"LINK_MSG_", field, "_SHIFT"});
+      values.push_back(32'(shift));
+    end
 
     // Package offsets agree with the map as well
     if (RegId != OffId || RegConfig != OffConfig || RegCtrl != OffCtrl || RegStatus != OffStatus ||
         RegErrInfo != OffErrInfo || RegObjCmd != OffObjCmd || RegThreshPend0 != OffThreshPend ||
-        NumThreshPendRegs != ThreshPendRegs || AsuIdValue != IdExpected) begin
+        NumThreshPendRegs != ThreshPendRegs || AsuIdValue != IdExpected ||
+        RegClusterId != OffClusterId || RegLinkCfg0 != OffLinkCfg || RegLinkState0 != OffLinkState ||
+        NumCombined != LinkEntries) begin
       fail("package register constants differ from the register map");
     end
 
@@ -1873,6 +2526,16 @@ module tb_csr;
     cmds_read        = 0;
     cmds_written     = 0;
     ticks_seen       = 0;
+    link_state_pct   = 0;
+    link_abort_pct   = 0;
+    abort_request    = 1'b0;
+    abort_index      = '0;
+    state_request    = 1'b0;
+    state_index      = '0;
+    state_value      = '0;
+    link_writes      = 0;
+    stub_churn       = 1'b1;
+    cluster_id       = cluster_id_t'($urandom);
     foreach (stub_objects[i]) stub_objects[i] = random_state();
     rst_n = 1'b0;
     model_reset();
@@ -1896,6 +2559,11 @@ module tb_csr;
       "thresholds": test_thresholds();
       "parity": test_parity();
       "tick": test_tick();
+      "cluster_id": test_cluster_id();
+      "link_cfg": test_link_cfg();
+      "link_refused": test_link_refused();
+      "link_state": test_link_state();
+      "obj_held": test_obj_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
