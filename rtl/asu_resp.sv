@@ -74,9 +74,11 @@ module asu_resp
   localparam int unsigned OrderDepth = AluDepth + WakeDepth + SobjDepth + MonDepth + IngDepth;
 
   localparam int unsigned RspWidth = $bits(core_rsp_t);
+  localparam int unsigned FillWidth = $clog2(OrderDepth + 1);
 
   typedef logic [NumProducers-1:0] producer_mask_t;
   typedef logic [RspWidth-1:0] rsp_bits_t;
+  typedef logic [FillWidth-1:0] fill_t;
 
   producer_mask_t                    in_valid;
   core_rsp_t      [NumProducers-1:0] in_rsp;
@@ -85,6 +87,7 @@ module asu_resp
   producer_mask_t                    full;
   producer_mask_t                    empty;
   core_rsp_t      [NumProducers-1:0] head;
+  fill_t          [NumProducers-1:0] fill;
 
   // Producer FIFOs
   assign in_valid[ProducerAlu] = alu_valid_i;
@@ -101,7 +104,9 @@ module asu_resp
 
   assign push = in_valid & ~(full & HasReady);
 
-  for (genvar p = 0; p < NumProducers; p++) begin : gen_fifo
+  for (genvar p = 0; p < NumProducers; p++) begin : g_fifo
+    logic [$clog2(FifoDepth[p] + 1)-1:0] fifo_fill;
+
     asu_fifo #(
         .Depth  (FifoDepth[p]),
         .entry_t(core_rsp_t)
@@ -113,8 +118,11 @@ module asu_resp
         .full_o (full[p]),
         .pop_i  (pop[p]),
         .data_o (head[p]),
-        .empty_o(empty[p])
+        .empty_o(empty[p]),
+        .fill_o (fifo_fill)
     );
+
+    assign fill[p] = fill_t'(fifo_fill);
   end
 
   assign wake_ready_o = !full[ProducerWake];
@@ -127,6 +135,7 @@ module asu_resp
   logic           order_full;
   logic           order_empty;
   producer_mask_t order_head;
+  fill_t          order_fill;
 
   asu_fifo #(
       .Depth  (OrderDepth),
@@ -139,7 +148,8 @@ module asu_resp
       .full_o (order_full),
       .pop_i  (order_pop),
       .data_o (order_head),
-      .empty_o(order_empty)
+      .empty_o(order_empty),
+      .fill_o (order_fill)
   );
 
   // Oldest group, lowest producer index first
@@ -213,6 +223,10 @@ module asu_resp
   assign alu_sent_o        = out_valid_q && core_rsp_ready_i && out_alu_q;
   assign alu_sent_source_o = out_rsp_q.source;
 
+  // The order queue is sized to never fill, so its count is not needed
+  logic unused_fill;
+  assign unused_fill = ^order_fill;
+
   // Assertions
   `ASU_ASSERT_HANDSHAKE(CoreRspStable_A, core_rsp_valid_o, core_rsp_ready_i, core_rsp_o)
   `ASU_ASSERT_HANDSHAKE(IngStable_A, ing_valid_i, ing_ready_o, ing_rsp_i)
@@ -281,6 +295,7 @@ module asu_resp
   ticket_t        [NumProducers-1:0] ticket_head;
   producer_mask_t                    ticket_full;
   producer_mask_t                    ticket_empty;
+  fill_t          [NumProducers-1:0] ticket_fill;
 
   always_comb begin
     ticket_t ticket;
@@ -301,7 +316,9 @@ module asu_resp
     end
   end
 
-  for (genvar p = 0; p < NumProducers; p++) begin : gen_ticket
+  for (genvar p = 0; p < NumProducers; p++) begin : g_ticket
+    logic [$clog2(FifoDepth[p] + 1)-1:0] fifo_fill;
+
     asu_fifo #(
         .Depth  (FifoDepth[p]),
         .entry_t(ticket_t)
@@ -313,14 +330,18 @@ module asu_resp
         .full_o (ticket_full[p]),
         .pop_i  (pop[p]),
         .data_o (ticket_head[p]),
-        .empty_o(ticket_empty[p])
+        .empty_o(ticket_empty[p]),
+        .fill_o (fifo_fill)
     );
+
+    assign ticket_fill[p] = fill_t'(fifo_fill);
 
     `ASU_ASSERT(PopInAge_A, !pop[p] || (ticket_head[p] == due_ticket_q))
   end
 
   `ASU_ASSERT(PopOneHot_A, $onehot0(pop))
-  `ASU_ASSERT(TicketShadow_A, (ticket_full == full) && (ticket_empty == empty))
+  `ASU_ASSERT(TicketShadow_A,
+              (ticket_full == full) && (ticket_empty == empty) && (ticket_fill == fill))
 `endif
 
 endmodule

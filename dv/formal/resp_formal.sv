@@ -333,11 +333,11 @@ module resp_formal
   logic   [5:0] position;
 
   always_comb begin
-    fill[0]  = count_t'(dut.gen_fifo[0].u_fifo.fill_q);
-    fill[1]  = count_t'(dut.gen_fifo[1].u_fifo.fill_q);
-    fill[2]  = count_t'(dut.gen_fifo[2].u_fifo.fill_q);
-    fill[3]  = count_t'(dut.gen_fifo[3].u_fifo.fill_q);
-    fill[4]  = count_t'(dut.gen_fifo[4].u_fifo.fill_q);
+    fill[0]  = count_t'(dut.g_fifo[0].u_fifo.fill_q);
+    fill[1]  = count_t'(dut.g_fifo[1].u_fifo.fill_q);
+    fill[2]  = count_t'(dut.g_fifo[2].u_fifo.fill_q);
+    fill[3]  = count_t'(dut.g_fifo[3].u_fifo.fill_q);
+    fill[4]  = count_t'(dut.g_fifo[4].u_fifo.fill_q);
     fill_sum = '0;
     for (int unsigned p = 0; p < NumProducers; p++) begin
       fill_sum = fill_sum + fill[p];
@@ -365,11 +365,11 @@ module resp_formal
   always_comb begin
     if (rst_ni) begin
       `RESP_FIFO_INVARIANT(dut.u_order, OrderDepth)
-      `RESP_FIFO_INVARIANT(dut.gen_fifo[0].u_fifo, AluDepth)
-      `RESP_FIFO_INVARIANT(dut.gen_fifo[1].u_fifo, FifoDepth)
-      `RESP_FIFO_INVARIANT(dut.gen_fifo[2].u_fifo, FifoDepth)
-      `RESP_FIFO_INVARIANT(dut.gen_fifo[3].u_fifo, FifoDepth)
-      `RESP_FIFO_INVARIANT(dut.gen_fifo[4].u_fifo, FifoDepth)
+      `RESP_FIFO_INVARIANT(dut.g_fifo[0].u_fifo, AluDepth)
+      `RESP_FIFO_INVARIANT(dut.g_fifo[1].u_fifo, FifoDepth)
+      `RESP_FIFO_INVARIANT(dut.g_fifo[2].u_fifo, FifoDepth)
+      `RESP_FIFO_INVARIANT(dut.g_fifo[3].u_fifo, FifoDepth)
+      `RESP_FIFO_INVARIANT(dut.g_fifo[4].u_fifo, FifoDepth)
 
       // Every live order entry names a producer, and a producer's bits in
       // the live entries count its queued responses plus a head served
