@@ -21,7 +21,7 @@ module asu_ram_sp #(
   localparam int unsigned MacroWidth = 128;
   localparam int unsigned MacroAddrWidth = 8;
 
-  if (Depth > MacroDepth || Width > MacroWidth) begin : gen_size_check
+  if (Depth > MacroDepth || Width > MacroWidth) begin : g_size_check
     $error("asu_ram_sp: %0d words of %0d bits do not fit fakeram_256x128", Depth, Width);
   end
 
@@ -34,7 +34,7 @@ module asu_ram_sp #(
   assign macro_wdata = MacroWidth'(wdata_i);
   assign rdata_o     = macro_rdata[Width-1:0];
 
-  if (Width < MacroWidth) begin : gen_rdata_unused
+  if (Width < MacroWidth) begin : g_rdata_unused
     logic unused_rdata;
     assign unused_rdata = ^macro_rdata[MacroWidth-1:Width];
   end
@@ -53,7 +53,7 @@ module asu_ram_sp #(
   `ASU_ASSERT_KNOWN(AccessKnown_A, req_i ? {we_i, addr_i} : '0)
 
   // Non-power-of-two depths only
-  if (Depth < (1 << AddrWidth)) begin : gen_addr_check
+  if (Depth < (1 << AddrWidth)) begin : g_addr_check
     `ASU_ASSERT_NEVER(AddrRange_A, req_i && (addr_i >= AddrWidth'(Depth)))
   end
 

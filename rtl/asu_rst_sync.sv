@@ -8,17 +8,19 @@ module asu_rst_sync (
     output logic rst_sync_no
 );
 
-  logic [1:0] sync_q;
+  localparam int unsigned Stages = 2;
+
+  logic [Stages-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      sync_q <= {sync_q[Stages-2:0], 1'b1};
     end
   end
 
-  assign rst_sync_no = sync_q[1];
+  assign rst_sync_no = sync_q[Stages-1];
 
   // Assertions
   `ASU_ASSERT_KNOWN(OutputKnown_A, rst_sync_no)
