@@ -419,33 +419,34 @@ module asu_ingress
   end
 
   // Channels
-  `ASU_ASSERT_HANDSHAKE(CoreReqStable, core_req_valid_i, core_req_ready_o, core_req_i)
-  `ASU_ASSERT_HANDSHAKE(TrkReqStable, trk_valid_o, trk_ready_i, trk_req_o)
-  `ASU_ASSERT_HANDSHAKE(SobjReqStable, sobj_valid_o, sobj_ready_i, sobj_req_o)
-  `ASU_ASSERT_HANDSHAKE(RspStable, rsp_valid_o, rsp_ready_i, rsp_o)
-  `ASU_ASSERT_KNOWN(CoreReqReadyKnown, core_req_ready_o)
-  `ASU_ASSERT_KNOWN(TrkValidKnown, trk_valid_o)
-  `ASU_ASSERT_KNOWN(SobjValidKnown, sobj_valid_o)
-  `ASU_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
-  `ASU_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
-  `ASU_ASSERT(TrkReqKnown, trk_valid_o |-> !$isunknown(trk_req_o))
-  `ASU_ASSERT(SobjReqKnown, sobj_valid_o |-> !$isunknown(sobj_req_o))
-  `ASU_ASSERT(RspKnown, rsp_valid_o |-> !$isunknown(rsp_o))
+  `ASU_ASSERT_HANDSHAKE(CoreReqStable_A, core_req_valid_i, core_req_ready_o, core_req_i)
+  `ASU_ASSERT_HANDSHAKE(TrkReqStable_A, trk_valid_o, trk_ready_i, trk_req_o)
+  `ASU_ASSERT_HANDSHAKE(SobjReqStable_A, sobj_valid_o, sobj_ready_i, sobj_req_o)
+  `ASU_ASSERT_HANDSHAKE(RspStable_A, rsp_valid_o, rsp_ready_i, rsp_o)
+  `ASU_ASSERT_KNOWN(CoreReqReadyKnown_A, core_req_ready_o)
+  `ASU_ASSERT_KNOWN(TrkValidKnown_A, trk_valid_o)
+  `ASU_ASSERT_KNOWN(SobjValidKnown_A, sobj_valid_o)
+  `ASU_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_o)
+  `ASU_ASSERT_KNOWN(ErrValidKnown_A, err_valid_o)
+  `ASU_ASSERT(TrkReqKnown_A, trk_valid_o |-> !$isunknown(trk_req_o))
+  `ASU_ASSERT(SobjReqKnown_A, sobj_valid_o |-> !$isunknown(sobj_req_o))
+  `ASU_ASSERT(RspKnown_A, rsp_valid_o |-> !$isunknown(rsp_o))
 
   // Decode invariants
-  `ASU_ASSERT(ErrHasResponse, err_valid_o |-> rsp_valid_o && rsp_o.status == ST_ERROR)
+  `ASU_ASSERT(ErrHasResponse_A, err_valid_o |-> rsp_valid_o && rsp_o.status == ST_ERROR)
   `ASU_ASSERT_NEVER(
-      OneDestination,
+      OneDestination_A,
       (to_tracker && (to_retry || to_error || to_sobj)) || (to_sobj && (to_retry || to_error)))
-  `ASU_ASSERT_NEVER(SobjOutOfRange, sobj_valid_o && 32'(sobj_req_o.obj) >= NumObjects)
+  `ASU_ASSERT_NEVER(SobjOutOfRange_A, sobj_valid_o && 32'(sobj_req_o.obj) >= NumObjects)
 
   // Quota counts
-  `ASU_ASSERT_NEVER(ReleaseUnderflow, src_release_valid_i && count_q[src_release_source_i] == '0)
-  `ASU_ASSERT_NEVER(ArmReleaseUnderflow, arm_release_valid_i && count_q[arm_release_source_i] == '0)
+  `ASU_ASSERT_NEVER(ReleaseUnderflow_A, src_release_valid_i && count_q[src_release_source_i] == '0)
+  `ASU_ASSERT_NEVER(ArmReleaseUnderflow_A,
+                    arm_release_valid_i && count_q[arm_release_source_i] == '0)
   `ASU_ASSERT_NEVER(
-      DoubleReleaseUnderflow,
+      DoubleReleaseUnderflow_A,
       src_release_valid_i && arm_release_valid_i && src_release_source_i == arm_release_source_i && count_q[src_release_source_i] < quota_t'(2))
-  `ASU_ASSERT_NEVER(CountOverLimit, count_over_limit)
+  `ASU_ASSERT_NEVER(CountOverLimit_A, count_over_limit)
 
   // A request that waits for the tracker was checked when it first decoded.
   // Software may lower the quota meanwhile, and only then can it go in at or
@@ -472,21 +473,21 @@ module asu_ingress
 
   assign mem_at_quota = (single_mem | pair_good) & over_quota & ~trk_stall_q & ~sobj_stall_q;
 
-  `ASU_ASSERT(AllocUnderQuota,
+  `ASU_ASSERT(AllocUnderQuota_A,
               trk_alloc && !quota_lowered |-> count_q[trk_req_o.source] < quota_limit)
-  `ASU_ASSERT(AtQuotaRetry,
+  `ASU_ASSERT(AtQuotaRetry_A,
               mem_at_quota |-> to_retry && !to_tracker && !to_sobj && !to_error && !trk_valid_o)
-  `ASU_ASSERT(RetryNotLogged, rsp_load && to_retry |=> rsp_o.status == ST_RETRY && !err_valid_o)
+  `ASU_ASSERT(RetryNotLogged_A, rsp_load && to_retry |=> rsp_o.status == ST_RETRY && !err_valid_o)
 
-  `ASU_COVER(CoverCasJoined, pair_join && trk_alloc)
-  `ASU_COVER(CoverCasBroken, pair_break && rsp_free)
-  `ASU_COVER(CoverRetry, rsp_load && to_retry)
-  `ASU_COVER(CoverAllocRelease,
+  `ASU_COVER(CasJoined_C, pair_join && trk_alloc)
+  `ASU_COVER(CasBroken_C, pair_break && rsp_free)
+  `ASU_COVER(Retry_C, rsp_load && to_retry)
+  `ASU_COVER(AllocRelease_C,
              trk_alloc && src_release_valid_i && src_release_source_i == trk_req_o.source)
-  `ASU_COVER(CoverStallTracker, trk_valid_o && !trk_ready_i && rsp_valid_o)
-  `ASU_COVER(CoverStallSobj, sobj_valid_o && !sobj_ready_i)
+  `ASU_COVER(StallTracker_C, trk_valid_o && !trk_ready_i && rsp_valid_o)
+  `ASU_COVER(StallSobj_C, sobj_valid_o && !sobj_ready_i)
   `ASU_COVER(
-      CoverAllocTwoReleases,
+      AllocTwoReleases_C,
       trk_alloc && src_release_valid_i && arm_release_valid_i && src_release_source_i == trk_req_o.source && arm_release_source_i == trk_req_o.source)
   /* verilator lint_on SYNCASYNCNET */
 `endif
