@@ -38,6 +38,7 @@ module tb_csr;
   localparam logic [11:0] OffLinkCfg = 12'h200;
   localparam logic [11:0] OffLinkState = 12'h240;
   localparam int unsigned LinkEntries = 16;
+  localparam logic [31:0] LinkCfgFields = 32'h000f_0f31;
 
   // 32 trackers, 64 waiters, 8 lines, and 32 monitors with 256 objects or
   // 8 monitors with 64 objects
@@ -1792,27 +1793,23 @@ module tb_csr;
     int          writes;
     logic [31:0] previous;
     logic [31:0] expected;
+    logic [31:0] stored;
     logic [11:0] offset;
     offset = OffLinkCfg + 12'(4 * entry);
     writes = link_writes;
     previous = link_cfg_word(link_table[entry]);
     expected = refused ?
-        previous : (previous & ~byte_mask(strb)) | (data & byte_mask(strb) & 32'h000f_0f31);
+        previous : (previous & ~byte_mask(strb)) | (data & byte_mask(strb) & LinkCfgFields);
     apb_write(offset, data, strb, refused);
     if (refused && link_writes != writes)
       fail($sformatf("refused write of entry %0d reached the link", entry));
     if (!refused && (link_writes != writes + 1 || last_write_index != combined_idx_t'(entry))) begin
       fail($sformatf("write of entry %0d not seen once at the link port", entry));
     end
-    if (link_cfg_word(link_table[entry]) != expected) begin
+    stored = link_cfg_word(link_table[entry]);
+    if (stored != expected) begin
       fail($sformatf(
-           "entry %0d holds 0x%08h after the write, expected 0x%08h",
-           entry,
-           link_cfg_word(
-               link_table[entry]
-           ),
-           expected
-           ));
+           "entry %0d holds 0x%08h after the write, expected 0x%08h", entry, stored, expected));
     end
     read_expect(offset, expected);
   endtask
@@ -1858,13 +1855,13 @@ module tb_csr;
     // Every entry takes a full write and reads back with its reserved bits 0
     foreach (entries[b]) begin
       entries[b] = random_link_cfg(1'($urandom));
-      link_write_check(b, link_cfg_word(entries[b]) | ($urandom & 32'hfff0_f0ce), 4'hf, 1'b0);
+      link_write_check(b, link_cfg_word(entries[b]) | ($urandom & ~LinkCfgFields), 4'hf, 1'b0);
     end
     foreach (entries[b]) read_expect(OffLinkCfg + 12'(4 * b), link_cfg_word(entries[b]));
 
     // All ones sets every field and no reserved bit
     link_write_check(0, 32'hffff_ffff, 4'hf, 1'b0);
-    read_expect(OffLinkCfg, 32'h000f_0f31);
+    read_expect(OffLinkCfg, LinkCfgFields);
 
     // Each strobe pattern: bytes left out keep their value, and a merged value
     // that loses the root or this cluster is refused
@@ -1874,7 +1871,7 @@ module tb_csr;
         logic [31:0] data;
         logic [31:0] merged;
         entry = $urandom_range(LinkEntries - 1);
-        data  = link_cfg_word(random_link_cfg(1'($urandom))) | ($urandom & 32'hfff0_f0ce);
+        data  = link_cfg_word(random_link_cfg(1'($urandom))) | ($urandom & ~LinkCfgFields);
         if ($urandom_range(3) == 0) data = $urandom;
         merged = (link_cfg_word(link_table[entry]) & ~byte_mask(4'(strb))) |
             (data & byte_mask(4'(strb)));
@@ -1936,6 +1933,13 @@ module tb_csr;
   endtask
 
   task automatic test_link_refused();
+    for (int id = 0; id < 4; id++) begin
+      reset_with_cluster(id);
+      link_refusals();
+    end
+  endtask
+
+  task automatic link_refusals();
     int other;
     int third;
     other = (int'(cluster_id) + 1) % 4;
@@ -1956,17 +1960,17 @@ module tb_csr;
     link_write_check(6, link_cfg_word(make_link_cfg(1'b0, other, 4'(1 << cluster_id), 2)), 4'hf,
                      1'b0);
 
-    // ENABLE alone over a mask without the root
-    link_write_check(6, 32'h0000_0001, 4'h1, 1'b1);
-    link_write_check(6, 32'hffff_ff01, 4'h1, 1'b1);
+    // ENABLE over a mask without the root, the root written again unchanged
+    link_write_check(6, 32'(other << 4) | 32'h1, 4'h1, 1'b1);
+    link_write_check(6, 32'hffff_ff01 | 32'(other << 4), 4'h1, 1'b1);
 
-    // MASK alone, then ENABLE alone
+    // MASK alone, then ENABLE
     link_write_check(6, 32'(1 << (8 + other) | 1 << (8 + cluster_id)), 4'h2, 1'b0);
     link_write_check(6, 32'(other << 4) | 32'h1, 4'h1, 1'b0);
 
-    // MASK alone over an enabled entry: without this cluster, without the root
+    // MASK alone over an enabled entry: without this cluster, without the root, empty
     link_write_check(6, 32'(1 << (8 + other)), 4'h2, 1'b1);
-    if (other != int'(cluster_id)) link_write_check(6, 32'(1 << (8 + cluster_id)), 4'h2, 1'b1);
+    link_write_check(6, 32'(1 << (8 + cluster_id)), 4'h2, 1'b1);
     link_write_check(6, 32'h0, 4'h2, 1'b1);
 
     // ROOT moved outside the mask, with and without ENABLE
@@ -2031,6 +2035,7 @@ module tb_csr;
   endtask
 
   task automatic test_obj_held();
+    logic [31:0] held_window;
     cmd_ready_pct   = 100;
     cmd_latency_max = 0;
     stub_churn      = 1'b0;
@@ -2048,21 +2053,18 @@ module tb_csr;
     stub_objects[3]      = random_state();
     stub_objects[3].held = 1'b1;
     read_object(3);
+    held_window = obj_mode_word(stub_objects[3]) & ~32'h3;
     apb_write(OffObjMode, 32'hffff_ffff);
-    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h3
-                });
+    read_expect(OffObjMode, held_window | 32'h3);
     apb_write(OffObjMode, 32'h0);
-    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h0
-                });
+    read_expect(OffObjMode, held_window);
     apb_write(OffObjMode, 32'h40, 4'h1);
-    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h0
-                });
+    read_expect(OffObjMode, held_window);
 
     // A WRITE loads nothing, and the engine clears HELD with the record
     set_object_window(3, MODE_BARRIER, 32'd0, 32'd4, 32'd0);
     apb_write(OffObjCmd, 32'h2);
-    read_expect(OffObjMode, {25'b0, 1'b1, stub_objects[3].waiters, stub_objects[3].generation, 4'h3
-                });
+    read_expect(OffObjMode, held_window | 32'h3);
     read_object(3);
     read_expect(OffObjMode, 32'h3);
     stub_churn = 1'b1;
@@ -2474,8 +2476,8 @@ module tb_csr;
     if (RegId != OffId || RegConfig != OffConfig || RegCtrl != OffCtrl || RegStatus != OffStatus ||
         RegErrInfo != OffErrInfo || RegObjCmd != OffObjCmd || RegThreshPend0 != OffThreshPend ||
         NumThreshPendRegs != ThreshPendRegs || AsuIdValue != IdExpected ||
-        RegClusterId != OffClusterId || RegLinkCfg0 != OffLinkCfg || RegLinkState0 != OffLinkState ||
-        NumCombined != LinkEntries) begin
+        RegClusterId != OffClusterId || RegLinkCfg0 != OffLinkCfg ||
+        RegLinkState0 != OffLinkState || NumCombined != LinkEntries) begin
       fail("package register constants differ from the register map");
     end
 
