@@ -52,6 +52,7 @@
         obj_cands[o].delete();
         obj_unanswered[o].delete();
         c = new();
+        c.index = o;
         obj_cands[o].push_back(c);
         obj_supply[o] = 0;
         obj_granted[o] = 0;
@@ -71,6 +72,7 @@
 
     function string obj_op_text(obj_op_t op);
       opcode_e opcode = opcode_e'(op.opcode);
+      if (op.port == OBJ_PORT_LINK || op.link_reg != LINK_REG_NONE) return link_op_text(op);
       case (op.port)
         OBJ_PORT_CORE:
           return $sformatf("%s object %0d amount %0d src %0d tag %0d", opcode.name(), op.index,
@@ -121,7 +123,12 @@
       op.seen_fail = 0;
       op.check_data = 0;
       op.check_state = 0;
+      op.check_held = 0;
       op.seen_state = '0;
+      op.link_reg = LINK_REG_NONE;
+      op.link_data = '0;
+      op.link_strb = '0;
+      op.msg = '0;
       foreach (op.floor[p]) op.floor[p] = 0;
       return op;
     endfunction
@@ -265,6 +272,8 @@
     function void obj_flush(tb_obj_cand c);
       foreach (c.waiters[i]) c.flushed.push_back('{c.waiters[i].id, '0});
       c.waiters.delete();
+      if (c.kept != 0) c.flushed.push_back('{c.kept, '0});
+      c.kept = 0;
     endfunction
 
     function void obj_parity_hit(tb_obj_cand c);
@@ -275,6 +284,8 @@
       c.limit = '0;
       c.threshold = '0;
       c.parity_bad = 0;
+      c.held = 0;
+      link_abort_trigger(c);
     endfunction
 
     function void obj_arrive(tb_obj_cand c);
@@ -355,7 +366,14 @@
         end
         OP_OBJ_ARRIVE: begin
           if (c.mode != MODE_BARRIER) obj_set_error(oc, ERR_OBJ_MODE);
-          else if (longint'(c.count) + 1 >= longint'(c.limit)) begin
+          else if (link_combined(c)) begin
+            if (c.held) obj_set_error(oc, ERR_HELD);
+            else if (longint'(c.count) + 1 >= longint'(c.limit)) begin
+              link_arrival_completes(c);
+              c.kept = op.id;
+              oc.parked = 1;
+            end else return 1;
+          end else if (longint'(c.count) + 1 >= longint'(c.limit)) begin
             oc.data = data_t'(c.generation);
             obj_arrive(c);
           end else return 1;
@@ -391,14 +409,28 @@
             c.count = 0;
           end
         end
-        MODE_BARRIER: obj_arrive(c);
+        MODE_BARRIER: begin
+          if (!link_combined(c)) obj_arrive(c);
+          else if (!c.held) begin
+            if (longint'(c.count) + 1 >= longint'(c.limit)) link_arrival_completes(c);
+            else begin
+              obj_raise(c, longint'(c.count), longint'(c.count) + 1);
+              c.count++;
+            end
+          end else if (c.count < c.limit) begin
+            obj_raise(c, longint'(c.count), longint'(c.count) + 1);
+            c.count++;
+          end else begin
+            oc.fail = 1;
+          end
+        end
         default: oc.fail = 1;
       endcase
     endfunction
 
     function void obj_cmd_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
       if (op.write) begin
-        if (c.waiters.size() != 0) oc.code = ERR_RECONFIG;
+        if (c.waiters.size() != 0 || c.kept != 0) oc.code = ERR_RECONFIG;
         obj_flush(c);
         c.mode = op.mode;
         c.generation = 1'b0;
@@ -406,6 +438,8 @@
         c.limit = op.limit;
         c.threshold = op.threshold;
         c.parity_bad = 0;
+        c.held = 0;
+        link_abort_trigger(c);
       end else if (c.parity_bad) begin
         oc.code = ERR_PARITY;
         obj_parity_hit(c);
@@ -423,6 +457,9 @@
       oc.code = ERR_NONE;
       oc.pass_parity = 0;
       oc.state = '0;
+      oc.link_refused = 0;
+      oc.link_value = '0;
+      oc.drop = DROP_NONE;
       return oc;
     endfunction
 
@@ -457,6 +494,7 @@
           end
         end
         OBJ_PORT_DBL_WRITE: obj_dbl_write_effect(c, op, oc);
+        OBJ_PORT_LINK: link_receive_effect(c, op.msg, oc);
         OBJ_PORT_DBL_READ: begin
           if (c.parity_bad) begin
             obj_parity_hit(c);
@@ -464,9 +502,14 @@
           end else if (c.mode == MODE_OFF) oc.fail = 1;
           else oc.data = c.read_data();
         end
-        default: obj_cmd_effect(c, op, oc);
+        default: begin
+          if (op.link_reg != LINK_REG_NONE) link_reg_effect(c, op, oc);
+          else obj_cmd_effect(c, op, oc);
+        end
       endcase
-      if (c.parity_arm) begin
+
+      // Link messages and link registers never reach the object engine
+      if (c.parity_arm && op.port != OBJ_PORT_LINK && op.link_reg == LINK_REG_NONE) begin
         c.parity_arm = 0;
         c.parity_bad = 1;
       end
@@ -477,7 +520,9 @@
         end
         oc = obj_reduced(oc);
       end
-      c.outcome[op.id] = oc;
+
+      // Nobody waits for the outcome of a received message
+      if (op.port != OBJ_PORT_LINK) c.outcome[op.id] = oc;
       out.push_back(c);
     endfunction
 
@@ -508,6 +553,17 @@
           out.push_back(made[i]);
         end
       end
+
+      // The link's owed local operation may reach the engine between any two operations
+      if (c.link.local_owed) begin
+        child = c.copy();
+        link_local_step(child);
+        sig = child.signature();
+        if (!visited.exists(sig)) begin
+          visited[sig] = 1;
+          out.push_back(child);
+        end
+      end
     endfunction
 
     // Checks of one answer against one serialization
@@ -523,10 +579,13 @@
       if (!c.outcome.exists(op.id)) return OBJ_MISMATCH;
       oc = c.outcome[op.id];
       if (!oc.parked) return (oc.status == status && oc.data == data) ? OBJ_MATCH : OBJ_MISMATCH;
-      if (obj_in_waiters(c, op.id)) return OBJ_NEED_MORE;
-      if (status == ST_OK)
+      if (obj_in_waiters(c, op.id) || c.kept == op.id) return OBJ_NEED_MORE;
+      if (status == ST_OK) begin
+        foreach (c.kept_done[i])
+          if (c.kept_done[i].id == op.id) return c.kept_done[i].data == data ? OBJ_MATCH : OBJ_MISMATCH;
         return (c.wakes.size() > 0 && c.wakes[0].id == op.id && c.wakes[0].data == data) ?
             OBJ_MATCH : OBJ_MISMATCH;
+      end
       if (status == ST_ERROR && data == '0)
         foreach (c.flushed[i]) if (c.flushed[i].id == op.id) return OBJ_MATCH;
       return OBJ_MISMATCH;
@@ -554,6 +613,8 @@
         if (c.wakes[i].id == op.id)
           return i == 0 ? $sformatf("wake OK data %016h", c.wakes[i].data) :
                           $sformatf("wake behind %0d earlier wakes of the object", i);
+      foreach (c.kept_done[i])
+        if (c.kept_done[i].id == op.id) return $sformatf("completer answered OK data %016h", c.kept_done[i].data);
       return "ERROR wake of a flush";
     endfunction
 
@@ -574,6 +635,12 @@
           c.flushed.delete(i);
           break;
         end
+      foreach (c.kept_done[i])
+        if (c.kept_done[i].id == id) begin
+          c.kept_done.delete(i);
+          break;
+        end
+      if (c.kept == id) c.kept = 0;
     endfunction
 
     // Keep the serializations that explain an answer (core) or that have applied the
@@ -597,7 +664,8 @@
 
       seen = obj_no_outcome();
       obj_pruned = 0;
-      for (int p = 0; p < NumObjPorts; p++) depth += obj_queue[o][p].size();
+      for (int p = 0; p < NumObjPorts; p++) depth += 2 * obj_queue[o][p].size();
+      depth += 4;
       frontier = obj_cands[o];
       for (int d = 0; d <= int'(depth) && frontier.size() > 0; d++) begin
         next.delete();
@@ -707,6 +775,7 @@
     // Drop queued operations that every serialization has applied
     function void obj_collect(int unsigned o);
       int unsigned low;
+      link_fold_logs(o);
       for (int p = 0; p < NumObjPorts; p++) begin
         low = obj_next_seq[o][p];
         foreach (obj_cands[o][i]) if (obj_cands[o][i].pos[p] < low) low = obj_cands[o][i].pos[p];
@@ -742,7 +811,8 @@
         case (rule)
           0: pass = oc.fail == failed;
           1: pass = oc.fail == failed && (failed || oc.data == data);
-          default: pass = oc.state == state;
+          2: pass = obj_state_fits(oc.state, state, 1);
+          default: pass = obj_state_fits(oc.state, state, 0);
         endcase
         if (pass) kept.push_back(obj_cands[o][i]);
       end
@@ -771,7 +841,7 @@
     function bit obj_seen_fits(obj_op_t op, obj_outcome_t oc);
       if (oc.fail != op.seen_fail) return 0;
       if (op.check_data && !oc.fail && oc.data != op.seen_data) return 0;
-      if (op.check_state && oc.state != op.seen_state) return 0;
+      if (op.check_state && !obj_state_fits(oc.state, op.seen_state, op.check_held)) return 0;
       return 1;
     endfunction
 
@@ -988,8 +1058,15 @@
       return obj_push(op);
     endfunction
 
+    // The held bit is compared only when the caller read OBJ_MODE.HELD
+    function bit obj_state_fits(obj_state_t model_state, obj_state_t seen, bit check_held);
+      if (!check_held) seen.held = model_state.held;
+      return model_state == seen;
+    endfunction
+
     // Checks the state a READ loaded and logs what the command logged
-    function void obj_cmd_done(int unsigned handle, bit check_state, obj_state_t state);
+    function void obj_cmd_done(int unsigned handle, bit check_state, obj_state_t state,
+                               bit check_held = 0);
       int unsigned logging;
       int unsigned o;
       obj_outcome_t oc;
@@ -999,20 +1076,23 @@
       if (check_state && state.mode == MODE_CREDIT && state.count > state.limit)
         fail($sformatf("%s: credit count %0d above its limit %0d", obj_op_text(obj_ops[handle]),
                        state.count, state.limit));
-      if (check_state && state.mode == MODE_BARRIER && state.count >= state.limit)
+      // A held combined barrier may count up to its limit
+      if (check_state && state.mode == MODE_BARRIER && state.count >= state.limit &&
+          !(state.count == state.limit && (state.held || !check_held)))
         fail($sformatf("%s: barrier count %0d at or above its limit %0d", obj_op_text(obj_ops[handle]),
                        state.count, state.limit));
       if (check_state && state.mode == MODE_FLAG && state.count > 1)
         fail($sformatf("%s: flag count %0d", obj_op_text(obj_ops[handle]), state.count));
       if (!obj_try_force(handle)) begin
         obj_ops[handle].check_state = check_state;
+        obj_ops[handle].check_held = check_held;
         obj_ops[handle].seen_state = state;
         obj_defer(handle);
         return;
       end
       obj_raise_floor(handle);
       obj_force(handle);
-      if (check_state && !obj_keep(handle, 2, 0, '0, state)) begin
+      if (check_state && !obj_keep(handle, check_held ? 2 : 3, 0, '0, state)) begin
         foreach (obj_cands[o][i])
           if (obj_cands[o][i].outcome.exists(handle) && i < 4)
             allowed = {allowed, $sformatf(" %s/%0d/%0d/%0d/%0d/%0d", obj_cands[o][i].outcome[handle].state.mode.name(),
@@ -1090,3 +1170,5 @@
       $display("object model: at most %0d orders searched and %0d serializations kept, %0d results deferred",
                obj_search_peak, obj_kept_peak, obj_deferred);
     endfunction
+
+`include "tb_model_link.svh"

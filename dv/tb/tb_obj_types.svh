@@ -6,8 +6,17 @@
     OBJ_PORT_DBL_WRITE,
     OBJ_PORT_DBL_READ,
     OBJ_PORT_APB,
+    OBJ_PORT_LINK,
     NumObjPorts
   } obj_port_e;
+
+  // Link table registers, which share the APB port's order with OBJ_CMD
+  typedef enum int {
+    LINK_REG_NONE,
+    LINK_REG_CFG_WRITE,
+    LINK_REG_CFG_READ,
+    LINK_REG_STATE_READ
+  } link_reg_e;
 
   // A search past this many serializations fails the test instead of dropping any
   parameter int unsigned ObjSearchLimit = 50_000;
@@ -41,12 +50,19 @@
     data_t seen_data;
     tb_req_t req;
 
+    // Link table register access or received link message
+    link_reg_e link_reg;
+    logic [31:0] link_data;
+    logic [3:0] link_strb;
+    link_msg_t msg;
+
     // Result seen at a doorbell or APB port whose check waits until a serialization
     // applies the operation
     bit deferred;
     bit seen_fail;
     bit check_data;
     bit check_state;
+    bit check_held;
     obj_state_t seen_state;
     int unsigned floor[NumObjPorts];
   } obj_op_t;
@@ -71,6 +87,9 @@
     err_code_e code;
     bit pass_parity;
     obj_state_t state;
+    bit link_refused;
+    logic [31:0] link_value;
+    link_drop_e drop;
   } obj_outcome_t;
 
   typedef enum int {
@@ -80,8 +99,10 @@
   } obj_check_e;
 
   // One serialization of one object: its record, its waiters, the wakes it still owes and
-  // the results of applied operations whose answer has not been seen yet
+  // the results of applied operations whose answer has not been seen yet. Objects below
+  // NumCombined also carry their link table entry, which only they touch.
   class tb_obj_cand;
+    int unsigned index;
     obj_mode_e mode;
     logic generation;
     count_t count;
@@ -96,7 +117,20 @@
     int unsigned pos[NumObjPorts];
     obj_outcome_t outcome[int unsigned];
 
+    // Combined barrier: held bit, kept completer and its OK answers, which leave in any
+    // order with the wakes
+    bit held;
+    int unsigned kept;
+    obj_wake_t kept_done[$];
+
+    // Link table entry, and the errors it logged that are not yet counted by the model
+    link_cfg_t link_cfg;
+    link_state_t link;
+    int unsigned link_logs;
+    err_record_t link_last_log;
+
     function new();
+      index = 0;
       mode = MODE_OFF;
       generation = 1'b0;
       count = '0;
@@ -106,10 +140,17 @@
       parity_arm = 0;
       thresh_pend = 0;
       foreach (pos[p]) pos[p] = 0;
+      held = 0;
+      kept = 0;
+      link_cfg = '0;
+      link = '0;
+      link_logs = 0;
+      link_last_log = '{ERR_NONE, '0, '0, '0};
     endfunction
 
     function tb_obj_cand copy();
       tb_obj_cand c = new();
+      c.index = index;
       c.mode = mode;
       c.generation = generation;
       c.count = count;
@@ -123,11 +164,19 @@
       c.flushed = flushed;
       c.pos = pos;
       c.outcome = outcome;
+      c.held = held;
+      c.kept = kept;
+      c.kept_done = kept_done;
+      c.link_cfg = link_cfg;
+      c.link = link;
+      c.link_logs = link_logs;
+      c.link_last_log = link_last_log;
       return c;
     endfunction
 
     function obj_state_t state();
       obj_state_t s;
+      s.held = held;
       s.mode = mode;
       s.generation = generation;
       s.waiters = waiters.size() != 0;
@@ -139,7 +188,7 @@
 
     // READ data of OP_OBJ_READ and of a doorbell read
     function data_t read_data();
-      return {28'h0, waiters.size() != 0, mode, generation, count};
+      return {27'h0, held, waiters.size() != 0, mode, generation, count};
     endfunction
 
     function string signature();
@@ -152,18 +201,30 @@
       foreach (wakes[i]) s = {s, $sformatf("%0d:%0h,", wakes[i].id, wakes[i].data)};
       s = {s, "|"};
       foreach (flushed[i]) s = {s, $sformatf("%0d,", flushed[i].id)};
-      s = {s, "|"};
+      s = {s, $sformatf("|%0d %0d|", held, kept)};
+      foreach (kept_done[i]) s = {s, $sformatf("%0d:%0h,", kept_done[i].id, kept_done[i].data)};
+      s = {s, $sformatf("|%0h %0h %0d|", link_cfg, link, link_logs)};
       foreach (outcome[id])
-        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h,", id, outcome[id].parked, outcome[id].fail,
-                          outcome[id].pass_parity, outcome[id].status, outcome[id].code,
-                          outcome[id].data, outcome[id].state)};
+        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h:%0d%0h%0d,", id, outcome[id].parked,
+                          outcome[id].fail, outcome[id].pass_parity, outcome[id].status,
+                          outcome[id].code, outcome[id].data, outcome[id].state,
+                          outcome[id].link_refused, outcome[id].link_value, outcome[id].drop)};
       return s;
     endfunction
 
     function string text();
       string parity = parity_bad ? ", bad parity" : parity_arm ? ", parity armed" : "";
-      return $sformatf("mode %s gen %0d count %0d limit %0d threshold %0d, %0d parked, %0d wakes owed%s",
+      string combined = "";
+      if (held || kept != 0) combined = $sformatf(", held %0d, completer %0skept", held, kept != 0 ? "" : "not ");
+      if (link_cfg.enable || link != '0)
+        combined = {combined, $sformatf(", entry %0s root %0d mask %04b epoch %0d gen %0d arrived %04b owed %04b%s%s",
+                                        link_cfg.enable ? "enabled" : "disabled", link_cfg.root,
+                                        link_cfg.mask, link_cfg.epoch, link.generation, link.arrived,
+                                        link.owed, link.owed_abort ? " (ABORT)" : "",
+                                        !link.local_owed ? "" : link.local_abort ? ", local ABORT owed" :
+                                        $sformatf(", local RELEASE %0d owed", link.local_generation))};
+      return $sformatf("mode %s gen %0d count %0d limit %0d threshold %0d, %0d parked, %0d wakes owed%s%s",
                        mode.name(), generation, count, limit, threshold, waiters.size(), wakes.size(),
-                       parity);
+                       parity, combined);
     endfunction
   endclass
