@@ -31,4 +31,8 @@ rtl/asu_sobj_decode.sv
 rtl/asu_sobj_cont.sv
 rtl/asu_sobj_check.sv
 rtl/asu_sobj.sv
+rtl/asu_link_entry.sv
+rtl/asu_link_select.sv
+rtl/asu_link_check.sv
+rtl/asu_link.sv
 rtl/asu_top.sv
