@@ -1,0 +1,8 @@
++incdir+dv/unit/link
+rtl/asu_pkg.sv
+rtl/asu_tracker_pick.sv
+rtl/asu_link_select.sv
+rtl/asu_link_entry.sv
+rtl/asu_link_check.sv
+rtl/asu_link.sv
+dv/unit/link/tb_link.sv

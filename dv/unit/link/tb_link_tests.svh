@@ -1,0 +1,672 @@
+// Tests of the link unit testbench, included in tb_link
+
+// The other three clusters, numbered from this one
+function automatic int unsigned cluster_after(int unsigned steps_on);
+  return (int'(cluster_id) + steps_on) % NumClusters;
+endfunction
+
+// Every drop reason, each logged once with the message
+task automatic test_drops();
+  int unsigned self_id;
+  int unsigned a;
+  int unsigned b;
+  int unsigned d;
+  link_msg_t   message;
+
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  b       = cluster_after(2);
+  d       = cluster_after(3);
+
+  // Entry 0 is rooted here with members a and b, entry 1 is a member of a's
+  // barrier, entry 2 stays disabled
+  write_entry(0, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(a) | cluster_bit(b), 5);
+  step();
+  write_entry(1, 1'b1, a, cluster_bit(self_id) | cluster_bit(a), 9);
+  step();
+
+  message = make_message(link_kind_e'(2'd3), self_id, a, 0, 5, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_FORMAT);
+  message = make_message(LINK_ARRIVE, d, a, 0, 5, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_FORMAT);
+
+  message = make_message(LINK_ARRIVE, self_id, a, 2, 0, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_DISABLED);
+  message = make_message(LINK_RELEASE, self_id, a, 2, 0, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_DISABLED);
+
+  message = make_message(LINK_ARRIVE, self_id, a, 0, 6, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_EPOCH);
+  message = make_message(LINK_RELEASE, self_id, a, 1, 8, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_EPOCH);
+  message = make_message(LINK_ABORT, self_id, a, 0, 4, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_EPOCH);
+
+  message = make_message(LINK_ARRIVE, self_id, a, 1, 9, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_NOT_ROOT);
+
+  message = make_message(LINK_ARRIVE, self_id, d, 0, 5, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_SOURCE);
+  message = make_message(LINK_ARRIVE, self_id, self_id, 0, 5, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_SOURCE);
+  message = make_message(LINK_RELEASE, self_id, b, 1, 9, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_SOURCE);
+  message = make_message(LINK_RELEASE, self_id, a, 0, 5, 1'b0);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_SOURCE);
+
+  message = make_message(LINK_ARRIVE, self_id, a, 0, 5, 1'b0);
+  send(message);
+  steps(3);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_COUNTED);
+
+  message = make_message(LINK_ARRIVE, self_id, b, 0, 5, 1'b1);
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_GENERATION);
+
+  // A second RELEASE while the first operation is still owed
+  op_ready_percent = 0;
+  message = make_message(LINK_RELEASE, self_id, a, 1, 9, 1'b0);
+  send(message);
+  steps(3);
+  message.generation = 1'b1;
+  send(message);
+  steps(3);
+  expect_drop(message, DROP_OWED);
+  op_ready_percent = 100;
+  steps(3);
+  expect_op(LINK_OP_RELEASE, 1, 1'b0);
+
+  // A COMPLETE of another generation at the root is logged on the event port
+  complete(0, 1'b1);
+  steps(3);
+  expect_log(LogEvent, ERR_LINK, DROP_GENERATION, addr_t'(make_message(
+             LINK_ARRIVE, self_id, self_id, 0, 5, 1'b1)));
+
+  drain();
+  expect_no_logs();
+  expect_nothing_sent();
+  for (int reason = 1; reason <= 9; reason++) begin
+    if (reason != 8 && count_drop[reason] == 0) begin
+      fail($sformatf("drop reason %0d never seen", reason));
+    end
+  end
+endtask
+
+// A root collects its members and its own completion for several
+// generations. The root's COMPLETE meets the last ARRIVE in one cycle.
+task automatic collect(int unsigned entry, cluster_mask_t mask, int unsigned epoch,
+                       int unsigned generations);
+  int unsigned members [$];
+  int unsigned self_id;
+  self_id = cluster_id;
+  for (int unsigned cluster = 0; cluster < NumClusters; cluster++) begin
+    if (mask[cluster] && cluster != self_id) begin
+      members.push_back(cluster);
+    end
+  end
+  watch_entry = entry;
+  write_entry(entry, 1'b1, self_id, mask, epoch);
+  step();
+  for (int unsigned generation = 0; generation < generations; generation++) begin
+    bit g;
+    int unsigned earlier;
+    g = generation[0];
+    for (int i = 0; i + 1 < members.size(); i++) begin
+      send(make_message(LINK_ARRIVE, self_id, members[i], entry, epoch, g));
+      steps(2);
+      if (!m_state[entry].arrived[members[i]]) begin
+        fail($sformatf("ARRIVE from %0d not counted", members[i]));
+      end
+    end
+    earlier = count_both_in_cycle;
+    send(make_message(LINK_ARRIVE, self_id, members[members.size()-1], entry, epoch, g));
+    step();
+    complete(entry, g);
+    steps(6);
+    if (count_both_in_cycle != earlier + 1) begin
+      fail("the last ARRIVE and the root's COMPLETE did not count in one cycle");
+    end
+    foreach (members[i]) begin
+      expect_sent(make_message(LINK_RELEASE, members[i], self_id, entry, epoch, g));
+    end
+    expect_op(LINK_OP_RELEASE, entry, g);
+    if (m_state[entry].generation == g) begin
+      fail("generation did not flip");
+    end
+  end
+  drain();
+  expect_nothing_sent();
+  expect_no_logs();
+endtask
+
+task automatic test_root_collect();
+  int unsigned self_id;
+  self_id = cluster_id;
+  collect(3, cluster_bit(self_id) | cluster_bit(cluster_after(1)) | cluster_bit(cluster_after(2)),
+          3, 4);
+  collect(4, '1, 12, 4);
+endtask
+
+// A fast member's ARRIVE of the next generation is counted while the RELEASE
+// of the last one is still owed to a slow member behind a held output
+task automatic test_fast_member();
+  int unsigned self_id;
+  int unsigned fast;
+  int unsigned slow;
+  link_state_t state;
+  self_id = cluster_id;
+  // The RELEASE to the lower cluster number leaves first
+  fast    = (cluster_after(1) < cluster_after(2)) ? cluster_after(1) : cluster_after(2);
+  slow    = (cluster_after(1) < cluster_after(2)) ? cluster_after(2) : cluster_after(1);
+  watch_entry = 5;
+  write_entry(5, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(fast) | cluster_bit(slow), 7);
+  step();
+  out_ready_percent = 0;
+  complete(5, 1'b0);
+  step();
+  send(make_message(LINK_ARRIVE, self_id, fast, 5, 7, 1'b0));
+  steps(2);
+  send(make_message(LINK_ARRIVE, self_id, slow, 5, 7, 1'b0));
+  steps(4);
+  if (!link_out_valid || link_out.destination != fast || m_state[5].owed != cluster_bit(slow)) begin
+    fail("RELEASE to the fast member not held in the output with the slow one still owed");
+  end
+  send(make_message(LINK_ARRIVE, self_id, fast, 5, 7, 1'b1));
+  steps(3);
+  state = state_of(5);
+  if (state.arrived != cluster_bit(
+          fast
+      ) || state.owed != cluster_bit(
+          slow
+      ) || state.generation != 1'b1) begin
+    fail($sformatf("fast ARRIVE not counted while RELEASE owed: state %h", state));
+  end
+  if (count_fast_arrive == 0) begin
+    fail("fast arrival not seen by the model");
+  end
+  steps(10);
+  out_ready_percent = 100;
+  steps(4);
+  expect_sent(make_message(LINK_RELEASE, fast, self_id, 5, 7, 1'b0));
+  expect_sent(make_message(LINK_RELEASE, slow, self_id, 5, 7, 1'b0));
+  expect_op(LINK_OP_RELEASE, 5, 1'b0);
+
+  // The slow member and the root finish generation 1
+  send(make_message(LINK_ARRIVE, self_id, slow, 5, 7, 1'b1));
+  step();
+  complete(5, 1'b1);
+  steps(6);
+  expect_sent(make_message(LINK_RELEASE, fast, self_id, 5, 7, 1'b1));
+  expect_sent(make_message(LINK_RELEASE, slow, self_id, 5, 7, 1'b1));
+  expect_op(LINK_OP_RELEASE, 5, 1'b1);
+  drain();
+  expect_nothing_sent();
+  expect_no_logs();
+endtask
+
+// An abort triggered at the root: every member gets an ABORT, and the
+// release operation still owed is dropped
+task automatic test_abort_root();
+  int unsigned self_id;
+  int unsigned a;
+  int unsigned b;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  b       = cluster_after(2);
+  write_entry(6, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(a) | cluster_bit(b), 2);
+  step();
+  write_entry(7, 1'b1, a, cluster_bit(self_id) | cluster_bit(a), 2);
+  step();
+
+  // Entry 7 holds the operation register, so entry 6's release waits
+  op_ready_percent = 0;
+  send(make_message(LINK_RELEASE, self_id, a, 7, 2, 1'b1));
+  steps(4);
+  out_ready_percent = 0;
+  send(make_message(LINK_ARRIVE, self_id, a, 6, 2, 1'b0));
+  step();
+  send(make_message(LINK_ARRIVE, self_id, b, 6, 2, 1'b0));
+  step();
+  complete(6, 1'b0);
+  steps(3);
+  watch_entry = 6;
+  if (!m_state[6].local_owed || m_state[6].owed == '0) begin
+    fail("entry 6 did not complete");
+  end
+  trigger(6);
+  steps(3);
+  if (m_state[6].local_owed || m_cfg[6].enable || !m_state[6].owed_abort ||
+      m_state[6].owed != (cluster_bit(
+          a
+      ) | cluster_bit(
+          b
+      ))) begin
+    fail($sformatf("trigger at the root: state %h", state_of(6)));
+  end
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(6));
+  out_ready_percent = 100;
+  op_ready_percent  = 100;
+  drain();
+  expect_op(LINK_OP_RELEASE, 7, 1'b1);
+  if (ops_taken.size() != 0) begin
+    fail($sformatf("cancelled operation %h was sent", ops_taken[0]));
+  end
+  // The RELEASE to the lower member had reached the output register
+  expect_sent(make_message(LINK_RELEASE, (a < b) ? a : b, self_id, 6, 2, 1'b0));
+  expect_sent(make_message(LINK_ABORT, a, self_id, 6, 2, 1'b0));
+  expect_sent(make_message(LINK_ABORT, b, self_id, 6, 2, 1'b0));
+  expect_nothing_sent();
+  expect_no_logs();
+endtask
+
+// An abort triggered at a member replaces its owed ARRIVE
+task automatic test_abort_member();
+  int unsigned self_id;
+  int unsigned a;
+  int unsigned b;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  b       = cluster_after(2);
+  write_entry(8, 1'b1, a, cluster_bit(self_id) | cluster_bit(a), 11);
+  step();
+  write_entry(9, 1'b1, b, cluster_bit(self_id) | cluster_bit(b), 11);
+  step();
+  watch_entry       = 8;
+
+  // Entry 9's ARRIVE holds the output register
+  out_ready_percent = 0;
+  complete(9, 1'b1);
+  steps(3);
+  complete(8, 1'b0);
+  steps(2);
+  if (m_state[8].owed != cluster_bit(a) || m_state[8].owed_abort) begin
+    fail("ARRIVE of entry 8 not owed");
+  end
+  trigger(8);
+  steps(2);
+  if (m_state[8].owed != cluster_bit(a) || !m_state[8].owed_abort || m_cfg[8].enable) begin
+    fail($sformatf("trigger at a member: state %h", state_of(8)));
+  end
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(8));
+  out_ready_percent = 100;
+  drain();
+  expect_sent(make_message(LINK_ARRIVE, b, self_id, 9, 11, 1'b1));
+  expect_sent(make_message(LINK_ABORT, a, self_id, 8, 11, 1'b0));
+  expect_nothing_sent();
+  if (ops_taken.size() != 0) begin
+    fail("a triggered abort sent a local operation");
+  end
+  expect_no_logs();
+endtask
+
+// A received ABORT at the root and at a member
+task automatic test_abort_received();
+  int unsigned self_id;
+  int unsigned a;
+  int unsigned b;
+  int unsigned d;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  b       = cluster_after(2);
+  d       = cluster_after(3);
+
+  // At the root every other member but the sender gets the ABORT
+  write_entry(10, 1'b1, self_id, '1, 4);
+  step();
+  watch_entry = 10;
+  send(make_message(LINK_ARRIVE, self_id, b, 10, 4, 1'b0));
+  steps(2);
+  send(make_message(LINK_ABORT, self_id, a, 10, 4, 1'b0));
+  steps(3);
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(10));
+  drain();
+  expect_sent(make_message(LINK_ABORT, b, self_id, 10, 4, 1'b0));
+  expect_sent(make_message(LINK_ABORT, d, self_id, 10, 4, 1'b0));
+  expect_nothing_sent();
+  expect_op(LINK_OP_ABORT, 10, 1'b0);
+
+  // At a member the owed ARRIVE goes, and the ABORT operation follows a
+  // RELEASE operation already presented to the engine
+  write_entry(11, 1'b1, a, cluster_bit(self_id) | cluster_bit(a) | cluster_bit(b), 13);
+  step();
+  watch_entry       = 11;
+  op_ready_percent  = 0;
+  out_ready_percent = 0;
+  write_entry(12, 1'b1, b, cluster_bit(self_id) | cluster_bit(b), 13);
+  step();
+  complete(12, 1'b0);
+  steps(2);
+  send(make_message(LINK_RELEASE, self_id, a, 11, 13, 1'b0));
+  steps(4);
+  if (!op_valid || op.barrier != 11) begin
+    fail("RELEASE operation not presented");
+  end
+  complete(11, 1'b1);
+  steps(2);
+  send(make_message(LINK_ABORT, self_id, b, 11, 13, 1'b0));
+  steps(3);
+  if (m_state[11].owed != '0 || !m_state[11].local_owed || !m_state[11].local_abort) begin
+    fail($sformatf("ABORT at a member: state %h", state_of(11)));
+  end
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(11));
+  if (count_detached == 0) begin
+    fail("presented RELEASE was not detached");
+  end
+  op_ready_percent  = 100;
+  out_ready_percent = 100;
+  drain();
+  expect_op(LINK_OP_RELEASE, 11, 1'b0);
+  expect_op(LINK_OP_ABORT, 11, 1'b0);
+  expect_sent(make_message(LINK_ARRIVE, b, self_id, 12, 13, 1'b0));
+  expect_nothing_sent();
+  expect_no_logs();
+endtask
+
+// An ABORT for an entry already disabled with the same epoch is ignored
+task automatic test_abort_ignored();
+  int unsigned self_id;
+  int unsigned a;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  write_entry(13, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(a), 6);
+  step();
+  watch_entry = 13;
+  trigger(13);
+  steps(3);
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(13));
+  send(make_message(LINK_ABORT, self_id, a, 13, 6, 1'b0));
+  steps(3);
+  send(make_message(LINK_ABORT, self_id, a, 13, 7, 1'b0));
+  steps(3);
+  expect_drop(make_message(LINK_ABORT, self_id, a, 13, 7, 1'b0), DROP_EPOCH);
+  // An entry never written has epoch 0
+  send(make_message(LINK_ABORT, self_id, a, 14, 0, 1'b0));
+  steps(3);
+  // A trigger and a COMPLETE on a disabled entry do nothing
+  trigger(14);
+  steps(2);
+  complete(13, 1'b0);
+  steps(2);
+  drain();
+  if (count_abort_ignored != 2) begin
+    fail($sformatf("%0d ABORTs ignored, expected 2", count_abort_ignored));
+  end
+  expect_sent(make_message(LINK_ABORT, a, self_id, 13, 6, 1'b0));
+  expect_nothing_sent();
+  expect_no_logs();
+  if (ops_taken.size() != 0) begin
+    fail("an ignored ABORT started a local operation");
+  end
+endtask
+
+// A register write clears the entry, and a message or event in the cycle of
+// the write is judged against the written entry
+task automatic test_write_clears();
+  int unsigned self_id;
+  int unsigned a;
+  int unsigned b;
+  link_msg_t   old_release;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  b       = cluster_after(2);
+  write_entry(15, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(a) | cluster_bit(b), 1);
+  step();
+  watch_entry       = 15;
+  out_ready_percent = 0;
+  op_ready_percent  = 0;
+  complete(15, 1'b0);
+  step();
+  send(make_message(LINK_ARRIVE, self_id, a, 15, 1, 1'b0));
+  steps(2);
+  send(make_message(LINK_ARRIVE, self_id, b, 15, 1, 1'b0));
+  steps(4);
+  // RELEASE to a waits in the output register, to b in the table
+  old_release = link_out;
+  if (!link_out_valid || m_state[15].owed == '0 || !m_state[15].local_owed) begin
+    fail("entry 15 did not complete");
+  end
+
+  // A COMPLETE and an ARRIVE of the new epoch in the cycle of the write
+  send(make_message(LINK_ARRIVE, self_id, a, 15, 2, 1'b0));
+  step();
+  write_entry(15, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(a) | cluster_bit(b), 2);
+  complete(15, 1'b0);
+  step();
+  if (m_state[15].arrived != (cluster_bit(
+          self_id
+      ) | cluster_bit(
+          a
+      )) || m_state[15].owed != '0 || m_state[15].local_owed) begin
+    fail($sformatf("write in the cycle of the inputs: state %h", state_of(15)));
+  end
+  steps(4);
+  out_ready_percent = 100;
+  op_ready_percent  = 100;
+  drain();
+  // The message already in the output register leaves with the old epoch,
+  // and the operation presented earlier the write still runs
+  expect_sent(old_release);
+  expect_nothing_sent();
+  expect_op(LINK_OP_RELEASE, 15, 1'b0);
+  if (ops_taken.size() != 0) begin
+    fail("operation owed earlier the write was sent");
+  end
+  expect_no_logs();
+endtask
+
+// Latency from the local completion to ARRIVE and from the last ARRIVE to
+// the first RELEASE, with the output free
+task automatic test_budgets();
+  int unsigned self_id;
+  int unsigned a;
+  longint      start;
+  longint      arrive_cycles;
+  longint      release_cycles;
+  longint      operation_cycles;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  write_entry(1, 1'b1, a, cluster_bit(self_id) | cluster_bit(a), 3);
+  step();
+  write_entry(2, 1'b1, self_id, cluster_bit(self_id) | cluster_bit(a), 3);
+  step();
+  steps(2);
+
+  complete(1, 1'b0);
+  start = cycle;
+  step();
+  while (!(link_out_valid && link_out.kind == LINK_ARRIVE && link_out.barrier == 1)) begin
+    step();
+  end
+  arrive_cycles = cycle - start;
+  steps(3);
+
+  complete(2, 1'b0);
+  steps(3);
+  send(make_message(LINK_ARRIVE, self_id, a, 2, 3, 1'b0));
+  step();
+  start = in_taken_cycle;
+  while (!(link_out_valid && link_out.kind == LINK_RELEASE && link_out.barrier == 2)) begin
+    step();
+  end
+  release_cycles = cycle - start;
+  steps(3);
+
+  send(make_message(LINK_RELEASE, self_id, a, 1, 3, 1'b0));
+  step();
+  start = in_taken_cycle;
+  while (!(op_valid && op.kind == LINK_OP_RELEASE && op.barrier == 1)) begin
+    step();
+  end
+  operation_cycles = cycle - start;
+  drain();
+
+  $display("METRIC link_complete_to_arrive %0d cycles target <= %0d %s", arrive_cycles,
+           ArriveBudget, (arrive_cycles <= ArriveBudget) ? "PASS" : "FAIL");
+  $display("METRIC link_arrive_to_release %0d cycles target <= %0d %s", release_cycles,
+           ReleaseBudget, (release_cycles <= ReleaseBudget) ? "PASS" : "FAIL");
+  $display("RELEASE taken to operation valid: %0d cycles", operation_cycles);
+endtask
+
+// An entry for random traffic, most often an enabled one
+function automatic int unsigned pick_entry();
+  int unsigned enabled[$];
+  for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+    if (m_cfg[entry].enable) begin
+      enabled.push_back(entry);
+    end
+  end
+  if (enabled.size() != 0 && chance(85)) begin
+    return enabled[rand_below(enabled.size())];
+  end
+  return rand_below(NumEntries);
+endfunction
+
+// Random traffic shaped like the protocol, with wrong epochs, generations and
+// sources mixed in, aborts, rewrites and backpressure on both outputs
+task automatic random_stimulus();
+  int unsigned entry;
+  int unsigned root;
+  bit          is_root;
+
+  if (chance(5)) begin
+    entry = rand_below(NumEntries);
+    root  = rand_below(NumClusters);
+    write_entry(entry, chance(90), root, random_mask(root), chance(70
+                ) ? (m_cfg[entry].epoch + 1) % 16 : rand_below(16));
+  end
+
+  if (chance(30)) begin
+    entry   = pick_entry();
+    is_root = model_root(entry);
+    if (chance(1)) begin
+      trigger(entry);
+    end else if (is_root) begin
+      complete(entry, chance(85) ? m_state[entry].generation : chance(50));
+    end else begin
+      complete(entry, chance(80) ? !m_state[entry].generation : chance(50));
+    end
+  end
+
+  if (!in_pending && chance(45)) begin
+    link_msg_t   message;
+    int unsigned members [$];
+    entry   = rand_below(NumEntries);
+    is_root = model_root(entry);
+    for (int unsigned cluster = 0; cluster < NumClusters; cluster++) begin
+      if (m_cfg[entry].mask[cluster] && cluster != m_cfg[entry].root) begin
+        members.push_back(cluster);
+      end
+    end
+    message.destination = cluster_id;
+    message.barrier     = combined_idx_t'(entry);
+    message.epoch       = chance(92) ? m_cfg[entry].epoch : epoch_t'(rand64());
+    if (is_root) begin
+      message.kind = LINK_ARRIVE;
+      message.source = (members.size() != 0 && chance(90)) ?
+          cluster_id_t'(members[rand_below(members.size())]) : cluster_id_t'(rand64());
+      message.generation = chance(85) ? m_state[entry].generation : chance(50);
+    end else begin
+      message.kind       = chance(85) ? LINK_RELEASE : LINK_ARRIVE;
+      message.source     = chance(90) ? m_cfg[entry].root : cluster_id_t'(rand64());
+      message.generation = chance(85) ? m_state[entry].generation : chance(50);
+    end
+    if (chance(1)) begin
+      message.kind   = LINK_ABORT;
+      message.source = cluster_id_t'(rand64());
+    end else if (chance(1)) begin
+      message.kind = link_kind_e'(2'd3);
+    end else if (chance(1)) begin
+      message.destination = cluster_id_t'(rand64());
+    end
+    in_pending = 1'b1;
+    in_message = message;
+  end
+endtask
+
+task automatic random_run(int unsigned cycles, int unsigned resets);
+  int unsigned until_reset;
+  until_reset = (resets != 0) ? 200 + rand_below(1500) : 0;
+  for (int unsigned i = 0; i < cycles; i++) begin
+    random_stimulus();
+    step();
+    if (resets != 0 && --until_reset == 0) begin
+      apply_reset(1 + rand_below(4));
+      resets--;
+      until_reset = 200 + rand_below(1500);
+      // An access in the first cycle after reset: the input is not ready yet
+      random_stimulus();
+      in_pending = 1'b1;
+      in_message = make_message(LINK_ARRIVE, cluster_id, cluster_after(1), rand_below(16), 0, 1'b0);
+    end
+  end
+  out_ready_percent = 100;
+  op_ready_percent  = 100;
+  stall_left        = 0;
+  drain();
+  sent.delete();
+  ops_taken.delete();
+  logs[0].delete();
+  logs[1].delete();
+endtask
+
+task automatic test_random();
+  out_ready_percent = 40 + rand_below(60);
+  op_ready_percent  = 20 + rand_below(80);
+  random_run(30_000, 0);
+  if (count_complete == 0 || count_abort_received == 0 || count_abort_triggered == 0 ||
+      count_detached == 0) begin
+    fail("random traffic missed completions, aborts or detached operations");
+  end
+endtask
+
+task automatic test_reset_traffic();
+  out_ready_percent = 60;
+  op_ready_percent  = 50;
+  random_run(20_000, 10);
+endtask
+
+task automatic run_test();
+  case (test_name)
+    "drops":          test_drops();
+    "root_collect":   test_root_collect();
+    "fast_member":    test_fast_member();
+    "abort_root":     test_abort_root();
+    "abort_member":   test_abort_member();
+    "abort_received": test_abort_received();
+    "abort_ignored":  test_abort_ignored();
+    "write_clears":   test_write_clears();
+    "budgets":        test_budgets();
+    "random":         test_random();
+    "reset_traffic":  test_reset_traffic();
+    default: begin
+      fail($sformatf("unknown test %s", test_name));
+    end
+  endcase
+endtask
