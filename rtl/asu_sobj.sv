@@ -4,7 +4,9 @@
 // and writes the record back. The port alternates read and write slots, so one
 // operation completes every two cycles. A post that frees more than one waiter
 // is followed by continuation passes of its object, and no other operation on
-// that object is accepted until the last pass has run.
+// that object is accepted until the last pass has run. Barriers combined
+// across clusters hold their list at the local limit until the link releases
+// or aborts them.
 
 `include "asu_assert.svh"
 
@@ -38,6 +40,14 @@ module asu_sobj
     output logic       cmd_done_o,
     output obj_state_t cmd_state_o,
 
+    // Combined barriers
+    input  logic        [NumCombined-1:0] combined_i,
+    input  logic                          link_valid_i,
+    output logic                          link_ready_o,
+    input  link_op_t                      link_op_i,
+    output logic                          link_event_valid_o,
+    output link_event_t                   link_event_o,
+
     // Responses and wakes
     output logic      rsp_valid_o,
     input  logic      rsp_ready_i,
@@ -65,6 +75,18 @@ module asu_sobj
   localparam int unsigned ContinuationCountWidth = $clog2(ContinuationDepth + 1);
   localparam int unsigned RspFillWidth = $clog2(RspDepth + 1);
   localparam int unsigned SegmentCountWidth = $clog2(SegmentDepth + 1);
+
+  // Objects that can be combined. The proof-only build has fewer objects
+  // than combined barriers.
+  localparam int unsigned NumKept = (NumCombined < NumObjects) ? NumCombined : NumObjects;
+  localparam int unsigned KeptIdxWidth = (NumKept > 1) ? $clog2(NumKept) : 1;
+
+  typedef logic [KeptIdxWidth-1:0] kept_idx_t;
+
+  // The compare is wider than the index, which the proof-only build needs
+  function automatic logic kept_object(input obj_idx_t obj);
+    return 32'(obj) < NumKept;
+  endfunction
 
   typedef logic [ContinuationCountWidth-1:0] continuation_count_t;
   typedef logic [RspFillWidth-1:0] rsp_fill_t;
@@ -112,6 +134,8 @@ module asu_sobj
   obj_record_t                                 s3_record_q;
   logic                                        s3_inject_q;
   logic                                        s3_continuation_q;
+  logic                                        s2_combined_q;
+  logic                                        s2_kept_q;
 
   // Continuation queue
   obj_idx_t                                    continuation_head;
@@ -136,6 +160,7 @@ module asu_sobj
   sobj_op_t                                    doorbell_op;
   sobj_op_t                                    cmd_op;
   sobj_op_t                                    continuation_op;
+  sobj_op_t                                    link_op;
   sobj_op_t                                    grant_op;
   logic                                        slot;
   logic                                        segment_ok;
@@ -144,6 +169,7 @@ module asu_sobj
   logic                                        doorbell_blocked;
   logic                                        core_blocked;
   logic                                        cmd_blocked;
+  logic                                        link_blocked;
   logic                                        chain_due;
   logic                                        chain;
   logic                                        chained;
@@ -152,6 +178,8 @@ module asu_sobj
   logic                                        doorbell_req;
   logic                                        core_req;
   logic                                        cmd_req;
+  logic                                        link_req;
+  logic                                        answer_owed;
   logic                                        grant;
   sobj_src_e                                   grant_src;
 
@@ -198,6 +226,12 @@ module asu_sobj
     continuation_op.op  = SOP_CONT;
     continuation_op.src = SOBJ_SRC_CONT;
     continuation_op.obj = chain ? s2_op_q.obj : continuation_head;
+
+    link_op             = '0;
+    link_op.op          = (link_op_i.kind == LINK_OP_RELEASE) ? SOP_LINK_RELEASE : SOP_LINK_ABORT;
+    link_op.src         = SOBJ_SRC_LINK;
+    link_op.obj         = obj_idx_t'(link_op_i.barrier);
+    link_op.amount      = count_t'(link_op_i.generation);
   end
 
   assign s2_core = s2_op_q.src == SOBJ_SRC_CORE;
@@ -220,8 +254,14 @@ module asu_sobj
 
   assign continuation_req = chain || ((continuation_count != '0) && segment_ok);
   assign doorbell_req = dbl_valid_i && !doorbell_blocked && segment_ok && continuation_ok;
-  assign core_req = core_valid_i && !core_blocked && segment_ok && continuation_ok && rsp_ok;
   assign cmd_req = cmd_valid_i && !cmd_blocked && segment_ok && continuation_ok;
+
+  // A core operation waits while a completer's answer is owed, so that the
+  // answer gets the next place in the response queue and its object cannot
+  // keep a new completer before the old one has left.
+  assign core_req = core_valid_i && !core_blocked && segment_ok && continuation_ok && rsp_ok &&
+      !answer_owed;
+  assign link_req = link_valid_i && !link_blocked && segment_ok && continuation_ok && rsp_ok;
 
   asu_sobj_arb #(
       .MaxStreak(MaxStreak)
@@ -229,6 +269,7 @@ module asu_sobj
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_i        (slot),
+      .link_i        (link_req),
       .continuation_i(continuation_req),
       .doorbell_i    (doorbell_req),
       .core_i        (core_req),
@@ -242,6 +283,7 @@ module asu_sobj
       SOBJ_SRC_CONT: grant_op = continuation_op;
       SOBJ_SRC_DBL:  grant_op = doorbell_op;
       SOBJ_SRC_CMD:  grant_op = cmd_op;
+      SOBJ_SRC_LINK: grant_op = link_op;
       default:       grant_op = core_op;
     endcase
   end
@@ -306,6 +348,8 @@ module asu_sobj
   count_t         write_amount;
   waiter_idx_t    write_next;
   sobj_decision_t decision;
+  logic           combined;
+  logic           kept;
 
   // The bypass select is decided at the grant, where both objects are
   // known, because it fans out to the whole record and the head lookup.
@@ -325,13 +369,21 @@ module asu_sobj
   assign head_next = bypass_q ? write_next : read_next;
 
   // An operation that meets an unfinished post of its object is not
-  // accepted, and its port offers it again.
-  assign squash = bypass_q && s3_continuation_q && (s1_op_q.src != SOBJ_SRC_CONT);
+  // accepted, and its port offers it again. So is a core operation granted
+  // just before the operation in the compute stage made a completer's
+  // answer owed.
+  assign squash = (bypass_q && s3_continuation_q && (s1_op_q.src != SOBJ_SRC_CONT)) ||
+      ((s1_op_q.src == SOBJ_SRC_CORE) && answer_owed);
   assign accept = s1_valid_q && !squash;
 
   assign core_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CORE);
   assign dbl_ready_o = accept && (s1_op_q.src == SOBJ_SRC_DBL);
   assign cmd_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CMD);
+  assign link_ready_o = accept && (s1_op_q.src == SOBJ_SRC_LINK);
+
+  // Entry enable and kept completer of the object. Only the compute stage
+  // changes a completer, and it is empty while this stage is busy.
+  assign combined = kept_object(s1_op_q.obj) && combined_i[kept_idx_t'(s1_op_q.obj)];
 
   asu_sobj_decode u_decode (
       .clk_i         (clk_i),
@@ -358,6 +410,8 @@ module asu_sobj
       s2_op_q       <= s1_op_q;
       s2_decision_q <= decision;
       s2_record_q   <= record;
+      s2_combined_q <= combined;
+      s2_kept_q     <= kept && kept_object(s1_op_q.obj);
     end
   end
 
@@ -381,6 +435,13 @@ module asu_sobj
   waiter_idx_t free_idx;
   logic        parked_any;
   logic        wait_idle;
+  logic        exec_keep;
+  logic        exec_answer;
+  logic        exec_answer_error;
+  logic        exec_complete;
+  logic        compute_kept_object;
+
+  assign compute_kept_object = kept_object(s2_op_q.obj);
 
   asu_sobj_exec u_exec (
       .clk_i          (clk_i),
@@ -389,6 +450,8 @@ module asu_sobj
       .op_i           (s2_op_q),
       .decision_i     (s2_decision_q),
       .record_i       (s2_record_q),
+      .combined_i     (s2_combined_q),
+      .kept_i         (s2_kept_q),
       .free_valid_i   (free_valid),
       .free_idx_i     (free_idx),
       .parked_any_i   (parked_any),
@@ -404,6 +467,10 @@ module asu_sobj
       .err_valid_o    (exec_err_valid),
       .err_code_o     (exec_err_code),
       .threshold_o    (exec_threshold),
+      .keep_o         (exec_keep),
+      .answer_o       (exec_answer),
+      .answer_error_o (exec_answer_error),
+      .complete_o     (exec_complete),
       .posted_o       (exec_posted),
       .granted_o      (exec_granted)
   );
@@ -438,15 +505,51 @@ module asu_sobj
       .idle_o        (wait_idle)
   );
 
-  // Core responses
-  assign rsp_push = s2_valid_q && exec_rsp_valid;
-  assign rsp_pop  = rsp_valid_o && rsp_ready_i;
+  // Kept completers. Their answers wait in the completer registers, which
+  // hold every answer until the response queue has a place that no granted
+  // core operation has reserved, so no operation needs room for them.
+  core_rsp_t answer;
+  logic      answer_push;
+  logic      compute_push;
+  logic      s1_core;
+
+  asu_sobj_completer #(
+      .NumKept(NumKept)
+  ) u_completer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lookup_i    (kept_idx_t'(s1_op_q.obj)),
+      .kept_o      (kept),
+      .object_i    (kept_idx_t'(s2_op_q.obj)),
+      .keep_i      (s2_valid_q && exec_keep),
+      .source_i    (s2_op_q.source),
+      .tag_i       (s2_op_q.tag),
+      .answer_i    (s2_valid_q && exec_answer),
+      .error_i     (exec_answer_error),
+      .generation_i(s2_record_q.generation),
+      .owed_o      (answer_owed),
+      .answer_o    (answer),
+      .take_i      (answer_push)
+  );
+
+  // Core responses. An answer goes in a cycle without a core response, and
+  // only with room left for the core operation in the read stage.
+  assign s1_core = s1_valid_q && (s1_op_q.src == SOBJ_SRC_CORE);
+  assign compute_push = s2_valid_q && exec_rsp_valid;
+  assign answer_push = answer_owed && !(s2_valid_q && s2_core) &&
+      ((rsp_fill_t'(RspDepth) - rsp_fill) > rsp_fill_t'(s1_core));
+  assign rsp_push = compute_push || answer_push;
+  assign rsp_pop = rsp_valid_o && rsp_ready_i;
 
   always_comb begin
-    rsp_in.data   = exec_rsp_data;
-    rsp_in.status = exec_rsp_status;
-    rsp_in.source = s2_op_q.source;
-    rsp_in.tag    = s2_op_q.tag;
+    if (compute_push) begin
+      rsp_in.data   = exec_rsp_data;
+      rsp_in.status = exec_rsp_status;
+      rsp_in.source = s2_op_q.source;
+      rsp_in.tag    = s2_op_q.tag;
+    end else begin
+      rsp_in = answer;
+    end
   end
 
   asu_fifo #(
@@ -489,7 +592,9 @@ module asu_sobj
       .doorbell_object_i (dbl_req_i.obj),
       .doorbell_blocked_o(doorbell_blocked),
       .command_object_i  (cmd_i.obj),
-      .command_blocked_o (cmd_blocked)
+      .command_blocked_o (cmd_blocked),
+      .link_object_i     (link_op.obj),
+      .link_blocked_o    (link_blocked)
   );
 
   // Write stage and event outputs
@@ -501,6 +606,14 @@ module asu_sobj
   sobj_dbl_rsp_t doorbell_rsp_q;
   logic          cmd_done_q;
   obj_state_t    cmd_state_q;
+  logic          link_event_valid_q;
+  link_event_t   link_event_q;
+  logic          abort_trigger;
+
+  // A parity error or a rewrite aborts a combined barrier. The link ignores
+  // the trigger when the object's entry is not enabled.
+  assign abort_trigger = compute_kept_object &&
+      (s2_decision_q.action inside {ACT_PARITY, ACT_CMD_WRITE});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,6 +624,7 @@ module asu_sobj
       threshold_valid_q    <= 1'b0;
       doorbell_rsp_valid_q <= 1'b0;
       cmd_done_q           <= 1'b0;
+      link_event_valid_q   <= 1'b0;
     end else begin
       s3_valid_q           <= s2_valid_q;
       s3_inject_q          <= s2_valid_q && parity_inject_i;
@@ -519,6 +633,7 @@ module asu_sobj
       threshold_valid_q    <= s2_valid_q && exec_threshold;
       doorbell_rsp_valid_q <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_DBL);
       cmd_done_q           <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_CMD);
+      link_event_valid_q   <= s2_valid_q && (exec_complete || abort_trigger);
     end
   end
 
@@ -528,7 +643,8 @@ module asu_sobj
       s3_record_q <= exec_record;
       err_q.code <= exec_err_code;
       err_q.source <= s2_core ? s2_op_q.source : '0;
-      err_q.tag <= s2_core ? s2_op_q.tag : '0;
+      err_q.tag <= s2_core ? s2_op_q.tag :
+          (exec_err_code == ERR_LINK) ? tag_t'(DROP_NO_EFFECT) : '0;
       err_q.addr <= {
         cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth], obj_window_idx_t'(s2_op_q.obj), 3'b000
       };
@@ -536,6 +652,9 @@ module asu_sobj
       doorbell_rsp_q.fail <= exec_doorbell_fail;
       doorbell_rsp_q.data <= exec_doorbell_data;
       cmd_state_q <= exec_state;
+      link_event_q.kind <= exec_complete ? LINK_EVENT_COMPLETE : LINK_EVENT_ABORT;
+      link_event_q.barrier <= combined_idx_t'(s2_op_q.obj);
+      link_event_q.generation <= exec_complete && exec_record.generation;
     end
   end
 
@@ -548,32 +667,54 @@ module asu_sobj
   assign cmd_done_o           = cmd_done_q;
   assign cmd_state_o          = cmd_state_q;
   assign parity_inject_done_o = s3_inject_q;
+  assign link_event_valid_o   = link_event_valid_q;
+  assign link_event_o         = link_event_q;
 
   // Only the object window base is needed, for error addresses
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div,
                         cfg_i.obj_base[ObjWindowOffsetWidth-1:0]};
 
-  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && (continuation_count == '0) &&
-                  rsp_empty && wait_idle;
+  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+      (continuation_count == '0) && !answer_owed && rsp_empty && wait_idle;
 
   // Assertions
-  `ASU_ASSERT_KNOWN(ReadyKnown_A, {core_ready_o, dbl_ready_o, cmd_ready_o})
+  `ASU_ASSERT_KNOWN(ReadyKnown_A, {core_ready_o, dbl_ready_o, cmd_ready_o, link_ready_o})
   `ASU_ASSERT_KNOWN(OutValidKnown_A, {rsp_valid_o, wake_valid_o, dbl_rsp_valid_o, cmd_done_o,
-                                      err_valid_o, thresh_valid_o, parity_inject_done_o})
-  `ASU_ASSERT_KNOWN(InValidKnown_A, {core_valid_i, dbl_valid_i, cmd_valid_i, rsp_ready_i,
-                                     wake_ready_i})
+                                      err_valid_o, thresh_valid_o, parity_inject_done_o,
+                                      link_event_valid_o})
+  `ASU_ASSERT_KNOWN(InValidKnown_A, {core_valid_i, dbl_valid_i, cmd_valid_i, link_valid_i,
+                                     rsp_ready_i, wake_ready_i})
   `ASU_ASSERT_HANDSHAKE(CoreStable_A, core_valid_i, core_ready_o, core_req_i)
   `ASU_ASSERT_HANDSHAKE(DoorbellStable_A, dbl_valid_i, dbl_ready_o, dbl_req_i)
   `ASU_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
+  `ASU_ASSERT_HANDSHAKE(LinkStable_A, link_valid_i, link_ready_o, link_op_i)
   `ASU_ASSERT_HANDSHAKE(RspStable_A, rsp_valid_o, rsp_ready_i, rsp_o)
   `ASU_ASSERT(CoreReadyValid_A, core_ready_o |-> core_valid_i)
   `ASU_ASSERT(DoorbellReadyValid_A, dbl_ready_o |-> dbl_valid_i)
   `ASU_ASSERT(CmdReadyValid_A, cmd_ready_o |-> cmd_valid_i)
-  `ASU_ASSERT_NEVER(ReadySweep_A, sweep_q && (core_ready_o || dbl_ready_o || cmd_ready_o))
+  `ASU_ASSERT(LinkReadyValid_A, link_ready_o |-> link_valid_i)
+  `ASU_ASSERT_NEVER(ReadySweep_A,
+                    sweep_q && (core_ready_o || dbl_ready_o || cmd_ready_o || link_ready_o))
   `ASU_ASSERT_NEVER(ReadInWriteSlot_A, grant && (s3_valid_q || sweep_write))
   `ASU_ASSERT_NEVER(CoreOpcode_A, core_valid_i && (core_opcode == SOP_INVALID))
   `ASU_ASSERT_NEVER(RspOverflow_A, rsp_push && rsp_full)
+  `ASU_ASSERT_NEVER(TwoResponses_A, compute_push && answer_push)
+  `ASU_ASSERT_NEVER(ResponseNotCore_A, compute_push && !s2_core)
+  `ASU_ASSERT_NEVER(CoreMeetsAnswer_A, s2_valid_q && s2_core && $past(answer_owed))
+
+  // Combined barriers. Held records stay on objects that can be combined,
+  // one event leaves per operation, and a detach leaves no entry of its
+  // object parked, so a later flush by object never finds one.
+  `ASU_ASSERT_NEVER(HeldObject_A, s3_valid_q && s3_record_q.held && !kept_object(s3_obj_q))
+  `ASU_ASSERT_NEVER(CompleteAndAbort_A, s2_valid_q && exec_complete && abort_trigger)
+  `ASU_ASSERT(DetachWakesAll_A, (wait_req.cmd == WAIT_DETACH) |=> !parked_any)
+  `ASU_COVER(AnswerWaits_C, answer_owed && !answer_push)
+  `ASU_COVER(AnswerBesideCore_C, answer_push && s1_core)
+  `ASU_COVER(CoreSquashedForAnswer_C, s1_core && answer_owed)
+  `ASU_COVER(LinkHeldByPass_C, link_valid_i && link_blocked)
+  `ASU_COVER(ReleaseNoEffect_C, err_valid_o && (err_o.code == ERR_LINK))
+  `ASU_COVER(AbortTrigger_C, link_event_valid_o && (link_event_o.kind == LINK_EVENT_ABORT))
   `ASU_COVER(ContinuationPass_C, grant && (grant_src == SOBJ_SRC_CONT))
   `ASU_COVER(ChainedPass_C, chained)
   `ASU_COVER(QueuedPass_C, continuation_pop)

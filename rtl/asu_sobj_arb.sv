@@ -1,7 +1,7 @@
 // Port arbiter of the object engine.
-// Continuation passes and doorbells go first, but after MaxStreak of them in
-// a row while a core or APB operation waits, one core or APB operation is
-// served, alternating between the two.
+// Link operations go first. Continuation passes and doorbells follow, but
+// after MaxStreak of them in a row while a core or APB operation waits, one
+// core or APB operation is served, alternating between the two.
 
 `include "asu_assert.svh"
 
@@ -16,6 +16,7 @@ module asu_sobj_arb
     // A read slot is free this cycle
     input logic slot_i,
 
+    input logic link_i,
     input logic continuation_i,
     input logic doorbell_i,
     input logic core_i,
@@ -42,8 +43,12 @@ module asu_sobj_arb
   assign slow_first = slow_any && (!fast_any || streak_q == streak_t'(MaxStreak));
   assign pick_cmd   = cmd_i && (cmd_turn_q || !core_i);
 
+  // Link operations come at most once per barrier and generation, so they
+  // leave the streak as it is
   always_comb begin
-    if (slow_first) begin
+    if (link_i) begin
+      src = SOBJ_SRC_LINK;
+    end else if (slow_first) begin
       src = pick_cmd ? SOBJ_SRC_CMD : SOBJ_SRC_CORE;
     end else if (continuation_i) begin
       src = SOBJ_SRC_CONT;
@@ -52,7 +57,7 @@ module asu_sobj_arb
     end
   end
 
-  assign grant_o     = slot_i && (fast_any || slow_any);
+  assign grant_o     = slot_i && (link_i || fast_any || slow_any);
   assign grant_src_o = src;
 
   // Streak and turn
@@ -60,7 +65,7 @@ module asu_sobj_arb
     if (!rst_ni) begin
       streak_q   <= '0;
       cmd_turn_q <= 1'b0;
-    end else if (grant_o) begin
+    end else if (grant_o && !link_i) begin
       if (slow_first) begin
         streak_q   <= '0;
         cmd_turn_q <= !pick_cmd;
@@ -73,10 +78,11 @@ module asu_sobj_arb
   end
 
   // Assertions
-  `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, continuation_i, doorbell_i, core_i, cmd_i})
+  `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, link_i, continuation_i, doorbell_i, core_i, cmd_i})
   `ASU_ASSERT_NEVER(StreakBound_A, streak_q > streak_t'(MaxStreak))
   `ASU_COVER(StreakLimit_C, grant_o && fast_any && slow_first)
   `ASU_COVER(AlternateCmd_C, grant_o && core_i && cmd_i && slow_first && pick_cmd)
   `ASU_COVER(AlternateCore_C, grant_o && core_i && cmd_i && slow_first && !pick_cmd)
+  `ASU_COVER(LinkFirst_C, grant_o && link_i && (fast_any || slow_any))
 
 endmodule

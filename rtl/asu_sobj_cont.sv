@@ -25,7 +25,9 @@ module asu_sobj_cont
     input  obj_idx_t doorbell_object_i,
     output logic     doorbell_blocked_o,
     input  obj_idx_t command_object_i,
-    output logic     command_blocked_o
+    output logic     command_blocked_o,
+    input  obj_idx_t link_object_i,
+    output logic     link_blocked_o
 );
 
   localparam int unsigned PointerWidth = $clog2(Depth);
@@ -82,6 +84,7 @@ module asu_sobj_cont
   assign core_blocked_o     = queued(core_object_i, valid_q, object_q);
   assign doorbell_blocked_o = queued(doorbell_object_i, valid_q, object_q);
   assign command_blocked_o  = queued(command_object_i, valid_q, object_q);
+  assign link_blocked_o     = queued(link_object_i, valid_q, object_q);
 
   // Assertions
   if (Depth != 2 ** PointerWidth) begin : g_depth_check

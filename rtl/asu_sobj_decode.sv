@@ -24,12 +24,13 @@ module asu_sobj_decode
   count_t                  inc;
   count_t                  sub;
   logic   [CountWidth+1:0] head_margin;
+  logic                    release_matches;
 
   // Fields not needed here
   logic                    unused_fields;
   assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.mode, op_i.limit, op_i.threshold,
-                           record_i.parity, record_i.reserved, record_i.held, record_i.generation,
-                           record_i.list_valid, record_i.head, record_i.tail};
+                           record_i.parity, record_i.reserved, record_i.list_valid, record_i.head,
+                           record_i.tail};
 
   // Operands do not wait for the parity check, which is on the SRAM path
   // already. They only matter for the actions that use them.
@@ -44,6 +45,11 @@ module asu_sobj_decode
       default: ;
     endcase
   end
+
+  // A release from the link names the generation it completes, in the
+  // amount field
+  assign release_matches = (record_i.mode == MODE_BARRIER) && record_i.held &&
+      (record_i.generation == op_i.amount[0]);
 
   // Whether the head waiter gets its amount in this pass, for the chain
   assign head_margin = {2'b00, record_i.count} + {2'b00, inc} + {2'b11, ~head_amount_i} + 1'b1;
@@ -69,6 +75,13 @@ module asu_sobj_decode
       decision_o.action = ACT_CMD_WRITE;
     end else if (op_i.op == SOP_CONT) begin
       decision_o.action = ACT_CONT;
+    end else if (op_i.op == SOP_LINK_ABORT) begin
+      decision_o.action = ACT_LINK_ABORT;
+    end else if (op_i.op == SOP_LINK_RELEASE) begin
+      decision_o.fail_code = ERR_LINK;
+      if (release_matches) begin
+        decision_o.action = ACT_LINK_RELEASE;
+      end
     end else if (record_i.mode == MODE_OFF) begin
       decision_o.fail_code = (op_i.src == SOBJ_SRC_DBL) ? ERR_DOORBELL : ERR_OBJ_OFF;
     end else begin
@@ -161,6 +174,14 @@ module asu_sobj_decode
       FlagAction_A,
       (valid_i && action inside {ACT_SET, ACT_CLEAR, ACT_WAIT}) |-> record_i.mode == MODE_FLAG)
   `ASU_ASSERT(ArriveAction_A, (valid_i && (action == ACT_ARRIVE)) |-> record_i.mode == MODE_BARRIER)
+  `ASU_ASSERT(ReleaseAction_A,
+              (valid_i && (action == ACT_LINK_RELEASE)) |-> release_matches && !parity_error_i)
+  `ASU_ASSERT(
+      ReleaseNoEffect_A,
+      (valid_i && (op_i.op == SOP_LINK_RELEASE) && !parity_error_i) |-> (action == ACT_LINK_RELEASE) || (decision_o.fail_code == ERR_LINK))
+  `ASU_ASSERT(
+      AbortAction_A,
+      (valid_i && (op_i.op == SOP_LINK_ABORT)) |-> action == (parity_error_i ? ACT_PARITY : ACT_LINK_ABORT))
 
   // Operands as the operation asks
   `ASU_ASSERT(PostOperand_A, (valid_i && (op_i.op == SOP_POST)) |-> decision_o.inc == op_i.amount)

@@ -13,9 +13,13 @@ module asu_sobj_exec
     input logic rst_ni,
     input logic valid_i,
 
-    input sobj_op_t    op_i,
-    input sobj_decision_t   decision_i,
-    input obj_record_t record_i,
+    input sobj_op_t       op_i,
+    input sobj_decision_t decision_i,
+    input obj_record_t    record_i,
+
+    // Combined barrier entry enabled, and the object's kept completer
+    input logic combined_i,
+    input logic kept_i,
 
     // Pool state
     input logic        free_valid_i,
@@ -34,6 +38,12 @@ module asu_sobj_exec
     output logic        err_valid_o,
     output err_code_e   err_code_o,
     output logic        threshold_o,
+
+    // Kept completer and link event
+    output logic keep_o,
+    output logic answer_o,
+    output logic answer_error_o,
+    output logic complete_o,
 
     // Credit moved by this operation, for the engine's invariant checks
     output count_t posted_o,
@@ -59,9 +69,9 @@ module asu_sobj_exec
     return wide_t'(total >> 1);
   endfunction
 
-  function automatic data_t read_data(input logic waiters, input obj_mode_e mode,
+  function automatic data_t read_data(input logic held, input logic waiters, input obj_mode_e mode,
                                       input logic generation, input count_t count);
-    return data_t'({waiters, mode, generation, count});
+    return data_t'({held, waiters, mode, generation, count});
   endfunction
 
   // Sums
@@ -108,6 +118,8 @@ module asu_sobj_exec
   data_t   data;
   logic    failed;
   err_code_e code;
+  logic    combined;
+  logic    held_barrier;
 
   // The object index only matters to the engine
   logic unused_obj;
@@ -116,6 +128,11 @@ module asu_sobj_exec
   assign from_core     = op_i.src == SOBJ_SRC_CORE;
   assign from_doorbell = op_i.src == SOBJ_SRC_DBL;
   assign more          = record_i.head != record_i.tail;
+
+  // A held record stays combined when its entry is disabled, so that its
+  // completer still gets the release or abort that the link owes it
+  assign combined      = (record_i.mode == MODE_BARRIER) && (combined_i || record_i.held);
+  assign held_barrier  = combined && record_i.held;
 
   always_comb begin
     record_o        = record_i;
@@ -129,6 +146,9 @@ module asu_sobj_exec
     detach          = 1'b0;
     continuation_o  = 1'b0;
     threshold_o     = 1'b0;
+    keep_o          = 1'b0;
+    answer_o        = 1'b0;
+    complete_o      = 1'b0;
     posted_o        = '0;
     granted_o       = '0;
     wait_o          = '0;
@@ -146,6 +166,7 @@ module asu_sobj_exec
         failed     = 1'b1;
         code       = ERR_PARITY;
         wait_o.cmd = WAIT_FLUSH;
+        answer_o   = kept_i;
       end
 
       ACT_POST: begin
@@ -217,10 +238,30 @@ module asu_sobj_exec
       end
 
       // A doorbell arrival counts even when it does not release, a core
-      // arrival parks and counts only once it has a pool entry.
+      // arrival parks and counts only once it has a pool entry. A combined
+      // barrier holds its list at the limit, and its completing core
+      // arrival is kept without a pool entry. While held, doorbells count
+      // for the next generation up to the limit.
       ACT_ARRIVE: begin
         data = data_t'(record_i.generation);
-        if (reaches_limit) begin
+        if (held_barrier) begin
+          if (from_core) begin
+            failed = 1'b1;
+            code   = ERR_HELD;
+          end else if (past_limit) begin
+            failed = 1'b1;
+            code   = ERR_DOORBELL;
+          end else begin
+            threshold_o    = crosses;
+            record_o.count = after_inc;
+          end
+        end else if (reaches_limit && combined) begin
+          threshold_o    = crosses;
+          record_o.count = '0;
+          record_o.held  = 1'b1;
+          complete_o     = 1'b1;
+          keep_o         = from_core;
+        end else if (reaches_limit) begin
           threshold_o         = crosses;
           record_o.count      = '0;
           record_o.generation = !record_i.generation;
@@ -235,7 +276,8 @@ module asu_sobj_exec
       end
 
       ACT_READ: begin
-        data = read_data(record_i.list_valid, record_i.mode, record_i.generation, record_i.count);
+        data = read_data(record_i.held, record_i.list_valid, record_i.mode, record_i.generation,
+                         record_i.count);
       end
 
       ACT_CMD_READ: ;
@@ -248,13 +290,37 @@ module asu_sobj_exec
         record_o.count     = op_i.amount;
         record_o.limit     = op_i.limit;
         record_o.threshold = op_i.threshold;
-        failed             = parked_any_i;
+        failed             = parked_any_i || kept_i;
         code               = ERR_RECONFIG;
+        answer_o           = kept_i;
         if (decision_i.record_bad) begin
           wait_o.cmd = WAIT_FLUSH;
         end else begin
           detach = record_i.list_valid;
         end
+      end
+
+      // The link completes the generation that the record holds. A held
+      // count that has reached the limit again completes the next one at
+      // once.
+      ACT_LINK_RELEASE: begin
+        record_o.generation = !record_i.generation;
+        detach              = record_i.list_valid;
+        answer_o            = kept_i;
+        if (reaches_limit) begin
+          record_o.count = '0;
+          complete_o     = 1'b1;
+        end else begin
+          record_o.held = 1'b0;
+        end
+      end
+
+      // Written off as by a parity error, but the list is sound and wakes in
+      // order, and nothing is logged
+      ACT_LINK_ABORT: begin
+        record_o = '0;
+        detach   = record_i.list_valid;
+        answer_o = kept_i;
       end
 
       default: begin
@@ -296,7 +362,7 @@ module asu_sobj_exec
       wait_o.head         = record_i.head;
       wait_o.tail         = record_i.tail;
       wait_o.generation   = (record_i.mode == MODE_BARRIER) && record_i.generation;
-      wait_o.error        = decision_i.action == ACT_CMD_WRITE;
+      wait_o.error        = decision_i.action inside {ACT_CMD_WRITE, ACT_LINK_ABORT};
       record_o.list_valid = 1'b0;
     end
 
@@ -306,18 +372,22 @@ module asu_sobj_exec
     end
   end
 
-  // A parked core request is answered by its wake instead
-  assign rsp_valid_o = from_core && !(park && free_valid_i);
+  // A parked core request is answered by its wake instead, and a kept one
+  // by the release or abort
+  assign rsp_valid_o = from_core && !(park && free_valid_i) && !keep_o;
   assign rsp_status_o = status;
   assign rsp_data_o = data;
 
   assign doorbell_fail_o = failed;
   assign doorbell_data_o = (op_i.op == SOP_DBL_READ && !failed) ? read_data(
-      record_i.list_valid, record_i.mode, record_i.generation, record_i.count
+      record_i.held, record_i.list_valid, record_i.mode, record_i.generation, record_i.count
   ) : '0;
 
   assign err_valid_o = failed;
   assign err_code_o = code;
+
+  // Only a release answers its completer OK
+  assign answer_error_o = decision_i.action != ACT_LINK_RELEASE;
 
   always_comb begin
     if (decision_i.action == ACT_CMD_WRITE) begin
@@ -370,6 +440,36 @@ module asu_sobj_exec
   `ASU_ASSERT(
       TryTakeFails_A,
       (valid_i && (decision_i.action == ACT_TRY_TAKE) && record_i.list_valid) |-> (status == ST_FAIL) && (granted_o == '0))
+
+  // Combined barriers hold their list within the limit, and keep a
+  // completer only while held
+  `ASU_ASSERT_NEVER(HeldNotBarrier_A, valid_i && record_o.held && (record_o.mode != MODE_BARRIER))
+  `ASU_ASSERT_NEVER(HeldPastLimit_A, valid_i && record_o.held && (record_o.count > record_o.limit))
+  `ASU_ASSERT_NEVER(KeptNotHeld_A, valid_i && kept_i && !decision_i.record_bad && !held_barrier)
+  `ASU_ASSERT_NEVER(KeepTwice_A, valid_i && keep_o && kept_i)
+  `ASU_ASSERT_NEVER(KeepWithList_A, valid_i && keep_o && (wait_o.cmd != WAIT_NONE))
+  `ASU_ASSERT_NEVER(HeldCoreCounted_A,
+                    valid_i && held_barrier && from_core && (record_o.count != record_i.count))
+  `ASU_ASSERT(
+      AnswerKept_A,
+      valid_i |-> answer_o == (kept_i && (decision_i.action inside {ACT_PARITY, ACT_CMD_WRITE, ACT_LINK_RELEASE, ACT_LINK_ABORT})))
+  `ASU_COVER(CompleteByCore_C, valid_i && complete_o && keep_o)
+  `ASU_COVER(CompleteByDoorbell_C, valid_i && complete_o && from_doorbell)
+  `ASU_COVER(HeldCoreRefused_C,
+             valid_i && held_barrier && from_core && (decision_i.action == ACT_ARRIVE))
+  `ASU_COVER(
+      HeldDoorbellAtLimit_C,
+      valid_i && held_barrier && from_doorbell && (decision_i.action == ACT_ARRIVE) && past_limit)
+  `ASU_COVER(HeldDoorbellReachesLimit_C,
+             valid_i && held_barrier && from_doorbell && !past_limit && reaches_limit)
+  `ASU_COVER(ReleaseWithList_C,
+             valid_i && (decision_i.action == ACT_LINK_RELEASE) && record_i.list_valid)
+  `ASU_COVER(ReleaseAtLimit_C, valid_i && (decision_i.action == ACT_LINK_RELEASE) && complete_o)
+  `ASU_COVER(AbortWithList_C,
+             valid_i && (decision_i.action == ACT_LINK_ABORT) && record_i.list_valid && kept_i)
+  `ASU_COVER(ReconfigureKept_C, valid_i && (decision_i.action == ACT_CMD_WRITE) && kept_i)
+  `ASU_COVER(ParityKept_C, valid_i && (decision_i.action == ACT_PARITY) && kept_i)
+
   `ASU_COVER(PostPops_C, valid_i && (decision_i.action == ACT_POST) && (wait_o.cmd == WAIT_POP))
   `ASU_COVER(BarrierRelease_C, valid_i && (decision_i.action == ACT_ARRIVE) && reaches_limit)
   `ASU_COVER(PostPastLimit_C, valid_i && (decision_i.action == ACT_POST) && past_limit)
