@@ -1,6 +1,7 @@
 +incdir+dv/unit/sobj
 rtl/asu_pkg.sv
 rtl/asu_fifo.sv
+rtl/asu_onehot_index.sv
 rtl/asu_ram_sp.sv
 dv/models/fakeram_256x128.sv
 rtl/asu_wait.sv
@@ -8,6 +9,7 @@ rtl/asu_sobj_arb.sv
 rtl/asu_sobj_exec.sv
 rtl/asu_sobj_decode.sv
 rtl/asu_sobj_cont.sv
+rtl/asu_sobj_completer.sv
 rtl/asu_sobj_check.sv
 rtl/asu_sobj.sv
 dv/unit/sobj/tb_sobj.sv

@@ -38,7 +38,18 @@ module tb_sobj;
     count_t    limit;
     count_t    threshold;
     bit        bad_parity;
+    bit        held;
   } model_obj_t;
+
+  // Link table entries enabled
+  typedef logic [NumCombined-1:0] combined_t;
+
+  // Kept completer of a combined barrier
+  typedef struct {
+    bit      valid;
+    source_t source;
+    tag_t    tag;
+  } kept_t;
 
   typedef struct {
     source_t source;
@@ -103,6 +114,12 @@ module tb_sobj;
   obj_cmd_t       cmd;
   logic           cmd_done;
   obj_state_t     cmd_state;
+  combined_t      combined;
+  logic           link_valid;
+  logic           link_ready;
+  link_op_t       link_op;
+  logic           link_event_valid;
+  link_event_t    link_event;
   logic           rsp_valid;
   logic           rsp_ready;
   core_rsp_t      rsp;
@@ -135,6 +152,12 @@ module tb_sobj;
       .cmd_i               (cmd),
       .cmd_done_o          (cmd_done),
       .cmd_state_o         (cmd_state),
+      .combined_i          (combined),
+      .link_valid_i        (link_valid),
+      .link_ready_o        (link_ready),
+      .link_op_i           (link_op),
+      .link_event_valid_o  (link_event_valid),
+      .link_event_o        (link_event),
       .rsp_valid_o         (rsp_valid),
       .rsp_ready_i         (rsp_ready),
       .rsp_o               (rsp),
@@ -175,6 +198,7 @@ module tb_sobj;
   op_t          core_q            [           $];
   op_t          dbl_q             [           $];
   op_t          cmd_q             [           $];
+  link_op_t     link_q            [           $];
 
   // Reference model
   model_obj_t   m_obj             [BuiltObjects];
@@ -185,6 +209,7 @@ module tb_sobj;
   bit           race_dbl_done;
   bit           parity_due;
   int           parity_pass_obj;
+  kept_t        m_kept            [ NumCombined];
 
   // Expected outputs
   expect_rsp_t  exp_rsp           [int];
@@ -195,6 +220,7 @@ module tb_sobj;
   expect_cmd_t  exp_cmd           [           $];
   int           exp_thresh        [BuiltObjects];
   expect_err_t  exp_err           [           $];
+  link_event_t  exp_event         [           $];
   int           exp_parity_done;
 
   // Claims. An object takes operations from one port at a time until the
@@ -215,6 +241,7 @@ module tb_sobj;
   int           tally_cmd;
   int           tally_thresh;
   int           tally_err;
+  int           tally_event;
   int           races_reversed;
   int           tally_status      [           8];
   longint       present_cycle     [int];
@@ -252,11 +279,13 @@ module tb_sobj;
     d[32]    = m_obj[obj].generation;
     d[34:33] = m_obj[obj].mode;
     d[35]    = m_list[obj].size() != 0;
+    d[36]    = m_obj[obj].held;
     return d;
   endfunction
 
   function automatic obj_state_t state_of(int obj);
     obj_state_t s;
+    s.held       = m_obj[obj].held;
     s.mode       = m_obj[obj].mode;
     s.generation = m_obj[obj].generation;
     s.waiters    = m_list[obj].size() != 0;
@@ -350,8 +379,99 @@ module tb_sobj;
   endfunction
 
   function automatic void turn_off(int obj);
-    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0};
+    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0};
     wake_all(obj, ST_ERROR);
+    answer_kept(obj, ST_ERROR, '0);
+    abort_trigger(obj);
+  endfunction
+
+  // Combined barriers. A record that is held stays combined after its entry
+  // is disabled, until a release, an abort, a rewrite or a parity error.
+  function automatic bit combined_barrier(int obj);
+    if (m_obj[obj].mode != MODE_BARRIER) return 1'b0;
+    return m_obj[obj].held || (obj < int'(NumCombined) && combined[obj]);
+  endfunction
+
+  function automatic void expect_event(link_event_e kind, int obj, bit generation);
+    exp_event.push_back('{kind, combined_idx_t'(obj), generation});
+  endfunction
+
+  // The kept completer is answered once, through the response queue
+  function automatic void answer_kept(int obj, status_e status, data_t data);
+    if (obj >= int'(NumCombined) || !m_kept[obj].valid) return;
+    expect_rsp(m_kept[obj].source, m_kept[obj].tag, status, data, obj);
+    m_kept[obj].valid = 1'b0;
+  endfunction
+
+  function automatic bit kept_at(int obj);
+    return obj < int'(NumCombined) && m_kept[obj].valid;
+  endfunction
+
+  // A parity error or a rewrite of an object that can be combined reports
+  // the abort trigger, which the link ignores while the entry is disabled
+  function automatic void abort_trigger(int obj);
+    if (obj < int'(NumCombined)) expect_event(LINK_EVENT_ABORT, obj, 1'b0);
+  endfunction
+
+  // An arrival on a combined barrier counts up to the limit, where the list
+  // is held and the local completion reported. While held, only doorbells
+  // count, for the next generation, up to the limit.
+  function automatic bit combined_arrive(int obj, bit from_core, source_t source, tag_t tag,
+                                         output bit refused);
+    model_obj_t        o;
+    logic       [32:0] sum;
+    o       = m_obj[obj];
+    sum     = 33'(o.count) + 33'd1;
+    refused = 1'b0;
+    if (o.held) begin
+      if (from_core || sum > 33'(o.limit)) begin
+        refused = 1'b1;
+      end else begin
+        count_up(obj, o.count, sum);
+        m_obj[obj].count = sum[31:0];
+      end
+      return 1'b1;
+    end
+    if (sum >= 33'(o.limit)) begin
+      count_up(obj, o.count, sum);
+      m_obj[obj].count = 0;
+      m_obj[obj].held  = 1'b1;
+      expect_event(LINK_EVENT_COMPLETE, obj, o.generation);
+      if (from_core) m_kept[obj] = '{1'b1, source, tag};
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Link operations, applied when the engine accepts them
+  function automatic void model_link(link_op_t op);
+    int         obj;
+    model_obj_t o;
+    obj = int'(op.barrier);
+    o   = m_obj[obj];
+    if (o.bad_parity) begin
+      expect_error(ERR_PARITY, '0, '0, obj);
+      turn_off(obj);
+    end else if (op.kind == LINK_OP_RELEASE) begin
+      if (o.mode == MODE_BARRIER && o.held && o.generation == op.generation) begin
+        wake_all(obj, ST_OK);
+        answer_kept(obj, ST_OK, data_t'(o.generation));
+        m_obj[obj].generation = !o.generation;
+        if (o.count == o.limit) begin
+          m_obj[obj].count = 0;
+          expect_event(LINK_EVENT_COMPLETE, obj, !o.generation);
+        end else begin
+          m_obj[obj].held = 1'b0;
+        end
+      end else begin
+        exp_err.push_back('{ERR_LINK, '0, tag_t'(DROP_NO_EFFECT), obj_addr(obj), cycle});
+      end
+    end else begin
+      wake_all(obj, ST_ERROR);
+      answer_kept(obj, ST_ERROR, '0);
+      m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0};
+    end
+    land_parity(obj);
   endfunction
 
   function automatic void park(int obj, sobj_core_req_t req);
@@ -483,7 +603,17 @@ module tb_sobj;
         endcase
       end
       default: begin
-        if (req.op == OP_OBJ_ARRIVE) begin
+        bit refused;
+        if (req.op == OP_OBJ_ARRIVE && combined_barrier(
+                obj
+            ) && combined_arrive(
+                obj, 1'b1, req.source, req.tag, refused
+            )) begin
+          if (refused) begin
+            expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+            expect_error(ERR_HELD, req.source, req.tag, obj);
+          end
+        end else if (req.op == OP_OBJ_ARRIVE) begin
           sum = 33'(o.count) + 33'd1;
           if (sum >= 33'(o.limit)) begin
             expect_rsp(req.source, req.tag, ST_OK, data_t'(o.generation), obj);
@@ -552,13 +682,16 @@ module tb_sobj;
           end
         end
         default: begin
-          sum = 33'(o.count) + 33'd1;
-          count_up(obj, o.count, sum);
-          if (sum >= 33'(o.limit)) begin
+          bit combined_done;
+          sum           = 33'(o.count) + 33'd1;
+          combined_done = combined_barrier(obj) && combined_arrive(obj, 1'b0, '0, '0, failed);
+          if (!combined_done && sum >= 33'(o.limit)) begin
+            count_up(obj, o.count, sum);
             wake_all(obj, ST_OK);
             m_obj[obj].count      = 0;
             m_obj[obj].generation = !o.generation;
-          end else begin
+          end else if (!combined_done) begin
+            count_up(obj, o.count, sum);
             m_obj[obj].count = sum[31:0];
           end
         end
@@ -573,9 +706,11 @@ module tb_sobj;
     int obj;
     obj = int'(c.obj);
     if (c.write) begin
-      if (m_list[obj].size() != 0) expect_error(ERR_RECONFIG, '0, '0, obj);
+      if (m_list[obj].size() != 0 || kept_at(obj)) expect_error(ERR_RECONFIG, '0, '0, obj);
       wake_all(obj, ST_ERROR);
-      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0};
+      answer_kept(obj, ST_ERROR, '0);
+      abort_trigger(obj);
+      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0, 1'b0};
       exp_cmd.push_back('{state_of(obj), obj, cycle});
     end else if (m_obj[obj].bad_parity) begin
       expect_error(ERR_PARITY, '0, '0, obj);
@@ -588,7 +723,7 @@ module tb_sobj;
 
   function automatic void model_reset();
     foreach (m_obj[i]) begin
-      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0};
+      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0};
       m_list[i].delete();
       exp_wake[i].delete();
       exp_flush[i].delete();
@@ -602,6 +737,8 @@ module tb_sobj;
     exp_dbl.delete();
     exp_cmd.delete();
     exp_err.delete();
+    exp_event.delete();
+    foreach (m_kept[i]) m_kept[i] = '{1'b0, '0, '0};
     dbl_open.delete();
     cmd_open.delete();
     parker_key.delete();
@@ -820,6 +957,31 @@ module tb_sobj;
          ));
   endfunction
 
+  function automatic void check_event(link_event_t ev);
+    tally_event++;
+    if (exp_event.size() == 0) begin
+      fail($sformatf(
+           "link event %s of barrier %0d generation %0d, none due",
+           ev.kind.name(),
+           ev.barrier,
+           ev.generation
+           ));
+    end else if (ev != exp_event[0]) begin
+      fail($sformatf(
+           "link event %s of barrier %0d generation %0d, expected %s of %0d generation %0d",
+           ev.kind.name(),
+           ev.barrier,
+           ev.generation,
+           exp_event[0].kind.name(),
+           exp_event[0].barrier,
+           exp_event[0].generation
+           ));
+      void'(exp_event.pop_front());
+    end else begin
+      void'(exp_event.pop_front());
+    end
+  endfunction
+
   function automatic void check_thresh(obj_idx_t obj);
     tally_thresh++;
     if (exp_thresh[obj] == 0) fail($sformatf("threshold pulse for object %0d", obj));
@@ -994,9 +1156,10 @@ module tb_sobj;
       core_valid <= 1'b0;
       dbl_valid  <= 1'b0;
       cmd_valid  <= 1'b0;
-      if (cycle > 2 && (core_ready || dbl_ready || cmd_ready || rsp_valid || wake_valid ||
-                        dbl_rsp_valid || cmd_done || thresh_valid || err_valid ||
-                        parity_inject_done)) begin
+      link_valid <= 1'b0;
+      if (cycle > 2 && (core_ready || dbl_ready || cmd_ready || link_ready || rsp_valid ||
+                        wake_valid || dbl_rsp_valid || cmd_done || thresh_valid || err_valid ||
+                        parity_inject_done || link_event_valid)) begin
         fail("ready or valid output high in reset");
       end
     end else begin
@@ -1011,6 +1174,7 @@ module tb_sobj;
       if (core_valid && core_ready) model_core(core_req);
       if (dbl_valid && dbl_ready) model_dbl(dbl_req);
       if (cmd_valid && cmd_ready) model_cmd(cmd);
+      if (link_valid && link_ready) model_link(link_op);
 
       // Outputs
       if (init_busy && (core_ready || dbl_ready || cmd_ready)) fail("ready high during the sweep");
@@ -1025,6 +1189,7 @@ module tb_sobj;
       if (cmd_done) check_cmd_done(cmd_state);
       if (err_valid) check_error(err);
       if (thresh_valid) check_thresh(thresh_obj);
+      if (link_event_valid) check_event(link_event);
       if (parity_inject_done) begin
         if (exp_parity_done == 0) fail("parity injection done without an injection due");
         else exp_parity_done--;
@@ -1091,6 +1256,16 @@ module tb_sobj;
       end
       cmd_valid <= cmd_next_valid;
       cmd       <= cmd_next;
+
+      // Next link operation, one at a time as the link sends them
+      if (!(link_valid && !link_ready)) begin
+        if (link_q.size() != 0) begin
+          link_valid <= 1'b1;
+          link_op    <= link_q.pop_front();
+        end else begin
+          link_valid <= 1'b0;
+        end
+      end
     end
   end
 
@@ -1130,7 +1305,8 @@ module tb_sobj;
     foreach (exp_wake[i]) begin
       if (exp_wake[i].size() != 0 || exp_flush[i].size() != 0 || exp_thresh[i] != 0) return 1'b1;
     end
-    if (exp_err.size() != 0) return 1'b1;
+    if (exp_err.size() != 0 || exp_event.size() != 0 || link_q.size() != 0 || link_valid)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1203,6 +1379,11 @@ module tb_sobj;
                exp_err[i].source, exp_err[i].tag, exp_err[i].addr);
     end
     if (exp_parity_done != 0) $display("  missing parity injection done");
+    foreach (exp_event[i]) begin
+      $display("  missing link event %s of barrier %0d generation %0d", exp_event[i].kind.name(),
+               exp_event[i].barrier, exp_event[i].generation);
+    end
+    foreach (link_q[i]) $display("  link operation %p not taken", link_q[i]);
     if (!idle) $display("  engine not idle");
   endfunction
 
@@ -1255,6 +1436,24 @@ module tb_sobj;
     cmd_q.push_back(op);
   endtask
 
+  // Link operations. A release names the generation the model holds now
+  // unless the test gives one.
+  task automatic link_release(int obj, int generation = -1);
+    check_index(obj);
+    link_q.push_back('{LINK_OP_RELEASE, combined_idx_t'(obj),
+                     (generation < 0) ? m_obj[obj].generation : generation[0]});
+  endtask
+
+  task automatic link_abort(int obj);
+    check_index(obj);
+    link_q.push_back('{LINK_OP_ABORT, combined_idx_t'(obj), 1'b0});
+  endtask
+
+  task automatic combine(int obj, bit enable);
+    @(negedge clk);
+    combined[obj] = enable;
+  endtask
+
   task automatic command_read(int obj);
     op_t op;
     check_index(obj);
@@ -1293,6 +1492,7 @@ module tb_sobj;
     core_q.delete();
     dbl_q.delete();
     cmd_q.delete();
+    link_q.delete();
     rst_n = 1'b1;
   endtask
 
@@ -1348,6 +1548,7 @@ module tb_sobj;
     tally_cmd         = 0;
     tally_thresh      = 0;
     tally_err         = 0;
+    tally_event       = 0;
     races_reversed    = 0;
     foreach (tally_status[i]) tally_status[i] = 0;
     set_flow(100, 100, 0, 0);
@@ -1359,6 +1560,9 @@ module tb_sobj;
     core_req     = '0;
     dbl_req      = '0;
     cmd          = '0;
+    combined     = '0;
+    link_valid   = 1'b0;
+    link_op      = '0;
     model_reset();
     rst_n = 1'b0;
     cycles(3);
@@ -1414,14 +1618,24 @@ module tb_sobj;
   `SOBJ_TEST(cont_hold)
   `SOBJ_TEST(parity_pass_streak)
   `SOBJ_TEST(parity_pass_segments)
+  `SOBJ_TEST(combined_held)
+  `SOBJ_TEST(combined_doorbell_frames)
+  `SOBJ_TEST(combined_pool_full)
+  `SOBJ_TEST(combined_release_no_effect)
+  `SOBJ_TEST(combined_abort)
+  `SOBJ_TEST(combined_reconfigure)
+  `SOBJ_TEST(combined_walk_flush)
+  `SOBJ_TEST(combined_answer_owed)
+  `SOBJ_TEST(combined_wake_latency)
+  `SOBJ_TEST(combined_random)
 
   `undef SOBJ_TEST
 
   task automatic finish_test();
     settle();
     $display(
-        "outputs: %0d responses, %0d wakes, %0d doorbell, %0d commands, %0d thresholds, %0d errors",
-        tally_rsp, tally_wake, tally_dbl, tally_cmd, tally_thresh, tally_err);
+        "outputs: %0d responses, %0d wakes, %0d doorbell, %0d commands, %0d thresholds, %0d errors, %0d link events",
+        tally_rsp, tally_wake, tally_dbl, tally_cmd, tally_thresh, tally_err, tally_event);
     $display("statuses: %0d OK, %0d FAIL, %0d RETRY, %0d ERROR", tally_status[ST_OK],
              tally_status[ST_FAIL], tally_status[ST_RETRY], tally_status[ST_ERROR]);
     if (error_count == 0) begin

@@ -983,7 +983,9 @@ task automatic parity_pass_once(int obj, count_t count, count_t post, count_t am
   // Arm while the post is in the read stage, after the beats ahead of it
   // have written their records
   if (inject) begin
-    do @(negedge clk); while (!(dbl_valid && dbl_ready && !dbl_req.read && int'(dbl_req.obj) == obj));
+    do
+    @(negedge clk);
+    while (!(dbl_valid && dbl_ready && !dbl_req.read && int'(dbl_req.obj) == obj));
     parity_arm = 1'b1;
     parity_due = 1'b1;
   end
@@ -1049,4 +1051,475 @@ task automatic test_parity_pass_segments();
   if (parity_arm) fail("PARITY_INJECT still armed after the write");
   expect_state("after the pass", 84, MODE_OFF, 0, 0);
   if (tally_wake != 6) fail($sformatf("%0d of 6 waiters answered", tally_wake));
+endtask
+
+// Combined barriers. The local count of a combined barrier holds its list at
+// the limit and reports the completion. The completing core arrival is kept
+// without a pool entry, and the link's RELEASE or ABORT answers it.
+
+// Held counting, reads of the held bit, and the arrivals a held barrier
+// refuses: any core arrival, and a doorbell past the limit
+task automatic test_combined_held();
+  combine(2, 1'b1);
+  configure(2, MODE_BARRIER, 0, 3, 2);
+  core(OP_OBJ_ARRIVE, 2);
+  core(OP_OBJ_ARRIVE, 2);
+  settle();
+  core(OP_OBJ_ARRIVE, 2);
+  settle();
+  expect_state("held", 2, MODE_BARRIER, 0, 2);
+  if (!m_obj[2].held || !m_kept[2].valid) fail("model did not hold the barrier");
+  core(OP_OBJ_READ, 2);
+  doorbell(1'b1, 2);
+  command_read(2);
+  core(OP_OBJ_ARRIVE, 2);
+  core(OP_OBJ_SET, 2);
+  settle();
+
+  // Doorbells count for the next generation up to the limit
+  for (int i = 0; i < 4; i++) doorbell(1'b0, 2);
+  doorbell(1'b1, 2);
+  core(OP_OBJ_ARRIVE, 2);
+  settle();
+  expect_state("held at the limit", 2, MODE_BARRIER, 3, 2);
+
+  // The release wakes the list and the completer, and completes the next
+  // generation at once
+  link_release(2);
+  settle();
+  expect_state("released", 2, MODE_BARRIER, 0, 0);
+  if (!m_obj[2].held || m_obj[2].generation != 1'b1) fail("model did not hold the next generation");
+  link_release(2);
+  settle();
+  if (m_obj[2].held) fail("model still held after the second release");
+
+  // A local completion by a doorbell keeps no completer
+  core(OP_OBJ_ARRIVE, 2);
+  settle();
+  doorbell(1'b0, 2);
+  doorbell(1'b0, 2);
+  settle();
+  core(OP_OBJ_READ, 2);
+  link_release(2);
+  settle();
+  expect_state("doorbell completion", 2, MODE_BARRIER, 0, 0);
+
+  // Limit 1 completes every arrival, and a second core arrival is refused
+  configure(3, MODE_BARRIER, 0, 1);
+  combine(3, 1'b1);
+  core(OP_OBJ_ARRIVE, 3);
+  core(OP_OBJ_ARRIVE, 3);
+  doorbell(1'b0, 3);
+  doorbell(1'b0, 3);
+  settle();
+  link_release(3);
+  settle();
+  link_release(3);
+  settle();
+  expect_state("limit 1", 3, MODE_BARRIER, 0, 0);
+  if (m_obj[3].held) fail("model of object 3 still held");
+
+  // An object outside the link table or with its entry disabled is a local
+  // barrier
+  combine(3, 1'b0);
+  core(OP_OBJ_ARRIVE, 3);
+  settle();
+  expect_state("local", 3, MODE_BARRIER, 0, 0);
+endtask
+
+// DR-13: a member whose participants are doorbells alone rings for the next
+// frame before the release, up to the limit, and never loses an arrival
+task automatic test_combined_doorbell_frames();
+  int frames;
+  configure(4, MODE_BARRIER, 0, 2);
+  combine(4, 1'b1);
+  frames = 0;
+  for (int frame = 0; frame < 40; frame++) begin
+    int early;
+    if (!m_obj[4].held) begin
+      doorbell(1'b0, 4);
+      doorbell(1'b0, 4);
+      settle();
+    end
+    early = $urandom_range(2);
+    for (int i = 0; i < early; i++) doorbell(1'b0, 4);
+    if (frame % 7 == 3) doorbell(1'b0, 4);
+    settle();
+    link_release(4);
+    settle();
+    frames++;
+  end
+  $display("%0d frames, %0d link events", frames, tally_event);
+  if (tally_event < 40) fail("fewer completions than frames");
+
+  // Doorbells at full rate, each held generation released as soon as the
+  // model sees it held
+  set_flow(100, 100, 0, 0);
+  for (int i = 0; i < 41; i++) doorbell(1'b0, 4);
+  while (dbl_q.size() != 0 || dbl_valid || m_obj[4].held) begin
+    @(negedge clk);
+    if (m_obj[4].held && link_q.size() == 0 && !link_valid) link_release(4);
+  end
+  settle();
+  expect_state("after the streak", 4, MODE_BARRIER, 1, 0);
+endtask
+
+// DR-16: the completing core arrival needs no pool entry. Seven arrivals
+// and 57 takes fill the pool, the eighth arrival completes, and the release
+// answers all eight.
+task automatic test_combined_pool_full();
+  configure(5, MODE_BARRIER, 0, 8);
+  configure(6, MODE_CREDIT, 0, 100);
+  configure(7, MODE_BARRIER, 0, 3);
+  combine(5, 1'b1);
+  combine(7, 1'b1);
+  for (int i = 0; i < 7; i++) core(OP_OBJ_ARRIVE, 5);
+  for (int i = 0; i < int'(PoolSize) - 7; i++) core(OP_OBJ_TAKE, 6, 1);
+  settle();
+  if (pool_used() != int'(PoolSize)) fail($sformatf("model holds %0d of 64 entries", pool_used()));
+  core(OP_OBJ_ARRIVE, 5);
+  core(OP_OBJ_ARRIVE, 7);
+  core(OP_OBJ_TAKE, 6, 1);
+  settle();
+  if (!m_kept[5].valid) fail("model kept no completer with the pool full");
+  if (tally_status[ST_RETRY] != 2) fail($sformatf("%0d RETRY, expected 2", tally_status[ST_RETRY]));
+  link_release(5);
+  settle();
+  core(OP_OBJ_POST, 6, 57);
+  settle();
+  if (tally_wake != 64) fail($sformatf("%0d of 64 waiters woken", tally_wake));
+endtask
+
+// A RELEASE that finds no held barrier of its generation has no effect and
+// is logged
+task automatic test_combined_release_no_effect();
+  configure(8, MODE_BARRIER, 0, 2);
+  configure(9, MODE_CREDIT, 1, 4);
+  combine(8, 1'b1);
+  combine(9, 1'b1);
+  link_release(8, 0);
+  link_release(8, 1);
+  link_release(9, 0);
+  link_release(10, 0);
+  settle();
+  core(OP_OBJ_ARRIVE, 8);
+  core(OP_OBJ_ARRIVE, 8);
+  settle();
+  link_release(8, 1);
+  core(OP_OBJ_READ, 8);
+  settle();
+  link_release(8, 0);
+  link_release(8, 0);
+  settle();
+  expect_state("one release", 8, MODE_BARRIER, 0, 0);
+
+  // A held barrier whose entry was disabled still takes its release
+  core(OP_OBJ_ARRIVE, 8);
+  core(OP_OBJ_ARRIVE, 8);
+  settle();
+  combine(8, 1'b0);
+  core(OP_OBJ_ARRIVE, 8);
+  doorbell(1'b0, 8);
+  settle();
+  link_release(8);
+  settle();
+  for (int i = 0; i < 3; i++) core(OP_OBJ_ARRIVE, 8);
+  settle();
+  expect_state("local again", 8, MODE_BARRIER, 0, 0);
+
+  // A release that meets a post with continuation passes owed waits for
+  // them, like any port operation
+  configure(9, MODE_CREDIT, 0, 8);
+  for (int skew = 0; skew < 4; skew++) begin
+    for (int i = 0; i < 3; i++) core(OP_OBJ_TAKE, 9, 1);
+    settle();
+    doorbell(1'b0, 9, 3);
+    do @(negedge clk); while (!(dbl_valid && dbl_ready));
+    cycles(skew);
+    link_release(9, 0);
+    settle();
+    expect_state("passes before the release", 9, MODE_CREDIT, 0, 0);
+  end
+endtask
+
+// An ABORT writes the object off, answers the list in order with ERROR and
+// the completer with ERROR, and logs nothing
+task automatic test_combined_abort();
+  configure(10, MODE_BARRIER, 0, 5);
+  combine(10, 1'b1);
+  for (int i = 0; i < 5; i++) core(OP_OBJ_ARRIVE, 10);
+  settle();
+  link_abort(10);
+  settle();
+  expect_state("aborted", 10, MODE_OFF, 0, 0);
+  if (tally_status[ST_ERROR] != 5)
+    fail($sformatf("%0d of 5 answered ERROR", tally_status[ST_ERROR]));
+
+  // Aborts of a barrier that is not held, of an off object and of a credit
+  // object with takes parked
+  configure(10, MODE_BARRIER, 1, 5);
+  configure(11, MODE_CREDIT, 0, 5);
+  core(OP_OBJ_ARRIVE, 10);
+  core(OP_OBJ_TAKE, 11, 2);
+  core(OP_OBJ_TAKE, 11, 1);
+  settle();
+  link_abort(10);
+  link_abort(12);
+  link_abort(11);
+  settle();
+  core(OP_OBJ_READ, 10);
+  core(OP_OBJ_READ, 11);
+  settle();
+
+  // With the wake and response paths closed, an abort waits for room in the
+  // response queue, and two rewrites leave two answers owed
+  configure(10, MODE_BARRIER, 0, 4);
+  for (int obj = 12; obj < 14; obj++) begin
+    configure(obj, MODE_BARRIER, 0, 1);
+    combine(obj, 1'b1);
+    core(OP_OBJ_ARRIVE, obj);
+  end
+  for (int i = 0; i < 4; i++) core(OP_OBJ_ARRIVE, 10);
+  settle();
+  @(negedge clk);
+  rsp_ready_pct  = 0;
+  wake_ready_pct = 0;
+  core(OP_OBJ_READ, 11);
+  core(OP_OBJ_READ, 11);
+  while (core_q.size() != 0 || core_valid) @(negedge clk);
+  link_abort(10);
+  command_write(12, MODE_OFF, 0, 0);
+  command_write(13, MODE_FLAG, 0, 0);
+  core(OP_OBJ_READ, 11);
+  cycles(40);
+  rsp_ready_pct  = 100;
+  wake_ready_pct = 100;
+  settle();
+  expect_state("aborted again", 10, MODE_OFF, 0, 0);
+endtask
+
+// OBJ_CMD WRITE and parity errors on a combined object answer its completer
+// ERROR, count it as a parked waiter, and report the abort trigger
+task automatic test_combined_reconfigure();
+  configure(12, MODE_BARRIER, 0, 3);
+  combine(12, 1'b1);
+  for (int i = 0; i < 3; i++) core(OP_OBJ_ARRIVE, 12);
+  settle();
+  command_write(12, MODE_BARRIER, 0, 2);
+  settle();
+
+  // Only the completer is waiting
+  core(OP_OBJ_ARRIVE, 12);
+  core(OP_OBJ_ARRIVE, 12);
+  settle();
+  link_release(12);
+  settle();
+  core(OP_OBJ_ARRIVE, 12);
+  settle();
+  command_write(12, MODE_BARRIER, 0, 1);
+  settle();
+
+  // Parity error met by a core operation, a doorbell, a command read and a
+  // link operation, each with a completer kept
+  for (int kind = 0; kind < 4; kind++) begin
+    configure(13, MODE_BARRIER, 0, 2);
+    combine(13, 1'b1);
+    core(OP_OBJ_ARRIVE, 13);
+    core(OP_OBJ_ARRIVE, 13);
+    settle();
+    inject_parity();
+    doorbell(1'b1, 13);
+    settle();
+    case (kind)
+      0: core(OP_OBJ_READ, 13);
+      1: doorbell(1'b0, 13);
+      2: command_read(13);
+      default: link_release(13);
+    endcase
+    settle();
+    expect_state("parity", 13, MODE_OFF, 0, 0);
+  end
+
+  // A rewrite of an object that can be combined reports the trigger even
+  // with its entry disabled
+  combine(13, 1'b0);
+  configure(13, MODE_CREDIT, 0, 2);
+  configure(20, MODE_CREDIT, 0, 2);
+endtask
+
+// DR-17: a release detaches the list and the walk is held up by the wake
+// path, then OBJ_CMD rewrites the object or a parity error flushes it by
+// compare. Every arrival is woken once, OK.
+task automatic test_combined_walk_flush();
+  for (int delay = 0; delay < 8; delay++) begin
+    configure(14, MODE_BARRIER, 0, 9);
+    combine(14, 1'b1);
+    for (int i = 0; i < 8; i++) core(OP_OBJ_ARRIVE, 14);
+    settle();
+    core(OP_OBJ_ARRIVE, 14);
+    settle();
+    @(negedge clk);
+    wake_ready_pct = 0;
+    link_release(14);
+    while (link_q.size() != 0 || link_valid) @(negedge clk);
+    cycles(delay);
+    wake_ready_pct = (delay % 4 < 2) ? 0 : 30;
+    if (delay % 2 == 0) begin
+      command_write(14, MODE_BARRIER, 0, 4);
+    end else begin
+      inject_parity();
+      doorbell(1'b1, 14);
+      while (parity_arm) @(negedge clk);
+      core(OP_OBJ_READ, 14);
+    end
+    cycles(30);
+    wake_ready_pct = 100;
+    settle();
+  end
+  if (tally_wake != 8 * 8) fail($sformatf("%0d of %0d arrivals woken", tally_wake, 8 * 8));
+  if (tally_status[ST_ERROR] != 4) begin
+    fail($sformatf(
+         "%0d ERROR answers, expected the 4 reads that met the parity error", tally_status[ST_ERROR]
+         ));
+  end
+endtask
+
+// A completer's answer owed while the response queue is full, and a core
+// arrival that would complete again right behind the release
+task automatic test_combined_answer_owed();
+  configure(15, MODE_BARRIER, 0, 1);
+  configure(9, MODE_CREDIT, 3, 9);
+  combine(15, 1'b1);
+  for (int round = 0; round < 12; round++) begin
+    core(OP_OBJ_ARRIVE, 15);
+    settle();
+
+    // The answer waits behind a core operation that took the last place
+    if (round % 4 == 1) begin
+      @(negedge clk);
+      rsp_ready_pct = 0;
+      core(OP_OBJ_READ, 9);
+      while (core_q.size() != 0 || core_valid) @(negedge clk);
+      link_release(15);
+      core(OP_OBJ_READ, 9);
+      cycles(20);
+      rsp_ready_pct = 100;
+      settle();
+      core(OP_OBJ_ARRIVE, 15);
+      settle();
+    end
+    @(negedge clk);
+    if (round % 3 == 0) rsp_ready_pct = 0;
+    if (round % 2 == 0) begin
+      core(OP_OBJ_READ, 9);
+      core(OP_OBJ_READ, 9);
+    end
+    link_release(15);
+    core(OP_OBJ_ARRIVE, 15);
+    core(OP_OBJ_READ, 9);
+    cycles(round);
+    rsp_ready_pct = (round % 3 == 0) ? 0 : $urandom_range(100, 20);
+    cycles(20);
+    rsp_ready_pct = 100;
+    settle();
+    link_release(15);
+    settle();
+  end
+  if (m_kept[15].valid) fail("model kept a completer after the last release");
+endtask
+
+// From the accepted RELEASE to the first wake, as for a local barrier
+// released by a doorbell
+task automatic test_combined_wake_latency();
+  int     latency;
+  int     local_latency;
+  longint start;
+  set_flow(100, 100, 0, 0);
+  configure(1, MODE_BARRIER, 0, 8);
+  for (int i = 0; i < 7; i++) core(OP_OBJ_ARRIVE, 1);
+  settle();
+  doorbell(1'b0, 1);
+  while (!(dbl_valid && dbl_ready)) @(posedge clk);
+  start = cycle;
+  while (!wake_valid) @(posedge clk);
+  local_latency = int'(cycle - start);
+  settle();
+
+  combine(1, 1'b1);
+  for (int i = 0; i < 8; i++) core(OP_OBJ_ARRIVE, 1);
+  settle();
+  link_release(1);
+  @(posedge clk);
+  while (!(link_valid && link_ready)) @(posedge clk);
+  start = cycle;
+  while (!wake_valid) @(posedge clk);
+  latency = int'(cycle - start);
+  settle();
+  $display("local release: first wake after %0d cycles", local_latency);
+  $display("METRIC sobj_wake_latency_release %0d cycles target <= 6 %s", latency,
+           (latency <= 6) ? "PASS" : "FAIL");
+  if (latency > local_latency) fail("release slower than a local barrier");
+endtask
+
+// Random traffic on the objects that can be combined, with entries enabled
+// and disabled at random and link operations between the port operations
+function automatic void random_link_op();
+  int obj;
+  int pick;
+  int held [$];
+  if (link_q.size() > 1) return;
+  for (int i = 0; i < int'(NumCombined); i++) begin
+    bit pending;
+    pending = link_valid && int'(link_op.barrier) == i;
+    foreach (link_q[k]) pending |= int'(link_q[k].barrier) == i;
+    if (m_obj[i].held && !pending) held.push_back(i);
+  end
+  pick = $urandom_range(99);
+  obj = (pick < 75 && held.size() != 0) ? held[$urandom_range(held.size()-1)] :
+      $urandom_range(NumCombined - 1);
+  if (pick < 75 && m_obj[obj].held) begin
+    link_q.push_back('{LINK_OP_RELEASE, combined_idx_t'(obj), m_obj[obj].generation});
+  end else if (pick < 93) begin
+    link_q.push_back('{LINK_OP_RELEASE, combined_idx_t'(obj), 1'($urandom)});
+  end else if (pick < 95) begin
+    link_q.push_back('{LINK_OP_ABORT, combined_idx_t'(obj), 1'b0});
+  end
+endfunction
+
+task automatic test_combined_random();
+  int length;
+  for (int round = 0; round < 4; round++) begin
+    random_objects = NumCombined;
+    @(negedge clk);
+    combined = NumCombined'($urandom);
+    configure_random_objects();
+    set_flow($urandom_range(100, 20), $urandom_range(100, 10), $urandom_range(60), $urandom_range(60
+             ), $urandom_range(50));
+    cmd_pct = $urandom_range(6, 1);
+    length  = 6000;
+    fork
+      run_random(length);
+      repeat (length / 10) begin
+        cycles($urandom_range(16, 4));
+        random_link_op();
+      end
+      repeat (8) begin
+        cycles($urandom_range(length / 8));
+        @(negedge clk);
+        combined[$urandom_range(NumCombined-1)] ^= 1'b1;
+      end
+    join
+    set_flow(100, 100, 0, 0);
+    settle();
+
+    // Release what is still held, so every kept completer is answered
+    for (int obj = 0; obj < int'(NumCombined); obj++) begin
+      while (m_obj[obj].held) begin
+        link_release(obj);
+        settle();
+      end
+    end
+    flush_random_objects();
+  end
+  $display("%0d link events", tally_event);
 endtask
