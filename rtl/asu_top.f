@@ -30,6 +30,7 @@ rtl/asu_sobj_exec.sv
 rtl/asu_sobj_decode.sv
 rtl/asu_sobj_cont.sv
 rtl/asu_sobj_check.sv
+rtl/asu_sobj_completer.sv
 rtl/asu_sobj.sv
 rtl/asu_link_entry.sv
 rtl/asu_link_select.sv

@@ -1,7 +1,8 @@
 // Atomics and synchronization unit at one cluster's home node. Far atomics and monitor arms
 // pass through asu_ingress, asu_tracker and asu_own into the shared asu_alu, and armed
-// monitors wait in asu_mon. Object operations from the cores, the doorbell port and the
-// registers run in asu_sobj, and every answer leaves through asu_resp.
+// monitors wait in asu_mon. Object operations from the cores, the doorbell port, the
+// registers and the cluster link run in asu_sobj, and every answer leaves through asu_resp.
+// asu_link combines barriers with the other clusters' units.
 
 `include "asu_assert.svh"
 
@@ -54,15 +55,26 @@ module asu_top
     input  apb_req_t apb_i,
     output apb_rsp_t apb_o,
 
+    // Cluster link of combined barriers
+    input  cluster_id_t cluster_id_i,
+    output logic        link_out_valid_o,
+    input  logic        link_out_ready_i,
+    output link_msg_t   link_out_o,
+    input  logic        link_in_valid_i,
+    output logic        link_in_ready_o,
+    input  link_msg_t   link_in_i,
+
     // Interrupts
     output logic irq_error_o,
     output logic irq_threshold_o
 );
 
-  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrIngress = 0;
   localparam int unsigned ErrSobj = 1;
   localparam int unsigned ErrDma = 2;
+  localparam int unsigned ErrLinkMessage = 3;
+  localparam int unsigned ErrLinkLocal = 4;
 
   // Id width of the home port
   localparam int unsigned HomePortIdWidth = 5;
@@ -80,6 +92,13 @@ module asu_top
     $fatal(1, "HomeIdWidth %0d is not the home port id width", HomeIdWidth);
 `ifndef SYNTHESIS
     initial $fatal(1, "HomeIdWidth %0d is not the home port id width", HomeIdWidth);
+`endif
+  end
+
+  if (NumCombined > NumObjects) begin : g_combined_objects
+    $fatal(1, "NumCombined %0d is more than NumObjects %0d", NumCombined, NumObjects);
+`ifndef SYNTHESIS
+    initial $fatal(1, "NumCombined %0d is more than NumObjects %0d", NumCombined, NumObjects);
 `endif
   end
 
@@ -139,6 +158,20 @@ module asu_top
   logic                               wake_valid;
   logic                               wake_ready;
   core_rsp_t                          wake_rsp;
+
+  // Combined barriers
+  logic           [  NumCombined-1:0] combined;
+  logic                               link_op_valid;
+  logic                               link_op_ready;
+  link_op_t                           link_op;
+  logic                               link_event_valid;
+  link_event_t                        link_event;
+  combined_idx_t                      link_reg_index;
+  link_cfg_t                          link_reg_cfg;
+  link_state_t                        link_reg_state;
+  logic                               link_cfg_write;
+  combined_idx_t                      link_cfg_write_index;
+  link_cfg_t                          link_cfg_write_data;
 
   // Ingress responses
   logic                               ing_rsp_valid;
@@ -202,9 +235,10 @@ module asu_top
   logic                               sobj_idle;
   logic                               dma_idle;
   logic                               mon_idle;
+  logic                               link_idle;
 
   assign block_idle = ingress_idle & tracker_idle & own_idle & alu_idle & resp_idle & sobj_idle &
-      dma_idle & mon_idle;
+      dma_idle & mon_idle & link_idle;
 
   asu_ingress u_ingress (
       .clk_i               (clk_i),
@@ -355,29 +389,36 @@ module asu_top
   asu_csr #(
       .NumErrSources(NumErrSources)
   ) u_csr (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .apb_i               (apb_i),
-      .apb_o               (apb_o),
-      .cfg_o               (cfg),
-      .flush_o             (flush_req),
-      .flush_busy_i        (flush_busy),
-      .idle_i              (block_idle),
-      .err_valid_i         (err_valid),
-      .err_i               (err_event),
-      .obj_cmd_valid_o     (obj_cmd_valid),
-      .obj_cmd_ready_i     (obj_cmd_ready),
-      .obj_cmd_o           (obj_cmd),
-      .obj_cmd_done_i      (obj_cmd_done),
-      .obj_cmd_state_i     (obj_cmd_state),
-      .init_busy_i         (init_busy),
-      .thresh_valid_i      (thresh_valid),
-      .thresh_obj_i        (thresh_obj),
-      .parity_inject_o     (parity_inject),
-      .parity_inject_done_i(parity_inject_done),
-      .tick_o              (tick),
-      .irq_error_o         (irq_error_o),
-      .irq_threshold_o     (irq_threshold_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .apb_i                 (apb_i),
+      .apb_o                 (apb_o),
+      .cfg_o                 (cfg),
+      .flush_o               (flush_req),
+      .flush_busy_i          (flush_busy),
+      .idle_i                (block_idle),
+      .err_valid_i           (err_valid),
+      .err_i                 (err_event),
+      .obj_cmd_valid_o       (obj_cmd_valid),
+      .obj_cmd_ready_i       (obj_cmd_ready),
+      .obj_cmd_o             (obj_cmd),
+      .obj_cmd_done_i        (obj_cmd_done),
+      .obj_cmd_state_i       (obj_cmd_state),
+      .init_busy_i           (init_busy),
+      .thresh_valid_i        (thresh_valid),
+      .thresh_obj_i          (thresh_obj),
+      .parity_inject_o       (parity_inject),
+      .parity_inject_done_i  (parity_inject_done),
+      .cluster_id_i          (cluster_id_i),
+      .link_reg_index_o      (link_reg_index),
+      .link_reg_cfg_i        (link_reg_cfg),
+      .link_reg_state_i      (link_reg_state),
+      .link_cfg_write_o      (link_cfg_write),
+      .link_cfg_write_index_o(link_cfg_write_index),
+      .link_cfg_write_data_o (link_cfg_write_data),
+      .tick_o                (tick),
+      .irq_error_o           (irq_error_o),
+      .irq_threshold_o       (irq_threshold_o)
   );
 
   asu_sobj u_sobj (
@@ -397,6 +438,12 @@ module asu_top
       .cmd_i               (obj_cmd),
       .cmd_done_o          (obj_cmd_done),
       .cmd_state_o         (obj_cmd_state),
+      .combined_i          (combined),
+      .link_valid_i        (link_op_valid),
+      .link_ready_o        (link_op_ready),
+      .link_op_i           (link_op),
+      .link_event_valid_o  (link_event_valid),
+      .link_event_o        (link_event),
       .rsp_valid_o         (sobj_rsp_valid),
       .rsp_ready_i         (sobj_rsp_ready),
       .rsp_o               (sobj_rsp),
@@ -443,6 +490,34 @@ module asu_top
       .idle_o         (dma_idle)
   );
 
+  asu_link u_link (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cluster_id_i     (cluster_id_i),
+      .cfg_i            (cfg),
+      .link_out_valid_o (link_out_valid_o),
+      .link_out_ready_i (link_out_ready_i),
+      .link_out_o       (link_out_o),
+      .link_in_valid_i  (link_in_valid_i),
+      .link_in_ready_o  (link_in_ready_o),
+      .link_in_i        (link_in_i),
+      .reg_index_i      (link_reg_index),
+      .reg_cfg_o        (link_reg_cfg),
+      .reg_state_o      (link_reg_state),
+      .cfg_write_i      (link_cfg_write),
+      .cfg_write_index_i(link_cfg_write_index),
+      .cfg_write_data_i (link_cfg_write_data),
+      .combined_o       (combined),
+      .event_valid_i    (link_event_valid),
+      .event_i          (link_event),
+      .op_valid_o       (link_op_valid),
+      .op_ready_i       (link_op_ready),
+      .op_o             (link_op),
+      .err_valid_o      (err_valid[ErrLinkLocal:ErrLinkMessage]),
+      .err_o            (err_event[ErrLinkLocal:ErrLinkMessage]),
+      .idle_o           (link_idle)
+  );
+
   asu_mon u_mon (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -477,7 +552,8 @@ module asu_top
 
   assign port_active = core_req_ready_o || core_rsp_valid_o || home_req_valid_o ||
       home_rel_valid_o || home_rsp_ready_o || home_notice_ready_o || axi_aw_ready_o ||
-      axi_w_ready_o || axi_b_valid_o || axi_ar_ready_o || axi_r_valid_o || apb_o.pready;
+      axi_w_ready_o || axi_b_valid_o || axi_ar_ready_o || axi_r_valid_o || apb_o.pready ||
+      link_out_valid_o || link_in_ready_o;
 
   initial begin
     first_edge_seen = 1'b0;
@@ -495,7 +571,7 @@ module asu_top
 
   `ASU_ASSERT_NEVER(PortQuietInReset_A, !ports_open_q && port_active, clk_i, first_edge_seen)
   `ASU_ASSERT(ReadyAfterReset_A, $rose(ports_open_q) |-> core_req_ready_o, clk_i, first_edge_seen)
-  `ASU_ASSERT(HomeReadyHigh_A, home_rsp_ready_o && home_notice_ready_o, clk_i,
+  `ASU_ASSERT(HomeReadyHigh_A, home_rsp_ready_o && home_notice_ready_o && link_in_ready_o, clk_i,
               first_edge_seen && ports_open_q)
 `endif
 

@@ -28,6 +28,9 @@ module tb_gls_reset;
   logic axi_r_valid;
   axi_r_t axi_r;
   apb_rsp_t apb_rsp;
+  logic link_out_valid;
+  link_msg_t link_out;
+  logic link_in_ready;
   logic irq_error;
   logic irq_threshold;
 
@@ -70,13 +73,20 @@ module tb_gls_reset;
       .axi_r_o            (axi_r),
       .apb_i              ('0),
       .apb_o              (apb_rsp),
+      .cluster_id_i       (cluster_id_t'(1)),
+      .link_out_valid_o   (link_out_valid),
+      .link_out_ready_i   (1'b1),
+      .link_out_o         (link_out),
+      .link_in_valid_i    (1'b0),
+      .link_in_ready_o    (link_in_ready),
+      .link_in_i          ('0),
       .irq_error_o        (irq_error),
       .irq_threshold_o    (irq_threshold)
   );
 
   always #5 clk = ~clk;
 
-  localparam int unsigned NumOutputs = 18;
+  localparam int unsigned NumOutputs = 20;
 
   string output_name[NumOutputs] = '{
       "core_req_ready_o",
@@ -96,7 +106,9 @@ module tb_gls_reset;
       "apb_o.pready",
       "apb_o.pslverr",
       "irq_error_o",
-      "irq_threshold_o"
+      "irq_threshold_o",
+      "link_out_valid_o",
+      "link_in_ready_o"
   };
   int unsigned unknown_count[NumOutputs];
   string first_unknown[NumOutputs];
@@ -129,6 +141,8 @@ module tb_gls_reset;
     check(15, apb_rsp.pslverr);
     check(16, irq_error);
     check(17, irq_threshold);
+    check(18, link_out_valid);
+    check(19, link_in_ready);
   endtask
 
   // Outputs are sampled at the falling edge, between the clock edges that move them
