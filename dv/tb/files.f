@@ -7,4 +7,5 @@ dv/tb/tb_req_arbiter.sv
 dv/tb/tb_home.sv
 dv/tb/tb_apb_master.sv
 dv/tb/tb_axi_master.sv
+dv/tb/tb_link.sv
 dv/tb/tb_top.sv

@@ -336,9 +336,34 @@
       return c.link.owed == '0 && !c.link.local_owed && c.pos[OBJ_PORT_LINK] >= obj_next_seq[o][OBJ_PORT_LINK];
     endfunction
 
+    // A register access samples the table in the cycle after its start, and the message seen
+    // at cycle S entered the output register at S - 1. Accesses started two or more cycles
+    // earlier come first, and the ones of the last three cycles may fall on either side.
+    parameter int unsigned LinkRegWindow = 2;
+
+    function bit link_reg_open(tb_obj_cand c, int unsigned o, longint unsigned cycle);
+      foreach (obj_queue[o][OBJ_PORT_APB][i]) begin
+        obj_op_t op = obj_ops[obj_queue[o][OBJ_PORT_APB][i]];
+        if (op.seq < c.pos[OBJ_PORT_APB] || op.link_reg == LINK_REG_NONE) continue;
+        if (op.cycle + LinkRegWindow >= cycle) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void link_reg_before(int unsigned o, longint unsigned cycle);
+      int unsigned last = 0;
+      foreach (obj_queue[o][OBJ_PORT_APB][i]) begin
+        obj_op_t op = obj_ops[obj_queue[o][OBJ_PORT_APB][i]];
+        if (op.link_reg != LINK_REG_NONE && op.cycle + LinkRegWindow < cycle) last = op.id;
+      end
+      if (last != 0) obj_force(last);
+    endfunction
+
     // Serializations that reach a state where the entry owes the message (sent) or owes
-    // nothing (settled), after any of the open operations
-    function bit link_search(int unsigned o, bit settled, link_msg_t msg, string what);
+    // nothing (settled), after any of the open operations. A serialization that owes the
+    // message with a register access of the window still open is also carried on past it.
+    function bit link_search(int unsigned o, bit settled, link_msg_t msg, string what,
+                             longint unsigned cycle = 0);
       tb_obj_cand frontier[$];
       tb_obj_cand next[$];
       tb_obj_cand found[$];
@@ -360,6 +385,7 @@
               kept[text] = 1;
               found.push_back(node);
             end
+            if (!settled && link_reg_open(frontier[i], o, cycle)) obj_children(frontier[i], o, next, visited);
           end else begin
             obj_children(frontier[i], o, next, visited);
           end
@@ -391,8 +417,9 @@
                        link_msg_text(msg), cycle, link_cluster));
         return;
       end
+      link_reg_before(int'(msg.barrier), cycle);
       void'(link_search(int'(msg.barrier), 0, msg,
-                        $sformatf("link_out %s at cycle %0d", link_msg_text(msg), cycle)));
+                        $sformatf("link_out %s at cycle %0d", link_msg_text(msg), cycle), cycle));
     endfunction
 
     // After a quiet time with link_out taken: every owed message left and the local
@@ -403,7 +430,8 @@
     endfunction
 
     // Register accesses: start before the APB transfer, done after it. Messages accepted
-    // before the start go first, since link_in and the registers meet in the link table.
+    // two or more cycles before the start go first, since link_in and the registers meet in
+    // the link table.
     function int unsigned link_reg_start(link_reg_e kind, int unsigned b, logic [31:0] data,
                                          logic [3:0] strb, longint unsigned cycle);
       obj_op_t op = obj_blank_op(OBJ_PORT_APB, b, cycle);
@@ -412,7 +440,10 @@
       op.link_data = data;
       op.link_strb = strb;
       handle = obj_push(op);
-      obj_ops[handle].floor[OBJ_PORT_LINK] = obj_next_seq[b][OBJ_PORT_LINK];
+      obj_ops[handle].floor[OBJ_PORT_LINK] = obj_first_seq[b][OBJ_PORT_LINK];
+      foreach (obj_queue[b][OBJ_PORT_LINK][i])
+        if (obj_ops[obj_queue[b][OBJ_PORT_LINK][i]].cycle + LinkRegWindow <= cycle)
+          obj_ops[handle].floor[OBJ_PORT_LINK] = obj_ops[obj_queue[b][OBJ_PORT_LINK][i]].seq + 1;
       return handle;
     endfunction
 

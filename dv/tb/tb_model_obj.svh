@@ -910,13 +910,15 @@
       obj_deferred_checked++;
     endfunction
 
-    // Check every deferred result, for a test that holds still or at the end
+    // Check every deferred result and apply every received message, for a test that holds
+    // still or at the end
     function void obj_settle();
       int unsigned last;
       for (int o = 0; o < NumObjectsFull; o++)
         for (int p = OBJ_PORT_DBL_WRITE; p < NumObjPorts; p++) begin
           last = 0;
-          foreach (obj_queue[o][p][i]) if (obj_ops[obj_queue[o][p][i]].deferred) last = obj_queue[o][p][i];
+          foreach (obj_queue[o][p][i])
+            if (obj_ops[obj_queue[o][p][i]].deferred || p == OBJ_PORT_LINK) last = obj_queue[o][p][i];
           if (last != 0) obj_force(last);
         end
     endfunction

@@ -54,6 +54,15 @@ module tb_top;
   logic irq_error;
   logic irq_threshold;
 
+  // Cluster link
+  cluster_id_t cluster_id = '0;
+  logic link_out_valid;
+  logic link_out_ready;
+  link_msg_t link_out;
+  logic link_in_valid;
+  logic link_in_ready;
+  link_msg_t link_in;
+
   asu_top u_dut (
     .clk_i              (clk),
     .rst_ni             (rst_n),
@@ -92,6 +101,13 @@ module tb_top;
     .axi_r_o            (axi_r),
     .apb_i              (apb_req),
     .apb_o              (apb_rsp),
+    .cluster_id_i       (cluster_id),
+    .link_out_valid_o   (link_out_valid),
+    .link_out_ready_i   (link_out_ready),
+    .link_out_o         (link_out),
+    .link_in_valid_i    (link_in_valid),
+    .link_in_ready_o    (link_in_ready),
+    .link_in_i          (link_in),
     .irq_error_o        (irq_error),
     .irq_threshold_o    (irq_threshold)
   );
@@ -172,6 +188,17 @@ module tb_top;
     .r_i       (axi_r)
   );
 
+  tb_link u_link (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .out_valid_i(link_out_valid),
+    .out_ready_o(link_out_ready),
+    .out_i      (link_out),
+    .in_valid_o (link_in_valid),
+    .in_ready_i (link_in_ready),
+    .in_o       (link_in)
+  );
+
   always #5 clk = ~clk;
 
   // Reset window and port checks
@@ -194,6 +221,8 @@ module tb_top;
     if (home_notice_ready) names = {names, " home_notice_ready_o"};
     if (axi_aw_ready || axi_w_ready || axi_ar_ready) names = {names, " axi_*_ready_o"};
     if (axi_b_valid || axi_r_valid) names = {names, " axi_b/r_valid_o"};
+    if (link_out_valid) names = {names, " link_out_valid_o"};
+    if (link_in_ready) names = {names, " link_in_ready_o"};
     if (apb_req.psel && apb_rsp.pready) names = {names, " pready"};
     return names;
   endfunction
@@ -228,6 +257,34 @@ module tb_top;
         env.error($sformatf("home_rsp_ready_o %0b home_notice_ready_o %0b outside reset",
                             home_rsp_ready, home_notice_ready));
     end
+    if (!link_in_ready) begin
+      if (edges_after_reset == FirstTransferEdge) report_reset("link_in_ready_o low at the first edge after reset");
+      else env.error("link_in_ready_o low outside reset");
+    end
+  endfunction
+
+  // Link messages into the model: accepted at link_in, and new in the link output register
+  bit link_out_holding = 0;
+  int unsigned first_link_edge = 0;
+
+  function automatic void link_observe();
+    if (!rst_n) begin
+      link_out_holding = 0;
+      return;
+    end
+    if (link_in_valid && link_in_ready) begin
+      if (first_link_edge == 0) first_link_edge = edges_after_reset;
+      if (trace) $display("%0d: link_in %s", env.cycle, env.model.link_msg_text(link_in));
+      env.model.link_receive(link_in, env.cycle);
+      env.hit("link_in_accepted");
+    end
+    if (link_out_valid && !link_out_holding) begin
+      if (trace) $display("%0d: link_out %s", env.cycle, env.model.link_msg_text(link_out));
+      env.model.link_sent(link_out, env.cycle);
+      env.hit("link_out_message");
+    end
+    if (link_out_valid && !link_out_ready) env.hit("link_out_backpressure");
+    link_out_holding = link_out_valid && !link_out_ready;
   endfunction
 
   // Open requests by source and tag. The second beat of a 64-bit CAS belongs to the first,
@@ -338,6 +395,7 @@ module tb_top;
     if (home_notice_valid && home_notice_ready && first_notice_edge == 0)
       first_notice_edge = edges_after_reset;
     if (home_notice_valid && home_notice_ready) env.model.mon_notice(home_notice.line);
+    link_observe();
 
     env.collect_model_failures();
 
@@ -396,6 +454,7 @@ module tb_top;
     cas_first_open = 0;
     first_request_edge = 0;
     first_notice_edge = 0;
+    first_link_edge = 0;
     repeat (low_cycles) @(posedge clk);
     #3;
     rst_n = 1'b1;
@@ -546,15 +605,19 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_link.svh"
 
   initial begin
     string name;
     int unsigned seed;
     longint unsigned limit;
+    int unsigned cluster;
 
     if (!$value$plusargs("test=%s", name)) name = "amo_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
+    if ($value$plusargs("cluster=%d", cluster)) cluster_id = cluster_id_t'(cluster);
+    env.model.link_cluster = cluster_id;
     void'($urandom(seed));
     env.seed = {seed, ~seed};
     env.model.seed = env.seed;
@@ -563,7 +626,8 @@ module tb_top;
 
     apply_reset(4);
     test_start_cycle = env.cycle;
-    run_test(name);
+    if (link_test(name)) link_run_test(name);
+    else run_test(name);
     finish_test();
   end
 
