@@ -1,29 +1,35 @@
 [tasks]
-count
-order
-atomic
-ports
-cover
+count proof
+order proof
+atomic proof
+ports proof
+kept proof
+cover reach
+kept_cover reach
 
 [options]
-~cover: mode bmc
-cover: mode cover
+proof: mode bmc
+reach: mode cover
 count: depth 15
 order: depth 20
 atomic: depth 16
 ports: depth 16
+kept: depth 20
 cover: depth 18
+kept_cover: depth 16
 
 [engines]
-~cover: smtbmc bitwuzla
-cover: smtbmc yices
+proof: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 count: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DCOUNT --top sobj_formal -f files.f
 order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DORDER --top sobj_formal -f files.f
 atomic: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DATOMIC --top sobj_formal -f files.f
 ports: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DPORTS --top sobj_formal -f files.f
+kept: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DKEPT --top sobj_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK --top sobj_formal -f files.f
+kept_cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DKEPT --top sobj_formal -f files.f
 prep -top sobj_formal
 memory_map
 opt_clean
@@ -32,6 +38,7 @@ opt_clean
 ../../rtl/asu_pkg.sv
 ../../rtl/asu_assert.svh
 ../../rtl/asu_fifo.sv
+../../rtl/asu_onehot_index.sv
 ../../rtl/asu_ram_sp.sv
 fakeram_256x128.sv
 ../../rtl/asu_wait.sv
@@ -39,6 +46,7 @@ fakeram_256x128.sv
 ../../rtl/asu_sobj_exec.sv
 ../../rtl/asu_sobj_decode.sv
 ../../rtl/asu_sobj_cont.sv
+../../rtl/asu_sobj_completer.sv
 ../../rtl/asu_sobj_check.sv
 ../../rtl/asu_sobj.sv
 sobj_formal.sv
@@ -46,6 +54,7 @@ sobj_formal.sv
 [file files.f]
 asu_pkg.sv
 asu_fifo.sv
+asu_onehot_index.sv
 asu_ram_sp.sv
 fakeram_256x128.sv
 asu_wait.sv
@@ -53,6 +62,7 @@ asu_sobj_arb.sv
 asu_sobj_exec.sv
 asu_sobj_decode.sv
 asu_sobj_cont.sv
+asu_sobj_completer.sv
 asu_sobj_check.sv
 asu_sobj.sv
 sobj_formal.sv

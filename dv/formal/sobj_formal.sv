@@ -6,7 +6,7 @@ module sobj_formal
     input logic clk_i,
     input logic rst_ni,
 
-    // Core operation: 0 POST, 1 TAKE, 2 TRY_TAKE, 3 READ
+    // Core operation: 0 POST, 1 TAKE, 2 TRY_TAKE, 3 READ (ARRIVE with KEPT)
     input logic           core_valid_i,
     input logic     [1:0] core_kind_i,
     input obj_idx_t       core_obj_i,
@@ -23,6 +23,11 @@ module sobj_formal
     input logic     cmd_credit_i,
     input count_t   cmd_count_i,
     input count_t   cmd_limit_i,
+
+    // Combined barriers, driven with KEPT only
+    input logic [NumCombined-1:0] combined_i,
+    input logic                   link_valid_i,
+    input link_op_t               link_op_i,
 
     input logic rsp_ready_i,
     input logic wake_ready_i
@@ -98,6 +103,11 @@ module sobj_formal
   err_event_t     err;
   logic           idle;
   csr_cfg_t       cfg;
+  logic           link_ready;
+  logic           link_event_valid;
+  link_event_t    link_event;
+  logic [NumCombined-1:0] combined;
+  logic           link_valid;
 
   // Core requests are numbered, and the n-th carries n as its tag and
   // source, so a response or a wake names the request it answers
@@ -112,7 +122,11 @@ module sobj_formal
       KindPost: core_req.op = OP_OBJ_POST;
       KindTake: core_req.op = OP_OBJ_TAKE;
       KindTryTake: core_req.op = OP_OBJ_TRY_TAKE;
+`ifdef KEPT
+      default: core_req.op = OP_OBJ_ARRIVE;
+`else
       default: core_req.op = OP_OBJ_READ;
+`endif
     endcase
     core_req.obj    = core_obj_i;
     core_req.amount = core_amount_i;
@@ -127,7 +141,15 @@ module sobj_formal
     cmd             = '0;
     cmd.write       = cmd_write_i;
     cmd.obj         = cmd_obj_i;
+`ifdef KEPT
+    cmd.mode        = cmd_credit_i ? MODE_BARRIER : MODE_OFF;
+    combined        = combined_i;
+    link_valid      = link_valid_i;
+`else
     cmd.mode        = cmd_credit_i ? MODE_CREDIT : MODE_OFF;
+    combined        = '0;
+    link_valid      = 1'b0;
+`endif
     cmd.count       = cmd_count_i;
     cmd.limit       = cmd_limit_i;
   end
@@ -157,6 +179,12 @@ module sobj_formal
       .cmd_i               (cmd),
       .cmd_done_o          (cmd_done),
       .cmd_state_o         (cmd_state),
+      .combined_i          (combined),
+      .link_valid_i        (link_valid),
+      .link_ready_o        (link_ready),
+      .link_op_i           (link_op_i),
+      .link_event_valid_o  (link_event_valid),
+      .link_event_o        (link_event),
       .rsp_valid_o         (rsp_valid),
       .rsp_ready_i         (rsp_ready_i),
       .rsp_o               (rsp),
@@ -176,7 +204,7 @@ module sobj_formal
   // Outputs the model does not follow
   logic unused_outputs;
   assign unused_outputs = ^{parity_inject_done, thresh_valid, thresh_obj, init_busy, err_valid,
-                            err};
+                            err, link_event_valid, link_event};
 
   // Reset in the first cycle only
   logic first_q = 1'b1;
@@ -520,19 +548,23 @@ module sobj_formal
   logic           core_hold_q;
   logic           dbl_hold_q;
   logic           cmd_hold_q;
+  logic           link_hold_q;
   sobj_core_req_t core_prev_q;
   sobj_dbl_req_t  dbl_prev_q;
   obj_cmd_t       cmd_prev_q;
+  link_op_t       link_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       core_hold_q <= 1'b0;
       dbl_hold_q  <= 1'b0;
       cmd_hold_q  <= 1'b0;
+      link_hold_q <= 1'b0;
     end else begin
       core_hold_q <= core_valid_i && !core_ready;
       dbl_hold_q  <= dbl_valid_i && !dbl_ready;
       cmd_hold_q  <= cmd_valid_i && !cmd_ready;
+      link_hold_q <= link_valid && !link_ready;
     end
   end
 
@@ -540,6 +572,7 @@ module sobj_formal
     core_prev_q <= core_req;
     dbl_prev_q  <= dbl_req;
     cmd_prev_q  <= cmd;
+    link_prev_q <= link_op_i;
   end
 
   // Environment
@@ -557,6 +590,12 @@ module sobj_formal
     end
     if (cmd_hold_q) begin
       assume (cmd_valid_i && (cmd == cmd_prev_q));
+    end
+    if (link_hold_q) begin
+      assume (link_valid_i && (link_op_i == link_prev_q));
+    end
+    if (link_valid_i) begin
+      assume (link_op_i.barrier < combined_idx_t'(NumObjects));
     end
 
     // Amounts stay below 4 while counts and limits use the whole 4-bit
@@ -657,6 +696,78 @@ module sobj_formal
   end
 `endif
 
+`ifdef KEPT
+  // Every core operation is answered at most once, by a response or a wake.
+  // Once a rewrite or a link abort of its object has been taken after it, it
+  // is answered by the time the engine is idle, so a kept completer is
+  // answered exactly once.
+  logic [NumTags-1:0] accepted_q;
+  logic [NumTags-1:0] answered_q;
+  logic [NumTags-1:0] cleared_q;
+  logic               link_fire;
+  logic               clear;
+  obj_idx_t           clear_obj;
+  tag_idx_t           rsp_tag;
+
+  assign link_fire = link_valid && link_ready;
+  assign clear = (cmd_fire && cmd_write_i) || (link_fire && (link_op_i.kind == LINK_OP_ABORT));
+  assign clear_obj = cmd_fire ? cmd_obj_i : obj_idx_t'(link_op_i.barrier);
+  assign rsp_tag = tag_idx_t'(rsp.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      answered_q <= '0;
+      cleared_q  <= '0;
+    end else begin
+      if (core_fire) begin
+        accepted_q[core_tag] <= 1'b1;
+      end
+      if (rsp_fire) begin
+        answered_q[rsp_tag] <= 1'b1;
+      end
+      if (wake_fire) begin
+        answered_q[wake_tag] <= 1'b1;
+      end
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (clear && accepted_q[t] && (tag_obj_q[t] == clear_obj)) begin
+          cleared_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (rsp_fire) begin
+        assert (rsp.tag < tag_t'(NumTags));
+        assert (accepted_q[rsp_tag] && !answered_q[rsp_tag]);
+      end
+      if (wake_fire) begin
+        assert (wake.tag < tag_t'(NumTags));
+        assert (accepted_q[wake_tag] && !answered_q[wake_tag]);
+      end
+      if (rsp_fire && wake_fire) begin
+        assert (rsp.tag != wake.tag);
+      end
+      if (idle) begin
+        assert ((accepted_q & cleared_q & ~answered_q) == '0);
+      end
+    end
+  end
+
+  // A completer is kept, and its answer leaves, OK after a release and
+  // ERROR after a rewrite or abort
+  always_comb begin
+    if (rst_ni) begin
+      cover (link_event_valid && (link_event.kind == LINK_EVENT_COMPLETE) && (accepted_q != '0));
+      cover (rsp_fire && (rsp.status == ST_OK) && dut.u_completer.owed_o);
+      cover (rsp_fire && (rsp.status == ST_ERROR) && cleared_q[rsp_tag] && dut.u_completer.owed_o);
+      cover (idle && ((cleared_q & answered_q) != '0));
+    end
+  end
+`endif
+
 `ifdef PORTS
   // Doorbell results and command reads see the same atomic model
   always_comb begin
@@ -675,6 +786,7 @@ module sobj_formal
   end
 `endif
 
+`ifndef KEPT
   // Reachable within the bounded depth
   logic [1:0] released_by_post_q;
 
@@ -698,5 +810,6 @@ module sobj_formal
       cover (post && !post_ok && (parked_len_q[op_obj] != '0));
     end
   end
+`endif
 
 endmodule
