@@ -1940,7 +1940,7 @@ a directory home on three lines to depth 13 and on nine lines, where eviction
 happens, to depth 11. No two slots hold one line, no ACQUIRE or READ goes out
 for a granted line or past its waiting release, a returned word carries every
 write-back, and a recall is answered within ten cycles (to depth 19). In
-simulation ``ReadBehindRelease`` and ``AcquireBehindRelease`` check the rule
+simulation ``ReadBehindRelease_A`` and ``AcquireBehindRelease_A`` check the rule
 on the waiting release at the home request port.
 
 The tracker is proved with four entries on two lines, where chains meet, to
