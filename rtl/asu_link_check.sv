@@ -21,6 +21,9 @@ module asu_link_check
     input link_msg_t   link_in_i,
     input logic        event_valid_i,
     input link_event_t event_i,
+    input logic        op_valid_i,
+    input logic        op_ready_i,
+    input link_op_t    op_i,
 
     // Table and hand-offs
     input logic        [NumEntries-1:0] write_hit_i,
@@ -55,6 +58,23 @@ module asu_link_check
   assign out_load = !link_out_valid_i || link_out_ready_i;
 
   `ASU_ASSERT_NEVER(LinkOutSource_A, link_out_valid_i && (link_out_i.source != cluster_id_i))
+
+  // A message or operation loaded into its register leaves once
+  logic [1:0] out_pending_q;
+  logic [1:0] op_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pending_q <= '0;
+      op_pending_q  <= '0;
+    end else begin
+      out_pending_q <= out_pending_q + 2'(load_i != '0) - 2'(link_out_valid_i && link_out_ready_i);
+      op_pending_q  <= op_pending_q + 2'(op_take_i) - 2'(op_valid_i && op_ready_i);
+    end
+  end
+
+  `ASU_ASSERT(OutOnce_A, out_pending_q == 2'(link_out_valid_i))
+  `ASU_ASSERT(OpOnce_A, op_pending_q == 2'(op_valid_i))
 
   logic unused_out;
   assign unused_out = ^{link_out_i.destination, link_out_i.epoch};
@@ -279,6 +299,34 @@ module asu_link_check
     `ASU_ASSERT_NEVER(AcceptNotCleared_A, accept_clears_q && entry_state_i[entry].local_owed)
     `ASU_ASSERT_NEVER(LocalOwedLost_A, local_kept_q && !entry_state_i[entry].local_owed && !aborted)
     `ASU_ASSERT_NEVER(OpUnowed_A, op_take_i && op_grant_i[entry] && !op_offer_valid_i[entry])
+
+    // The operation register stands for what the entry owes from its load
+    // until a write, or until the entry owes something else. Only then does
+    // its acceptance clear the entry.
+    logic presented;
+    logic op_current;
+    logic stale_q;
+
+    assign presented = op_valid_i && (op_i.barrier == combined_idx_t'(entry));
+    assign op_current = entry_state_i[entry].local_owed &&
+        (entry_state_i[entry].local_abort == (op_i.kind == LINK_OP_ABORT)) &&
+        (entry_state_i[entry].local_abort ||
+         (entry_state_i[entry].local_generation == op_i.generation));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stale_q <= 1'b0;
+      end else if (op_take_i && op_grant_i[entry]) begin
+        stale_q <= write_hit_i[entry];
+      end else if (presented) begin
+        stale_q <= stale_q || write_hit_i[entry] || !op_current;
+      end else begin
+        stale_q <= 1'b0;
+      end
+    end
+
+    `ASU_ASSERT_NEVER(AcceptStale_A,
+                      presented && op_ready_i && (accept_i[entry] != !(stale_q || !op_current)))
 
     // Round robin: an entry waiting for the output or the operation register
     // is taken within NumEntries - 1 loads of others
