@@ -192,7 +192,7 @@ budgets:
 # the flow lays out, so each unit is a piece of its own (asu_sobj with its
 # waiter pool and the macro). make pnr UNIT=<piece> runs one piece.
 
-PIECES    := tracker mon sobj own resp csr alu ingress dma
+PIECES    := tracker mon sobj own resp csr alu ingress dma link
 PNR_CORES ?= $(NPROC)
 PNR_RUN   := $(or $(UNIT),$(PIECES))
 

@@ -27,7 +27,7 @@ link_design asu_top
 read_sdc $::env(SDC_FILE)
 
 set period [get_property [get_clocks clk] period]
-set units {ingress tracker own alu resp csr sobj dma mon}
+set units {ingress tracker own alu resp csr sobj dma mon link}
 set grid 5.0
 set reset_time [expr {0.1 * $period}]
 

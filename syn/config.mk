@@ -7,7 +7,7 @@
 
 ASU_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
-ASU_PIECES := ingress tracker own alu resp csr sobj dma mon
+ASU_PIECES := ingress tracker own alu resp csr sobj dma mon link
 
 ifeq ($(UNIT),)
   ASU_DESIGN := asu_top
@@ -62,14 +62,15 @@ export ADDER_MAP_FILE =
 ifeq ($(ASU_DESIGN),asu_top)
   # The units keep their hierarchy, so the report gives cells and area per
   # unit. The slang frontend names each module after its instance path.
-  ASU_UNITS := ingress tracker own alu resp csr sobj dma mon
+  ASU_UNITS := ingress tracker own alu resp csr sobj dma mon link
   export SYNTH_KEEP_MODULES = $(foreach unit,$(ASU_UNITS),asu_$(unit)$$asu_top.u_$(unit)) \
     asu_wait$$asu_top.u_sobj.u_wait
 endif
 
-# asu_top sets the register block's error sources to ingress, sobj and dma
+# asu_top sets the register block's error sources to ingress, sobj, dma and the
+# link's two logs
 ifeq ($(ASU_DESIGN),asu_csr)
-  export VERILOG_TOP_PARAMS = NumErrSources 3
+  export VERILOG_TOP_PARAMS = NumErrSources 5
 endif
 
 # Layout of a piece
