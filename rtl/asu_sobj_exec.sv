@@ -129,9 +129,9 @@ module asu_sobj_exec
   assign from_doorbell = op_i.src == SOBJ_SRC_DBL;
   assign more          = record_i.head != record_i.tail;
 
-  // A barrier acts as combined only while its link entry is enabled, also
-  // when its record is held
-  assign combined      = (record_i.mode == MODE_BARRIER) && combined_i;
+  // A held record stays combined when its entry is disabled, so that its
+  // completer still gets the release or abort that the link owes it
+  assign combined      = (record_i.mode == MODE_BARRIER) && (combined_i || record_i.held);
   assign held_barrier  = combined && record_i.held;
 
   always_comb begin
@@ -445,9 +445,7 @@ module asu_sobj_exec
   // completer only while held
   `ASU_ASSERT_NEVER(HeldNotBarrier_A, valid_i && record_o.held && (record_o.mode != MODE_BARRIER))
   `ASU_ASSERT_NEVER(HeldPastLimit_A, valid_i && record_o.held && (record_o.count > record_o.limit))
-  `ASU_ASSERT_NEVER(
-      KeptNotHeld_A,
-      valid_i && kept_i && !decision_i.record_bad && !(record_i.held && (record_i.mode == MODE_BARRIER)))
+  `ASU_ASSERT_NEVER(KeptNotHeld_A, valid_i && kept_i && !decision_i.record_bad && !held_barrier)
   `ASU_ASSERT_NEVER(KeepTwice_A, valid_i && keep_o && kept_i)
   `ASU_ASSERT_NEVER(KeepWithList_A, valid_i && keep_o && (wait_o.cmd != WAIT_NONE))
   `ASU_ASSERT_NEVER(HeldCoreCounted_A,

@@ -385,10 +385,11 @@ module tb_sobj;
     abort_trigger(obj);
   endfunction
 
-  // Combined barriers. Only a barrier whose link entry is enabled acts as
-  // one, held or not.
+  // Combined barriers. A record that is held stays combined after its entry
+  // is disabled, until a release, an abort, a rewrite or a parity error.
   function automatic bit combined_barrier(int obj);
-    return m_obj[obj].mode == MODE_BARRIER && obj < int'(NumCombined) && combined[obj];
+    if (m_obj[obj].mode != MODE_BARRIER) return 1'b0;
+    return m_obj[obj].held || (obj < int'(NumCombined) && combined[obj]);
   endfunction
 
   function automatic void expect_event(link_event_e kind, int obj, bit generation);

@@ -1213,23 +1213,19 @@ task automatic test_combined_release_no_effect();
   settle();
   expect_state("one release", 8, MODE_BARRIER, 0, 0);
 
-  // With its entry disabled a held barrier counts as a local one, and the
-  // release that the link still owes clears the held bit
+  // A held barrier whose entry was disabled still takes its release
   core(OP_OBJ_ARRIVE, 8);
   core(OP_OBJ_ARRIVE, 8);
   settle();
   combine(8, 1'b0);
   core(OP_OBJ_ARRIVE, 8);
-  settle();
   doorbell(1'b0, 8);
   settle();
-  expect_state("local release while held", 8, MODE_BARRIER, 0, 0);
   link_release(8);
   settle();
-  for (int i = 0; i < 2; i++) core(OP_OBJ_ARRIVE, 8);
+  for (int i = 0; i < 3; i++) core(OP_OBJ_ARRIVE, 8);
   settle();
   expect_state("local again", 8, MODE_BARRIER, 0, 0);
-  if (m_obj[8].held) fail("model of object 8 still held");
 
   // A release that meets a post with continuation passes owed waits for
   // them, like any port operation
