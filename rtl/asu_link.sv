@@ -164,7 +164,10 @@ module asu_link
         .complete_by_message_o(complete_by_message[entry])
     );
 
-    assign combined_o[entry] = entry_cfg[entry].enable;
+    // An object stays combined until its owed operation has been taken, so an
+    // arrival between a received ABORT and the abort operation cannot release
+    // the parked list as a local barrier.
+    assign combined_o[entry] = entry_cfg[entry].enable || entry_state[entry].local_owed;
   end
 
   // Output register. It reloads in the cycle its message is taken.

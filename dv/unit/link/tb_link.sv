@@ -541,8 +541,12 @@ module tb_link;
       end
     end
     for (int entry = 0; entry < NumEntries; entry++) begin
-      if (combined[entry] !== m_cfg[entry].enable) begin
-        fail($sformatf("combined[%0d] %b, expected %b", entry, combined[entry], m_cfg[entry].enable
+      if (combined[entry] !== (m_cfg[entry].enable || m_state[entry].local_owed)) begin
+        fail($sformatf(
+             "combined[%0d] %b, expected %b",
+             entry,
+             combined[entry],
+             m_cfg[entry].enable || m_state[entry].local_owed
              ));
       end
     end
