@@ -82,7 +82,7 @@
     csr_read(RegObjCount, count);
     csr_read(RegObjLimit, limit);
     csr_read(RegObjThreshold, threshold);
-    env.model.obj_cmd_done(handle, 1, '{mode: obj_mode_e'(mode[1:0]), generation: mode[4],
+    env.model.obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[1:0]), generation: mode[4],
                                         waiters: mode[5], count: count, limit: limit,
                                         threshold: threshold});
     state = {28'h0, mode[5], mode[1:0], mode[4], count};
