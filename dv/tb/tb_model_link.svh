@@ -17,8 +17,11 @@
     int unsigned link_received;
     int unsigned link_sent_count;
 
+    // An entry disabled by a received ABORT keeps its object combined until the abort
+    // operation is taken
     function bit link_combined(tb_obj_cand c);
-      return c.index < NumCombined && c.link_cfg.enable && c.mode == MODE_BARRIER;
+      return c.index < NumCombined && c.mode == MODE_BARRIER &&
+          (c.link_cfg.enable || (c.link.local_owed && c.link.local_abort));
     endfunction
 
     function string link_msg_text(link_msg_t msg);

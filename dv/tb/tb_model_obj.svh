@@ -36,6 +36,7 @@
     int unsigned obj_wakes_ok;
     int unsigned obj_wakes_error;
     int unsigned obj_errors_maybe;
+    bit obj_seen_mixed;
 
     function void obj_reset();
       tb_obj_cand c;
@@ -199,7 +200,10 @@
 
       if (!obj_observe(op, 1, rsp.status, rsp.data, seen)) return op.req.requester;
 
-      if (rsp.status == ST_ERROR && !seen.parked) begin
+      // An ERROR that some orders give at once and others as a flush may or may not be logged
+      if (rsp.status == ST_ERROR && obj_seen_mixed) begin
+        obj_errors_maybe++;
+      end else if (rsp.status == ST_ERROR && !seen.parked) begin
         errors_logged.push_back('{seen.code, op.req.source, op.req.tag, obj_addr(op.index)});
         error_total++;
       end
@@ -365,10 +369,11 @@
           else return 1;
         end
         OP_OBJ_ARRIVE: begin
+          // A held barrier stays held whatever its link entry
           if (c.mode != MODE_BARRIER) obj_set_error(oc, ERR_OBJ_MODE);
+          else if (c.held) obj_set_error(oc, ERR_HELD);
           else if (link_combined(c)) begin
-            if (c.held) obj_set_error(oc, ERR_HELD);
-            else if (longint'(c.count) + 1 >= longint'(c.limit)) begin
+            if (longint'(c.count) + 1 >= longint'(c.limit)) begin
               link_arrival_completes(c);
               c.kept = op.id;
               oc.parked = 1;
@@ -410,18 +415,20 @@
           end
         end
         MODE_BARRIER: begin
-          if (!link_combined(c)) obj_arrive(c);
-          else if (!c.held) begin
-            if (longint'(c.count) + 1 >= longint'(c.limit)) link_arrival_completes(c);
-            else begin
+          if (c.held) begin
+            if (c.count < c.limit) begin
               obj_raise(c, longint'(c.count), longint'(c.count) + 1);
               c.count++;
+            end else begin
+              oc.fail = 1;
             end
-          end else if (c.count < c.limit) begin
+          end else if (!link_combined(c)) begin
+            obj_arrive(c);
+          end else if (longint'(c.count) + 1 >= longint'(c.limit)) begin
+            link_arrival_completes(c);
+          end else begin
             obj_raise(c, longint'(c.count), longint'(c.count) + 1);
             c.count++;
-          end else begin
-            oc.fail = 1;
           end
         end
         default: oc.fail = 1;
@@ -664,6 +671,7 @@
 
       seen = obj_no_outcome();
       obj_pruned = 0;
+      obj_seen_mixed = 0;
       for (int p = 0; p < NumObjPorts; p++) depth += 2 * obj_queue[o][p].size();
       depth += 4;
       frontier = obj_cands[o];
@@ -683,6 +691,8 @@
             node = frontier[i].copy();
             if (core) begin
               if (found.size() == 0) seen = node.outcome[op.id];
+              else if (node.outcome[op.id].parked != seen.parked || node.outcome[op.id].code != seen.code)
+                obj_seen_mixed = 1;
               obj_forget(node, op.id);
             end
             text = node.signature();

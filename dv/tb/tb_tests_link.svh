@@ -17,7 +17,8 @@
     "link_reset",
     "link_first_cycle",
     "link_budgets",
-    "link_random"
+    "link_random",
+    "link_abort_race"
   };
 
   function automatic bit link_test(string name);
@@ -582,6 +583,29 @@
                "READ after the release of generation 1");
     link_check_error_count("refused arrivals", 1);
     expect_error_log(ERR_HELD, first_source, first_tag, obj_addr(b), 4, "first refusal still captured");
+
+    // A held barrier stays held when software disables its entry, until it is written again
+    link_round_clear(round);
+    link_arrivals(b, 2, 1, round, "generation 0 again");
+    link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'b0, "ARRIVE before the entry is disabled");
+    link_cfg_set(b, 0, root, mask, epoch);
+    link_clear_errors();
+    obj_next_key(source, tag);
+    obj_send(OP_OBJ_ARRIVE, b, 0, source, tag);
+    expect_answer(source, tag, ST_ERROR, '0, "core arrival on a held barrier with its entry disabled");
+    burst = dma_post(6, b, 32'd1);
+    dma_expect_b(burst, AXI_RESP_OKAY, "doorbell arrival on a held barrier with its entry disabled");
+    obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'b0, 1, 1, 1),
+               "READ of a held barrier with its entry disabled");
+    link_drop_case(link_to_me(LINK_RELEASE, root, b, epoch, 1'b0), DROP_DISABLED, "RELEASE for the disabled entry");
+    link_expect_open(round, "arrivals of the held barrier with its entry disabled");
+    link_clear_errors();
+    obj_config(b, MODE_BARRIER, 0, 3);
+    link_expect_failed(round, "arrivals flushed by the rewrite");
+    expect_error_log(ERR_RECONFIG, '0, '0, obj_addr(b), 1, "rewrite of the held barrier");
+    link_expect_quiet(20, "rewrite with the entry disabled");
+    obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'b0, 0, 0, 0),
+               "READ after the rewrite");
     link_finish("held barrier");
   endtask
 
@@ -1109,6 +1133,22 @@
     link_expect_object(member_entry, MODE_OFF, 1'b0, 0, 0, 0, 0, "idle member object after the ABORT");
     expect_error_log(ERR_ABORT, '0, '0, obj_addr(member_entry), 1, "ABORT of an idle member");
 
+    // Two clusters abort at once: this member's own abort goes out, and the root's ABORT
+    // that crosses it finds the entry disabled
+    link_unconfigure(member_entry);
+    link_barrier(member_entry, 3, root, link_bit(cluster_id) | link_bit(root), epoch + 4);
+    link_round_clear(round);
+    link_arrivals(member_entry, 2, 0, round, "member aborting with the root");
+    link_clear_errors();
+    obj_config(member_entry, MODE_BARRIER, 0, 3);
+    link_expect_failed(round, "member aborting with the root");
+    link_expect_msg(LINK_ABORT, root, member_entry, epoch + 4, 1'b0, "ABORT of the member to the root");
+    link_deliver(link_to_me(LINK_ABORT, root, member_entry, epoch + 4, 1'b0), 10);
+    expect_error_log(ERR_RECONFIG, '0, '0, obj_addr(member_entry), 2, "member aborting with the root");
+    link_check_error_count("ABORT crossing this member's own");
+    link_expect_object(member_entry, MODE_BARRIER, 1'b0, 0, 0, 3, 0, "rewritten object after the crossing ABORT");
+    link_expect_quiet(10, "after the crossing ABORT");
+
     // Both work again after a reconfiguration
     link_unconfigure(b);
     link_barrier(b, 1, cluster_id, link_bit(cluster_id) | link_bit(sender), epoch + 3);
@@ -1191,6 +1231,7 @@
     link_arrivals(b, 0, 1, round, "ARRIVE owed behind it");
     wait_cycles(20);
     link_expect_state(b, link_state_word(0, '0, link_bit(root)), "ARRIVE owed");
+    csr_expect(RegStatus, 32'h0, 32'h1, "(IDLE with a message held in link_out and another owed)");
     link_clear_errors();
     obj_config(b, MODE_BARRIER, 0, 1);
     link_expect_failed(round, "completer flushed while its ARRIVE is owed");
@@ -1200,6 +1241,8 @@
     link_expect_quiet(10, "after the ABORT in place of the ARRIVE");
     link_deliver(link_to_me(LINK_RELEASE, root, blocker, epoch, 1'b0));
     link_expect_released(blocked, 1'b0, "entry that held link_out");
+    wait_cycles(20);
+    csr_expect(RegStatus, 32'h1, 32'h1, "(IDLE once every message left)");
     link_check_error_count("ABORT in place of an owed ARRIVE");
     link_finish("aborts started here");
   endtask
@@ -1286,7 +1329,12 @@
     int unsigned b = $urandom_range(NumCombined - 1);
     epoch_t epoch = epoch_t'($urandom_range(15));
     link_round_t round;
+    link_round_t late;
     int unsigned seen;
+    int unsigned flushed;
+    bit late_done[2];
+    source_t source;
+    tag_t tag;
     link_start();
     for (int variant = 0; variant < 4; variant++) begin
       bit abort = variant % 2 != 0;
@@ -1312,6 +1360,15 @@
       link_deliver(link_to_me(LINK_RELEASE, root, b, epoch, 1'b0));
       for (int n = 0; n < 500 && !env.rsp_stall; n++) @(posedge clk);
       if (!env.rsp_stall) env.error($sformatf("%s: fewer than two wakes after the RELEASE", what));
+
+      // Arrivals of the next generation park behind the walk
+      link_round_clear(late);
+      for (int i = 0; i < 2; i++) begin
+        obj_next_key(source, tag);
+        obj_send(OP_OBJ_ARRIVE, b, 0, source, tag);
+        late.sources.push_back(source);
+        late.tags.push_back(tag);
+      end
       wait_cycles(30);
       seen = 0;
       foreach (round.sources[i]) if (answered(round.sources[i], round.tags[i])) seen++;
@@ -1322,14 +1379,104 @@
       if (abort) link_expect_msg(LINK_ABORT, root, b, epoch, 1'b0, {what, ": ABORT to the root"});
       env.rsp_stall = 0;
       link_expect_released(round, 1'b0, what);
+
+      // The flush answers only what parked after the release, if it parked before the rewrite
+      flushed = 0;
+      foreach (late.sources[i]) begin
+        late_done[i] = 0;
+        for (int n = 0; n < 100 && !answered(late.sources[i], late.tags[i]); n++) @(posedge clk);
+        if (answered(late.sources[i], late.tags[i])) begin
+          expect_answer(late.sources[i], late.tags[i], ST_ERROR, '0, {what, ": arrival parked after the release"});
+          late_done[i] = 1;
+          flushed++;
+        end
+      end
       wait_cycles(50);
       link_check_error_count(what);
-      if (abort) expect_error_log(ERR_ABORT, '0, '0, obj_addr(b), 1, {what, ": only the abort is logged"});
-      else csr_expect(RegErrCount, 0, 32'hffff, {"(", what, ": nothing was parked)"});
+      if (flushed != 0) begin
+        expect_error_log(ERR_RECONFIG, '0, '0, obj_addr(b), abort ? 2 : 1, {what, ": arrivals parked after the release"});
+        env.hit("link_walk_late_arrivals_flushed");
+      end
+      if (abort) link_expect_cfg(b, link_cfg_word(0, root, mask, epoch), {what, ": entry disabled"});
       link_unconfigure(b);
+      foreach (late.sources[i])
+        if (!late_done[i])
+          expect_answer(late.sources[i], late.tags[i], ST_ERROR, '0, {what, ": arrival parked after the rewrite"});
       env.hit("link_walk_reconfigured");
     end
+    require_cover("link_walk_late_arrivals_flushed");
     link_finish("walk and reconfiguration");
+  endtask
+
+  // An ABORT received while an arrival completes the local count: an arrival before the
+  // abort operation is handled as on the combined barrier and then answered ERROR by it, one
+  // after it finds the object off, and none is released with OK
+  task automatic test_link_abort_race();
+    cluster_mask_t mask = '1;
+    cluster_id_t members[$];
+    int unsigned b = $urandom_range(NumCombined - 1);
+    epoch_t epoch = epoch_t'($urandom_range(15));
+    link_round_t round;
+    source_t source;
+    tag_t tag;
+    dma_burst burst;
+    link_msg_t msg;
+    int unsigned slverr;
+    int unsigned kept_before = 0;
+    int unsigned after = 0;
+    link_start();
+    link_members(mask, members);
+    for (int rep = 0; rep < 16; rep++) begin
+      bit at_root = rep % 2 != 0;
+      bit doorbell = (rep / 2) % 3 == 2;
+      int delay = int'($urandom_range(11)) - 3;
+      cluster_id_t sender = at_root ? members[0] : members[1];
+      string what = $sformatf("%s, %s arrival, ABORT %0d cycles after it", at_root ? "root" : "member",
+                              doorbell ? "doorbell" : "core", delay);
+      epoch = epoch + 1;
+      link_barrier(b, 3, at_root ? cluster_id : sender, mask, epoch);
+      link_round_clear(round);
+      link_arrivals(b, 2, 0, round, what);
+      link_clear_errors();
+      msg = link_to_me(LINK_ABORT, sender, b, epoch, 1'b0);
+      if (delay < 0) begin
+        link_send(msg);
+        wait_cycles(-delay);
+      end
+      if (doorbell) burst = dma_post(4, b, 32'd1);
+      else begin
+        obj_next_key(source, tag);
+        obj_send(OP_OBJ_ARRIVE, b, 0, source, tag);
+      end
+      if (delay >= 0) link_send(msg, delay);
+      link_wait_taken();
+      link_expect_failed(round, what);
+      slverr = 0;
+      if (doorbell) begin
+        u_axi.wait_done(burst);
+        slverr = burst.done && burst.resp == AXI_RESP_SLVERR;
+        if (slverr) after++;
+        else kept_before++;
+      end else begin
+        expect_answer(source, tag, ST_ERROR, '0, {what, ": racing core arrival"});
+      end
+      wait_cycles(20);
+      link_check_error_count(what, slverr);
+
+      // Only the ABORTs the root passes on, and at a member perhaps its ARRIVE from before
+      foreach (u_link.out_seen[i]) begin
+        msg = u_link.out_seen[i].msg;
+        if (at_root ? (msg.kind != LINK_ABORT || msg.destination == sender) : msg.kind != LINK_ARRIVE)
+          env.error($sformatf("%s: unexpected link_out %s", what, link_text(msg)));
+      end
+      u_link.out_seen.delete();
+      link_expect_cfg(b, link_cfg_word(0, at_root ? cluster_id : sender, mask, epoch), {what, ": entry disabled"});
+      link_expect_object(b, MODE_OFF, 1'b0, 0, 0, 0, 0, {what, ": object off"});
+      link_unconfigure(b);
+    end
+    $display("abort race: doorbell arrivals %0d applied before the abort operation, %0d refused after it",
+             kept_before, after);
+    link_finish("abort race");
   endtask
 
   // Reset
@@ -1446,6 +1593,7 @@
     if (first_link_edge != FirstTransferEdge)
       env.error($sformatf("ABORT taken at edge %0d after rst_ni rose, expected %0d", first_link_edge, FirstTransferEdge));
     csr_expect(RegErrCount, 0, 32'hffff, "(ABORT of epoch 0 right after reset)");
+    link_drop_case(link_to_me(LINK_ABORT, link_peer(2), 6, 4'd5, 1'b0), DROP_EPOCH, "ABORT of another epoch after reset");
     link_start();
     link_finish("first cycle");
   endtask
@@ -1971,5 +2119,11 @@
   initial begin
     wait (link_selected == 16);
     test_link_random();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (link_selected == 17);
+    test_link_abort_race();
     test_done = 1;
   end
