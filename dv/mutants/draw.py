@@ -40,6 +40,7 @@ SKIP = re.compile(
 def candidates(path):
     """Yield (line number, text) of lines that carry logic an operator can change."""
     in_assert = False
+    open_parens = 0
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         stripped = text.strip()
         if "ifndef SYNTHESIS" in stripped:
@@ -48,9 +49,14 @@ def candidates(path):
             if stripped.startswith("`endif"):
                 in_assert = False
             continue
-        if not stripped or SKIP.match(stripped) or "ASU_" in stripped:
-            continue
         code = stripped.split("//")[0]
+
+        # An assertion macro or property can run over several lines
+        if open_parens > 0 or "ASU_" in stripped or re.match(r"(\w+\s*:\s*)?(assert|cover)\b", stripped):
+            open_parens = max(0, open_parens + code.count("(") - code.count(")"))
+            continue
+        if not stripped or SKIP.match(stripped):
+            continue
         if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
             yield number, text
 
@@ -64,7 +70,7 @@ def mutate(text):
     return None, None
 
 
-def shuf(lines, count, seed):
+def shuf(lines, count, seed, work):
     """Draw with coreutils shuf, seeded so the draw can be repeated."""
     source = subprocess.run(
         ["openssl", "enc", "-aes-128-ctr", "-pass", f"pass:{seed}", "-nosalt", "-pbkdf2"],
@@ -72,7 +78,7 @@ def shuf(lines, count, seed):
         capture_output=True,
         check=True,
     ).stdout
-    source_file = Path("build/mutants/random_source.bin")
+    source_file = work / "random_source.bin"
     source_file.parent.mkdir(parents=True, exist_ok=True)
     source_file.write_bytes(source)
     result = subprocess.run(
@@ -92,6 +98,9 @@ def main():
     parser.add_argument("--unit", action="append", required=True,
                         help="FILE[,FILE]=BENCH:TEST, a unit's files and the test that runs its mutants")
     parser.add_argument("--per-unit", type=int, default=3)
+    parser.add_argument("--first", choices=("control", "data"), default="control",
+                        help="class of the first drawn line; the classes then alternate")
+    parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -108,7 +117,7 @@ def main():
     next_id = max((int(row.split("\t")[0][1:]) for row in body), default=0) + 1
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in body}
 
-    control_turn = True
+    control_turn = args.first == "control"
     for unit in args.unit:
         file_names, test = unit.split("=")
         pool = {"control": [], "data": []}
@@ -122,7 +131,7 @@ def main():
             kind = "control" if control_turn else "data"
             if not pool[kind]:
                 kind = "data" if kind == "control" else "control"
-            drawn = shuf(pool[kind], 1, f"{args.seed}-{file_names}-{turn}")
+            drawn = shuf(pool[kind], 1, f"{args.seed}-{file_names}-{turn}", Path(args.work))
             if not drawn:
                 sys.exit(f"no candidate line left in {file_names}")
             pool[kind].remove(drawn[0])
