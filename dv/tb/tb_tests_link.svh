@@ -1210,7 +1210,7 @@
       link_check_error_count(what);
       link_expect_cfg(b, at_root ? link_cfg_word(0, cluster_id, all, epoch) : link_cfg_word(0, root, member_mask, epoch),
                       {what, ": entry disabled"});
-      link_expect_state(b, link_state_word(at_root ? 0 : 0, '0, '0, 1), {what, ": entry after the ABORT left"});
+      link_expect_state(b, link_state_word(0, '0, '0, 1), {what, ": entry after the ABORT left"});
       if (parity) link_expect_object(b, MODE_OFF, 1'b0, 0, 0, 0, 0, {what, ": object off"});
       else link_expect_object(b, MODE_BARRIER, 1'b0, 0, 0, 3, 0, {what, ": object rewritten"});
 
