@@ -1497,6 +1497,13 @@
       link_barrier(b, 3, root, mask, epoch);
       link_barrier(root_entry, 2, cluster_id, mask, epoch);
       link_round_clear(lost);
+
+      // Atomics in flight at the reset too
+      use_lines(4, 2);
+      env.max_outstanding = 2;
+      env.request_rate_pct = 20;
+      env.ops_per_core = 100_000;
+      env.generate_requests = 1;
       u_link.out_stall = 1;
       link_arrivals(b, 2, 1, lost, "member before the reset");
       link_arrivals(root_entry, 1, 0, lost, "root before the reset");
@@ -1506,7 +1513,9 @@
       link_send(link_to_me(LINK_ARRIVE, root, root_entry, epoch, 1'b0), $urandom_range(10));
       wait_cycles($urandom_range(8));
       if (!link_out_valid) env.error("no message held in link_out at the reset");
+      if (env.model.outstanding() <= lost.sources.size() + 1) env.error("no atomic in flight at the reset");
       env.hit("link_reset_with_message_held");
+      env.generate_requests = 0;
 
       apply_reset(1 + $urandom_range(8));
       link_reset_bases();
@@ -1542,6 +1551,7 @@
     link_expect_releases(root_entry, mask, epoch, 1'b0, "root after the resets", unused);
     link_expect_released(round, 1'b0, "root after the resets");
     link_finish("reset");
+    flush_and_check();
   endtask
 
   // A link message and a request presented through reset are taken at the first transfer edge
