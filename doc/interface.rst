@@ -913,18 +913,27 @@ is dropped.
 To reconfigure a barrier, or to use it again after an abort:
 
 1. Write LINK_CFG[b] with ENABLE = 0 in every member. This sends no message.
-2. OBJ_CMD WRITE object b in every member. This answers its parked arrivals
+2. Wait until LINK_STATE[b] reads OWED = 0 and LOCAL_OWED = 0 in every
+   member. A release or abort operation that the entry handed to the object
+   engine before step 1 still runs, and LOCAL_OWED stays 1 until the engine
+   has taken it. It can wait there as long as the core response channel
+   stalls, because the engine takes a link operation only with room for one
+   response.
+3. OBJ_CMD WRITE object b in every member. This answers its parked arrivals
    and kept completer with ERROR and starts no abort, because the entry is
    disabled.
-3. Configure the barrier as above, with a new epoch.
+4. Configure the barrier as above, with a new epoch.
 
-No participant may arrive between steps 1 and 3, because an object that is
-not held acts as a local barrier while its entry is disabled. Messages of the
-old configuration that are still in the fabric are dropped and logged, as
-DISABLED while the entry is off and as EPOCH after step 3.
+No participant may arrive between steps 1 and 4, because an object that is
+not held acts as a local barrier while its entry is disabled. After an abort,
+participants wait in the same way until software has configured the barrier
+again. Messages of the old configuration that are still in the fabric are
+dropped and logged, as DISABLED while the entry is off and as EPOCH after
+step 4. An epoch is used again only when no message of that epoch can still
+be in the fabric.
 
 A reset of one ASU loses its part of every combined barrier (see Reset).
-Before resetting one ASU alone, software runs steps 1 and 2 in every member
+Before resetting one ASU alone, software runs steps 1 to 3 in every member
 of each barrier the ASU belongs to, and after the reset it configures them
 again. The other way is to reset every ASU of the group together and then
 configure with a new epoch, which drops whatever the fabric still holds.
@@ -1083,7 +1092,8 @@ OWED              one bit per destination cluster owed a message that has not ye
                   entered the link output register
 OWED_ABORT        the owed messages are ABORTs, otherwise ARRIVEs at a member or
                   RELEASEs at the root
-LOCAL_OWED        an operation is owed to the object, until the object engine takes it
+LOCAL_OWED        an operation is owed to the object or has been handed to the object
+                  engine, until the engine takes it
 LOCAL_ABORT       the owed operation is an abort, otherwise a release
 LOCAL_GENERATION  the generation that the owed release names
 ================  ===============================================================

@@ -111,6 +111,7 @@ module asu_link
   end
 
   // Table
+  entry_mask_t                  op_presented;
   link_cfg_t   [NumEntries-1:0] entry_cfg;
   link_state_t [NumEntries-1:0] entry_state;
   entry_mask_t                  offer_valid;
@@ -167,7 +168,8 @@ module asu_link
     // An object stays combined until its owed operation has been taken, so an
     // arrival between a received ABORT and the abort operation cannot release
     // the parked list as a local barrier.
-    assign combined_o[entry] = entry_cfg[entry].enable || entry_state[entry].local_owed;
+    assign combined_o[entry] = entry_cfg[entry].enable || entry_state[entry].local_owed ||
+        op_presented[entry];
   end
 
   // Output register. It reloads in the cycle its message is taken.
@@ -258,7 +260,8 @@ module asu_link
     end
   end
 
-  assign accept = op_entry & {NumEntries{op_accept && op_attached_q}};
+  assign accept       = op_entry & {NumEntries{op_accept && op_attached_q}};
+  assign op_presented = op_entry & {NumEntries{op_valid_q}};
 
   always_comb begin
     op_attached_d = op_attached_q;
@@ -373,7 +376,10 @@ module asu_link
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.obj_base[ObjWindowOffsetWidth-1:0],
                         cfg_i.quota, cfg_i.tick_div};
 
-  // Register read port
+  // Register read port. An operation that a write or an abort has detached
+  // from its entry still goes to the object engine, so LOCAL_OWED shows it
+  // until it is taken and software can wait for it before rewriting the
+  // object.
   always_comb begin
     reg_cfg_o   = '0;
     reg_state_o = '0;
@@ -381,6 +387,11 @@ module asu_link
       if (reg_index_i == combined_idx_t'(entry)) begin
         reg_cfg_o   = entry_cfg[entry];
         reg_state_o = entry_state[entry];
+        if (op_presented[entry] && !entry_state[entry].local_owed) begin
+          reg_state_o.local_owed       = 1'b1;
+          reg_state_o.local_abort      = op_q.kind == LINK_OP_ABORT;
+          reg_state_o.local_generation = op_q.generation;
+        end
       end
     end
   end

@@ -541,12 +541,16 @@ module tb_link;
       end
     end
     for (int entry = 0; entry < NumEntries; entry++) begin
-      if (combined[entry] !== (m_cfg[entry].enable || m_state[entry].local_owed)) begin
+      if (combined[entry] !== (m_cfg[entry].enable || m_state[entry].local_owed || m_presented(
+              entry
+          ))) begin
         fail($sformatf(
              "combined[%0d] %b, expected %b",
              entry,
              combined[entry],
-             m_cfg[entry].enable || m_state[entry].local_owed
+             m_cfg[entry].enable || m_state[entry].local_owed || m_presented(
+                 entry
+             )
              ));
       end
     end
@@ -554,6 +558,11 @@ module tb_link;
       fail($sformatf("idle %b, expected %b", idle, model_idle()));
     end
   endtask
+
+  // An operation in the operation register, attached to its entry or not
+  function automatic bit m_presented(int unsigned entry);
+    return m_op_valid && (m_op.barrier == combined_idx_t'(entry));
+  endfunction
 
   // The read port shows the entry as it stands before the edge
   task automatic check_read_port();
@@ -567,6 +576,11 @@ module tb_link;
     expected.local_owed       = m_state[entry].local_owed;
     expected.local_abort      = m_state[entry].local_abort;
     expected.local_generation = m_state[entry].local_generation;
+    if (m_presented(entry) && !m_state[entry].local_owed) begin
+      expected.local_owed       = 1'b1;
+      expected.local_abort      = m_op.kind == LINK_OP_ABORT;
+      expected.local_generation = m_op.generation;
+    end
     if (reg_cfg !== m_cfg[entry]) begin
       fail($sformatf("LINK_CFG[%0d] %h, expected %h", entry, reg_cfg, m_cfg[entry]));
     end
