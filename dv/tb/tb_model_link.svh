@@ -4,8 +4,9 @@
 // the messages for barrier b and the registers of entry b touch it. Received messages are the
 // object's fifth port. The owed local operation is a step that a serialization may take
 // between any two operations, and owed messages leave when the bench sees them enter the
-// link output register. Errors that the entry logs are counted per serialization until
-// every one of them agrees.
+// link output register. An owed operation may have been handed to the engine at any time
+// before a LINK_CFG write or an abort detaches it, so a detach keeps both outcomes. Errors
+// that the entry logs are counted per serialization until every one of them agrees.
 //   void         link_receive(link_msg_t msg, longint unsigned cycle)   message accepted at link_in
 //   void         link_sent(link_msg_t msg, longint unsigned cycle)      message new at link_out
 //   int unsigned link_reg_start(link_reg_e kind, int unsigned b, logic [31:0] data, logic [3:0] strb,
@@ -18,10 +19,10 @@
     int unsigned link_sent_count;
 
     // An entry disabled by a received ABORT keeps its object combined until the abort
-    // operation is taken
+    // operation is taken, and so does an operation handed over before a detach
     function bit link_combined(tb_obj_cand c);
       return c.index < NumCombined && c.mode == MODE_BARRIER &&
-          (c.link_cfg.enable || (c.link.local_owed && c.link.local_abort));
+          (c.link_cfg.enable || (c.link.local_owed && c.link.local_abort) || c.handed);
     endfunction
 
     function string link_msg_text(link_msg_t msg);
@@ -87,6 +88,18 @@
       return cfg;
     endfunction
 
+    // LOCAL_OWED also covers a handed operation. When the entry owes another operation
+    // besides, the specification does not say which one the fields show, so either fits.
+    function link_state_t link_state_seen(tb_obj_cand c, bit show_handed);
+      link_state_t state = c.link;
+      if (c.handed && (show_handed || !c.link.local_owed)) begin
+        state.local_owed = 1;
+        state.local_abort = c.handed_abort;
+        state.local_generation = c.handed_generation;
+      end
+      return state;
+    endfunction
+
     function logic [31:0] link_state_value(link_state_t state);
       logic [31:0] value = '0;
       value[0] = state.generation;
@@ -127,8 +140,27 @@
           end
         end
         LINK_REG_CFG_READ: oc.link_value = link_cfg_value(c.link_cfg);
-        default: oc.link_value = link_state_value(c.link);
+        default: begin
+          oc.link_value = link_state_value(link_state_seen(c, 0));
+          oc.link_value_alt = link_state_value(link_state_seen(c, 1));
+        end
       endcase
+    endfunction
+
+    // An operation that the entry owed before this one and owes no more may have been
+    // handed to the engine already, and then it still runs. Only one can wait there.
+    function void link_detach(tb_obj_cand c, link_state_t owed_before, bit handed_before,
+                              ref tb_obj_cand out[$]);
+      tb_obj_cand r;
+      if (!owed_before.local_owed || handed_before) return;
+      if (c.link.local_owed && c.link.local_abort == owed_before.local_abort &&
+          c.link.local_generation == owed_before.local_generation)
+        return;
+      r = c.copy();
+      r.handed = 1;
+      r.handed_abort = owed_before.local_abort;
+      r.handed_generation = owed_before.local_generation;
+      out.push_back(r);
     endfunction
 
     // Events of the object engine
@@ -250,9 +282,20 @@
 
     // The owed local operation in the object engine
     function void link_local_step(tb_obj_cand c);
-      logic generation = c.link.local_generation;
-      c.link.local_owed = 0;
-      if (c.link.local_abort) begin
+      logic generation;
+      bit abort;
+      if (c.handed) begin
+        generation = c.handed_generation;
+        abort = c.handed_abort;
+        c.handed = 0;
+        c.handed_abort = 0;
+        c.handed_generation = 1'b0;
+      end else begin
+        generation = c.link.local_generation;
+        abort = c.link.local_abort;
+        c.link.local_owed = 0;
+      end
+      if (abort) begin
         obj_flush(c);
         c.mode = MODE_OFF;
         c.generation = 1'b0;
@@ -336,7 +379,7 @@
     endfunction
 
     function bit link_settled(tb_obj_cand c, int unsigned o);
-      return c.link.owed == '0 && !c.link.local_owed && c.pos[OBJ_PORT_LINK] >= obj_next_seq[o][OBJ_PORT_LINK];
+      return c.link.owed == '0 && !c.link.local_owed && !c.handed && c.pos[OBJ_PORT_LINK] >= obj_next_seq[o][OBJ_PORT_LINK];
     endfunction
 
     // A register access samples the table in the cycle after its start, and the message seen
@@ -466,8 +509,9 @@
         oc = obj_cands[o][i].outcome[handle];
         if (op.link_reg == LINK_REG_CFG_WRITE) pass = oc.link_refused == slverr;
         else if (op.link_reg == LINK_REG_STATE_READ)
-          pass = !slverr && ((oc.link_value ^ data) & link_state_mask(oc.link_value) & link_state_mask(data)) == '0 &&
-              data[31:16] == '0;
+          pass = !slverr && data[31:16] == '0 &&
+              (((oc.link_value ^ data) & link_state_mask(oc.link_value) & link_state_mask(data)) == '0 ||
+               ((oc.link_value_alt ^ data) & link_state_mask(oc.link_value_alt) & link_state_mask(data)) == '0);
         else pass = !slverr && oc.link_value == data;
         if (pass) kept.push_back(obj_cands[o][i]);
         else if (i < 4)

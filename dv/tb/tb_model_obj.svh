@@ -466,6 +466,7 @@
       oc.state = '0;
       oc.link_refused = 0;
       oc.link_value = '0;
+      oc.link_value_alt = '0;
       oc.drop = DROP_NONE;
       return oc;
     endfunction
@@ -479,6 +480,8 @@
       obj_outcome_t oc = obj_no_outcome();
       obj_outcome_t refused_oc = oc;
       tb_obj_cand r;
+      link_state_t entry_before = c.link;
+      bit handed_before = c.handed;
       refused_oc.status = ST_RETRY;
 
       case (op.port)
@@ -531,6 +534,7 @@
       // Nobody waits for the outcome of a received message
       if (op.port != OBJ_PORT_LINK) c.outcome[op.id] = oc;
       out.push_back(c);
+      link_detach(c, entry_before, handed_before, out);
     endfunction
 
     function void obj_children(tb_obj_cand c, int unsigned o, ref tb_obj_cand out[$],
@@ -562,7 +566,7 @@
       end
 
       // The link's owed local operation may reach the engine between any two operations
-      if (c.link.local_owed) begin
+      if (c.link.local_owed || c.handed) begin
         child = c.copy();
         link_local_step(child);
         sig = child.signature();

@@ -89,6 +89,7 @@
     obj_state_t state;
     bit link_refused;
     logic [31:0] link_value;
+    logic [31:0] link_value_alt;
     link_drop_e drop;
   } obj_outcome_t;
 
@@ -126,6 +127,12 @@
     // Link table entry, and the errors it logged that are not yet counted by the model
     link_cfg_t link_cfg;
     link_state_t link;
+
+    // Operation the entry handed to the object engine before a write or an abort detached
+    // it from the entry. It runs ahead of anything the entry owes now.
+    bit handed;
+    bit handed_abort;
+    logic handed_generation;
     int unsigned link_logs;
     err_record_t link_last_log;
 
@@ -144,6 +151,9 @@
       kept = 0;
       link_cfg = '0;
       link = '0;
+      handed = 0;
+      handed_abort = 0;
+      handed_generation = 1'b0;
       link_logs = 0;
       link_last_log = '{ERR_NONE, '0, '0, '0};
     endfunction
@@ -169,6 +179,9 @@
       c.kept_done = kept_done;
       c.link_cfg = link_cfg;
       c.link = link;
+      c.handed = handed;
+      c.handed_abort = handed_abort;
+      c.handed_generation = handed_generation;
       c.link_logs = link_logs;
       c.link_last_log = link_last_log;
       return c;
@@ -203,12 +216,14 @@
       foreach (flushed[i]) s = {s, $sformatf("%0d,", flushed[i].id)};
       s = {s, $sformatf("|%0d %0d|", held, kept)};
       foreach (kept_done[i]) s = {s, $sformatf("%0d:%0h,", kept_done[i].id, kept_done[i].data)};
-      s = {s, $sformatf("|%0h %0h %0d|", link_cfg, link, link_logs)};
+      s = {s, $sformatf("|%0h %0h %0d%0d%0d %0d|", link_cfg, link, handed, handed_abort, handed_generation,
+                        link_logs)};
       foreach (outcome[id])
-        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h:%0d%0h%0d,", id, outcome[id].parked,
+        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h:%0d%0h:%0h%0d,", id, outcome[id].parked,
                           outcome[id].fail, outcome[id].pass_parity, outcome[id].status,
                           outcome[id].code, outcome[id].data, outcome[id].state,
-                          outcome[id].link_refused, outcome[id].link_value, outcome[id].drop)};
+                          outcome[id].link_refused, outcome[id].link_value,
+                          outcome[id].link_value_alt, outcome[id].drop)};
       return s;
     endfunction
 
@@ -216,13 +231,15 @@
       string parity = parity_bad ? ", bad parity" : parity_arm ? ", parity armed" : "";
       string combined = "";
       if (held || kept != 0) combined = $sformatf(", held %0d, completer %0skept", held, kept != 0 ? "" : "not ");
-      if (link_cfg.enable || link != '0)
+      if (link_cfg.enable || link != '0 || handed)
         combined = {combined, $sformatf(", entry %0s root %0d mask %04b epoch %0d gen %0d arrived %04b owed %04b%s%s",
                                         link_cfg.enable ? "enabled" : "disabled", link_cfg.root,
                                         link_cfg.mask, link_cfg.epoch, link.generation, link.arrived,
                                         link.owed, link.owed_abort ? " (ABORT)" : "",
                                         !link.local_owed ? "" : link.local_abort ? ", local ABORT owed" :
-                                        $sformatf(", local RELEASE %0d owed", link.local_generation))};
+                                        $sformatf(", local RELEASE %0d owed", link.local_generation),
+                                        !handed ? "" : handed_abort ? ", ABORT operation handed over" :
+                                        $sformatf(", RELEASE %0d handed over", handed_generation))};
       return $sformatf("mode %s gen %0d count %0d limit %0d threshold %0d, %0d parked, %0d wakes owed%s%s",
                        mode.name(), generation, count, limit, threshold, waiters.size(), wakes.size(),
                        parity, combined);

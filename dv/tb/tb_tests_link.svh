@@ -18,7 +18,9 @@
     "link_first_cycle",
     "link_budgets",
     "link_random",
-    "link_abort_race"
+    "link_abort_race",
+    "link_stale_release",
+    "link_stale_after_trigger"
   };
 
   function automatic bit link_test(string name);
@@ -2135,5 +2137,177 @@
   initial begin
     wait (link_selected == 17);
     test_link_abort_race();
+    test_done = 1;
+  end
+
+  // Stale link operations
+
+  localparam int unsigned StaleReadObject = 40;
+
+  // A member whose barrier is held and completed, with core responses stalled behind six
+  // READs of another object, so the engine cannot take the RELEASE operation
+  task automatic link_stale_setup(int unsigned b, cluster_id_t root, cluster_mask_t mask, epoch_t epoch,
+                                  output link_round_t round, output source_t sources[$], output tag_t tags[$]);
+    dma_burst burst;
+    source_t source;
+    tag_t tag;
+    obj_config(StaleReadObject, MODE_FLAG, 0, 0);
+    link_barrier(b, 2, root, mask, epoch);
+    link_round_clear(round);
+    link_arrivals(b, 1, 0, round, "first configuration");
+    burst = dma_post(1, b, 32'd1);
+    dma_expect_b(burst, AXI_RESP_OKAY, "doorbell that completes the local count");
+    link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'b0, "ARRIVE of the first configuration");
+
+    env.rsp_stall = 1;
+    sources.delete();
+    tags.delete();
+    for (int i = 0; i < 6; i++) begin
+      obj_next_key(source, tag);
+      obj_send(OP_OBJ_READ, StaleReadObject, 0, source, tag);
+      sources.push_back(source);
+      tags.push_back(tag);
+    end
+    wait_cycles(60);
+    link_deliver(link_to_me(LINK_RELEASE, root, b, epoch, 1'b0), 10);
+    link_expect_state(b, link_state_word(0, '0, '0, 0, 1, 0, 1'b0), "RELEASE operation waits for the engine");
+  endtask
+
+  // LOCAL_OWED of a detached entry shows whether the operation was handed over before the
+  // detach. Either is allowed, and only a handed one is still waiting here.
+  task automatic link_stale_handed(int unsigned b, string what, output bit handed);
+    logic [31:0] data;
+    link_reg_read(LINK_REG_STATE_READ, b, data);
+    handed = data[13];
+    $display("%s: RELEASE operation %s", what, handed ? "handed over, still waiting" : "not handed over");
+    if (handed && data[15:14] != 2'b00)
+      env.error($sformatf("%s: LINK_STATE[%0d] reads %08h, expected the waiting RELEASE of generation 0",
+                          what, b, data));
+  endtask
+
+  // Software step 2: LOCAL_OWED stays 1 while responses stall, then clears once they flow
+  task automatic link_stale_drain(int unsigned b, bit handed, source_t sources[$], tag_t tags[$],
+                                  string what);
+    logic [31:0] data;
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles(40);
+      link_reg_read(LINK_REG_STATE_READ, b, data);
+      if (data[13] !== handed)
+        env.error($sformatf("%s: LINK_STATE[%0d] reads %08h with responses stalled, LOCAL_OWED expected %0b",
+                            what, b, data, handed));
+    end
+    env.rsp_stall = 0;
+    data = 32'h2000;
+    for (int i = 0; i < 50 && data[13]; i++) begin
+      wait_cycles(10);
+      link_reg_read(LINK_REG_STATE_READ, b, data);
+    end
+    if (data[13]) env.error($sformatf("%s: LOCAL_OWED still 1 after responses flowed", what));
+    foreach (sources[i])
+      expect_answer(sources[i], tags[i], ST_OK, link_read_value(MODE_FLAG, 1'b0, 0, 0, 0),
+                    $sformatf("%s: READ %0d behind the stall", what, i));
+  endtask
+
+  // Software steps 3 and 4, then one generation of the new epoch
+  task automatic link_stale_new_epoch(int unsigned b, cluster_id_t root, cluster_mask_t mask, epoch_t epoch,
+                                      string what);
+    link_round_t round;
+    dma_burst burst;
+    obj_config(b, MODE_BARRIER, 0, 2);
+    link_cfg_set(b, 1, root, mask, epoch);
+    link_expect_object(b, MODE_BARRIER, 1'b0, 0, 0, 2, 0, {what, ": object of the new epoch"});
+    link_round_clear(round);
+    link_arrivals(b, 1, 0, round, {what, ": new epoch"});
+    burst = dma_post(2, b, 32'd1);
+    dma_expect_b(burst, AXI_RESP_OKAY, {what, ": doorbell of the new epoch"});
+    link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'b0, {what, ": ARRIVE of the new epoch"});
+    link_expect_state(b, link_state_word(0, '0, '0), {what, ": new epoch completed"});
+    link_deliver(link_to_me(LINK_RELEASE, root, b, epoch, 1'b0));
+    link_expect_released(round, 1'b0, {what, ": new epoch"});
+    link_expect_object(b, MODE_BARRIER, 1'b1, 0, 0, 2, 0, {what, ": object after the new epoch's release"});
+  endtask
+
+  // A RELEASE operation handed to a stalled engine outlives software's LINK_CFG disable
+  task automatic test_link_stale_release();
+    cluster_id_t root = link_peer(1);
+    cluster_mask_t mask = link_bit(cluster_id) | link_bit(root);
+    int unsigned b = 7;
+    epoch_t epoch = 4;
+    link_round_t round;
+    source_t sources[$];
+    tag_t tags[$];
+    bit handed;
+    string what = "RELEASE across a disable";
+    link_start();
+    link_stale_setup(b, root, mask, epoch, round, sources, tags);
+
+    link_cfg_set(b, 0, root, mask, epoch);
+    link_clear_errors();
+    link_stale_handed(b, what, handed);
+    if (handed) link_expect_object(b, MODE_BARRIER, 1'b0, 1, 0, 2, 1, {what, ": object held while it waits"});
+    link_stale_drain(b, handed, sources, tags, what);
+
+    // The old release ran on the held barrier, or never reached the engine
+    if (handed) begin
+      link_expect_released(round, 1'b0, what);
+      link_expect_object(b, MODE_BARRIER, 1'b1, 0, 0, 2, 0, {what, ": object after the old release"});
+    end else begin
+      link_expect_open(round, what);
+      link_expect_object(b, MODE_BARRIER, 1'b0, 1, 0, 2, 1, {what, ": object still held"});
+    end
+    link_check_error_count(what);
+
+    link_stale_new_epoch(b, root, mask, epoch + 1, what);
+    if (!handed) link_expect_failed(round, {what, ": rewrite of the held object"});
+    link_finish(what);
+  endtask
+
+  // A RELEASE operation handed to a stalled engine outlives an abort that an OBJ_CMD WRITE
+  // started here, and then finds no held barrier
+  task automatic test_link_stale_after_trigger();
+    cluster_id_t root = link_peer(1);
+    cluster_mask_t mask = link_bit(cluster_id) | link_bit(root);
+    int unsigned b = 9;
+    epoch_t epoch = 6;
+    link_round_t round;
+    source_t sources[$];
+    tag_t tags[$];
+    bit handed;
+    core_rsp_t rsp;
+    string what = "RELEASE across an abort";
+    link_start();
+    link_stale_setup(b, root, mask, epoch, round, sources, tags);
+
+    obj_config(b, MODE_BARRIER, 0, 2);
+    link_expect_msg(LINK_ABORT, root, b, epoch, 1'b0, {what, ": ABORT to the root"});
+    link_stale_handed(b, what, handed);
+    if (handed) link_expect_object(b, MODE_BARRIER, 1'b0, 0, 0, 2, 0, {what, ": rewritten object while it waits"});
+    link_cfg_set(b, 0, root, mask, epoch);
+    link_clear_errors();
+    link_stale_drain(b, handed, sources, tags, what);
+
+    // A handed release runs on the rewritten record, so it has no effect
+    if (handed) begin
+      link_expect_failed(round, what);
+      expect_error_log(ERR_LINK, '0, tag_t'(DROP_NO_EFFECT), obj_addr(b), 1, {what, ": release with no effect"});
+    end else begin
+      wait_answer(round.sources[0], round.tags[0], rsp);
+    end
+    link_expect_object(b, MODE_BARRIER, 1'b0, 0, 0, 2, 0, {what, ": object after the old release"});
+    link_check_error_count(what);
+
+    link_stale_new_epoch(b, root, mask, epoch + 1, what);
+    link_finish(what);
+  endtask
+
+  initial begin
+    wait (link_selected == 18);
+    test_link_stale_release();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (link_selected == 19);
+    test_link_stale_after_trigger();
     test_done = 1;
   end
