@@ -1234,8 +1234,8 @@
       '{RegObjThreshold, 32'h0, 32'hffff_ffff}
     };
     logic [ApbAddrWidth-1:0] read_only[] = '{RegId, RegConfig, RegStatus, RegErrAddrLo, RegErrAddrHi};
-    logic [ApbAddrWidth-1:0] unmapped[] = '{12'h034, 12'h03c, 12'h058, 12'h05c, 12'h078, 12'h0fc,
-                                           12'h120, 12'h200, 12'h7fc, 12'hffc};
+    logic [ApbAddrWidth-1:0] unmapped[] = '{12'h038, 12'h03c, 12'h058, 12'h05c, 12'h078, 12'h0fc,
+                                           12'h120, 12'h280, 12'h7fc, 12'hffc};
     logic [31:0] config_value = {4'(SlotIdxWidth), 4'(ObjIdxWidth), 8'(NumMonitors), 8'(NumWaiters),
                                  8'(NumTrackers)};
     logic [31:0] data;
