@@ -71,6 +71,8 @@ def find_benches():
         benches.append(("top", ROOT / "dv" / "tb"))
     if (ROOT / "dv" / "reduced").is_dir():
         benches.append(("reduced", ROOT / "dv" / "reduced"))
+    if (ROOT / "dv" / "group").is_dir():
+        benches.append(("group", ROOT / "dv" / "group"))
     unit_root = ROOT / "dv" / "unit"
     if unit_root.is_dir():
         benches += [(folder.name, folder) for folder in sorted(unit_root.iterdir()) if folder.is_dir()]
