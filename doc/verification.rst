@@ -43,11 +43,17 @@ Bench structure
      - Burst decode and expected B and R of the doorbell port.
    * - ``tb_model_mon.svh``
      - Monitor arms in the reference model.
+   * - ``tb_link.sv``
+     - Cluster link model. It plays the other clusters' ASUs: it presents
+       the messages a test queues on the link input and takes the link output
+       with optional backpressure.
+   * - ``tb_model_link.svh``
+     - Link table entries of combined barriers in the reference model.
    * - ``tb_top.sv``
      - The design, the models, port monitors, the tag and reset checks, the
        watchdog and the helper tasks of the tests.
    * - ``tb_tests.svh``, ``tb_tests_obj.svh``, ``tb_tests_dma.svh``,
-       ``tb_tests_mon.svh``
+       ``tb_tests_mon.svh``, ``tb_tests_link.svh``
      - The tests, included into ``tb_top``.
 
 Core models and the request channel
@@ -215,21 +221,22 @@ Reset and port checks
 ---------------------
 
 The bench resets the ASU and the home together. ``rst_ni`` falls and rises
-between clock edges. While it is low, and at the first three rising edges
-after it rises, every ready and valid output of the design must be low. At
-the fourth edge ``core_req_ready_o``, ``home_rsp_ready_o`` and
-``home_notice_ready_o`` must be high, and the last two stay high in every
-cycle from then on. The doorbell readies are not checked there, because they
-stay low until the object sweep ends (``dma_reset_mid_burst`` checks them
-through the sweep). A fault fails the test, in every test and at every
-reset, and a fault in the reset window or at the fourth edge is also counted
-as ``reset_port_fault``. The first edge of a run is not checked, because from
-random initial state the synchronized reset may be low from time zero and
-acts only at that edge.
+between clock edges. While it is low, and at the first three rising edges after
+it rises, every ready and valid output of the design must be low. At the fourth
+edge ``core_req_ready_o``, ``home_rsp_ready_o``, ``home_notice_ready_o`` and
+``link_in_ready_o`` must be high, and the last three stay high in every cycle
+from then on. ``link_out_valid_o`` is among the outputs that must be low up to
+then. The doorbell readies are not checked there, because they stay low until
+the object sweep ends (``dma_reset_mid_burst`` checks them through the sweep).
+A fault fails the test, in every test and at every reset, and a fault in the
+reset window or at the fourth edge is also counted as ``reset_port_fault``. The
+first edge of a run is not checked, because from random initial state the
+synchronized reset may be low from time zero and acts only at that edge.
 
 ``asu_top`` checks the same rule from the inside with three assertions
-(``PortQuietInReset_A``, ``ReadyAfterReset_A`` and ``HomeReadyHigh_A``), which
-run in every top-level simulation.
+(``PortQuietInReset_A``, ``ReadyAfterReset_A`` and ``HomeReadyHigh_A``, the
+last of which includes ``link_in_ready_o``), which run in every top-level
+simulation.
 
 A cycle watchdog ends a test with ``TEST FAILED`` after 2,000,000 cycles
 (``+watchdog=<cycles>`` changes it), and also when requests are outstanding
@@ -244,7 +251,10 @@ Running the tests
 
     build/top/obj/Vtb_top +test=amo_random +seed=7 +verilator+seed+7 +verilator+rand+reset+2
 
-``+trace`` prints every transfer on the core request and response channels.
+``+trace`` prints every transfer on the core request and response channels,
+and every link message accepted or offered. ``+cluster=<n>`` sets the cluster
+id strap (0 by default), which the link tests use to run as each of the four
+clusters.
 At the end each test prints its cover counts (``COVER <name> <count>``), a
 summary of the responses and the home's traffic, and ``TEST PASSED`` or
 ``TEST FAILED``.
@@ -281,13 +291,15 @@ mon_hash_collision  all 8 exact monitors busy while overflow arms on
 apb_registers       CONFIG reports 8 monitors and log2 NumObjects = 6
 ==================  ===========================================================
 
-The list holds 30 tests on fixed seeds: object operations and errors, the
+The list holds 36 tests on fixed seeds: object operations and errors, the
 full waiter pool, doorbell bursts, a frame scenario, monitor arms, register
-corners, resets and short random mixes. They take about a minute of simulation on one core. The
-atomic path has the same sizes in both builds, so its long random, throughput
-and decode tests run on the full build only. Every other test of
-``dv/tb/tests.list`` passed once on the reduced build, but only the listed ones
-run in ``make test``.
+corners, resets, short random mixes, and six tests of combined barriers that
+run as other clusters than on the full build. The 30 tests of release 1.0
+took about a minute of simulation on one core. The atomic path has the same
+sizes in both builds, so its long random, throughput and decode tests run on
+the full build only. Every other test of release 1.0 in ``dv/tb/tests.list``
+passed once on the reduced build, but only the listed ones run in ``make
+test``.
 
 Test plan
 ---------
@@ -757,6 +769,25 @@ test plan names the ones a test must reach.
    * - ``reset_port_fault``
      - port active in the reset window, or a ready low at the fourth edge
        (see above)
+   * - ``link_in_accepted``, ``link_out_message``
+     - link message taken at the link input, new message in the link output
+   * - ``link_out_backpressure``
+     - link output valid while the link model is not ready
+   * - ``link_out_stalled``
+     - stretch of link output held by ``link_random``
+   * - ``link_root_group``, ``link_member_group``,
+       ``link_doorbell_only_group``
+     - group of ``link_random`` rooted here, rooted elsewhere, or met by
+       doorbells only
+   * - ``link_doorbell_refused``
+     - doorbell arrival of ``link_random`` answered SLVERR and sent again
+   * - ``link_drop_DROP_NO_EFFECT``
+     - RELEASE operation without effect logged in ``link_drops``
+   * - ``link_reset_with_message_held``
+     - reset of ``link_reset`` with a message held in the link output
+   * - ``link_walk_reconfigured``, ``link_walk_late_arrivals_flushed``
+     - round of ``link_walk_reconfigure``, and one in which the next
+       generation's arrivals were flushed by the rewrite
 
 Objects and waiters in the reference model
 ------------------------------------------
@@ -770,8 +801,9 @@ of flushes, and the results of applied operations whose answer has not been
 seen yet.
 
 Operations are queued per object and per port. The ports are the core
-request channel, doorbell writes, doorbell reads and OBJ_CMD, and each is
-applied in its own order. The engine may order the ports freely, so we do
+request channel, doorbell writes, doorbell reads, OBJ_CMD and, for objects 0
+to 15, the link input (see Combined barriers), and each is applied in its own
+order. The engine may order the ports freely, so we do
 not pick an order when an operation arrives. A serialization applies queued
 operations only when an answer needs them, in every interleaving that keeps
 each port's order, and the answer keeps the serializations it fits. A core
@@ -1798,6 +1830,775 @@ Not covered
   ``mon_wake_backpressure`` and both seeds of ``mon_random`` fail on it with
   lost wakes. The fault is not part of the bench.
 
+Combined barriers
+-----------------
+
+A barrier combined across clusters is checked at several levels. The link
+protocol between clusters is model-checked by ``link.m`` (``dv/model``).
+``asu_link`` has a unit testbench and the proofs of ``dv/formal/link.sby``.
+The object engine's held records, kept completers and link operations are
+tested in its unit testbench and proved by ``sobj-kept``, and the link
+registers are tested in the register block bench. The top testbench runs
+one ASU with the test playing the other three clusters, and the four-cluster
+testbench runs four ASUs on one link fabric.
+
+Link model and reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_link`` sits on the two link ports of ``tb_top``. A test queues messages,
+each with a delay after the one before it, and the model presents them on
+the link input one at a time. It takes the link output with a ready drawn
+each cycle from ``out_ready_pct``, held low by ``out_stall``, or limited to a
+number of transfers by ``out_budget``. It checks that a message on the link
+output stays valid and unchanged until it is taken, and it records every
+message taken at the input and every new message at the output with its
+cycle. Messages queued through a reset are dropped, unless the test keeps
+them to present them in the first cycle after it.
+
+The reference model keeps the link table entry of each of objects 0 to 15
+inside the serializations of that object (``tb_model_link.svh``), because only
+that object's operations, the messages of that barrier and the registers of
+that entry touch it. A message taken at the link input is the object's fifth
+port, beside the core, doorbell write, doorbell read and OBJ_CMD ports. A
+message of the reserved kind or for another cluster is logged at once, because
+that check needs no entry. The local operation that an entry owes is a step
+that a serialization may take between any two operations. It may already have
+been handed to the object engine when a LINK_CFG write or an abort detaches it
+from the entry, so a detach keeps both outcomes. A handed operation keeps the
+object combined, shows in LOCAL_OWED and still runs on whatever record it
+finds. A message that shows on the link output must be the next one that some
+order of the open operations makes the entry owe (the lowest owed destination,
+with the owed kind, the entry's epoch and the right generation), and only the
+serializations that reach it are kept. LINK_CFG and LINK_STATE accesses meet
+the messages in the link table, so they are ordered by cycle. A message taken
+two or more cycles before an access starts comes first, and one taken in the
+cycle before or later may fall on either side. A LINK_STATE read is compared on
+OWED_ABORT only while a message is owed, and on LOCAL_ABORT and
+LOCAL_GENERATION only while an operation is owed. Errors that an entry logs are
+counted per serialization and move to the model's error list once every
+serialization has logged them.
+
+For example, a member entry has sent its ARRIVE and the test delivers the
+RELEASE while a core READ of the object is open. The model keeps both the
+serialization in which the release operation ran before the READ (READ sees
+the next generation, not held) and the one in which it ran after it (READ
+sees HELD), and the READ's answer picks one.
+
+Every link test starts with the object sweep over and the error log clear,
+and ends (``link_finish``) with no message or operation owed by any entry
+and every request answered. The port and reset checks above apply to the
+link ports in every test.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The tests are in ``tb_tests_link.svh`` and listed as ``link_*`` in
+``dv/tb/tests.list``. The cluster column gives ``+cluster``, and the barrier
+index, epoch and, in the random test, the groups are drawn from the seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 52 16
+
+   * - Test
+     - Seeds (cluster)
+     - What it shows
+     - Review row
+   * - ``link_registers``
+     - 401 (1), 409 (2)
+     - CLUSTER_ID reads the strap and refuses writes. LINK_CFG and LINK_STATE
+       read 0 after reset, and the offset past the last LINK_STATE answers
+       PSLVERR. LINK_CFG keeps only its fields, and an enable whose mask lacks
+       the root or this cluster is refused with PSLVERR, also when the
+       offending byte is merged by strobes with the value of the setup cycle.
+       LINK_STATE is read only. A LINK_CFG write clears the arrived mask, the
+       generation and what is owed. No register write sends a message.
+     -
+   * - ``link_member``
+     - 411 (2), 419 (0)
+     - Four generations as a member with limit 4. Three core arrivals park,
+       the fourth is kept and sends ARRIVE, core READ and OBJ_CMD READ show
+       HELD, and the root's RELEASE wakes all four with the generation. A
+       doorbell arrival that completes the local count sends ARRIVE and keeps
+       no completer. A barrier of limit 1 keeps and answers every arrival.
+     -
+   * - ``link_member_held``
+     - 421 (3)
+     - A core arrival on a held barrier gets ERROR with ERR_HELD and is not
+       counted. Doorbell arrivals count for the next generation up to the
+       limit, and one past it gets SLVERR. The RELEASE then finds the count
+       at the limit, completes the next generation at once and its ARRIVE
+       follows. A held barrier whose entry is disabled stays held (a RELEASE
+       is dropped as DISABLED) until OBJ_CMD rewrites it.
+     - DR-13
+   * - ``link_doorbell_member``
+     - 431 (1)
+     - Limit 2 met by two DMA channels for 25 frames. Both channels may ring
+       again before the RELEASE, which happened in 11 of the 24 later frames.
+       Every beat gets OKAY and the ARRIVE of the next frame follows each
+       RELEASE.
+     - DR-13
+   * - ``link_pool_full``
+     - 433 (2)
+     - Limit 8. Seven parked arrivals and 57 parked takes fill the pool, so a
+       further TAKE gets RETRY. The eighth arrival completes the local count
+       without a pool entry and is answered at the RELEASE. Twice.
+     - DR-16
+   * - ``link_root``
+     - 439 (0), 443 (3)
+     - Root of all four clusters, 15 generations: members first, the root
+       first, and the last ARRIVE 0 to 8 cycles after the local completion.
+       RELEASE goes to every member, lowest cluster first, one per cycle.
+       Then a group of two, and a group of this cluster alone, which releases
+       without a message.
+     -
+   * - ``link_root_fast_member``
+     - 449 (1)
+     - A fast member's ARRIVE of the next generation is counted while the
+       RELEASE to a slow member is held in the link output, and the next
+       generation completes as usual.
+     - fast core corner case
+   * - ``link_drops``
+     - 457 (2), 461 (0)
+     - Every drop reason of a received message, each logged once as
+       ERR_LINK with the reason in ERR_INFO.TAG and the message in ERR_ADDR,
+       and ``irq_error_o`` raised. OWED is reached with the response channel
+       stalled, so the first RELEASE operation waits. An ABORT for a disabled
+       entry of the same epoch is ignored without a log. RELEASE operations on
+       a barrier that is not held and of another generation are logged as
+       NO_EFFECT. A local completion of another generation at the root is
+       dropped as GENERATION.
+     -
+   * - ``link_epoch``
+     - 463 (1)
+     - ARRIVE, RELEASE and ABORT messages of the old epoch, delivered at a
+       member and at a root after both were configured again, are dropped as
+       EPOCH and change nothing. The new epoch then runs.
+     - DR-14
+   * - ``link_abort``
+     - 467 (3), 469 (0)
+     - ABORT received at the root with arrivals parked, a completer kept and
+       one member counted. Every arrival gets ERROR, the ABORT goes to every
+       other member but the sender, ERR_ABORT is logged once, the entry is
+       disabled and the object off. A second ABORT is ignored. The same at a
+       member after its ARRIVE, at an idle member, and with this member's own
+       ABORT crossing the root's. Both entries work after reconfiguration.
+     - DR-15
+   * - ``link_abort_trigger``
+     - 479 (2)
+     - OBJ_CMD WRITE and a parity error on an enabled combined object, at a
+       member and at the root, with arrivals parked. Every arrival gets
+       ERROR, ABORT goes to the root or to every member, and ERR_RECONFIG or
+       ERR_PARITY is logged beside ERR_ABORT. An owed ARRIVE behind a message
+       held in the link output is replaced by the ABORT, and STATUS.IDLE is
+       low until both have left.
+     - DR-15
+   * - ``link_release_race``
+     - 487 (1)
+     - 16 generations with the RELEASE 4 cycles before to 8 cycles after a
+       doorbell arrival and a core arrival. The doorbell counts either way,
+       and the core arrival is refused while held or parks for the next
+       generation. Both outcomes must occur.
+     - fast core corner case
+   * - ``link_walk_reconfigure``
+     - 491 (2)
+     - Limit 9, with eight arrivals parked and the completer kept. The
+       RELEASE is delivered, the response channel stalls after two or three
+       wakes, two arrivals of the next generation park, and OBJ_CMD rewrites
+       the object with its entry enabled (an abort) or disabled. Every
+       released arrival is answered OK once, and the late arrivals ERROR.
+     - DR-17
+   * - ``link_abort_race``
+     - 571 (2), 577 (0)
+     - 16 rounds at the root and at a member, each with an ABORT received 3
+       cycles before to 8 cycles after the core or doorbell arrival that
+       completes the local count. No arrival is answered OK, the core
+       arrival gets ERROR, and the doorbell beat gets OKAY before the abort
+       operation or SLVERR after it.
+     - DR-15
+   * - ``link_reset``
+     - 499 (3)
+     - Three resets with arrivals parked, an ARRIVE held in the link output,
+       messages on their way in and atomics in flight. Afterwards the link
+       is quiet, the table reads 0, the object is off and nothing from before
+       is answered. Both barriers work again, and memory is compared after a
+       flush.
+     - reset under traffic
+   * - ``link_first_cycle``
+     - 503 (1)
+     - An ARRIVE or RELEASE and an atomic presented through reset are taken
+       at the fourth edge, and the message is dropped as DISABLED. An ABORT
+       of epoch 0 presented through reset meets a disabled entry of epoch 0
+       and is ignored.
+     - first cycle after reset
+   * - ``link_stale_release``
+     - 587 (2)
+     - A member's RELEASE operation waits because core responses stall behind
+       six READs of another object, and software then disables the entry.
+       LINK_STATE.LOCAL_OWED shows whether the operation had been handed to
+       the object engine. A handed one keeps the object held and releases the
+       arrivals once responses flow, and one that was not leaves them parked
+       until the rewrite answers them ERROR. LOCAL_OWED clears once responses
+       flow, and the next epoch runs.
+     - software sequence
+   * - ``link_stale_after_trigger``
+     - 593 (1)
+     - The same waiting RELEASE operation across an abort that an OBJ_CMD
+       WRITE starts here. ABORT goes to the root, a handed operation then
+       finds the rewritten record and is logged as NO_EFFECT, and the next
+       epoch runs.
+     - software sequence
+   * - ``link_budgets``
+     - 509 (2)
+     - Six generations as root and as member on an idle port, for the
+       latencies below.
+     - budgets
+   * - ``link_random``
+     - 521 (0), 523 (1), 541 (2), 547 (3), 557 (1)
+     - Three to five groups with random roots and masks, limits of 1 to 5
+       split between cores and DMA channels, 12 to 31 generations each.
+       Scripted peers check every message of this ASU against the protocol
+       and answer it. Core READs, LINK_STATE reads, stalls of the link
+       output, response, B and R backpressure and background atomics run
+       alongside. A refused doorbell arrival is sent again. Memory and
+       ERR_COUNT are checked at the end.
+     - DR-13
+
+Link measurements
+~~~~~~~~~~~~~~~~~
+
+``link_budgets`` measures on an idle port, with the link output, the
+response channel and B always ready. The root figure runs from the edge that
+takes the last ARRIVE to the first RELEASE valid, and the member figure from
+the edge that takes the RELEASE to the first woken arrival's response valid.
+The specification bounds the ARRIVE from the completing arrival's operation
+inside the block, which the bench cannot see, so the arrival figures are
+printed from the request or W beat taken, without a target.
+
+==============================================  ======  ======  ======
+Metric                                          Unit    Target  Result
+==============================================  ======  ======  ======
+link_root_arrive_to_release_cycles              cycles  <= 4    2
+link_member_release_to_wake_cycles              cycles  <= 10   8
+link_member_release_to_completer_answer_cycles  cycles          9
+link_core_arrival_to_arrive_cycles              cycles          5
+link_doorbell_arrival_to_arrive_cycles          cycles          5
+==============================================  ======  ======  ======
+
+All 30 runs of the ``link_*`` lines of ``dv/tb/tests.list`` pass. In
+``link_release_race`` 10 core arrivals were refused while held and 6 parked for
+the next generation, and in ``link_abort_race`` 5 doorbell arrivals were
+applied before the abort operation and 3 refused after it, over both seeds.
+
+Four-cluster testbench
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_group`` (``dv/group``) runs four full ``asu_top`` instances, with
+cluster ids 0 to 3, on one link fabric. Each cluster (``tb_group_cluster``)
+has eight core models and a directed port merged round robin onto its
+request channel, a home of the top bench, a DMA master with sixteen channels
+and an APB master. The cores send only the object operations that the tests
+queue, so the atomic path carries no traffic here.
+
+The fabric (``tb_group_fabric``) takes each cluster's link output and keeps
+every message in one pool with a due cycle, drawn from ``delay_min`` to
+``delay_max`` cycles after it was taken. For each destination it presents one
+due message at a time, picked at random among those due, and holds it until the
+link input takes it. Messages to one cluster are therefore delivered once each,
+late and out of order. The link output ready is held low for stretches of
+``stall_min`` to ``stall_max`` cycles, and a stretch starts in any cycle with a
+chance of ``stall_permille`` in a thousand. A test can hold the messages that
+match a kind, barrier, source and destination, or every message, and let them
+go later. The fabric checks that no cluster sends to itself, that a message on
+a link output stays unchanged until it is taken, and the reset rule on both
+link ports of every cluster, and it counts the messages delivered out of order.
+
+The group model (``group_model`` in ``tb_group_pkg.sv``) follows each
+configuration of a barrier: its root, mask, epoch and local limit in every
+member. It counts rounds from the configuration, so round r runs with
+generation r mod 2 in every member, and it gives each accepted arrival,
+core or doorbell, its round. It checks these rules:
+
+* An arrival answered OK carries its round's generation, every member has
+  completed that round locally, and a cluster has no more OK answers in a
+  round than its limit. At the end every OK came after the last arrival of
+  its round in every member.
+* Every link message belongs to an enabled configuration of its epoch, or
+  is the one message a LINK_CFG write lets leave with the old epoch. An
+  ARRIVE goes from a member to the root with its round's generation, after
+  the member completed the round. A RELEASE goes from the root to a member
+  with its round's generation, after every member completed the round. An
+  ABORT goes to or from the root, with generation 0, and only after the test
+  started an abort.
+* Credit objects keep the grant invariant, and every request is answered,
+  except those in flight at a reset of the group.
+
+Beside the group model, every cluster has its own copy of the top bench's
+reference model with its link table, fed with the same requests, answers,
+doorbell beats, APB accesses and link messages, so every answer is also
+checked as in the top bench. The directed tests also check ERR_COUNT and
+ERR_INFO of every cluster against the errors they cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 54 16
+
+   * - Test
+     - Seeds
+     - What it shows
+     - Review row
+   * - ``frame``
+     - 1
+     - Three phases of five combined barriers with random roots and masks of
+       two to four clusters, cores and doorbell channels of every cluster as
+       participants (some members met by doorbells only), 70 to 80 rounds
+       each, clusters slow at random, fabric delays up to 60 cycles and link
+       output stalls up to 150. ERR_COUNT stays 0 in every cluster. At least
+       1,000 generations are required, and so are reordered deliveries, an
+       arrival before another member's release, a member's next ARRIVE while
+       a RELEASE is owed, a doorbell ringing while held and a doorbell-only
+       member.
+     - frame scenario, DR-13
+   * - ``random``
+     - 5, 7, 11
+     - Two to four phases of two to six combined barriers, local barriers and
+       credit objects fed by doorbells, 10 to 40 rounds, with the fabric and
+       every ready drawn per seed.
+     -
+   * - ``dbl_only_member``
+     - 3
+     - 80 rounds with a member met by three doorbell channels that ring the
+       next round before the release. Then the RELEASE to that member is held
+       with its count at the limit, one more ring gets SLVERR, and the held
+       RELEASE completes the next round at once.
+     - DR-13
+   * - ``old_epoch``
+     - 13
+     - An ARRIVE, a RELEASE and an ABORT of the old epoch held in the fabric
+       across a reconfiguration of every member, then delivered. Each is
+       dropped as EPOCH and logged, and the new epoch runs.
+     - DR-14
+   * - ``abort_cmd_member``, ``abort_cmd_root``, ``abort_parity_member``,
+       ``abort_parity_root``
+     - 17, 19, 23, 29
+     - Arrivals parked in every cluster and one member's ARRIVE counted at
+       the root, then OBJ_CMD WRITE or a parity error at a member or at the
+       root. Every parked arrival in every cluster gets ERROR, exactly the
+       expected ABORT messages pass, every entry ends disabled, every object
+       but the one OBJ_CMD rewrote is off, and ERR_ABORT is logged in every
+       cluster. The barrier
+       works again after a reconfiguration.
+     - DR-15
+   * - ``full_pool``
+     - 31
+     - Seven parked arrivals and 57 parked takes fill the pool of a member and
+       then of a root, and the completing arrival is kept and released.
+     - DR-16
+   * - ``walk_reconfig``
+     - 37
+     - A list of eight released at a member while its response channel is
+       stalled, with the entries disabled and the objects rewritten under the
+       walk. Every arrival is answered OK once.
+     - DR-17
+   * - ``group_reset``
+     - 41
+     - A reset of the whole group with messages in the fabric, a core arrival
+       and an old message offered in the first cycle after it. The old
+       messages are dropped as DISABLED or EPOCH, and a new epoch runs.
+     - reset of the link group
+
+The 13 runs of ``dv/group/tests.list`` pass. ``frame`` reached 1,117
+generations with 4,200 link messages, 746 of them delivered out of order, and
+the three ``random`` seeds reached 376 to 678 generations.
+
+Link unit testbench
+~~~~~~~~~~~~~~~~~~~
+
+The unit bench of ``asu_link`` (``tb_link`` in ``dv/unit/link``) drives the
+unit alone at the shipped 16 entries, with the cluster id taken from the seed
+(seed modulo 4). Its reference model of the link table was written from the
+specification. One model step is one clock edge: the register write first,
+then the output and operation registers take what is owed (round robin over
+the entries), then the local event, then the message that the link input
+took in the cycle before. After every edge the bench compares link input
+ready, the link output, the operation register, both error log ports,
+``combined_o`` and ``idle_o`` with the model, and reads LINK_CFG and
+LINK_STATE of the watched entry (or of a random one) through the register
+port. In reset every output must be low. The link output ready is drawn from
+a percentage with stalls of up to 20 cycles, and the operation ready from
+another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Test
+     - Seeds
+     - What it shows
+   * - ``drops``
+     - 1, 2
+     - Every drop reason, logged once on the message port with the reason and
+       the message, a second RELEASE while the first operation is owed, and a
+       local completion of another generation at the root, logged on the
+       event port.
+   * - ``root_collect``
+     - 1, 3
+     - Four generations each with a group of three and of four clusters. The
+       root's completion meets the last ARRIVE in one cycle, every member gets
+       its RELEASE, the release operation follows and the generation flips.
+   * - ``fast_member``
+     - 1, 2
+     - A fast member's next ARRIVE counted while the RELEASE to the slow
+       member waits behind a held output.
+   * - ``abort_root``
+     - 1, 4
+     - An abort trigger at the root after completion sends ABORT to every
+       member and cancels the owed release operation, while the RELEASE
+       already in the output register still leaves.
+   * - ``abort_member``
+     - 1
+     - An abort trigger at a member replaces its owed ARRIVE, and no local
+       operation follows.
+   * - ``abort_received``
+     - 1, 2
+     - ABORT received at the root (passed on to every member but the sender)
+       and at a member, where the RELEASE operation already presented is
+       detached and the ABORT operation follows it.
+   * - ``abort_ignored``
+     - 1
+     - ABORT for an entry already disabled with the same epoch, and for an
+       entry never written (epoch 0), ignored without a log. A trigger and a
+       completion on a disabled entry do nothing.
+   * - ``write_clears``
+     - 1, 3
+     - A register write clears the entry, and an ARRIVE and a completion in
+       the cycle of the write are judged against the written entry. The
+       message already in the output register leaves with the old epoch, and
+       the operation presented before the write still runs.
+   * - ``budgets``
+     - 1
+     - The ARRIVE and RELEASE latencies below.
+   * - ``random``
+     - 1 to 4
+     - 30,000 cycles of protocol-shaped traffic with wrong epochs,
+       generations, sources and kinds mixed in, aborts, register writes and
+       backpressure on both outputs. Completions, received and triggered
+       aborts and detached operations are required.
+   * - ``reset_traffic``
+     - 1, 2
+     - The random traffic with ten resets of 1 to 4 cycles, each followed by
+       a message presented in the first cycle after reset.
+
+All 21 runs of ``dv/unit/link/tests.list`` pass. In the four ``random``
+seeds each run had 852 to 975 completions, 26 to 39 fast arrivals, 87 to 97
+received and 76 to 104 triggered aborts, and every drop reason.
+
+=============================  ======  ======  ======
+Metric                         Unit    Target  Result
+=============================  ======  ======  ======
+link_complete_to_arrive        cycles  <= 3    2
+link_arrive_to_release         cycles  <= 4    3
+=============================  ======  ======  ======
+
+The first counts from the edge that takes the local completion to the ARRIVE
+valid, with the output free, and the second from the edge that takes the
+last ARRIVE at the link input. A RELEASE taken at a member gives its release
+operation valid 3 cycles later.
+
+Object engine and register block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The object engine bench drives the combined mask and the link operation
+port as ``asu_link`` would and checks every link event. Its model holds the
+held bit and the kept completer of objects 0 to 15. An arrival on a combined
+barrier counts up to the limit, where the list is held, the completion is
+expected as an event and a completing core arrival is kept. A RELEASE
+operation of the held generation releases the list, answers the completer
+through the response queue and completes the next generation at once if the
+count is at the limit. An ABORT, a rewrite or a parity error answers the
+completer with ERROR. A held record stays combined whatever the mask says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 50 16
+
+   * - Test
+     - Seeds
+     - What it shows
+     - Review row
+   * - ``combined_held``
+     - 1
+     - Held counting, READ, doorbell read and OBJ_CMD READ of a held barrier,
+       a core arrival refused while held, doorbells up to the limit
+       and one past it refused, a RELEASE that completes the next generation
+       at once, a doorbell completion that keeps no completer, limit 1, and a
+       barrier that is not combined.
+     - DR-13
+   * - ``combined_doorbell_frames``
+     - 1, 2
+     - 40 frames met by doorbells only, with 0 to 3 early doorbells before
+       each RELEASE, then 41 doorbells at full rate.
+     - DR-13
+   * - ``combined_pool_full``
+     - 1
+     - Seven arrivals and 57 takes fill the pool, the eighth arrival is kept,
+       and a TAKE and an arrival on another barrier get RETRY.
+     - DR-16
+   * - ``combined_release_no_effect``
+     - 1
+     - RELEASE operations on a barrier that is not held, of another
+       generation, on a credit object and on an off object, logged as
+       ERR_LINK. A held barrier whose entry is disabled still takes its
+       RELEASE. A RELEASE meeting a post with continuation passes owed waits
+       for them.
+     -
+   * - ``combined_abort``
+     - 1
+     - ABORT of a held barrier (object off, list and completer ERROR, nothing
+       logged), of a barrier that is not held, an off object and a credit
+       object with takes parked, and an ABORT and two rewrites waiting for
+       room in a closed response queue.
+     - DR-15
+   * - ``combined_reconfigure``
+     - 1
+     - OBJ_CMD WRITE and a parity error met by a core operation, a doorbell,
+       a command read and a RELEASE, each with a completer kept, answer it
+       ERROR and report the abort trigger.
+     - DR-15
+   * - ``combined_walk_flush``
+     - 1
+     - In eight rounds a RELEASE detaches eight arrivals with the wake path
+       closed, and a rewrite or a parity flush follows 0 to 7 cycles later.
+       Every arrival is woken once, OK.
+     - DR-17
+   * - ``combined_answer_owed``
+     - 1, 2
+     - The completer's answer waits behind a full response queue, and a core
+       arrival completes again right behind the RELEASE.
+     -
+   * - ``combined_wake_latency``
+     - 1
+     - Accepted RELEASE operation to the first wake, against a local barrier
+       released by a doorbell.
+     - budgets
+   * - ``combined_random``
+     - 1 to 3
+     - Random port traffic on the 16 objects that can be combined, with the
+       mask flipped at random and RELEASE and ABORT operations in between.
+     -
+
+The 14 runs of these tests pass. ``sobj_wake_latency_release`` measured 3
+cycles against a target of 6, the same as the local barrier.
+
+The register block bench has a stub of the link table. It checks CLUSTER_ID,
+every LINK_CFG field, byte strobe and refusal for every cluster id, LINK_STATE
+and OBJ_MODE.HELD, and that only accepted LINK_CFG writes reach the link, once
+each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seeds
+     - What it shows
+   * - ``csr cluster_id``
+     - 1
+     - For each cluster id, CLUSTER_ID reads the strap and refuses writes,
+       and an enabled LINK_CFG is refused exactly when the mask lacks the root
+       or this cluster, over every root and mask.
+   * - ``csr link_cfg``
+     - 1, 2
+     - Full writes of every entry, reserved bits, every strobe pattern with
+       merged values refused when they lose the root or this cluster, a read
+       right after a write, and an abort of the entry in the access phase of
+       a write.
+   * - ``csr link_refused``
+     - 1, 2
+     - The refusal cases for every cluster id: full writes, ENABLE and MASK
+       bytes alone, ROOT moved outside the mask, no byte enabled.
+   * - ``csr link_state``
+     - 1
+     - Every bit of LINK_STATE on every entry, writes refused, the state
+       cleared by a LINK_CFG write, and a read that samples the state of the
+       setup cycle.
+   * - ``csr obj_held``
+     - 1
+     - OBJ_MODE.HELD loaded by READ, read only, kept by mode writes and
+       cleared by a WRITE.
+
+``error_log`` covers all five log producers, the two of the link
+included (a dropped message with its reason in TAG and its bits in
+ERR_ADDR_LO, an abort and a held refusal), and ``header`` checks the new
+register header values against the package. All 25 runs of
+``dv/unit/csr/tests.list`` pass.
+
+Cover points of the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Combined barriers added these ``ASU_COVER`` points, which ``make coverage``
+requires to be hit like every other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Point
+     - Module
+     - Event
+   * - ``OutHeld_C``, ``OpHeld_C``
+     - ``asu_link``
+     - link output or operation held while another entry has one to offer
+   * - ``OutBackToBack_C``
+     - ``asu_link``
+     - a message leaves and the next one loads in the same cycle
+   * - ``OpDetached_C``, ``AbortAfterPresentedRelease_C``
+     - ``asu_link``
+     - an operation presented after its entry stopped owing it, and a
+       RELEASE operation presented while its entry owes an ABORT operation
+   * - ``BothLogPorts_C``
+     - ``asu_link``
+     - both log ports in one cycle
+   * - ``DropFormat_C``, ``DropDisabled_C``, ``DropEpoch_C``,
+       ``DropNotRoot_C``, ``DropSource_C``, ``DropCounted_C``,
+       ``DropGeneration_C``, ``DropOwed_C``
+     - ``asu_link``
+     - a received message dropped for that reason
+   * - ``AbortReceived_C``, ``AbortTriggered_C``
+     - ``asu_link``
+     - an ABORT received and applied, and an abort trigger applied
+   * - ``CompleteDropped_C``
+     - ``asu_link``
+     - a local completion dropped at the root
+   * - ``WriteMeetsMessage_C``, ``WriteMeetsEvent_C``,
+       ``EventMeetsMessage_C``
+     - ``asu_link``
+     - two of a register write, a local event and a received message on one
+       entry in one cycle
+   * - ``BothCountInOneCycle_C``, ``CompleteByEvent_C``
+     - ``asu_link_entry``
+     - the root counts its own completion and the last ARRIVE in one cycle,
+       and the root's own completion completes the mask
+   * - ``FastArriveCounted_C``
+     - ``asu_link_entry``
+     - an ARRIVE counted while RELEASE messages are owed
+   * - ``TriggerReplacesArrive_C``, ``TriggerCancelsOperation_C``
+     - ``asu_link_entry``
+     - an abort trigger with an ARRIVE owed, and with a local operation owed
+   * - ``AbortReplacesRelease_C``, ``AbortReplacesOwed_C``
+     - ``asu_link_entry``
+     - a received ABORT with a RELEASE operation owed, and at the root with
+       RELEASE messages owed
+   * - ``AbortIgnored_C``
+     - ``asu_link_entry``
+     - an ABORT of the current epoch for a disabled entry
+   * - ``LinkFirst_C``
+     - ``asu_sobj_arb``
+     - a link operation granted while other ports wait
+   * - ``CompleteByCore_C``, ``CompleteByDoorbell_C``
+     - ``asu_sobj_exec``
+     - a local completion by a core arrival (kept) and by a doorbell
+   * - ``HeldCoreRefused_C``, ``HeldDoorbellAtLimit_C``,
+       ``HeldDoorbellReachesLimit_C``
+     - ``asu_sobj_exec``
+     - on a held barrier, a core arrival refused, a doorbell refused past the
+       limit, and a doorbell that reaches the limit
+   * - ``ReleaseWithList_C``, ``ReleaseAtLimit_C``
+     - ``asu_sobj_exec``
+     - a RELEASE operation that detaches a list, and one that completes the
+       next generation at once
+   * - ``AbortWithList_C``, ``ReconfigureKept_C``, ``ParityKept_C``
+     - ``asu_sobj_exec``
+     - an ABORT operation with a list and a completer, and a rewrite and a
+       parity error with a completer kept
+   * - ``AnswerWaits_C``, ``AnswerBesideCore_C``,
+       ``CoreSquashedForAnswer_C``
+     - ``asu_sobj``
+     - a completer's answer waiting for a response place, pushed beside a
+       core operation, and a core operation turned back because an answer
+       became owed
+   * - ``LinkHeldByPass_C``
+     - ``asu_sobj``
+     - a link operation held while its object has a continuation pass queued
+   * - ``ReleaseNoEffect_C``, ``AbortTrigger_C``
+     - ``asu_sobj``
+     - a RELEASE operation without effect logged, and an abort trigger
+       reported to the link
+   * - ``Kept_C``, ``AnsweredOk_C``, ``AnsweredError_C``, ``TwoOwed_C``
+     - ``asu_sobj_completer``
+     - a completer kept, answered OK, answered ERROR, and two answers owed at
+       once
+   * - ``LinkWriteRefused_C``, ``LinkWritePartial_C``
+     - ``asu_csr``
+     - a LINK_CFG write refused, and one with some byte strobes off
+
+Review cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 20 24 22
+
+   * - Case
+     - Top-level tests
+     - Four-cluster tests
+     - Unit tests
+     - Proofs and models
+   * - DR-13
+     - ``link_doorbell_member``, ``link_member_held``, the doorbell-only
+       groups of ``link_random``
+     - ``dbl_only_member``, ``frame``
+     - ``combined_held``, ``combined_doorbell_frames``
+     - ``link.m`` with its doorbell-only member (``HELD_COUNT_REACHES_LIMIT``)
+   * - DR-14
+     - ``link_epoch``, the EPOCH drops of ``link_drops`` and
+       ``link_first_cycle``
+     - ``old_epoch``, ``group_reset``
+     - ``drops``, ``write_clears``
+     - ``link-epoch``, ``link.m`` with a reconfiguration while a message is
+       in flight (``EPOCH_CHECK``)
+   * - DR-15
+     - ``link_abort_trigger`` (OBJ_CMD WRITE and parity error, at a member
+       and at the root), ``link_abort``, ``link_abort_race``
+     - ``abort_cmd_member``, ``abort_cmd_root``, ``abort_parity_member``,
+       ``abort_parity_root``
+     - ``abort_root``, ``abort_member``, ``abort_received``,
+       ``combined_abort``, ``combined_reconfigure``
+     - ``sobj-kept``, ``link.m`` (``ABORT_MESSAGES``, and every parked
+       arrival answered after an abort)
+   * - DR-16
+     - ``link_pool_full``
+     - ``full_pool``
+     - ``combined_pool_full``
+     - ``sobj-kept``
+   * - DR-17
+     - ``link_walk_reconfigure``
+     - ``walk_reconfig``
+     - ``combined_walk_flush``
+     -
+
+What the combined-barrier checks leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The four-cluster bench sends no atomics and no monitor arms, and its
+  fabric never drops, duplicates or corrupts a message, as the specification
+  requires of it. Its messages come only from the four ASUs, so drop reasons
+  other than EPOCH and DISABLED are checked in the top bench and the link
+  unit bench only.
+* The top bench cannot see when the object engine takes the completing
+  arrival, so the ARRIVE budget of the specification is measured in the link
+  unit bench only, from the local completion event.
+* The scripted peers of ``link_random`` never send a wrong message, so drops
+  under random traffic are left to the link unit bench.
+* Of the link tests, only the six in ``dv/reduced/tests.list`` run on the
+  reduced build.
+* In both ``link_stale_*`` tests the RELEASE operation had been handed to the
+  object engine before the detach, so the outcome in which it was not is
+  allowed by the model but not reached.
+* No doorbell arrival was refused in the five ``link_random`` seeds, so the
+  resend of a refused arrival in that test was never used. Refused doorbell
+  arrivals are checked in ``link_member_held`` and ``link_abort_race``.
+
 Gate-level simulation
 ---------------------
 
@@ -1912,8 +2713,10 @@ point of the RTL was never hit. Lines that cannot be reached are listed in
 nothing fails the run. A failing test does not fail this target (``make
 test`` does), and its data still counts.
 
-On the release tree the run gives 99.4 % of lines, 98.8 % of branches and 95
-of 95 cover points over every unit.
+On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches
+and 95 of 95 cover points over every unit. Combined barriers added the cover
+points listed under Combined barriers, and no coverage result of a tree that
+holds them is recorded yet.
 
 Formal proofs
 -------------
@@ -1959,11 +2762,19 @@ free entry, and TIMEOUT exactly at the deadline tick. The object engine is
 proved with its waiter pool at two objects, four waiters and 4-bit counts to
 depths 15 to 20: grants never exceed the initial count plus the posts, a post
 past the limit is refused, waiters are answered in park order and each once,
-and R-15 and R-16 hold against an atomic model of the objects.
+and R-15 and R-16 hold against an atomic model of the objects. On barrier
+objects with link operations, every core operation is answered at most once,
+and after a rewrite or abort of its object before the engine is idle (to
+depth 20). The cluster link is proved without a bound at two table entries,
+and at the shipped 16 for all but the once properties: the link input stays
+ready out of reset, a root releases only what every member and its own
+object completed in the current epoch, nothing from another epoch is
+counted, and owed messages and operations leave once and in turn.
 
-Apart from the response flow, the FIFO, the tracker's issue bound and the
-ingress quota, these proofs are bounded, because deeper runs did not finish
-in the time CI allows. ``make formal`` runs one proof per core at a time.
+Apart from the response flow, the FIFO, the tracker's issue bound, the ingress
+quota and the cluster link, these proofs are bounded, because deeper runs did
+not finish in the time CI allows. ``make formal`` runs one proof per core at a
+time.
 
 The top has no proof of its own. The proofs shrink their units with
 proof-only sizes (the ``ASU_FORMAL_*`` defines of ``asu_pkg``), and a build of
