@@ -181,3 +181,84 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - top test ``obj_fifo_no_pass``; object engine unit test
        ``fifo_no_pass``
      - passes
+
+Combined barriers
+-----------------
+
+The plan of barriers combined across clusters, the first feature after
+Release 1.0, was reviewed in the same way before its design began. Its rows
+follow the numbering of the plan's review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-13
+     - Root 0, members {0, 2}. Two DMA channels meet cluster 2's limit of 2
+       and ring again for the next frame before the release. The second
+       would reach the limit while held, gets SLVERR and is dropped, so the
+       next frame never completes and cluster 0 hangs.
+     - critical
+     - A held count may reach the limit. The RELEASE operation then clears
+       it, stays held and reports the new generation complete at once. Only
+       an arrival past that is refused.
+     - ``make model`` (link, held count at the limit); top test
+       ``link_doorbell_member``; group test ``dbl_only_member``; object
+       engine unit test ``combined_doorbell_frames``
+     - passes
+   * - DR-14
+     - Cluster 1's ARRIVE(3, generation 0) waits in the fabric while
+       software reconfigures barrier 3. It is then counted by the fresh
+       entry, and cluster 0 is released before any participant of cluster 1
+       arrived.
+     - critical
+     - Every entry has a 4-bit epoch written with it, every message carries
+       the sender's epoch, and a receiver drops and logs a message with
+       another epoch.
+     - ``make model`` (link, epoch check); top test ``link_epoch``; group
+       test ``old_epoch``
+     - passes
+   * - DR-15
+     - Cluster 1's object is reconfigured with cores parked, which resets
+       its generation. Cluster 1's next ARRIVE is dropped by the root for its
+       generation, and the eight cores parked in cluster 0 are never
+       answered.
+     - high
+     - An ABORT message. A parity error or OBJ_CMD WRITE on an object whose
+       entry is enabled disables the entry and aborts the barrier through the
+       root, which turns every member's object off and answers every parked
+       arrival with ERROR.
+     - ``make model`` (link, every parked arrival answered after an abort);
+       top tests ``link_abort``, ``link_abort_trigger`` and
+       ``link_abort_race``; group tests ``abort_cmd_member``,
+       ``abort_cmd_root``, ``abort_parity_member`` and
+       ``abort_parity_root``
+     - passes
+   * - DR-16
+     - Cluster 1, limit 8. The pool holds seven parked arrivals and 57 takes
+       whose credits come only after this barrier. The eighth core would
+       complete the local count but gets RETRY, and nothing frees an entry.
+     - high
+     - The core arrival that completes the local count takes no pool entry.
+       Its source and tag are kept per combined object and answered by the
+       RELEASE operation, or with ERROR by an abort.
+     - top test ``link_pool_full``; group test ``full_pool``; object engine
+       unit test ``combined_pool_full``
+     - passes
+   * - DR-17
+     - A RELEASE detaches eight arrivals, the response channel stalls after
+       two wakes and OBJ_CMD flushes the object. If detach left them parked,
+       six would be answered twice.
+     - checked
+     - None needed. Detach marks every parked entry of the object as waking
+       in the same cycle, and a flush takes parked entries only. The
+       assertion ``DetachWakesAll_A`` checks it.
+     - top test ``link_walk_reconfigure``; group test ``walk_reconfig``;
+       object engine unit test ``combined_walk_flush``
+     - passes
