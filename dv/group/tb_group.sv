@@ -215,15 +215,20 @@ module tb_group;
     if (!slverr) group.model.link_cfg_written(c, b);
   endtask
 
-  task automatic link_reg_expect(int c, int unsigned b, bit state, logic [31:0] expected,
-                                 logic [31:0] mask, string what);
-    logic [31:0] data;
-    logic slverr;
+  task automatic link_reg_read(int c, int unsigned b, bit state, output logic [31:0] data,
+                               output logic slverr);
     int unsigned handle;
     tb_pkg::link_reg_e kind = state ? tb_pkg::LINK_REG_STATE_READ : tb_pkg::LINK_REG_CFG_READ;
     if (group.single_on) handle = group.single[c].link_reg_start(kind, b, '0, '0, group.cycle);
     apb_transfer(c, 0, (state ? RegLinkState0 : RegLinkCfg0) + 12'(4 * b), '0, '0, data, slverr);
     if (group.single_on) group.single[c].link_reg_done(handle, slverr, data);
+  endtask
+
+  task automatic link_reg_expect(int c, int unsigned b, bit state, logic [31:0] expected,
+                                 logic [31:0] mask, string what);
+    logic [31:0] data;
+    logic slverr;
+    link_reg_read(c, b, state, data, slverr);
     if (slverr || (data & mask) !== (expected & mask))
       group.error($sformatf("cluster %0d: %s[%0d] %s reads %08h%s, expected %08h (mask %08h)", c,
                             state ? "LINK_STATE" : "LINK_CFG", b, what, data, slverr ? " with PSLVERR" : "",
@@ -381,12 +386,29 @@ module tb_group;
     if (mask[c]) link_cfg(c, b, 0, 0, '0, '0);
   endtask
 
+  // Software waits until the entry owes nothing, no message and no object operation
+  task automatic wait_unowed(int c, int unsigned b, cluster_mask_t mask);
+    logic [31:0] data;
+    logic slverr;
+    longint unsigned start = group.cycle;
+    if (!mask[c]) return;
+    forever begin
+      link_reg_read(c, b, 1, data, slverr);
+      if ((data & 32'h2f00) == 0) break;
+      if (group.cycle - start > 20_000) begin
+        group.error($sformatf("cluster %0d: LINK_STATE[%0d] reads %08h, OWED and LOCAL_OWED do not clear",
+                              c, b, data));
+        break;
+      end
+    end
+  endtask
+
   task automatic rewrite_member(int c, int unsigned b, cluster_mask_t mask, int unsigned limit);
     if (mask[c]) obj_write(c, b, MODE_BARRIER, 0, limit);
   endtask
 
-  // Reconfiguration as software does it: every entry disabled, then every object rewritten,
-  // which answers what is still parked with ERROR
+  // Reconfiguration as software does it: every entry disabled, nothing owed any more, then
+  // every object rewritten, which answers what is still parked with ERROR
   task automatic deconfigure_combined(group_barrier bar);
     bar.flushing = 1;
     fork
@@ -396,6 +418,12 @@ module tb_group;
       disable_member(3, bar.object, bar.mask);
     join
     group.model.disable_combined(bar.object);
+    fork
+      wait_unowed(0, bar.object, bar.mask);
+      wait_unowed(1, bar.object, bar.mask);
+      wait_unowed(2, bar.object, bar.mask);
+      wait_unowed(3, bar.object, bar.mask);
+    join
     fork
       rewrite_member(0, bar.object, bar.mask, bar.limit[0]);
       rewrite_member(1, bar.object, bar.mask, bar.limit[1]);

@@ -587,6 +587,10 @@
         join
         group.model.disable_combined(b);
         fork
+          wait_unowed(0, b, bar.mask);
+          wait_unowed(2, b, bar.mask);
+        join
+        fork
           rewrite_member(0, b, bar.mask, 1);
           rewrite_member(2, b, bar.mask, 8);
         join
