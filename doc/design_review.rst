@@ -139,9 +139,11 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        synthesis, and the README states each piece's cells and run time.
      - ``make synth`` of both builds; ``make pnr`` of every piece;
        ``make gls`` on the full netlist
-     - passes. ``make synth`` runs both builds, ``make pnr`` met every check
-       on all nine pieces at both corners, and ``make gls`` passed
-       ``gls_smoke`` and the reset check on the full netlist (README).
+     - passed at Release 1.0, where ``make pnr`` met every check on all nine
+       pieces at both corners and ``make gls`` passed ``gls_smoke`` and the
+       reset check on the full netlist. ``make synth`` runs both builds of
+       this tree. Its ten pieces and its netlist have not been laid out or
+       simulated at gate level yet (README, Known issues).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

@@ -21,21 +21,25 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
                                 |
  AXI4 doorbells -> asu_dma -----+--> asu_sobj <--> asu_wait
  APB4 ----------> asu_csr ------+      (SRAM)
+                                         ^
+ link in  ----> asu_link <---------------+  release, abort / completion, abort trigger
+ link out <----
  asu_ingress, asu_alu, asu_sobj, asu_wait, asu_mon --> asu_resp --> core response
 ```
 
-## Release 1.0
+## Status
 
-This tree is Release 1.0 of the block. Every feature of the specification
-(`doc/interface.rst`) is in the RTL and tested at the top level: far atomics
-and compare-and-swap, the home agent, credit, flag and barrier objects with
-the waiter pool, the AXI4 doorbell port, wait on address with exact monitors
-and the overflow filter, the quota, the error log and the interrupts. The
-release runs were made on this tree's logic: `.ci/run` on a clean clone with
-an empty HOME, `make model`, `make synth` of both builds, `make pnr` of every
-piece and `make gls` (the Layout results say which tree each ran from).
-Their figures are in the results below, and the known issues at the end hold
-no data corruption and no hang.
+Release 1.0 of the block was signed off with every check of the requirements,
+including `make pnr` of every piece and `make gls` (its layout is recorded
+below). This tree adds the first feature
+after it, barriers combined across clusters: the cluster link ports, the new
+unit `asu_link`, held barriers and kept completers in the object engine, and
+the link registers. The feature is in the RTL and passes its unit, top-level
+and four-cluster tests, its formal proofs, the protocol model and `make synth`.
+Its layout and gate-level runs have not been made yet, so this tree is not a
+signed-off release (see Known issues). The same tree also carries a clean-up
+of the 1.0 RTL (FIFO fill outputs in place of repeated counters, one shared
+one-hot encoder, whole-word names, one label convention).
 
 ## Features
 
@@ -61,6 +65,11 @@ no data corruption and no hang.
   1,024-bit hashed filter, and 8-bit timeouts on a shared tick.
 - Per-source quota with RETRY, decode and object errors with an error log and
   an interrupt, and responses in the order they became ready.
+- Barriers combined across up to four clusters: objects 0 to 15 can join a
+  barrier group over the cluster link. Each cluster counts its own cores and
+  doorbells, sends one ARRIVE to the root cluster, and wakes its arrivals on
+  the root's RELEASE. Generations, 4-bit epochs and an ABORT message keep a
+  group safe through fast members, reconfiguration and parity errors.
 - A C register header in `sw/asu_regs.h`.
 
 The ports, opcodes, registers and ordering rules are specified in
@@ -80,18 +89,18 @@ Verilog 13 for the gate-level reset check and the OpenROAD flow in
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, waivers in `lint/` |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
-| `make test` | builds every testbench and runs every test of `dv/tb/tests.list`, `dv/reduced/tests.list` (the top testbench on the reduced build) and `dv/unit/*/tests.list` |
+| `make test` | builds every testbench and runs every test of `dv/tb/tests.list`, `dv/reduced/tests.list` (the top testbench on the reduced build), `dv/group/tests.list` (four instances on one link fabric) and `dv/unit/*/tests.list` |
 | `make coverage` | runs every test with line and cover-point coverage and checks the figures |
 | `make mutants` | runs the mutant table of `dv/mutants/` |
 | `make synth` | ASAP7 synthesis, area per unit and setup slack at 533 MHz (`SYNTH_BUILD=reduced` for the reduced build) |
 | `make budgets` | writes the port budgets of the layout pieces, `syn/budgets.tcl`, from the netlist of `make synth` |
 | `make pnr` | lays out every unit as a piece of its own, in turn, and checks each (`UNIT=<piece>` for one, `make pnr-report UNIT=<piece>` to check a finished run again) |
 | `make gls` | runs `gls_smoke` on the netlist of `make synth` in Verilator and checks in Icarus that every control output is known after a reset from X |
-| `make model` | rumur runs the two home-port protocol models |
+| `make model` | rumur runs the two home-port protocol models and the cluster link model |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
 elab formal test coverage mutants`. `make test BENCH=top TEST=amo_random` runs one
-bench or test.
+bench or test. The four-cluster bench is `dv/group` (`BENCH=group`).
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
 macro `fakeram_256x128`, whose simulation model is in `dv/models/`. The define
@@ -108,37 +117,52 @@ keeps the same macro.
 | wake latency, accepted doorbell beat to the parked take's response | at most 10 cycles | 7 | `make test` (dma_wake_latency) |
 | wake latency, accepted write notice to the arm's response | at most 10 cycles | 6, exact monitor and overflow slot | `make test` (mon_wake_latency) |
 | later wakes of one event | none set | 1 per cycle for a released list, 1 per 2 cycles for takes freed by one post | `make test` (obj_wake_latency) |
-| standard-cell area, full instance | at most 40,000 um2 plus the macro | 18,638 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
-| cells, full instance | none set | 136,606 | `make synth` |
-| cells, reduced build (64 objects, 8 monitors) | none set | 126,542, 17,087 um2 | `make synth SYNTH_BUILD=reduced` |
-| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +320 ps full, +325 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | every one of the 9 pieces met every check at both corners (below) | `make pnr` |
-| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` passes (488 responses, 233 grants and releases, one arm woken by a notice), and all 18 control outputs are known in reset and for 200 idle cycles after it | `make gls` |
+| combined barrier at a member, accepted RELEASE to the first woken arrival's response | at most 10 cycles | 8 | `make test` (link_budgets) |
+| combined barrier at the root, last ARRIVE accepted to the first RELEASE valid | at most 4 cycles | 2 | `make test` (link_budgets) |
+| combined barrier, completing arrival to ARRIVE valid | at most 4 cycles from the object engine's operation | 5 from the accepted core request or doorbell beat, 2 from the engine's completion report in the link unit bench | `make test` (link_budgets, link/budgets) |
+| standard-cell area, full instance | at most 40,000 um2 plus the macro | 19,789 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
+| cells, full instance | none set | 146,498 | `make synth` |
+| cells, reduced build (64 objects, 8 monitors) | none set | 134,598, 18,072 um2 | `make synth SYNTH_BUILD=reduced` |
+| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +362 ps full, +178 ps reduced | `make synth` |
 
-The synthesis figures are before placement, with ideal clocks and an
-unbuffered reset tree. The units keep their hierarchy in synthesis. The worst
-path of both builds runs from the home response port through the recall line
-compare in `asu_own` into the tracker's slot registers.
+The latencies are counted as for the 1.0 wake figures, from the cycle of the
+accepting handshake to the cycle before the response is seen valid. The
+synthesis figures are before placement, with ideal clocks and an unbuffered
+reset tree. The units keep their hierarchy in synthesis.
 
 Standard cells per unit, full instance (`make synth`):
 
 | Unit | Cells | Area (um2) |
 |---|---|---|
-| asu_tracker | 33,192 | 4,697 |
-| asu_mon | 28,821 | 3,951 |
-| asu_wait | 26,470 | 3,438 |
-| asu_own | 15,599 | 2,096 |
-| asu_resp | 9,216 | 1,295 |
-| asu_sobj | 7,119 | 980 |
-| asu_csr | 4,485 | 626 |
-| asu_alu | 4,414 | 544 |
+| asu_tracker | 33,297 | 4,707 |
+| asu_mon | 28,812 | 3,962 |
+| asu_wait | 26,681 | 3,453 |
+| asu_own | 15,415 | 2,070 |
+| asu_resp | 9,164 | 1,295 |
+| asu_sobj | 8,632 | 1,175 |
+| asu_link | 7,495 | 866 |
+| asu_csr | 5,150 | 689 |
+| asu_alu | 4,639 | 568 |
 | asu_ingress | 3,810 | 514 |
-| asu_dma | 3,473 | 496 |
+| asu_dma | 3,395 | 490 |
 
-### Layout
+### Tests and sign-off checks
 
-The full instance has 136,606 cells and the reduced build 126,542 after
-`make synth`. Both are far above the 40,000 cells up to which the
+CI_PLACEHOLDER
+
+### Layout of Release 1.0
+
+The layout below was made on the Release 1.0 tree and is kept as that
+release's record. This tree changed every piece (the clean-up touched the
+tracker, home agent, monitor unit, doorbell port, response arbiter and waiter
+pool, and combined barriers changed the object engine and the register block
+and added `asu_link`), and no piece of it has been laid out yet. `make pnr`
+now has ten pieces, `asu_link` among them, and `syn/budgets.tcl` was
+generated again from this tree's `make synth`.
+
+At Release 1.0 the full instance had 136,606 cells and the reduced build
+126,542 after `make synth` (146,498 in the full instance of this tree). Both
+are far above the 40,000 cells up to which the
 specification has `make pnr` take a whole instance, and above what the flow
 routes here in a few hours. So `make pnr` lays the block out unit by unit, at
 the shipped sizes of the full build, from the one `syn/config.mk` and the one
@@ -148,7 +172,8 @@ port budgets (`syn/budgets.tcl`, written by `make budgets` from the netlist of
 units meet, so the assembled block fits the period when every piece does.
 `doc/architecture.rst` (Layout) gives the rule. Each row is one
 `make pnr UNIT=<piece>`, with the sign-off figures that `syn/pnr_report.py`
-reads from the routed piece, timed against this tree's SDC and budget file.
+reads from the routed piece, timed against the SDC and budget file of the
+Release 1.0 tree.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -162,14 +187,16 @@ reads from the routed piece, timed against this tree's SDC and budget file.
 | asu_ingress | 4,237 | 539 | 56 % | 4,474 / 0 | 0 | +88.2 / 0.0 | +34.4 / 0.0 | +204.0 / 0.0 | +18.2 / 0.0 | 8 | met |
 | asu_dma | 3,802 | 528 | 54 % | 4,024 / 0 | 0 | +73.1 / 0.0 | +40.2 / 0.0 | +219.0 / 0.0 | +19.8 / 0.0 | 10 | met |
 
-`make synth`, `make gls` and `make pnr` ran on trees whose RTL differs from
-this one only in comments and simulation-only checks, so each RTL file read
-with `SYNTHESIS` defined is the same as here. The layout of `asu_mon` is the
-exception. It ran from an earlier tree and budget file, but the synthesized
-netlist of `asu_mon` is the same on both trees (two signals that
-only fed cover points are now simulation-only and were removed by synthesis
-before too), and its routed layout meets this tree's budgets in the row
-above. The flow times were taken with two to four pieces side by side on
+At Release 1.0, `make gls` passed `gls_smoke` on the full instance's netlist
+(488 responses, 233 grants and releases, one arm woken by a notice), and all
+18 control outputs of that netlist were known in reset and for 200 idle
+cycles after it. `make gls` has not been run on this tree's netlist.
+
+For Release 1.0, `make synth`, `make gls` and `make pnr` ran on trees whose
+RTL differed from the release tree only in comments and simulation-only
+checks. The layout of `asu_mon` ran from an earlier tree and budget file with
+the same synthesized netlist, and its routed layout met the release's budgets
+in the row above. The flow times were taken with two to four pieces side by side on
 eight cores. The ASAP7 slow corner is WC and the fast one BC. Cells and area
 count standard cells without fill and tap cells.
 
@@ -183,25 +210,6 @@ after global routing had shown 134 ps of negative slack at `issue_o` bits that
 the budget file had wrongly treated as constants: the ALU ignores them, and
 `syn/budget.tcl` took a signal with no timed load for a tie. It now gives such
 a signal half the period, and the budgets were generated again.
-
-Tests and sign-off checks, from `.ci/run` on a clean clone of this tree with
-an empty HOME (documentation commits aside). It passed in 1,362 s: lint 28 s,
-elab 9 s, formal 290 s, test 281 s, coverage 331 s and mutants 423 s, with
-one layout piece running beside it for its first 18 minutes.
-
-| Check | Result | Make target |
-|---|---|---|
-| unit and top-level tests (top bench 115 runs on the full build and 30 on the reduced build, unit benches of tracker, home agent, ALU, responses, ingress, registers and object engine) | 279 pass, 1 known issue (below) | `make test` |
-| formal proofs | 43 of 43 pass: the FIFO, the response arbiter's flow, the tracker's issue bound and the ingress quota unbounded, the rest bounded (doorbell port depth 12 to 14, response order 10, waiter pool 9 to 16, home agent 11 to 19, tracker 14 and 16, ingress 9, monitor unit 12 to 14, object engine 15 to 20) | `make formal` |
-| mutants, 30 one-line faults across the units | every one killed, at most two waived: 28 killed, M04 and M26 proved equivalent by eqy, none waived | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % each: 99.4 % of lines, 98.8 % of branches, 95 of 95 cover points; one cover point excluded with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
-| lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
-| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states | `make model` |
-
-`make coverage` also names `rtl/asu_sobj.sv` alone below 90 % of branches
-(92.8 % of lines, 86.2 % of branches). Its nine unhit lines are the case
-items of the opcode map `core_op`, which Verilator reports as never run,
-although every core object operation passes through it.
 
 ## Known issues
 
@@ -229,7 +237,7 @@ although every core object operation passes through it.
   overflow slot, so random traffic accepts a wake by another line of the
   same hash for every arm. Only `mon_hash_collision` checks that an exact
   monitor ignores a colliding line.
-- The full instance has 136,606 cells after synthesis, more than twice the
+- The full instance has 146,498 cells after synthesis, more than twice the
   plan's estimate of about 60,000. The tracker, the monitor unit and the
   waiter pool are the largest units. The area is still below half of the
   target.
@@ -241,7 +249,41 @@ although every core object operation passes through it.
   finds nothing to do, so the proofs cannot see a lost pass.
 - That the AXI readies stay low until the object sweep has ended is checked
   by `dma_reset_mid_burst` and one assertion in `asu_dma`, not in every test.
-- Four counters repeat the fill of a FIFO (`port_fill_q` and `pending_q` in
-  `asu_dma`, `rsp_count_q` in `asu_sobj`, `segment_count_q` in `asu_wait`).
-  They cost flops and nothing else. A fill output on `asu_fifo` would remove
-  them.
+- Two counts are kept beside what they repeat, for timing, each with its
+  reason beside it and an assertion that they agree: `used_q` in
+  `asu_dma_read` (R queue plus reads in flight) and `queue_count_q` in
+  `asu_own_release` (its valid bits).
+- Combined barriers are not signed off. No piece of this tree has been laid
+  out (`make pnr`), so the layout figures above are those of Release 1.0.
+  A run of `asu_mon` on this tree was ended by the kernel's out-of-memory
+  killer in detailed routing while simulations ran beside it, and one of
+  `asu_tracker` was stopped to free the machine. `make gls` has not been run
+  on this tree's netlist, and no gate-level test yet passes a combined
+  barrier through the link ports.
+- `.ci/run` takes longer than the half hour aimed at for this feature
+  (figure in Tests and sign-off checks). The four-cluster bench builds four
+  full instances, and its `frame` test runs over 1,000 generations.
+- The four-cluster bench carries no atomic or monitor traffic, and only the
+  four ASUs send messages, so it reaches few of the drop reasons. Those are
+  tested on one instance with a scripted peer group (`link_drops`,
+  `link_epoch`).
+- In the five seeds of `link_random` no doorbell arrival is ever refused, so
+  the resend path of that test is not reached. In both `link_stale_*` tests
+  the release operation had already been handed to the object engine, so the
+  other outcome that the model allows is not reached.
+- The proof `link-once` runs at two entries only. At 16 entries it passed once
+  in 335 s and was left out of `make formal` for time. `sobj-kept` checks that
+  an answer comes at most once and before idle, not its value.
+- A LINK_CFG write with partial byte strobes keeps the other bytes as they
+  were in its setup cycle. An abort that lands between setup and access is
+  then undone, and its owed ABORTs are cleared. Software writes the whole
+  register, with ENABLE = 0 first, as the specification's sequence does.
+- The specification leaves some link state open, and the tests do not compare
+  it: OWED_ABORT while OWED is 0, LOCAL_ABORT and LOCAL_GENERATION while
+  LOCAL_OWED is 0, and the root's ARRIVED mask after an abort.
+- `rtl/asu_csr.sv` has about 680 lines of logic with the link registers,
+  past the guide of about 600 for a split.
+- The mutant rows drawn for combined barriers fall on `asu_link` (four rows)
+  and on whole files of the object engine and the register block, because
+  `draw.py` cannot yet be limited to changed lines. Only one of the four rows
+  drawn there sits on a combined-barrier line.
