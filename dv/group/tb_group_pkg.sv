@@ -11,9 +11,9 @@ package tb_group_pkg;
   parameter int unsigned MaxErrorPrints = 40;
   parameter addr_t ObjBaseReset = {8'hff, 32'hffff_f800};
 
-  // A RELEASE reaches the object engine well within the member wake budget of 10
-  // cycles. Doorbells that ring ahead of a release wait this long after the release
-  // is seen, so their outcome never depends on the engine's arbitration.
+  // Doorbells that ring ahead of a release wait this long after the release is seen.
+  // The RELEASE operation reaches the object engine well within the member wake budget
+  // (10 cycles on an idle response port), so such a ring never races it.
   parameter int unsigned ReleaseSettleCycles = 64;
 
   typedef enum int {
@@ -255,6 +255,10 @@ package tb_group_pkg;
                                               epoch_t epoch, int unsigned limit[NumClusters]);
       group_barrier bar = new($sformatf("combined b%0d e%0d", b, epoch), b, 1, root, mask, epoch,
                               limit, cycle);
+      int unsigned members = 0;
+      for (int c = 0; c < NumClusters; c++) members += mask[c];
+      hit($sformatf("mask_of_%0d_clusters", members));
+      hit($sformatf("root_%0d", root));
       if (combined_now[b] != null) combined_now[b].closed = 1;
       combined_now[b] = bar;
       by_epoch[b * 16 + epoch] = bar;

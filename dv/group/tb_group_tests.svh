@@ -303,6 +303,8 @@
     require_cover("arrive_next_while_release_owed");
     require_cover("ring_while_held");
     require_cover("doorbell_only_member");
+    for (int n = 2; n <= NumClusters; n++) require_cover($sformatf("mask_of_%0d_clusters", n));
+    for (int c = 0; c < NumClusters; c++) require_cover($sformatf("root_%0d", c));
     if (u_fabric.reordered == 0) group.error("the fabric never delivered out of order");
   endtask
 
