@@ -308,9 +308,11 @@ def main():
     # Tests of a bench start as soon as that bench is built
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runnable))) as build_pool:
-        # Builds of tb_top are by far the largest, so each gets half the jobs
+        # Builds of tb_top and of the four-instance tb_group are by far the largest,
+        # so each gets half the jobs
         builds = {build_pool.submit(build_bench, bench, build,
-                                    max(build_jobs, args.jobs // 2) if bench.top == "tb_top"
+                                    max(build_jobs, args.jobs // 2)
+                                    if bench.top in ("tb_top", "tb_group")
                                     else build_jobs, args.opt, args.coverage): bench
                   for bench in runnable}
         running = []
