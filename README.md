@@ -285,5 +285,11 @@ a signal half the period, and the budgets were generated again.
   past the guide of about 600 for a split.
 - The mutant rows drawn for combined barriers fall on `asu_link` (four rows)
   and on whole files of the object engine and the register block, because
-  `draw.py` cannot yet be limited to changed lines. Only one of the four rows
-  drawn there sits on a combined-barrier line.
+  `draw.py` cannot yet be limited to changed lines. None of the four rows
+  drawn there sits on a line that combined barriers added.
+- Some crossings are made very likely by a test but cannot be confirmed by
+  the bench, and some unit tests have run on one build only. These are listed
+  under "Not covered" in `doc/verification.rst`: the internal crossings of the
+  protocol-model cases, the same-cycle monitor allocation and filter clear of
+  DR-7, and `parity_pass_streak` and `parity_pass_segments`, which have not
+  run on the reduced build.
