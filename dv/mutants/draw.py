@@ -61,6 +61,17 @@ def candidates(path):
             yield number, text
 
 
+def changed_lines(path, commit):
+    """Numbers of the lines of path that were added or changed since commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(match[1])
+        numbers.update(range(start, start + int(match[2] or 1)))
+    return numbers
+
+
 def mutate(text):
     code, _, comment = text.partition("//")
     for name, pattern, replacement in OPERATORS:
@@ -100,6 +111,8 @@ def main():
     parser.add_argument("--per-unit", type=int, default=3)
     parser.add_argument("--first", choices=("control", "data"), default="control",
                         help="class of the first drawn line; the classes then alternate")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines added or changed since this commit")
     parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
 
@@ -122,8 +135,9 @@ def main():
         file_names, test = unit.split("=")
         pool = {"control": [], "data": []}
         for file_name in file_names.split(","):
+            changed = changed_lines(file_name, args.changed_since) if args.changed_since else None
             for number, text in candidates(Path(file_name)):
-                if (file_name, str(number)) in taken:
+                if (file_name, str(number)) in taken or (changed is not None and number not in changed):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pool[kind].append(f"{file_name}:{number}")
