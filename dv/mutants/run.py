@@ -117,12 +117,19 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--only", metavar="ID[,ID]", help="run only these rows")
     args = parser.parse_args()
 
     global WORK
     WORK = Path(args.work).resolve()
 
     rows = read_table(Path(args.table))
+    if args.only:
+        wanted = args.only.split(",")
+        missing = set(wanted) - {row["id"] for row in rows}
+        if missing:
+            sys.exit(f"not in the mutant table: {', '.join(sorted(missing))}")
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("mutant table is empty")
     WORK.mkdir(parents=True, exist_ok=True)
