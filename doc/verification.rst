@@ -2376,6 +2376,13 @@ completer with ERROR. A held record stays combined whatever the mask says.
      - The completer's answer waits behind a full response queue, and a core
        arrival completes again right behind the RELEASE.
      -
+   * - ``combined_answer_drain``
+     - 1
+     - Two answers owed behind a closed response queue, with doorbell reads
+       in every other slot. Once the core port takes responses again, the
+       read ahead of them and both answers leave on consecutive cycles, at
+       four skews of the doorbells.
+     -
    * - ``combined_wake_latency``
      - 1
      - Accepted RELEASE operation to the first wake, against a local barrier
@@ -2387,7 +2394,7 @@ completer with ERROR. A held record stays combined whatever the mask says.
        mask flipped at random and RELEASE and ABORT operations in between.
      -
 
-The 14 runs of these tests pass. ``sobj_wake_latency_release`` measured 3
+The 15 runs of these tests pass. ``sobj_wake_latency_release`` measured 3
 cycles against a target of 6, the same as the local barrier.
 
 The register block bench has a stub of the link table. It checks CLUSTER_ID,

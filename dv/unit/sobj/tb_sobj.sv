@@ -1626,6 +1626,7 @@ module tb_sobj;
   `SOBJ_TEST(combined_reconfigure)
   `SOBJ_TEST(combined_walk_flush)
   `SOBJ_TEST(combined_answer_owed)
+  `SOBJ_TEST(combined_answer_drain)
   `SOBJ_TEST(combined_wake_latency)
   `SOBJ_TEST(combined_random)
 

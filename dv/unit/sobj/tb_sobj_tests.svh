@@ -1428,6 +1428,56 @@ task automatic test_combined_answer_owed();
   if (m_kept[15].valid) fail("model kept a completer after the last release");
 endtask
 
+// Two answers owed behind a stalled response queue, with doorbell reads in
+// every other slot while the queue drains. The skew moves the doorbells
+// against the cycle the core port starts taking responses again.
+task automatic test_combined_answer_drain();
+  configure(15, MODE_BARRIER, 0, 1);
+  configure(14, MODE_BARRIER, 0, 1);
+  configure(9, MODE_CREDIT, 3, 9);
+  configure(8, MODE_CREDIT, 5, 9);
+  combine(15, 1'b1);
+  combine(14, 1'b1);
+  for (int skew = 0; skew < 4; skew++) begin
+    longint last;
+    int     left;
+    core(OP_OBJ_ARRIVE, 15);
+    core(OP_OBJ_ARRIVE, 14);
+    settle();
+
+    // A read holds one place, the first answer takes the other
+    @(negedge clk);
+    rsp_ready_pct = 0;
+    core(OP_OBJ_READ, 9);
+    while (core_q.size() != 0 || core_valid) @(negedge clk);
+    link_release(15);
+    link_release(14);
+    while (link_q.size() != 0 || link_valid) @(negedge clk);
+    cycles(8);
+
+    // The read, the first answer and the second answer leave back to back
+    repeat (24) doorbell(1'b1, 8);
+    cycles(6 + skew);
+    @(negedge clk);
+    rsp_ready_pct = 100;
+    left = 3;
+    last = cycle;
+    for (int wait_cycles = 0; wait_cycles < 20 && left != 0; wait_cycles++) begin
+      @(negedge clk);
+      if (rsp_valid && rsp_ready) begin
+        if (cycle != last + 1) begin
+          fail($sformatf("response %0d of 3 left %0d cycles after the one ahead, skew %0d",
+                         4 - left, cycle - last, skew));
+        end
+        last = cycle;
+        left--;
+      end
+    end
+    if (left != 0) fail($sformatf("%0d of 3 responses missing, skew %0d", left, skew));
+    settle();
+  end
+endtask
+
 // From the accepted RELEASE to the first wake, as for a local barrier
 // released by a doorbell
 task automatic test_combined_wake_latency();
