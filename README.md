@@ -283,10 +283,6 @@ a signal half the period, and the budgets were generated again.
   LOCAL_OWED is 0, and the root's ARRIVED mask after an abort.
 - `rtl/asu_csr.sv` has about 680 lines of logic with the link registers,
   past the guide of about 600 for a split.
-- The mutant rows drawn for combined barriers fall on `asu_link` (four rows)
-  and on whole files of the object engine and the register block, because
-  `draw.py` cannot yet be limited to changed lines. None of the four rows
-  drawn there sits on a line that combined barriers added.
 - Some crossings are made very likely by a test but cannot be confirmed by
   the bench, and some unit tests have run on one build only. These are listed
   under "Not covered" in `doc/verification.rst`: the internal crossings of the
