@@ -235,8 +235,7 @@ GLS_WORK    := $(BUILD)/gls
 GLS_STDCELL  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(sort $(wildcard $(GLS_STDCELL)/*RVT*.v)) $(GLS_STDCELL)/empty.v
 GLS_FLOPS   := dv/models/asap7_flops.v
-GLS_TEST    ?= gls_smoke
-GLS_SEED    ?= 331
+GLS_TESTS   ?= gls_smoke link_member
 GLS_JOBS    ?= 4
 GLS_TIMEOUT ?= 7200
 
@@ -272,9 +271,11 @@ gls-reset: gls-netlist
 	    echo "error: $$errors errors from the models, see $(GLS_WORK)/reset.log" >&2; exit 1; fi; \
 	  grep -q '^PASS' $(GLS_WORK)/reset.log || { echo "error: the reset check did not pass" >&2; exit 1; }
 
-# One top-level test with the netlist in place of the RTL asu_top. Verilator takes
-# the platform's combinational cells and our models of the flops.
+# Top-level tests with the netlist in place of the RTL asu_top, each with the seed and
+# plusargs of its first line in the tests list. Verilator takes the platform's
+# combinational cells and our models of the flops.
 gls-test: gls-netlist
+	@test -n "$(strip $(GLS_TESTS))" || { echo "error: GLS_TESTS names no test" >&2; exit 1; }
 	@$(call need,verilator)
 	@$(call need_file,$(GLS_FLOPS))
 	@mkdir -p $(GLS_WORK)
@@ -288,14 +289,23 @@ gls-test: gls-netlist
 	  > $(GLS_WORK)/build.log 2>&1 || \
 	  { grep '%Error' $(GLS_WORK)/build.log | head -n 20 >&2; \
 	    echo "error: tb_top did not build on the netlist" >&2; exit 1; }
-	@echo "gls test: $(GLS_TEST) seed $(GLS_SEED), log in $(GLS_WORK)/$(GLS_TEST).log"
-	@status=0; timeout $(GLS_TIMEOUT) $(GLS_WORK)/obj/Vtb_top +test=$(GLS_TEST) +seed=$(GLS_SEED) \
-	  +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2 > $(GLS_WORK)/$(GLS_TEST).log 2>&1 || status=$$?; \
-	  grep -E '^(responses|arms|TEST)' $(GLS_WORK)/$(GLS_TEST).log || true; \
-	  if [ $$status -ne 0 ]; then echo "error: the test ended with status $$status" >&2; exit 1; fi; \
-	  if grep -q -E '%Error|%Fatal|Assertion failed|TEST FAILED' $(GLS_WORK)/$(GLS_TEST).log || \
-	    ! grep -q 'TEST PASSED' $(GLS_WORK)/$(GLS_TEST).log; then \
-	    echo "error: $(GLS_TEST) failed on the netlist" >&2; exit 1; fi
+	@status=0; for test in $(GLS_TESTS); do \
+	  run=$$(awk -v test=$$test '$$1 == test { $$1 = ""; sub(/^ +/, ""); sub(/ xfail/, ""); print; exit }' \
+	    dv/tb/tests.list); \
+	  if [ -z "$$run" ]; then echo "error: $$test is not in dv/tb/tests.list" >&2; status=1; continue; fi; \
+	  read -r seed plusargs <<< "$$run"; \
+	  log=$(GLS_WORK)/$$test.log; \
+	  echo "gls test: $$test seed $$seed$${plusargs:+ $$plusargs}, log in $$log"; \
+	  start=$$SECONDS; result=0; \
+	  timeout $(GLS_TIMEOUT) $(GLS_WORK)/obj/Vtb_top +test=$$test +seed=$$seed +verilator+seed+$$seed \
+	    +verilator+rand+reset+2 $$plusargs > $$log 2>&1 || result=$$?; \
+	  grep -E '^(responses|arms|TEST)' $$log || true; \
+	  if [ $$result -ne 0 ]; then echo "error: $$test ended with status $$result" >&2; status=1; \
+	  elif grep -q -E '%Error|%Fatal|Assertion failed|TEST FAILED' $$log || ! grep -q 'TEST PASSED' $$log; then \
+	    echo "error: $$test failed on the netlist" >&2; status=1; \
+	  else echo "gls test: $$test passed in $$((SECONDS - start)) s"; fi; \
+	done; \
+	exit $$status
 
 # Mutants: deliberate test bugs applied to copies of the tree
 

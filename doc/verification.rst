@@ -2616,29 +2616,47 @@ OpenROAD flow is missing. The units keep their hierarchy in the netlist, and
 the macro ``fakeram_256x128`` stays a black box that takes its model from
 ``dv/models``.
 
-The functional check builds ``tb_top`` with Verilator, the netlist in place
-of the RTL ``asu_top``, and runs ``gls_smoke`` (seed 331) against the
-reference model as in RTL simulation. The netlist's ports are flat vectors as
-wide as the packed structs, so the bench's struct signals connect to them
-directly. The bench reads nothing but the ports of the design, so nothing has
-to be compiled out for the netlist. ``gls_smoke`` is short enough for a
-netlist and reaches every unit. The eight cores send 60 random atomics each
-while the directed port posts to a credit object, takes from it with and
-without parking, parks two takes that a three-beat FIXED doorbell burst
-wakes, reads the object back through AXI, and arms a monitor on a line of its
-own that a home notice wakes. The test ends with a flush and the final memory
-comparison, and it requires every AMO and CAS at both sizes. It is also listed
-in ``dv/tb/tests.list``, so ``make test`` runs it on the RTL.
+The functional check builds ``tb_top`` once with Verilator, the netlist in
+place of the RTL ``asu_top``, and runs the tests named by ``GLS_TESTS`` on
+that build one after the other, each against the reference model as in RTL
+simulation. By default these are ``gls_smoke`` and ``link_member``. A test
+takes the seed and plusargs of its first line in ``dv/tb/tests.list``, so the
+netlist runs what ``make test`` runs on the RTL (``gls_smoke`` seed 331,
+``link_member`` seed 411 with ``+cluster=2``). A test fails on a non-zero
+exit, a time-out of ``GLS_TIMEOUT`` seconds, an error or failed assertion in
+its log, a missing TEST PASSED, or a name that is not in the list. Every test
+runs, and the target fails if any of them failed.
+
+The netlist's ports are flat vectors as wide as the packed structs, so the
+bench's struct signals connect to them directly. The bench reads nothing but
+the ports of the design, so nothing has to be compiled out for the netlist.
+``gls_smoke`` is short enough for a netlist and reaches every unit. The eight
+cores send 60 random atomics each while the directed port posts to a credit
+object, takes from it with and without parking, parks two takes that a
+three-beat FIXED doorbell burst wakes, reads the object back through AXI, and
+arms a monitor on a line of its own that a home notice wakes. The test ends
+with a flush and the final memory comparison, and it requires every AMO and
+CAS at both sizes.
+
+``gls_smoke`` leaves the cluster link idle, so ``link_member`` passes
+combined barriers through the link ports of the netlist. The instance is
+cluster 2 and a member of a group of three, and the test plays the root and
+the third cluster. In each of four generations of a barrier of limit 4, three
+core arrivals park, the fourth is kept and the instance sends ARRIVE on
+``link_out``. The test answers with RELEASE on ``link_in``, which wakes all
+four with the generation. A doorbell arrival that completes the count and
+three rounds of a barrier of limit 1 follow, so eight ARRIVEs leave and eight
+RELEASEs enter (cover points ``link_out_message`` and ``link_in_accepted``).
 
 The reset check (``dv/gls/tb_gls_reset.sv``) runs the netlist in Icarus
 Verilog 13 with no initial values, so every flop and every macro word starts
 at X. ``rst_ni`` is low for four clock edges and the inputs then stay idle for
 200 cycles, with every valid low and every ready high. At each falling edge,
-in reset and after it, the bench samples every valid and ready output,
-``axi_b_o.resp``, ``axi_r_o.resp``, ``axi_r_o.last``, ``apb_o.pready``,
-``apb_o.pslverr`` and both interrupts. It prints PASS, or FAIL with each
-output that was unknown. The target also fails when vvp ends with an error
-or a model reports one.
+in reset and after it, the bench samples 20 control outputs: every valid and
+ready output (those of the cluster link among them), ``axi_b_o.resp``,
+``axi_r_o.resp``, ``axi_r_o.last``, ``apb_o.pready``, ``apb_o.pslverr`` and
+both interrupts. It prints PASS, or FAIL with each output that was unknown.
+The target also fails when vvp ends with an error or a model reports one.
 
 The cell models are read where the flow keeps them
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``), except for two flops:
@@ -2672,10 +2690,12 @@ the platform cells in Icarus over 4,000 random steps of clock, data, reset
 and set, and they are the only flop types in the netlist. Every ``DFFASRHQNx1``
 has one of RESETN and SETN tied high, so the model leaves out the release of
 one while the other is low. With these models the netlist runs about as fast
-as the RTL, and the Verilator build takes about 8 minutes with 4 jobs (17 on
-a loaded machine).
+as the RTL. The Verilator build takes about 8 minutes with 4 jobs (17 on a
+loaded machine), and 16 minutes with ``GLS_JOBS=2`` on a machine busy with
+three layout runs.
 
-Results of ``make gls`` on the netlist of the full instance:
+Results of ``make gls`` on the netlist of the full instance (146,498 cells
+after ``make synth``):
 
 .. list-table::
    :header-rows: 1
@@ -2685,14 +2705,15 @@ Results of ``make gls`` on the netlist of the full instance:
      - Result
      - Make target
    * - ``gls_smoke`` seed 331 on the netlist, Verilator
-     - pass on the netlist of an earlier tree (488 responses, 233 grants,
-       one arm woken by a notice), before the R channel and tracker ready
-       changes. The run on the current netlist was stopped to free memory
-       for the layout runs.
+     - pass (488 responses, 237 grants, one arm woken by a notice), 2 s after
+       the build
      - ``make gls``
-   * - reset from X, 18 control outputs, Icarus
-     - pass on the current netlist, every output known in reset and in all
-       200 idle cycles
+   * - ``link_member`` seed 411, cluster 2, on the netlist, Verilator
+     - pass (35 responses, eight ARRIVEs sent and eight RELEASEs taken through
+       the link ports), 4 s after the build
+     - ``make gls``
+   * - reset from X, 20 control outputs, Icarus
+     - pass, every output known in reset and in all 200 idle cycles
      - ``make gls``
 
 A first run found ``axi_r_o.resp`` and ``axi_r_o.last`` unknown until the
