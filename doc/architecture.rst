@@ -35,12 +35,12 @@ Block diagram
    link in ------------------------------^
    asu_ingress, asu_alu, asu_sobj, asu_wait, asu_mon --> asu_resp --> core response
 
-Every unit of the plan is built. Far atomics and monitor arms share the
-tracker, the home agent and the ALU. Object operations from the cores, the
-doorbell port and the registers share the object engine and its waiter pool.
-All answers leave through ``asu_resp``. ``asu_link``, added for barriers
-combined across clusters, keeps the link table and the cluster link ports and
-sends its release and abort operations to the object engine.
+The block has the eleven units of the diagram. Far atomics and monitor arms
+share the tracker, the home agent and the ALU. Object operations from the
+cores, the doorbell port and the registers share the object engine and its
+waiter pool. All answers leave through ``asu_resp``. ``asu_link``, added for
+barriers combined across clusters, keeps the link table and the cluster link
+ports and sends its release and abort operations to the object engine.
 
 Far-atomic path
 ---------------
@@ -450,19 +450,23 @@ cycles with a 24-cycle home    24-cycle home, ACQUIRE the cycle after the miss
 wake within 10 cycles          six cycles from a core post and seven from a
                                doorbell beat to the wake at the port, six
                                from a notice (``make test``)
-area under 40,000 um2          18,791 um2 of standard cells in the full
+area under 40,000 um2          19,789 um2 of standard cells and one
+                               fakeram_256x128 of 1,376 um2 in the full
                                instance (``make synth``)
 533 MHz                        one 32-bit add per stage, registered SRAM
-                               output, registered CAM compares
+                               output, registered CAM compares, +362 ps of
+                               setup slack in the full instance and +178 ps
+                               in the reduced build (``make synth``)
 =============================  ===============================================
 
 Layout
 ------
 
-The full instance synthesizes to 136,606 cells and the reduced build of 64
-objects and 8 monitors to 126,542 (``make synth``), because the tracker, the
-waiter pool and the filter keep their sizes in both. Both are far above the
-40,000 cells up to which the specification has ``make pnr`` take a whole
+The full instance synthesizes to 146,498 cells and the reduced build of 64
+objects and 8 monitors to 134,598 cells and 18,072 um2 (``make synth`` and
+``make synth SYNTH_BUILD=reduced``). The two are close because the tracker,
+the waiter pool and the filter keep their sizes in both. Both are far above
+the 40,000 cells up to which the specification has ``make pnr`` take a whole
 instance, and above what the flow routes in a few hours here. So ``make pnr``
 lays the block out unit by unit at the shipped sizes, with the one
 ``syn/config.mk`` and the one ``syn/constraints.sdc``. Each unit is a piece of

@@ -134,9 +134,10 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        has no 64-deep 128-bit macro.
      - recorded
      - The reduced build keeps fakeram_256x128 with its top address bits
-       tied. Because it still has 126,542 cells, ``make pnr`` lays out the
-       full build unit by unit instead, with port budgets derived from
-       synthesis, and the README states each piece's cells and run time.
+       tied. Because it still has 126,542 cells at Release 1.0 and 134,598
+       in this tree, ``make pnr`` lays out the full build unit by unit
+       instead, with port budgets derived from synthesis, and the README
+       states each piece's cells and run time.
      - ``make synth`` of both builds; ``make pnr`` of every piece;
        ``make gls`` on the full netlist
      - passed at Release 1.0, where ``make pnr`` met every check on all nine
@@ -257,7 +258,7 @@ follow the numbering of the plan's review.
      - A RELEASE detaches eight arrivals, the response channel stalls after
        two wakes and OBJ_CMD flushes the object. If detach left them parked,
        six would be answered twice.
-     - checked
+     - high
      - None needed. Detach marks every parked entry of the object as waking
        in the same cycle, and a flush takes parked entries only. The
        assertion ``DetachWakesAll_A`` checks it.
