@@ -208,12 +208,11 @@ hand-over to the next request plus the 31).
 Source quota
 ~~~~~~~~~~~~
 
-Each source may have at most ``QUOTA`` memory requests in the block. A
-request counts from its acceptance until its response has been transferred
-on the response channel (an arm, once the monitor unit exists, until it is
-armed). Requests answered RETRY or ERROR at decode never count. A memory
-request from a source that already has ``QUOTA`` or more requests counted is
-answered RETRY and has no effect.
+Each source may have at most ``QUOTA`` memory requests in the block. A request
+counts from its acceptance until its response has been transferred on the
+response channel (an arm until it is armed). Requests answered RETRY or ERROR
+at decode never count. A memory request from a source that already has
+``QUOTA`` or more requests counted is answered RETRY and has no effect.
 
 The count is exact at the clock edge that accepts the request. For a request
 accepted at edge E it covers the source's earlier requests accepted before E
@@ -968,10 +967,15 @@ One frame then runs like this:
 Latency
 ~~~~~~~
 
-Two figures are seen at the ports. Both assume the link output free
+Three figures bound a combined barrier. All assume the link output free
 (``link_out_ready_i`` high and nothing else owed) and no other traffic on the
 object engine.
 
+* At a member that is not the root, the ARRIVE is valid on ``link_out_o`` at
+  most 4 cycles after the object engine's operation on the arrival that
+  completes the local generation. That operation is inside the block, so the
+  cycles from the core request or doorbell beat to the engine come on top
+  when the figure is taken at the ports.
 * At the root, the first RELEASE is valid on ``link_out_o`` at most 4 cycles
   after the cycle in which the ARRIVE that completes the mask is accepted. The
   other RELEASEs follow one per cycle while the fabric takes them.
