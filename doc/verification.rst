@@ -1315,7 +1315,8 @@ idle. A lone waiting operation may see four doorbell operations of two
 cycles each before it, and with both a core operation and a command waiting
 the other one and four more doorbells can come first. The wake latency
 target is the block's 10 cycles less 2 for ingress and 2 for the response
-arbiter.
+arbiter. The figures below come from ``doorbell_starvation`` and
+``wake_latency`` (``make test BENCH=sobj``).
 
 =====================================  ======  ======  =======
 Metric                                 Unit    Target  Result
@@ -1387,9 +1388,55 @@ an allocation and both releases of one source in one cycle.
      - 1
      - Arm fields, quota, both release ports in one cycle.
 
-The existing random and reset tests of both benches now also drive these
-ports. Both benches pass on the full build and, built by hand with
-``ASU_REDUCED``, on the reduced one.
+The random and reset tests of both benches drive these ports as well. Both
+benches pass on the full build and, built by hand with ``ASU_REDUCED``, on the
+reduced one.
+
+Atomic-path unit benches
+------------------------
+
+The tracker, the home agent, the ALU and the response arbiter have unit
+benches of their own in ``dv/unit``. Each drives its unit with behavioural
+neighbours and checks it against a model written from the far-atomic rules.
+``make test`` runs every line of their ``tests.list`` files, and
+``make test BENCH=tracker`` runs one bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Bench
+     - Runs
+     - What it drives and checks
+   * - ``tracker``
+     - 33
+     - ``asu_tracker`` with a behavioural home agent of eight slots and a
+       two-stage ALU. A scoreboard checks issue order per line, lookups, slot
+       inheritance, arms with their monitor allocations and READs, the ALU
+       response places, and that every request issues and retires once.
+   * - ``own``
+     - 23
+     - ``asu_own`` with behavioural tracker heads and ALU against a directory
+       home with caching cores. Recall storms, the DR-2 and DR-3 recall cases,
+       stale fills, LRU eviction, word switches, forced release, flush,
+       back-pressure, reset and arms.
+   * - ``alu``
+     - 8
+     - ``asu_alu`` against the RISC-V A and Zacas definitions, on random
+       traffic, same-slot forwarding, every operation and size on corner
+       values, and reset in flight.
+   * - ``resp``
+     - 5
+     - ``asu_resp`` with every producer numbering its responses, so a lost,
+       doubled or reordered response shows at once, under stalls and reset.
+
+One run is a known failure and is listed as xfail in
+``dv/unit/tracker/tests.list``. ``hot_lines_fair`` asks that each of four hot
+lines issues within 8 cycles whenever it has work queued. The round robin
+runs over entries, not lines, so a line can wait up to 10 cycles there. The
+specification bounds the wait of a ready request at 31 cycles, which the
+proof ``tracker-select`` shows without a bound, so the test's figure of 8 is
+not a requirement of the block.
 
 Doorbell port
 -------------
@@ -1810,7 +1857,8 @@ mon_overflow_wake_latency_cycles    cycles  <= 10       6
 ==================================  ======  ==========  ========
 
 The latency is counted from the edge that transfers the NOTICE to the edge
-that transfers the wake, with the response channel always ready.
+that transfers the wake, with the response channel always ready, in
+``mon_wake_latency`` (``make test BENCH=top TEST=mon_wake_latency``).
 
 Not covered
 ~~~~~~~~~~~
@@ -2073,7 +2121,8 @@ takes the last ARRIVE to the first RELEASE valid, and the member figure from
 the edge that takes the RELEASE to the first woken arrival's response valid.
 The specification bounds the ARRIVE from the completing arrival's operation
 inside the block, which the bench cannot see, so the arrival figures are
-printed from the request or W beat taken, without a target.
+printed from the request or W beat taken, without a target. The figures
+below come from ``make test BENCH=top TEST=link_budgets``.
 
 ==============================================  ======  ======  ======
 Metric                                          Unit    Target  Result
@@ -2301,9 +2350,12 @@ link_arrive_to_release         cycles  <= 4    3
 =============================  ======  ======  ======
 
 The first counts from the edge that takes the local completion to the ARRIVE
-valid, with the output free, and the second from the edge that takes the
-last ARRIVE at the link input. A RELEASE taken at a member gives its release
-operation valid 3 cycles later.
+valid, with the output free, and the second from the edge that takes the last
+ARRIVE at the link input. The bench drives the completion event, which the
+object engine registers one cycle after its operation, so its target of 3 is
+the specification's 4 cycles from that operation. Both figures come from
+``budgets`` (``make test BENCH=link TEST=budgets``). A RELEASE taken at a
+member gives its release operation valid 3 cycles later.
 
 Object engine and register block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2436,8 +2488,8 @@ each.
 
 ``error_log`` covers all five log producers, the two of the link
 included (a dropped message with its reason in TAG and its bits in
-ERR_ADDR_LO, an abort and a held refusal), and ``header`` checks the new
-register header values against the package. All 25 runs of
+ERR_ADDR_LO, an abort and a held refusal), and ``header`` checks the values
+of ``sw/asu_regs.h`` against the package. All 25 runs of
 ``dv/unit/csr/tests.list`` pass.
 
 Cover points of the RTL
@@ -2777,27 +2829,27 @@ on the waiting release at the home request port.
 The tracker is proved with four entries on two lines, where chains meet, to
 depths 14 and 16: atomics and arms of one line issue and retire in arrival
 order, every accepted request is held by exactly one entry and issues and
-retires once, each line has one chain, and a successor takes over a slot
-only on its own line. The issue bound of 31 waiting cycles is proved without
-a bound on the issue select at the shipped width of 32, and at four entries
-in the whole tracker. The ingress quota is proved without a bound by
-induction (no source holds more than QUOTA entries), and a request over the
-quota is answered RETRY and nothing else to depth 9. The monitor unit is
-proved with four monitors, two overflow slots and a 16-bit filter to depths
-12 to 14: no lost wake, including a notice in the cycle of the arm's
-compare-read and the DR-7 clear cycle, every wake once, allocation only of a
-free entry, and TIMEOUT exactly at the deadline tick. The object engine is
-proved with its waiter pool at two objects, four waiters and 4-bit counts to
-depths 15 to 20: grants never exceed the initial count plus the posts, a post
-past the limit is refused, waiters are answered in park order and each once,
-and R-15 and R-16 hold against an atomic model of the objects. On barrier
-objects with link operations, every core operation is answered at most once,
-and after a rewrite or abort of its object before the engine is idle (to
-depth 20). The cluster link is proved without a bound at two table entries,
-and at the shipped 16 for all but the once properties: the link input stays
-ready out of reset, a root releases only what every member and its own
-object completed in the current epoch, nothing from another epoch is
-counted, and owed messages and operations leave once and in turn.
+retires once, each line has one chain, and a successor takes over a slot only
+on its own line. The issue bound of 31 waiting cycles is proved without a
+bound on the issue select at the shipped width of 32, and at four entries in
+the whole tracker. The ingress quota is proved without a bound by induction
+(no source holds more than QUOTA entries), and a request over the quota is
+answered RETRY and nothing else to depth 9. The monitor unit is proved with
+four monitors, two overflow slots and a 16-bit filter to depths 12 to 14: no
+lost wake, including a notice in the cycle of the arm's compare-read and the
+DR-7 clear cycle, every wake once, allocation only of a free entry, and
+TIMEOUT exactly at the deadline tick. The object engine is proved with its
+waiter pool at two objects, four waiters and 4-bit counts to depths 15 to 20:
+grants never exceed the initial count plus the posts, a post past the limit is
+refused, waiters are answered in park order and each once, and R-15 and R-16
+hold against an atomic model of the objects. On barrier objects with link
+operations, every core operation is answered at most once, and once a rewrite
+or a link abort of its object has been taken after it, it is answered before
+the engine is idle (to depth 20). The cluster link is proved without a bound at two table
+entries, and at the shipped 16 for all but the once properties: the link input
+stays ready out of reset, a root releases only what every member and its own
+object completed in the current epoch, nothing from another epoch is counted,
+and owed messages and operations leave once and in turn.
 
 Apart from the response flow, the FIFO, the tracker's issue bound, the ingress
 quota and the cluster link, these proofs are bounded, because deeper runs did
@@ -2818,4 +2870,6 @@ Not covered yet
   test or a proof. Losing the slot to a core READ after four doorbells in a
   row is reached by both benches (``parity_pass_streak``,
   ``obj_parity_chain_lost``).
-* Layout pieces that have not finished ``make pnr`` (README).
+* The layout of this tree. No piece of it has been laid out with ``make pnr``
+  yet, and the README keeps the layout of Release 1.0 as that release's
+  record.

@@ -11,7 +11,9 @@ module tb_link;
   localparam int unsigned LogEvent = 1;
   localparam addr_t ObjBase = 40'h5a_1234_5800;
 
-  // Latency budgets of the specification, in cycles with the output free
+  // Latency budgets of the specification, in cycles with the output free.
+  // The ARRIVE budget of 4 counts from the engine's operation, which is one
+  // cycle ahead of the completion event this bench drives.
   localparam int unsigned ArriveBudget = 3;
   localparam int unsigned ReleaseBudget = 4;
 
