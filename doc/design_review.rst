@@ -212,7 +212,7 @@ follow the numbering of the plan's review.
        it, stays held and reports the new generation complete at once. Only
        an arrival past that is refused.
      - ``make model`` (link, held count at the limit); top test
-       ``link_doorbell_member``; group test ``dbl_only_member``; object
+       ``link_doorbell_member``; group test ``doorbell_only_member``; object
        engine unit test ``combined_doorbell_frames``
      - passes
    * - DR-14
@@ -262,6 +262,6 @@ follow the numbering of the plan's review.
      - None needed. Detach marks every parked entry of the object as waking
        in the same cycle, and a flush takes parked entries only. The
        assertion ``DetachWakesAll_A`` checks it.
-     - top test ``link_walk_reconfigure``; group test ``walk_reconfig``;
+     - top test ``link_walk_reconfigure``; group test ``walk_reconfigure``;
        object engine unit test ``combined_walk_flush``
      - passes

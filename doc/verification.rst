@@ -2214,7 +2214,7 @@ ERR_INFO of every cluster against the errors they cause.
        credit objects fed by doorbells, 10 to 40 rounds, with the fabric and
        every ready drawn per seed.
      -
-   * - ``dbl_only_member``
+   * - ``doorbell_only_member``
      - 3
      - 80 rounds with a member met by three doorbell channels that ring the
        next round before the release. Then the RELEASE to that member is held
@@ -2243,7 +2243,7 @@ ERR_INFO of every cluster against the errors they cause.
      - Seven parked arrivals and 57 parked takes fill the pool of a member and
        then of a root, and the completing arrival is kept and released.
      - DR-16
-   * - ``walk_reconfig``
+   * - ``walk_reconfigure``
      - 37
      - A list of eight released at a member while its response channel is
        stalled, with the entries disabled and the objects rewritten under the
@@ -2606,7 +2606,7 @@ Review cases
    * - DR-13
      - ``link_doorbell_member``, ``link_member_held``, the doorbell-only
        groups of ``link_random``
-     - ``dbl_only_member``, ``frame``
+     - ``doorbell_only_member``, ``frame``
      - ``combined_held``, ``combined_doorbell_frames``
      - ``link.m`` with its doorbell-only member (``HELD_COUNT_REACHES_LIMIT``)
    * - DR-14
@@ -2632,7 +2632,7 @@ Review cases
      - ``sobj-kept``
    * - DR-17
      - ``link_walk_reconfigure``
-     - ``walk_reconfig``
+     - ``walk_reconfigure``
      - ``combined_walk_flush``
      -
 

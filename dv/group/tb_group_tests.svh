@@ -543,7 +543,7 @@
 
   // DR-17: the entries are disabled and the object rewritten while the released list is
   // still walked, with the response channel stalled
-  task automatic test_walk_reconfig();
+  task automatic test_walk_reconfigure();
     int unsigned b = 9;
     int c = 2;
     int unsigned limits[NumClusters];
@@ -575,7 +575,7 @@
     group.rsp_stall[c] = 1;
     wait_cycles(20);
     if (count_answered(arrivals) == arrivals.size())
-      group.error("walk_reconfig: every wake left before the reconfiguration, the case was not reached");
+      group.error("walk_reconfigure: every wake left before the reconfiguration, the case was not reached");
     else group.model.hit("reconfigure_during_walk");
 
     // Reconfigure under the stalled walk, and let the channel run once the writes are done
@@ -615,7 +615,7 @@
   endtask
 
   // DR-13: a member met by doorbells only, ringing the next frame before the release
-  task automatic test_dbl_only_member();
+  task automatic test_doorbell_only_member();
     int unsigned b = 11;
     int unsigned limits[NumClusters];
     int unsigned rounds = 80;
@@ -860,14 +860,14 @@
     case (name)
       "frame": test_frame();
       "random": test_random();
-      "dbl_only_member": test_dbl_only_member();
+      "doorbell_only_member": test_doorbell_only_member();
       "old_epoch": test_old_epoch();
       "abort_cmd_member": test_abort(0, 0);
       "abort_cmd_root": test_abort(0, 1);
       "abort_parity_member": test_abort(1, 0);
       "abort_parity_root": test_abort(1, 1);
       "full_pool": test_full_pool();
-      "walk_reconfig": test_walk_reconfig();
+      "walk_reconfigure": test_walk_reconfigure();
       "group_reset": test_group_reset();
       default: begin
         group.error($sformatf("unknown test %s", name));
