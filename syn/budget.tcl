@@ -1,23 +1,9 @@
 # Boundary times of the layout pieces, from the synthesized full instance
 #
-# Reads the netlist of make synth with the units kept and writes, for every
-# unit port, the time t at which its signal crosses the boundary. At the
-# signal's driver, a is the latest arrival and q the longest delay still to
-# come (the period less the earliest required time). t = T a / (a + q) cuts
-# the worst path through the driver where its own share of the period falls,
-# so every unit on the path, a feedthrough unit included, gets its synthesized
-# delay stretched by the same factor T / (a + q). Where the driver is a port
-# of asu_top, t is the arrival, and where a port of asu_top is a load, t is
-# the required time, because those ports' budgets are fixed. A signal that is
-# constant in the assembled block (a field the register block ties off, say)
-# gets 0, because it has settled before any edge, and a signal that nothing
-# timed observes gets half the period or its arrival if that is later. Times
-# are rounded to 5 ps toward the side with slack, and the run fails where t
-# falls outside the arrival and the required time.
-#
-# The reset is the exception. It leaves the synchronizer flop of asu_top, and
-# each piece buffers its own reset tree, so rst_ni gets a tenth of the period
-# in every piece. The unbuffered reset net of the netlist has no useful time.
+# t = T a / (a + q) cuts the worst path through each driver where its share of
+# the period falls, as doc/architecture.rst (Layout) explains. The reset gets a
+# tenth of the period in every piece, because each piece buffers its own reset
+# tree and the unbuffered reset net of the netlist has no useful time.
 
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib

@@ -1,19 +1,13 @@
 // Link table of combined barriers, included inside asu_ref_model with the object model
-//
-// Entry b lives in the serializations of object b, because only that object's operations,
-// the messages for barrier b and the registers of entry b touch it. Received messages are the
-// object's fifth port. The owed local operation is a step that a serialization may take
-// between any two operations, and owed messages leave when the bench sees them enter the
-// link output register. An owed operation may have been handed to the engine at any time
-// before a LINK_CFG write or an abort detaches it, so a detach keeps both outcomes. Errors
-// that the entry logs are counted per serialization until every one of them agrees.
-//   void         link_receive(link_msg_t msg, longint unsigned cycle)   message accepted at link_in
-//   void         link_sent(link_msg_t msg, longint unsigned cycle)      message new at link_out
-//   int unsigned link_reg_start(link_reg_e kind, int unsigned b, logic [31:0] data, logic [3:0] strb,
-//                               longint unsigned cycle)
-//   void         link_reg_done(int unsigned handle, bit slverr, logic [31:0] data)
-//   void         link_check_settled(int unsigned b, string what)      nothing owed any more
 
+    // Entry b lives in the serializations of object b, because only that object's
+    // operations, the messages for barrier b and the registers of entry b touch it. Received
+    // messages are the object's fifth port. The owed local operation is a step that a
+    // serialization may take between any two operations, and owed messages leave when the
+    // bench sees them enter the link output register. An owed operation may have been handed
+    // to the engine at any time before a LINK_CFG write or an abort detaches it, so a detach
+    // keeps both outcomes. Errors that the entry logs are counted per serialization until
+    // every one of them agrees.
     cluster_id_t link_cluster;
     int unsigned link_received;
     int unsigned link_sent_count;

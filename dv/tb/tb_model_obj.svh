@@ -1,20 +1,10 @@
 // Objects and waiters of the reference model, included inside asu_ref_model
-//
-// Each object keeps a set of serializations (tb_obj_cand). Operations are queued per object
-// and port, and a serialization applies them only when an answer needs them, in any
-// interleaving that keeps each port's order. An answer keeps the serializations it fits.
-// A doorbell or APB result that would leave many serializations if applied at once is kept
-// on its operation and checked when a serialization applies it (obj_defer).
-//
-// Doorbell beats that reach the engine, write beats in W order and read beats in AR order as
-// two separate streams. Handles from before a reset are ignored.
-//   int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle)
-//   int          dbl_write_result(int unsigned handle)   0 applied, 1 may have failed or is
-//                                                         checked later, 2 failed
-//   void         dbl_burst_seen(int unsigned handles[$], bit slverr)
-//   int unsigned dbl_read(int unsigned index, longint unsigned cycle)
-//   void         dbl_read_seen(int unsigned handle, bit failed, logic [63:0] data)
 
+    // Each object keeps a set of serializations (tb_obj_cand). Operations are queued per
+    // object and port, and a serialization applies them only when an answer needs them, in
+    // any interleaving that keeps each port's order. An answer keeps the serializations it
+    // fits. A doorbell or APB result that would leave many serializations if applied at once
+    // is kept on its operation and checked when a serialization applies it (obj_defer).
     obj_op_t obj_ops[int unsigned];
     int unsigned obj_queue[NumObjectsFull][NumObjPorts][$];
     int unsigned obj_first_seq[NumObjectsFull][NumObjPorts];
@@ -937,7 +927,8 @@
         end
     endfunction
 
-    // Doorbell beats
+    // Doorbell beats that reach the engine, write beats in W order and read beats in AR
+    // order as two separate streams. Handles from before a reset are ignored.
 
     function int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle);
       obj_op_t op = obj_blank_op(OBJ_PORT_DBL_WRITE, index, cycle);
@@ -946,6 +937,7 @@
       return obj_push(op);
     endfunction
 
+    // 0 applied, 1 may have failed or is checked later, 2 failed
     function int dbl_write_result(int unsigned handle);
       if (!obj_ops.exists(handle)) return 0;
       if (obj_ops[handle].deferred || !obj_try_force(handle)) return 1;
