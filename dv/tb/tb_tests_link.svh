@@ -20,7 +20,9 @@
     "link_random",
     "link_abort_race",
     "link_stale_release",
-    "link_stale_after_trigger"
+    "link_stale_after_trigger",
+    "link_doorbell_refused",
+    "link_stale_owed"
   };
 
   function automatic bit link_test(string name);
@@ -1704,6 +1706,7 @@
     int unsigned cores;
     int unsigned doorbells;
     int unsigned generations;
+    bit ring_ahead;
   } link_group_t;
 
   link_group_t link_groups[$];
@@ -1711,6 +1714,7 @@
   bit link_traffic_stop;
   int unsigned link_lanes_running;
   int unsigned link_slverr_beats;
+  int unsigned link_peer_delay = 0;
 
   // Progress of each group as the scripted peers see it. At a member group: ARRIVEs this
   // instance sent and RELEASEs the root sent. At a root group: ARRIVEs each member sent and
@@ -1722,6 +1726,23 @@
   longint unsigned link_release_cycle[NumCombined][$];
   int unsigned link_doorbell_done[NumCombined][NumCombined];
 
+  function automatic void link_traffic_reset();
+    for (int b = 0; b < NumCombined; b++) begin
+      link_group_of[b] = -1;
+      link_arrives_seen[b] = 0;
+      link_releases_sent[b] = 0;
+      link_release_cycle[b].delete();
+      for (int m = 0; m < NumClusters; m++) begin
+        link_member_arrives[b][m] = 0;
+        link_member_releases[b][m] = 0;
+      end
+      for (int lane = 0; lane < NumCombined; lane++) link_doorbell_done[b][lane] = 0;
+    end
+    link_groups.delete();
+    link_slverr_beats = 0;
+    link_peer_delay = 0;
+  endfunction
+
   function automatic bit link_group_done(link_group_t group);
     if (group.root != cluster_id) return link_releases_sent[group.barrier] == group.generations;
     for (int k = 0; k < NumClusters; k++)
@@ -1732,7 +1753,7 @@
 
   // The root of a member group releases each generation once the other members are in
   task automatic link_root_releases(link_group_t group, int unsigned generation);
-    wait_cycles($urandom_range(60));
+    wait_cycles(link_peer_delay + $urandom_range(60));
     link_send(link_to_me(LINK_RELEASE, group.root, group.barrier, group.epoch, 1'(generation)));
     link_releases_sent[group.barrier] = link_releases_sent[group.barrier] + 1;
     link_release_cycle[group.barrier].push_back(env.cycle);
@@ -1740,7 +1761,7 @@
 
   // A member of a root group arrives for a generation
   task automatic link_member_sends(link_group_t group, cluster_id_t member, int unsigned generation);
-    wait_cycles($urandom_range(80));
+    wait_cycles(link_peer_delay + $urandom_range(80));
     link_send(link_to_me(LINK_ARRIVE, member, group.barrier, group.epoch, 1'(generation)));
     link_member_arrives[group.barrier][member] = link_member_arrives[group.barrier][member] + 1;
   endtask
@@ -1835,10 +1856,16 @@
   endtask
 
   // A DMA channel that rings once per generation, after the last generation completed locally,
-  // so it may run one generation ahead of the release
+  // so it may run one generation ahead of the release. A channel that rings ahead waits only
+  // until every channel of its group has rung for the previous generation. It can then be two
+  // generations ahead of the release and get refused.
   function automatic bit link_doorbell_may_ring(link_group_t group, int unsigned generation);
     int unsigned b = group.barrier;
     if (generation == 0) return 1;
+    if (group.ring_ahead) begin
+      for (int lane = 0; lane < int'(group.doorbells); lane++) if (link_doorbell_done[b][lane] < generation) return 0;
+      return 1;
+    end
     if (group.root != cluster_id) return link_arrives_seen[b] >= generation;
     if (group.cores != 0)
       return link_release_cycle[b].size() >= generation && env.cycle > link_release_cycle[b][generation - 1] + 50;
@@ -1910,63 +1937,13 @@
     end
   endtask
 
-  task automatic test_link_random();
-    int unsigned groups = 3 + $urandom_range(2);
-    int unsigned barriers[$];
-    int unsigned limit;
+  // Peers, readers, stalls and one lane per participant, until every lane is done and every
+  // group released its last generation
+  task automatic link_traffic_run();
     int unsigned lanes = 0;
     int unsigned channel = 0;
     longint unsigned start;
     link_group_t group;
-    link_start(20);
-    env.rsp_ready_pct = 50 + $urandom_range(50);
-    u_link.out_ready_pct = 30 + $urandom_range(70);
-    dma_backpressure(50, 100);
-    for (int b = 0; b < NumCombined; b++) begin
-      barriers.push_back(b);
-      link_group_of[b] = -1;
-      link_arrives_seen[b] = 0;
-      link_releases_sent[b] = 0;
-      link_release_cycle[b].delete();
-      for (int m = 0; m < NumClusters; m++) begin
-        link_member_arrives[b][m] = 0;
-        link_member_releases[b][m] = 0;
-      end
-      for (int lane = 0; lane < NumCombined; lane++) link_doorbell_done[b][lane] = 0;
-    end
-    barriers.shuffle();
-    link_groups.delete();
-    link_slverr_beats = 0;
-
-    // Groups: root here or elsewhere, every mask with another cluster, participants split
-    // between cores and DMA channels
-    for (int i = 0; i < int'(groups); i++) begin
-      group.barrier = barriers[i];
-      group.root = $urandom_range(1) ? cluster_id : cluster_id_t'($urandom);
-      group.mask = link_bit(cluster_id) | link_bit(group.root) | cluster_mask_t'($urandom);
-      if (group.mask == link_bit(cluster_id)) group.mask |= link_bit(link_peer(1 + $urandom_range(2)));
-      group.epoch = epoch_t'($urandom);
-      limit = 1 + $urandom_range(4);
-      group.cores = $urandom_range(limit);
-      group.doorbells = limit - group.cores;
-      group.generations = 12 + $urandom_range(20);
-      link_groups.push_back(group);
-      link_group_of[group.barrier] = i;
-      link_barrier(group.barrier, limit, group.root, group.mask, group.epoch);
-      $display("group %0d: barrier %0d root %0d mask %04b epoch %0d, %0d cores and %0d channels, %0d generations", i,
-               group.barrier, group.root, group.mask, group.epoch, group.cores, group.doorbells, group.generations);
-      if (group.cores == 0) env.hit("link_doorbell_only_group");
-      if (group.root == cluster_id) env.hit("link_root_group");
-      else env.hit("link_member_group");
-    end
-
-    // Atomics in the background
-    use_lines(4, 2);
-    env.max_outstanding = 1;
-    env.request_rate_pct = 3;
-    env.ops_per_core = 100_000;
-    env.generate_requests = 1;
-
     link_traffic_stop = 0;
     fork
       link_peer_dispatch();
@@ -2004,7 +1981,6 @@
     end
     link_lanes_running = lanes;
 
-    // Until every lane is done and every group released its last generation
     start = env.cycle;
     forever begin
       bit done = link_lanes_running == 0;
@@ -2018,6 +1994,51 @@
       end
       @(posedge clk);
     end
+  endtask
+
+  task automatic test_link_random();
+    int unsigned groups = 3 + $urandom_range(2);
+    int unsigned barriers[$];
+    int unsigned limit;
+    link_group_t group;
+    link_start(20);
+    env.rsp_ready_pct = 50 + $urandom_range(50);
+    u_link.out_ready_pct = 30 + $urandom_range(70);
+    dma_backpressure(50, 100);
+    for (int b = 0; b < NumCombined; b++) barriers.push_back(b);
+    link_traffic_reset();
+    barriers.shuffle();
+
+    // Groups: root here or elsewhere, every mask with another cluster, participants split
+    // between cores and DMA channels
+    for (int i = 0; i < int'(groups); i++) begin
+      group.barrier = barriers[i];
+      group.root = $urandom_range(1) ? cluster_id : cluster_id_t'($urandom);
+      group.mask = link_bit(cluster_id) | link_bit(group.root) | cluster_mask_t'($urandom);
+      if (group.mask == link_bit(cluster_id)) group.mask |= link_bit(link_peer(1 + $urandom_range(2)));
+      group.epoch = epoch_t'($urandom);
+      limit = 1 + $urandom_range(4);
+      group.cores = $urandom_range(limit);
+      group.doorbells = limit - group.cores;
+      group.generations = 12 + $urandom_range(20);
+      link_groups.push_back(group);
+      link_group_of[group.barrier] = i;
+      link_barrier(group.barrier, limit, group.root, group.mask, group.epoch);
+      $display("group %0d: barrier %0d root %0d mask %04b epoch %0d, %0d cores and %0d channels, %0d generations", i,
+               group.barrier, group.root, group.mask, group.epoch, group.cores, group.doorbells, group.generations);
+      if (group.cores == 0) env.hit("link_doorbell_only_group");
+      if (group.root == cluster_id) env.hit("link_root_group");
+      else env.hit("link_member_group");
+    end
+
+    // Atomics in the background
+    use_lines(4, 2);
+    env.max_outstanding = 1;
+    env.request_rate_pct = 3;
+    env.ops_per_core = 100_000;
+    env.generate_requests = 1;
+
+    link_traffic_run();
     env.generate_requests = 0;
     link_traffic_stop = 1;
     u_link.out_stall = 0;
@@ -2179,7 +2200,8 @@
     logic [31:0] data;
     link_reg_read(LINK_REG_STATE_READ, b, data);
     handed = data[13];
-    $display("%s: RELEASE operation %s", what, handed ? "handed over, still waiting" : "not handed over");
+    if (handed) $display("%s: RELEASE operation handed over, still waiting", what);
+    else $display("%s: RELEASE operation not handed over", what);
     if (handed && data[15:14] != 2'b00)
       env.error($sformatf("%s: LINK_STATE[%0d] reads %08h, expected the waiting RELEASE of generation 0",
                           what, b, data));
@@ -2309,5 +2331,340 @@
   initial begin
     wait (link_selected == 19);
     test_link_stale_after_trigger();
+    test_done = 1;
+  end
+
+  // Owed operations detached before they were handed over
+
+  localparam int unsigned StaleOwedBarriers = 4;
+  localparam int unsigned StaleOwedRounds = 6;
+
+  // Counts by detach (0 LINK_CFG write, 1 abort) and outcome (0 still owed, 1 handed over)
+  int unsigned link_stale_outcomes[2][2];
+
+  // RELEASE operations of four member entries wait behind one stalled response channel, and
+  // software then detaches each entry with a LINK_CFG write or an OBJ_CMD WRITE. Whether an
+  // operation was handed to the engine or was still owed in the link table shows in LOCAL_OWED
+  // after the detach, and the test checks the outcome that goes with it.
+  task automatic link_stale_owed_round(int unsigned round_index, int unsigned barriers[$], cluster_id_t root,
+                                       cluster_mask_t mask, ref epoch_t epochs[StaleOwedBarriers],
+                                       ref link_round_t rounds[StaleOwedBarriers],
+                                       ref bit leftover[StaleOwedBarriers]);
+    int unsigned order[$];
+    bit abort[StaleOwedBarriers];
+    bit handed[StaleOwedBarriers];
+    source_t sources[$];
+    tag_t tags[$];
+    source_t source;
+    tag_t tag;
+    dma_burst burst;
+    logic [31:0] data;
+    bit waiting;
+    int unsigned logged;
+    string what;
+
+    // Software steps 3 and 4, then every barrier held with one arrival parked
+    foreach (barriers[i]) begin
+      what = $sformatf("round %0d barrier %0d", round_index, barriers[i]);
+      epochs[i] = epochs[i] + 1;
+      obj_config(barriers[i], MODE_BARRIER, 0, 2);
+      if (leftover[i]) link_expect_failed(rounds[i], {what, ": arrival left by the last round"});
+      leftover[i] = 0;
+      link_cfg_set(barriers[i], 1, root, mask, epochs[i]);
+      link_round_clear(rounds[i]);
+      link_arrivals(barriers[i], 1, 0, rounds[i], what);
+      burst = dma_post(i, barriers[i], 32'd1);
+      dma_expect_b(burst, AXI_RESP_OKAY, {what, ": doorbell that completes the local count"});
+      link_expect_msg(LINK_ARRIVE, root, barriers[i], epochs[i], 1'b0, {what, ": ARRIVE"});
+    end
+    link_clear_errors();
+
+    // Responses stall behind READs, and every RELEASE comes in
+    env.rsp_stall = 1;
+    for (int i = 0; i < 6; i++) begin
+      obj_next_key(source, tag);
+      obj_send(OP_OBJ_READ, StaleReadObject, 0, source, tag);
+      sources.push_back(source);
+      tags.push_back(tag);
+    end
+    wait_cycles(60);
+    foreach (barriers[i]) order.push_back(i);
+    order.shuffle();
+    foreach (order[k])
+      link_send(link_to_me(LINK_RELEASE, root, barriers[order[k]], epochs[order[k]], 1'b0), $urandom_range(3));
+    link_wait_taken(10);
+    foreach (barriers[i])
+      link_expect_state(barriers[i], link_state_word(0, '0, '0, 0, 1, 0, 1'b0),
+                        $sformatf("round %0d barrier %0d: RELEASE operation owed", round_index, barriers[i]));
+
+    // Detach in another order
+    order.shuffle();
+    foreach (order[k]) begin
+      int unsigned i = order[k];
+      what = $sformatf("round %0d barrier %0d", round_index, barriers[i]);
+      abort[i] = $urandom_range(2) == 0;
+      if (abort[i]) begin
+        obj_config(barriers[i], MODE_BARRIER, 0, 2);
+        link_expect_msg(LINK_ABORT, root, barriers[i], epochs[i], 1'b0, {what, ": ABORT to the root"});
+      end else begin
+        link_cfg_set(barriers[i], 0, root, mask, epochs[i]);
+      end
+      link_stale_handed(barriers[i], {what, abort[i] ? " (abort)" : " (LINK_CFG)"}, handed[i]);
+      link_stale_outcomes[abort[i]][handed[i]]++;
+      if (!handed[i]) env.hit(abort[i] ? "link_stale_cancelled_by_abort" : "link_stale_dropped_by_cfg");
+    end
+
+    // LOCAL_OWED holds while responses stall and clears once they flow
+    wait_cycles(40);
+    foreach (barriers[i]) begin
+      link_reg_read(LINK_REG_STATE_READ, barriers[i], data);
+      if (data[13] !== handed[i])
+        env.error($sformatf("round %0d: LINK_STATE[%0d] reads %08h with responses stalled, LOCAL_OWED expected %0b",
+                            round_index, barriers[i], data, handed[i]));
+    end
+    env.rsp_stall = 0;
+    waiting = 1;
+    for (int n = 0; n < 50 && waiting; n++) begin
+      wait_cycles(10);
+      waiting = 0;
+      foreach (barriers[i]) begin
+        link_reg_read(LINK_REG_STATE_READ, barriers[i], data);
+        if (data[13]) waiting = 1;
+      end
+    end
+    if (waiting) env.error($sformatf("round %0d: LOCAL_OWED still 1 after responses flowed", round_index));
+    foreach (sources[i])
+      expect_answer(sources[i], tags[i], ST_OK, link_read_value(MODE_FLAG, 1'b0, 0, 0, 0),
+                    $sformatf("round %0d: READ %0d behind the stall", round_index, i));
+
+    // Outcome of each detach
+    foreach (barriers[i]) begin
+      what = $sformatf("round %0d barrier %0d", round_index, barriers[i]);
+      if (abort[i]) begin
+        link_expect_failed(rounds[i], {what, ": abort"});
+        link_expect_object(barriers[i], MODE_BARRIER, 1'b0, 0, 0, 2, 0, {what, ": rewritten object"});
+      end else if (handed[i]) begin
+        link_expect_released(rounds[i], 1'b0, what);
+        link_expect_object(barriers[i], MODE_BARRIER, 1'b1, 0, 0, 2, 0, {what, ": object after the old release"});
+      end else begin
+        link_expect_open(rounds[i], what);
+        link_expect_object(barriers[i], MODE_BARRIER, 1'b0, 1, 0, 2, 1, {what, ": object still held"});
+        leftover[i] = 1;
+      end
+    end
+    link_check_error_count($sformatf("round %0d", round_index));
+
+    // An abort logs ERR_RECONFIG for the parked arrival and ERR_ABORT, and a handed RELEASE
+    // operation then logs NO_EFFECT. A LINK_CFG write logs nothing either way.
+    logged = 0;
+    foreach (barriers[i]) if (abort[i]) logged += handed[i] ? 3 : 2;
+    csr_read(RegErrCount, data);
+    if (data[15:0] != logged)
+      env.error($sformatf("round %0d: ERR_COUNT %0d, expected %0d", round_index, data[15:0], logged));
+  endtask
+
+  task automatic test_link_stale_owed();
+    cluster_id_t root = link_peer(1);
+    cluster_mask_t mask = link_bit(cluster_id) | link_bit(root);
+    int unsigned all[$];
+    int unsigned barriers[$];
+    epoch_t epochs[StaleOwedBarriers];
+    link_round_t rounds[StaleOwedBarriers];
+    bit leftover[StaleOwedBarriers];
+    link_start();
+    obj_config(StaleReadObject, MODE_FLAG, 0, 0);
+    for (int b = 0; b < NumCombined; b++) all.push_back(b);
+    all.shuffle();
+    for (int i = 0; i < StaleOwedBarriers; i++) begin
+      barriers.push_back(all[i]);
+      epochs[i] = epoch_t'($urandom);
+      leftover[i] = 0;
+    end
+    link_stale_outcomes = '{default: 0};
+
+    for (int r = 0; r < StaleOwedRounds; r++)
+      link_stale_owed_round(r, barriers, root, mask, epochs, rounds, leftover);
+
+    // A clean generation of every barrier, then software's reconfiguration
+    foreach (barriers[i]) begin
+      link_stale_new_epoch(barriers[i], root, mask, epochs[i] + 1, "last round");
+      if (leftover[i]) link_expect_failed(rounds[i], "rewrite after the last round");
+      link_cfg_set(barriers[i], 0, root, mask, epochs[i] + 1);
+    end
+
+    $display("stale owed: LINK_CFG write %0d still owed, %0d handed over; abort %0d still owed, %0d handed over",
+             link_stale_outcomes[0][0], link_stale_outcomes[0][1], link_stale_outcomes[1][0],
+             link_stale_outcomes[1][1]);
+    if (link_stale_outcomes[0][0] == 0 || link_stale_outcomes[1][0] == 0)
+      env.error("a LINK_CFG write or an abort never found its RELEASE operation still owed");
+    link_finish("stale owed");
+  endtask
+
+  // Refused doorbell arrivals
+
+  // Two channels ring barrier b (limit 2) and run up to two frames ahead of the release.
+  // With the held generation's successor at the limit, a ring is refused, and it is sent
+  // again until the release lets it count.
+  task automatic link_refused_frames(int unsigned b, bit root_here, epoch_t epoch, int unsigned frames,
+                                     inout int unsigned refused);
+    cluster_id_t peer = link_peer(2);
+    cluster_id_t root = root_here ? cluster_id : peer;
+    cluster_mask_t mask = link_bit(cluster_id) | link_bit(peer);
+    int channels[2] = '{2 * int'(root_here), 2 * int'(root_here) + 1};
+    string role = root_here ? "root" : "member";
+    string what;
+    dma_burst burst;
+    int unsigned tries;
+    int lead;
+    link_barrier(b, 2, root, mask, epoch);
+
+    // Frame 0 completes, and frame 1 fills the held barrier
+    for (int f = 0; f < 2; f++)
+      foreach (channels[c]) begin
+        burst = dma_post(channels[c], b, 32'd1);
+        dma_expect_b(burst, AXI_RESP_OKAY, $sformatf("%s: frame %0d, channel %0d", role, f, channels[c]));
+      end
+    if (root_here)
+      link_expect_state(b, link_state_word(1'b0, link_bit(cluster_id), '0), {role, ": own completion of frame 0"});
+    else
+      link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'b0, {role, ": ARRIVE of frame 0"});
+
+    for (int f = 0; f < int'(frames); f++) begin
+      what = $sformatf("%s frame %0d", role, f + 2);
+      lead = channels[f % 2];
+      obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(f), 0, 2, 1),
+                 {what, ": READ with the next frame at the limit"});
+
+      // Refused while generation f is held, and again when sent again before the release
+      link_clear_errors();
+      tries = 1 + $urandom_range(2);
+      for (int t = 0; t < int'(tries); t++) begin
+        burst = dma_post(lead, b, 32'd1);
+        dma_expect_b(burst, AXI_RESP_SLVERR, $sformatf("%s: ring %0d two frames ahead", what, t));
+        if (t == 0) expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(b), 1, {what, ": refused ring"});
+        env.hit("link_doorbell_refused");
+        wait_cycles($urandom_range(30));
+      end
+      refused += tries;
+      obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(f), 0, 2, 1),
+                 {what, ": READ after the refused rings"});
+
+      // The release of generation f completes frame f + 1 at once
+      if (root_here) begin
+        link_deliver(link_to_me(LINK_ARRIVE, peer, b, epoch, 1'(f)));
+        link_expect_msg(LINK_RELEASE, peer, b, epoch, 1'(f), {what, ": RELEASE"});
+        wait_cycles(20);
+        link_expect_state(b, link_state_word(1'(f + 1), link_bit(cluster_id), '0),
+                          {what, ": own completion right after the release"});
+      end else begin
+        link_deliver(link_to_me(LINK_RELEASE, root, b, epoch, 1'(f)));
+        link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'(f + 1), {what, ": ARRIVE right after the RELEASE"});
+        wait_cycles(20);
+        link_expect_state(b, link_state_word(1'(f + 1), '0, '0), {what, ": next frame sent"});
+      end
+      obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(f + 1), 0, 0, 1),
+                 {what, ": READ after the release"});
+
+      // The refused ring sent again counts, and the other channel follows
+      burst = dma_post(lead, b, 32'd1);
+      dma_expect_b(burst, AXI_RESP_OKAY, {what, ": refused ring sent after the release"});
+      burst = dma_post(channels[(f + 1) % 2], b, 32'd1);
+      dma_expect_b(burst, AXI_RESP_OKAY, {what, ": other channel"});
+      link_check_error_count(what, tries);
+    end
+
+    // The last two generations
+    link_clear_errors();
+    for (int f = int'(frames); f < int'(frames) + 2; f++) begin
+      what = $sformatf("%s generation %0d", role, f);
+      if (root_here) begin
+        link_deliver(link_to_me(LINK_ARRIVE, peer, b, epoch, 1'(f)));
+        link_expect_msg(LINK_RELEASE, peer, b, epoch, 1'(f), {what, ": RELEASE"});
+      end else begin
+        link_deliver(link_to_me(LINK_RELEASE, root, b, epoch, 1'(f)));
+        if (f == int'(frames)) link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'(f + 1), {what, ": last ARRIVE"});
+      end
+    end
+    wait_cycles(20);
+    obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(frames + 2), 0, 0, 0),
+               {role, ": READ after the last release"});
+    link_expect_state(b, link_state_word(root_here ? 1'(frames + 2) : 1'(frames + 1), '0, '0),
+                      {role, ": entry after the last release"});
+    link_check_error_count({role, ": last generations"});
+  endtask
+
+  // Groups whose channels ring ahead, beside a group of cores and channels that does not
+  task automatic link_refused_traffic();
+    link_group_t group;
+    int unsigned barriers[$];
+    int unsigned limit;
+    string note;
+    link_traffic_reset();
+    for (int b = 0; b < NumCombined; b++) barriers.push_back(b);
+    barriers.shuffle();
+    env.rsp_ready_pct = 60 + $urandom_range(40);
+    u_link.out_ready_pct = 40 + $urandom_range(60);
+    dma_backpressure(50, 100);
+
+    // Slow peers leave the channels time to run two generations ahead
+    link_peer_delay = 100;
+
+    for (int i = 0; i < 4; i++) begin
+      group.barrier = barriers[i];
+      group.root = i % 2 ? cluster_id : link_peer(1 + $urandom_range(2));
+      group.mask = link_bit(cluster_id) | link_bit(group.root) | cluster_mask_t'($urandom);
+      if (group.mask == link_bit(cluster_id)) group.mask |= link_bit(link_peer(1 + $urandom_range(2)));
+      group.epoch = epoch_t'($urandom);
+      group.ring_ahead = i < 3;
+      limit = group.ring_ahead ? 1 + $urandom_range(2) : 2 + $urandom_range(2);
+      group.cores = group.ring_ahead ? 0 : limit - 1;
+      group.doorbells = limit - group.cores;
+      group.generations = 12 + $urandom_range(12);
+      link_groups.push_back(group);
+      link_group_of[group.barrier] = i;
+      link_barrier(group.barrier, limit, group.root, group.mask, group.epoch);
+      note = "in step";
+      if (group.ring_ahead) note = "ringing ahead";
+      $display("group %0d: barrier %0d root %0d mask %04b epoch %0d, %0d cores and %0d channels %s, %0d generations",
+               i, group.barrier, group.root, group.mask, group.epoch, group.cores, group.doorbells, note,
+               group.generations);
+    end
+    link_traffic_run();
+    link_traffic_stop = 1;
+    u_link.out_stall = 0;
+    wait_cycles(300);
+    $display("refused traffic: %0d messages in, %0d out, %0d doorbell arrivals refused and sent again",
+             env.model.link_received, env.model.link_sent_count, link_slverr_beats);
+    if (link_slverr_beats == 0) env.error("no doorbell arrival was refused in the traffic part");
+    link_finish("refused traffic");
+    dma_wait_idle();
+  endtask
+
+  task automatic test_link_doorbell_refused();
+    int unsigned b = $urandom_range(NumCombined - 1);
+    epoch_t epoch = epoch_t'($urandom_range(15));
+    int unsigned refused = 0;
+    link_start();
+    u_axi.b_ready_pct = 100;
+    link_refused_frames(b, 0, epoch, 6, refused);
+    link_unconfigure(b);
+    link_refused_frames((b + 1) % NumCombined, 1, epoch + 1, 6, refused);
+    link_unconfigure((b + 1) % NumCombined);
+    $display("directed frames: %0d doorbell arrivals refused and sent again", refused);
+
+    link_clear_errors();
+    link_refused_traffic();
+    link_check_error_count("refused traffic", link_slverr_beats);
+  endtask
+
+  initial begin
+    wait (link_selected == 20);
+    test_link_doorbell_refused();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (link_selected == 21);
+    test_link_stale_owed();
     test_done = 1;
   end
