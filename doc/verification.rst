@@ -774,13 +774,18 @@ test plan names the ones a test must reach.
    * - ``link_out_backpressure``
      - link output valid while the link model is not ready
    * - ``link_out_stalled``
-     - stretch of link output held by ``link_random``
+     - stretch of link output held in the traffic of ``link_random`` and
+       ``link_doorbell_refused``
    * - ``link_root_group``, ``link_member_group``,
        ``link_doorbell_only_group``
      - group of ``link_random`` rooted here, rooted elsewhere, or met by
        doorbells only
    * - ``link_doorbell_refused``
-     - doorbell arrival of ``link_random`` answered SLVERR and sent again
+     - doorbell arrival on a held barrier answered SLVERR, and sent again
+       (``link_random``, ``link_doorbell_refused``)
+   * - ``link_stale_dropped_by_cfg``, ``link_stale_cancelled_by_abort``
+     - RELEASE operation of ``link_stale_owed`` still owed in the link table
+       when a LINK_CFG write or an abort detached it
    * - ``link_drop_DROP_NO_EFFECT``
      - RELEASE operation without effect logged in ``link_drops``
    * - ``link_reset_with_message_held``
@@ -2096,6 +2101,18 @@ index, epoch and, in the random test, the groups are drawn from the seed.
        finds the rewritten record and is logged as NO_EFFECT, and the next
        epoch runs.
      - software sequence
+   * - ``link_stale_owed``
+     - 607 (2), 613 (0)
+     - Six rounds over four member entries, each held with an arrival
+       parked. Core responses stall behind six READs, every RELEASE comes in,
+       and software detaches each entry with a LINK_CFG write or with an
+       OBJ_CMD WRITE that aborts the barrier. LOCAL_OWED shows which
+       operations the engine had been handed. One still owed is dropped by
+       the LINK_CFG write, so its arrival stays parked until the rewrite
+       answers it ERROR, or cancelled by the abort, so no NO_EFFECT is
+       logged. ERR_COUNT is checked exactly, and both kinds of detach must
+       find an operation still owed.
+     - software sequence
    * - ``link_budgets``
      - 509 (2)
      - Six generations as root and as member on an idle port, for the
@@ -2110,6 +2127,18 @@ index, epoch and, in the random test, the groups are drawn from the seed.
        output, response, B and R backpressure and background atomics run
        alongside. A refused doorbell arrival is sent again. Memory and
        ERR_COUNT are checked at the end.
+     - DR-13
+   * - ``link_doorbell_refused``
+     - 599 (3), 601 (0)
+     - Two DMA channels at limit 2, at a member and at the root, ring two
+       frames ahead for six frames. With the next frame at the limit of the
+       held barrier, a ring gets SLVERR and ERR_DOORBELL, also when sent
+       again before the release, and the count stays. The release completes
+       the next frame at once, and the ring sent again counts. Then the
+       lanes of ``link_random`` run three groups whose channels ring ahead,
+       with slow peers, beside a group of cores and one channel. Every
+       refused ring is sent again until it counts, and every generation
+       completes.
      - DR-13
 
 Link measurements
@@ -2134,10 +2163,15 @@ link_core_arrival_to_arrive_cycles              cycles          5
 link_doorbell_arrival_to_arrive_cycles          cycles          5
 ==============================================  ======  ======  ======
 
-All 30 runs of the ``link_*`` lines of ``dv/tb/tests.list`` pass. In
+All 34 runs of the ``link_*`` lines of ``dv/tb/tests.list`` pass. In
 ``link_release_race`` 10 core arrivals were refused while held and 6 parked for
 the next generation, and in ``link_abort_race`` 5 doorbell arrivals were
 applied before the abort operation and 3 refused after it, over both seeds.
+In ``link_doorbell_refused`` 49 rings were refused and sent again in the
+directed frames and 269 in the traffic, over both seeds. In
+``link_stale_owed`` 36 of the 48 detached RELEASE operations were still owed
+(21 dropped by a LINK_CFG write and 15 cancelled by an abort), and in every
+round exactly one of the four had been handed to the engine.
 
 Four-cluster testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2652,11 +2686,12 @@ What the combined-barrier checks leave out
 * Of the link tests, only the six in ``dv/reduced/tests.list`` run on the
   reduced build.
 * In both ``link_stale_*`` tests the RELEASE operation had been handed to the
-  object engine before the detach, so the outcome in which it was not is
-  allowed by the model but not reached.
-* No doorbell arrival was refused in the five ``link_random`` seeds, so the
-  resend of a refused arrival in that test was never used. Refused doorbell
-  arrivals are checked in ``link_member_held`` and ``link_abort_race``.
+  object engine before the detach. An operation still owed at the detach is
+  reached only by ``link_stale_owed``, which detaches several at once.
+* No doorbell arrival was refused in the five ``link_random`` seeds. Its
+  doorbell lanes send refused arrivals again in ``link_doorbell_refused``,
+  whose channels ring ahead, and refusals are also checked in
+  ``link_member_held`` and ``link_abort_race``.
 
 Gate-level simulation
 ---------------------
