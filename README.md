@@ -267,10 +267,6 @@ a signal half the period, and the budgets were generated again.
   four ASUs send messages, so it reaches few of the drop reasons. Those are
   tested on one instance with a scripted peer group (`link_drops`,
   `link_epoch`).
-- In the five seeds of `link_random` no doorbell arrival is ever refused, so
-  the resend path of that test is not reached. In both `link_stale_*` tests
-  the release operation had already been handed to the object engine, so the
-  other outcome that the model allows is not reached.
 - The proof `link-once` runs at two entries only. At 16 entries it passed once
   in 335 s and was left out of `make formal` for time. `sobj-kept` checks that
   an answer comes at most once and before idle, not its value.
