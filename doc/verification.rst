@@ -2352,6 +2352,13 @@ another.
      - ABORT for an entry already disabled with the same epoch, and for an
        entry never written (epoch 0), ignored without a log. A trigger and a
        completion on a disabled entry do nothing.
+   * - ``root_abort_owed``
+     - 1, 2
+     - ABORT from a member reaching the root while RELEASEs are owed behind a
+       held output, with the sender's RELEASE still owed, and after one
+       RELEASE has left. Every member but the sender gets an ABORT, a
+       RELEASE already sent or in the output register still counts, and the
+       abort operation follows the release operation.
    * - ``write_clears``
      - 1, 3
      - A register write clears the entry, and an ARRIVE and a completion in
@@ -2372,7 +2379,7 @@ another.
      - The random traffic with ten resets of 1 to 4 cycles, each followed by
        a message presented in the first cycle after reset.
 
-All 21 runs of ``dv/unit/link/tests.list`` pass. In the four ``random``
+All 23 runs of ``dv/unit/link/tests.list`` pass. In the four ``random``
 seeds each run had 852 to 975 completions, 26 to 39 fast arrivals, 87 to 97
 received and 76 to 104 triggered aborts, and every drop reason.
 

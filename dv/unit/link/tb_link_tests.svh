@@ -426,6 +426,131 @@ task automatic test_abort_ignored();
   end
 endtask
 
+// Every member of a mask other than this cluster, lowest first
+function automatic void members_of(cluster_mask_t mask, ref int unsigned members[$]);
+  members.delete();
+  for (int unsigned cluster = 0; cluster < NumClusters; cluster++) begin
+    if (mask[cluster] && cluster != cluster_id) begin
+      members.push_back(cluster);
+    end
+  end
+endfunction
+
+// Collect one generation at the root with the link output held, so the
+// RELEASE to the lowest member waits in the output register and the others
+// stay owed in the table
+task automatic collect_held(int unsigned entry, cluster_mask_t mask, int unsigned epoch,
+                            ref int unsigned members[$]);
+  cluster_mask_t in_table;
+  members_of(mask, members);
+  watch_entry = entry;
+  write_entry(entry, 1'b1, cluster_id, mask, epoch);
+  step();
+  out_ready_percent = 0;
+  foreach (members[i]) begin
+    send(make_message(LINK_ARRIVE, cluster_id, members[i], entry, epoch, 1'b0));
+    steps(2);
+  end
+  complete(entry, 1'b0);
+  steps(4);
+  in_table = mask & ~cluster_bit(cluster_id) & ~cluster_bit(members[0]);
+  if (!link_out_valid || link_out.kind != LINK_RELEASE || link_out.destination != members[0] ||
+      m_state[entry].owed != in_table || m_state[entry].owed_abort) begin
+    fail($sformatf("RELEASEs of entry %0d not held: state %h", entry, state_of(entry)));
+  end
+endtask
+
+// An ABORT from a member with the current epoch reaches the root while it
+// still owes RELEASEs behind a held output. The owed RELEASEs give way to
+// ABORTs for every member but the sender, a RELEASE already in the output
+// register or sent still counts, and the abort operation follows the
+// release operation.
+task automatic test_root_abort_owed();
+  int unsigned   members [$];
+  cluster_mask_t expected;
+
+  // Three members, the sender's RELEASE still in the table
+  collect_held(2, '1, 9, members);
+  steps(2);
+  expect_op(LINK_OP_RELEASE, 2, 1'b0);
+  send(make_message(LINK_ABORT, cluster_id, members[2], 2, 9, 1'b0));
+  steps(3);
+  expected = cluster_bit(members[0]) | cluster_bit(members[1]);
+  if (m_cfg[2].enable || m_state[2].owed != expected || !m_state[2].owed_abort ||
+      !m_state[2].local_owed || !m_state[2].local_abort || !link_out_valid ||
+      link_out.kind != LINK_RELEASE || link_out.destination != members[0]) begin
+    fail($sformatf("ABORT at the root with RELEASEs owed: state %h", state_of(2)));
+  end
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(2));
+  out_ready_percent = 100;
+  drain();
+  expect_sent(make_message(LINK_RELEASE, members[0], cluster_id, 2, 9, 1'b0));
+  expect_sent(make_message(LINK_ABORT, members[0], cluster_id, 2, 9, 1'b0));
+  expect_sent(make_message(LINK_ABORT, members[1], cluster_id, 2, 9, 1'b0));
+  expect_nothing_sent();
+  expect_op(LINK_OP_ABORT, 2, 1'b0);
+  if (ops_taken.size() != 0) begin
+    fail($sformatf("extra operation %h", ops_taken[0]));
+  end
+
+  // Three members, one RELEASE sent and one in the output register before
+  // the ABORT from the member already released. The release operation is
+  // still presented to the engine, so it is detached and runs first.
+  op_ready_percent = 0;
+  collect_held(5, '1, 3, members);
+  out_ready_percent = 100;
+  step();
+  out_ready_percent = 0;
+  if (sent.size() != 1 || !link_out_valid || link_out.destination != members[1] ||
+      m_state[5].owed != cluster_bit(members[2])) begin
+    fail($sformatf("first RELEASE of entry 5 did not leave alone: state %h", state_of(5)));
+  end
+  send(make_message(LINK_ABORT, cluster_id, members[0], 5, 3, 1'b0));
+  steps(3);
+  expected = cluster_bit(members[1]) | cluster_bit(members[2]);
+  if (m_cfg[5].enable || m_state[5].owed != expected || !m_state[5].owed_abort ||
+      !m_state[5].local_owed || !m_state[5].local_abort) begin
+    fail($sformatf("ABORT at the root after one RELEASE: state %h", state_of(5)));
+  end
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(5));
+  steps(5);
+  out_ready_percent = 100;
+  op_ready_percent  = 100;
+  drain();
+  expect_sent(make_message(LINK_RELEASE, members[0], cluster_id, 5, 3, 1'b0));
+  expect_sent(make_message(LINK_RELEASE, members[1], cluster_id, 5, 3, 1'b0));
+  expect_sent(make_message(LINK_ABORT, members[1], cluster_id, 5, 3, 1'b0));
+  expect_sent(make_message(LINK_ABORT, members[2], cluster_id, 5, 3, 1'b0));
+  expect_nothing_sent();
+  expect_op(LINK_OP_RELEASE, 5, 1'b0);
+  expect_op(LINK_OP_ABORT, 5, 1'b0);
+
+  // Two members, the ABORT from the one still owed in the table, so only
+  // the member whose RELEASE is in the output register gets an ABORT
+  collect_held(7, cluster_bit(cluster_id) | cluster_bit(cluster_after(1)) |
+               cluster_bit(cluster_after(3)), 14, members);
+  send(make_message(LINK_ABORT, cluster_id, members[1], 7, 14, 1'b0));
+  steps(3);
+  if (m_state[7].owed != cluster_bit(members[0]) || !m_state[7].owed_abort) begin
+    fail($sformatf("ABORT at the root of two members: state %h", state_of(7)));
+  end
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(7));
+  out_ready_percent = 100;
+  drain();
+  expect_sent(make_message(LINK_RELEASE, members[0], cluster_id, 7, 14, 1'b0));
+  expect_sent(make_message(LINK_ABORT, members[0], cluster_id, 7, 14, 1'b0));
+  expect_nothing_sent();
+  expect_op(LINK_OP_RELEASE, 7, 1'b0);
+  expect_op(LINK_OP_ABORT, 7, 1'b0);
+  if (ops_taken.size() != 0) begin
+    fail($sformatf("extra operation %h", ops_taken[0]));
+  end
+  if (count_abort_received != 3) begin
+    fail($sformatf("%0d ABORTs received, expected 3", count_abort_received));
+  end
+  expect_no_logs();
+endtask
+
 // A register write clears the entry, and a message or event in the cycle of
 // the write is judged against the written entry
 task automatic test_write_clears();
@@ -661,6 +786,7 @@ task automatic run_test();
     "abort_member":   test_abort_member();
     "abort_received": test_abort_received();
     "abort_ignored":  test_abort_ignored();
+    "root_abort_owed": test_root_abort_owed();
     "write_clears":   test_write_clears();
     "budgets":        test_budgets();
     "random":         test_random();
