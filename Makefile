@@ -91,9 +91,24 @@ $(LINT_TARGETS): lint-%: lint-waivers
 
 # Simulation
 
+# make test and make mutants compile the benches through ccache when it is installed,
+# with the cache in the build folder, so a mutant build compiles only the C++ files
+# that its fault changed. Without ccache they build as before, only slower.
+# Verilator builds the fast and the slow precompiled header with the same command,
+# and GCC writes a different file each time, so every object gets a cache namespace
+# of its own ($@ in Verilator's makefile). With one shared entry the objects built
+# on the other header would always miss.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+
+test mutants: export OBJCACHE = $(if $(CCACHE),env CCACHE_NAMESPACE=$$@ ccache)
+test mutants: export CCACHE_DIR = $(abspath $(BUILD))/ccache
+
+no_cache_note = test -n "$(CCACHE)" || echo "note: ccache not found, benches build without a compiler cache"
+
 test:
 	@$(call need,python3)
 	@$(call need,verilator)
+	@$(no_cache_note)
 	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))
 
 # Coverage of the RTL by every listed test. A failing test is reported by make test, and
@@ -313,6 +328,7 @@ mutants:
 	@$(call need,python3)
 	@$(call need,verilator)
 	@$(call need,eqy)
+	@$(no_cache_note)
 	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC)
 
 # Formal proofs. Every task of every dv/formal/*.sby is one proof, and a proof

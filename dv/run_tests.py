@@ -18,6 +18,12 @@ ROOT = Path(__file__).absolute().parents[1]
 
 BUILD_TIMEOUT = 1800
 
+# Verilator groups the C++ files by its job count unless told otherwise. The mutant
+# builds use the same groups, whatever the job counts, so they can take every
+# unchanged object from the compiler cache of make test. Four is what the large
+# benches got on eight cores, and finer groups cost more compile time.
+OUTPUT_GROUPS = 4
+
 TEST_NAME = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 METRIC = re.compile(
     r"^METRIC\s+(?P<name>\S+)\s+(?P<value>\S+)\s+(?P<unit>\S+)\s+target\s+"
@@ -143,6 +149,7 @@ def build_bench(bench, build, jobs, opt, coverage):
         "--x-assign", "unique", "--x-initial", "unique",
         "-Irtl", "-f", shown(bench.folder / "files.f"),
         "--top-module", bench.top, "--Mdir", str(out / "obj"), "-j", str(jobs),
+        "--output-groups", str(OUTPUT_GROUPS),
         "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}",
     ]
     if coverage:

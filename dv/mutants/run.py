@@ -65,6 +65,8 @@ def apply_and_run(row):
          "--x-assign", "unique", "--x-initial", "unique", "-Irtl",
          "-f", f"{bench_dir}/files.f", "--top-module", top,
          "-Mdir", "obj", "-j", "2",
+         # The C++ file groups of make test, so unchanged objects come from its cache
+         "--output-groups", "4",
          # Benches build without C++ optimization, as in make test, because g++
          # takes minutes on their coroutines and the runs are short
          "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"],
