@@ -259,6 +259,18 @@ At the end each test prints its cover counts (``COVER <name> <count>``), a
 summary of the responses and the home's traffic, and ``TEST PASSED`` or
 ``TEST FAILED``.
 
+The C++ compiles of ``make test`` and ``make mutants`` go through ccache when
+it is installed, with the cache in ``build/ccache``. CI installs it. Both
+targets have Verilator group the generated C++ files the same way
+(``--output-groups 4``), whatever their job counts, so a mutant build takes
+every object that its fault left unchanged from the cache that ``make test``
+filled and compiles only the rest. Verilator numbers its temporaries across
+the whole model, so a fault that changes how many it needs also changes the
+model's header, and that bench is compiled in full. The cache serves an
+object only for an exact match of the compiler's input and options, so it
+changes the build time and no result. Without ccache the benches build as
+before, only slower, and both targets print a note.
+
 Reduced build
 ~~~~~~~~~~~~~
 
