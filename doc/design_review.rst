@@ -143,8 +143,10 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - passed at Release 1.0, where ``make pnr`` met every check on all nine
        pieces at both corners and ``make gls`` passed ``gls_smoke`` and the
        reset check on the full netlist. ``make synth`` runs both builds of
-       this tree. Its ten pieces and its netlist have not been laid out or
-       simulated at gate level yet (README, Known issues).
+       this tree. On this tree ``make gls`` passed ``gls_smoke``,
+       ``link_member`` and the reset check, and ``make pnr`` met every check
+       on seven of the ten pieces. ``asu_tracker``, ``asu_sobj`` and
+       ``asu_own`` have not been laid out to the end (README, Known issues).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

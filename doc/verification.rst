@@ -2849,8 +2849,11 @@ test`` does), and its data still counts.
 
 On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches
 and 95 of 95 cover points over every unit. Combined barriers added the cover
-points listed under Combined barriers, and no coverage result of a tree that
-holds them is recorded yet.
+points listed under Combined barriers. On this tree, with the benches run one
+at a time and their data merged without the reduced bench, the same check
+gives 99.8 % of lines, 99.7 % of branches and 146 of 146 cover points. The
+link unit test ``root_abort_owed`` was added for ``AbortReplacesOwed_C``,
+which the other unit, link and top-level tests left unhit.
 
 Formal proofs
 -------------
@@ -2924,6 +2927,7 @@ Not covered yet
   test or a proof. Losing the slot to a core READ after four doorbells in a
   row is reached by both benches (``parity_pass_streak``,
   ``obj_parity_chain_lost``).
-* The layout of this tree. No piece of it has been laid out with ``make pnr``
-  yet, and the README keeps the layout of Release 1.0 as that release's
-  record.
+* The layout of three pieces of this tree. ``asu_tracker``, ``asu_sobj``
+  and ``asu_own`` have not been laid out to the end with ``make pnr``. The
+  README gives the layout of the other seven, and keeps the layout of
+  Release 1.0 as that release's record.

@@ -35,9 +35,13 @@ below). This tree adds the first feature
 after it, barriers combined across clusters: the cluster link ports, the new
 unit `asu_link`, held barriers and kept completers in the object engine, and
 the link registers. The feature is in the RTL and passes its unit, top-level
-and four-cluster tests, its formal proofs, the protocol model and `make synth`.
-Its layout and gate-level runs have not been made yet, so this tree is not a
-signed-off release (see Known issues). The same tree also carries a clean-up
+and four-cluster tests, its formal proofs, the protocol model, `make synth`
+and `make gls`, where a member round passes through the link ports of the
+netlist. Seven of its ten layout pieces have been laid out with `make pnr`
+and met every check, and `asu_tracker`, `asu_sobj` and `asu_own` have not
+been laid out to the end, so this tree is not a signed-off release (see
+Known issues). The same
+tree also carries a clean-up
 of the 1.0 RTL (FIFO fill outputs in place of repeated counters, one shared
 one-hot encoder, whole-word names, one label convention).
 
@@ -80,7 +84,8 @@ plan's review in `doc/design_review.rst` and the tests in
 ## Using it
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-eqy, rumur (Debian package, installed by `make model` when missing), Icarus
+eqy, ccache (Debian package, optional, installed by CI) for the bench
+compiles, rumur (Debian package, installed by `make model` when missing), Icarus
 Verilog 13 for the gate-level reset check and the OpenROAD flow in
 `$FLOW_HOME` for synthesis and layout.
 
@@ -95,12 +100,14 @@ Verilog 13 for the gate-level reset check and the OpenROAD flow in
 | `make synth` | ASAP7 synthesis, area per unit and setup slack at 533 MHz (`SYNTH_BUILD=reduced` for the reduced build) |
 | `make budgets` | writes the port budgets of the layout pieces, `syn/budgets.tcl`, from the netlist of `make synth` |
 | `make pnr` | lays out every unit as a piece of its own, in turn, and checks each (`UNIT=<piece>` for one, `make pnr-report UNIT=<piece>` to check a finished run again) |
-| `make gls` | runs `gls_smoke` on the netlist of `make synth` in Verilator and checks in Icarus that every control output is known after a reset from X |
+| `make gls` | runs `gls_smoke` and `link_member` on the netlist of `make synth` in Verilator and checks in Icarus that every control output is known after a reset from X |
 | `make model` | rumur runs the two home-port protocol models and the cluster link model |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
-elab formal test coverage mutants`. `make test BENCH=top TEST=amo_random` runs one
-bench or test. The four-cluster bench is `dv/group` (`BENCH=group`).
+elab formal test coverage mutants`. `make test` and `make mutants` compile
+the benches through ccache when it is installed, with the cache in
+`build/ccache`, so a mutant build compiles only the C++ files that its fault
+changed. `make test BENCH=top TEST=amo_random` runs one bench or test. The four-cluster bench is `dv/group` (`BENCH=group`).
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
 macro `fakeram_256x128`, whose simulation model is in `dv/models/`. The define
@@ -124,6 +131,8 @@ keeps the same macro.
 | cells, full instance | none set | 146,498 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 134,598, 18,072 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +362 ps full, +178 ps reduced | `make synth` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 7 of the 10 pieces met every check (Layout), `asu_tracker`, `asu_sobj` and `asu_own` not laid out to the end | `make pnr` |
+| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` and `link_member` pass, all 20 control outputs known | `make gls` |
 
 The latencies are counted as for the 1.0 wake figures, from the cycle of the
 accepting handshake to the cycle before the response is seen valid. The
@@ -148,32 +157,70 @@ Standard cells per unit, full instance (`make synth`):
 
 ### Tests and sign-off checks
 
-CI_PLACEHOLDER
+The checks of `.ci/run` were run on this tree bench by bench and step by
+step, on a machine shared with layout runs, and not yet as one `.ci/run` on
+a clean clone (see Known issues). Lint, elaboration and the proofs were run
+by `.ci/run` on a clean clone of an earlier tree with the same RTL, lint
+waivers and proofs.
 
-### Layout of Release 1.0
+| Check | Result | Make target |
+|---|---|---|
+| unit and top-level tests (top bench 149 runs on the full build and 36 on the reduced build, four-cluster bench 13, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 25, object engine 50 and cluster link 23) | 377 pass and 1 known issue (below). The unit benches and the top bench ran in the coverage build of `make coverage`, the reduced and four-cluster benches in `make test` | `make test` |
+| formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst` | `make formal` |
+| mutants, one-line faults in the table of `dv/mutants/` | 42 rows, none surviving and none waived: 38 killed, and M04, M26, M38 and M42 proved equivalent by eqy. The four rows drawn on lines changed since Release 1.0 (M45 to M48) ran on this tree. The others were last run row by row while the feature was built, not as one `make mutants` on this tree | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. The benches ran one at a time and their data were merged and checked by `dv/coverage/report.py`, without the reduced bench, whose data can only add to these figures | `make coverage` |
+| lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
+| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states | `make model` |
+| gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
 
-The layout below was made on the Release 1.0 tree and is kept as that
-release's record. This tree changed every piece (the clean-up touched the
-tracker, home agent, monitor unit, doorbell port, response arbiter and waiter
-pool, and combined barriers changed the object engine and the register block
-and added `asu_link`), and no piece of it has been laid out yet. `make pnr`
-now has ten pieces, `asu_link` among them, and `syn/budgets.tcl` was
-generated again from this tree's `make synth`.
+### Layout
 
-At Release 1.0 the full instance had 136,606 cells and the reduced build
-126,542 after `make synth` (146,498 in the full instance of this tree). Both
-are far above the 40,000 cells up to which the
-specification has `make pnr` take a whole instance, and above what the flow
-routes here in a few hours. So `make pnr` lays the block out unit by unit, at
-the shipped sizes of the full build, from the one `syn/config.mk` and the one
+The full instance has 146,498 cells after `make synth`, and the reduced build
+134,598. Both are far above the 40,000 cells up to which the specification has
+`make pnr` take a whole instance, and above what the flow routes here in a few
+hours. So `make pnr` lays the block out unit by unit, at the shipped sizes of
+the full build, from the one `syn/config.mk` and the one
 `syn/constraints.sdc`. `asu_sobj` carries its waiter pool and the macro. The
 port budgets (`syn/budgets.tcl`, written by `make budgets` from the netlist of
 `make synth`) give every signal between two units a boundary time that both
 units meet, so the assembled block fits the period when every piece does.
 `doc/architecture.rst` (Layout) gives the rule. Each row is one
-`make pnr UNIT=<piece>`, with the sign-off figures that `syn/pnr_report.py`
-reads from the routed piece, timed against the SDC and budget file of the
-Release 1.0 tree.
+`make pnr UNIT=<piece>` on this tree, with the sign-off figures that
+`syn/pnr_report.py` reads from the routed piece, timed against this tree's SDC
+and budget file.
+
+| Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| asu_mon | 29,637 | 4,106 | 52 % | 29,560 / 0 | 0 | +95.9 / 0.0 | +52.4 / 0.0 | +218.3 / 0.0 | +19.6 / 0.0 | 111 | met |
+| asu_resp | 9,354 | 1,359 | 53 % | 9,658 / 0 | 0 | +72.2 / 0.0 | +44.2 / 0.0 | +160.4 / 0.0 | +19.7 / 0.0 | 35 | met |
+| asu_csr | 6,306 | 783 | 57 % | 6,744 / 0 | 0 | +17.9 / 0.0 | +43.6 / 0.0 | +110.9 / 0.0 | +17.9 / 0.0 | 40 | met |
+| asu_alu | 5,399 | 629 | 58 % | 6,087 / 0 | 0 | +59.0 / 0.0 | +30.4 / 0.0 | +117.1 / 0.0 | +16.6 / 0.0 | 39 | met |
+| asu_ingress | 4,232 | 540 | 56 % | 4,469 / 0 | 0 | +102.5 / 0.0 | +37.1 / 0.0 | +191.9 / 0.0 | +18.8 / 0.0 | 31 | met |
+| asu_dma | 3,796 | 524 | 54 % | 4,021 / 0 | 0 | +109.2 / 0.0 | +33.0 / 0.0 | +199.9 / 0.0 | +18.6 / 0.0 | 23 | met |
+| asu_link | 7,886 | 894 | 52 % | 7,934 / 0 | 0 | +24.2 / 0.0 | +41.1 / 0.0 | +133.5 / 0.0 | +20.1 / 0.0 | 50 | met |
+
+Not laid out to the end on this tree: `asu_tracker`, `asu_sobj` and
+`asu_own` (Known issues). The `asu_ingress` flow was ended by the
+kernel's out-of-memory killer in detailed routing and started again from its
+global route. Its flow time is the sum of both starts. The flow times were
+taken with two or three pieces and simulations side by side on eight cores.
+The ASAP7 slow corner is WC and the fast one BC. Cells and area count
+standard cells without fill and tap cells. `asu_alu` changed only in an
+assertion, but it was laid out again because the routed result of Release 1.0
+was not kept for `make pnr-report`.
+
+`make gls` on this tree's netlist passed `gls_smoke` (488 responses, 237
+grants and releases, one arm woken by a notice) and `link_member` with
+cluster id 2 (35 responses, eight ARRIVEs sent and eight RELEASEs taken
+through the link ports), and all 20 control outputs of the netlist were known
+in reset and for 200 idle cycles after it.
+
+### Layout of Release 1.0
+
+The layout below was made on the Release 1.0 tree and is kept as that
+release's record, timed against the SDC and budget file of that tree. At
+Release 1.0 the full instance had 136,606 cells and the reduced build 126,542
+after `make synth`.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -190,7 +237,7 @@ Release 1.0 tree.
 At Release 1.0, `make gls` passed `gls_smoke` on the full instance's netlist
 (488 responses, 233 grants and releases, one arm woken by a notice), and all
 18 control outputs of that netlist were known in reset and for 200 idle
-cycles after it. `make gls` has not been run on this tree's netlist.
+cycles after it.
 
 For Release 1.0, `make synth`, `make gls` and `make pnr` ran on trees whose
 RTL differed from the release tree only in comments and simulation-only
@@ -253,16 +300,28 @@ a signal half the period, and the budgets were generated again.
   reason beside it and an assertion that they agree: `used_q` in
   `asu_dma_read` (R queue plus reads in flight) and `queue_count_q` in
   `asu_own_release` (its valid bits).
-- Combined barriers are not signed off. No piece of this tree has been laid
-  out (`make pnr`), so the layout figures above are those of Release 1.0.
-  A run of `asu_mon` on this tree was ended by the kernel's out-of-memory
-  killer in detailed routing while simulations ran beside it, and one of
-  `asu_tracker` was stopped to free the machine. `make gls` has not been run
-  on this tree's netlist, and no gate-level test yet passes a combined
-  barrier through the link ports.
-- `.ci/run` takes longer than the half hour aimed at for this feature
-  (figure in Tests and sign-off checks). The four-cluster bench builds four
-  full instances, and its `frame` test runs over 1,000 generations.
+- Combined barriers are not signed off, because three pieces of this tree
+  have not been laid out to the end. The detailed route of `asu_tracker` was
+  ended by the kernel's out-of-memory killer after 110 minutes, while other
+  layout runs and simulations shared the 24 GB machine. A second start from
+  its global route was stopped in its second pass of detailed routing, for
+  time. The flows of `asu_sobj` and `asu_own` were stopped as their detailed
+  routing began, to leave the memory to the tracker. Each needs a `make pnr` run
+  with at most one other large piece beside it. The other pieces met every
+  check (Layout).
+- The run time of `.ci/run` on this tree was not measured on an idle
+  machine, so the half hour aimed at for this feature is not shown. Its steps
+  were run on a machine shared with layout runs, where `make formal` ran
+  some proofs into their 600 s time-out. On an idle machine, the lint,
+  elaboration, formal and test steps of an earlier tree with the same RTL
+  took about 10 minutes together. The compiler cache of `make test` and
+  `make mutants` took 38 % off the wall time of a whole `make mutants` at two
+  jobs on the shared machine. The four-cluster bench builds four full
+  instances, and its `frame` test runs over 1,000 generations.
+- One generated C++ file of the link unit bench takes about 6 GB to compile
+  at -O0. `make mutants` lets at most two link builds compile at once, and
+  `make coverage` and `make test` build every bench at the same time, so they
+  need most of a 24 GB machine when nothing else runs.
 - The four-cluster bench carries no atomic or monitor traffic, and only the
   four ASUs send messages, so it reaches few of the drop reasons. Those are
   tested on one instance with a scripted peer group (`link_drops`,
