@@ -157,11 +157,12 @@ Standard cells per unit, full instance (`make synth`):
 
 ### Tests and sign-off checks
 
-The checks of `.ci/run` were run on this tree bench by bench and step by
-step, on a machine shared with layout runs, and not yet as one `.ci/run` on
-a clean clone (see Known issues). Lint, elaboration and the proofs were run
-by `.ci/run` on a clean clone of an earlier tree with the same RTL, lint
-waivers and proofs.
+The tests, coverage and mutants were run on this tree bench by bench and
+step by step, on a machine shared with layout runs, and not yet as one
+`.ci/run` (see Known issues). Lint, elaboration and the 51 proofs passed in
+`.ci/run` on a clean clone of this tree with an empty HOME, in about seven
+minutes together on an idle machine. That run was ended in its test step,
+where no test had failed after 198 passes.
 
 | Check | Result | Make target |
 |---|---|---|
