@@ -109,7 +109,7 @@ test:
 	@$(call need,python3)
 	@$(call need,verilator)
 	@$(no_cache_note)
-	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))
+	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))$(if $(SAVE_TIMES), --save-times)
 
 # Coverage of the RTL by every listed test. A failing test is reported by make test, and
 # its data still counts here.

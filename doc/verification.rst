@@ -271,6 +271,28 @@ object only for an exact match of the compiler's input and options, so it
 changes the build time and no result. Without ccache the benches build as
 before, only slower, and both targets print a note.
 
+``make test`` builds every bench and runs every line of each ``tests.list``.
+The four-cluster bench takes longest to build and has the longest tests, and
+the runner gives the top-level benches (``top``, ``reduced`` and ``group``)
+the cores first. They start building first, with half the jobs each, while the
+unit benches build beside them at nice 10. A test starts only on a job that
+the top-level builds leave free. As each bench is built its tests join one
+queue, which runs the longest first by the seconds in ``dv/test_times.txt``
+(10 s for a test that has no row there). Once the four-cluster bench is built,
+its ``frame`` test is the next to start. ``make test SAVE_TIMES=1`` writes the
+times of its run into that table and keeps the rows it did not run. The table
+sets only the order, and a stale time costs wall time, never a result.
+
+Every build also waits until its peak compile memory fits within 18 GB beside
+the builds already running, which leaves room for the tests on a 24 GB
+machine. The runner counts the peak of a bench's largest compile at ``-O0``
+once per job: 1.8 GB for the four-cluster bench, 1.3 GB for the top and
+reduced benches, 6.5 GB for the link unit bench, whose largest generated file
+alone takes about 6 GB, 1.5 GB for the ingress bench and 1 GB for the other
+unit benches. The figures are the largest peaks seen for single generated
+files, rounded up. With eight jobs the three top-level benches fill the
+budget, and the unit benches start as they finish.
+
 Reduced build
 ~~~~~~~~~~~~~
 
