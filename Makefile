@@ -111,17 +111,20 @@ test:
 	@$(no_cache_note)
 	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))$(if $(SAVE_TIMES), --save-times)
 
-# Coverage of the RTL by every listed test. A failing test is reported by make test, and
-# its data still counts here.
+# Coverage of the RTL by every listed test of the top and unit benches. The reduced and
+# four-cluster benches run the same RTL as the top bench, so they are left to make test
+# unless BENCH names them. A failing test is reported by make test, and its data still
+# counts here.
 
-COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_BUILD   := $(BUILD)/coverage
+COVERAGE_EXCLUDE := reduced,group
 
 coverage:
 	@$(call need,python3)
 	@$(call need,verilator)
 	@$(call need,verilator_coverage)
 	@status=0; python3 dv/run_tests.py --build $(COVERAGE_BUILD) -j $(NPROC) --opt=$(SIM_OPT) --coverage \
-	  $(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST)) || status=$$?; \
+	  $(if $(BENCH),--bench $(BENCH),--exclude $(COVERAGE_EXCLUDE))$(if $(TEST), --test $(TEST)) || status=$$?; \
 	  test $$status -eq 0 || echo "coverage: some tests failed, see make test"
 	@data=$$(find $(COVERAGE_BUILD)/data -name '*.dat' | sort); \
 	  test -n "$$data" || { echo "error: no test wrote coverage data" >&2; exit 1; }; \

@@ -2854,26 +2854,31 @@ its own.
 Coverage
 --------
 
-``make coverage`` builds every bench with Verilator line and cover-property
-coverage (``--coverage-line --coverage-user``), runs every listed test with
-its own data file, merges the files with ``verilator_coverage`` and checks the
-result with ``dv/coverage/report.py``. Only the RTL files of ``rtl/asu_top.f``
-count, and the testbench is built without coverage points. A source line is
-covered when every block and branch that holds it has run, and every branch
-point (if, else, case item, arm of a conditional operator) counts once. Both
-are merged over instances, parameter sets and benches. The target fails below
-90 % of lines or of branches, when a file with procedural code has no data,
-when a record of the data file cannot be read, and when an ``ASU_COVER``
-point of the RTL was never hit. Lines that cannot be reached are listed in
-``dv/coverage/exclusions.txt`` with their reason, and an entry that matches
-nothing fails the run. A failing test does not fail this target (``make
-test`` does), and its data still counts.
+``make coverage`` builds the top testbench and the unit benches with Verilator
+line and cover-property coverage (``--coverage-line --coverage-user``), runs
+every listed test with its own data file, merges the files with
+``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
+The reduced and four-cluster benches run the same RTL as the top bench and are
+left to ``make test``, which saves the longest build and tests of the run.
+They can still be run with coverage by name (``make coverage BENCH=group``).
+Only the RTL files of ``rtl/asu_top.f`` count, and the testbench is built
+without coverage points. A source line is covered when every block and branch
+that holds it has run, and every branch point (if, else, case item, arm of a
+conditional operator) counts once. Both are merged over instances, parameter
+sets and benches. The target fails below 90 % of lines or of branches, when a
+file with procedural code has no data, when a record of the data file cannot
+be read, and when an ``ASU_COVER`` point of the RTL was never hit. Lines that
+cannot be reached are listed in ``dv/coverage/exclusions.txt`` with their
+reason, and an entry that matches nothing fails the run. A failing test does
+not fail this target (``make test`` does), and its data still counts.
 
-On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches
-and 95 of 95 cover points over every unit. Combined barriers added the cover
-points listed under Combined barriers. On this tree, with the benches run one
-at a time and their data merged without the reduced bench, the same check
-gives 99.8 % of lines, 99.7 % of branches and 146 of 146 cover points. The
+On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches and
+95 of 95 cover points over every unit. Combined barriers added the cover
+points listed under Combined barriers. On this tree the top testbench and the
+unit benches, run one bench at a time and their data merged as ``make
+coverage`` merges them, give 99.8 % of lines, 99.7 % of branches and 146 of
+146 cover points. With the data of the four-cluster bench added, every figure
+of the report stays the same. The reduced bench was not run with coverage. The
 link unit test ``root_abort_owed`` was added for ``AbortReplacesOwed_C``,
 which the other unit, link and top-level tests left unhit.
 

@@ -331,6 +331,7 @@ def main():
     parser.add_argument("--opt", default="-O0", help="C++ optimization level of the benches")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("ASU_TEST_TIMEOUT", "600")),
                         help="seconds before a test is killed and failed")
+    parser.add_argument("--exclude", help="bench names or patterns left out, comma separated")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover coverage, one data/<test>.dat per test")
     parser.add_argument("--save-times", action="store_true",
@@ -355,6 +356,11 @@ def main():
         found = select(found, args.bench, lambda bench: bench[0])
         if not found:
             sys.exit(f"error: no bench matches '{args.bench}'")
+    if args.exclude:
+        left_out = select(found, args.exclude, lambda bench: bench[0])
+        found = [bench for bench in found if bench not in left_out]
+        if not found:
+            sys.exit(f"error: every bench matches '{args.exclude}'")
     benches = [load_bench(name, folder) for name, folder in found]
     if args.test:
         for bench in benches:

@@ -95,7 +95,7 @@ Verilog 13 for the gate-level reset check and the OpenROAD flow in
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
 | `make test` | builds every testbench and runs every test of `dv/tb/tests.list`, `dv/reduced/tests.list` (the top testbench on the reduced build), `dv/group/tests.list` (four instances on one link fabric) and `dv/unit/*/tests.list` |
-| `make coverage` | runs every test with line and cover-point coverage and checks the figures |
+| `make coverage` | runs every test of the top testbench and the unit benches with line and cover-point coverage and checks the figures (`BENCH=` names other benches) |
 | `make mutants` | runs the mutant table of `dv/mutants/` |
 | `make synth` | ASAP7 synthesis, area per unit and setup slack at 533 MHz (`SYNTH_BUILD=reduced` for the reduced build) |
 | `make budgets` | writes the port budgets of the layout pieces, `syn/budgets.tcl`, from the netlist of `make synth` |
@@ -175,7 +175,7 @@ where no test had failed after 198 passes.
 | unit and top-level tests (top bench 149 runs on the full build and 36 on the reduced build, four-cluster bench 13, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 25, object engine 50 and cluster link 23) | 377 pass and 1 known issue (below). The unit benches and the top bench ran in the coverage build of `make coverage`, the reduced and four-cluster benches in `make test` | `make test` |
 | formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst` | `make formal` |
 | mutants, one-line faults in the table of `dv/mutants/` | 42 rows, none surviving and none waived: 38 killed, and M04, M26, M38 and M42 proved equivalent by eqy. The four rows drawn on lines changed since Release 1.0 (M45 to M48) ran on this tree. The others were last run row by row while the feature was built, not as one `make mutants` on this tree | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. The benches ran one at a time and their data were merged and checked by `dv/coverage/report.py`, without the reduced bench, whose data can only add to these figures | `make coverage` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. The top testbench and the unit benches, which `make coverage` runs, ran one bench at a time, and their data were merged and checked by `dv/coverage/report.py` as `make coverage` does. With the four-cluster bench's data added the report is the same. The reduced bench was not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 | protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states | `make model` |
 | gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
