@@ -275,23 +275,28 @@ before, only slower, and both targets print a note.
 The four-cluster bench takes longest to build and has the longest tests, and
 the runner gives the top-level benches (``top``, ``reduced`` and ``group``)
 the cores first. They start building first, with half the jobs each, while the
-unit benches build beside them at nice 10. A test starts only on a job that
-the top-level builds leave free. As each bench is built its tests join one
-queue, which runs the longest first by the seconds in ``dv/test_times.txt``
-(10 s for a test that has no row there). Once the four-cluster bench is built,
-its ``frame`` test is the next to start. ``make test SAVE_TIMES=1`` writes the
-times of its run into that table and keeps the rows it did not run. The table
-sets only the order, and a stale time costs wall time, never a result.
+unit benches build beside them at nice 10 with one job each. A bench that
+builds alone gets every job. A test starts only on a job that the top-level
+builds leave free. As each bench is built its tests join one queue, which runs
+the longest first by the seconds in ``dv/test_times.txt`` (10 s for a test
+that has no row there). Once the four-cluster bench is built, its ``frame``
+test is the next to start. ``make test SAVE_TIMES=1`` writes the times of its
+run into that table and keeps the rows it did not run. The table sets only the
+order, and a stale time costs wall time, never a result.
 
-Every build also waits until its peak compile memory fits within 18 GB beside
+Every build also waits until its peak compile memory fits within 20 GB beside
 the builds already running, which leaves room for the tests on a 24 GB
 machine. The runner counts the peak of a bench's largest compile at ``-O0``
 once per job: 1.8 GB for the four-cluster bench, 1.3 GB for the top and
 reduced benches, 6.5 GB for the link unit bench, whose largest generated file
 alone takes about 6 GB, 1.5 GB for the ingress bench and 1 GB for the other
-unit benches. The figures are the largest peaks seen for single generated
-files, rounded up. With eight jobs the three top-level benches fill the
-budget, and the unit benches start as they finish.
+unit benches. Coverage counters make the top bench's largest compile grow to
+2.3 GB, and ``make coverage`` counts 1.8 times these figures for every bench
+but the link bench, whose largest file is smaller with coverage. The figures
+are the largest peaks seen for single generated files, rounded up. With eight
+jobs ``make test`` starts the three top-level benches and two unit benches at
+once, and ``make coverage`` the top bench, the link bench and two others. The
+rest start as these finish.
 
 Reduced build
 ~~~~~~~~~~~~~

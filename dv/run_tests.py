@@ -27,9 +27,14 @@ DEFAULT_TEST_SECONDS = 10.0
 # to leave room for the tests on a 24 GB machine. Each job of a bench counts the peak of
 # its largest compile at -O0, which one generated file of the link bench sets at about
 # 6 GB. The benches not named here peak at 1 GB or less.
-BUILD_MEMORY_GB = 18
+BUILD_MEMORY_GB = 20
 PEAK_GB_PER_JOB = {"group": 1.8, "top": 1.3, "reduced": 1.3, "link": 6.5, "ingress": 1.5}
 DEFAULT_PEAK_GB_PER_JOB = 1.0
+
+# Coverage makes the largest compile of the top bench grow from 1.3 to 2.3 GB, so coverage
+# builds count that much more. The link bench is the exception, because coverage makes
+# its largest file smaller (59 MB against 69 MB).
+COVERAGE_PEAK_FACTOR = 1.8
 
 # Unit benches build at this niceness, so the compiles of the top-level benches, the
 # longest path of a run, get the cores first
@@ -383,7 +388,6 @@ def main():
             for test in bench.tests:
                 test.result, test.reason = "FAIL", "bench has no files.f"
     build_times, test_times = load_times()
-    large_jobs = max(1, args.jobs // 2)
     lock = threading.Condition()
     queue = []
     pending = sorted(runnable, key=lambda bench: (
@@ -439,14 +443,20 @@ def main():
     for worker in workers:
         worker.start()
 
-    # Top-level benches build first, each with half the jobs, and every build waits
-    # until its peak memory fits beside the builds already running
+    # Top-level benches build first with half the jobs each and unit benches with one,
+    # unless a bench builds alone. Every build waits until its peak memory fits beside
+    # the builds already running.
     with lock:
         while pending:
             memory = sum(gigabytes for _, gigabytes, _ in building.values())
             for bench in list(pending):
-                jobs = 1 if bench.unit else large_jobs
+                if len(runnable) == 1:
+                    jobs = args.jobs
+                else:
+                    jobs = 1 if bench.unit else max(1, args.jobs // 2)
                 gigabytes = jobs * PEAK_GB_PER_JOB.get(bench.name, DEFAULT_PEAK_GB_PER_JOB)
+                if args.coverage and bench.name != "link":
+                    gigabytes *= COVERAGE_PEAK_FACTOR
                 if building and memory + gigabytes > BUILD_MEMORY_GB:
                     continue
                 pending.remove(bench)

@@ -113,7 +113,7 @@ changed. `make test BENCH=top TEST=amo_random` runs one bench or test. The four-
 tests of every built bench longest first, by the seconds in
 `dv/test_times.txt`, which `make test SAVE_TIMES=1` writes from its own run.
 A build starts only while the compile memory of the builds running stays
-within 18 GB (see Running the tests in `doc/verification.rst`).
+within 20 GB (see Running the tests in `doc/verification.rst`).
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
 macro `fakeram_256x128`, whose simulation model is in `dv/models/`. The define
@@ -328,7 +328,7 @@ a signal half the period, and the budgets were generated again.
 - One generated C++ file of the link unit bench takes about 6 GB to compile
   at -O0. `make mutants` lets at most two link builds compile at once, and
   `make test` and `make coverage` start a build only while the compile memory
-  counted for the builds running stays within 18 GB.
+  counted for the builds running stays within 20 GB.
 - The four-cluster bench carries no atomic or monitor traffic, and only the
   four ASUs send messages, so it reaches few of the drop reasons. Those are
   tested on one instance with a scripted peer group (`link_drops`,
