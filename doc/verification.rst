@@ -34,7 +34,8 @@ Bench structure
    * - ``tb_home.sv``
      - Directory home node with two caching cores.
    * - ``tb_apb_master.sv``
-     - APB4 requester with ``read`` and ``write`` tasks.
+     - APB4 requester with ``read`` and ``write`` tasks, and the functions
+       ``issue`` and ``take_result`` for a caller that waits on its own.
    * - ``tb_axi_master.sv``
      - DMA master with sixteen channels on one AXI4 port (see Doorbell port).
    * - ``tb_model_obj.svh``, ``tb_obj_types.svh``

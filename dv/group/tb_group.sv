@@ -104,20 +104,35 @@ module tb_group;
     return beat;
   endfunction
 
-  // APB access to one cluster's register block
+  // APB access to one cluster's register block. We write the wait once for the four
+  // masters, because a blocking task call per cluster put four copies of the master's
+  // wait loop into every caller Verilator inlines, and that was most of the bench's C++.
   task automatic apb_transfer(int c, bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata,
                               logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
-    rdata = '0;
+    int unsigned ticket;
+    logic [31:0] data;
+    bit done;
+    if (!write) begin
+      wdata = '0;
+      strb = '0;
+    end
     case (c)
-      0: if (write) g_cluster[0].u_cluster.u_apb.write(addr, wdata, strb, slverr);
-         else g_cluster[0].u_cluster.u_apb.read(addr, rdata, slverr);
-      1: if (write) g_cluster[1].u_cluster.u_apb.write(addr, wdata, strb, slverr);
-         else g_cluster[1].u_cluster.u_apb.read(addr, rdata, slverr);
-      2: if (write) g_cluster[2].u_cluster.u_apb.write(addr, wdata, strb, slverr);
-         else g_cluster[2].u_cluster.u_apb.read(addr, rdata, slverr);
-      default: if (write) g_cluster[3].u_cluster.u_apb.write(addr, wdata, strb, slverr);
-         else g_cluster[3].u_cluster.u_apb.read(addr, rdata, slverr);
+      0: ticket = g_cluster[0].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      1: ticket = g_cluster[1].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      2: ticket = g_cluster[2].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      default: ticket = g_cluster[3].u_cluster.u_apb.issue(write, addr, wdata, strb);
     endcase
+    forever begin
+      case (c)
+        0: done = g_cluster[0].u_cluster.u_apb.take_result(ticket, data, slverr);
+        1: done = g_cluster[1].u_cluster.u_apb.take_result(ticket, data, slverr);
+        2: done = g_cluster[2].u_cluster.u_apb.take_result(ticket, data, slverr);
+        default: done = g_cluster[3].u_cluster.u_apb.take_result(ticket, data, slverr);
+      endcase
+      if (done) break;
+      @(posedge clk);
+    end
+    rdata = write ? '0 : data;
   endtask
 
   task automatic csr_write(int c, logic [ApbAddrWidth-1:0] addr, logic [31:0] data,

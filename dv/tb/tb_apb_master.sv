@@ -95,6 +95,25 @@ module tb_apb_master
     results.delete(ticket);
   endtask
 
+  // The same transfer in two steps, for a caller that waits on its own
+  function automatic int unsigned issue(input logic write, input logic [ApbAddrWidth-1:0] addr,
+                                        input logic [ApbDataWidth-1:0] wdata,
+                                        input logic [ApbDataWidth/8-1:0] strb);
+    commands.push_back('{write, addr, wdata, strb});
+    return ++issued;
+  endfunction
+
+  function automatic bit take_result(input int unsigned ticket, output logic [ApbDataWidth-1:0] rdata,
+                                     output logic slverr);
+    rdata = '0;
+    slverr = 1'b0;
+    if (!results.exists(ticket)) return 0;
+    rdata = results[ticket].rdata;
+    slverr = results[ticket].slverr;
+    results.delete(ticket);
+    return 1;
+  endfunction
+
   task automatic write(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] data,
                        input logic [ApbDataWidth/8-1:0] strb, output logic slverr);
     logic [ApbDataWidth-1:0] unused;
