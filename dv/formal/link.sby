@@ -12,6 +12,7 @@ once: mode prove
 release: mode prove
 epoch: mode prove
 shipped: mode prove
+shipped: depth 2
 cover: mode cover
 cover: depth 12
 
@@ -20,7 +21,7 @@ ready: abc pdr
 once: abc pdr
 release: abc pdr
 epoch: abc pdr
-shipped: abc pdr
+shipped: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -28,7 +29,7 @@ ready: read_slang -DSYNTHESIS -DFORMAL -DCHECK_READY --top link_formal -f files.
 once: read_slang -DSYNTHESIS -DFORMAL -DCHECK_ONCE --top link_formal -f files.f
 release: read_slang -DSYNTHESIS -DFORMAL -DCHECK_RELEASE --top link_formal -f files.f
 epoch: read_slang -DSYNTHESIS -DFORMAL -DCHECK_EPOCH --top link_formal -f files.f
-shipped: read_slang -DSYNTHESIS -DFORMAL -DCHECK_READY -DCHECK_RELEASE -DCHECK_EPOCH -G NumEntries=16 --top link_formal -f files.f
+shipped: read_slang -DSYNTHESIS -DFORMAL -DCHECK_READY -DCHECK_RELEASE -DCHECK_EPOCH -DCHECK_ONCE -G NumEntries=16 --top link_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DCOVER --top link_formal -f files.f
 prep -top link_formal
 

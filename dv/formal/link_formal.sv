@@ -180,6 +180,29 @@ module link_formal
     op_previous_q  <= op;
   end
 
+  // Where each round-robin search starts: one above the entry last taken,
+  // or NumEntries (the same as 0) after the top entry
+  entry_mask_t out_above;
+  entry_mask_t op_above;
+  int unsigned out_start;
+  int unsigned op_start;
+
+  assign out_above = dut.u_out_select.above_q;
+  assign op_above  = dut.u_op_select.above_q;
+
+  always_comb begin
+    out_start = 0;
+    op_start  = 0;
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      if (!out_above[entry]) begin
+        out_start = entry + 1;
+      end
+      if (!op_above[entry]) begin
+        op_start = entry + 1;
+      end
+    end
+  end
+
 `ifdef CHECK_ONCE
   always_comb begin
     if (rst_ni) begin
@@ -187,6 +210,10 @@ module link_formal
       assert (op_pending_q == 2'(op_valid));
       assert (!out_held_q || (link_out_valid && (link_out == out_previous_q)));
       assert (!op_held_q || (op_valid && (op == op_previous_q)));
+
+      // Each pointer is all ones from its start upwards
+      assert (((out_above << 1) & ~out_above) == '0);
+      assert (((op_above << 1) & ~op_above) == '0);
     end
   end
 `endif
@@ -216,6 +243,15 @@ module link_formal
     assign root_q    = (cfg_q.root == cluster_id_q);
     assign root_bit  = cluster_mask_t'(1) << entry_cfg.root;
     assign state     = dut.entry_state[entry];
+
+    // Configuration as the table holds it, with its own enable
+    link_cfg_t     table_cfg;
+    logic          table_root;
+    cluster_mask_t table_root_bit;
+
+    assign table_cfg      = dut.entry_cfg[entry];
+    assign table_root     = (table_cfg.root == cluster_id_q);
+    assign table_root_bit = cluster_mask_t'(1) << table_cfg.root;
 
     // Inputs of this cycle that the entry may count
     logic          for_entry;
@@ -409,6 +445,20 @@ module link_formal
                  (offer.generation == release_generation_q)));
         assert (!(op_load && root && !state.local_abort) ||
                 (release_op_allowed_q && (state.local_generation == release_generation_q)));
+
+        // Invariants for the induction of link-shipped. They hold in every
+        // reachable state and are proved with the rest, so the two-entry tasks
+        // check them by abc pdr without relying on them.
+        assert ((cfg_q.root == table_cfg.root) && (cfg_q.mask == table_cfg.mask) &&
+                (cfg_q.epoch == table_cfg.epoch) && (cfg_q.enable || !table_cfg.enable));
+        assert (!table_root || (collecting_q == state.generation));
+        assert ((state.arrived & ~heard_q) == '0);
+        assert (!table_root || state.owed_abort || ((state.owed & ~release_allowed_q) == '0));
+        assert (!table_root || state.owed_abort || (state.owed == '0) ||
+                (release_generation_q != state.generation));
+        assert (!table_root || !state.local_owed || state.local_abort ||
+                (presented && dut.op_attached_q) ||
+                (release_op_allowed_q && (state.local_generation == release_generation_q)));
 `endif
 
 `ifdef CHECK_EPOCH
@@ -419,6 +469,9 @@ module link_formal
         assert (root_q || !state.local_owed || state.local_abort ||
                 (release_heard_q && (state.local_generation == release_heard_generation_q)));
         assert (!aborted || abort_allowed_q);
+
+        // Invariant for the induction
+        assert (!release_heard_q || state.local_owed || !table_cfg.enable);
 `endif
 
 `ifdef CHECK_ONCE
@@ -433,6 +486,18 @@ module link_formal
         assert (!(op_sent && presented) || (dut.accept[entry] == !(stale_q || !op_current)));
         assert (out_wait_q < wait_t'(NumEntries));
         assert (op_wait_q < wait_t'(NumEntries));
+
+        // Invariants for the induction, with the pointer shape above
+        assert ((state.owed & ~(table_root ? (table_cfg.mask & ~table_root_bit) : table_root_bit)) ==
+                '0);
+        assert (!state.local_owed || !state.local_abort || !table_cfg.enable);
+        assert (!table_root || !state.local_owed || state.local_abort ||
+                (state.local_generation != state.generation));
+        assert (!presented || (dut.op_attached_q == (!stale_q && op_current)));
+
+        // Every load of another entry brings the pointer closer to a waiting one
+        assert (32'(out_wait_q) + ((entry + NumEntries - out_start) % NumEntries) < NumEntries);
+        assert (32'(op_wait_q) + ((entry + NumEntries - op_start) % NumEntries) < NumEntries);
 `endif
       end
     end
