@@ -337,47 +337,57 @@ mutants:
 # Formal proofs. Every task of every dv/formal/*.sby is one proof, and a proof
 # passes only when SymbiYosys reports PASS before the timeout. At most one proof
 # per core runs at a time, so the timeout measures a proof and not the crowd.
+# The proofs start longest first, by the seconds in FORMAL_TIMES, so that a long
+# proof does not start last and set the wall time alone. A proof missing from
+# that file starts first. Each run writes its own times to $(BUILD)/formal/times.txt
+# in the same form.
 
 FORMAL_TIMEOUT ?= 600
+FORMAL_TIMES   := dv/formal/times.txt
 
 formal:
 	@$(call need,sby)
 	@$(call need,yosys)
+	@$(call need_file,$(FORMAL_TIMES))
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(BUILD)/formal/*.result
 	@for file in dv/formal/*.sby; do \
 	  name=$$(basename $$file .sby); \
 	  tasks=$$(sby --dumptasks $$file); \
 	  for task in $${tasks:-default}; do \
-	    if [ -n "$$tasks" ]; then proof=$$name-$$task; arg=$$task; else proof=$$name; arg=; fi; \
-	    cfg=$$(sby --dumpcfg $$file $$arg); \
-	    mode=$$(awk '$$1 == "mode" { print $$2 }' <<< "$$cfg"); \
-	    depth=$$(awk '$$1 == "depth" { print "depth " $$2 }' <<< "$$cfg"); \
-	    if [ "$$mode" = prove ]; then depth="unbounded$${depth:+, induction $$depth}"; fi; \
-	    log=$(abspath $(BUILD))/formal/$$proof.log; \
-	    while [ $$(jobs -rp | wc -l) -ge $(NPROC) ]; do wait -n || true; done; \
-	    ( start=$$SECONDS; \
-	      (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \
-	        $$(basename $$file) $$arg) > $$log 2>&1 || true; \
-	      if grep -q 'DONE (PASS' $$log; then result=PASS; else result=FAIL; fi; \
-	      echo "formal $$proof: $$mode, $${depth:-unbounded}, $$result in $$((SECONDS - start)) s" \
-	        > $(BUILD)/formal/$$proof.result ) & \
+	    if [ -n "$$tasks" ]; then echo "$$name-$$task $$file $$task"; else echo "$$name $$file"; fi; \
 	  done; \
-	done; \
+	done > $(BUILD)/formal/proofs.txt
+	@awk '/^#/ { next } FILENAME == ARGV[1] { seconds[$$1] = $$2; next } \
+	  { print (($$1 in seconds) ? seconds[$$1] : 1000000), $$0 }' \
+	  $(FORMAL_TIMES) $(BUILD)/formal/proofs.txt | sort -s -k1,1nr | cut -d ' ' -f 2- \
+	  > $(BUILD)/formal/order.txt
+	@while read -r proof file task <&3; do \
+	  cfg=$$(sby --dumpcfg $$file $$task); \
+	  mode=$$(awk '$$1 == "mode" { print $$2 }' <<< "$$cfg"); \
+	  depth=$$(awk '$$1 == "depth" { print "depth " $$2 }' <<< "$$cfg"); \
+	  if [ "$$mode" = prove ]; then depth="unbounded$${depth:+, induction $$depth}"; fi; \
+	  log=$(abspath $(BUILD))/formal/$$proof.log; \
+	  while [ $$(jobs -rp | wc -l) -ge $(NPROC) ]; do wait -n || true; done; \
+	  ( start=$$SECONDS; \
+	    (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof \
+	      $$(basename $$file) $$task) > $$log 2>&1 || true; \
+	    if grep -q 'DONE (PASS' $$log; then result=PASS; else result=FAIL; fi; \
+	    echo "formal $$proof: $$mode, $${depth:-unbounded}, $$result in $$((SECONDS - start)) s" \
+	      > $(BUILD)/formal/$$proof.result ) 3<&- & \
+	done 3< $(BUILD)/formal/order.txt; \
 	wait
-	@status=0; count=0; \
-	for file in dv/formal/*.sby; do \
-	  name=$$(basename $$file .sby); \
-	  tasks=$$(sby --dumptasks $$file); \
-	  for task in $${tasks:-default}; do \
-	    if [ -n "$$tasks" ]; then proof=$$name-$$task; else proof=$$name; fi; \
-	    count=$$((count + 1)); \
-	    if [ -f $(BUILD)/formal/$$proof.result ]; then cat $(BUILD)/formal/$$proof.result; \
-	    else echo "formal $$proof: no result"; status=1; fi; \
-	    grep -q ', PASS in' $(BUILD)/formal/$$proof.result 2>/dev/null || status=1; \
-	  done; \
-	done; \
-	test $$count -gt 0 || { echo "error: no proof found" >&2; status=1; }; \
+	@status=0; \
+	echo "# Seconds per proof of make formal, NPROC=$(NPROC)" > $(BUILD)/formal/times.txt; \
+	while read -r proof file task; do \
+	  result=$(BUILD)/formal/$$proof.result; \
+	  if [ -f $$result ]; then \
+	    cat $$result; \
+	    echo "$$proof $$(sed 's/.* in \([0-9]*\) s$$/\1/' $$result)" >> $(BUILD)/formal/times.txt; \
+	  else echo "formal $$proof: no result"; status=1; fi; \
+	  grep -q ', PASS in' $$result 2>/dev/null || status=1; \
+	done < $(BUILD)/formal/proofs.txt; \
+	test -s $(BUILD)/formal/proofs.txt || { echo "error: no proof found" >&2; status=1; }; \
 	exit $$status
 
 # Protocol models, outside CI
