@@ -2935,16 +2935,16 @@ refused, waiters are answered in park order and each once, and R-15 and R-16
 hold against an atomic model of the objects. On barrier objects with link
 operations, every core operation is answered at most once, and once a rewrite
 or a link abort of its object has been taken after it, it is answered before
-the engine is idle (to depth 20). The cluster link is proved without a bound at two table
-entries, and at the shipped 16 for all but the once properties: the link input
-stays ready out of reset, a root releases only what every member and its own
-object completed in the current epoch, nothing from another epoch is counted,
-and owed messages and operations leave once and in turn.
+the engine is idle (to depth 20). The cluster link is proved without a bound
+at two table entries and at the shipped 16: the link input stays ready out of
+reset, a root releases only what every member and its own object completed in
+the current epoch, nothing from another epoch is counted, and owed messages
+and operations leave once and in turn.
 
 Apart from the response flow, the FIFO, the tracker's issue bound, the ingress
 quota and the cluster link, these proofs are bounded, because deeper runs did
 not finish in the time CI allows. ``make formal`` runs one proof per core at a
-time.
+time, longest first by the times in ``dv/formal/times.txt``.
 
 The top has no proof of its own. The proofs shrink their units with
 proof-only sizes (the ``ASU_FORMAL_*`` defines of ``asu_pkg``), and a build of

@@ -173,7 +173,7 @@ where no test had failed after 198 passes.
 | Check | Result | Make target |
 |---|---|---|
 | unit and top-level tests (top bench 149 runs on the full build and 36 on the reduced build, four-cluster bench 13, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 25, object engine 50 and cluster link 23) | 377 pass and 1 known issue (below). The unit benches and the top bench ran in the coverage build of `make coverage`, the reduced and four-cluster benches in `make test` | `make test` |
-| formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst` | `make formal` |
+| formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst`. `link-shipped` has since taken in the once properties at the shipped 16 entries, and this form has not yet passed in a whole `make formal` (Known issues) | `make formal` |
 | mutants, one-line faults in the table of `dv/mutants/` | 42 rows, none surviving and none waived: 38 killed, and M04, M26, M38 and M42 proved equivalent by eqy. The four rows drawn on lines changed since Release 1.0 (M45 to M48) ran on this tree. The others were last run row by row while the feature was built, not as one `make mutants` on this tree | `make mutants` |
 | line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. The top testbench and the unit benches, which `make coverage` runs, ran one bench at a time, and their data were merged and checked by `dv/coverage/report.py` as `make coverage` does. With the four-cluster bench's data added the report is the same. The reduced bench was not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
@@ -333,9 +333,21 @@ a signal half the period, and the budgets were generated again.
   four ASUs send messages, so it reaches few of the drop reasons. Those are
   tested on one instance with a scripted peer group (`link_drops`,
   `link_epoch`).
-- The proof `link-once` runs at two entries only. At 16 entries it passed once
-  in 335 s and was left out of `make formal` for time. `sobj-kept` checks that
-  an answer comes at most once and before idle, not its value.
+- `link-shipped` now proves the once properties of `asu_link` at the shipped
+  16 entries together with the ready, release and epoch properties, by
+  induction, and `make formal` starts the longest proofs first. On the
+  machine shared with layout runs, `make formal NPROC=2` passed every proof in
+  1,076 s while link-once at 16 entries was still a task of its own. With
+  `link-shipped` in its present form the run was stopped after 31 minutes,
+  because a detailed route took most of the machine. By then `link-shipped`
+  had passed in 338 s and three object engine proofs had passed, while
+  `ingress-retry`, `mon-cover` and `sobj-ports` had run into the 600 s
+  time-out, which they had passed in 48 to 92 s in the first run. Run on its
+  own with sby beside the old `link-shipped`, the present one took 64 s
+  against 111 s. After the stopped run every task of `dv/formal/link.sby`
+  passed on its own, `link-shipped` in 253 s under the same load.
+- `sobj-kept` checks that an answer comes at most once and before idle, not
+  its value.
 - A LINK_CFG write with partial byte strobes keeps the other bytes as they
   were in its setup cycle. An abort that lands between setup and access is
   then undone, and its owed ABORTs are cleared. Software writes the whole
