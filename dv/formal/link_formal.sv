@@ -1,5 +1,5 @@
-// Formal harness of asu_link with two table entries, a free fabric, free
-// register writes and a free object engine
+// Formal harness of asu_link with a free fabric, free register writes and a free
+// object engine, at two table entries unless NumEntries says otherwise
 
 module link_formal
   import asu_pkg::*;
