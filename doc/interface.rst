@@ -1094,13 +1094,49 @@ GENERATION        at the root the generation being collected, at any other membe
 ARRIVED           members counted for the generation being collected (root only)
 OWED              one bit per destination cluster owed a message that has not yet
                   entered the link output register
-OWED_ABORT        the owed messages are ABORTs, otherwise ARRIVEs at a member or
-                  RELEASEs at the root
+OWED_ABORT        the entry has been disabled by an abort that started here or by an
+                  ABORT received at the root, and the owed messages are ABORTs.
+                  Otherwise 0, and they are ARRIVEs at a member or RELEASEs at the
+                  root.
 LOCAL_OWED        an operation is owed to the object or has been handed to the object
                   engine, until the engine takes it
-LOCAL_ABORT       the owed operation is an abort, otherwise a release
-LOCAL_GENERATION  the generation that the owed release names
+LOCAL_ABORT       the operation shown by LOCAL_OWED is an abort, otherwise a release.
+                  While LOCAL_OWED is 0, the entry has been disabled by a received
+                  ABORT.
+LOCAL_GENERATION  the generation that the release shown by LOCAL_OWED names, and 0
+                  while LOCAL_OWED shows an abort operation handed over before a
+                  write. Otherwise the generation of the last release that the entry
+                  has owed, or 0 when it has owed none.
 ================  ===============================================================
+
+A reset or a LINK_CFG write sets every field to 0, except that LOCAL_OWED,
+LOCAL_ABORT and LOCAL_GENERATION show an operation handed to the engine
+before the write until the engine takes it. When the entry owes an operation
+while another that it handed over before a write or an abort still waits,
+LOCAL_ABORT and LOCAL_GENERATION show the owed one. An enabled entry
+therefore reads OWED_ABORT = 0, and LOCAL_ABORT = 0 unless LOCAL_OWED shows
+an abort operation handed over before the write that enabled it.
+
+A disabled entry changes only as its owed messages leave and its owed
+operation is taken. Messages and local events that reach it leave its fields
+as they are, so after an abort every other field keeps the value the abort
+left until the next LINK_CFG write. GENERATION, ARRIVED and LOCAL_GENERATION
+then show where the barrier stood, and OWED_ABORT and LOCAL_ABORT show how the
+abort reached this cluster:
+
+============================================  ==========  ===========
+Abort                                         OWED_ABORT  LOCAL_ABORT
+============================================  ==========  ===========
+started here (parity error or OBJ_CMD WRITE)  1           0
+ABORT received at the root                    1           1
+ABORT received at any other member            0           1
+============================================  ==========  ===========
+
+For example, cluster 0 is the root of a group of four clusters and has counted
+itself and cluster 1 for the first generation when cluster 2 aborts. When
+every ABORT has left and every abort operation has been taken, LINK_STATE of
+the barrier reads 0x5030 at the root (ARRIVED 0b0011, OWED_ABORT 1,
+LOCAL_ABORT 1), 0x1000 in cluster 2 and 0x4000 in clusters 1 and 3.
 
 Error codes
 ~~~~~~~~~~~

@@ -141,7 +141,7 @@
 #define ASU_LINK_CFG_EPOCH_SHIFT       16u
 #define ASU_LINK_CFG_EPOCH_MASK        0x000F0000u
 
-/* LINK_STATE */
+/* LINK_STATE: a disabled entry keeps what an abort left until LINK_CFG is written */
 #define ASU_LINK_STATE_GENERATION_SHIFT        0u
 #define ASU_LINK_STATE_GENERATION_MASK         0x00000001u
 #define ASU_LINK_STATE_ARRIVED_SHIFT           4u
