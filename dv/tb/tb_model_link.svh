@@ -82,11 +82,11 @@
       return cfg;
     endfunction
 
-    // LOCAL_OWED also covers a handed operation. When the entry owes another operation
-    // besides, the specification does not say which one the fields show, so either fits.
-    function link_state_t link_state_seen(tb_obj_cand c, bit show_handed);
+    // LOCAL_OWED also covers a handed operation, whose fields show only while the entry owes
+    // none of its own
+    function link_state_t link_state_seen(tb_obj_cand c);
       link_state_t state = c.link;
-      if (c.handed && (show_handed || !c.link.local_owed)) begin
+      if (c.handed && !c.link.local_owed) begin
         state.local_owed = 1;
         state.local_abort = c.handed_abort;
         state.local_generation = c.handed_generation;
@@ -104,15 +104,6 @@
       value[14] = state.local_abort;
       value[15] = state.local_generation;
       return value;
-    endfunction
-
-    // OWED_ABORT names the kind of owed messages and LOCAL_ABORT and LOCAL_GENERATION the owed
-    // operation, so they are compared only while something is owed
-    function logic [31:0] link_state_mask(logic [31:0] value);
-      logic [31:0] mask = 32'h0000_ffff;
-      if (value[11:8] == '0) mask[12] = 1'b0;
-      if (!value[13]) mask[15:14] = 2'b00;
-      return mask;
     endfunction
 
     function bit link_cfg_refused(link_cfg_t cfg);
@@ -134,10 +125,7 @@
           end
         end
         LINK_REG_CFG_READ: oc.link_value = link_cfg_value(c.link_cfg);
-        default: begin
-          oc.link_value = link_state_value(link_state_seen(c, 0));
-          oc.link_value_alt = link_state_value(link_state_seen(c, 1));
-        end
+        default: oc.link_value = link_state_value(link_state_seen(c));
       endcase
     endfunction
 
@@ -153,7 +141,7 @@
       r = c.copy();
       r.handed = 1;
       r.handed_abort = owed_before.local_abort;
-      r.handed_generation = owed_before.local_generation;
+      r.handed_generation = !owed_before.local_abort && owed_before.local_generation;
       out.push_back(r);
     endfunction
 
@@ -252,6 +240,7 @@
           if (!c.link_cfg.enable) return;
           c.link_cfg.enable = 0;
           c.link.owed = '0;
+          c.link.owed_abort = 0;
           if (c.link_cfg.root == link_cluster) begin
             c.link.owed = c.link_cfg.mask;
             c.link.owed[link_cluster] = 1'b0;
@@ -502,10 +491,6 @@
         if (!obj_cands[o][i].outcome.exists(handle)) continue;
         oc = obj_cands[o][i].outcome[handle];
         if (op.link_reg == LINK_REG_CFG_WRITE) pass = oc.link_refused == slverr;
-        else if (op.link_reg == LINK_REG_STATE_READ)
-          pass = !slverr && data[31:16] == '0 &&
-              (((oc.link_value ^ data) & link_state_mask(oc.link_value) & link_state_mask(data)) == '0 ||
-               ((oc.link_value_alt ^ data) & link_state_mask(oc.link_value_alt) & link_state_mask(data)) == '0);
         else pass = !slverr && oc.link_value == data;
         if (pass) kept.push_back(obj_cands[o][i]);
         else if (i < 4)

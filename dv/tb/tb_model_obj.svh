@@ -456,7 +456,6 @@
       oc.state = '0;
       oc.link_refused = 0;
       oc.link_value = '0;
-      oc.link_value_alt = '0;
       oc.drop = DROP_NONE;
       return oc;
     endfunction

@@ -89,7 +89,6 @@
     obj_state_t state;
     bit link_refused;
     logic [31:0] link_value;
-    logic [31:0] link_value_alt;
     link_drop_e drop;
   } obj_outcome_t;
 
@@ -219,11 +218,11 @@
       s = {s, $sformatf("|%0h %0h %0d%0d%0d %0d|", link_cfg, link, handed, handed_abort, handed_generation,
                         link_logs)};
       foreach (outcome[id])
-        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h:%0d%0h:%0h%0d,", id, outcome[id].parked,
+        s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h:%0d%0h:%0d,", id, outcome[id].parked,
                           outcome[id].fail, outcome[id].pass_parity, outcome[id].status,
                           outcome[id].code, outcome[id].data, outcome[id].state,
                           outcome[id].link_refused, outcome[id].link_value,
-                          outcome[id].link_value_alt, outcome[id].drop)};
+                          outcome[id].drop)};
       return s;
     endfunction
 

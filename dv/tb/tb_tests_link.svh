@@ -185,15 +185,11 @@
             generation};
   endfunction
 
-  // Bits that only mean something while a message or an operation is owed are not compared
   task automatic link_expect_state(int unsigned barrier, logic [31:0] expected, string what);
     logic [31:0] data;
-    logic [31:0] mask;
     link_reg_read(LINK_REG_STATE_READ, barrier, data);
-    mask = env.model.link_state_mask(expected) | 32'hffff_0000;
-    if ((data & mask) !== (expected & mask))
-      env.error($sformatf("%s: LINK_STATE[%0d] reads %08h, expected %08h (mask %08h)", what, barrier, data,
-                          expected, mask));
+    if (data !== expected)
+      env.error($sformatf("%s: LINK_STATE[%0d] reads %08h, expected %08h", what, barrier, data, expected));
   endtask
 
   // Objects
@@ -474,14 +470,15 @@
       link_arrivals(b, 3, 0, round, what);
       obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(g), 1, 3, 0),
                  {what, ": READ with three arrivals parked"});
-      link_expect_state(b, link_state_word(1'(g > 0 ? g - 1 : 0), '0, '0), {what, ": before the local completion"});
+      link_expect_state(b, link_state_word(1'(g > 0 ? g - 1 : 0), '0, '0, 0, 0, 0, 1'(g > 0 ? g - 1 : 0)),
+                        {what, ": before the local completion"});
       link_arrivals(b, 0, 1, round, what);
       link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'(g), {what, ": ARRIVE to the root"});
       link_expect_open(round, {what, ": before the RELEASE"});
       obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(g), 1, 0, 1),
                  {what, ": READ of the held barrier"});
       link_expect_object(b, MODE_BARRIER, 1'(g), 1, 0, 4, 1, {what, ": OBJ_CMD READ of the held barrier"});
-      link_expect_state(b, link_state_word(1'(g), '0, '0), {what, ": ARRIVE sent"});
+      link_expect_state(b, link_state_word(1'(g), '0, '0, 0, 0, 0, 1'(g > 0 ? g - 1 : 0)), {what, ": ARRIVE sent"});
       link_send(link_to_me(LINK_RELEASE, root, b, epoch, 1'(g)));
       link_expect_released(round, 1'(g), what);
       obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(g + 1), 0, 0, 0),
@@ -772,12 +769,14 @@
       if (scenario == 0) begin
         foreach (order[i]) link_send(link_to_me(LINK_ARRIVE, order[i], b, epoch, 1'(g)), $urandom_range(5));
         link_wait_taken();
-        link_expect_state(b, link_state_word(1'(g), mask & ~link_bit(cluster_id), '0), {what, ": members arrived"});
+        link_expect_state(b, link_state_word(1'(g), mask & ~link_bit(cluster_id), '0, 0, 0, 0, 1'(g > 0 ? g - 1 : 0)),
+                          {what, ": members arrived"});
         link_arrivals(b, 0, 1, round, what);
       end else if (scenario == 1) begin
         link_arrivals(b, 0, 1, round, what);
         wait_cycles(20);
-        link_expect_state(b, link_state_word(1'(g), link_bit(cluster_id), '0), {what, ": root arrived"});
+        link_expect_state(b, link_state_word(1'(g), link_bit(cluster_id), '0, 0, 0, 0, 1'(g > 0 ? g - 1 : 0)),
+                          {what, ": root arrived"});
         foreach (order[i]) begin
           link_deliver(link_to_me(LINK_ARRIVE, order[i], b, epoch, 1'(g)), 0);
           if (i + 1 < order.size()) link_expect_quiet(2, {what, ": RELEASE before the last member"});
@@ -797,7 +796,7 @@
       end
       link_expect_releases(b, mask, epoch, 1'(g), what, first);
       link_expect_released(round, 1'(g), what);
-      link_expect_state(b, link_state_word(1'(g + 1), '0, '0), {what, ": after the RELEASEs"});
+      link_expect_state(b, link_state_word(1'(g + 1), '0, '0, 0, 0, 0, 1'(g)), {what, ": after the RELEASEs"});
     end
 
     // A group of two, and a group of this cluster alone, which releases without a message
@@ -853,11 +852,12 @@
       link_expect_out(LINK_RELEASE, members[1], b, epoch, 1'(g), {what, ": RELEASE held in link_out"}, unused);
       wait_cycles(10);
       if (!link_out_valid || link_out_ready) env.error($sformatf("%s: link_out not held", what));
-      link_expect_state(b, link_state_word(1'(g + 1), '0, link_bit(members[2])), {what, ": one RELEASE owed"});
+      link_expect_state(b, link_state_word(1'(g + 1), '0, link_bit(members[2]), 0, 0, 0, 1'(g)),
+                        {what, ": one RELEASE owed"});
 
       // The fast member's next ARRIVE counts at once
       link_deliver(link_to_me(LINK_ARRIVE, members[0], b, epoch, 1'(g + 1)));
-      link_expect_state(b, link_state_word(1'(g + 1), link_bit(members[0]), link_bit(members[2])),
+      link_expect_state(b, link_state_word(1'(g + 1), link_bit(members[0]), link_bit(members[2]), 0, 0, 0, 1'(g)),
                         {what, ": fast member counted for the next generation"});
       link_round_clear(next_round);
       link_arrivals(b, 1, 0, next_round, {what, " + 1"});
@@ -1104,8 +1104,9 @@
     link_check_error_count("ABORT received at the root");
     link_expect_cfg(b, link_cfg_word(0, cluster_id, mask, epoch), "root entry after the ABORT");
     link_expect_object(b, MODE_OFF, 1'b0, 0, 0, 0, 0, "root object after the ABORT");
-    // The abort leaves the arrived mask as it was
-    link_expect_state(b, link_state_word(0, link_bit(cluster_id) | link_bit(counted), '0, 1), "root entry after the ABORT");
+    // The abort leaves the arrived mask as it was, and the root passed it on
+    link_expect_state(b, link_state_word(0, link_bit(cluster_id) | link_bit(counted), '0, 1, 0, 1),
+                      "root entry after the ABORT");
 
     // A second ABORT of the same epoch meets a disabled entry
     link_deliver(link_to_me(LINK_ABORT, members[2] == sender ? members[0] : members[2], b, epoch, 1'b0), 10);
@@ -1125,6 +1126,7 @@
     link_expect_cfg(member_entry, link_cfg_word(0, root, link_bit(cluster_id) | link_bit(root) | link_bit(link_peer(1)),
                                                 epoch + 1), "member entry after the ABORT");
     link_expect_object(member_entry, MODE_OFF, 1'b0, 0, 0, 0, 0, "member object after the ABORT");
+    link_expect_state(member_entry, link_state_word(0, '0, '0, 0, 0, 1), "member entry after the ABORT");
     obj_expect(OP_OBJ_ARRIVE, member_entry, 0, ST_ERROR, '0, "arrival on the aborted object");
     link_deliver(link_to_me(LINK_ABORT, root, member_entry, epoch + 1, 1'b0), 10);
     link_check_error_count("ABORT received at a member");
@@ -2554,13 +2556,13 @@
         link_deliver(link_to_me(LINK_ARRIVE, peer, b, epoch, 1'(f)));
         link_expect_msg(LINK_RELEASE, peer, b, epoch, 1'(f), {what, ": RELEASE"});
         wait_cycles(20);
-        link_expect_state(b, link_state_word(1'(f + 1), link_bit(cluster_id), '0),
+        link_expect_state(b, link_state_word(1'(f + 1), link_bit(cluster_id), '0, 0, 0, 0, 1'(f)),
                           {what, ": own completion right after the release"});
       end else begin
         link_deliver(link_to_me(LINK_RELEASE, root, b, epoch, 1'(f)));
         link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'(f + 1), {what, ": ARRIVE right after the RELEASE"});
         wait_cycles(20);
-        link_expect_state(b, link_state_word(1'(f + 1), '0, '0), {what, ": next frame sent"});
+        link_expect_state(b, link_state_word(1'(f + 1), '0, '0, 0, 0, 0, 1'(f)), {what, ": next frame sent"});
       end
       obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(f + 1), 0, 0, 1),
                  {what, ": READ after the release"});
@@ -2588,7 +2590,7 @@
     wait_cycles(20);
     obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'(frames + 2), 0, 0, 0),
                {role, ": READ after the last release"});
-    link_expect_state(b, link_state_word(root_here ? 1'(frames + 2) : 1'(frames + 1), '0, '0),
+    link_expect_state(b, link_state_word(root_here ? 1'(frames + 2) : 1'(frames + 1), '0, '0, 0, 0, 0, 1'(frames + 1)),
                       {role, ": entry after the last release"});
     link_check_error_count({role, ": last generations"});
   endtask
