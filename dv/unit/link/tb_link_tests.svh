@@ -606,6 +606,195 @@ task automatic test_write_clears();
   expect_no_logs();
 endtask
 
+// LINK_STATE fields, and a read of them through the register port
+function automatic link_state_t state_value(bit generation, cluster_mask_t arrived,
+                                           cluster_mask_t owed, bit owed_abort, bit local_owed,
+                                           bit local_abort, bit local_generation);
+  link_state_t state;
+  state.generation       = generation;
+  state.arrived          = arrived;
+  state.owed             = owed;
+  state.owed_abort       = owed_abort;
+  state.local_owed       = local_owed;
+  state.local_abort      = local_abort;
+  state.local_generation = local_generation;
+  return state;
+endfunction
+
+task automatic expect_state(int unsigned entry, link_state_t expected, string what);
+  watch_entry = entry;
+  step();
+  if (reg_state !== expected) begin
+    fail($sformatf("%s: LINK_STATE[%0d] %h, expected %h", what, entry, reg_state, expected));
+  end
+endtask
+
+// An event driven for the next edge takes effect before drain looks
+task automatic settle();
+  step();
+  drain();
+endtask
+
+// What LINK_STATE keeps once nothing is owed: the fields of the last operation
+// after it was taken, and after an abort everything the abort left, until the
+// next register write
+task automatic test_state_kept();
+  int unsigned   self_id;
+  int unsigned   a;
+  cluster_mask_t pair;
+  cluster_mask_t three;
+  link_msg_t     message;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  pair    = cluster_bit(self_id) | cluster_bit(a);
+  three   = pair | cluster_bit(cluster_after(2));
+
+  // Root: two generations, then one member and the root counted before an
+  // abort starts here
+  write_entry(0, 1'b1, self_id, three, 3);
+  step();
+  expect_state(0, '0, "root written");
+  for (int unsigned generation = 0; generation < 2; generation++) begin
+    send(make_message(LINK_ARRIVE, self_id, a, 0, 3, generation[0]));
+    send(make_message(LINK_ARRIVE, self_id, cluster_after(2), 0, 3, generation[0]));
+    complete(0, generation[0]);
+    settle();
+    expect_op(LINK_OP_RELEASE, 0, generation[0]);
+  end
+  sent.delete();
+  expect_state(0, state_value(0, '0, '0, 0, 0, 0, 1), "root after its release of generation 1");
+  send(make_message(LINK_ARRIVE, self_id, a, 0, 3, 1'b0));
+  complete(0, 1'b0);
+  settle();
+  trigger(0);
+  settle();
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(0));
+  expect_sent(make_message(LINK_ABORT, a, self_id, 0, 3, 1'b0));
+  expect_sent(make_message(LINK_ABORT, cluster_after(2), self_id, 0, 3, 1'b0));
+  expect_state(0, state_value(0, pair, '0, 1, 0, 0, 1), "root after an abort started there");
+
+  // Nothing that reaches a disabled entry changes it
+  message = make_message(LINK_ARRIVE, self_id, cluster_after(2), 0, 3, 1'b0);
+  send(message);
+  complete(0, 1'b0);
+  send(make_message(LINK_ABORT, self_id, a, 0, 3, 1'b0));
+  trigger(0);
+  settle();
+  expect_drop(message, DROP_DISABLED);
+  expect_state(0, state_value(0, pair, '0, 1, 0, 0, 1), "root after traffic on the disabled entry");
+  write_entry(0, 1'b0, self_id, three, 3);
+  expect_state(0, '0, "root rewritten after the abort");
+
+  // Member: two released generations, then an ABORT received after the
+  // next ARRIVE has left
+  write_entry(1, 1'b1, a, pair, 5);
+  step();
+  for (int unsigned generation = 0; generation < 2; generation++) begin
+    complete(1, generation[0]);
+    settle();
+    expect_sent(make_message(LINK_ARRIVE, a, self_id, 1, 5, generation[0]));
+    send(make_message(LINK_RELEASE, self_id, a, 1, 5, generation[0]));
+    settle();
+    expect_op(LINK_OP_RELEASE, 1, generation[0]);
+  end
+  expect_state(1, state_value(1, '0, '0, 0, 0, 0, 1), "member after the release of generation 1");
+  complete(1, 1'b0);
+  settle();
+  expect_sent(make_message(LINK_ARRIVE, a, self_id, 1, 5, 1'b0));
+  send(make_message(LINK_ABORT, self_id, a, 1, 5, 1'b0));
+  settle();
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(1));
+  expect_op(LINK_OP_ABORT, 1, 1'b0);
+  expect_state(1, state_value(0, '0, '0, 0, 0, 1, 1), "member after a received ABORT");
+
+  // Member: an abort starts here while the release of generation 1 is
+  // presented to the engine, so that release still runs
+  write_entry(2, 1'b1, a, pair, 6);
+  step();
+  complete(2, 1'b0);
+  settle();
+  send(make_message(LINK_RELEASE, self_id, a, 2, 6, 1'b0));
+  settle();
+  expect_op(LINK_OP_RELEASE, 2, 1'b0);
+  complete(2, 1'b1);
+  settle();
+  op_ready_percent = 0;
+  send(make_message(LINK_RELEASE, self_id, a, 2, 6, 1'b1));
+  steps(4);
+  trigger(2);
+  steps(2);
+  expect_state(2, state_value(1, '0, '0, 1, 1, 0, 1), "member with a detached release");
+  op_ready_percent = 100;
+  settle();
+  expect_op(LINK_OP_RELEASE, 2, 1'b1);
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(2));
+  sent.delete();
+  expect_state(2, state_value(1, '0, '0, 1, 0, 0, 1), "member after an abort started there");
+
+  // Root of two: an ABORT from the other member leaves nothing to send
+  write_entry(3, 1'b1, self_id, pair, 7);
+  step();
+  send(make_message(LINK_ARRIVE, self_id, a, 3, 7, 1'b0));
+  send(make_message(LINK_ABORT, self_id, a, 3, 7, 1'b0));
+  settle();
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(3));
+  expect_op(LINK_OP_ABORT, 3, 1'b0);
+  expect_state(3, state_value(0, cluster_bit(a), '0, 1, 0, 1, 0),
+               "root of two after a received ABORT");
+
+  // A write while a release is presented: LOCAL_OWED shows the release until
+  // the engine takes it, and then the entry reads 0
+  write_entry(4, 1'b1, self_id, pair, 8);
+  step();
+  send(make_message(LINK_ARRIVE, self_id, a, 4, 8, 1'b0));
+  complete(4, 1'b0);
+  settle();
+  expect_op(LINK_OP_RELEASE, 4, 1'b0);
+  op_ready_percent = 0;
+  send(make_message(LINK_ARRIVE, self_id, a, 4, 8, 1'b1));
+  complete(4, 1'b1);
+  steps(6);
+  write_entry(4, 1'b0, self_id, pair, 8);
+  step();
+  expect_state(4, state_value(0, '0, '0, 0, 1, 0, 1), "release presented before a write");
+  op_ready_percent = 100;
+  settle();
+  expect_op(LINK_OP_RELEASE, 4, 1'b1);
+  sent.delete();
+  expect_state(4, '0, "after the presented release ran");
+
+  // The same with an ABORT operation, which names generation 0 once the write
+  // has cleared the entry
+  write_entry(5, 1'b1, a, pair, 9);
+  step();
+  for (int unsigned generation = 0; generation < 2; generation++) begin
+    complete(5, generation[0]);
+    settle();
+    send(make_message(LINK_RELEASE, self_id, a, 5, 9, generation[0]));
+    settle();
+    expect_op(LINK_OP_RELEASE, 5, generation[0]);
+  end
+  op_ready_percent = 0;
+  send(make_message(LINK_ABORT, self_id, a, 5, 9, 1'b0));
+  steps(4);
+  expect_state(5, state_value(1, '0, '0, 0, 1, 1, 1), "ABORT operation presented");
+  write_entry(5, 1'b0, a, pair, 9);
+  step();
+  expect_state(5, state_value(0, '0, '0, 0, 1, 1, 0), "ABORT operation presented before a write");
+  op_ready_percent = 100;
+  settle();
+  expect_op(LINK_OP_ABORT, 5, 1'b0);
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(5));
+  sent.delete();
+  expect_state(5, '0, "after the presented ABORT operation ran");
+
+  expect_nothing_sent();
+  expect_no_logs();
+  if (ops_taken.size() != 0) begin
+    fail($sformatf("extra operation %h", ops_taken[0]));
+  end
+endtask
+
 // Latency from the local completion to ARRIVE and from the last ARRIVE to
 // the first RELEASE, with the output free
 task automatic test_budgets();
@@ -788,6 +977,7 @@ task automatic run_test();
     "abort_ignored":  test_abort_ignored();
     "root_abort_owed": test_root_abort_owed();
     "write_clears":   test_write_clears();
+    "state_kept":     test_state_kept();
     "budgets":        test_budgets();
     "random":         test_random();
     "reset_traffic":  test_reset_traffic();
