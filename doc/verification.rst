@@ -1966,10 +1966,9 @@ serializations that reach it are kept. LINK_CFG and LINK_STATE accesses meet
 the messages in the link table, so they are ordered by cycle. A message taken
 two or more cycles before an access starts comes first, and one taken in the
 cycle before or later may fall on either side. A LINK_STATE read is compared on
-OWED_ABORT only while a message is owed, and on LOCAL_ABORT and
-LOCAL_GENERATION only while an operation is owed. Errors that an entry logs are
-counted per serialization and move to the model's error list once every
-serialization has logged them.
+every field, also what a disabled entry keeps after an abort. Errors that an
+entry logs are counted per serialization and move to the model's error list
+once every serialization has logged them.
 
 For example, a member entry has sent its ARRIVE and the test delivers the
 RELEASE while a core READ of the object is open. The model keeps both the
@@ -2073,18 +2072,21 @@ index, epoch and, in the random test, the groups are drawn from the seed.
      - ABORT received at the root with arrivals parked, a completer kept and
        one member counted. Every arrival gets ERROR, the ABORT goes to every
        other member but the sender, ERR_ABORT is logged once, the entry is
-       disabled and the object off. A second ABORT is ignored. The same at a
-       member after its ARRIVE, at an idle member, and with this member's own
-       ABORT crossing the root's. Both entries work after reconfiguration.
+       disabled and the object off. LINK_STATE keeps the arrived mask and
+       shows the ABORTs passed on and the abort operation taken. A second
+       ABORT is ignored. The same at a member after its ARRIVE, at an idle
+       member, and with this member's own ABORT crossing the root's. Both
+       entries work after reconfiguration.
      - DR-15
    * - ``link_abort_trigger``
      - 479 (2)
      - OBJ_CMD WRITE and a parity error on an enabled combined object, at a
        member and at the root, with arrivals parked. Every arrival gets
        ERROR, ABORT goes to the root or to every member, and ERR_RECONFIG or
-       ERR_PARITY is logged beside ERR_ABORT. An owed ARRIVE behind a message
-       held in the link output is replaced by the ABORT, and STATUS.IDLE is
-       low until both have left.
+       ERR_PARITY is logged beside ERR_ABORT, and LINK_STATE keeps OWED_ABORT
+       after the ABORTs have left. An owed ARRIVE behind a message held in
+       the link output is replaced by the ABORT, and STATUS.IDLE is low until
+       both have left.
      - DR-15
    * - ``link_release_race``
      - 487 (1)
@@ -2345,11 +2347,11 @@ then the output and operation registers take what is owed (round robin over
 the entries), then the local event, then the message that the link input
 took in the cycle before. After every edge the bench compares link input
 ready, the link output, the operation register, both error log ports,
-``combined_o`` and ``idle_o`` with the model, and reads LINK_CFG and
-LINK_STATE of the watched entry (or of a random one) through the register
-port. In reset every output must be low. The link output ready is drawn from
-a percentage with stalls of up to 20 cycles, and the operation ready from
-another.
+``combined_o`` and ``idle_o`` with the model, and reads LINK_CFG and every
+field of LINK_STATE of the watched entry (or of a random one) through the
+register port. In reset every output must be low. The link output ready is
+drawn from a percentage with stalls of up to 20 cycles, and the operation
+ready from another.
 
 .. list-table::
    :header-rows: 1
@@ -2405,6 +2407,18 @@ another.
        the cycle of the write are judged against the written entry. The
        message already in the output register leaves with the old epoch, and
        the operation presented before the write still runs.
+   * - ``state_kept``
+     - 1, 4
+     - What LINK_STATE reads once nothing is owed. LOCAL_GENERATION keeps the
+       last release after the engine took it, at the root and at a member. An
+       abort started at the root, an ABORT received at a member, an abort
+       started at a member while its release is presented, and an ABORT from
+       the only other member at a root each leave OWED_ABORT, LOCAL_ABORT,
+       GENERATION and ARRIVED as the specification's table gives, and
+       traffic on the disabled entry changes nothing until a register write
+       clears it. A release or an ABORT operation presented before a write
+       shows in LOCAL_OWED until the engine takes it, the ABORT operation
+       with LOCAL_GENERATION 0.
    * - ``budgets``
      - 1
      - The ARRIVE and RELEASE latencies below.
@@ -2419,7 +2433,7 @@ another.
      - The random traffic with ten resets of 1 to 4 cycles, each followed by
        a message presented in the first cycle after reset.
 
-All 23 runs of ``dv/unit/link/tests.list`` pass. In the four ``random``
+All 25 runs of ``dv/unit/link/tests.list`` pass. In the four ``random``
 seeds each run had 852 to 975 completions, 26 to 39 fast arrivals, 87 to 97
 received and 76 to 104 triggered aborts, and every drop reason.
 

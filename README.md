@@ -352,9 +352,6 @@ a signal half the period, and the budgets were generated again.
   were in its setup cycle. An abort that lands between setup and access is
   then undone, and its owed ABORTs are cleared. Software writes the whole
   register, with ENABLE = 0 first, as the specification's sequence does.
-- The specification leaves some link state open, and the tests do not compare
-  it: OWED_ABORT while OWED is 0, LOCAL_ABORT and LOCAL_GENERATION while
-  LOCAL_OWED is 0, and the root's ARRIVED mask after an abort.
 - `rtl/asu_csr.sv` has about 680 lines of logic with the link registers,
   past the guide of about 600 for a split.
 - Some crossings are made very likely by a test but cannot be confirmed by
