@@ -370,6 +370,7 @@ module tb_group;
     group.model.group_reset();
     foreach (group.beat_queue[i]) if (!group.hold_in_reset[i]) group.beat_queue[i].delete();
     foreach (group.dma_queue[c]) group.dma_queue[c].delete();
+    foreach (group.home_jobs[c]) group.home_jobs[c].delete();
     repeat (low_cycles) @(posedge clk);
     #3;
     rst_n = 1'b1;
@@ -649,6 +650,7 @@ module tb_group;
     if ($test$plusargs("no_single_model")) group.single_on = 0;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
     void'($urandom(seed));
+    tb_pkg::env.seed = {seed, ~seed};
     foreach (next_tag[i]) next_tag[i] = 0;
     $display("test %s seed %0d", name, seed);
 

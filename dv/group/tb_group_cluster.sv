@@ -188,6 +188,52 @@ module tb_group_cluster
     .r_i       (axi_r)
   );
 
+  // Caching-core accesses queued by the tests. A test keeps at most one store open at a
+  // time, so the stores the home counts are those of store_open in order.
+  home_job_t store_open[$];
+  int unsigned stores_counted = 0;
+
+  always @(posedge clk_i) begin
+    home_job_t job;
+    if (!rst_ni) begin
+      store_open.delete();
+      stores_counted = 0;
+    end else begin
+      while (group.home_jobs[Cluster].size() > 0) begin
+        job = group.home_jobs[Cluster].pop_front();
+        case (job.kind)
+          HOME_STORE: begin
+            u_home.core_store(job.line, job.word, job.core, job.value);
+            store_open.push_back(job);
+          end
+          HOME_LOAD: u_home.core_load(job.line, job.core);
+          default: u_home.core_evict(job.line, job.core);
+        endcase
+      end
+    end
+  end
+
+  // Ownership epochs as the home port shows them, for the single-instance model
+  word_idx_t acquire_word[NumOwnedLines];
+
+  function automatic void home_events();
+    home_job_t job;
+    while (stores_counted < u_home.core_stores && store_open.size() > 0) begin
+      job = store_open.pop_front();
+      stores_counted++;
+      group.stores_applied[Cluster]++;
+      if (group.single_on) group.single[Cluster].core_write(job.line, job.word, job.value);
+    end
+    if (group.single_on && home_rsp_valid && home_rsp_ready && home_rsp.kind == HRSP_GRANT)
+      group.single[Cluster].epoch_open(home_rsp.line, acquire_word[home_rsp.id[SlotIdxWidth-1:0]],
+                                       home_rsp.data);
+    if (group.single_on && home_rel_valid && home_rel_ready &&
+        (home_rel.kind == HREL_RELEASE || home_rel.has_data))
+      group.single[Cluster].epoch_close(home_rel.line, home_rel.word, home_rel.data);
+    if (home_req_valid && home_req_ready && home_req.kind == HREQ_ACQUIRE)
+      acquire_word[home_req.id[SlotIdxWidth-1:0]] = home_req.word;
+  endfunction
+
   // Requests, answers and the reset rule of the core and home ports
   int unsigned edges_after_reset = 0;
   int unsigned requests = 0;
@@ -211,6 +257,7 @@ module tb_group_cluster
                             Cluster));
 
     if (group.single_on) group.single[Cluster].mon_cycle(group.cycle, core_rsp_ready);
+    if (rst_ni) home_events();
     if (rst_ni && core_req_valid && core_req_ready) begin
       requests++;
       group.model.core_accepted(Cluster, core_req, group.cycle);
@@ -234,6 +281,11 @@ module tb_group_cluster
       rsp_stalled++;
     end else begin
       rsp_waiting = 0;
+    end
+
+    if (rst_ni && home_notice_valid && home_notice_ready) begin
+      group.last_notice[Cluster][home_notice.line] = group.cycle;
+      if (group.single_on) group.single[Cluster].mon_notice(home_notice.line);
     end
 
     core_rsp_ready <= !group.rsp_stall[Cluster] && $urandom_range(99) < group.rsp_ready_pct[Cluster];

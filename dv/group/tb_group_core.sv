@@ -24,7 +24,8 @@ module tb_group_core
   end
 
   // A beat stays valid until it is taken, and gaps are drawn only between beats. With
-  // hold_in_reset the head beat is offered through reset, where it cannot be taken.
+  // hold_in_reset the head beat is offered through reset, where it cannot be taken. The
+  // first beat of a 64-bit CAS keeps the arbiter on this core until its partner is taken.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_hold_o <= 1'b0;
@@ -40,6 +41,7 @@ module tb_group_core
         if (group.beat_queue[Queue].size() > 0 && $urandom_range(99) < group.req_valid_pct) begin
           req_valid_o <= 1'b1;
           req_o <= group.beat_queue[Queue][0];
+          req_hold_o <= first_cas_beat(group.beat_queue[Queue][0]);
         end else begin
           req_valid_o <= 1'b0;
         end

@@ -20,6 +20,7 @@ package tb_group_pkg;
     REQ_ARRIVE,
     REQ_TAKE,
     REQ_POST,
+    REQ_MEMORY,
     REQ_OTHER
   } req_kind_e;
 
@@ -29,6 +30,51 @@ package tb_group_pkg;
 
   function automatic int unsigned core_key(int cluster, source_t source, tag_t tag);
     return (cluster << (SourceWidth + TagWidth)) | {source, tag};
+  endfunction
+
+  function automatic bit first_cas_beat(core_req_t beat);
+    return beat.opcode == OP_CAS && beat.size == SIZE_64;
+  endfunction
+
+  function automatic data_t sign_extend(logic [31:0] value);
+    return {{32{value[31]}}, value};
+  endfunction
+
+  // The location an access of this size sees in its 8-byte word, 32-bit halves sign-extended
+  function automatic data_t location(size_e size, logic upper, data_t word);
+    if (size == SIZE_64) return word;
+    return sign_extend(upper ? word[63:32] : word[31:0]);
+  endfunction
+
+  // An atomic on one word: the response and the word it leaves. A 32-bit CAS compares
+  // data[31:0] and writes data[63:32], a 64-bit one compares data and writes data_new.
+  function automatic void amo_result(opcode_e opcode, size_e size, logic upper, data_t word,
+                                     data_t data, data_t data_new, output data_t response,
+                                     output data_t next);
+    logic [63:0] old_value = size == SIZE_64 ? word : 64'(upper ? word[63:32] : word[31:0]);
+    logic [63:0] operand = size == SIZE_64 ? data : 64'(data[31:0]);
+    logic [63:0] result;
+    logic signed [63:0] old_signed = size == SIZE_64 ? old_value : sign_extend(old_value[31:0]);
+    logic signed [63:0] operand_signed = size == SIZE_64 ? operand : sign_extend(operand[31:0]);
+    case (opcode)
+      OP_AMO_SWAP: result = operand;
+      OP_AMO_ADD: result = old_value + operand;
+      OP_AMO_XOR: result = old_value ^ operand;
+      OP_AMO_AND: result = old_value & operand;
+      OP_AMO_OR: result = old_value | operand;
+      OP_AMO_MIN: result = old_signed < operand_signed ? old_value : operand;
+      OP_AMO_MAX: result = old_signed > operand_signed ? old_value : operand;
+      OP_AMO_MINU: result = old_value < operand ? old_value : operand;
+      OP_AMO_MAXU: result = old_value > operand ? old_value : operand;
+      OP_CAS: begin
+        if (size == SIZE_64) result = old_value == data ? data_new : old_value;
+        else result = old_value[31:0] == data[31:0] ? 64'(data[63:32]) : old_value;
+      end
+      default: result = old_value;
+    endcase
+    response = location(size, upper, word);
+    if (size == SIZE_64) next = result;
+    else next = upper ? {result[31:0], word[31:0]} : {word[63:32], result[31:0]};
   endfunction
 
   function automatic string msg_text(link_msg_t m);
@@ -57,6 +103,11 @@ package tb_group_pkg;
     source_t source;
     tag_t tag;
     count_t amount;
+    opcode_e opcode;
+    size_e size;
+    addr_t addr;
+    int unsigned beats;
+    int unsigned beats_accepted;
     group_barrier barrier;
     int unsigned round;
     bit has_round;
@@ -80,6 +131,9 @@ package tb_group_pkg;
     longint unsigned answer_cycle;
 
     function string text();
+      if (kind == REQ_MEMORY)
+        return $sformatf("core %s%0d addr %010h cluster %0d src %0d tag %0d", opcode.name(),
+                         size == SIZE_64 ? 64 : 32, addr, cluster, source, tag);
       return $sformatf("%s %s object %0d cluster %0d %s round %0d", doorbell ? "doorbell" : "core",
                        kind.name(), object, cluster,
                        doorbell ? $sformatf("channel %0d", channel) :
@@ -196,6 +250,34 @@ package tb_group_pkg;
     endfunction
   endclass
 
+  // A counter that the cores of one cluster share: AMOADD, or a CAS that adds one. A 32-bit
+  // counter keeps its value in the low 32 bits of these fields.
+  class shared_counter;
+    string name;
+    addr_t addr;
+    size_e size;
+    bit cas;
+    data_t mask;
+    data_t initial_value;
+    data_t final_value;
+
+    // Old values of the adds with their amounts, or of the CASes that wrote
+    data_t olds[$];
+    data_t amounts[$];
+    data_t failed_olds[$];
+
+    // Values that arms on the counter's word were answered with at once
+    data_t armed_values[$];
+
+    function new(string name, addr_t addr, size_e size, bit cas);
+      this.name = name;
+      this.addr = addr;
+      this.size = size;
+      this.cas = cas;
+      mask = size == SIZE_64 ? '1 : 64'hffff_ffff;
+    endfunction
+  endclass
+
   // Credit object: the grant invariant
   typedef struct {
     count_t start;
@@ -309,6 +391,8 @@ package tb_group_pkg;
       r.requester = -1;
       r.channel = -1;
       r.amount = 1;
+      r.beats = 1;
+      r.beats_accepted = 0;
       r.barrier = null;
       r.has_round = 0;
       r.round = 0;
@@ -380,6 +464,22 @@ package tb_group_pkg;
       return r;
     endfunction
 
+    // A memory atomic or monitor arm, whose answer the test checks itself. A 64-bit CAS
+    // has two beats with one source and tag.
+    function group_request memory(int c, int requester, source_t source, tag_t tag,
+                                  opcode_e opcode, size_e size, addr_t addr);
+      group_request r = new_request(c, REQ_MEMORY, 0, 0);
+      r.requester = requester;
+      r.source = source;
+      r.tag = tag;
+      r.opcode = opcode;
+      r.size = size;
+      r.addr = addr;
+      r.beats = (opcode == OP_CAS && size == SIZE_64) ? 2 : 1;
+      open(r);
+      return r;
+    endfunction
+
     // A directed core request whose answer the test states
     function group_request directed(int c, int requester, source_t source, tag_t tag,
                                     int unsigned object, status_e status, bit check_data,
@@ -406,11 +506,16 @@ package tb_group_pkg;
         return;
       end
       r = open_core[k];
+      if (r.accepted && beat.opcode == OP_CAS_NEW && r.beats_accepted < r.beats) begin
+        r.beats_accepted++;
+        return;
+      end
       if (r.accepted) begin
         fail($sformatf("%s accepted twice", r.text()));
         return;
       end
       r.accepted = 1;
+      r.beats_accepted = 1;
       r.accept_cycle = now;
       if (r.kind == REQ_ARRIVE) arrival_accepted(r, now);
     endfunction
@@ -475,6 +580,11 @@ package tb_group_pkg;
       case (r.kind)
         REQ_ARRIVE: arrival_answer(r, rsp.status == ST_OK, rsp.status, now);
         REQ_TAKE: take_answer(r);
+        REQ_MEMORY: begin
+          if (r.beats_accepted != r.beats)
+            fail($sformatf("%s answered after %0d of its %0d beats", r.text(), r.beats_accepted,
+                           r.beats));
+        end
         default: begin
           if (rsp.status != r.status)
             fail($sformatf("%s: %s, expected %s", r.text(), rsp.status.name(), r.status.name()));
@@ -748,6 +858,21 @@ package tb_group_pkg;
     int remaining;
   } fabric_hold_t;
 
+  // Caching-core accesses that a test queues for the home of one cluster
+  typedef enum int {
+    HOME_STORE,
+    HOME_LOAD,
+    HOME_EVICT
+  } home_job_e;
+
+  typedef struct {
+    home_job_e kind;
+    line_t line;
+    word_idx_t word;
+    int core;
+    data_t value;
+  } home_job_t;
+
   // Shared bench state: knobs, requester and doorbell queues, the fabric and the model
   class group_env;
     longint unsigned cycle;
@@ -763,6 +888,11 @@ package tb_group_pkg;
     int unsigned rsp_ready_pct[NumClusters];
     bit rsp_stall[NumClusters];
     longint unsigned last_answer_cycle;
+
+    // Home accesses, per cluster, and what the home ports showed of them
+    home_job_t home_jobs[NumClusters][$];
+    int unsigned stores_applied[NumClusters];
+    longint unsigned last_notice[NumClusters][line_t];
 
     // Doorbells, per cluster
     group_request dma_queue[NumClusters][$];
@@ -797,6 +927,7 @@ package tb_group_pkg;
       last_link_cycle = 0;
       fabric_serial = 0;
       foreach (delivered_before_reset[c]) delivered_before_reset[c] = 0;
+      foreach (stores_applied[c]) stores_applied[c] = 0;
       single_on = 1;
       foreach (single[c]) begin
         single[c] = new();
@@ -853,6 +984,11 @@ package tb_group_pkg;
       foreach (beat_queue[i]) if (beat_queue[i].size() != 0) return 0;
       foreach (dma_queue[c]) if (dma_queue[c].size() != 0) return 0;
       return 1;
+    endfunction
+
+    function void home_job(int c, home_job_e kind, line_t line, word_idx_t word, int core,
+                           data_t value);
+      home_jobs[c].push_back('{kind: kind, line: line, word: word, core: core, value: value});
     endfunction
 
     // Fabric holds

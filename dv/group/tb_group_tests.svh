@@ -217,6 +217,9 @@
       start_credit(c, object, channel, 2 + $urandom_range(3), 10 + $urandom_range(20));
     end
 
+    // Atomics and arms beside the barriers
+    if (mixed_operations > 0) start_mixed_traffic();
+
     wait_participants(2_000_000);
     wait_quiet();
     end_of_phase_checks();
@@ -856,6 +859,535 @@
     expect_error_info(c, codes, tags, addrs, what);
   endtask
 
+  // Mixed traffic: far atomics and monitor arms in every cluster beside the combined barriers.
+  // Each cluster has its own lines. Line 0 holds a 64-bit AMOADD counter (word 0) and a
+  // 64-bit CAS counter (word 3), line 1 a 32-bit AMOADD counter and a 32-bit CAS counter in
+  // the two halves of word 6. Lines 2 and 3 are written only by the home's caching cores,
+  // line 8 + n is private to core n and line 16 + n is never written after the setup.
+
+  localparam int unsigned NoticeLines = 2;
+  localparam int unsigned NoticeLineBase = 2;
+  localparam int unsigned PrivateLineBase = 8;
+  localparam int unsigned QuietLineBase = 16;
+  localparam int unsigned PrivateWords[2] = '{1, 6};
+
+  // An arm has read its value this long after its acceptance, and a woken arm answers this
+  // long after the notice. Both are generous for a home of at most 24 cycles.
+  localparam int unsigned ArmSettleCycles = 300;
+  localparam int unsigned WakeLimitCycles = 1000;
+  localparam int unsigned ArmLimitCycles = 40_000;
+  localparam int unsigned TimeoutSlackCycles = 1000;
+
+  int unsigned mixed_operations = 0;
+  int unsigned mixed_arms = 0;
+  shared_counter counters[NumClusters][4];
+  data_t private_value[NumClusters][GroupCores][2];
+  data_t quiet_value[NumClusters][GroupCores];
+  data_t notice_history[int unsigned][$];
+  data_t cas_seen[NumClusters][GroupCores][2];
+  data_t add_seen[NumClusters][GroupCores];
+  int unsigned mixed_running[NumClusters];
+  int unsigned arms_running[NumClusters];
+
+  // Statistics
+  int unsigned adds_done;
+  int unsigned cas_done[2];
+  int unsigned cas_written[2];
+  int unsigned private_done;
+  int unsigned arms_woken;
+  int unsigned arms_at_once;
+  int unsigned arms_timed_out;
+  int unsigned counter_arms_woken;
+  int unsigned counter_arms_at_once;
+  int unsigned counter_arms_timed_out;
+  int unsigned home_stores;
+  int unsigned home_loads;
+
+  function automatic addr_t mixed_addr(int c, int unsigned line, int unsigned word, bit upper = 0);
+    return (addr_t'(c + 1) << 24) | (addr_t'(line) << LineOffsetWidth) | (addr_t'(word) << 3) |
+        (addr_t'(upper) << 2);
+  endfunction
+
+  function automatic line_t mixed_line(int c, int unsigned line);
+    return line_t'(mixed_addr(c, line, 0) >> LineOffsetWidth);
+  endfunction
+
+  function automatic int unsigned notice_key(int c, int unsigned line, int unsigned word);
+    return (c * NoticeLines + line) * WordsPerLine + word;
+  endfunction
+
+  function automatic int unsigned home_recalls(int c);
+    case (c)
+      0: return g_cluster[0].u_cluster.u_home.recalls;
+      1: return g_cluster[1].u_cluster.u_home.recalls;
+      2: return g_cluster[2].u_cluster.u_home.recalls;
+      default: return g_cluster[3].u_cluster.u_home.recalls;
+    endcase
+  endfunction
+
+  // Memory requests
+
+  task automatic memory_send(int c, int core, source_t source, tag_t tag, opcode_e opcode,
+                             size_e size, addr_t addr, data_t data, data_t data_new, arg_t arg,
+                             output group_request r);
+    core_req_t beat = '0;
+    r = group.model.memory(c, core, source, tag, opcode, size, addr);
+    group.model.send(r);
+    beat.opcode = opcode;
+    beat.size = size;
+    beat.addr = addr;
+    beat.data = data;
+    beat.arg = arg;
+    beat.source = source;
+    beat.tag = tag;
+    group.push_beat(c, core, beat);
+    if (r.beats == 2) begin
+      beat.opcode = OP_CAS_NEW;
+      beat.data = data_new;
+      group.push_beat(c, core, beat);
+    end
+  endtask
+
+  task automatic atomic(int c, int core, opcode_e opcode, size_e size, addr_t addr, data_t data,
+                        data_t data_new, output group_request r);
+    memory_send(c, core, source_t'(core + GroupCores), '1, opcode, size, addr, data, data_new, '0,
+                r);
+    while (!r.answered && !r.lost) @(posedge clk);
+    if (r.lost) return;
+    if (r.status != ST_OK)
+      group.error($sformatf("%s: %s data %016h, expected OK", r.text(), r.status.name(), r.data));
+    else if (size == SIZE_32 && r.data[63:32] != {32{r.data[31]}})
+      group.error($sformatf("%s: data %016h is not sign-extended", r.text(), r.data));
+  endtask
+
+  // The counter's value through an AMOADD of 0
+  task automatic read_counter(int c, shared_counter counter, output data_t value);
+    group_request r;
+    atomic(c, 0, OP_AMO_ADD, counter.size, counter.addr,
+           counter.size == SIZE_64 ? '0 : {32'($urandom), 32'h0}, '0, r);
+    value = r.data & counter.mask;
+  endtask
+
+  task automatic counter_add(int c, int core, shared_counter counter);
+    group_request r;
+    data_t amount = 64'(1 + $urandom_range(4095));
+    if (counter.size == SIZE_64 && $urandom_range(7) == 0) amount = {24'h0, 32'($urandom), 8'h1};
+    atomic(c, core, OP_AMO_ADD, counter.size, counter.addr,
+           counter.size == SIZE_64 ? amount : {32'($urandom), amount[31:0]}, '0, r);
+    if (r.lost || r.status != ST_OK) return;
+    counter.olds.push_back(r.data & counter.mask);
+    counter.amounts.push_back(amount);
+    if (counter.size == SIZE_64) add_seen[c][core] = r.data + amount;
+    adds_done++;
+  endtask
+
+  // One attempt of a CAS loop that adds one, from the value the core saw last
+  task automatic counter_cas(int c, int core, shared_counter counter, int slot);
+    group_request r;
+    data_t seen = cas_seen[c][core][slot];
+    data_t next = (seen + 1) & counter.mask;
+    if (counter.size == SIZE_64) atomic(c, core, OP_CAS, SIZE_64, counter.addr, seen, next, r);
+    else atomic(c, core, OP_CAS, SIZE_32, counter.addr, {next[31:0], seen[31:0]}, '0, r);
+    if (r.lost || r.status != ST_OK) return;
+    cas_done[slot]++;
+    if ((r.data & counter.mask) == seen) begin
+      counter.olds.push_back(seen);
+      cas_seen[c][core][slot] = next;
+      cas_written[slot]++;
+    end else begin
+      counter.failed_olds.push_back(r.data & counter.mask);
+      cas_seen[c][core][slot] = r.data & counter.mask;
+    end
+  endtask
+
+  function automatic data_t random_operand();
+    case ($urandom_range(5))
+      0: return 64'($urandom_range(16));
+      1: return -64'($urandom_range(16));
+      2: return 64'h8000_0000_0000_0000;
+      3: return {32'($urandom), 32'h8000_0000};
+      default: return {32'($urandom), 32'($urandom)};
+    endcase
+  endfunction
+
+  // Any atomic on a word of the core's own line, answered exactly as the test computes it
+  task automatic private_atomic(int c, int core);
+    opcode_e ops[10] = '{OP_AMO_SWAP, OP_AMO_ADD, OP_AMO_XOR, OP_AMO_AND, OP_AMO_OR, OP_AMO_MIN,
+                         OP_AMO_MAX, OP_AMO_MINU, OP_AMO_MAXU, OP_CAS};
+    int slot = $urandom_range(1);
+    opcode_e opcode = ops[$urandom_range(9)];
+    size_e size = $urandom_range(1) == 1 ? SIZE_64 : SIZE_32;
+    logic upper = size == SIZE_32 && $urandom_range(1) == 1;
+    data_t word = private_value[c][core][slot];
+    data_t data = random_operand();
+    data_t data_new = random_operand();
+    data_t response;
+    data_t next;
+    group_request r;
+    if (opcode == OP_CAS && $urandom_range(2) != 0) begin
+      if (size == SIZE_64) data = word;
+      else data[31:0] = upper ? word[63:32] : word[31:0];
+    end
+    amo_result(opcode, size, upper, word, data, data_new, response, next);
+    atomic(c, core, opcode, size, mixed_addr(c, PrivateLineBase + core, PrivateWords[slot], upper),
+           data, data_new, r);
+    if (r.lost || r.status != ST_OK) return;
+    if (r.data != response)
+      group.error($sformatf("%s on a word holding %016h: data %016h, expected %016h", r.text(), word,
+                            r.data, response));
+    private_value[c][core][slot] = next;
+    private_done++;
+  endtask
+
+  task automatic atomic_thread(int c, int core, int unsigned operations);
+    for (int unsigned n = 0; n < operations; n++) begin
+      int unsigned draw = $urandom_range(99);
+      wait_cycles($urandom_range(20));
+      if (draw < 30) counter_add(c, core, counters[c][0]);
+      else if (draw < 45) counter_add(c, core, counters[c][2]);
+      else if (draw < 60) counter_cas(c, core, counters[c][1], 0);
+      else if (draw < 75) counter_cas(c, core, counters[c][3], 1);
+      else private_atomic(c, core);
+    end
+    mixed_running[c]--;
+  endtask
+
+  // Arms
+
+  // Waits for the arm's answer. Once a notice of its line comes ArmSettleCycles after the
+  // arm was accepted, the arm must answer within WakeLimitCycles.
+  task automatic wait_arm(int c, group_request r, bit check_wake, output bit answered);
+    line_t line = r.addr[AddrWidth-1:LineOffsetWidth];
+    longint unsigned start = group.cycle;
+    longint unsigned deadline = 0;
+    answered = 0;
+    while (!r.answered && !r.lost) begin
+      @(posedge clk);
+      if (check_wake && r.accepted && deadline == 0 && group.last_notice[c].exists(line) &&
+          group.last_notice[c][line] >= r.accept_cycle + ArmSettleCycles)
+        deadline = group.last_notice[c][line] + WakeLimitCycles;
+      if (deadline != 0 && group.cycle > deadline && !r.answered) begin
+        group.error($sformatf("lost wake: %s accepted at cycle %0d not answered %0d cycles after a notice of its line at cycle %0d",
+                              r.text(), r.accept_cycle, WakeLimitCycles, deadline - WakeLimitCycles));
+        return;
+      end
+      if (group.cycle - start > ArmLimitCycles && !r.answered) begin
+        group.error($sformatf("%s not answered after %0d cycles", r.text(), ArmLimitCycles));
+        return;
+      end
+    end
+    answered = r.answered;
+  endtask
+
+  // Wait on a word of a notice line for a store by the home's caching cores
+  task automatic notice_arm(int c, int core);
+    int unsigned line = $urandom_range(NoticeLines - 1);
+    int unsigned word = $urandom_range(WordsPerLine - 1);
+    int unsigned key = notice_key(c, line, word);
+    int unsigned first = notice_history[key].size() - 1;
+    size_e size = $urandom_range(1) == 1 ? SIZE_64 : SIZE_32;
+    logic upper = size == SIZE_32 && $urandom_range(1) == 1;
+    data_t expected = location(size, upper, notice_history[key][first]);
+    group_request r;
+    bit answered;
+    bit known = 0;
+    memory_send(c, core, source_t'(core + 2 * GroupCores), '1, OP_ARM, size,
+                mixed_addr(c, NoticeLineBase + line, word, upper),
+                size == SIZE_64 ? expected : {32'($urandom), expected[31:0]}, '0, '0, r);
+    wait_arm(c, r, 1, answered);
+    if (!answered) return;
+    if (r.status != ST_OK) begin
+      group.error($sformatf("%s without timeout: %s data %016h, expected OK", r.text(),
+                            r.status.name(), r.data));
+      return;
+    end
+    if (r.data == '0) begin
+      arms_woken++;
+      return;
+    end
+    for (int i = first; i < notice_history[key].size(); i++)
+      if (location(size, upper, notice_history[key][i]) == r.data) known = 1;
+    if (!known)
+      group.error($sformatf("%s expecting %016h: data %016h, which the word did not hold since the arm was sent",
+                            r.text(), expected, r.data));
+    arms_at_once++;
+  endtask
+
+  // Wait on the core's quiet word, which nobody writes, so the arm times out
+  task automatic timeout_arm(int c, int core);
+    arg_t ticks = arg_t'(1 + $urandom_range(3));
+    size_e size = $urandom_range(1) == 1 ? SIZE_64 : SIZE_32;
+    logic upper = size == SIZE_32 && $urandom_range(1) == 1;
+    data_t expected = location(size, upper, quiet_value[c][core]);
+    longint unsigned elapsed;
+    group_request r;
+    bit answered;
+    memory_send(c, core, source_t'(core + 2 * GroupCores), '1, OP_ARM, size,
+                mixed_addr(c, QuietLineBase + core, core, upper),
+                size == SIZE_64 ? expected : {32'($urandom), expected[31:0]}, '0, ticks, r);
+    wait_arm(c, r, 0, answered);
+    if (!answered) return;
+    elapsed = r.answer_cycle - r.accept_cycle;
+    if (r.status != ST_TIMEOUT || r.data != '0)
+      group.error($sformatf("%s timeout %0d on a word nobody writes: %s data %016h, expected TIMEOUT",
+                            r.text(), ticks, r.status.name(), r.data));
+    else if (elapsed < (longint'(ticks) - 1) * TickDivReset ||
+             elapsed > longint'(ticks) * TickDivReset + TimeoutSlackCycles)
+      group.error($sformatf("%s timeout %0d: TIMEOUT %0d cycles after acceptance, TICK_DIV %0d",
+                            r.text(), ticks, elapsed, TickDivReset));
+    else arms_timed_out++;
+  endtask
+
+  // Wait on the 64-bit AMOADD counter, from the value the core saw last
+  task automatic counter_arm(int c, int core);
+    shared_counter counter = counters[c][0];
+    group_request r;
+    bit answered;
+    memory_send(c, core, source_t'(core + 2 * GroupCores), '1, OP_ARM, SIZE_64, counter.addr,
+                add_seen[c][core], '0, arg_t'(2 + $urandom_range(2)), r);
+    wait_arm(c, r, 0, answered);
+    if (!answered) return;
+    if (r.status == ST_TIMEOUT && r.data == '0) counter_arms_timed_out++;
+    else if (r.status == ST_OK && r.data == '0) counter_arms_woken++;
+    else if (r.status == ST_OK) begin
+      counter.armed_values.push_back(r.data);
+      counter_arms_at_once++;
+    end else begin
+      group.error($sformatf("%s: %s data %016h, expected OK or TIMEOUT", r.text(), r.status.name(),
+                            r.data));
+    end
+  endtask
+
+  task automatic arm_thread(int c, int core, int unsigned arms);
+    for (int unsigned n = 0; n < arms; n++) begin
+      int unsigned draw = $urandom_range(99);
+      wait_cycles($urandom_range(300, 50));
+      if (draw < 50) notice_arm(c, core);
+      else if (draw < 80) timeout_arm(c, core);
+      else counter_arm(c, core);
+    end
+    arms_running[c]--;
+    mixed_running[c]--;
+  endtask
+
+  // Home accesses
+
+  task automatic home_store(int c, int unsigned line, int unsigned word, int core, data_t value);
+    int unsigned applied = group.stores_applied[c];
+    group.home_job(c, HOME_STORE, mixed_line(c, line), word_idx_t'(word), core, value);
+    while (group.stores_applied[c] == applied) @(posedge clk);
+    home_stores++;
+  endtask
+
+  // A caching core stores to a notice line and gives the line up again, so that the next
+  // store also raises a notice. Loads of the counter lines recall them from the ASU.
+  task automatic home_writer(int c);
+    while (arms_running[c] > 0) begin
+      int unsigned line = $urandom_range(NoticeLines - 1);
+      int unsigned word = $urandom_range(WordsPerLine - 1);
+      int core = $urandom_range(1);
+      data_t value = {32'($urandom), 32'($urandom)};
+      wait_cycles($urandom_range(250, 80));
+      home_store(c, NoticeLineBase + line, word, core, value);
+      notice_history[notice_key(c, line, word)].push_back(value);
+      group.home_job(c, HOME_EVICT, mixed_line(c, NoticeLineBase + line), '0, core, '0);
+      if ($urandom_range(2) == 0) begin
+        group.home_job(c, HOME_LOAD, mixed_line(c, $urandom_range(1)), '0, $urandom_range(1), '0);
+        home_loads++;
+      end
+    end
+    mixed_running[c]--;
+  endtask
+
+  // One cluster's share of a phase. The lines go back to the home at the end, so that
+  // STATUS.IDLE can be reached. Every thread is forked from a task of its own, because in
+  // the simulator we use (Verilator 5.052) a forked task that forks a call with its own
+  // argument and then waits sees that argument change to the value of a later call.
+  task automatic mixed_cluster(int c);
+    mixed_running[c] = 2 * GroupCores + 1;
+    arms_running[c] = GroupCores;
+    for (int core = 0; core < int'(GroupCores); core++) start_memory_threads(c, core);
+    start_home_writer(c);
+    while (mixed_running[c] > 0) @(posedge clk);
+    csr_write(c, RegCtrl, 32'h1);
+    running--;
+  endtask
+
+  task automatic start_home_writer(int c);
+    fork
+      home_writer(c);
+    join_none
+  endtask
+
+  task automatic start_memory_threads(int c, int core);
+    fork
+      atomic_thread(c, core, mixed_operations);
+      arm_thread(c, core, mixed_arms);
+    join_none
+  endtask
+
+  task automatic start_mixed_cluster(int c);
+    running++;
+    fork
+      mixed_cluster(c);
+    join_none
+  endtask
+
+  task automatic start_mixed_traffic();
+    for (int c = 0; c < NumClusters; c++) start_mixed_cluster(c);
+  endtask
+
+  // Known values for every word the arms compare, and the counters' initial values
+  task automatic mixed_setup(int c);
+    group_request r;
+    counters[c][0] = new($sformatf("cluster %0d AMOADD64", c), mixed_addr(c, 0, 0), SIZE_64, 0);
+    counters[c][1] = new($sformatf("cluster %0d CAS64", c), mixed_addr(c, 0, 3), SIZE_64, 1);
+    counters[c][2] = new($sformatf("cluster %0d AMOADD32", c), mixed_addr(c, 1, 6, 0), SIZE_32, 0);
+    counters[c][3] = new($sformatf("cluster %0d CAS32", c), mixed_addr(c, 1, 6, 1), SIZE_32, 1);
+
+    for (int line = 0; line < int'(NoticeLines); line++)
+      for (int word = 0; word < int'(WordsPerLine); word++) begin
+        data_t value = {32'($urandom), 32'($urandom)};
+        home_store(c, NoticeLineBase + line, word, word % 2, value);
+        notice_history[notice_key(c, line, word)].push_back(value);
+        group.home_job(c, HOME_EVICT, mixed_line(c, NoticeLineBase + line), '0, word % 2, '0);
+      end
+    for (int core = 0; core < int'(GroupCores); core++) begin
+      quiet_value[c][core] = {32'($urandom), 32'($urandom)};
+      home_store(c, QuietLineBase + core, core, core % 2, quiet_value[c][core]);
+      group.home_job(c, HOME_EVICT, mixed_line(c, QuietLineBase + core), '0, core % 2, '0);
+    end
+
+    for (int i = 0; i < 4; i++) read_counter(c, counters[c][i], counters[c][i].initial_value);
+    for (int core = 0; core < int'(GroupCores); core++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        atomic(c, core, OP_AMO_OR, SIZE_64, mixed_addr(c, PrivateLineBase + core, PrivateWords[slot]),
+               '0, '0, r);
+        private_value[c][core][slot] = r.data;
+        cas_seen[c][core][slot] = counters[c][2 * slot + 1].initial_value;
+      end
+      add_seen[c][core] = counters[c][0].initial_value;
+    end
+    csr_write(c, RegCtrl, 32'h1);
+  endtask
+
+  // The counters against their serial order, the private words against the test's values
+  task automatic mixed_final(int c);
+    group_request r;
+    for (int i = 0; i < 4; i++) begin
+      read_counter(c, counters[c][i], counters[c][i].final_value);
+      check_counter(counters[c][i]);
+    end
+    for (int core = 0; core < int'(GroupCores); core++)
+      for (int slot = 0; slot < 2; slot++) begin
+        atomic(c, core, OP_AMO_OR, SIZE_64, mixed_addr(c, PrivateLineBase + core, PrivateWords[slot]),
+               '0, '0, r);
+        if (r.data != private_value[c][core][slot])
+          group.error($sformatf("cluster %0d core %0d private word %0d reads %016h, expected %016h", c,
+                                core, PrivateWords[slot], r.data, private_value[c][core][slot]));
+      end
+    csr_write(c, RegCtrl, 32'h1);
+    wait_idle(c);
+  endtask
+
+  // Sorted by their distance from the initial value, the old values of an AMOADD counter
+  // must each be the previous one plus its amount, and those of the CASes that wrote must
+  // be the initial value plus 0, 1, 2 and so on. The final value follows the last of them.
+  function automatic void check_counter(shared_counter counter);
+    int unsigned by_offset[data_t];
+    data_t value = counter.initial_value;
+    data_t held[data_t];
+    data_t offset;
+    string what = counter.name;
+    foreach (counter.olds[i]) begin
+      offset = (counter.olds[i] - counter.initial_value) & counter.mask;
+      if (by_offset.exists(offset)) begin
+        group.error($sformatf("%s: old value %0h returned twice", what, counter.olds[i]));
+        return;
+      end
+      by_offset[offset] = i;
+    end
+    held[value] = 1;
+    foreach (by_offset[offset_key]) begin
+      int unsigned i = by_offset[offset_key];
+      if (counter.olds[i] != value) begin
+        group.error($sformatf("%s: after %0h the next old value is %0h, expected %0h", what,
+                              (value - counter.initial_value) & counter.mask, counter.olds[i], value));
+        return;
+      end
+      value = (value + (counter.cas ? 64'd1 : counter.amounts[i])) & counter.mask;
+      held[value] = 1;
+    end
+    if (counter.final_value != value)
+      group.error($sformatf("%s: reads %0h after %0d writes from %0h, expected %0h", what,
+                            counter.final_value, counter.olds.size(), counter.initial_value, value));
+    foreach (counter.failed_olds[i])
+      if (!held.exists(counter.failed_olds[i]))
+        group.error($sformatf("%s: a failed CAS returned %0h, which the counter never held", what,
+                              counter.failed_olds[i]));
+    foreach (counter.armed_values[i])
+      if (!held.exists(counter.armed_values[i]))
+        group.error($sformatf("%s: an arm returned %0h, which the counter never held", what,
+                              counter.armed_values[i]));
+  endfunction
+
+  // Two random phases of combined barriers across the clusters, with far atomics and arms
+  // of every core of every cluster beside them
+  task automatic test_mixed();
+    phase_t p;
+    random_fabric(20 + $urandom_range(60), $urandom_range(10), 10 + $urandom_range(100));
+    for (int c = 0; c < NumClusters; c++) group.rsp_ready_pct[c] = 60 + $urandom_range(40);
+    group.req_valid_pct = 60 + $urandom_range(40);
+    group.dma_valid_pct = 60 + $urandom_range(40);
+    group.dma_b_ready_pct = 60 + $urandom_range(40);
+    tb_pkg::env.home_latency_min = 2;
+    tb_pkg::env.home_latency_max = 24;
+    tb_pkg::env.home_req_ready_pct = 80;
+    tb_pkg::env.home_rel_ready_pct = 80;
+    foreach (group.single[c]) begin
+      group.single[c].mon_settle_cycles = ArmSettleCycles;
+      group.single[c].mon_timeout_slack = TimeoutSlackCycles;
+    end
+
+    fork
+      mixed_setup(0);
+      mixed_setup(1);
+      mixed_setup(2);
+      mixed_setup(3);
+    join
+    mixed_operations = 24;
+    mixed_arms = 4;
+    for (int phase = 0; phase < 2; phase++) begin
+      p = '{combined: 3 + $urandom_range(2), locals: $urandom_range(1), credits: $urandom_range(1),
+            rounds_min: 10, rounds_max: 20, dma_pct: 25, dma_only_pct: 30, slow_pct: 30};
+      run_phase(p, phase);
+    end
+    mixed_operations = 0;
+    fork
+      mixed_final(0);
+      mixed_final(1);
+      mixed_final(2);
+      mixed_final(3);
+    join
+    for (int c = 0; c < NumClusters; c++) expect_error_count(c, 0, "after the mixed traffic");
+
+    $display("mixed: %0d generations, %0d AMOADDs, %0d and %0d CASes of 64 and 32 bits (%0d and %0d wrote), %0d private atomics",
+             group.model.generations(), adds_done, cas_done[0], cas_done[1], cas_written[0],
+             cas_written[1], private_done);
+    $display("mixed: notice arms %0d woken and %0d answered at once, %0d timed out, counter arms %0d woken, %0d at once and %0d timed out",
+             arms_woken, arms_at_once, arms_timed_out, counter_arms_woken, counter_arms_at_once,
+             counter_arms_timed_out);
+    $display("mixed: %0d home stores, %0d home loads, recalls %0d %0d %0d %0d", home_stores, home_loads,
+             home_recalls(0), home_recalls(1), home_recalls(2), home_recalls(3));
+    if (arms_woken == 0 || arms_timed_out == 0)
+      group.error("no notice arm was woken or no arm timed out");
+    if (cas_written[0] == cas_done[0] || cas_written[1] == cas_done[1] || cas_written[0] == 0 ||
+        cas_written[1] == 0)
+      group.error("the CAS loops did not see both outcomes at both sizes");
+    if (home_recalls(0) + home_recalls(1) + home_recalls(2) + home_recalls(3) == 0)
+      group.error("no home recalled a counter line");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "frame": test_frame();
@@ -869,6 +1401,7 @@
       "full_pool": test_full_pool();
       "walk_reconfigure": test_walk_reconfigure();
       "group_reset": test_group_reset();
+      "mixed": test_mixed();
       default: begin
         group.error($sformatf("unknown test %s", name));
       end
