@@ -2222,8 +2222,10 @@ Four-cluster testbench
 cluster ids 0 to 3, on one link fabric. Each cluster (``tb_group_cluster``)
 has eight core models and a directed port merged round robin onto its
 request channel, a home of the top bench, a DMA master with sixteen channels
-and an APB master. The cores send only the object operations that the tests
-queue, so the atomic path carries no traffic here.
+and an APB master. The cores send the beats that the tests queue. Every test
+sends object operations, and ``mixed`` also sends atomics and monitor arms.
+As in the top bench, the first beat of a 64-bit CAS keeps the arbiter on its
+core until the second beat has been taken.
 
 The fabric (``tb_group_fabric``) takes each cluster's link output and keeps
 every message in one pool with a due cycle, drawn from ``delay_min`` to
@@ -2263,6 +2265,86 @@ reference model with its link table, fed with the same requests, answers,
 doorbell beats, APB accesses and link messages, so every answer is also
 checked as in the top bench. The directed tests also check ERR_COUNT and
 ERR_INFO of every cluster against the errors they cause.
+
+The copy of each cluster also learns what that cluster's home port shows. An
+ownership epoch opens with a GRANT (with the word of its ACQUIRE) and closes
+with the RELEASE or RECALL_ACK with data of the line, and every NOTICE is
+passed on in the cycle it is transferred. A store that a test asks of the
+home's caching cores is passed on when the home counts it, so a test keeps
+at most one such store open per home.
+
+``mixed`` runs two random phases of three or four combined barriers, with
+random roots and masks of two to four clusters, 10 to 20 rounds, and at
+times a local barrier and a credit object. Beside the barrier arrivals, every
+core of every cluster sends far atomics and monitor arms from two sources of
+its own, so no request ever meets the quota. Each cluster has its own lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Line
+     - Words
+     - Use
+   * - 0
+     - 0, 3
+     - 64-bit AMOADD counter and 64-bit CAS counter, shared by the eight cores,
+       so requests to the line often switch words
+   * - 1
+     - 6
+     - 32-bit AMOADD counter in the low half and 32-bit CAS counter in the
+       upper half, shared by the eight cores
+   * - 2, 3
+     - all
+     - written only by the home's caching cores, for arms woken by a notice
+   * - 8 + n
+     - 1, 6
+     - private to core n, every AMO and CAS at both sizes
+   * - 16 + n
+     - n
+     - written once by the home before the traffic, for arms that time out
+
+In each phase a core sends 24 atomics and 4 arms. An atomic goes to the
+64-bit AMOADD counter (30 %), the 32-bit AMOADD counter, the 64-bit CAS
+counter or the 32-bit CAS counter (15 % each), or the core's own line
+(25 %). A CAS attempt compares with the value that the core saw last and
+writes that value plus one. An arm goes to a notice line without timeout
+(50 %), to the core's quiet word with a timeout of 1 to 4 ticks (30 %), or to
+the 64-bit AMOADD counter with 2 to 4 ticks (20 %), expecting the value that
+the core saw there last. In every cluster a caching core stores a random value to a word
+of a notice line every 80 to 250 cycles and then evicts the line, so that the
+next store raises a notice again. After one store in three a caching core
+loads a counter line, which recalls it from the ASU. When its cores are done,
+each cluster sets CTRL.FLUSH, so that STATUS.IDLE can be reached at the end
+of the phase. The counts keep the test short, because the four-cluster bench
+is on the critical path of CI.
+
+On top of the checks of the random phases and of the cluster models, the
+test checks the following:
+
+* Every atomic is answered OK exactly once, with a 32-bit value
+  sign-extended, and a private atomic returns the value that the test
+  computes. The private words read back at the end hold the test's values.
+* Sorted by their distance from the counter's initial value, the old values
+  of an AMOADD counter each equal the one before plus its amount, so they are
+  all different, and the value read back at the end is the initial value plus
+  the sum of the amounts. The CASes that wrote returned the initial value plus
+  0, 1, 2 and so on, the counter ends at the initial value plus their number,
+  and every failed CAS returned a value that the counter held.
+* An arm without timeout on a notice line is answered OK, with data 0 (a
+  wake) or with a value that its word held since the arm was sent. Once a
+  notice of its line has come 300 cycles after the arm was accepted, the arm
+  must be answered within 1,000 cycles, or its wake was lost.
+* An arm on a quiet word is answered TIMEOUT with data 0, between arg - 1
+  ticks (of the reset TICK_DIV of 64 cycles) and arg ticks plus 1,000 cycles
+  after its acceptance.
+* An arm on the AMOADD counter is answered OK or TIMEOUT, and a value it
+  returns is one that the counter held.
+* ERR_COUNT stays 0 in every cluster. The test also requires woken arms,
+  timed-out arms, both CAS outcomes at both sizes and at least one recall.
+
+The cluster models check the same answers with the rules of the top bench,
+with the same settle time and timeout slack for the arms.
 
 .. list-table::
    :header-rows: 1
@@ -2331,10 +2413,25 @@ ERR_INFO of every cluster against the errors they cause.
        and an old message offered in the first cycle after it. The old
        messages are dropped as DISABLED or EPOCH, and a new epoch runs.
      - reset of the link group
+   * - ``mixed``
+     - 43
+     - Two random phases of combined barriers with far atomics and monitor
+       arms of every core of every cluster beside them (above). The counters
+       follow a serial order, every arm is answered and no wake is lost.
+     -
 
-The 13 runs of ``dv/group/tests.list`` pass. ``frame`` reached 1,117
-generations with 4,200 link messages, 746 of them delivered out of order, and
-the three ``random`` seeds reached 376 to 678 generations.
+The 14 runs of ``dv/group/tests.list`` pass. ``frame`` reached 1,117
+generations with 4,336 link messages, 851 of them delivered out of order, and
+the three ``random`` seeds reached 466 to 561 generations. ``mixed`` ran
+12,846 cycles with 136 generations, 689 AMOADDs, 464 CAS attempts (137 of
+them wrote), 383 private atomics and 256 arms. Of the arms on notice lines
+127 were woken and 10 answered at once, and all 68 arms on quiet words timed
+out. The 51 arms on the
+AMOADD counter found it moved and were answered at once, except one that
+timed out, so a wake by the ASU's own write-back is reached in the top bench
+only. The test took 53 s of CPU time in the -O0 build of ``make test``,
+against 86 to 111 s for the ``random`` seeds, measured while layout runs
+loaded the machine.
 
 Link unit testbench
 ~~~~~~~~~~~~~~~~~~~
@@ -2734,11 +2831,16 @@ Review cases
 What the combined-barrier checks leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The four-cluster bench sends no atomics and no monitor arms, and its
-  fabric never drops, duplicates or corrupts a message, as the specification
-  requires of it. Its messages come only from the four ASUs, so drop reasons
-  other than EPOCH and DISABLED are checked in the top bench and the link
-  unit bench only.
+* In the four-cluster bench only ``mixed`` sends atomics and monitor arms.
+  No caching core stores to a line with atomics there, because the counters'
+  exact sums would no longer hold, and the arms never fill the exact
+  monitors, so overflow slots and RETRY are not reached. No source meets its
+  quota, TICK_DIV keeps its reset value and no reset falls in that traffic.
+  The top bench covers these cases on one instance.
+* The fabric of the four-cluster bench never drops, duplicates or corrupts a
+  message, as the specification requires of it. Its messages come only from
+  the four ASUs, so drop reasons other than EPOCH and DISABLED are checked in
+  the top bench and the link unit bench only.
 * The top bench cannot see when the object engine takes the completing
   arrival, so the ARRIVE budget of the specification is measured in the link
   unit bench only, from the local completion event.

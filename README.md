@@ -329,10 +329,12 @@ a signal half the period, and the budgets were generated again.
   at -O0. `make mutants` lets at most two link builds compile at once, and
   `make test` and `make coverage` start a build only while the compile memory
   counted for the builds running stays within 20 GB.
-- The four-cluster bench carries no atomic or monitor traffic, and only the
-  four ASUs send messages, so it reaches few of the drop reasons. Those are
-  tested on one instance with a scripted peer group (`link_drops`,
-  `link_epoch`).
+- The four-cluster bench carries atomics and monitor arms in `mixed` only,
+  without caching-core stores on its atomic lines, full monitors, quota
+  pressure or a reset under that traffic, which are tested on one instance.
+  Only the four ASUs send link messages there, so it reaches few of the drop
+  reasons. Those are tested on one instance with a scripted peer group
+  (`link_drops`, `link_epoch`).
 - `link-shipped` now proves the once properties of `asu_link` at the shipped
   16 entries together with the ready, release and epoch properties, by
   induction, and `make formal` starts the longest proofs first. On the
