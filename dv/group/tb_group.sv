@@ -251,8 +251,8 @@ module tb_group;
   endtask
 
   // LINK_STATE: [0] generation, [7:4] arrived, [11:8] owed, [12] owed abort, [13] local owed,
-  // [14] local abort, [15] local generation. The kinds of what is owed are not checked,
-  // because they mean nothing once nothing is owed.
+  // [14] local abort, [15] local generation. Bits 12, 14 and 15 are left to the link
+  // unit bench and the top bench, which follow them through aborts and epochs.
   task automatic link_state_expect(int c, int unsigned b, logic generation, string what);
     link_reg_expect(c, b, 1, 32'(generation), 32'h2ff1, what);
   endtask
