@@ -82,5 +82,12 @@ export PLACE_DENSITY    ?= 0.60
 # by a few ps, which turned a repaired reset removal check of asu_csr into a
 # hold miss of 7.7 ps. The repair therefore aims past zero slack by these
 # margins, so that the routed piece still meets both checks.
+# The flow repairs hold on its wire estimate after global routing. At the fast
+# corner the extracted route took about 20 ps off the hold slack of the macro's
+# write-data pins in asu_sobj, whose 50 ps hold time leaves little room, so that
+# piece asks the repair for twice the margin.
+ifeq ($(ASU_DESIGN),asu_sobj)
+  export HOLD_SLACK_MARGIN ?= 40
+endif
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 15
