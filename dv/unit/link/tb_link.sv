@@ -621,7 +621,7 @@ module tb_link;
   // One clock cycle. We are at a falling edge: the registered outputs are
   // checked, the inputs for the next rising edge are driven, the model takes
   // the same edge, and the one-shot inputs are cleared after it.
-  task automatic step();
+  task automatic cycle_body();
     check_outputs();
     drive_readies();
     link_in_valid   = in_pending;
@@ -663,6 +663,22 @@ module tb_link;
     end
     next_write = 1'b0;
     next_event = 1'b0;
+  endtask
+
+  // Every task call is inlined by the simulator's compiler, and the tests call
+  // step() from hundreds of places. The cycle itself runs in one process of its
+  // own, so its model and checks are compiled once and a call only hands over.
+  bit cycle_request = 1'b0;
+
+  initial forever begin
+    wait (cycle_request);
+    cycle_body();
+    cycle_request = 1'b0;
+  end
+
+  task automatic step();
+    cycle_request = 1'b1;
+    wait (!cycle_request);
   endtask
 
   task automatic steps(int unsigned count);
