@@ -25,15 +25,13 @@ DEFAULT_TEST_SECONDS = 10.0
 
 # Builds start only while the sum of their peak compile memory stays within the budget,
 # to leave room for the tests on a 24 GB machine. Each job of a bench counts the peak of
-# its largest compile at -O0, which one generated file of the link bench sets at about
-# 6 GB. The benches not named here peak at 1 GB or less.
+# its largest compile at -O0. The benches not named here peak at 1 GB or less.
 BUILD_MEMORY_GB = 20
-PEAK_GB_PER_JOB = {"group": 1.8, "top": 1.3, "reduced": 1.3, "link": 6.5, "ingress": 1.5}
+PEAK_GB_PER_JOB = {"group": 1.8, "top": 1.3, "reduced": 1.3, "ingress": 1.5}
 DEFAULT_PEAK_GB_PER_JOB = 1.0
 
 # Coverage makes the largest compile of the top bench grow from 1.3 to 2.3 GB, so coverage
-# builds count that much more. The link bench is the exception, because coverage makes
-# its largest file smaller (59 MB against 69 MB).
+# builds count that much more
 COVERAGE_PEAK_FACTOR = 1.8
 
 # Unit benches build at this niceness, so the compiles of the top-level benches, the
@@ -455,7 +453,7 @@ def main():
                 else:
                     jobs = 1 if bench.unit else max(1, args.jobs // 2)
                 gigabytes = jobs * PEAK_GB_PER_JOB.get(bench.name, DEFAULT_PEAK_GB_PER_JOB)
-                if args.coverage and bench.name != "link":
+                if args.coverage:
                     gigabytes *= COVERAGE_PEAK_FACTOR
                 if building and memory + gigabytes > BUILD_MEMORY_GB:
                     continue

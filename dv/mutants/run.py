@@ -2,12 +2,10 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
-import contextlib
 import os
 import shutil
 import subprocess
 import sys
-import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -16,10 +14,6 @@ ROOT = Path(__file__).resolve().parents[2]
 WORK = ROOT / "build" / "mutants"
 TEST_TIMEOUT = 600
 PROOF_TIMEOUT = 1200
-
-# One generated C++ file of the link bench takes about 6 GB to compile, so at
-# most two link builds run at once to keep a full run inside the machine's memory
-LINK_BUILDS = threading.Semaphore(2)
 
 
 def read_table(path):
@@ -66,18 +60,17 @@ def apply_and_run(row):
 
     top = "tb_top" if bench == "top" else f"tb_{bench}"
     bench_dir = "dv/tb" if bench == "top" else f"dv/unit/{bench}"
-    with LINK_BUILDS if bench == "link" else contextlib.nullcontext():
-        build = subprocess.run(
-            ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-             "--x-assign", "unique", "--x-initial", "unique", "-Irtl",
-             "-f", f"{bench_dir}/files.f", "--top-module", top,
-             "-Mdir", "obj", "-j", "2",
-             # The C++ file groups of make test, so unchanged objects come from its cache
-             "--output-groups", "4",
-             # Benches build without C++ optimization, as in make test, because g++
-             # takes minutes on their coroutines and the runs are short
-             "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"],
-            cwd=copy, capture_output=True, text=True)
+    build = subprocess.run(
+        ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+         "--x-assign", "unique", "--x-initial", "unique", "-Irtl",
+         "-f", f"{bench_dir}/files.f", "--top-module", top,
+         "-Mdir", "obj", "-j", "2",
+         # The C++ file groups of make test, so unchanged objects come from its cache
+         "--output-groups", "4",
+         # Benches build without C++ optimization, as in make test, because g++
+         # takes minutes on their coroutines and the runs are short
+         "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"],
+        cwd=copy, capture_output=True, text=True)
     (copy / "build.log").write_text(build.stdout + build.stderr)
     if build.returncode != 0:
         return name, "NO-BUILD", ""
