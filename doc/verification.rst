@@ -289,15 +289,19 @@ Every build also waits until its peak compile memory fits within 20 GB beside
 the builds already running, which leaves room for the tests on a 24 GB
 machine. The runner counts the peak of a bench's largest compile at ``-O0``
 once per job: 1.8 GB for the four-cluster bench, 1.3 GB for the top and
-reduced benches, 6.5 GB for the link unit bench, whose largest generated file
-alone takes about 6 GB, 1.5 GB for the ingress bench and 1 GB for the other
-unit benches. Coverage counters make the top bench's largest compile grow to
-2.3 GB, and ``make coverage`` counts 1.8 times these figures for every bench
-but the link bench, whose largest file is smaller with coverage. The figures
-are the largest peaks seen for single generated files, rounded up. With eight
-jobs ``make test`` starts the three top-level benches and two unit benches at
-once, and ``make coverage`` the top bench, the link bench and two others. The
-rest start as these finish.
+reduced benches, 1.5 GB for the ingress bench and 1 GB for the other unit
+benches. Coverage counters make the top bench's largest compile grow to
+2.3 GB, and ``make coverage`` counts 1.8 times these figures. The figures are
+the largest peaks seen for single generated files, rounded up.
+
+The link unit bench runs each clock cycle of its model and checks in one
+process of its own, and ``step()`` only hands the cycle over to it. Because
+the simulator inlines a task at every call, the same code in ``step()`` itself
+put hundreds of copies of the cycle into one coroutine of 1.3 million lines,
+which took about 6 GB and ten minutes to compile alone. With the cycle in its
+own process the link bench built in 25 s at three jobs, no process of the
+build or the tests took more than 0.6 GB, and every test that had run before
+printed the same lines as before.
 
 Reduced build
 ~~~~~~~~~~~~~
