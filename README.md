@@ -163,19 +163,21 @@ Standard cells per unit, full instance (`make synth`):
 
 ### Tests and sign-off checks
 
-The tests, coverage and mutants were run on this tree bench by bench and
-step by step, on a machine shared with layout runs, and not yet as one
-`.ci/run` (see Known issues). Lint, elaboration and the 51 proofs passed in
-`.ci/run` on a clean clone of this tree with an empty HOME, in about seven
-minutes together on an idle machine. That run was ended in its test step,
-where no test had failed after 198 passes.
+The tests, proofs, coverage, mutants, lint and elaboration below passed in one
+`.ci/run` on a clean clone of this tree with an empty HOME, in 2,508 s on
+eight cores (lint 58 s, elab 23 s, formal 578 s, test 598 s, coverage 574 s,
+mutants 677 s). The test step ran on an otherwise idle machine. The global
+route of the second `asu_sobj` layout (Layout) ran beside the formal step, and
+its detailed route beside the coverage and mutant steps, so those three steps
+took longer than they would alone. In that run `make coverage` ran the 330
+tests and 1 known issue of the top testbench and the unit benches.
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 149 runs on the full build and 36 on the reduced build, four-cluster bench 13, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 25, object engine 50 and cluster link 23) | 377 pass and 1 known issue (below). The unit benches and the top bench ran in the coverage build of `make coverage`, the reduced and four-cluster benches in `make test` | `make test` |
-| formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst`. `link-shipped` has since taken in the once properties at the shipped 16 entries, and this form has not yet passed in a whole `make formal` (Known issues) | `make formal` |
-| mutants, one-line faults in the table of `dv/mutants/` | 42 rows, none surviving and none waived: 38 killed, and M04, M26, M38 and M42 proved equivalent by eqy. The four rows drawn on lines changed since Release 1.0 (M45 to M48) ran on this tree. The others were last run row by row while the feature was built, not as one `make mutants` on this tree | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. The top testbench and the unit benches, which `make coverage` runs, ran one bench at a time, and their data were merged and checked by `dv/coverage/report.py` as `make coverage` does. With the four-cluster bench's data added the report is the same. The reduced bench was not run with coverage | `make coverage` |
+| unit and top-level tests (top bench 149 runs on the full build and 36 on the reduced build, four-cluster bench 14, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 25, object engine 50 and cluster link 25) | 380 pass and 1 known issue (below) | `make test` |
+| formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst` | `make formal` |
+| mutants, one-line faults in the table of `dv/mutants/` | 42 rows, none surviving and none waived: 38 killed, and M04, M26, M38 and M42 proved equivalent by eqy | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches. Data of the four-cluster bench from an earlier run on the same RTL, merged in, left the report the same. The reduced bench was not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 | protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states | `make model` |
 | gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
