@@ -318,38 +318,21 @@ a signal half the period, and the budgets were generated again.
   routing began, to leave the memory to the tracker. Each needs a `make pnr` run
   with at most one other large piece beside it. The other pieces met every
   check (Layout).
-- The run time of `.ci/run` on this tree was not measured on an idle
-  machine, so the half hour aimed at for this feature is not shown. Its steps
-  were run on a machine shared with layout runs, where `make formal` ran
-  some proofs into their 600 s time-out. On an idle machine, the lint,
-  elaboration, formal and test steps of an earlier tree with the same RTL
-  took about 10 minutes together. The compiler cache of `make test` and
-  `make mutants` took 38 % off the wall time of a whole `make mutants` at two
-  jobs on the shared machine. The four-cluster bench builds four full
-  instances, and its `frame` test runs over 1,000 generations.
-- One generated C++ file of the link unit bench takes about 6 GB to compile
-  at -O0. `make mutants` lets at most two link builds compile at once, and
-  `make test` and `make coverage` start a build only while the compile memory
-  counted for the builds running stays within 20 GB.
+- `.ci/run` takes longer than the half hour aimed at. Its one run on this
+  tree took 2,508 s, with a layout run beside its formal, coverage and mutant
+  steps (Tests and sign-off checks). The test step alone took 598 s on an
+  idle machine, most of it the build of the four-cluster bench (304 s) and
+  its `frame` test, which runs over 1,000 generations. CI of the previous
+  tree took 2,162 s. This tree leaves the reduced and four-cluster benches
+  out of `make coverage`, runs the tests and proofs longest first and builds
+  the link unit bench in about a minute instead of ten, but a whole run of it
+  on an idle machine has not been timed.
 - The four-cluster bench carries atomics and monitor arms in `mixed` only,
   without caching-core stores on its atomic lines, full monitors, quota
   pressure or a reset under that traffic, which are tested on one instance.
   Only the four ASUs send link messages there, so it reaches few of the drop
   reasons. Those are tested on one instance with a scripted peer group
   (`link_drops`, `link_epoch`).
-- `link-shipped` now proves the once properties of `asu_link` at the shipped
-  16 entries together with the ready, release and epoch properties, by
-  induction, and `make formal` starts the longest proofs first. On the
-  machine shared with layout runs, `make formal NPROC=2` passed every proof in
-  1,076 s while link-once at 16 entries was still a task of its own. With
-  `link-shipped` in its present form the run was stopped after 31 minutes,
-  because a detailed route took most of the machine. By then `link-shipped`
-  had passed in 338 s and three object engine proofs had passed, while
-  `ingress-retry`, `mon-cover` and `sobj-ports` had run into the 600 s
-  time-out, which they had passed in 48 to 92 s in the first run. Run on its
-  own with sby beside the old `link-shipped`, the present one took 64 s
-  against 111 s. After the stopped run every task of `dv/formal/link.sby`
-  passed on its own, `link-shipped` in 253 s under the same load.
 - `sobj-kept` checks that an answer comes at most once and before idle, not
   its value.
 - A LINK_CFG write with partial byte strobes keeps the other bytes as they
