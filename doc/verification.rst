@@ -3000,11 +3000,11 @@ not fail this target (``make test`` does), and its data still counts.
 
 On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches and
 95 of 95 cover points over every unit. Combined barriers added the cover
-points listed under Combined barriers. On this tree the top testbench and the
-unit benches, run one bench at a time and their data merged as ``make
-coverage`` merges them, give 99.8 % of lines, 99.7 % of branches and 146 of
-146 cover points. With the data of the four-cluster bench added, every figure
-of the report stays the same. The reduced bench was not run with coverage. The
+points listed under Combined barriers. On this tree ``make coverage`` in
+``.ci/run`` gives 99.8 % of lines, 99.7 % of branches and 146 of 146 cover
+points. Data of the four-cluster bench from an earlier run on the same RTL,
+merged in, left every figure of the report the same. The reduced bench was
+not run with coverage. The
 link unit test ``root_abort_owed`` was added for ``AbortReplacesOwed_C``,
 which the other unit, link and top-level tests left unhit.
 
