@@ -145,8 +145,9 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        reset check on the full netlist. ``make synth`` runs both builds of
        this tree. On this tree ``make gls`` passed ``gls_smoke``,
        ``link_member`` and the reset check, and ``make pnr`` met every check
-       on seven of the ten pieces. ``asu_tracker``, ``asu_sobj`` and
-       ``asu_own`` have not been laid out to the end (README, Known issues).
+       on nine of the ten pieces. ``asu_sobj`` missed hold at the fast
+       corner by 0.6 ps in its first run, and its second run has not been
+       completed (README, Known issues).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

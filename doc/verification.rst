@@ -3080,7 +3080,6 @@ Not covered yet
   test or a proof. Losing the slot to a core READ after four doorbells in a
   row is reached by both benches (``parity_pass_streak``,
   ``obj_parity_chain_lost``).
-* The layout of three pieces of this tree. ``asu_tracker``, ``asu_sobj``
-  and ``asu_own`` have not been laid out to the end with ``make pnr``. The
-  README gives the layout of the other seven, and keeps the layout of
-  Release 1.0 as that release's record.
+* The layout of ``asu_sobj``, which missed hold at the fast corner by
+  0.6 ps in its first ``make pnr`` run. Its second run has not been
+  completed (README, Known issues).

@@ -37,10 +37,11 @@ unit `asu_link`, held barriers and kept completers in the object engine, and
 the link registers. The feature is in the RTL and passes its unit, top-level
 and four-cluster tests, its formal proofs, the protocol model, `make synth`
 and `make gls`, where a member round passes through the link ports of the
-netlist. Seven of its ten layout pieces have been laid out with `make pnr`
-and met every check, and `asu_tracker`, `asu_sobj` and `asu_own` have not
-been laid out to the end, so this tree is not a signed-off release (see
-Known issues). The same
+netlist. Nine of its ten layout pieces met every check of `make pnr`
+(Layout). `asu_sobj` missed hold at the fast corner by 0.6 ps in its first
+run, and its second run has not been completed, so combined barriers are
+not signed off. The run time of `.ci/run` is above the half hour aimed at
+(Known issues). The same
 tree also carries a clean-up
 of the 1.0 RTL (FIFO fill outputs in place of repeated counters, one shared
 one-hot encoder, whole-word names, one label convention).
@@ -137,7 +138,7 @@ keeps the same macro.
 | cells, full instance | none set | 146,498 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 134,598, 18,072 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +362 ps full, +178 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 7 of the 10 pieces met every check (Layout), `asu_tracker`, `asu_sobj` and `asu_own` not laid out to the end | `make pnr` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 9 of the 10 pieces met every check (Layout), `asu_sobj` missed hold at BC by 0.6 ps in its first run and its second run has not been completed | `make pnr` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` and `link_member` pass, all 20 control outputs known | `make gls` |
 
 The latencies are counted as for the 1.0 wake figures, from the cycle of the
@@ -200,7 +201,10 @@ and budget file.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| asu_tracker | 33,017 | 4,852 | 52 % | 33,068 / 0 | 0 | +15.1 / 0.0 | +42.2 / 0.0 | +87.0 / 0.0 | +22.8 / 0.0 | 135 | met |
 | asu_mon | 29,637 | 4,106 | 52 % | 29,560 / 0 | 0 | +95.9 / 0.0 | +52.4 / 0.0 | +218.3 / 0.0 | +19.6 / 0.0 | 111 | met |
+| asu_sobj (first run) | 29,794 | 4,340 | 52 % | 29,961 / 0 | 0 | +25.5 / 0.0 | +25.9 / 0.0 | +120.4 / 0.0 | -0.6 / -1.0 | 71 | missed hold at BC |
+| asu_own | 16,096 | 2,195 | 51 % | 16,230 / 0 | 0 | +49.1 / 0.0 | +45.1 / 0.0 | +163.1 / 0.0 | +20.9 / 0.0 | 109 | met |
 | asu_resp | 9,354 | 1,359 | 53 % | 9,658 / 0 | 0 | +72.2 / 0.0 | +44.2 / 0.0 | +160.4 / 0.0 | +19.7 / 0.0 | 35 | met |
 | asu_csr | 6,306 | 783 | 57 % | 6,744 / 0 | 0 | +17.9 / 0.0 | +43.6 / 0.0 | +110.9 / 0.0 | +17.9 / 0.0 | 40 | met |
 | asu_alu | 5,399 | 629 | 58 % | 6,087 / 0 | 0 | +59.0 / 0.0 | +30.4 / 0.0 | +117.1 / 0.0 | +16.6 / 0.0 | 39 | met |
@@ -208,8 +212,12 @@ and budget file.
 | asu_dma | 3,796 | 524 | 54 % | 4,021 / 0 | 0 | +109.2 / 0.0 | +33.0 / 0.0 | +199.9 / 0.0 | +18.6 / 0.0 | 23 | met |
 | asu_link | 7,886 | 894 | 52 % | 7,934 / 0 | 0 | +24.2 / 0.0 | +41.1 / 0.0 | +133.5 / 0.0 | +20.1 / 0.0 | 50 | met |
 
-Not laid out to the end on this tree: `asu_tracker`, `asu_sobj` and
-`asu_own` (Known issues). The `asu_ingress` flow was ended by the
+The first `asu_sobj` run (71 min) missed hold at BC by 0.6 ps (TNS -1.0 ps) on
+two write-data pins of the macro, whose hold time is 50 ps, where the repair
+had left 20 ps on its wire estimate. The row is that run. A second run, which
+takes the first run's clock tree and repairs hold after global routing with
+the 40 ps margin that `syn/config.mk` now gives `asu_sobj`, has not been
+completed. The `asu_ingress` flow was ended by the
 kernel's out-of-memory killer in detailed routing and started again from its
 global route. Its flow time is the sum of both starts. The flow times were
 taken with two or three pieces and simulations side by side on eight cores.
@@ -309,15 +317,11 @@ a signal half the period, and the budgets were generated again.
   reason beside it and an assertion that they agree: `used_q` in
   `asu_dma_read` (R queue plus reads in flight) and `queue_count_q` in
   `asu_own_release` (its valid bits).
-- Combined barriers are not signed off, because three pieces of this tree
-  have not been laid out to the end. The detailed route of `asu_tracker` was
-  ended by the kernel's out-of-memory killer after 110 minutes, while other
-  layout runs and simulations shared the 24 GB machine. A second start from
-  its global route was stopped in its second pass of detailed routing, for
-  time. The flows of `asu_sobj` and `asu_own` were stopped as their detailed
-  routing began, to leave the memory to the tracker. Each needs a `make pnr` run
-  with at most one other large piece beside it. The other pieces met every
-  check (Layout).
+- Combined barriers are not signed off, because `asu_sobj` has not met
+  every layout check. Its first `make pnr` run missed hold at the fast
+  corner by 0.6 ps (TNS -1.0 ps) on two write-data pins of the macro, and
+  met every other check (Layout). A second run with twice the hold margin
+  has not been completed. The other nine pieces met every check.
 - `.ci/run` takes longer than the half hour aimed at. Its one run on this
   tree took 2,508 s, with a layout run beside its formal, coverage and mutant
   steps (Tests and sign-off checks). The test step alone took 598 s on an
