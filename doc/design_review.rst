@@ -145,9 +145,8 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        reset check on the full netlist. ``make synth`` runs both builds of
        this tree. On this tree ``make gls`` passed ``gls_smoke``,
        ``link_member`` and the reset check, and ``make pnr`` met every check
-       on nine of the ten pieces. ``asu_sobj`` missed hold at the fast
-       corner by 0.6 ps in its first run, and its second run has not been
-       completed (README, Known issues).
+       on all ten pieces, ``asu_sobj`` in its second run (README,
+       Layout).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

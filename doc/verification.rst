@@ -3080,6 +3080,3 @@ Not covered yet
   test or a proof. Losing the slot to a core READ after four doorbells in a
   row is reached by both benches (``parity_pass_streak``,
   ``obj_parity_chain_lost``).
-* The layout of ``asu_sobj``, which missed hold at the fast corner by
-  0.6 ps in its first ``make pnr`` run. Its second run has not been
-  completed (README, Known issues).

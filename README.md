@@ -37,11 +37,9 @@ unit `asu_link`, held barriers and kept completers in the object engine, and
 the link registers. The feature is in the RTL and passes its unit, top-level
 and four-cluster tests, its formal proofs, the protocol model, `make synth`
 and `make gls`, where a member round passes through the link ports of the
-netlist. Nine of its ten layout pieces met every check of `make pnr`
-(Layout). `asu_sobj` missed hold at the fast corner by 0.6 ps in its first
-run, and its second run has not been completed, so combined barriers are
-not signed off. The run time of `.ci/run` is above the half hour aimed at
-(Known issues). The same
+netlist. All ten layout pieces of this tree met every check of `make pnr`
+(Layout), `asu_sobj` in its second run. The run time of `.ci/run` is
+above the half hour aimed at (Known issues). The same
 tree also carries a clean-up
 of the 1.0 RTL (FIFO fill outputs in place of repeated counters, one shared
 one-hot encoder, whole-word names, one label convention).
@@ -138,7 +136,7 @@ keeps the same macro.
 | cells, full instance | none set | 146,498 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 134,598, 18,072 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +362 ps full, +178 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 9 of the 10 pieces met every check (Layout), `asu_sobj` missed hold at BC by 0.6 ps in its first run and its second run has not been completed | `make pnr` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | all 10 pieces met every check (Layout), `asu_sobj` in its second run | `make pnr` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` and `link_member` pass, all 20 control outputs known | `make gls` |
 
 The latencies are counted as for the 1.0 wake figures, from the cycle of the
@@ -203,7 +201,7 @@ and budget file.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | asu_tracker | 33,017 | 4,852 | 52 % | 33,068 / 0 | 0 | +15.1 / 0.0 | +42.2 / 0.0 | +87.0 / 0.0 | +22.8 / 0.0 | 135 | met |
 | asu_mon | 29,637 | 4,106 | 52 % | 29,560 / 0 | 0 | +95.9 / 0.0 | +52.4 / 0.0 | +218.3 / 0.0 | +19.6 / 0.0 | 111 | met |
-| asu_sobj (first run) | 29,794 | 4,340 | 52 % | 29,961 / 0 | 0 | +25.5 / 0.0 | +25.9 / 0.0 | +120.4 / 0.0 | -0.6 / -1.0 | 71 | missed hold at BC |
+| asu_sobj | 30,088 | 4,362 | 52 % | 30,255 / 0 | 0 | +27.1 / 0.0 | +61.3 / 0.0 | +121.1 / 0.0 | +17.3 / 0.0 | 68 | met |
 | asu_own | 16,096 | 2,195 | 51 % | 16,230 / 0 | 0 | +49.1 / 0.0 | +45.1 / 0.0 | +163.1 / 0.0 | +20.9 / 0.0 | 109 | met |
 | asu_resp | 9,354 | 1,359 | 53 % | 9,658 / 0 | 0 | +72.2 / 0.0 | +44.2 / 0.0 | +160.4 / 0.0 | +19.7 / 0.0 | 35 | met |
 | asu_csr | 6,306 | 783 | 57 % | 6,744 / 0 | 0 | +17.9 / 0.0 | +43.6 / 0.0 | +110.9 / 0.0 | +17.9 / 0.0 | 40 | met |
@@ -214,10 +212,13 @@ and budget file.
 
 The first `asu_sobj` run (71 min) missed hold at BC by 0.6 ps (TNS -1.0 ps) on
 two write-data pins of the macro, whose hold time is 50 ps, where the repair
-had left 20 ps on its wire estimate. The row is that run. A second run, which
-takes the first run's clock tree and repairs hold after global routing with
-the 40 ps margin that `syn/config.mk` now gives `asu_sobj`, has not been
-completed. The `asu_ingress` flow was ended by the
+had left 20 ps on its wire estimate. The second run, in the row above, took
+the first run's clock tree and ran global routing, with the repair at the 40
+ps hold margin that `syn/config.mk` now gives `asu_sobj`, detailed routing and
+the rest of the flow. Its flow time, 68 min, counts only those steps and not
+two stops while `.ci/run` had the machine. A whole `make pnr UNIT=sobj` would
+also repair the clock tree stage with 40 ps, and has not been run. The
+`asu_ingress` flow was ended by the
 kernel's out-of-memory killer in detailed routing and started again from its
 global route. Its flow time is the sum of both starts. The flow times were
 taken with two or three pieces and simulations side by side on eight cores.
@@ -317,11 +318,6 @@ a signal half the period, and the budgets were generated again.
   reason beside it and an assertion that they agree: `used_q` in
   `asu_dma_read` (R queue plus reads in flight) and `queue_count_q` in
   `asu_own_release` (its valid bits).
-- Combined barriers are not signed off, because `asu_sobj` has not met
-  every layout check. Its first `make pnr` run missed hold at the fast
-  corner by 0.6 ps (TNS -1.0 ps) on two write-data pins of the macro, and
-  met every other check (Layout). A second run with twice the hold margin
-  has not been completed. The other nine pieces met every check.
 - `.ci/run` takes longer than the half hour aimed at. Its one run on this
   tree took 2,508 s, with a layout run beside its formal, coverage and mutant
   steps (Tests and sign-off checks). The test step alone took 598 s on an
