@@ -25,7 +25,7 @@ Parameter          Full    Reduced        Meaning
 =================  ======  =============  ==========================================
 NumTrackers        32      32             atomic requests in flight
 NumOwnedLines      8       8              lines held at once
-NumObjects         256     64             credit, flag and barrier objects
+NumObjects         256     64             sync objects (credit, flag, barrier, ring)
 NumWaiters         64      64             waiter pool entries
 NumMonitors        32      8              exact wait-on-address monitors
 FilterBits         1024    1024           overflow filter bits
@@ -272,9 +272,10 @@ for. Exact monitors compare the whole line.
 Sync objects
 ~~~~~~~~~~~~
 
-Each object has a mode (``obj_mode_e``: off, credit, flag, barrier), a
-generation bit, a 32-bit count, a 32-bit limit, a 32-bit interrupt threshold
-and a FIFO list of parked waiters. Software configures objects through the
+Each object has a mode (``obj_mode_e``: off 0, credit 1, flag 2, barrier 3,
+ring 4), a generation bit, a 32-bit count, a 32-bit limit, a 32-bit interrupt
+threshold and a FIFO list of parked waiters. Ring objects are credit objects
+that hand out slot indices with their grants (see Ring objects below). Software configures objects through the
 APB object window. Cores operate on an object with object opcodes at its
 address, with ``data[31:0]`` as the amount where one is used. DMA channels
 ring it through the doorbell port.
@@ -325,9 +326,11 @@ Response data:
   and an amount above the limit answers FAIL.
 * A READ of an off object is answered ERROR like any other operation on it.
 * READ returns ``count`` in ``data[31:0]``, the generation in ``data[32]``,
-  the mode in ``data[34:33]``, 1 in ``data[35]`` when waiters are parked and
-  1 in ``data[36]`` when the object is a held combined barrier. The other
-  bits are 0.
+  mode bits 1 and 0 in ``data[34:33]``, 1 in ``data[35]`` when waiters are
+  parked, 1 in ``data[36]`` when the object is a held combined barrier, mode
+  bit 2 in ``data[37]`` and a ring's head index in ``data[63:48]``. The
+  other bits are 0, so credit, flag and barrier objects read as they did
+  before ring mode existed.
 
 Waiters of one object are served first in, first out, and the OK wakes of one
 object leave in list order. The ERROR wakes of a flush (reconfiguration or
@@ -398,6 +401,79 @@ Every object operation writes its record back, a READ or a refused operation
 too, so PARITY_INJECT corrupts the record of the next operation of any kind
 that reaches the engine after the write that armed it. The sweep after reset
 does not consume it.
+
+Ring objects
+~~~~~~~~~~~~
+
+A ring object serves a ring buffer of S slots that producers fill and
+consumers drain, for example a DMA channel writing chirp samples and the
+cores that process them. It counts filled slots as a credit object counts
+credits, and every grant also tells the consumer which slots it owns, so no
+second atomic on a shared head pointer is needed.
+
+A ring has a size S (1 to 65,535, the limit of the object), a count of filled
+slots (0 to S) and a head, the index of the oldest filled slot (0 to S - 1).
+The tail, the index of the first free slot, is (head + count) mod S. It
+follows from the other two and is never stored. The generation of a ring is
+always 0.
+
+A ring acts as a credit object in every respect below, and the rules of Sync
+objects for credit objects hold for it: parking, first-in first-out service,
+a fresh TAKE behind parked takes, TRY_TAKE failing while a waiter is parked,
+the post's pass and its continuation passes, the threshold and the pool-full
+RETRY.
+
+==================  =======================================================
+Operation           Ring
+==================  =======================================================
+POST n              count += n, filling the n slots from the tail. ERROR
+                    (``ERR_OBJ_LIMIT``) when count + n > S, and nothing
+                    changes.
+TAKE n              the n slots from head are taken, head = (head + n) mod
+                    S and count -= n, or the TAKE parks. ERROR
+                    (``ERR_OBJ_AMOUNT``) when n is 0 or above S.
+TRY_TAKE n          as TAKE when granted at once, FAIL when count < n or a
+                    waiter is parked. No amount check: n = 0 takes nothing
+                    and answers OK, and n above S answers FAIL.
+SET, CLEAR, WAIT,   ERROR (``ERR_OBJ_MODE``)
+ARRIVE
+READ                OK, the state (layout above)
+==================  =======================================================
+
+Every OK or FAIL answer of POST, TAKE and TRY_TAKE carries the count before
+the operation in ``data[31:0]`` and a slot index in ``data[63:48]``. For POST
+it is the tail before the post, the first slot the post fills. For TAKE and
+TRY_TAKE it is the head before the operation, the first slot granted, or the
+slot the take would have started at when it fails. ``data[47:32]`` is 0. A
+parked TAKE is woken with OK, ``data[31:0]`` = 0 and its own first slot index
+in ``data[63:48]``. A take of n owns the n slots from that index, wrapping
+from S - 1 to 0.
+
+A post grants parked takes in list order, the head waiter in the post's own
+pass and each further one in a continuation pass. Each grant takes the slots
+from the head of the moment and moves head on by the waiter's amount, so the
+slots handed out by one post are contiguous and in list order. For example,
+on a ring of 4 slots, empty with head 0, a TAKE of 3 parks (W1). A POST of 2
+(answered with count 0 and slot 0) does not cover W1. A fresh TAKE of 1 (W2)
+parks behind W1, whatever the count. A second POST of 2 (answered with count
+2 and slot 2) brings the count to 4. W1 is woken with slot 0 in the post's
+own pass, owning slots 0 to 2, and head becomes 3. W2 is woken with slot 3 in
+the continuation pass, and the ring is left empty with head 0. Had the second
+post been of 1, W1 would have been woken alone and W2 would wait for the next
+post.
+
+A doorbell write on a ring posts ``wdata[31:0]`` slots, as on a credit
+object, and fails (SLVERR, ``ERR_DOORBELL``) where a core POST would get
+ERROR. A doorbell read returns the READ layout.
+
+A ring is written through OBJ_CMD WRITE with OBJ_MODE = 4, OBJ_LIMIT = S,
+OBJ_COUNT = count and OBJ_RING.HEAD = head (see Configuration registers), and
+OBJ_CMD READ loads count, size, head and tail back. A READ and a write-back of
+the same values therefore keep the ring where it was, for example to change
+its threshold between laps. The write flushes parked takes with ERROR as for
+any object, and so does a write that changes a ring to another mode or
+another mode to a ring. A parity error on a ring turns it off and answers its
+parked takes with ERROR, as for a credit object.
 
 Responses
 ~~~~~~~~~
@@ -536,6 +612,8 @@ Mode     Doorbell write
 credit   post ``wdata[31:0]`` credits, wakes parked takes as a core post does
 flag     set when ``wdata[0]`` is 1, clear when 0
 barrier  arrive; a doorbell arrival never parks
+ring     post ``wdata[31:0]`` filled slots, wakes parked takes as a core
+         post does
 off      beat fails
 =======  ================================================================
 
@@ -1025,14 +1103,16 @@ Offset  Register        Access   Reset        Fields
 0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO)
 0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD
 0x060   OBJ_INDEX       RW       0            [7:0] object selected for OBJ_CMD
-0x064   OBJ_MODE        RW       0            [1:0] mode; [4] generation, [5] waiters
+0x064   OBJ_MODE        RW       0            [2:0] mode; [4] generation, [5] waiters
                                               parked and [6] HELD (RO, loaded by READ)
 0x068   OBJ_COUNT       RW       0            count
 0x06C   OBJ_LIMIT       RW       0            limit
 0x070   OBJ_THRESHOLD   RW       0            threshold
 0x074   OBJ_CMD         WO                    1 READ the selected object into OBJ_MODE to
-                                              OBJ_THRESHOLD, 2 WRITE it from them;
-                                              reads 0 without PSLVERR
+                                              OBJ_THRESHOLD and OBJ_RING, 2 WRITE it from
+                                              them; reads 0 without PSLVERR
+0x078   OBJ_RING        RW       0            [15:0] HEAD of a ring; [31:16] TAIL (RO,
+                                              loaded by READ)
 0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
 + 4k                                          k = 0 to NumObjects / 32 - 1 (7, or 1 in
                                               the reduced build, whose k = 2 to 7 are
@@ -1070,9 +1150,18 @@ An OBJ_CMD WRITE answers PSLVERR and changes nothing when the mode is credit
 or barrier with a limit of 0, credit with a count above the limit, barrier
 with a count at or above the limit, or flag with a count above 1. A barrier
 releases when its count reaches the limit, so no arrival could release one
-written at or past it. Any
+written at or past it. For a ring it answers PSLVERR when OBJ_LIMIT is 0 or
+above 65,535, when OBJ_COUNT is above OBJ_LIMIT, or when OBJ_RING.HEAD is not
+below OBJ_LIMIT. A mode of 5, 6 or 7 answers PSLVERR too. OBJ_RING is ignored
+when the mode is not ring, and the record keeps no head then. Any
 command value other than 1 and 2 answers PSLVERR, and so does a command while
 OBJ_INDEX is ``NumObjects`` or more (OBJ_INDEX keeps 8 bits in every build).
+
+An OBJ_CMD READ loads OBJ_MODE, OBJ_COUNT, OBJ_LIMIT, OBJ_THRESHOLD and
+OBJ_RING from the record. For a ring OBJ_LIMIT is its size and OBJ_RING holds
+its head and tail. For every other mode OBJ_RING reads 0 after the READ.
+Writes to OBJ_RING[31:16] are ignored without PSLVERR, as are the read-only
+bits of OBJ_MODE.
 
 The monitor tick is a pulse every TICK_DIV cycles. The first comes TICK_DIV
 cycles after reset or after a write to TICK_DIV, so a write restarts the
@@ -1154,8 +1243,8 @@ Code   Name            Logged for
 0x6    ERR_ABORT       a combined barrier aborted in this cluster
 0x7    ERR_OBJ_OFF     an operation on an off object or on an index of NumObjects or more
 0x8    ERR_OBJ_MODE    an operation not allowed in the object's mode
-0x9    ERR_OBJ_LIMIT   a post past the limit
-0xA    ERR_OBJ_AMOUNT  a take of 0 or above the limit
+0x9    ERR_OBJ_LIMIT   a post past the limit, or past a ring's size
+0xA    ERR_OBJ_AMOUNT  a take of 0 or above the limit, or above a ring's size
 0xB    ERR_PARITY      a parity error on an object record
 0xC    ERR_RECONFIG    an OBJ_CMD WRITE that found waiters parked or a completer kept
 0xD    ERR_DOORBELL    a failed doorbell beat or a refused burst
@@ -1220,6 +1309,8 @@ object operations on one object from one port      arrival order
 object operations on one object from two ports     order of the object engine's arbitration, free
 a post and the wakes it causes                     one operation for the object
 waiters of one object                              first in, first out
+takes on one ring                                  slots in grant order, contiguous and each
+                                                   handed out once per lap
 an arm and a notice for its line                   a notice in or after the cycle the arm reads
                                                    its value wakes it (at once or later)
 responses                                          order in which they became ready

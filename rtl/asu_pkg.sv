@@ -167,6 +167,7 @@ package asu_pkg;
   parameter logic [ApbAddrWidth-1:0] RegObjLimit = 12'h06c;
   parameter logic [ApbAddrWidth-1:0] RegObjThreshold = 12'h070;
   parameter logic [ApbAddrWidth-1:0] RegObjCmd = 12'h074;
+  parameter logic [ApbAddrWidth-1:0] RegObjRing = 12'h078;
   parameter logic [ApbAddrWidth-1:0] RegThreshPend0 = 12'h100;
   parameter int unsigned NumThreshPendRegs = NumObjects / 32;
   parameter logic [ApbAddrWidth-1:0] RegLinkCfg0 = 12'h200;
@@ -372,17 +373,29 @@ package asu_pkg;
   typedef struct packed {line_t line;} home_notice_t;
 
   // Sync objects
-  typedef enum logic [1:0] {
-    MODE_OFF = 2'd0,
-    MODE_CREDIT = 2'd1,
-    MODE_FLAG = 2'd2,
-    MODE_BARRIER = 2'd3
+  typedef enum logic [2:0] {
+    MODE_OFF = 3'd0,
+    MODE_CREDIT = 3'd1,
+    MODE_FLAG = 3'd2,
+    MODE_BARRIER = 3'd3,
+    MODE_RING = 3'd4
   } obj_mode_e;
+
+  // Ring objects. The size is the limit word's low half and the head index
+  // lives in its high half, so a ring has at most 2^16 - 1 slots (3 in the
+  // proof-only build). Grants carry the first slot index in the top bits of
+  // the response data.
+  parameter int unsigned RingIdxWidth = CountWidth / 2;
+  parameter int unsigned RingMaxSize = (1 << RingIdxWidth) - 1;
+  parameter int unsigned SlotFieldLsb = 48;
+  parameter int unsigned SlotFieldWidth = DataWidth - SlotFieldLsb;
+
+  typedef logic [RingIdxWidth-1:0] ring_idx_t;
 
   // One object record as stored in a 128-bit word of the SRAM macro
   typedef struct packed {
     logic [1:0] parity;
-    logic [4:0] reserved;
+    logic [3:0] reserved;
     logic held;
     obj_mode_e mode;
     logic generation;
@@ -394,7 +407,8 @@ package asu_pkg;
     count_t threshold;
   } obj_record_t;
 
-  // Object state as OP_OBJ_READ, a doorbell read and OBJ_CMD READ report it
+  // Object state as OP_OBJ_READ, a doorbell read and OBJ_CMD READ report it.
+  // For a ring the limit is its size, and head and tail are 0 in other modes.
   typedef struct packed {
     logic held;
     obj_mode_e mode;
@@ -403,6 +417,8 @@ package asu_pkg;
     count_t count;
     count_t limit;
     count_t threshold;
+    ring_idx_t head;
+    ring_idx_t tail;
   } obj_state_t;
 
   // Core object operation from ingress. The amount is data[31:0] of the beat,
@@ -429,7 +445,8 @@ package asu_pkg;
   } sobj_dbl_rsp_t;
 
   // OBJ_CMD from the register block. A write replaces the record, with
-  // generation 0, and flushes the object's waiters.
+  // generation 0, and flushes the object's waiters. A ring takes its size
+  // from the limit and its head from head.
   typedef struct packed {
     logic write;
     obj_idx_t obj;
@@ -437,6 +454,7 @@ package asu_pkg;
     count_t count;
     count_t limit;
     count_t threshold;
+    ring_idx_t head;
   } obj_cmd_t;
 
   // Error log codes
