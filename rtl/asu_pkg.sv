@@ -513,8 +513,8 @@ package asu_pkg;
   } sobj_op_e;
 
   // One operation in the pipeline. The amount is the core amount, the
-  // doorbell data or the written count. Mode, limit and threshold are used
-  // by OBJ_CMD WRITE only.
+  // doorbell data or the written count. Mode, limit, threshold and the ring
+  // head are used by OBJ_CMD WRITE only.
   typedef struct packed {
     sobj_op_e op;
     sobj_src_e src;
@@ -525,6 +525,7 @@ package asu_pkg;
     obj_mode_e mode;
     count_t limit;
     count_t threshold;
+    ring_idx_t head;
   } sobj_op_t;
 
   // What an operation does to the record it found, decided in the
@@ -548,13 +549,16 @@ package asu_pkg;
   } sobj_act_e;
 
   // Operands and compares prepared for the compute stage. The compute stage
-  // forms count + inc, count + inc - sub and limit - count - inc.
+  // forms count + inc, count + inc - sub and bound - count - inc, and on a
+  // ring head + sub and head - size + sub. The bound is the limit, or a
+  // ring's size.
   typedef struct packed {
     sobj_act_e action;
     err_code_e fail_code;
     logic may_park;
     count_t inc;
     count_t sub;
+    count_t bound;
     logic [WaiterIdxWidth-1:0] head_next;
     logic head_fits;
     logic record_bad;
@@ -563,6 +567,9 @@ package asu_pkg;
     logic below_threshold;
     logic threshold_zero;
     logic threshold_one;
+    logic ring;
+    ring_idx_t ring_tail;
+    logic [RingIdxWidth:0] ring_head_wrap;
   } sobj_decision_t;
 
   // Waiter pool
@@ -582,8 +589,8 @@ package asu_pkg;
   } wait_cmd_e;
 
   // List command from the compute stage. An append links behind tail when
-  // linked is set, and a pop wakes head alone. A detach wakes head to tail,
-  // with ERROR when error is set.
+  // linked is set, and a pop wakes head alone with its ring slot. A detach
+  // wakes head to tail, with ERROR when error is set.
   typedef struct packed {
     wait_cmd_e cmd;
     source_t source;
@@ -594,15 +601,18 @@ package asu_pkg;
     waiter_idx_t tail;
     logic generation;
     logic error;
+    ring_idx_t slot;
   } wait_req_t;
 
   // Released waiters on their way to the walker, woken OK with the
-  // generation in data[0], or ERROR with data 0
+  // generation in data[0] and the slot in the slot field, or ERROR with
+  // data 0
   typedef struct packed {
     waiter_idx_t head;
     waiter_idx_t tail;
     logic generation;
     logic error;
+    ring_idx_t slot;
   } wait_segment_t;
 
   // Configuration from the register block

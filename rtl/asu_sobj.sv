@@ -1,12 +1,13 @@
-// Object engine for the credit, flag and barrier objects, which live in one
-// single-port SRAM. An operation is granted and reads its record, checks
+// Object engine for the credit, flag, barrier and ring objects, which live in
+// one single-port SRAM. An operation is granted and reads its record, checks
 // parity and looks up the head waiter in the registered read stage, computes,
 // and writes the record back. The port alternates read and write slots, so one
 // operation completes every two cycles. A post that frees more than one waiter
 // is followed by continuation passes of its object, and no other operation on
 // that object is accepted until the last pass has run. Barriers combined
 // across clusters hold their list at the local limit until the link releases
-// or aborts them.
+// or aborts them. A ring is a credit object whose grants carry slot indices,
+// and it keeps its head in the high half of the limit word.
 
 `include "asu_assert.svh"
 
@@ -221,6 +222,7 @@ module asu_sobj
     cmd_op.mode         = cmd_i.mode;
     cmd_op.limit        = cmd_i.limit;
     cmd_op.threshold    = cmd_i.threshold;
+    cmd_op.head         = cmd_i.head;
 
     continuation_op     = '0;
     continuation_op.op  = SOP_CONT;
@@ -709,6 +711,19 @@ module asu_sobj
   `ASU_ASSERT_NEVER(HeldObject_A, s3_valid_q && s3_record_q.held && !kept_object(s3_obj_q))
   `ASU_ASSERT_NEVER(CompleteAndAbort_A, s2_valid_q && exec_complete && abort_trigger)
   `ASU_ASSERT(DetachWakesAll_A, (wait_req.cmd == WAIT_DETACH) |=> !parked_any)
+
+  // Rings hold at most their size and keep head below it
+  ring_idx_t write_ring_size;
+  ring_idx_t write_ring_head;
+  logic      write_ring;
+
+  assign write_ring      = s3_valid_q && (s3_record_q.mode == MODE_RING);
+  assign write_ring_size = s3_record_q.limit[RingIdxWidth-1:0];
+  assign write_ring_head = s3_record_q.limit[CountWidth-1:RingIdxWidth];
+
+  `ASU_ASSERT_NEVER(RingAboveSize_A, write_ring && (s3_record_q.count > count_t'(write_ring_size)))
+  `ASU_ASSERT_NEVER(RingHeadPastSize_A, write_ring && (write_ring_head >= write_ring_size))
+
   `ASU_COVER(AnswerWaits_C, answer_owed && !answer_push)
   `ASU_COVER(AnswerBesideCore_C, answer_push && s1_core)
   `ASU_COVER(CoreSquashedForAnswer_C, s1_core && answer_owed)
@@ -746,6 +761,9 @@ module asu_sobj
       .write_mode_i    (s3_record_q.mode),
       .write_count_i   (s3_record_q.count),
       .write_limit_i   (s3_record_q.limit),
+      .ring_i          (s2_decision_q.ring),
+      .ring_size_i     (s2_decision_q.bound),
+      .wait_slot_i     (wait_req.slot),
       .wait_command_i  (wait_req.cmd),
       .wait_head_i     (wait_req.head),
       .wait_tail_i     (wait_req.tail),

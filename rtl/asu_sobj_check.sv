@@ -1,5 +1,5 @@
-// Simulation model of the object engine's credit, continuation passes and
-// park order, checked against its compute stage and waiter pool
+// Simulation model of the object engine's credit, continuation passes, park
+// order and ring slots, checked against its compute stage and waiter pool
 
 `include "asu_assert.svh"
 
@@ -28,6 +28,11 @@ module asu_sobj_check
     input obj_mode_e write_mode_i,
     input count_t    write_count_i,
     input count_t    write_limit_i,
+
+    // Ring of the operation in the compute stage, with its size
+    input logic      ring_i,
+    input count_t    ring_size_i,
+    input ring_idx_t wait_slot_i,
 
     // Waiter pool
     input wait_cmd_e   wait_command_i,
@@ -71,12 +76,13 @@ module asu_sobj_check
   logic   write_credit;
   longint credit_balance;
 
-  assign write_credit   = write_valid_i && (write_mode_i == MODE_CREDIT);
+  assign write_credit   = write_valid_i && (write_mode_i inside {MODE_CREDIT, MODE_RING});
   assign credit_balance = credit_in_q[write_object_i] - credit_out_q[write_object_i];
 
   `ASU_ASSERT(GrantsCovered_A, write_valid_i |-> credit_balance >= 0)
   `ASU_ASSERT(CreditBalance_A, write_credit |-> longint'(write_count_i) == credit_balance)
-  `ASU_ASSERT(CreditWithinLimit_A, write_credit |-> write_count_i <= write_limit_i)
+  `ASU_ASSERT(CreditWithinLimit_A,
+              (write_valid_i && (write_mode_i == MODE_CREDIT)) |-> write_count_i <= write_limit_i)
 
   // Objects that owe a continuation pass. Nothing else on such an object may
   // reach the compute stage before the pass, no pass comes unowed, and none
@@ -146,6 +152,35 @@ module asu_sobj_check
   `ASU_ASSERT_NEVER(PopOutOfOrder_A, (wait_command_i == WAIT_POP) && head_out_of_order)
   `ASU_ASSERT_NEVER(DetachOutOfOrder_A,
                     (wait_command_i == WAIT_DETACH) && (head_out_of_order || tail_out_of_order))
+
+  // Ring slots of one post. A continuation pass pops at the slot where the
+  // pop before it on the object ended, so the takes that one post frees get
+  // contiguous slots in list order.
+  int unsigned next_slot_q [NumObjects];
+  logic        next_known_q[NumObjects];
+  logic        ring_pop;
+  int unsigned slot_end;
+  int unsigned slot_after;
+
+  assign ring_pop   = compute_valid_i && ring_i && (wait_command_i == WAIT_POP);
+  assign slot_end   = int'(wait_slot_i) + int'(granted_i);
+  assign slot_after = (slot_end >= int'(ring_size_i)) ? slot_end - int'(ring_size_i) : slot_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumObjects; i++) begin
+        next_known_q[i] <= 1'b0;
+      end
+    end else if (compute_valid_i) begin
+      next_known_q[object] <= ring_pop;
+      next_slot_q[object]  <= slot_after;
+    end
+  end
+
+  `ASU_ASSERT_NEVER(
+      RingSlotGap_A,
+      ring_pop && compute_pass && next_known_q[object] && (int'(wait_slot_i) != next_slot_q[object]))
+  `ASU_ASSERT_NEVER(RingPassUnchained_A, ring_pop && compute_pass && !next_known_q[object])
 
   // The record lists exactly the parked entries of its object, so no waiter
   // drops out of reach, and every entry released is woken once

@@ -1,6 +1,7 @@
 // Decision of the object engine's registered read stage. From the operation,
 // the record it read and the head waiter, we choose the action and its
 // operands, so the compute stage only forms sums and selects by their signs.
+// A ring also gets its tail and head - size here, and its size as the bound.
 
 `include "asu_assert.svh"
 
@@ -21,16 +22,62 @@ module asu_sobj_decode
     output sobj_decision_t decision_o
 );
 
+  typedef logic [RingIdxWidth:0] ring_wide_t;
+
+  // a + b + c + 1 through one carry-save layer and one adder
+  function automatic ring_wide_t ring_add3(input ring_wide_t a, input ring_wide_t b,
+                                           input ring_wide_t c);
+    ring_wide_t                    sum_bits;
+    logic       [RingIdxWidth-1:0] carry_bits;
+    sum_bits = a ^ b ^ c;
+    carry_bits = (a[RingIdxWidth-1:0] & b[RingIdxWidth-1:0]) |
+        (a[RingIdxWidth-1:0] & c[RingIdxWidth-1:0]) | (b[RingIdxWidth-1:0] & c[RingIdxWidth-1:0]);
+    return sum_bits + {carry_bits, 1'b1};
+  endfunction
+
   count_t                  inc;
   count_t                  sub;
   logic   [CountWidth+1:0] head_margin;
   logic                    release_matches;
+  logic                    credit_like;
 
   // Fields not needed here
   logic                    unused_fields;
-  assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.mode, op_i.limit, op_i.threshold,
-                           record_i.parity, record_i.reserved, record_i.list_valid, record_i.head,
-                           record_i.tail};
+  assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.threshold, record_i.parity,
+                           record_i.reserved, record_i.list_valid, record_i.head, record_i.tail};
+
+  assign credit_like = (record_i.mode == MODE_CREDIT) || (record_i.mode == MODE_RING);
+
+  // Ring geometry. A command write brings its own ring, whose tail the
+  // command reports back.
+  logic       command_write;
+  logic       ring;
+  ring_idx_t  ring_head;
+  ring_idx_t  ring_size;
+  ring_idx_t  ring_count;
+  ring_idx_t  tail_sum;
+  ring_wide_t tail_wrap;
+  ring_wide_t head_wrap;
+  count_t     bound;
+  logic       above_bound;
+
+  assign command_write = op_i.op == SOP_CMD_WRITE;
+  assign ring = command_write ? (op_i.mode == MODE_RING) : (record_i.mode == MODE_RING);
+  assign ring_head = command_write ? op_i.head : record_i.limit[CountWidth-1:RingIdxWidth];
+  assign ring_size = command_write ? op_i.limit[RingIdxWidth-1:0] :
+      record_i.limit[RingIdxWidth-1:0];
+  assign ring_count = command_write ? op_i.amount[RingIdxWidth-1:0] :
+      record_i.count[RingIdxWidth-1:0];
+
+  assign tail_sum = ring_head + ring_count;
+  assign tail_wrap = ring_add3({1'b0, ring_head}, {1'b0, ring_count}, ~{1'b0, ring_size});
+  assign head_wrap = {1'b0, ring_head} + ~{1'b0, ring_size} + 1'b1;
+  assign bound = (record_i.mode == MODE_RING) ? count_t'(record_i.limit[RingIdxWidth-1:0]) :
+      record_i.limit;
+
+  // Both compares run on the SRAM data, and the mode only selects
+  assign above_bound = (record_i.mode == MODE_RING) ?
+      (op_i.amount > count_t'(record_i.limit[RingIdxWidth-1:0])) : (op_i.amount > record_i.limit);
 
   // Operands do not wait for the parity check, which is on the SRAM path
   // already. They only matter for the actions that use them.
@@ -41,7 +88,7 @@ module asu_sobj_decode
       SOP_POST: inc = op_i.amount;
       SOP_TAKE, SOP_TRY_TAKE: sub = op_i.amount;
       SOP_ARRIVE: inc = count_t'(1);
-      SOP_DBL_WRITE: inc = (record_i.mode == MODE_CREDIT) ? op_i.amount : count_t'(1);
+      SOP_DBL_WRITE: inc = credit_like ? op_i.amount : count_t'(1);
       default: ;
     endcase
   end
@@ -61,7 +108,8 @@ module asu_sobj_decode
     decision_o.may_park        = op_i.src == SOBJ_SRC_CORE;
     decision_o.head_next       = head_next_i;
     decision_o.record_bad      = parity_error_i;
-    decision_o.amount_invalid  = (op_i.amount == '0) || (op_i.amount > record_i.limit);
+    decision_o.bound           = bound;
+    decision_o.amount_invalid  = (op_i.amount == '0) || above_bound;
     decision_o.count_set       = record_i.count != '0;
     decision_o.below_threshold = record_i.count < record_i.threshold;
     decision_o.threshold_zero  = record_i.threshold == '0;
@@ -87,17 +135,17 @@ module asu_sobj_decode
     end else begin
       case (op_i.op)
         SOP_POST: begin
-          if (record_i.mode == MODE_CREDIT) begin
+          if (credit_like) begin
             decision_o.action = ACT_POST;
           end
         end
         SOP_TAKE: begin
-          if (record_i.mode == MODE_CREDIT) begin
+          if (credit_like) begin
             decision_o.action = ACT_TAKE;
           end
         end
         SOP_TRY_TAKE: begin
-          if (record_i.mode == MODE_CREDIT) begin
+          if (credit_like) begin
             decision_o.action = ACT_TRY_TAKE;
           end
         end
@@ -125,16 +173,18 @@ module asu_sobj_decode
           decision_o.action = ACT_READ;
         end
         SOP_DBL_WRITE: begin
+          decision_o.fail_code = ERR_DOORBELL;
           case (record_i.mode)
-            MODE_CREDIT: begin
+            MODE_CREDIT, MODE_RING: begin
               decision_o.action = ACT_POST;
             end
             MODE_FLAG: begin
               decision_o.action = op_i.amount[0] ? ACT_SET : ACT_CLEAR;
             end
-            default: begin
+            MODE_BARRIER: begin
               decision_o.action = ACT_ARRIVE;
             end
+            default: ;
           endcase
         end
         default: begin
@@ -143,9 +193,12 @@ module asu_sobj_decode
       endcase
     end
 
-    decision_o.inc       = inc;
-    decision_o.sub       = sub;
-    decision_o.head_fits = !head_margin[CountWidth+1];
+    decision_o.inc            = inc;
+    decision_o.sub            = sub;
+    decision_o.head_fits      = !head_margin[CountWidth+1];
+    decision_o.ring           = ring;
+    decision_o.ring_tail      = tail_wrap[RingIdxWidth] ? tail_sum : tail_wrap[RingIdxWidth-1:0];
+    decision_o.ring_head_wrap = head_wrap;
   end
 
   // Assertions
@@ -167,9 +220,8 @@ module asu_sobj_decode
       (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_PARITY, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT})
 
   // Each action only in the mode that allows it
-  `ASU_ASSERT(
-      CreditAction_A,
-      (valid_i && action inside {ACT_POST, ACT_TAKE, ACT_TRY_TAKE}) |-> record_i.mode == MODE_CREDIT)
+  `ASU_ASSERT(CreditAction_A,
+              (valid_i && action inside {ACT_POST, ACT_TAKE, ACT_TRY_TAKE}) |-> credit_like)
   `ASU_ASSERT(
       FlagAction_A,
       (valid_i && action inside {ACT_SET, ACT_CLEAR, ACT_WAIT}) |-> record_i.mode == MODE_FLAG)
@@ -192,10 +244,29 @@ module asu_sobj_decode
               (valid_i && (op_i.op == SOP_ARRIVE)) |-> decision_o.inc == count_t'(1))
   `ASU_ASSERT(
       DoorbellOperand_A,
-      (valid_i && (op_i.op == SOP_DBL_WRITE)) |-> decision_o.inc == ((record_i.mode == MODE_CREDIT) ? op_i.amount : count_t'(1)))
+      (valid_i && (op_i.op == SOP_DBL_WRITE)) |-> decision_o.inc == (credit_like ? op_i.amount : count_t'(1)))
   `ASU_ASSERT(
       HeadOperand_A,
       (valid_i && !(op_i.op inside {SOP_TAKE, SOP_TRY_TAKE})) |-> decision_o.sub == head_amount_i)
   `ASU_ASSERT(HeadFits_A, valid_i |-> decision_o.head_fits == head_covered)
+
+  // The register block refuses bad rings and modes, so none reaches us
+  `ASU_ASSERT(CommandModeLegal_A, (valid_i && command_write) |-> op_i.mode <= MODE_RING)
+  `ASU_ASSERT(
+      CommandRingLegal_A,
+      (valid_i && command_write && ring) |-> (op_i.limit != '0) && (op_i.limit <= count_t'(RingMaxSize)) && (op_i.amount <= op_i.limit) && (count_t'(op_i.head) < op_i.limit))
+  `ASU_ASSERT(RecordModeLegal_A, (valid_i && !parity_error_i) |-> record_i.mode <= MODE_RING)
+
+  // Ring tail of a sound ring
+  logic        ring_sound;
+  int unsigned tail_plain;
+  int unsigned tail_expected;
+
+  assign ring_sound = ring && !(parity_error_i && !command_write) && (ring_size != '0) &&
+      (ring_head < ring_size) && (ring_count <= ring_size);
+  assign tail_plain = int'(ring_head) + int'(ring_count);
+  assign tail_expected = (tail_plain >= int'(ring_size)) ? tail_plain - int'(ring_size) : tail_plain;
+
+  `ASU_ASSERT(RingTail_A, (valid_i && ring_sound) |-> int'(decision_o.ring_tail) == tail_expected)
 
 endmodule

@@ -1,7 +1,9 @@
 // Compute stage of the object engine. The registered read stage has already
 // chosen the action and its operands, so this stage forms three sums in
 // parallel, each a carry-save layer and one carry-propagate adder, and selects
-// the new record, the response and the list command from their signs.
+// the new record, the response and the list command from their signs. A ring
+// moves its head by the granted amount beside them, with one conditional
+// subtract of the size.
 
 `include "asu_assert.svh"
 
@@ -69,16 +71,33 @@ module asu_sobj_exec
     return wide_t'(total >> 1);
   endfunction
 
+  // Count in the low word and a ring slot in the slot field
+  function automatic data_t slot_data(input ring_idx_t slot, input count_t count);
+    data_t word;
+    word = data_t'(count);
+    word[DataWidth-1:SlotFieldLsb] = SlotFieldWidth'(slot);
+    return word;
+  endfunction
+
+  // READ layout, with the 1.0 fields where they were
   function automatic data_t read_data(input logic held, input logic waiters, input obj_mode_e mode,
-                                      input logic generation, input count_t count);
-    return data_t'({held, waiters, mode, generation, count});
+                                      input logic generation, input count_t count,
+                                      input ring_idx_t slot);
+    data_t word;
+    word = slot_data(slot, count);
+    word[32] = generation;
+    word[34:33] = mode[1:0];
+    word[35] = waiters;
+    word[36] = held;
+    word[37] = mode[2];
+    return word;
   endfunction
 
   // Sums
   wide_t  count_wide;
   wide_t  inc_wide;
   wide_t  sub_wide;
-  wide_t  limit_wide;
+  wide_t  bound_wide;
   wide_t  threshold_wide;
   count_t after_inc;
   wide_t  remainder;
@@ -93,12 +112,12 @@ module asu_sobj_exec
   assign count_wide = wide_t'(record_i.count);
   assign inc_wide = wide_t'(decision_i.inc);
   assign sub_wide = wide_t'(decision_i.sub);
-  assign limit_wide = wide_t'(record_i.limit);
+  assign bound_wide = wide_t'(decision_i.bound);
   assign threshold_wide = wide_t'(record_i.threshold);
 
   assign after_inc = record_i.count + decision_i.inc;
   assign remainder = add3(count_wide, inc_wide, ~sub_wide, 1'b0, 1'b1);
-  assign margin = add3(limit_wide, ~count_wide, ~inc_wide, 1'b1, 1'b1);
+  assign margin = add3(bound_wide, ~count_wide, ~inc_wide, 1'b1, 1'b1);
   assign threshold_margin = add3(count_wide, inc_wide, ~threshold_wide, 1'b0, 1'b1);
 
   assign past_limit = margin[WideWidth-1];
@@ -107,11 +126,30 @@ module asu_sobj_exec
   assign remainder_zero = remainder[CountWidth-1:0] == '0;
   assign crosses = decision_i.below_threshold && !decision_i.threshold_zero && !threshold_margin[WideWidth-1];
 
+  // Ring head after a grant of sub slots. Only a granted amount is used,
+  // and that is at most the size, so its low half is enough.
+  typedef logic [RingIdxWidth:0] ring_wide_t;
+
+  logic       ring;
+  ring_idx_t  head_slot;
+  ring_idx_t  head_step;
+  ring_wide_t head_step_wrap;
+  ring_idx_t  head_after;
+  logic       head_wraps;
+
+  assign ring = decision_i.ring;
+  assign head_slot = record_i.limit[CountWidth-1:RingIdxWidth];
+  assign head_step = head_slot + decision_i.sub[RingIdxWidth-1:0];
+  assign head_step_wrap = decision_i.ring_head_wrap + {1'b0, decision_i.sub[RingIdxWidth-1:0]};
+  assign head_wraps = !head_step_wrap[RingIdxWidth];
+  assign head_after = head_wraps ? head_step_wrap[RingIdxWidth-1:0] : head_step;
+
   // Record, response and list command
   logic    from_core;
   logic    from_doorbell;
   logic    park;
   logic    pop;
+  logic    granted;
   logic    detach;
   logic    more;
   status_e status;
@@ -143,6 +181,7 @@ module asu_sobj_exec
     code            = ERR_NONE;
     park            = 1'b0;
     pop             = 1'b0;
+    granted         = 1'b0;
     detach          = 1'b0;
     continuation_o  = 1'b0;
     threshold_o     = 1'b0;
@@ -174,7 +213,7 @@ module asu_sobj_exec
           failed = 1'b1;
           code   = from_doorbell ? ERR_DOORBELL : ERR_OBJ_LIMIT;
         end else begin
-          data           = data_t'(record_i.count);
+          data           = slot_data(ring ? decision_i.ring_tail : '0, record_i.count);
           threshold_o    = crosses;
           posted_o       = decision_i.inc;
           record_o.count = after_inc;
@@ -187,7 +226,7 @@ module asu_sobj_exec
       end
 
       ACT_CONT: begin
-        if (record_i.mode == MODE_CREDIT && record_i.list_valid && fits) begin
+        if ((record_i.mode == MODE_CREDIT || ring) && record_i.list_valid && fits) begin
           pop            = 1'b1;
           record_o.count = remainder[CountWidth-1:0];
           continuation_o = more && !remainder_zero;
@@ -199,7 +238,8 @@ module asu_sobj_exec
           failed = 1'b1;
           code   = ERR_OBJ_AMOUNT;
         end else if (!record_i.list_valid && fits) begin
-          data           = data_t'(record_i.count);
+          data           = slot_data(ring ? head_slot : '0, record_i.count);
+          granted        = 1'b1;
           granted_o      = decision_i.sub;
           record_o.count = remainder[CountWidth-1:0];
         end else begin
@@ -208,10 +248,11 @@ module asu_sobj_exec
       end
 
       ACT_TRY_TAKE: begin
-        data = data_t'(record_i.count);
+        data = slot_data(ring ? head_slot : '0, record_i.count);
         if (record_i.list_valid || !fits) begin
           status = ST_FAIL;
         end else begin
+          granted        = 1'b1;
           granted_o      = decision_i.sub;
           record_o.count = remainder[CountWidth-1:0];
         end
@@ -276,8 +317,14 @@ module asu_sobj_exec
       end
 
       ACT_READ: begin
-        data = read_data(record_i.held, record_i.list_valid, record_i.mode, record_i.generation,
-                         record_i.count);
+        data = read_data(
+          record_i.held,
+          record_i.list_valid,
+          record_i.mode,
+          record_i.generation,
+          record_i.count,
+          ring ? head_slot : '0
+        );
       end
 
       ACT_CMD_READ: ;
@@ -293,6 +340,9 @@ module asu_sobj_exec
         failed             = parked_any_i || kept_i;
         code               = ERR_RECONFIG;
         answer_o           = kept_i;
+        if (ring) begin
+          record_o.limit[CountWidth-1:RingIdxWidth] = op_i.head;
+        end
         if (decision_i.record_bad) begin
           wait_o.cmd = WAIT_FLUSH;
         end else begin
@@ -352,6 +402,8 @@ module asu_sobj_exec
     if (pop) begin
       wait_o.cmd          = WAIT_POP;
       wait_o.head         = record_i.head;
+      wait_o.slot         = ring ? head_slot : '0;
+      granted             = 1'b1;
       granted_o           = decision_i.sub;
       record_o.head       = decision_i.head_next;
       record_o.list_valid = more;
@@ -364,6 +416,11 @@ module asu_sobj_exec
       wait_o.generation   = (record_i.mode == MODE_BARRIER) && record_i.generation;
       wait_o.error        = decision_i.action inside {ACT_CMD_WRITE, ACT_LINK_ABORT};
       record_o.list_valid = 1'b0;
+    end
+
+    // Every grant on a ring moves its head on by the amount
+    if (ring && granted) begin
+      record_o.limit[CountWidth-1:RingIdxWidth] = head_after;
     end
 
     if (failed && decision_i.action != ACT_CMD_WRITE) begin
@@ -380,7 +437,12 @@ module asu_sobj_exec
 
   assign doorbell_fail_o = failed;
   assign doorbell_data_o = (op_i.op == SOP_DBL_READ && !failed) ? read_data(
-      record_i.held, record_i.list_valid, record_i.mode, record_i.generation, record_i.count
+      record_i.held,
+      record_i.list_valid,
+      record_i.mode,
+      record_i.generation,
+      record_i.count,
+      ring ? head_slot : '0
   ) : '0;
 
   assign err_valid_o = failed;
@@ -389,6 +451,7 @@ module asu_sobj_exec
   // Only a release answers its completer OK
   assign answer_error_o = decision_i.action != ACT_LINK_RELEASE;
 
+  // A ring reports its size as the limit, with head and tail beside it
   always_comb begin
     if (decision_i.action == ACT_CMD_WRITE) begin
       state_o = '{
@@ -398,7 +461,9 @@ module asu_sobj_exec
           waiters: 1'b0,
           count: op_i.amount,
           limit: op_i.limit,
-          threshold: op_i.threshold
+          threshold: op_i.threshold,
+          head: ring ? op_i.head : '0,
+          tail: ring ? decision_i.ring_tail : '0
       };
     end else if (decision_i.action == ACT_PARITY) begin
       state_o = '0;
@@ -409,8 +474,10 @@ module asu_sobj_exec
           generation: record_i.generation,
           waiters: record_i.list_valid,
           count: record_i.count,
-          limit: record_i.limit,
-          threshold: record_i.threshold
+          limit: ring ? decision_i.bound : record_i.limit,
+          threshold: record_i.threshold,
+          head: ring ? head_slot : '0,
+          tail: ring ? decision_i.ring_tail : '0
       };
     end
   end
@@ -469,6 +536,28 @@ module asu_sobj_exec
              valid_i && (decision_i.action == ACT_LINK_ABORT) && record_i.list_valid && kept_i)
   `ASU_COVER(ReconfigureKept_C, valid_i && (decision_i.action == ACT_CMD_WRITE) && kept_i)
   `ASU_COVER(ParityKept_C, valid_i && (decision_i.action == ACT_PARITY) && kept_i)
+
+  // Rings move head only on a grant, by its amount, and stay below their size
+  logic ring_moves;
+
+  assign ring_moves = valid_i && ring && granted;
+
+  `ASU_ASSERT_NEVER(
+      RingHeadMoved_A,
+      valid_i && ring && !granted && (decision_i.action != ACT_CMD_WRITE) && !(decision_i.action inside {ACT_PARITY, ACT_LINK_ABORT}) && (record_o.limit != record_i.limit))
+  `ASU_ASSERT_NEVER(RingGrantAboveSize_A, ring_moves && (decision_i.sub > decision_i.bound))
+  `ASU_ASSERT_NEVER(RingGenerationSet_A, valid_i && ring && record_o.generation)
+  `ASU_ASSERT_NEVER(SlotOutsideRing_A, valid_i && !ring && (wait_o.slot != '0))
+  `ASU_COVER(RingHeadWrap_C, ring_moves && head_wraps)
+  `ASU_COVER(RingGrantAcrossWrap_C, ring_moves && head_wraps && (head_after != '0))
+  `ASU_COVER(RingPostPops_C, valid_i && ring && (decision_i.action == ACT_POST) && pop)
+  `ASU_COVER(RingContinuation_C, valid_i && ring && (decision_i.action == ACT_CONT) && pop)
+  `ASU_COVER(RingPostPastSize_C, valid_i && ring && (decision_i.action == ACT_POST) && past_limit)
+  `ASU_COVER(RingTakeZero_C,
+             valid_i && ring && (decision_i.action == ACT_TAKE) && (op_i.amount == '0))
+  `ASU_COVER(RingTakeAboveSize_C,
+             valid_i && ring && (decision_i.action == ACT_TAKE) && (op_i.amount > decision_i.bound))
+  `ASU_COVER(RingTryTakeFails_C, valid_i && ring && (status == ST_FAIL))
 
   `ASU_COVER(PostPops_C, valid_i && (decision_i.action == ACT_POST) && (wait_o.cmd == WAIT_POP))
   `ASU_COVER(BarrierRelease_C, valid_i && (decision_i.action == ACT_ARRIVE) && reaches_limit)

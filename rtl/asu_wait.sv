@@ -1,7 +1,8 @@
 // Waiter pool of the object engine. Parked requests sit in flop entries
 // linked into one FIFO list per object, whose head and tail live in the
 // object record. Released waiters are queued as segments, and a walker turns
-// one entry per cycle into a wake until it reaches the segment tail. A flush
+// one entry per cycle into a wake until it reaches the segment tail, and a
+// popped ring take carries its first slot into the wake data. A flush
 // finds the parked entries of an object by compare, without the list
 // pointers, and wakes them with ERROR when no segment is waiting.
 
@@ -102,6 +103,7 @@ module asu_wait
     segment_in.tail       = (req_i.cmd == WAIT_POP) ? req_i.head : req_i.tail;
     segment_in.generation = (req_i.cmd == WAIT_POP) ? 1'b0 : req_i.generation;
     segment_in.error      = (req_i.cmd == WAIT_DETACH) && req_i.error;
+    segment_in.slot       = (req_i.cmd == WAIT_POP) ? req_i.slot : '0;
   end
 
   asu_fifo #(
@@ -140,6 +142,8 @@ module asu_wait
   waiter_idx_t walk_tail;
   logic        walk_generation;
   logic        walk_error;
+  ring_idx_t   walk_slot;
+  data_t       walk_data;
   waiter_idx_t flush_idx;
   waiter_idx_t wake_idx;
 
@@ -153,6 +157,15 @@ module asu_wait
   assign flush_take      = load && !walk_take && (|flushed);
   assign segment_pop     = walk_take && !walk_active_q;
   assign wake_idx        = walk_take ? walk_cur : flush_idx;
+
+  // A pop is a segment of one entry, so a slot only ever comes with a fresh
+  // segment and the walker keeps no copy of it.
+  assign walk_slot       = walk_active_q ? '0 : segment_head.slot;
+
+  always_comb begin
+    walk_data = data_t'(walk_generation);
+    walk_data[DataWidth-1:SlotFieldLsb] = SlotFieldWidth'(walk_slot);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,7 +189,7 @@ module asu_wait
       walk_error_q      <= walk_error;
     end
     if (walk_take || flush_take) begin
-      out_q.data   <= (walk_take && !walk_error) ? data_t'(walk_generation) : '0;
+      out_q.data   <= (walk_take && !walk_error) ? walk_data : '0;
       out_q.status <= (walk_take && !walk_error) ? ST_OK : ST_ERROR;
       out_q.source <= source_q[wake_idx];
       out_q.tag    <= tag_q[wake_idx];
@@ -263,6 +276,11 @@ module asu_wait
   `ASU_ASSERT_NEVER(AppendTailStale_A,
                     (req_i.cmd == WAIT_APPEND) && req_i.linked && !match[req_i.tail])
   `ASU_ASSERT_NEVER(PopNotParked_A, (req_i.cmd == WAIT_POP) && !match[req_i.head])
+  `ASU_ASSERT_NEVER(SlotOutsidePop_A,
+                    (req_i.cmd inside {WAIT_APPEND, WAIT_DETACH, WAIT_FLUSH}) && (req_i.slot != '0))
+  `ASU_ASSERT_NEVER(
+      SlotInLongSegment_A,
+      !segment_empty && (segment_head.head != segment_head.tail) && (segment_head.slot != '0))
   `ASU_ASSERT_NEVER(DetachNotParked_A,
                     (req_i.cmd == WAIT_DETACH) && !(match[req_i.head] && match[req_i.tail]))
   `ASU_ASSERT_NEVER(SegmentOverflow_A, segment_push && segment_full)

@@ -39,6 +39,7 @@ module tb_sobj;
     count_t    threshold;
     bit        bad_parity;
     bit        held;
+    int        head;
   } model_obj_t;
 
   // Link table entries enabled
@@ -191,6 +192,7 @@ module tb_sobj;
   bit           random_core;
   bit           random_dbl;
   bit           random_cmd;
+  bit           random_rings;
   int unsigned  random_objects;
   int unsigned  cmd_pct;
 
@@ -244,6 +246,9 @@ module tb_sobj;
   int           tally_event;
   int           races_reversed;
   int           tally_status      [           8];
+  core_rsp_t    seen_wake         [           $];
+  obj_state_t   last_cmd_state;
+  longint       seen_wake_cycle   [           $];
   longint       present_cycle     [int];
   int           worst_rsp_latency;
 
@@ -272,14 +277,42 @@ module tb_sobj;
     return {ObjBase[AddrWidth-1:ObjWindowOffsetWidth], obj_window_idx_t'(obj), 3'b000};
   endfunction
 
+  // Rings
+
+  function automatic bit is_ring(int obj);
+    return m_obj[obj].mode == MODE_RING;
+  endfunction
+
+  function automatic int ring_tail(int obj);
+    return (m_obj[obj].head + int'(m_obj[obj].count)) % int'(m_obj[obj].limit);
+  endfunction
+
+  // Count in data[31:0] and a slot index in data[63:48]
+  function automatic data_t slot_data(int slot, count_t count);
+    data_t d;
+    d        = data_t'(count);
+    d[63:48] = 16'(slot);
+    return d;
+  endfunction
+
+  // Takes n slots from the head of a ring and returns the first
+  function automatic int ring_take(int obj, count_t n);
+    int first;
+    first           = m_obj[obj].head;
+    m_obj[obj].head = int'((longint'(first) + longint'(n)) % longint'(m_obj[obj].limit));
+    return first;
+  endfunction
+
   function automatic data_t read_data(int obj);
     data_t d;
     d        = '0;
     d[31:0]  = m_obj[obj].count;
     d[32]    = m_obj[obj].generation;
-    d[34:33] = m_obj[obj].mode;
+    d[34:33] = m_obj[obj].mode[1:0];
     d[35]    = m_list[obj].size() != 0;
     d[36]    = m_obj[obj].held;
+    d[37]    = m_obj[obj].mode[2];
+    if (is_ring(obj)) d[63:48] = 16'(m_obj[obj].head);
     return d;
   endfunction
 
@@ -292,6 +325,8 @@ module tb_sobj;
     s.count      = m_obj[obj].count;
     s.limit      = m_obj[obj].limit;
     s.threshold  = m_obj[obj].threshold;
+    s.head       = is_ring(obj) ? ring_idx_t'(m_obj[obj].head) : '0;
+    s.tail       = is_ring(obj) ? ring_idx_t'(ring_tail(obj)) : '0;
     return s;
   endfunction
 
@@ -354,15 +389,15 @@ module tb_sobj;
       waiter_t w;
       w = m_list[obj].pop_front();
       m_obj[obj].count -= w.amount;
-      expect_wake(obj, w, ST_OK, '0);
+      expect_wake(obj, w, ST_OK, is_ring(obj) ? slot_data(ring_take(obj, w.amount), '0) : '0);
       if (parity_pass_obj == obj) break;
     end
   endfunction
 
-  // A post to a credit object is followed by a pass when two or more waiters
-  // are parked and the count plus the amount covers the head, even when the
-  // post fails past the limit. With PARITY_INJECT due on the post's write,
-  // that pass meets the bad record.
+  // A post to a credit object or a ring is followed by a pass when two or
+  // more waiters are parked and the count plus the amount covers the head,
+  // even when the post fails past the limit. With PARITY_INJECT due on the
+  // post's write, that pass meets the bad record.
   function automatic void post_pass(int obj, logic [32:0] sum);
     if (parity_due && m_list[obj].size() >= 2 && sum >= 33'(m_list[obj][0].amount)) begin
       parity_pass_obj = obj;
@@ -379,7 +414,7 @@ module tb_sobj;
   endfunction
 
   function automatic void turn_off(int obj);
-    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0};
+    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0};
     wake_all(obj, ST_ERROR);
     answer_kept(obj, ST_ERROR, '0);
     abort_trigger(obj);
@@ -469,7 +504,7 @@ module tb_sobj;
     end else begin
       wake_all(obj, ST_ERROR);
       answer_kept(obj, ST_ERROR, '0);
-      m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0};
+      m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0};
     end
     land_parity(obj);
   endfunction
@@ -537,6 +572,7 @@ module tb_sobj;
     end
 
     case (o.mode)
+      MODE_RING: apply_ring_core(req, queued, pool_full);
       MODE_CREDIT: begin
         case (req.op)
           OP_OBJ_POST: begin
@@ -636,6 +672,58 @@ module tb_sobj;
     endcase
   endfunction
 
+  // Core operation on a ring, a credit object whose grants carry the first
+  // slot. A post answers with the tail before it, a take with the head.
+  function automatic void apply_ring_core(sobj_core_req_t req, bit queued, bit pool_full);
+    int                obj;
+    model_obj_t        o;
+    logic       [32:0] sum;
+    obj = int'(req.obj);
+    o   = m_obj[obj];
+    case (req.op)
+      OP_OBJ_POST: begin
+        sum = 33'(o.count) + 33'(req.amount);
+        post_pass(obj, sum);
+        if (sum > 33'(o.limit)) begin
+          expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+          expect_error(ERR_OBJ_LIMIT, req.source, req.tag, obj);
+        end else begin
+          expect_rsp(req.source, req.tag, ST_OK, slot_data(ring_tail(obj), o.count), obj);
+          count_up(obj, o.count, sum);
+          m_obj[obj].count = sum[31:0];
+          pop_takes(obj);
+        end
+      end
+      OP_OBJ_TRY_TAKE: begin
+        if (queued || o.count < req.amount) begin
+          expect_rsp(req.source, req.tag, ST_FAIL, slot_data(o.head, o.count), obj);
+        end else begin
+          expect_rsp(req.source, req.tag, ST_OK, slot_data(ring_take(obj, req.amount), o.count),
+                     obj);
+          m_obj[obj].count = o.count - req.amount;
+        end
+      end
+      OP_OBJ_TAKE: begin
+        if (req.amount == 0 || req.amount > o.limit) begin
+          expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+          expect_error(ERR_OBJ_AMOUNT, req.source, req.tag, obj);
+        end else if (!queued && o.count >= req.amount) begin
+          expect_rsp(req.source, req.tag, ST_OK, slot_data(ring_take(obj, req.amount), o.count),
+                     obj);
+          m_obj[obj].count = o.count - req.amount;
+        end else if (pool_full) begin
+          expect_rsp(req.source, req.tag, ST_RETRY, '0, obj);
+        end else begin
+          park(obj, req);
+        end
+      end
+      default: begin
+        expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+        expect_error(ERR_OBJ_MODE, req.source, req.tag, obj);
+      end
+    endcase
+  endfunction
+
   // Doorbell beat, applied when the engine accepts it
   function automatic void apply_dbl(sobj_dbl_req_t req);
     int                obj;
@@ -661,7 +749,7 @@ module tb_sobj;
       return;
     end else begin
       case (o.mode)
-        MODE_CREDIT: begin
+        MODE_CREDIT, MODE_RING: begin
           sum = 33'(o.count) + 33'(req.data);
           post_pass(obj, sum);
           if (sum > 33'(o.limit)) begin
@@ -710,7 +798,8 @@ module tb_sobj;
       wake_all(obj, ST_ERROR);
       answer_kept(obj, ST_ERROR, '0);
       abort_trigger(obj);
-      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0, 1'b0};
+      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0, 1'b0, 0};
+      if (c.mode == MODE_RING) m_obj[obj].head = int'(c.head);
       exp_cmd.push_back('{state_of(obj), obj, cycle});
     end else if (m_obj[obj].bad_parity) begin
       expect_error(ERR_PARITY, '0, '0, obj);
@@ -723,7 +812,7 @@ module tb_sobj;
 
   function automatic void model_reset();
     foreach (m_obj[i]) begin
-      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0};
+      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0};
       m_list[i].delete();
       exp_wake[i].delete();
       exp_flush[i].delete();
@@ -883,6 +972,8 @@ module tb_sobj;
     key = key_of(w.source, w.tag);
     tally_wake++;
     tally_status[w.status]++;
+    seen_wake.push_back(w);
+    seen_wake_cycle.push_back(cycle);
     if (w.status != e.status || w.data != e.data) begin
       fail($sformatf(
            "object %0d wake of source %0d tag %0d: %s data 0x%0h, expected %s data 0x%0h",
@@ -932,6 +1023,7 @@ module tb_sobj;
     end
     e = exp_cmd.pop_front();
     tally_cmd++;
+    last_cmd_state = s;
     if (s != e.state) begin
       fail($sformatf("object %0d command state %p, expected %p", e.obj, s, e.state));
     end
@@ -1032,7 +1124,7 @@ module tb_sobj;
     if (pick < 8) return opcode_e'($urandom_range(32'(OP_OBJ_READ), 32'(OP_OBJ_POST)));
     if (pick < 16) return OP_OBJ_READ;
     case (m_obj[obj].mode)
-      MODE_CREDIT: begin
+      MODE_CREDIT, MODE_RING: begin
         if (pick < 55) return OP_OBJ_POST;
         if (pick < 85) return OP_OBJ_TAKE;
         return OP_OBJ_TRY_TAKE;
@@ -1096,10 +1188,12 @@ module tb_sobj;
   // A configuration the register block would let through
   function automatic obj_cmd_t random_config(int obj, int mode = -1);
     obj_cmd_t c;
-    c.write     = 1'b1;
-    c.obj       = obj_idx_t'(obj);
-    c.mode      = (mode < 0) ? obj_mode_e'($urandom_range(3)) : obj_mode_e'(mode);
+    c.write = 1'b1;
+    c.obj   = obj_idx_t'(obj);
+    c.mode  = (mode < 0) ? obj_mode_e'($urandom_range(3)) : obj_mode_e'(mode);
+    if (mode < 0 && random_rings && $urandom_range(2) == 0) c.mode = MODE_RING;
     c.threshold = ($urandom_range(2) == 0) ? '0 : count_t'($urandom_range(6, 1));
+    c.head      = '0;
     case (c.mode)
       MODE_CREDIT: begin
         c.limit = count_t'($urandom_range(12, 1));
@@ -1112,6 +1206,11 @@ module tb_sobj;
       MODE_BARRIER: begin
         c.limit = count_t'($urandom_range(6, 1));
         c.count = count_t'($urandom_range(c.limit - 1));
+      end
+      MODE_RING: begin
+        c.limit = count_t'($urandom_range(7, 1));
+        c.count = count_t'($urandom_range(c.limit));
+        c.head  = ring_idx_t'($urandom_range(c.limit - 1));
       end
       default: begin
         c.limit = count_t'($urandom);
@@ -1428,11 +1527,11 @@ module tb_sobj;
   endtask
 
   task automatic command_write(int obj, obj_mode_e mode, count_t count, count_t limit,
-                               count_t threshold = 0);
+                               count_t threshold = 0, int head = 0);
     op_t op;
     check_index(obj);
     op     = '{PORT_CMD, '0, '0, '0};
-    op.cmd = '{1'b1, obj_idx_t'(obj), mode, count, limit, threshold};
+    op.cmd = '{1'b1, obj_idx_t'(obj), mode, count, limit, threshold, ring_idx_t'(head)};
     cmd_q.push_back(op);
   endtask
 
@@ -1464,8 +1563,8 @@ module tb_sobj;
   endtask
 
   task automatic configure(int obj, obj_mode_e mode, count_t count, count_t limit,
-                           count_t threshold = 0);
-    command_write(obj, mode, count, limit, threshold);
+                           count_t threshold = 0, int head = 0);
+    command_write(obj, mode, count, limit, threshold, head);
     settle();
   endtask
 
@@ -1523,6 +1622,7 @@ module tb_sobj;
   endtask
 
   `include "tb_sobj_tests.svh"
+  `include "tb_sobj_ring_tests.svh"
 
   bit test_started;
   bit test_known;
@@ -1539,6 +1639,7 @@ module tb_sobj;
     random_core       = 1'b0;
     random_dbl        = 1'b0;
     random_cmd        = 1'b0;
+    random_rings      = 1'b0;
     random_objects    = 16;
     cmd_pct           = 5;
     worst_rsp_latency = 0;
@@ -1629,6 +1730,18 @@ module tb_sobj;
   `SOBJ_TEST(combined_answer_drain)
   `SOBJ_TEST(combined_wake_latency)
   `SOBJ_TEST(combined_random)
+  `SOBJ_TEST(ring_basic)
+  `SOBJ_TEST(ring_wrap)
+  `SOBJ_TEST(ring_wake_order)
+  `SOBJ_TEST(ring_fresh_take)
+  `SOBJ_TEST(ring_errors)
+  `SOBJ_TEST(ring_commands)
+  `SOBJ_TEST(ring_doorbell)
+  `SOBJ_TEST(ring_sizes)
+  `SOBJ_TEST(ring_parity)
+  `SOBJ_TEST(ring_mode_change)
+  `SOBJ_TEST(ring_bypass)
+  `SOBJ_TEST(ring_random)
 
   `undef SOBJ_TEST
 
