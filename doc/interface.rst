@@ -1168,12 +1168,15 @@ cycles after reset or after a write to TICK_DIV, so a write restarts the
 count, and TICK_DIV = 1 gives a tick in every cycle.
 
 LINK_CFG[b] and LINK_STATE[b] are the entry of combined barrier b (see
-Combined barriers). A LINK_CFG write is checked on the value it leaves, where
-the bytes not enabled by PSTRB keep the value they had in the setup phase of
-the write. It answers PSLVERR and changes nothing when that value has
-ENABLE = 1 and a MASK without the ROOT bit or without this cluster's bit.
-Unused bits read 0 and are ignored on write. LINK_STATE reads the entry's
-state as it stands:
+Combined barriers). A LINK_CFG write has one wait state. PREADY is low in its
+first access cycle, in which the entry is written, and high in the second. The
+bytes not enabled by PSTRB keep the value the entry has in that first access
+cycle, so an abort that disabled the entry after the setup phase stays in force
+unless the write sets ENABLE itself. The write is checked on the value it
+leaves. It answers PSLVERR and changes nothing when that value has ENABLE = 1
+and a MASK without the ROOT bit or without this cluster's bit. An abort of the
+entry in the cycle of the write acts on the written value. Unused bits read 0
+and are ignored on write. LINK_STATE reads the entry's state as it stands:
 
 ================  ===============================================================
 Field             Meaning

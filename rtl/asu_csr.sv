@@ -1,11 +1,9 @@
 // APB4 register block with the configuration, flush control, error log,
-// interrupts, the indirect object window and the link table registers. Address
-// decode and read data are registered in the setup phase, so PREADY, PRDATA and
-// PSLVERR all come from flops and a transfer ends in its first access cycle. The
-// one exception is an OBJ_CMD write, which is handed to the object engine and
-// holds PREADY low until the engine reports it done. The link table itself lives
-// in asu_link, and we read its entries and merge LINK_CFG writes over them in the
-// setup phase like any other register.
+// interrupts and the indirect object window. Address decode and read data are
+// registered in the setup phase, so PREADY, PRDATA and PSLVERR all come from
+// flops and a transfer ends in its first access cycle. An OBJ_CMD write holds
+// PREADY low until the object engine reports it done, and a LINK_CFG write
+// holds it for one cycle while asu_csr_link writes the link table.
 
 `include "asu_assert.svh"
 
@@ -60,7 +58,6 @@ module asu_csr
 );
 
   localparam int unsigned StrobeWidth = ApbDataWidth / 8;
-  localparam int unsigned WordOffsetWidth = $clog2(StrobeWidth);
   localparam int unsigned AddrHiWidth = AddrWidth - ApbDataWidth;
   localparam int unsigned ErrCountWidth = 16;
   localparam int unsigned ErrSumWidth = ErrCountWidth + unsigned'($clog2(NumErrSources + 1));
@@ -103,32 +100,14 @@ module asu_csr
     logic        held;
     logic        waiters;
     logic        generation;
-    logic [1:0]  unused_3_2;
+    logic        unused_3;
     obj_mode_e   mode;
   } obj_mode_reg_t;
 
   typedef struct packed {
-    logic [11:0]   unused_31_20;
-    epoch_t        epoch;
-    logic [3:0]    unused_15_12;
-    cluster_mask_t mask;
-    logic [1:0]    unused_7_6;
-    cluster_id_t   root;
-    logic [2:0]    unused_3_1;
-    logic          enable;
-  } link_cfg_reg_t;
-
-  typedef struct packed {
-    logic [15:0]   unused_31_16;
-    logic          local_generation;
-    logic          local_abort;
-    logic          local_owed;
-    logic          owed_abort;
-    cluster_mask_t owed;
-    cluster_mask_t arrived;
-    logic [2:0]    unused_3_1;
-    logic          generation;
-  } link_state_reg_t;
+    ring_idx_t tail;
+    ring_idx_t head;
+  } obj_ring_reg_t;
 
   localparam config_reg_t ConfigValue = '{
       log2_lines: 4'($clog2(NumOwnedLines)),
@@ -137,9 +116,6 @@ module asu_csr
       waiters: 8'(NumWaiters),
       trackers: 8'(NumTrackers)
   };
-
-  // Entry index bits of the LINK_CFG and LINK_STATE arrays
-  localparam reg_addr_t LinkIndexMask = ApbAddrWidth'((NumCombined - 1) << WordOffsetWidth);
 
   // Address decode
   typedef enum logic [4:0] {
@@ -169,10 +145,9 @@ module asu_csr
     SEL_OBJ_LIMIT,
     SEL_OBJ_THRESHOLD,
     SEL_OBJ_CMD,
+    SEL_OBJ_RING,
     SEL_THRESH_PEND,
-    SEL_CLUSTER_ID,
-    SEL_LINK_CFG,
-    SEL_LINK_STATE
+    SEL_LINK
   } reg_sel_e;
 
   typedef logic [AddrWidth-1:LineOffsetWidth] mem_field_t;
@@ -196,7 +171,6 @@ module asu_csr
 
   reg_sel_e        reg_sel;
   thresh_index_t   thresh_index;
-  reg_addr_t       link_base;
   logic            read_only;
   logic            apb_setup;
   logic            apb_access;
@@ -231,9 +205,13 @@ module asu_csr
   count_t          obj_count_q;
   count_t          obj_limit_q;
   count_t          obj_threshold_q;
+  ring_idx_t       obj_ring_head_q;
+  ring_idx_t       obj_ring_tail_q;
+  logic            obj_ring_loaded;
 
   // Object command in flight
   word_t           cmd_value;
+  logic            cmd_count_above_limit;
   logic            cmd_write_refused;
   logic            cmd_object_missing;
   logic            cmd_valid_value;
@@ -244,13 +222,13 @@ module asu_csr
   cmd_state_e      cmd_state_q;
   obj_cmd_t        cmd_q;
 
-  // Link table write
-  link_cfg_reg_t   link_written;
-  link_cfg_t       link_write_cfg;
+  // Link registers
+  logic            link_hit;
+  logic            link_read_only;
+  word_t           link_read_data;
+  logic            link_write_start;
+  logic            link_write_cycle;
   logic            link_write_refused;
-  logic            link_write_q;
-  combined_idx_t   link_write_index_q;
-  link_cfg_t       link_write_cfg_q;
 
   // Monitor tick
   tick_div_t       tick_left_q;
@@ -303,7 +281,6 @@ module asu_csr
       RegQuota:        reg_sel = SEL_QUOTA;
       RegTickDiv:      reg_sel = SEL_TICK_DIV;
       RegParityInject: reg_sel = SEL_PARITY_INJECT;
-      RegClusterId:    reg_sel = SEL_CLUSTER_ID;
       RegErrInfo:      reg_sel = SEL_ERR_INFO;
       RegErrAddrLo:    reg_sel = SEL_ERR_ADDR_LO;
       RegErrAddrHi:    reg_sel = SEL_ERR_ADDR_HI;
@@ -316,6 +293,7 @@ module asu_csr
       RegObjLimit:     reg_sel = SEL_OBJ_LIMIT;
       RegObjThreshold: reg_sel = SEL_OBJ_THRESHOLD;
       RegObjCmd:       reg_sel = SEL_OBJ_CMD;
+      RegObjRing:      reg_sel = SEL_OBJ_RING;
       default: begin
         for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
           if (apb_i.paddr == RegThreshPend0 + ApbAddrWidth'(4 * k)) begin
@@ -323,50 +301,42 @@ module asu_csr
             thresh_index = ThreshPendIndexWidth'(k);
           end
         end
-        if (link_base == RegLinkCfg0) begin
-          reg_sel = SEL_LINK_CFG;
-        end
-        if (link_base == RegLinkState0) begin
-          reg_sel = SEL_LINK_STATE;
+        if (link_hit) begin
+          reg_sel = SEL_LINK;
         end
       end
     endcase
   end
 
-  assign link_base = apb_i.paddr & ~LinkIndexMask;
-  assign link_reg_index_o = apb_i.paddr[WordOffsetWidth+:CombinedIdxWidth];
-
   assign read_only = reg_sel inside {SEL_ID, SEL_CONFIG, SEL_STATUS, SEL_ERR_ADDR_LO,
-                                     SEL_ERR_ADDR_HI, SEL_CLUSTER_ID, SEL_LINK_STATE};
+                                     SEL_ERR_ADDR_HI} || (reg_sel == SEL_LINK && link_read_only);
 
   // OBJ_CMD checks. A command on an object the build does not have, and a
   // WRITE that would leave an object unusable, are refused here, so the
   // engine never sees them.
   assign cmd_value = apb_i.pwdata & write_mask;
-  assign cmd_write_refused = ((obj_mode_q == MODE_CREDIT || obj_mode_q == MODE_BARRIER) &&
-                              obj_limit_q == '0) ||
-      (obj_mode_q == MODE_CREDIT && obj_count_q > obj_limit_q) ||
-      (obj_mode_q == MODE_BARRIER && obj_count_q >= obj_limit_q) ||
-      (obj_mode_q == MODE_FLAG && obj_count_q > count_t'(1));
+  assign cmd_count_above_limit = obj_count_q > obj_limit_q;
+
+  always_comb begin
+    case (obj_mode_q)
+      MODE_OFF:     cmd_write_refused = 1'b0;
+      MODE_CREDIT:  cmd_write_refused = obj_limit_q == '0 || cmd_count_above_limit;
+      MODE_FLAG:    cmd_write_refused = obj_count_q > count_t'(1);
+      MODE_BARRIER: cmd_write_refused = obj_limit_q == '0 || obj_count_q >= obj_limit_q;
+      MODE_RING: begin
+        cmd_write_refused = obj_limit_q == '0 || obj_limit_q > count_t'(RingMaxSize) ||
+            cmd_count_above_limit || count_t'(obj_ring_head_q) >= obj_limit_q;
+      end
+      default:      cmd_write_refused = 1'b1;
+    endcase
+  end
+
   assign cmd_object_missing = 32'(obj_index_q) >= NumObjects;
   assign cmd_valid_value = !cmd_object_missing &&
       ((cmd_value == ObjCmdRead) || (cmd_value == ObjCmdWrite && !cmd_write_refused));
 
-  // LINK_CFG checks. The merged value must keep the root and this cluster in
-  // the mask whenever it enables the entry.
-  assign link_written = link_cfg_reg_t'(write_data);
-  assign link_write_cfg = '{
-          enable: link_written.enable,
-          root: link_written.root,
-          mask: link_written.mask,
-          epoch: link_written.epoch
-      };
-  assign link_write_refused = link_write_cfg.enable &&
-      (!link_write_cfg.mask[link_write_cfg.root] || !link_write_cfg.mask[cluster_id_i]);
-
   assign apb_error = (reg_sel == SEL_NONE) ||
-      (apb_i.pwrite && (read_only || (reg_sel == SEL_OBJ_CMD && !cmd_valid_value) ||
-                        (reg_sel == SEL_LINK_CFG && link_write_refused)));
+      (apb_i.pwrite && (read_only || (reg_sel == SEL_OBJ_CMD && !cmd_valid_value)));
 
   assign apb_setup = apb_i.psel & ~apb_i.penable;
   assign apb_access = apb_i.psel & apb_i.penable;
@@ -391,45 +361,32 @@ module asu_csr
   end
 
   always_comb begin
-    status_reg_t     status;
-    err_info_reg_t   err_info;
-    obj_mode_reg_t   obj_mode;
-    link_cfg_reg_t   link_cfg;
-    link_state_reg_t link_state;
+    status_reg_t   status;
+    err_info_reg_t err_info;
+    obj_mode_reg_t obj_mode;
+    obj_ring_reg_t obj_ring;
 
-    status                      = '0;
-    status.idle                 = idle_i;
-    status.flush_busy           = flush_busy_i;
-    status.init_busy            = init_busy_i;
+    status              = '0;
+    status.idle         = idle_i;
+    status.flush_busy   = flush_busy_i;
+    status.init_busy    = init_busy_i;
 
-    err_info                    = '0;
-    err_info.valid              = err_valid_q;
-    err_info.code               = err_event_q.code;
-    err_info.source             = err_event_q.source;
-    err_info.tag                = err_event_q.tag;
+    err_info            = '0;
+    err_info.valid      = err_valid_q;
+    err_info.code       = err_event_q.code;
+    err_info.source     = err_event_q.source;
+    err_info.tag        = err_event_q.tag;
 
-    obj_mode                    = '0;
-    obj_mode.mode               = obj_mode_q;
-    obj_mode.generation         = obj_generation_q;
-    obj_mode.waiters            = obj_waiters_q;
-    obj_mode.held               = obj_held_q;
+    obj_mode            = '0;
+    obj_mode.mode       = obj_mode_q;
+    obj_mode.generation = obj_generation_q;
+    obj_mode.waiters    = obj_waiters_q;
+    obj_mode.held       = obj_held_q;
 
-    link_cfg                    = '0;
-    link_cfg.enable             = link_reg_cfg_i.enable;
-    link_cfg.root               = link_reg_cfg_i.root;
-    link_cfg.mask               = link_reg_cfg_i.mask;
-    link_cfg.epoch              = link_reg_cfg_i.epoch;
+    obj_ring.head       = obj_ring_head_q;
+    obj_ring.tail       = obj_ring_tail_q;
 
-    link_state                  = '0;
-    link_state.generation       = link_reg_state_i.generation;
-    link_state.arrived          = link_reg_state_i.arrived;
-    link_state.owed             = link_reg_state_i.owed;
-    link_state.owed_abort       = link_reg_state_i.owed_abort;
-    link_state.local_owed       = link_reg_state_i.local_owed;
-    link_state.local_abort      = link_reg_state_i.local_abort;
-    link_state.local_generation = link_reg_state_i.local_generation;
-
-    read_data                   = '0;
+    read_data           = '0;
     case (reg_sel)
       SEL_ID:            read_data = AsuIdValue;
       SEL_CONFIG:        read_data = ConfigValue;
@@ -444,7 +401,6 @@ module asu_csr
       SEL_QUOTA:         read_data[QuotaWidth-1:0] = quota_q;
       SEL_TICK_DIV:      read_data[TickDivWidth-1:0] = tick_div_q;
       SEL_PARITY_INJECT: read_data[0] = parity_inject_q;
-      SEL_CLUSTER_ID:    read_data[ClusterIdWidth-1:0] = cluster_id_i;
       SEL_ERR_INFO:      read_data = err_info;
       SEL_ERR_ADDR_LO:   read_data = err_event_q.addr[31:0];
       SEL_ERR_ADDR_HI:   read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
@@ -456,9 +412,9 @@ module asu_csr
       SEL_OBJ_COUNT:     read_data = obj_count_q;
       SEL_OBJ_LIMIT:     read_data = obj_limit_q;
       SEL_OBJ_THRESHOLD: read_data = obj_threshold_q;
+      SEL_OBJ_RING:      read_data = obj_ring;
       SEL_THRESH_PEND:   read_data = thresh_pend_words[thresh_index];
-      SEL_LINK_CFG:      read_data = link_cfg;
-      SEL_LINK_STATE:    read_data = link_state;
+      SEL_LINK:          read_data = link_read_data;
       default:           read_data = '0;
     endcase
   end
@@ -466,17 +422,19 @@ module asu_csr
   // APB response, decided in the setup phase. A transfer whose setup phase
   // fell in our reset is decided in its first access cycle instead and ends
   // one cycle later, so a reset of this block alone never hangs the bus.
-  // An object command keeps PREADY low until the engine is done with it.
-  assign apb_decide = apb_setup | (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE));
-  assign cmd_start  = apb_decide & apb_i.pwrite & (reg_sel == SEL_OBJ_CMD) & ~apb_error;
+  // An object command keeps PREADY low until the engine is done with it, and
+  // a LINK_CFG write learns its PSLVERR in the cycle that writes the entry.
+  assign apb_decide = apb_setup |
+      (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE) & ~link_write_cycle);
+  assign cmd_start = apb_decide & apb_i.pwrite & (reg_sel == SEL_OBJ_CMD) & ~apb_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= (apb_decide & ~cmd_start) | cmd_finish;
-      pslverr_q <= apb_decide & apb_error;
+      pready_q  <= (apb_decide & ~cmd_start & ~link_write_start) | cmd_finish | link_write_cycle;
+      pslverr_q <= (apb_decide & apb_error) | (link_write_cycle & link_write_refused);
     end
   end
 
@@ -507,6 +465,8 @@ module asu_csr
       obj_count_q      <= '0;
       obj_limit_q      <= '0;
       obj_threshold_q  <= '0;
+      obj_ring_head_q  <= '0;
+      obj_ring_tail_q  <= '0;
     end else if (cmd_load) begin
       obj_mode_q       <= obj_cmd_state_i.mode;
       obj_generation_q <= obj_cmd_state_i.generation;
@@ -515,6 +475,8 @@ module asu_csr
       obj_count_q      <= obj_cmd_state_i.count;
       obj_limit_q      <= obj_cmd_state_i.limit;
       obj_threshold_q  <= obj_cmd_state_i.threshold;
+      obj_ring_head_q  <= obj_ring_loaded ? obj_cmd_state_i.head : '0;
+      obj_ring_tail_q  <= obj_ring_loaded ? obj_cmd_state_i.tail : '0;
     end else if (write_en) begin
       case (reg_sel)
         SEL_MEM_BASE_LO: mem_base_q[31:LineOffsetWidth] <= write_data[31:LineOffsetWidth];
@@ -530,6 +492,7 @@ module asu_csr
         SEL_OBJ_COUNT: obj_count_q <= write_data;
         SEL_OBJ_LIMIT: obj_limit_q <= write_data;
         SEL_OBJ_THRESHOLD: obj_threshold_q <= write_data;
+        SEL_OBJ_RING: obj_ring_head_q <= write_data[RingIdxWidth-1:0];
         default: begin
         end
       endcase
@@ -555,26 +518,26 @@ module asu_csr
 
   assign parity_inject_o = parity_inject_q;
 
-  // Link table write. The merged value is taken in the setup phase, and the
-  // write reaches asu_link in the access cycle that ends the transfer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_write_q <= 1'b0;
-    end else begin
-      link_write_q <= apb_decide & apb_i.pwrite & (reg_sel == SEL_LINK_CFG) & ~apb_error;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (apb_decide) begin
-      link_write_index_q <= link_reg_index_o;
-      link_write_cfg_q   <= link_write_cfg;
-    end
-  end
-
-  assign link_cfg_write_o = link_write_q;
-  assign link_cfg_write_index_o = link_write_index_q;
-  assign link_cfg_write_data_o = link_write_cfg_q;
+  // Link registers
+  asu_csr_link u_link (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .apb_i                 (apb_i),
+      .decide_i              (apb_decide),
+      .hit_o                 (link_hit),
+      .read_only_o           (link_read_only),
+      .read_data_o           (link_read_data),
+      .write_start_o         (link_write_start),
+      .write_cycle_o         (link_write_cycle),
+      .write_refused_o       (link_write_refused),
+      .cluster_id_i          (cluster_id_i),
+      .link_reg_index_o      (link_reg_index_o),
+      .link_reg_cfg_i        (link_reg_cfg_i),
+      .link_reg_state_i      (link_reg_state_i),
+      .link_cfg_write_o      (link_cfg_write_o),
+      .link_cfg_write_index_o(link_cfg_write_index_o),
+      .link_cfg_write_data_o (link_cfg_write_data_o)
+  );
 
   // Object command
   assign cmd_finish = obj_cmd_done_i &
@@ -613,6 +576,9 @@ module asu_csr
     end
   end
 
+  // A READ of any mode but ring leaves OBJ_RING at 0
+  assign obj_ring_loaded = obj_cmd_state_i.mode == MODE_RING;
+
   always_ff @(posedge clk_i) begin
     if (cmd_start) begin
       cmd_q.write     <= cmd_value == ObjCmdWrite;
@@ -621,6 +587,7 @@ module asu_csr
       cmd_q.count     <= obj_count_q;
       cmd_q.limit     <= obj_limit_q;
       cmd_q.threshold <= obj_threshold_q;
+      cmd_q.head      <= obj_ring_head_q;
     end
   end
 
@@ -754,15 +721,9 @@ module asu_csr
   assign irq_error_o     = irq_error_out_q;
   assign irq_threshold_o = irq_threshold_out_q;
 
-  // PPROT and the reserved bits of LINK_CFG are ignored
+  // PPROT is ignored
   logic unused_bits;
-  assign unused_bits = ^{
-      apb_i.pprot,
-      link_written.unused_31_20,
-      link_written.unused_15_12,
-      link_written.unused_7_6,
-      link_written.unused_3_1
-  };
+  assign unused_bits = ^apb_i.pprot;
 
 `ifndef SYNTHESIS
   // The disable iff of every assertion samples the reset as data
@@ -784,8 +745,9 @@ module asu_csr
   `ASU_ASSERT(ApbAccessAfterSetup_A, apb_access |-> $past(apb_wait))
   `ASU_ASSERT(ApbAddrStable_A, apb_access |-> $stable(apb_i.paddr) && $stable(apb_i.pwrite))
   `ASU_ASSERT(ApbDataStable_A, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
-  `ASU_ASSERT(ApbNoWaitState_A,
-              apb_access && apb_setup_q && cmd_state_q == CMD_IDLE |-> apb_o.pready)
+  `ASU_ASSERT(
+      ApbNoWaitState_A,
+      apb_access && apb_setup_q && cmd_state_q == CMD_IDLE && !link_write_cycle |-> apb_o.pready)
   `ASU_ASSERT_NEVER(ApbReadyDuringCommand_A, apb_o.pready && cmd_state_q != CMD_IDLE)
   `ASU_ASSERT_NEVER(ApbErrorWithoutReady_A, apb_o.pslverr && !apb_o.pready)
   `ASU_ASSERT_KNOWN(ApbReadyKnown_A, apb_o.pready)
@@ -804,29 +766,23 @@ module asu_csr
       obj_cmd_done_i && cmd_state_q != CMD_WAIT && !(obj_cmd_valid_o && obj_cmd_ready_i))
   `ASU_ASSERT(ObjCmdHeldByApb_A, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
 
-  // Cluster link
-  logic link_members;
-  assign link_members = link_cfg_write_data_o.mask[link_cfg_write_data_o.root] &&
-      link_cfg_write_data_o.mask[cluster_id_i];
-  logic [$bits(combined_idx_t)+$bits(link_cfg_t)-1:0] link_write_payload;
-  assign link_write_payload = {link_cfg_write_index_o, link_cfg_write_data_o};
+  // Link write: one wait state, then the end of the transfer
+  `ASU_ASSERT(LinkWriteWaits_A, link_write_cycle |-> apb_access && !apb_o.pready)
+  `ASU_ASSERT(LinkWriteEnds_A, link_write_cycle |=> apb_o.pready)
+  `ASU_ASSERT(LinkWriteRefused_A, link_write_cycle && !link_cfg_write_o |=> apb_o.pslverr)
+  `ASU_ASSERT(LinkWriteTaken_A, link_cfg_write_o |=> !apb_o.pslverr)
+  `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_cycle && cmd_state_q != CMD_IDLE)
 
-  `ASU_ASSERT(ClusterIdStable_A, $stable(cluster_id_i))
-  `ASU_ASSERT(LinkWriteInAccess_A,
-              link_cfg_write_o |-> apb_access && apb_o.pready && !apb_o.pslverr && apb_i.pwrite)
-  `ASU_ASSERT(LinkWriteIndex_A, link_cfg_write_o |-> link_cfg_write_index_o == link_reg_index_o)
-  `ASU_ASSERT(LinkWritePulse_A, link_cfg_write_o |=> !link_cfg_write_o)
-  `ASU_ASSERT(LinkWriteMembers_A, link_cfg_write_o && link_cfg_write_data_o.enable |-> link_members)
-  `ASU_ASSERT(LinkWriteKnown_A, link_cfg_write_o |-> !$isunknown(link_write_payload))
+  logic ring_write;
+  assign ring_write = apb_decide && reg_sel == SEL_OBJ_CMD && cmd_value == ObjCmdWrite &&
+      obj_mode_q == MODE_RING;
 
   `ASU_COVER(ErrCountSaturated_C, err_count_q == '1 && err_any)
   `ASU_COVER(CaptureOnClear_C, err_info_clear && err_any)
   `ASU_COVER(CommandWaits_C, obj_cmd_valid_o && !obj_cmd_ready_i)
   `ASU_COVER(ThresholdSetAndClear_C, |(thresh_set & thresh_clear))
   `ASU_COVER(ParityWriteAndDone_C, parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
-  `ASU_COVER(LinkWriteRefused_C,
-             apb_decide && apb_i.pwrite && reg_sel == SEL_LINK_CFG && link_write_refused)
-  `ASU_COVER(LinkWritePartial_C, link_cfg_write_o && apb_i.pstrb != '1 && apb_i.pstrb != '0)
+  `ASU_COVER(RingWriteRefused_C, ring_write && cmd_write_refused)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

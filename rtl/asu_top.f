@@ -17,6 +17,7 @@ rtl/asu_own_release.sv
 rtl/asu_own.sv
 rtl/asu_alu.sv
 rtl/asu_resp.sv
+rtl/asu_csr_link.sv
 rtl/asu_csr.sv
 rtl/asu_mon_filter.sv
 rtl/asu_mon.sv

@@ -30,6 +30,7 @@
 #define ASU_REG_OBJ_LIMIT       0x06Cu
 #define ASU_REG_OBJ_THRESHOLD   0x070u
 #define ASU_REG_OBJ_CMD         0x074u
+#define ASU_REG_OBJ_RING        0x078u
 #define ASU_REG_THRESH_PEND(k)  (0x100u + 4u * (unsigned)(k))
 #define ASU_THRESH_PEND_REGS    8u
 #define ASU_REG_LINK_CFG(b)     (0x200u + 4u * (unsigned)(b))
@@ -119,7 +120,7 @@
 
 /* OBJ_MODE */
 #define ASU_OBJ_MODE_MODE_SHIFT        0u
-#define ASU_OBJ_MODE_MODE_MASK         0x00000003u
+#define ASU_OBJ_MODE_MODE_MASK         0x00000007u
 #define ASU_OBJ_MODE_GENERATION_SHIFT  4u
 #define ASU_OBJ_MODE_GENERATION_MASK   0x00000010u
 #define ASU_OBJ_MODE_WAITERS_SHIFT     5u
@@ -130,6 +131,13 @@
 /* OBJ_CMD */
 #define ASU_OBJ_CMD_READ        1u
 #define ASU_OBJ_CMD_WRITE       2u
+
+/* OBJ_RING: HEAD goes to the ring on OBJ_CMD WRITE, TAIL is loaded by READ */
+#define ASU_OBJ_RING_HEAD_SHIFT        0u
+#define ASU_OBJ_RING_HEAD_MASK         0x0000FFFFu
+#define ASU_OBJ_RING_TAIL_SHIFT        16u
+#define ASU_OBJ_RING_TAIL_MASK         0xFFFF0000u
+#define ASU_RING_SIZE_MAX              65535u
 
 /* LINK_CFG: an entry with ENABLE set must have ROOT and this cluster in MASK */
 #define ASU_LINK_CFG_ENABLE_SHIFT      0u
@@ -162,6 +170,24 @@
 #define ASU_MODE_CREDIT         1u
 #define ASU_MODE_FLAG           2u
 #define ASU_MODE_BARRIER        3u
+#define ASU_MODE_RING           4u
+
+/* 64-bit response data of object operations. READ and doorbell reads return
+   the state in this layout, and ring grants carry their first slot in SLOT. */
+#define ASU_OBJ_DATA_COUNT_SHIFT        0u
+#define ASU_OBJ_DATA_COUNT_MASK         0x00000000FFFFFFFFull
+#define ASU_OBJ_DATA_GENERATION_SHIFT   32u
+#define ASU_OBJ_DATA_GENERATION_MASK    0x0000000100000000ull
+#define ASU_OBJ_DATA_MODE_LOW_SHIFT     33u
+#define ASU_OBJ_DATA_MODE_LOW_MASK      0x0000000600000000ull
+#define ASU_OBJ_DATA_WAITERS_SHIFT      35u
+#define ASU_OBJ_DATA_WAITERS_MASK       0x0000000800000000ull
+#define ASU_OBJ_DATA_HELD_SHIFT         36u
+#define ASU_OBJ_DATA_HELD_MASK          0x0000001000000000ull
+#define ASU_OBJ_DATA_MODE_HIGH_SHIFT    37u
+#define ASU_OBJ_DATA_MODE_HIGH_MASK     0x0000002000000000ull
+#define ASU_OBJ_DATA_SLOT_SHIFT         48u
+#define ASU_OBJ_DATA_SLOT_MASK          0xFFFF000000000000ull
 
 /* Request opcodes */
 #define ASU_OP_AMO_SWAP         0x00u

@@ -1,4 +1,5 @@
 rtl/asu_pkg.sv
+rtl/asu_csr_link.sv
 rtl/asu_csr.sv
 dv/unit/csr/tb_csr.sv
 dv/unit/csr/tb_csr_header.cpp

@@ -33,12 +33,14 @@ module tb_csr;
   localparam logic [11:0] OffObjLimit = 12'h06c;
   localparam logic [11:0] OffObjThreshold = 12'h070;
   localparam logic [11:0] OffObjCmd = 12'h074;
+  localparam logic [11:0] OffObjRing = 12'h078;
   localparam logic [11:0] OffThreshPend = 12'h100;
   localparam logic [11:0] OffClusterId = 12'h034;
   localparam logic [11:0] OffLinkCfg = 12'h200;
   localparam logic [11:0] OffLinkState = 12'h240;
   localparam int unsigned LinkEntries = 16;
   localparam logic [31:0] LinkCfgFields = 32'h000f_0f31;
+  localparam int unsigned RingSizeMax = 65535;
 
   // 32 trackers, 64 waiters, 8 lines, and 32 monitors with 256 objects or
   // 8 monitors with 64 objects
@@ -60,7 +62,7 @@ module tb_csr;
   } plain_reg_t;
 
   // Plain read-write registers: offset, writable bits, reset value
-  localparam int unsigned NumPlainRegs = 15;
+  localparam int unsigned NumPlainRegs = 16;
   localparam int unsigned PlainTickDiv = 7;
   localparam int unsigned PlainParity = 8;
   localparam int unsigned PlainIrqEnable = 9;
@@ -69,6 +71,7 @@ module tb_csr;
   localparam int unsigned PlainObjCount = 12;
   localparam int unsigned PlainObjLimit = 13;
   localparam int unsigned PlainObjThreshold = 14;
+  localparam int unsigned PlainObjRing = 15;
   plain_reg_t plain_regs[NumPlainRegs] = '{
       '{OffMemBaseLo, 32'hffff_ffc0, 32'h0},
       '{OffMemBaseHi, 32'h0000_00ff, 32'h0},
@@ -81,15 +84,16 @@ module tb_csr;
       '{OffParityInject, 32'h0000_0001, 32'h0},
       '{OffIrqEnable, 32'h0000_0003, 32'h0},
       '{OffObjIndex, 32'h0000_00ff, 32'h0},
-      '{OffObjMode, 32'h0000_0003, 32'h0},
+      '{OffObjMode, 32'h0000_0007, 32'h0},
       '{OffObjCount, 32'hffff_ffff, 32'h0},
       '{OffObjLimit, 32'hffff_ffff, 32'h0},
-      '{OffObjThreshold, 32'hffff_ffff, 32'h0}
+      '{OffObjThreshold, 32'hffff_ffff, 32'h0},
+      '{OffObjRing, 32'h0000_ffff, 32'h0}
   };
 
   import "DPI-C" function int asu_header_value(
     input string name,
-    output int unsigned value
+    output longint unsigned value
   );
   import "DPI-C" function int asu_header_entries();
 
@@ -211,8 +215,9 @@ module tb_csr;
   int                   cmds_written;
   int                   ticks_seen;
 
-  // Model of the link table writes
-  bit                   m_link_write;
+  // Model of the link table writes: 1 from the setup phase to the write
+  // cycle, which holds PREADY low, then 2 until the transfer ends
+  int                   m_link_phase;
   combined_idx_t        m_link_index;
   link_cfg_t            m_link_cfg;
 
@@ -322,7 +327,7 @@ module tb_csr;
     };
   endfunction
 
-  // The bytes a LINK_CFG write leaves out keep the entry's value of its setup cycle
+  // The bytes a LINK_CFG write leaves out keep the entry's value of its write cycle
   function automatic link_cfg_t link_merge(logic [11:0] offset, logic [31:0] data,
                                            logic [3:0] strb);
     logic [31:0] mask;
@@ -376,18 +381,27 @@ module tb_csr;
   // An OBJ_CMD write is refused when its value is not a command, when the
   // selected object is not built, and for a WRITE of a record that no
   // operation could reach: a credit or barrier object without a limit, a
-  // credit count above its limit, a barrier count at or above its limit or a
-  // flag count above 1
+  // credit count above its limit, a barrier count at or above its limit, a
+  // flag count above 1, a ring without a size or above 65,535 slots, with a
+  // count above its size or a head not below it, and modes 5 to 7
   function automatic bit command_refused(logic [31:0] value);
-    obj_mode_e mode;
-    mode = obj_mode_e'(m_plain[PlainObjMode][1:0]);
+    logic [ 2:0] mode;
+    logic [31:0] count;
+    logic [31:0] limit;
+    logic [31:0] head;
+    mode  = m_plain[PlainObjMode][2:0];
+    count = m_plain[PlainObjCount];
+    limit = m_plain[PlainObjLimit];
+    head  = {16'b0, m_plain[PlainObjRing][15:0]};
     if (value != 32'd1 && value != 32'd2) return 1'b1;
     if (m_plain[PlainObjIndex] >= BuiltObjects) return 1'b1;
     if (value == 32'd2) begin
-      if (mode inside {MODE_CREDIT, MODE_BARRIER} && m_plain[PlainObjLimit] == 0) return 1'b1;
-      if (mode == MODE_CREDIT && m_plain[PlainObjCount] > m_plain[PlainObjLimit]) return 1'b1;
-      if (mode == MODE_BARRIER && m_plain[PlainObjCount] >= m_plain[PlainObjLimit]) return 1'b1;
-      if (mode == MODE_FLAG && m_plain[PlainObjCount] > 1) return 1'b1;
+      if (mode inside {3'd1, 3'd3, 3'd4} && limit == 0) return 1'b1;
+      if (mode == 3'd1 && count > limit) return 1'b1;
+      if (mode == 3'd3 && count >= limit) return 1'b1;
+      if (mode == 3'd2 && count > 1) return 1'b1;
+      if (mode == 3'd4 && (limit > RingSizeMax || count > limit || head >= limit)) return 1'b1;
+      if (mode > 3'd4) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -396,7 +410,6 @@ module tb_csr;
                                      logic [3:0] strb);
     if (!is_mapped(offset)) return 1'b1;
     if (write && offset == OffObjCmd) return command_refused(data & byte_mask(strb));
-    if (write && is_link_cfg(offset)) return link_refused(link_merge(offset, data, strb));
     return write && is_read_only(offset);
   endfunction
 
@@ -404,16 +417,22 @@ module tb_csr;
     obj_cmd_t c;
     c.write     = value == 32'd2;
     c.obj       = obj_idx_t'(m_plain[PlainObjIndex]);
-    c.mode      = obj_mode_e'(m_plain[PlainObjMode][1:0]);
+    c.mode      = obj_mode_e'(m_plain[PlainObjMode][2:0]);
     c.count     = m_plain[PlainObjCount];
     c.limit     = m_plain[PlainObjLimit];
     c.threshold = m_plain[PlainObjThreshold];
+    c.head      = m_plain[PlainObjRing][15:0];
     return c;
   endfunction
 
-  // OBJ_MODE: MODE [1:0], GENERATION [4], WAITERS [5], HELD [6]
+  // OBJ_MODE: MODE [2:0], GENERATION [4], WAITERS [5], HELD [6]
   function automatic logic [31:0] obj_mode_word(obj_state_t state);
-    return {25'b0, state.held, state.waiters, state.generation, 2'b0, 2'(state.mode)};
+    return {25'b0, state.held, state.waiters, state.generation, 1'b0, 3'(state.mode)};
+  endfunction
+
+  // OBJ_RING after a READ: HEAD [15:0] and TAIL [31:16] of a ring, 0 otherwise
+  function automatic logic [31:0] obj_ring_word(obj_state_t state);
+    return state.mode == MODE_RING ? {state.tail, state.head} : 32'h0;
   endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strb);
@@ -435,7 +454,7 @@ module tb_csr;
     m_cmd_sent    = 1'b0;
     m_tick_edges  = 0;
     m_tick_period = 64;
-    m_link_write  = 1'b0;
+    m_link_phase  = 0;
   endfunction
 
   function automatic csr_cfg_t model_cfg();
@@ -499,8 +518,9 @@ module tb_csr;
       if (tick_expected) m_tick_edges = 1;
       if (tick) ticks_seen++;
 
-      // An OBJ_CMD write holds PREADY low until the cycle after its done
-      ready_expected = apb.psel && apb.penable && m_cmd_phase != 1;
+      // An OBJ_CMD write holds PREADY low until the cycle after its done, and
+      // a LINK_CFG write for its write cycle
+      ready_expected = apb.psel && apb.penable && m_cmd_phase != 1 && m_link_phase != 1;
       if (apb_rsp.pready != ready_expected) begin
         if (!(apb.psel && apb.penable && !m_setup_seen)) begin
           fail($sformatf(
@@ -522,6 +542,15 @@ module tb_csr;
       thresh_word  = -1;
       link_write_expected = 1'b0;
 
+      // A LINK_CFG write merges over the entry as it stands in its write cycle
+      // and is checked on that value
+      if (m_link_phase == 1 && apb.psel && apb.penable) begin
+        m_link_cfg          = link_merge(apb.paddr, apb.pwdata, apb.pstrb);
+        m_slverr_expect     = link_refused(m_link_cfg);
+        link_write_expected = !m_slverr_expect;
+        m_link_phase        = 2;
+      end
+
       // The slave samples a transfer at the end of its setup phase, or in the
       // first access cycle of a transfer whose setup it missed in reset
       if (apb.psel && (!apb.penable || (!apb_rsp.pready && !m_setup_seen))) begin
@@ -530,9 +559,8 @@ module tb_csr;
         m_read_expect   = model_read(apb.paddr);
         m_slverr_expect = model_error(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb);
         m_setup_seen    = 1'b1;
-        m_link_write    = apb.pwrite && is_link_cfg(apb.paddr) && !m_slverr_expect;
+        m_link_phase    = (apb.pwrite && is_link_cfg(apb.paddr)) ? 1 : 0;
         m_link_index    = link_entry(apb.paddr);
-        m_link_cfg      = link_merge(apb.paddr, apb.pwdata, apb.pstrb);
         if (apb.pwrite && apb.paddr == OffObjCmd && !m_slverr_expect) begin
           m_cmd_phase  = 1;
           m_cmd_sent   = 1'b0;
@@ -576,13 +604,12 @@ module tb_csr;
             thresh_clear = apb.pwdata & byte_mask(apb.pstrb);
           end
         end
-        link_write_expected = m_link_write;
-        m_link_write        = 1'b0;
-        m_setup_seen        = 1'b0;
-        m_cmd_phase         = 0;
+        m_link_phase = 0;
+        m_setup_seen = 1'b0;
+        m_cmd_phase  = 0;
       end
 
-      // Link table write in the access cycle that ends an accepted LINK_CFG write
+      // Link table write in the write cycle of an accepted LINK_CFG write
       if (link_write != link_write_expected) begin
         fail($sformatf("link_cfg_write_o %0d, expected %0d", link_write, link_write_expected));
       end else if (link_write && (link_write_index != m_link_index ||
@@ -619,6 +646,7 @@ module tb_csr;
             m_plain[PlainObjCount] = cmd_state.count;
             m_plain[PlainObjLimit] = cmd_state.limit;
             m_plain[PlainObjThreshold] = cmd_state.threshold;
+            m_plain[PlainObjRing] = obj_ring_word(cmd_state);
           end
         end
       end
@@ -686,17 +714,28 @@ module tb_csr;
 
   // Object engine stub. It keeps its own record of every object, holds ready
   // low through the sweep after reset, and answers each command after a
-  // random delay, sometimes in the cycle it takes it.
+  // random delay, sometimes in the cycle it takes it. Head and tail are
+  // random in every mode, so the register block must clear them for all but
+  // rings.
   function automatic obj_state_t random_state();
     obj_state_t state;
     state.held       = 1'($urandom);
-    state.mode       = obj_mode_e'($urandom_range(3));
+    state.mode       = obj_mode_e'($urandom_range(4));
     state.generation = 1'($urandom);
     state.waiters    = 1'($urandom);
     state.count      = $urandom;
     state.limit      = $urandom;
     state.threshold  = $urandom;
+    state.head       = ring_idx_t'($urandom);
+    state.tail       = ring_idx_t'($urandom);
     return state;
+  endfunction
+
+  function automatic ring_idx_t ring_tail(obj_cmd_t c);
+    longint unsigned sum;
+    if (c.limit == 0) return '0;
+    sum = longint'(c.head) + longint'(c.count);
+    return ring_idx_t'(sum % longint'(c.limit));
   endfunction
 
   function automatic obj_state_t serve_command(obj_cmd_t c);
@@ -708,7 +747,9 @@ module tb_csr;
           waiters: 1'b0,
           count: c.count,
           limit: c.limit,
-          threshold: c.threshold
+          threshold: c.threshold,
+          head: c.mode == MODE_RING ? c.head : ring_idx_t'($urandom),
+          tail: c.mode == MODE_RING ? ring_tail(c) : ring_idx_t'($urandom)
       };
     end else if (stub_churn && $urandom_range(3) == 0) begin
       // Waiters come and go, barriers flip and combined barriers hold between commands
@@ -758,8 +799,9 @@ module tb_csr;
     end
   end
 
-  // Link table stub. A write sets the entry and clears its state, and wins
-  // over an abort of the same entry in the same cycle.
+  // Link table stub. A write sets the entry and clears its state, and an
+  // abort of the same entry in the same cycle then disables what it wrote,
+  // as asu_link applies the write first.
   assign link_reg_cfg   = link_table[link_reg_index];
   assign link_reg_state = link_states[link_reg_index];
 
@@ -773,17 +815,17 @@ module tb_csr;
       end else if ($urandom_range(99) < link_state_pct) begin
         link_states[$urandom_range(LinkEntries-1)] <= link_state_t'($urandom);
       end
-      if (abort_request) begin
-        link_table[abort_index].enable <= 1'b0;
-      end else if ($urandom_range(99) < link_abort_pct) begin
-        link_table[$urandom_range(LinkEntries-1)].enable <= 1'b0;
-      end
       if (link_write) begin
         link_table[link_write_index]  <= link_write_data;
         link_states[link_write_index] <= '0;
         link_writes                   <= link_writes + 1;
         last_write_index              <= link_write_index;
         last_write_cfg                <= link_write_data;
+      end
+      if (abort_request) begin
+        link_table[abort_index].enable <= 1'b0;
+      end else if ($urandom_range(99) < link_abort_pct) begin
+        link_table[$urandom_range(LinkEntries-1)].enable <= 1'b0;
       end
     end
   end
@@ -905,7 +947,9 @@ module tb_csr;
                               input bit allow_wait = 1'b0);
     apb_result_t result;
     bit          command;
-    command = write && addr == OffObjCmd;
+    bit          link_write;
+    command    = write && addr == OffObjCmd;
+    link_write = write && is_link_cfg(addr);
     apb_queue.push_back('{write, addr, wdata, strb});
     while (apb_results.size() == 0) begin
       @(negedge clk);
@@ -916,7 +960,7 @@ module tb_csr;
     end
     result = apb_results.pop_front();
     last_waits = result.waits;
-    if (result.waits != 0 && !allow_wait && !command) begin
+    if (result.waits != (link_write ? 1 : 0) && !allow_wait && !command) begin
       fail($sformatf("%0d wait states at 0x%03h", result.waits, addr));
     end
     rdata  = result.rdata;
@@ -1022,6 +1066,7 @@ module tb_csr;
     read_expect(OffObjLimit, 32'h0);
     read_expect(OffObjThreshold, 32'h0);
     read_expect(OffObjCmd, 32'h0);
+    read_expect(OffObjRing, 32'h0);
     for (int k = 0; k < ThreshPendRegs; k++) read_expect(OffThreshPend + 12'(4 * k), 32'h0);
     read_expect(OffClusterId, {30'b0, cluster_id});
     for (int b = 0; b < LinkEntries; b++) begin
@@ -1121,7 +1166,6 @@ module tb_csr;
         12'h03c,
         12'h058,
         12'h05c,
-        12'h078,
         12'h07c,
         12'h0fc,
         12'h120,
@@ -1523,6 +1567,7 @@ module tb_csr;
     read_expect(OffObjCount, state.count);
     read_expect(OffObjLimit, state.limit);
     read_expect(OffObjThreshold, state.threshold);
+    read_expect(OffObjRing, obj_ring_word(state));
   endtask
 
   task automatic test_obj_cmd();
@@ -1540,7 +1585,7 @@ module tb_csr;
 
     // Mode writes keep the generation and waiter bits of the last READ
     do read_object($urandom_range(BuiltObjects - 1)); while (m_plain[PlainObjMode][5:4] == 2'b00);
-    apb_write(OffObjMode, 32'hffff_fffe);
+    apb_write(OffObjMode, 32'hffff_fffa);
     apb_read(OffObjMode, rdata);
 
     // A WRITE loads nothing back into the window
@@ -1624,8 +1669,9 @@ module tb_csr;
           1:       limit = $urandom;
           default: limit = $urandom_range(2);
         endcase
-        set_object_window($urandom_range(BuiltObjects - 1), obj_mode_e'($urandom_range(3)),
+        set_object_window($urandom_range(BuiltObjects - 1), obj_mode_e'($urandom_range(7)),
                           $urandom_range(1) == 0 ? $urandom : $urandom_range(2), limit, $urandom);
+        apb_write(OffObjRing, $urandom_range(1) == 0 ? $urandom : $urandom_range(3));
         apb_transfer(1'b1, OffObjCmd, 32'h2, 4'hf, rdata, slverr);
       end
     end
@@ -1657,6 +1703,240 @@ module tb_csr;
     read_expect(OffStatus, 32'h1);
     sweep_cycles = 0;
     $display("object commands: %0d READ, %0d WRITE", cmds_read, cmds_written);
+  endtask
+
+  // Ring objects
+
+  function automatic obj_state_t ring_state(logic [31:0] count, logic [31:0] size, int head);
+    obj_state_t state;
+    state            = random_state();
+    state.mode       = MODE_RING;
+    state.held       = 1'b0;
+    state.generation = 1'b0;
+    state.count      = count;
+    state.limit      = size;
+    state.head       = ring_idx_t'(head);
+    state.tail       = ring_idx_t'((longint'(head) + longint'(count)) % longint'(size));
+    return state;
+  endfunction
+
+  task automatic set_ring_window(int index, logic [31:0] count, logic [31:0] size, int head,
+                                 logic [31:0] threshold = 32'h0);
+    set_object_window(index, MODE_RING, count, size, threshold);
+    apb_write(OffObjRing, 32'(head));
+  endtask
+
+  // A ring WRITE that the register block must take, checked at the engine
+  task automatic ring_write_taken(int index, logic [31:0] count, logic [31:0] size, int head);
+    int writes;
+    writes = cmds_written;
+    set_ring_window(index, count, size, head);
+    apb_write(OffObjCmd, 32'h2);
+    if (cmds_written != writes + 1) fail($sformatf("ring of %0d slots not written", size));
+    if (stub_objects[index].mode != MODE_RING || stub_objects[index].count != count ||
+        stub_objects[index].limit != size || stub_objects[index].head != ring_idx_t'(head)) begin
+      fail($sformatf("ring %0d at the engine %p", index, stub_objects[index]));
+    end
+  endtask
+
+  // A WRITE that must be refused with PSLVERR, reach no engine and change nothing
+  task automatic write_refused(int index, obj_mode_e mode, logic [31:0] count, logic [31:0] size,
+                               int head);
+    int                reads;
+    int                writes;
+    obj_state_t        state;
+    logic       [31:0] window;
+    reads  = cmds_read;
+    writes = cmds_written;
+    state  = stub_objects[index];
+    set_object_window(index, mode, count, size, 32'd1);
+    apb_write(OffObjRing, 32'(head));
+    apb_write(OffObjCmd, 32'h2, 4'hf, 1'b1);
+    if (cmds_written != writes || cmds_read != reads) begin
+      fail($sformatf(
+           "refused WRITE of mode %0d, count %0d, size %0d, head %0d reached the engine",
+           mode,
+           count,
+           size,
+           head
+           ));
+    end
+    if (stub_objects[index] != state) fail("refused WRITE changed the object");
+    apb_read(OffObjMode, window);
+    if (window[2:0] != 3'(mode)) fail($sformatf("OBJ_MODE 0x%08h after a refused WRITE", window));
+    apb_read(OffObjRing, window);
+    if (window[15:0] != 16'(head)) fail($sformatf("OBJ_RING 0x%08h after a refused WRITE", window));
+  endtask
+
+  task automatic test_obj_ring();
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 0;
+    stub_churn      = 1'b0;
+
+    // HEAD is read-write and TAIL read only, both 0 from reset
+    read_expect(OffObjRing, 32'h0);
+    apb_write(OffObjRing, 32'hffff_ffff);
+    read_expect(OffObjRing, 32'h0000_ffff);
+    apb_write(OffObjRing, 32'h1234_5678);
+    read_expect(OffObjRing, 32'h0000_5678);
+    apb_write(OffObjRing, 32'hab00_00cd, 4'h9);
+    read_expect(OffObjRing, 32'h0000_56cd);
+    apb_write(OffObjRing, 32'h0000_0000, 4'h0);
+    read_expect(OffObjRing, 32'h0000_56cd);
+
+    // TAIL loaded by READ keeps its value through writes, without PSLVERR
+    stub_objects[20]            = ring_state(32'd5, 32'd9, 7);
+    stub_objects[20].generation = 1'b0;
+    stub_objects[20].waiters    = 1'b1;
+    read_object(20);
+    read_expect(OffObjRing, 32'h0003_0007);
+    apb_write(OffObjRing, 32'hffff_0000);
+    read_expect(OffObjRing, 32'h0003_0000);
+    apb_write(OffObjRing, 32'h0000_0008, 4'h1);
+    read_expect(OffObjRing, 32'h0003_0008);
+    apb_write(OffObjRing, 32'h5555_aaaa, 4'hc);
+    read_expect(OffObjRing, 32'h0003_0008);
+    apb_write(OffObjRing, 32'h5555_aaaa, 4'h2);
+    read_expect(OffObjRing, 32'h0003_aa08);
+
+    // OBJ_MODE keeps three mode bits next to the read-only bits of the READ
+    read_expect(OffObjMode, 32'h0000_0024);
+    for (int mode = 0; mode < 8; mode++) begin
+      apb_write(OffObjMode, 32'hffff_ff08 | 32'(mode));
+      read_expect(OffObjMode, 32'h0000_0020 | 32'(mode));
+    end
+    apb_write(OffObjMode, 32'h0000_0004, 4'h1);
+    read_expect(OffObjMode, 32'h0000_0024);
+
+    // A reset clears both fields
+    apply_reset(2);
+    cycles(1);
+    read_expect(OffObjRing, 32'h0);
+    read_expect(OffObjMode, 32'h0);
+    stub_churn = 1'b1;
+  endtask
+
+  task automatic test_ring_cmd();
+    obj_mode_e others[4] = '{MODE_OFF, MODE_CREDIT, MODE_FLAG, MODE_BARRIER};
+    cmd_ready_pct    = 100;
+    cmd_latency_max  = 3;
+    stub_churn       = 1'b0;
+
+    // READ of a ring loads its size, count, head and tail
+    stub_objects[30] = ring_state(32'd3, 32'd5, 4);
+    read_object(30);
+    read_expect(OffObjMode, 32'h0000_0004 | (32'(stub_objects[30].waiters) << 5));
+    read_expect(OffObjCount, 32'd3);
+    read_expect(OffObjLimit, 32'd5);
+    read_expect(OffObjRing, 32'h0002_0004);
+    stub_objects[31] = ring_state(32'd65535, 32'd65535, 65534);
+    read_object(31);
+    read_expect(OffObjRing, 32'hfffe_fffe);
+
+    // READ of any other mode loads OBJ_RING as 0, whatever the engine reports
+    foreach (others[i]) begin
+      stub_objects[32]      = random_state();
+      stub_objects[32].mode = others[i];
+      stub_objects[32].head = ring_idx_t'(16'h1234 + i);
+      stub_objects[32].tail = ring_idx_t'(16'h8765 - i);
+      read_object(30);
+      read_object(32);
+      read_expect(OffObjRing, 32'h0);
+    end
+
+    // A READ and a write-back keep the ring where it was
+    stub_objects[30] = ring_state(32'd3, 32'd5, 4);
+    read_object(30);
+    apb_write(OffObjThreshold, 32'd2);
+    apb_write(OffObjCmd, 32'h2);
+    if (stub_objects[30].head != 16'd4 || stub_objects[30].count != 3 ||
+        stub_objects[30].limit != 5 || stub_objects[30].threshold != 2) begin
+      fail($sformatf("ring after a write-back %p", stub_objects[30]));
+    end
+    read_object(30);
+    read_expect(OffObjRing, 32'h0002_0004);
+
+    // Accepted rings carry their head, at the bounds of size, count and head
+    ring_write_taken(33, 32'd0, 32'd1, 0);
+    ring_write_taken(33, 32'd1, 32'd1, 0);
+    ring_write_taken(33, 32'd4, 32'd4, 3);
+    ring_write_taken(33, 32'd0, 32'd4, 3);
+    ring_write_taken(33, 32'd2, 32'd7, 6);
+    ring_write_taken(34, 32'd65535, 32'd65535, 65534);
+    ring_write_taken(34, 32'd0, 32'd65535, 0);
+    ring_write_taken(BuiltObjects - 1, 32'd100, 32'd1000, 999);
+    read_object(34);
+    read_expect(OffObjRing, 32'h0000_0000);
+
+    // Other modes take any head and send it as it stands
+    apb_write(OffObjRing, 32'h0000_abcd);
+    set_object_window(35, MODE_CREDIT, 32'd1, 32'd2, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    set_object_window(35, MODE_OFF, 32'd0, 32'd0, 32'd0);
+    apb_write(OffObjCmd, 32'h2);
+    read_object(35);
+    read_expect(OffObjRing, 32'h0);
+
+    // Random rings, refused or not, back to back with the engine at random speed
+    for (int i = 0; i < 200; i++) begin
+      logic [31:0] size;
+      logic [31:0] count;
+      logic [31:0] rdata;
+      bit          slverr;
+      int          head;
+      int          pick;
+      cmd_ready_pct   = $urandom_range(100, 10);
+      cmd_latency_max = $urandom_range(6);
+      pick            = $urandom_range(3);
+      case (pick)
+        0:       size = $urandom_range(4, 1);
+        1:       size = $urandom_range(65537, 65530);
+        2:       size = $urandom;
+        default: size = $urandom_range(300);
+      endcase
+      count = ($urandom_range(3) == 0) ? $urandom : $urandom_range(size + 1);
+      head  = ($urandom_range(3) == 0) ? $urandom_range(65535) : $urandom_range(size);
+      set_ring_window($urandom_range(BuiltObjects - 1), count, size, head, $urandom);
+      apb_transfer(1'b1, OffObjCmd, 32'h2, 4'hf, rdata, slverr);
+      if ($urandom_range(3) == 0) read_object($urandom_range(BuiltObjects - 1));
+    end
+    stub_churn = 1'b1;
+    $display("object commands: %0d READ, %0d WRITE", cmds_read, cmds_written);
+  endtask
+
+  task automatic test_ring_refused();
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 2;
+
+    write_refused(40, MODE_RING, 32'd0, 32'd0, 0);
+    write_refused(40, MODE_RING, 32'd0, 32'd65536, 0);
+    write_refused(40, MODE_RING, 32'd1, 32'd65536, 1);
+    write_refused(40, MODE_RING, 32'd0, 32'h8000_0000, 0);
+    write_refused(40, MODE_RING, 32'd0, 32'hffff_ffff, 0);
+    write_refused(40, MODE_RING, 32'd5, 32'd4, 0);
+    write_refused(40, MODE_RING, 32'd65536, 32'd65535, 0);
+    write_refused(40, MODE_RING, 32'hffff_ffff, 32'd4, 0);
+    write_refused(40, MODE_RING, 32'd0, 32'd4, 4);
+    write_refused(40, MODE_RING, 32'd2, 32'd4, 5);
+    write_refused(40, MODE_RING, 32'd0, 32'd1, 1);
+    write_refused(40, MODE_RING, 32'd0, 32'd65535, 65535);
+    write_refused(40, MODE_RING, 32'd0, 32'd1000, 65535);
+    for (int mode = 5; mode < 8; mode++) begin
+      write_refused(41, obj_mode_e'(mode), 32'd0, 32'd1, 0);
+      write_refused(41, obj_mode_e'(mode), 32'd0, 32'd0, 0);
+      write_refused(41, obj_mode_e'(mode), 32'd3, 32'd4, 2);
+    end
+
+    // The 1.0 refusals still hold next to a valid head
+    write_refused(42, MODE_CREDIT, 32'd0, 32'd0, 0);
+    write_refused(42, MODE_CREDIT, 32'd5, 32'd4, 0);
+    write_refused(42, MODE_BARRIER, 32'd4, 32'd4, 0);
+    write_refused(42, MODE_FLAG, 32'd2, 32'd1, 0);
+
+    // The same window becomes valid once the field at fault is fixed
+    ring_write_taken(40, 32'd4, 32'd4, 3);
+    read_object(40);
+    read_expect(OffObjRing, 32'h0003_0003);
   endtask
 
   // Threshold bits and interrupt
@@ -1899,24 +2179,18 @@ module tb_csr;
       if (results[1].rdata != link_cfg_word(first)) fail("LINK_CFG read right after its write");
     end
 
-    // An abort of the entry that lands in the access phase does not reach the
-    // merge: the bytes left out keep the value of the setup cycle
+    // An abort of the entry that lands between the setup phase and the write
+    // cycle is kept: the bytes left out come from the disabled entry
     link_write_check(3, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 9)), 4'hf, 1'b0);
     fork
       apb_transfer(1'b1, OffLinkCfg + 12'h00c, 32'h0005_0000, 4'h4, rdata, slverr);
-      begin
-        while (!(apb.psel && !apb.penable)) @(negedge clk);
-        abort_request = 1'b1;
-        abort_index   = 3;
-        @(negedge clk);
-        abort_request = 1'b0;
-        if (link_table[3].enable) fail("the abort did not land in the access phase");
-      end
+      abort_after_setup(3, 0);
     join
     if (slverr) fail("LINK_CFG write across an abort refused");
-    read_expect(OffLinkCfg + 12'h00c, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 5)));
+    read_expect(OffLinkCfg + 12'h00c, link_cfg_word(make_link_cfg(1'b0, cluster_id, 4'hf, 5)));
 
     // The same race with ENABLE written: the written value wins
+    link_write_check(3, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 5)), 4'hf, 1'b0);
     fork
       apb_transfer(1'b1, OffLinkCfg + 12'h00c, link_cfg_word(
                    make_link_cfg(1'b1, cluster_id, 4'h0, 0)), 4'h1, rdata, slverr);
@@ -1930,6 +2204,120 @@ module tb_csr;
     join
     read_expect(OffLinkCfg + 12'h00c, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 5)));
     $display("link table writes: %0d", link_writes);
+  endtask
+
+  // Disable an entry as an abort does, a given number of cycles after the
+  // setup phase of the next transfer: 0 lands it before the write cycle, 1 in
+  // the write cycle itself and 2 after the write
+  task automatic abort_after_setup(int entry, int delay);
+    while (!(apb.psel && !apb.penable)) @(negedge clk);
+    repeat (delay) @(negedge clk);
+    abort_request = 1'b1;
+    abort_index   = combined_idx_t'(entry);
+    @(negedge clk);
+    abort_request = 1'b0;
+  endtask
+
+  // Partial LINK_CFG writes racing an abort of their entry. The bytes left
+  // out come from the entry of the write cycle, the refusal is decided on the
+  // value written, and an abort in the write cycle disables what was written.
+  task automatic test_link_abort();
+    int          kept;
+    int          lifted;
+    logic [31:0] rdata;
+    bit          slverr;
+    kept   = 0;
+    lifted = 0;
+
+    // Epoch alone over an enabled entry, the abort previous the write cycle
+    link_write_check(9, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 9)), 4'hf, 1'b0);
+    fork
+      apb_transfer(1'b1, OffLinkCfg + 12'h024, 32'h0007_0000, 4'h4, rdata, slverr);
+      abort_after_setup(9, 0);
+    join
+    if (slverr) fail("epoch write over an aborted entry refused");
+    if (last_write_cfg.enable) fail("epoch write enabled an aborted entry again");
+    read_expect(OffLinkCfg + 12'h024, link_cfg_word(make_link_cfg(1'b0, cluster_id, 4'hf, 7)));
+
+    // A mask without the root is refused over the enabled entry, and taken
+    // once the abort has disabled it
+    link_write_check(9, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 9)), 4'hf, 1'b0);
+    link_write_check(9, 32'(1 << (8 + (int'(cluster_id) + 1) % 4)), 4'h2, 1'b1);
+    fork
+      apb_transfer(1'b1, OffLinkCfg + 12'h024, 32'(1 << (8 + (int'(cluster_id) + 1) % 4)), 4'h2,
+                   rdata, slverr);
+      abort_after_setup(9, 0);
+    join
+    if (slverr) fail("mask write over an aborted entry refused");
+    read_expect(OffLinkCfg + 12'h024, link_cfg_word(
+                make_link_cfg(1'b0, cluster_id, 4'(1 << (int'(cluster_id) + 1) % 4), 9)));
+
+    // No byte enabled: the entry is written again as the abort left it
+    link_write_check(9, link_cfg_word(make_link_cfg(1'b1, cluster_id, 4'hf, 2)), 4'hf, 1'b0);
+    fork
+      apb_transfer(1'b1, OffLinkCfg + 12'h024, 32'hffff_ffff, 4'h0, rdata, slverr);
+      abort_after_setup(9, 0);
+    join
+    read_expect(OffLinkCfg + 12'h024, link_cfg_word(make_link_cfg(1'b0, cluster_id, 4'hf, 2)));
+
+    // Every strobe pattern, with the abort previous, in and after the write cycle
+    for (int round = 0; round < 240; round++) begin
+      int               entry;
+      int               delay;
+      int               writes;
+      logic      [ 3:0] strb;
+      logic      [31:0] data;
+      link_cfg_t        previous;
+      link_cfg_t        base;
+      link_cfg_t        merged;
+      link_cfg_t        expected;
+      bit               refused;
+      entry = $urandom_range(LinkEntries - 1);
+      delay = round % 3;
+      strb  = 4'(round / 3);
+      data  = (round % 4 == 0) ? $urandom : link_cfg_word(random_link_cfg(1'($urandom)));
+      link_write_check(entry, link_cfg_word(random_link_cfg(1'b1)), 4'hf, 1'b0);
+      previous = link_table[entry];
+      base = previous;
+      if (delay == 0) base.enable = 1'b0;
+      merged  = link_cfg_value((link_cfg_word(base) & ~byte_mask(strb)) | (data & byte_mask(strb)));
+      refused = link_refused(merged);
+      if (delay == 0) begin
+        expected = refused ? base : merged;
+      end else begin
+        expected = refused ? previous : merged;
+        expected.enable = 1'b0;
+      end
+      writes = link_writes;
+      fork
+        apb_transfer(1'b1, OffLinkCfg + 12'(4 * entry), data, strb, rdata, slverr);
+        abort_after_setup(entry, delay);
+      join
+      if (slverr != refused) begin
+        fail($sformatf(
+             "LINK_CFG write 0x%08h strobes %b abort at %0d: PSLVERR %0d", data, strb, delay, slverr
+             ));
+      end
+      if (link_writes != writes + (refused ? 0 : 1)) fail("link write count across an abort");
+      if (link_table[entry] != expected) begin
+        fail($sformatf(
+             "entry %0d is %p after a write and an abort at %0d, expected %p",
+             entry,
+             link_table[entry],
+             delay,
+             expected
+             ));
+      end
+      read_expect(OffLinkCfg + 12'(4 * entry), link_cfg_word(expected));
+      if (delay == 0 && !strb[0] && !refused) kept++;
+      merged =
+          link_cfg_value((link_cfg_word(previous) & ~byte_mask(strb)) | (data & byte_mask(strb)));
+      if (delay == 0 && !strb[0] && !refused && link_refused(merged)) lifted++;
+    end
+    if (kept == 0 || lifted == 0) begin
+      fail($sformatf("aborts kept %0d, refusals lifted %0d", kept, lifted));
+    end
+    $display("aborts kept by partial writes: %0d, refusals lifted by an abort: %0d", kept, lifted);
   endtask
 
   task automatic test_link_refused();
@@ -2053,9 +2441,9 @@ module tb_csr;
     stub_objects[3]      = random_state();
     stub_objects[3].held = 1'b1;
     read_object(3);
-    held_window = obj_mode_word(stub_objects[3]) & ~32'h3;
+    held_window = obj_mode_word(stub_objects[3]) & ~32'h7;
     apb_write(OffObjMode, 32'hffff_ffff);
-    read_expect(OffObjMode, held_window | 32'h3);
+    read_expect(OffObjMode, held_window | 32'h7);
     apb_write(OffObjMode, 32'h0);
     read_expect(OffObjMode, held_window);
     apb_write(OffObjMode, 32'h40, 4'h1);
@@ -2100,8 +2488,8 @@ module tb_csr;
     cycles(20);
   endtask
 
-  task automatic check_header(string name, logic [31:0] expected);
-    int unsigned value;
+  task automatic check_header(string name, logic [63:0] expected);
+    longint unsigned value;
     if (asu_header_value(name, value) == 0) begin
       fail($sformatf("header has no %s", name));
     end else if (value != expected) begin
@@ -2112,7 +2500,7 @@ module tb_csr;
   task automatic test_header();
     int checked;
     string names[$];
-    logic [31:0] values[$];
+    logic [63:0] values[$];
 
     // Register map
     names = '{
@@ -2318,7 +2706,7 @@ module tb_csr;
       32'h1,
       32'h2,
       32'hff,
-      32'h3,
+      32'h7,
       32'h10,
       32'h20,
       32'd1,
@@ -2472,7 +2860,63 @@ module tb_csr;
       values.push_back(32'(shift));
     end
 
+    // Ring register, and the 64-bit object data: count, generation, mode bits
+    // 1 and 0, waiters, held and mode bit 2 as the READ layout gives them,
+    // and the slot index where the package puts it
+    names = {
+      names,
+      "REG_OBJ_RING",
+      "OBJ_RING_HEAD_SHIFT",
+      "OBJ_RING_HEAD_MASK",
+      "OBJ_RING_TAIL_SHIFT",
+      "OBJ_RING_TAIL_MASK",
+      "RING_SIZE_MAX",
+      "MODE_RING",
+      "OBJ_DATA_COUNT_SHIFT",
+      "OBJ_DATA_COUNT_MASK",
+      "OBJ_DATA_GENERATION_SHIFT",
+      "OBJ_DATA_GENERATION_MASK",
+      "OBJ_DATA_MODE_LOW_SHIFT",
+      "OBJ_DATA_MODE_LOW_MASK",
+      "OBJ_DATA_WAITERS_SHIFT",
+      "OBJ_DATA_WAITERS_MASK",
+      "OBJ_DATA_HELD_SHIFT",
+      "OBJ_DATA_HELD_MASK",
+      "OBJ_DATA_MODE_HIGH_SHIFT",
+      "OBJ_DATA_MODE_HIGH_MASK",
+      "OBJ_DATA_SLOT_SHIFT",
+      "OBJ_DATA_SLOT_MASK"
+    };
+    values = {
+      values,
+      64'(OffObjRing),
+      64'd0,
+      64'h0000_ffff,
+      64'd16,
+      64'hffff_0000,
+      64'(RingMaxSize),
+      64'(MODE_RING),
+      64'd0,
+      64'h0000_0000_ffff_ffff,
+      64'd32,
+      64'h0000_0001_0000_0000,
+      64'd33,
+      64'h0000_0006_0000_0000,
+      64'd35,
+      64'h0000_0008_0000_0000,
+      64'd36,
+      64'h0000_0010_0000_0000,
+      64'd37,
+      64'h0000_0020_0000_0000,
+      64'(SlotFieldLsb),
+      ((64'd1 << SlotFieldWidth) - 64'd1) << SlotFieldLsb
+    };
+
     // Package offsets agree with the map as well
+    if (RegObjRing != OffObjRing || RingMaxSize != RingSizeMax || SlotFieldLsb != 48 ||
+        SlotFieldWidth != 16 || int'(MODE_RING) != 4) begin
+      fail("package ring constants differ from the register map");
+    end
     if (RegId != OffId || RegConfig != OffConfig || RegCtrl != OffCtrl || RegStatus != OffStatus ||
         RegErrInfo != OffErrInfo || RegObjCmd != OffObjCmd || RegThreshPend0 != OffThreshPend ||
         NumThreshPendRegs != ThreshPendRegs || AsuIdValue != IdExpected ||
@@ -2566,6 +3010,10 @@ module tb_csr;
       "link_refused": test_link_refused();
       "link_state": test_link_state();
       "obj_held": test_obj_held();
+      "obj_ring": test_obj_ring();
+      "ring_cmd": test_ring_cmd();
+      "ring_refused": test_ring_refused();
+      "link_abort": test_link_abort();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

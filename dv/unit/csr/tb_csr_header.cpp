@@ -8,7 +8,7 @@ namespace {
 
 struct HeaderEntry {
   const char *name;
-  unsigned value;
+  unsigned long long value;
 };
 
 const HeaderEntry kEntries[] = {
@@ -38,6 +38,7 @@ const HeaderEntry kEntries[] = {
     {"REG_OBJ_LIMIT", ASU_REG_OBJ_LIMIT},
     {"REG_OBJ_THRESHOLD", ASU_REG_OBJ_THRESHOLD},
     {"REG_OBJ_CMD", ASU_REG_OBJ_CMD},
+    {"REG_OBJ_RING", ASU_REG_OBJ_RING},
     {"REG_THRESH_PEND0", ASU_REG_THRESH_PEND(0)},
     {"REG_THRESH_PEND7", ASU_REG_THRESH_PEND(7)},
     {"THRESH_PEND_REGS", ASU_THRESH_PEND_REGS},
@@ -90,6 +91,25 @@ const HeaderEntry kEntries[] = {
     {"OBJ_MODE_WAITERS_MASK", ASU_OBJ_MODE_WAITERS_MASK},
     {"OBJ_CMD_READ", ASU_OBJ_CMD_READ},
     {"OBJ_CMD_WRITE", ASU_OBJ_CMD_WRITE},
+    {"OBJ_RING_HEAD_SHIFT", ASU_OBJ_RING_HEAD_SHIFT},
+    {"OBJ_RING_HEAD_MASK", ASU_OBJ_RING_HEAD_MASK},
+    {"OBJ_RING_TAIL_SHIFT", ASU_OBJ_RING_TAIL_SHIFT},
+    {"OBJ_RING_TAIL_MASK", ASU_OBJ_RING_TAIL_MASK},
+    {"RING_SIZE_MAX", ASU_RING_SIZE_MAX},
+    {"OBJ_DATA_COUNT_SHIFT", ASU_OBJ_DATA_COUNT_SHIFT},
+    {"OBJ_DATA_COUNT_MASK", ASU_OBJ_DATA_COUNT_MASK},
+    {"OBJ_DATA_GENERATION_SHIFT", ASU_OBJ_DATA_GENERATION_SHIFT},
+    {"OBJ_DATA_GENERATION_MASK", ASU_OBJ_DATA_GENERATION_MASK},
+    {"OBJ_DATA_MODE_LOW_SHIFT", ASU_OBJ_DATA_MODE_LOW_SHIFT},
+    {"OBJ_DATA_MODE_LOW_MASK", ASU_OBJ_DATA_MODE_LOW_MASK},
+    {"OBJ_DATA_WAITERS_SHIFT", ASU_OBJ_DATA_WAITERS_SHIFT},
+    {"OBJ_DATA_WAITERS_MASK", ASU_OBJ_DATA_WAITERS_MASK},
+    {"OBJ_DATA_HELD_SHIFT", ASU_OBJ_DATA_HELD_SHIFT},
+    {"OBJ_DATA_HELD_MASK", ASU_OBJ_DATA_HELD_MASK},
+    {"OBJ_DATA_MODE_HIGH_SHIFT", ASU_OBJ_DATA_MODE_HIGH_SHIFT},
+    {"OBJ_DATA_MODE_HIGH_MASK", ASU_OBJ_DATA_MODE_HIGH_MASK},
+    {"OBJ_DATA_SLOT_SHIFT", ASU_OBJ_DATA_SLOT_SHIFT},
+    {"OBJ_DATA_SLOT_MASK", ASU_OBJ_DATA_SLOT_MASK},
     {"CTRL_FLUSH_SHIFT", ASU_CTRL_FLUSH_SHIFT},
     {"STATUS_IDLE_SHIFT", ASU_STATUS_IDLE_SHIFT},
     {"STATUS_FLUSH_BUSY_SHIFT", ASU_STATUS_FLUSH_BUSY_SHIFT},
@@ -111,6 +131,7 @@ const HeaderEntry kEntries[] = {
     {"MODE_CREDIT", ASU_MODE_CREDIT},
     {"MODE_FLAG", ASU_MODE_FLAG},
     {"MODE_BARRIER", ASU_MODE_BARRIER},
+    {"MODE_RING", ASU_MODE_RING},
     {"OP_AMO_SWAP", ASU_OP_AMO_SWAP},
     {"OP_AMO_ADD", ASU_OP_AMO_ADD},
     {"OP_AMO_XOR", ASU_OP_AMO_XOR},
@@ -208,7 +229,7 @@ const HeaderEntry kEntries[] = {
 
 }  // namespace
 
-extern "C" int asu_header_value(const char *name, unsigned *value) {
+extern "C" int asu_header_value(const char *name, unsigned long long *value) {
   for (const HeaderEntry &entry : kEntries) {
     if (std::strcmp(entry.name, name) == 0) {
       *value = entry.value;

@@ -1,0 +1,233 @@
+// Link registers of the APB block: CLUSTER_ID, LINK_CFG and LINK_STATE, read
+// from the entry that asu_link shows for the addressed barrier. A LINK_CFG
+// write holds PREADY low for one cycle. In that cycle we merge the bytes whose
+// strobe is clear from the entry as it stands, check the merged value and hand
+// it to asu_link, so an abort that disabled the entry after the setup phase
+// is kept rather than written back.
+
+`include "asu_assert.svh"
+
+module asu_csr_link
+  import asu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration port, decided by asu_csr
+    input  apb_req_t                    apb_i,
+    input  logic                        decide_i,
+    output logic                        hit_o,
+    output logic                        read_only_o,
+    output logic     [ApbDataWidth-1:0] read_data_o,
+    output logic                        write_start_o,
+    output logic                        write_cycle_o,
+    output logic                        write_refused_o,
+
+    // Cluster link
+    input  cluster_id_t   cluster_id_i,
+    output combined_idx_t link_reg_index_o,
+    input  link_cfg_t     link_reg_cfg_i,
+    input  link_state_t   link_reg_state_i,
+    output logic          link_cfg_write_o,
+    output combined_idx_t link_cfg_write_index_o,
+    output link_cfg_t     link_cfg_write_data_o
+);
+
+  localparam int unsigned StrobeWidth = ApbDataWidth / 8;
+  localparam int unsigned WordOffsetWidth = $clog2(StrobeWidth);
+
+  typedef logic [ApbAddrWidth-1:0] reg_addr_t;
+  typedef logic [ApbDataWidth-1:0] word_t;
+
+  typedef struct packed {
+    logic [11:0]   unused_31_20;
+    epoch_t        epoch;
+    logic [3:0]    unused_15_12;
+    cluster_mask_t mask;
+    logic [1:0]    unused_7_6;
+    cluster_id_t   root;
+    logic [2:0]    unused_3_1;
+    logic          enable;
+  } link_cfg_reg_t;
+
+  typedef struct packed {
+    logic [15:0]   unused_31_16;
+    logic          local_generation;
+    logic          local_abort;
+    logic          local_owed;
+    logic          owed_abort;
+    cluster_mask_t owed;
+    cluster_mask_t arrived;
+    logic [2:0]    unused_3_1;
+    logic          generation;
+  } link_state_reg_t;
+
+  // Entry index bits of the LINK_CFG and LINK_STATE arrays
+  localparam reg_addr_t LinkIndexMask = ApbAddrWidth'((NumCombined - 1) << WordOffsetWidth);
+
+  reg_addr_t       link_base;
+  combined_idx_t   addr_index;
+  logic            sel_cluster_id;
+  logic            sel_link_cfg;
+  logic            sel_link_state;
+  link_cfg_reg_t   entry_word;
+  link_state_reg_t state_word;
+  word_t           write_mask;
+  link_cfg_reg_t   merged_word;
+  link_cfg_t       merged;
+  logic            merged_members;
+  logic            write_q;
+  combined_idx_t   write_index_q;
+
+  // Address decode
+  assign link_base        = apb_i.paddr & ~LinkIndexMask;
+  assign addr_index       = apb_i.paddr[WordOffsetWidth+:CombinedIdxWidth];
+  assign sel_cluster_id   = apb_i.paddr == RegClusterId;
+  assign sel_link_cfg     = link_base == RegLinkCfg0;
+  assign sel_link_state   = link_base == RegLinkState0;
+
+  assign hit_o            = sel_cluster_id | sel_link_cfg | sel_link_state;
+  assign read_only_o      = sel_cluster_id | sel_link_state;
+
+  // The write cycle reads the entry through the flopped index. paddr holds the
+  // same value then, but the flop keeps the APB input delay off the path that
+  // runs from the entry back into asu_link.
+  assign link_reg_index_o = write_q ? write_index_q : addr_index;
+
+  // Read data
+  always_comb begin
+    entry_word                  = '0;
+    entry_word.enable           = link_reg_cfg_i.enable;
+    entry_word.root             = link_reg_cfg_i.root;
+    entry_word.mask             = link_reg_cfg_i.mask;
+    entry_word.epoch            = link_reg_cfg_i.epoch;
+
+    state_word                  = '0;
+    state_word.generation       = link_reg_state_i.generation;
+    state_word.arrived          = link_reg_state_i.arrived;
+    state_word.owed             = link_reg_state_i.owed;
+    state_word.owed_abort       = link_reg_state_i.owed_abort;
+    state_word.local_owed       = link_reg_state_i.local_owed;
+    state_word.local_abort      = link_reg_state_i.local_abort;
+    state_word.local_generation = link_reg_state_i.local_generation;
+  end
+
+  always_comb begin
+    read_data_o = '0;
+    if (sel_cluster_id) begin
+      read_data_o[ClusterIdWidth-1:0] = cluster_id_i;
+    end else if (sel_link_cfg) begin
+      read_data_o = entry_word;
+    end else if (sel_link_state) begin
+      read_data_o = state_word;
+    end
+  end
+
+  // Merge over the entry of the write cycle
+  always_comb begin
+    for (int unsigned b = 0; b < StrobeWidth; b++) begin
+      write_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
+    end
+  end
+
+  assign merged_word = link_cfg_reg_t'((word_t'(entry_word) & ~write_mask) |
+                                       (apb_i.pwdata & write_mask));
+  assign merged = '{
+          enable: merged_word.enable,
+          root: merged_word.root,
+          mask: merged_word.mask,
+          epoch: merged_word.epoch
+      };
+
+  // An enabled entry must keep the root and this cluster in its mask
+  assign merged_members = merged.mask[merged.root] && merged.mask[cluster_id_i];
+  assign write_refused_o = merged.enable && !merged_members;
+
+  // Write, one cycle after the transfer is decided
+  assign write_start_o = decide_i & apb_i.pwrite & sel_link_cfg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write_start_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_start_o) begin
+      write_index_q <= addr_index;
+    end
+  end
+
+  assign write_cycle_o          = write_q;
+  assign link_cfg_write_o       = write_q & ~write_refused_o;
+  assign link_cfg_write_index_o = write_index_q;
+  assign link_cfg_write_data_o  = merged;
+
+  // PPROT and the reserved bits of LINK_CFG are ignored
+  logic unused_bits;
+  assign unused_bits = ^{
+      apb_i.pprot,
+      merged_word.unused_31_20,
+      merged_word.unused_15_12,
+      merged_word.unused_7_6,
+      merged_word.unused_3_1
+  };
+
+`ifndef SYNTHESIS
+  // The disable iff of every assertion samples the reset as data
+  /* verilator lint_off SYNCASYNCNET */
+  logic apb_setup;
+  logic apb_access;
+  assign apb_setup  = apb_i.psel & ~apb_i.penable;
+  assign apb_access = apb_i.psel & apb_i.penable;
+
+  // One write per transfer, counted from its setup phase
+  logic written_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= 1'b0;
+    end else if (apb_setup) begin
+      written_q <= 1'b0;
+    end else if (link_cfg_write_o) begin
+      written_q <= 1'b1;
+    end
+  end
+
+  logic written_members;
+  assign written_members = link_cfg_write_data_o.mask[link_cfg_write_data_o.root] &&
+      link_cfg_write_data_o.mask[cluster_id_i];
+
+  // Fields of the entry that the strobes leave out
+  link_cfg_t kept_mask;
+  assign kept_mask = '{
+          enable: !apb_i.pstrb[0],
+          root: {ClusterIdWidth{!apb_i.pstrb[0]}},
+          mask: {NumClusters{!apb_i.pstrb[1]}},
+          epoch: {EpochWidth{!apb_i.pstrb[2]}}
+      };
+
+  logic [$bits(combined_idx_t)+$bits(link_cfg_t)-1:0] write_payload;
+  assign write_payload = {link_cfg_write_index_o, link_cfg_write_data_o};
+
+  `ASU_ASSERT(ClusterIdStable_A, $stable(cluster_id_i))
+  `ASU_ASSERT_KNOWN(WriteCycleKnown_A, write_q)
+  `ASU_ASSERT_KNOWN(LinkWriteKnown_A, link_cfg_write_o)
+  `ASU_ASSERT(LinkWritePayloadKnown_A, link_cfg_write_o |-> !$isunknown(write_payload))
+  `ASU_ASSERT(WriteCycleInAccess_A, write_q |-> apb_access && apb_i.pwrite && sel_link_cfg)
+  `ASU_ASSERT(WriteIndex_A, write_q |-> write_index_q == addr_index)
+  `ASU_ASSERT(WritePulse_A, write_q |=> !write_q)
+  `ASU_ASSERT_NEVER(WriteTwice_A, link_cfg_write_o && written_q)
+  `ASU_ASSERT(WriteMembers_A, link_cfg_write_o && link_cfg_write_data_o.enable |-> written_members)
+  `ASU_ASSERT(RefusedMembers_A, write_q && !link_cfg_write_o |-> !written_members)
+  `ASU_ASSERT(WriteKeepsEntry_A,
+              link_cfg_write_o |-> ((link_cfg_write_data_o ^ link_reg_cfg_i) & kept_mask) == '0)
+
+  `ASU_COVER(LinkWriteRefused_C, write_q && write_refused_o)
+  `ASU_COVER(LinkWritePartial_C, link_cfg_write_o && apb_i.pstrb != '1 && apb_i.pstrb != '0)
+  `ASU_COVER(LinkWriteOverAbort_C, write_q && !apb_i.pstrb[0] && $fell(link_reg_cfg_i.enable))
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
