@@ -1069,7 +1069,8 @@ The APB4 port has a 12-bit byte address and 32-bit registers. Offsets are the
 ``Reg*`` constants of ``asu_pkg`` and the defines of ``sw/asu_regs.h``. A write
 changes only the bytes whose PSTRB bit is set. PPROT is ignored. PREADY is
 high in the access phase of every transfer, except an OBJ_CMD write, which is
-held until the object engine has done it. An unmapped offset reads 0 and
+held until the object engine has done it, and an access to LINK_CFG or
+LINK_STATE, which has at least one wait state (below). An unmapped offset reads 0 and
 answers PSLVERR, and so does a write to a read-only register.
 
 ======  ==============  =======  ===========  =================================================
@@ -1168,11 +1169,17 @@ cycles after reset or after a write to TICK_DIV, so a write restarts the
 count, and TICK_DIV = 1 gives a tick in every cycle.
 
 LINK_CFG[b] and LINK_STATE[b] are the entry of combined barrier b (see
-Combined barriers). A LINK_CFG write has one wait state. PREADY is low in its
-first access cycle, in which the entry is written, and high in the second. The
-bytes not enabled by PSTRB keep the value the entry has in that first access
-cycle, so an abort that disabled the entry after the setup phase stays in force
-unless the write sets ENABLE itself. The write is checked on the value it
+Combined barriers). A read of either has one wait state and returns the entry
+as it stands in the first access cycle. A LINK_CFG write has at least one wait
+state. PREADY is low in its first access cycle and in every later cycle in
+which the entry still owes ABORT messages (LINK_STATE.OWED not 0 with OWED_ABORT = 1). The
+entry is written in the first such cycle in which it owes none, and PREADY is
+high in the next. A write clears the entry's state, so this wait keeps an
+abort's ABORT messages from being cleared before they have entered the link
+output register. It lasts as long as the fabric holds the link output. The
+bytes not enabled by PSTRB keep the value the entry has in the cycle of the
+write, so an abort that disabled the entry after the setup phase stays in
+force unless the write sets ENABLE itself. The write is checked on the value it
 leaves. It answers PSLVERR and changes nothing when that value has ENABLE = 1
 and a MASK without the ROOT bit or without this cluster's bit. An abort of the
 entry in the cycle of the write acts on the written value. Unused bits read 0
@@ -1357,10 +1364,13 @@ an OBJ_CMD WRITE or a parity error while a         the released arrivals are ans
 released list is still being walked                once. The flush answers with ERROR only
                                                    arrivals that parked after the release, and a
                                                    kept completer of the next generation.
-a message and a LINK_CFG write of its entry        a message accepted in the cycle of the write's
-                                                   access phase is judged against the written
-                                                   entry. One accepted in the cycle before may be
-                                                   judged against either, and what it did to the
-                                                   old state is cleared by the write.
+a message and a LINK_CFG write of its entry        a message accepted in the cycle that writes the
+                                                   entry (the last access cycle before PREADY
+                                                   rises) is judged against the written entry.
+                                                   One accepted in the cycle before may be judged
+                                                   against either, and what it did to the old
+                                                   state is cleared by the write, except ABORT
+                                                   messages that it made owed, which the write
+                                                   waits for.
 two APB masters                                    not supported; APB has one master
 =================================================  ===============================================

@@ -226,7 +226,10 @@ module asu_csr
   logic            link_hit;
   logic            link_read_only;
   word_t           link_read_data;
+  logic            link_read_start;
+  logic            link_read_cycle;
   logic            link_write_start;
+  logic            link_write_pending;
   logic            link_write_cycle;
   logic            link_write_refused;
 
@@ -425,7 +428,7 @@ module asu_csr
   // An object command keeps PREADY low until the engine is done with it, and
   // a LINK_CFG write learns its PSLVERR in the cycle that writes the entry.
   assign apb_decide = apb_setup |
-      (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE) & ~link_write_cycle);
+      (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE) & ~link_write_pending & ~link_read_cycle);
   assign cmd_start = apb_decide & apb_i.pwrite & (reg_sel == SEL_OBJ_CMD) & ~apb_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -433,7 +436,8 @@ module asu_csr
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= (apb_decide & ~cmd_start & ~link_write_start) | cmd_finish | link_write_cycle;
+      pready_q  <= (apb_decide & ~cmd_start & ~link_write_start & ~link_read_start) | cmd_finish |
+          link_write_cycle | link_read_cycle;
       pslverr_q <= (apb_decide & apb_error) | (link_write_cycle & link_write_refused);
     end
   end
@@ -441,6 +445,8 @@ module asu_csr
   always_ff @(posedge clk_i) begin
     if (apb_decide) begin
       prdata_q <= apb_i.pwrite ? '0 : read_data;
+    end else if (link_read_cycle) begin
+      prdata_q <= read_data;
     end
   end
 
@@ -527,7 +533,10 @@ module asu_csr
       .hit_o                 (link_hit),
       .read_only_o           (link_read_only),
       .read_data_o           (link_read_data),
+      .read_start_o          (link_read_start),
+      .read_cycle_o          (link_read_cycle),
       .write_start_o         (link_write_start),
+      .write_pending_o       (link_write_pending),
       .write_cycle_o         (link_write_cycle),
       .write_refused_o       (link_write_refused),
       .cluster_id_i          (cluster_id_i),
@@ -747,7 +756,7 @@ module asu_csr
   `ASU_ASSERT(ApbDataStable_A, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
   `ASU_ASSERT(
       ApbNoWaitState_A,
-      apb_access && apb_setup_q && cmd_state_q == CMD_IDLE && !link_write_cycle |-> apb_o.pready)
+      apb_access && apb_setup_q && cmd_state_q == CMD_IDLE && !link_write_pending && !link_read_cycle |-> apb_o.pready)
   `ASU_ASSERT_NEVER(ApbReadyDuringCommand_A, apb_o.pready && cmd_state_q != CMD_IDLE)
   `ASU_ASSERT_NEVER(ApbErrorWithoutReady_A, apb_o.pslverr && !apb_o.pready)
   `ASU_ASSERT_KNOWN(ApbReadyKnown_A, apb_o.pready)
@@ -766,12 +775,12 @@ module asu_csr
       obj_cmd_done_i && cmd_state_q != CMD_WAIT && !(obj_cmd_valid_o && obj_cmd_ready_i))
   `ASU_ASSERT(ObjCmdHeldByApb_A, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
 
-  // Link write: one wait state, then the end of the transfer
-  `ASU_ASSERT(LinkWriteWaits_A, link_write_cycle |-> apb_access && !apb_o.pready)
+  // Link write: wait states, then the end of the transfer
+  `ASU_ASSERT(LinkWriteWaits_A, link_write_pending |-> apb_access && !apb_o.pready)
   `ASU_ASSERT(LinkWriteEnds_A, link_write_cycle |=> apb_o.pready)
   `ASU_ASSERT(LinkWriteRefused_A, link_write_cycle && !link_cfg_write_o |=> apb_o.pslverr)
   `ASU_ASSERT(LinkWriteTaken_A, link_cfg_write_o |=> !apb_o.pslverr)
-  `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_cycle && cmd_state_q != CMD_IDLE)
+  `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_pending && cmd_state_q != CMD_IDLE)
 
   logic ring_write;
   assign ring_write = apb_decide && reg_sel == SEL_OBJ_CMD && cmd_value == ObjCmdWrite &&

@@ -1,9 +1,11 @@
 // Link registers of the APB block: CLUSTER_ID, LINK_CFG and LINK_STATE, read
-// from the entry that asu_link shows for the addressed barrier. A LINK_CFG
-// write holds PREADY low for one cycle. In that cycle we merge the bytes whose
-// strobe is clear from the entry as it stands, check the merged value and hand
-// it to asu_link, so an abort that disabled the entry after the setup phase
-// is kept rather than written back.
+// from the entry that asu_link shows for the addressed barrier. The entry is
+// addressed through a flop, so an access to LINK_CFG or LINK_STATE holds
+// PREADY low for at least one cycle and reads in its first access cycle. In the cycle that writes we
+// merge the bytes whose strobe is clear from the entry as it stands, check the
+// merged value and hand it to asu_link, so an abort that disabled the entry
+// after the setup phase is kept rather than written back. A write also clears
+// the entry's state, so it waits while the entry still owes ABORT messages.
 
 `include "asu_assert.svh"
 
@@ -19,7 +21,10 @@ module asu_csr_link
     output logic                        hit_o,
     output logic                        read_only_o,
     output logic     [ApbDataWidth-1:0] read_data_o,
+    output logic                        read_start_o,
+    output logic                        read_cycle_o,
     output logic                        write_start_o,
+    output logic                        write_pending_o,
     output logic                        write_cycle_o,
     output logic                        write_refused_o,
 
@@ -76,23 +81,32 @@ module asu_csr_link
   link_cfg_reg_t   merged_word;
   link_cfg_t       merged;
   logic            merged_members;
+  logic            read_q;
   logic            write_q;
-  combined_idx_t   write_index_q;
+  combined_idx_t   index_q;
+  logic            abort_owed;
+  logic            write_go;
 
   // Address decode
-  assign link_base        = apb_i.paddr & ~LinkIndexMask;
-  assign addr_index       = apb_i.paddr[WordOffsetWidth+:CombinedIdxWidth];
-  assign sel_cluster_id   = apb_i.paddr == RegClusterId;
-  assign sel_link_cfg     = link_base == RegLinkCfg0;
-  assign sel_link_state   = link_base == RegLinkState0;
+  assign link_base      = apb_i.paddr & ~LinkIndexMask;
+  assign addr_index     = apb_i.paddr[WordOffsetWidth+:CombinedIdxWidth];
+  assign sel_cluster_id = apb_i.paddr == RegClusterId;
+  assign sel_link_cfg   = link_base == RegLinkCfg0;
+  assign sel_link_state = link_base == RegLinkState0;
 
-  assign hit_o            = sel_cluster_id | sel_link_cfg | sel_link_state;
-  assign read_only_o      = sel_cluster_id | sel_link_state;
+  assign hit_o          = sel_cluster_id | sel_link_cfg | sel_link_state;
+  assign read_only_o    = sel_cluster_id | sel_link_state;
 
-  // The write cycle reads the entry through the flopped index. paddr holds the
-  // same value then, but the flop keeps the APB input delay off the path that
-  // runs from the entry back into asu_link.
-  assign link_reg_index_o = write_q ? write_index_q : addr_index;
+  // The entry is read through the flopped index. paddr holds the same value in
+  // the access phase, but the flop keeps the APB input delay off the path that
+  // runs from the entry through the merge back into asu_link.
+  always_ff @(posedge clk_i) begin
+    if (decide_i) begin
+      index_q <= addr_index;
+    end
+  end
+
+  assign link_reg_index_o = index_q;
 
   // Read data
   always_comb begin
@@ -143,26 +157,40 @@ module asu_csr_link
   assign merged_members = merged.mask[merged.root] && merged.mask[cluster_id_i];
   assign write_refused_o = merged.enable && !merged_members;
 
-  // Write, one cycle after the transfer is decided
+  // Write, one cycle after the transfer is decided or once the entry's ABORT
+  // messages have entered the link output register. Writing earlier would
+  // clear them, and the other clusters would never hear of the abort.
   assign write_start_o = decide_i & apb_i.pwrite & sel_link_cfg;
+  assign abort_owed = link_reg_state_i.owed_abort && (link_reg_state_i.owed != '0);
+  assign write_go = write_q && !abort_owed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
+    end else if (write_start_o) begin
+      write_q <= 1'b1;
+    end else if (write_go) begin
+      write_q <= 1'b0;
+    end
+  end
+
+  // Read, one cycle after the transfer is decided
+  assign read_start_o = decide_i & ~apb_i.pwrite & (sel_link_cfg | sel_link_state);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
     end else begin
-      write_q <= write_start_o;
+      read_q <= read_start_o;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (write_start_o) begin
-      write_index_q <= addr_index;
-    end
-  end
+  assign read_cycle_o           = read_q;
 
-  assign write_cycle_o          = write_q;
-  assign link_cfg_write_o       = write_q & ~write_refused_o;
-  assign link_cfg_write_index_o = write_index_q;
+  assign write_pending_o        = write_q;
+  assign write_cycle_o          = write_go;
+  assign link_cfg_write_o       = write_go & ~write_refused_o;
+  assign link_cfg_write_index_o = index_q;
   assign link_cfg_write_data_o  = merged;
 
   // PPROT and the reserved bits of LINK_CFG are ignored
@@ -216,17 +244,23 @@ module asu_csr_link
   `ASU_ASSERT_KNOWN(LinkWriteKnown_A, link_cfg_write_o)
   `ASU_ASSERT(LinkWritePayloadKnown_A, link_cfg_write_o |-> !$isunknown(write_payload))
   `ASU_ASSERT(WriteCycleInAccess_A, write_q |-> apb_access && apb_i.pwrite && sel_link_cfg)
-  `ASU_ASSERT(WriteIndex_A, write_q |-> write_index_q == addr_index)
-  `ASU_ASSERT(WritePulse_A, write_q |=> !write_q)
+  `ASU_ASSERT(WriteIndex_A, write_q |-> index_q == addr_index)
+  `ASU_ASSERT(ReadIndex_A, read_q |-> index_q == addr_index)
+  `ASU_ASSERT(ReadCycleInAccess_A, read_q |-> apb_access && !apb_i.pwrite && !sel_cluster_id)
+  `ASU_ASSERT(ReadPulse_A, read_q |=> !read_q)
+  `ASU_ASSERT_NEVER(ReadAndWrite_A, read_q && write_q)
+  `ASU_ASSERT(WritePulse_A, write_go |=> !write_q)
+  `ASU_ASSERT_NEVER(WriteOverOwedAbort_A, link_cfg_write_o && abort_owed)
   `ASU_ASSERT_NEVER(WriteTwice_A, link_cfg_write_o && written_q)
   `ASU_ASSERT(WriteMembers_A, link_cfg_write_o && link_cfg_write_data_o.enable |-> written_members)
-  `ASU_ASSERT(RefusedMembers_A, write_q && !link_cfg_write_o |-> !written_members)
+  `ASU_ASSERT(RefusedMembers_A, write_go && !link_cfg_write_o |-> !written_members)
   `ASU_ASSERT(WriteKeepsEntry_A,
               link_cfg_write_o |-> ((link_cfg_write_data_o ^ link_reg_cfg_i) & kept_mask) == '0)
 
   `ASU_COVER(LinkWriteRefused_C, write_q && write_refused_o)
   `ASU_COVER(LinkWritePartial_C, link_cfg_write_o && apb_i.pstrb != '1 && apb_i.pstrb != '0)
   `ASU_COVER(LinkWriteOverAbort_C, write_q && !apb_i.pstrb[0] && $fell(link_reg_cfg_i.enable))
+  `ASU_COVER(LinkWriteWaitsForAbort_C, write_q && abort_owed)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

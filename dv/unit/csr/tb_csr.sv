@@ -518,9 +518,10 @@ module tb_csr;
       if (tick_expected) m_tick_edges = 1;
       if (tick) ticks_seen++;
 
-      // An OBJ_CMD write holds PREADY low until the cycle after its done, and
-      // a LINK_CFG write for its write cycle
-      ready_expected = apb.psel && apb.penable && m_cmd_phase != 1 && m_link_phase != 1;
+      // An OBJ_CMD write holds PREADY low until the cycle after its done, a
+      // LINK_CFG write until its write cycle and a link register read for one cycle
+      ready_expected = apb.psel && apb.penable && m_cmd_phase != 1 && m_link_phase != 1 &&
+          m_link_phase != 3;
       if (apb_rsp.pready != ready_expected) begin
         if (!(apb.psel && apb.penable && !m_setup_seen)) begin
           fail($sformatf(
@@ -543,12 +544,18 @@ module tb_csr;
       link_write_expected = 1'b0;
 
       // A LINK_CFG write merges over the entry as it stands in its write cycle
-      // and is checked on that value
-      if (m_link_phase == 1 && apb.psel && apb.penable) begin
+      // and is checked on that value. The write cycle is the first access
+      // cycle in which the entry owes no ABORT. A link register read takes the
+      // entry as it is in its first access cycle.
+      if (m_link_phase == 1 && apb.psel && apb.penable &&
+          !(link_states[m_link_index].owed_abort && link_states[m_link_index].owed != '0)) begin
         m_link_cfg          = link_merge(apb.paddr, apb.pwdata, apb.pstrb);
         m_slverr_expect     = link_refused(m_link_cfg);
         link_write_expected = !m_slverr_expect;
         m_link_phase        = 2;
+      end else if (m_link_phase == 3 && apb.psel && apb.penable) begin
+        m_read_expect = model_read(apb.paddr);
+        m_link_phase  = 4;
       end
 
       // The slave samples a transfer at the end of its setup phase, or in the
@@ -559,7 +566,8 @@ module tb_csr;
         m_read_expect   = model_read(apb.paddr);
         m_slverr_expect = model_error(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb);
         m_setup_seen    = 1'b1;
-        m_link_phase    = (apb.pwrite && is_link_cfg(apb.paddr)) ? 1 : 0;
+        m_link_phase    = (apb.pwrite && is_link_cfg(apb.paddr)) ? 1 :
+            (!apb.pwrite && (is_link_cfg(apb.paddr) || is_link_state(apb.paddr))) ? 3 : 0;
         m_link_index    = link_entry(apb.paddr);
         if (apb.pwrite && apb.paddr == OffObjCmd && !m_slverr_expect) begin
           m_cmd_phase  = 1;
@@ -802,6 +810,9 @@ module tb_csr;
   // Link table stub. A write sets the entry and clears its state, and an
   // abort of the same entry in the same cycle then disables what it wrote,
   // as asu_link applies the write first.
+  link_state_t state_random;
+  bit          abort_drain = 1'b1;
+
   assign link_reg_cfg   = link_table[link_reg_index];
   assign link_reg_state = link_states[link_reg_index];
 
@@ -810,12 +821,23 @@ module tb_csr;
       foreach (link_table[i]) link_table[i] <= '0;
       foreach (link_states[i]) link_states[i] <= '0;
     end else begin
+      // Owed ABORTs leave one at a time, as they do through the link output,
+      // and random states owe none, so a LINK_CFG write never waits for good
+      foreach (link_states[i]) begin
+        if (abort_drain && link_states[i].owed_abort && link_states[i].owed != '0 &&
+            $urandom_range(1) == 0)
+          link_states[i].owed <= link_states[i].owed & (link_states[i].owed - 1'b1);
+      end
       if (state_request) begin
         link_states[state_index] <= state_value;
       end else if ($urandom_range(99) < link_state_pct) begin
-        link_states[$urandom_range(LinkEntries-1)] <= link_state_t'($urandom);
+        state_random = link_state_t'($urandom);
+        if (state_random.owed_abort) state_random.owed = '0;
+        link_states[$urandom_range(LinkEntries-1)] <= state_random;
       end
       if (link_write) begin
+        if (link_states[link_write_index].owed_abort && link_states[link_write_index].owed != '0)
+          fail($sformatf("LINK_CFG write of entry %0d cleared owed ABORTs", link_write_index));
         link_table[link_write_index]  <= link_write_data;
         link_states[link_write_index] <= '0;
         link_writes                   <= link_writes + 1;
@@ -948,19 +970,21 @@ module tb_csr;
     apb_result_t result;
     bit          command;
     bit          link_write;
+    bit          link_read;
     command    = write && addr == OffObjCmd;
     link_write = write && is_link_cfg(addr);
+    link_read  = !write && (is_link_cfg(addr) || is_link_state(addr));
     apb_queue.push_back('{write, addr, wdata, strb});
     while (apb_results.size() == 0) begin
       @(negedge clk);
-      if (apb_waits > (command ? CmdWaitLimit : 4)) begin
+      if (apb_waits > (command ? CmdWaitLimit : link_write ? 64 : 4)) begin
         fail($sformatf("no PREADY for the transfer at 0x%03h", addr));
         $fatal(1, "APB hang");
       end
     end
     result = apb_results.pop_front();
     last_waits = result.waits;
-    if (result.waits != (link_write ? 1 : 0) && !allow_wait && !command) begin
+    if (!allow_wait && !command && (link_write ? result.waits < 1 : result.waits != (link_read ? 1 : 0))) begin
       fail($sformatf("%0d wait states at 0x%03h", result.waits, addr));
     end
     rdata  = result.rdata;
@@ -2221,6 +2245,21 @@ module tb_csr;
   // Partial LINK_CFG writes racing an abort of their entry. The bytes left
   // out come from the entry of the write cycle, the refusal is decided on the
   // value written, and an abort in the write cycle disables what was written.
+  // A write to an entry that owes ABORTs waits until the last has left
+  task automatic test_link_abort_wait();
+    link_state_t owing;
+    for (int round = 0; round < 40; round++) begin
+      int b;
+      b = $urandom_range(LinkEntries - 1);
+      owing = '0;
+      owing.owed_abort = 1'b1;
+      owing.owed = cluster_mask_t'($urandom_range(1, (1 << NumClusters) - 1));
+      set_link_state(b, owing);
+      link_write_check(b, $urandom & ~32'h1, 4'($urandom) | 4'h1, 1'b0);
+      if (link_states[b] != '0) fail($sformatf("entry %0d state not cleared by the write", b));
+    end
+  endtask
+
   task automatic test_link_abort();
     int          kept;
     int          lifted;
@@ -2386,6 +2425,8 @@ module tb_csr;
     // Register bit of each bit of the state, LOCAL_GENERATION first
     int register_bit[13] = '{15, 14, 13, 12, 8, 9, 10, 11, 4, 5, 6, 7, 0};
 
+    abort_drain = 1'b0;
+
     // One field bit at a time on every entry
     for (int b = 0; b < LinkEntries; b++) begin
       for (int k = 0; k < 13; k++) begin
@@ -2408,7 +2449,9 @@ module tb_csr;
       read_expect(OffLinkState + 12'(4 * b), link_state_word(link_states[b]));
     end
 
-    // A LINK_CFG write clears the entry's state in the link table
+    // A LINK_CFG write clears the entry's state in the link table, once the
+    // ABORTs it owes have left
+    abort_drain = 1'b1;
     set_link_state(2, '1);
     link_write_check(2, 32'h0, 4'hf, 1'b0);
     read_expect(OffLinkState + 12'h008, 32'h0);
@@ -3014,6 +3057,7 @@ module tb_csr;
       "ring_cmd": test_ring_cmd();
       "ring_refused": test_ring_refused();
       "link_abort": test_link_abort();
+      "link_abort_wait": test_link_abort_wait();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
