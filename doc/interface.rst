@@ -480,7 +480,11 @@ Responses
 
 Responses leave in the order in which they became ready inside the block.
 Within one line this is the arrival order of atomics and arms. Wakes of the
-waiters of one object leave in list order. Nothing else is ordered. The block
+waiters of one object leave in list order. Nothing else is ordered. In
+particular the answer to an object operation and a wake of the same object
+may leave in either order while the response channel is stalled, even when
+the operation ran in the engine before the wake's release, because answers
+and wakes wait in queues of their own. The block
 holds reserved space for every response it has committed to, so a stalled
 response channel never loses one. It backs up into the request channel and
 the doorbell port instead.
@@ -1172,11 +1176,14 @@ LINK_CFG[b] and LINK_STATE[b] are the entry of combined barrier b (see
 Combined barriers). A read of either has one wait state and returns the entry
 as it stands in the first access cycle. A LINK_CFG write has at least one wait
 state. PREADY is low in its first access cycle and in every later cycle in
-which the entry still owes ABORT messages (LINK_STATE.OWED not 0 with OWED_ABORT = 1). The
-entry is written in the first such cycle in which it owes none, and PREADY is
-high in the next. A write clears the entry's state, so this wait keeps an
-abort's ABORT messages from being cleared before they have entered the link
-output register. It lasts as long as the fabric holds the link output. The
+which the entry still owes part of an abort: ABORT messages (LINK_STATE.OWED
+not 0 with OWED_ABORT = 1) or an abort operation that the object engine has
+not yet taken (LOCAL_OWED = 1 with LOCAL_ABORT = 1). The entry is written in
+the first access cycle in which it owes neither, and PREADY is high in the
+next. A write clears the entry's state, so this wait keeps an abort from being
+cleared before every ABORT has entered the link output register and the local
+arrivals have been answered. It lasts as long as the fabric holds the link
+output or the core response channel holds the engine. The
 bytes not enabled by PSTRB keep the value the entry has in the cycle of the
 write, so an abort that disabled the entry after the setup phase stays in
 force unless the write sets ENABLE itself. The write is checked on the value it

@@ -5,7 +5,8 @@
 // merge the bytes whose strobe is clear from the entry as it stands, check the
 // merged value and hand it to asu_link, so an abort that disabled the entry
 // after the setup phase is kept rather than written back. A write also clears
-// the entry's state, so it waits while the entry still owes ABORT messages.
+// the entry's state, so it waits while the entry still owes any part of an
+// abort.
 
 `include "asu_assert.svh"
 
@@ -158,10 +159,12 @@ module asu_csr_link
   assign write_refused_o = merged.enable && !merged_members;
 
   // Write, one cycle after the transfer is decided or once the entry's ABORT
-  // messages have entered the link output register. Writing earlier would
-  // clear them, and the other clusters would never hear of the abort.
+  // messages have entered the link output register and the object engine has
+  // taken its abort operation. Writing earlier would clear them, and arrivals
+  // parked here or in the other clusters would never be answered.
   assign write_start_o = decide_i & apb_i.pwrite & sel_link_cfg;
-  assign abort_owed = link_reg_state_i.owed_abort && (link_reg_state_i.owed != '0);
+  assign abort_owed = (link_reg_state_i.owed_abort && (link_reg_state_i.owed != '0)) ||
+      (link_reg_state_i.local_owed && link_reg_state_i.local_abort);
   assign write_go = write_q && !abort_owed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

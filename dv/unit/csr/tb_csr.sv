@@ -547,8 +547,7 @@ module tb_csr;
       // and is checked on that value. The write cycle is the first access
       // cycle in which the entry owes no ABORT. A link register read takes the
       // entry as it is in its first access cycle.
-      if (m_link_phase == 1 && apb.psel && apb.penable &&
-          !(link_states[m_link_index].owed_abort && link_states[m_link_index].owed != '0)) begin
+      if (m_link_phase == 1 && apb.psel && apb.penable && !link_owes_abort(m_link_index)) begin
         m_link_cfg          = link_merge(apb.paddr, apb.pwdata, apb.pstrb);
         m_slverr_expect     = link_refused(m_link_cfg);
         link_write_expected = !m_slverr_expect;
@@ -813,6 +812,12 @@ module tb_csr;
   link_state_t state_random;
   bit          abort_drain = 1'b1;
 
+  // Parts of an abort that a LINK_CFG write must not clear
+  function automatic bit link_owes_abort(int unsigned index);
+    return (link_states[index].owed_abort && link_states[index].owed != '0) ||
+        (link_states[index].local_owed && link_states[index].local_abort);
+  endfunction
+
   assign link_reg_cfg   = link_table[link_reg_index];
   assign link_reg_state = link_states[link_reg_index];
 
@@ -827,17 +832,21 @@ module tb_csr;
         if (abort_drain && link_states[i].owed_abort && link_states[i].owed != '0 &&
             $urandom_range(1) == 0)
           link_states[i].owed <= link_states[i].owed & (link_states[i].owed - 1'b1);
+        if (abort_drain && link_states[i].local_owed && link_states[i].local_abort &&
+            $urandom_range(3) == 0)
+          link_states[i].local_owed <= 1'b0;
       end
       if (state_request) begin
         link_states[state_index] <= state_value;
       end else if ($urandom_range(99) < link_state_pct) begin
         state_random = link_state_t'($urandom);
         if (state_random.owed_abort) state_random.owed = '0;
+        if (state_random.local_abort) state_random.local_owed = 1'b0;
         link_states[$urandom_range(LinkEntries-1)] <= state_random;
       end
       if (link_write) begin
-        if (link_states[link_write_index].owed_abort && link_states[link_write_index].owed != '0)
-          fail($sformatf("LINK_CFG write of entry %0d cleared owed ABORTs", link_write_index));
+        if (link_owes_abort(link_write_index))
+          fail($sformatf("LINK_CFG write of entry %0d cleared an owed abort", link_write_index));
         link_table[link_write_index]  <= link_write_data;
         link_states[link_write_index] <= '0;
         link_writes                   <= link_writes + 1;
@@ -2252,8 +2261,10 @@ module tb_csr;
       int b;
       b = $urandom_range(LinkEntries - 1);
       owing = '0;
-      owing.owed_abort = 1'b1;
-      owing.owed = cluster_mask_t'($urandom_range(1, (1 << NumClusters) - 1));
+      owing.owed_abort = $urandom_range(1);
+      owing.owed = owing.owed_abort ? cluster_mask_t'($urandom_range(1, (1 << NumClusters) - 1)) : '0;
+      owing.local_owed = !owing.owed_abort || $urandom_range(1);
+      owing.local_abort = owing.local_owed;
       set_link_state(b, owing);
       link_write_check(b, $urandom & ~32'h1, 4'($urandom) | 4'h1, 1'b0);
       if (link_states[b] != '0) fail($sformatf("entry %0d state not cleared by the write", b));
