@@ -1228,13 +1228,14 @@
       '{RegParityInject, 32'h0, 32'h0000_0001},
       '{RegIrqEnable, 32'h0, 32'h0000_0003},
       '{RegObjIndex, 32'h0, 32'h0000_00ff},
-      '{RegObjMode, 32'h0, 32'h0000_0003},
+      '{RegObjMode, 32'h0, 32'h0000_0007},
       '{RegObjCount, 32'h0, 32'hffff_ffff},
       '{RegObjLimit, 32'h0, 32'hffff_ffff},
-      '{RegObjThreshold, 32'h0, 32'hffff_ffff}
+      '{RegObjThreshold, 32'h0, 32'hffff_ffff},
+      '{RegObjRing, 32'h0, 32'h0000_ffff}
     };
     logic [ApbAddrWidth-1:0] read_only[] = '{RegId, RegConfig, RegStatus, RegErrAddrLo, RegErrAddrHi};
-    logic [ApbAddrWidth-1:0] unmapped[] = '{12'h038, 12'h03c, 12'h058, 12'h05c, 12'h078, 12'h0fc,
+    logic [ApbAddrWidth-1:0] unmapped[] = '{12'h038, 12'h03c, 12'h058, 12'h05c, 12'h07c, 12'h0fc,
                                            12'h120, 12'h280, 12'h7fc, 12'hffc};
     logic [31:0] config_value = {4'(SlotIdxWidth), 4'(ObjIdxWidth), 8'(NumMonitors), 8'(NumWaiters),
                                  8'(NumTrackers)};
@@ -1469,8 +1470,8 @@
     flush_and_check();
   endtask
 
-  // OBJ_CMD reads 0, ERR_COUNT clears on any enabled byte only, and a first CAS beat that
-  // waits for its partner keeps STATUS.IDLE low
+  // OBJ_CMD reads 0, OBJ_RING keeps a head for rings only, ERR_COUNT clears on any enabled
+  // byte only, and a first CAS beat that waits for its partner keeps STATUS.IDLE low
   task automatic test_csr_spec_corners();
     line_t line = fresh_line();
     addr_t a = make_addr(line, 3'd2, 1'b0);
@@ -1479,6 +1480,7 @@
     random_home(10, 100);
 
     // OBJ_CMD during the sweep, after it and after commands
+    csr_expect(RegObjRing, 32'h0, '1, "(reset)");
     csr_read(RegObjCmd, data);
     if (data !== 32'h0) env.error($sformatf("OBJ_CMD reads %08h during the sweep", data));
     obj_wait_init();
@@ -1493,6 +1495,32 @@
     csr_expect(RegObjCmd, 32'h0, '1, "(after a READ command)");
     csr_write(RegObjCmd, 32'd3, 4'hf, 1);
     csr_expect(RegObjCmd, 32'h0, '1, "(after a refused command)");
+
+    // OBJ_RING.TAIL and the status bits of OBJ_MODE ignore writes without PSLVERR
+    csr_write(RegObjRing, 32'hffff_1234);
+    csr_expect(RegObjRing, 32'h0000_1234, '1, "(TAIL written)");
+    csr_write(RegObjRing, 32'h5678_9abc, 4'b1100);
+    csr_expect(RegObjRing, 32'h0000_1234, '1, "(upper half written alone)");
+    csr_write(RegObjRing, 32'h0000_00cd, 4'b0001);
+    csr_expect(RegObjRing, 32'h0000_12cd, '1, "(HEAD low byte written)");
+    csr_write(RegObjMode, 32'hffff_fffd);
+    csr_expect(RegObjMode, 32'h0000_0005, '1, "(every bit written)");
+    csr_write(RegObjMode, 32'h6);
+    csr_expect(RegObjMode, 32'h0000_0006, '1, "(mode 6 held until a command)");
+
+    // A head is kept for a ring only, and READ loads OBJ_RING with head and tail
+    obj_config_case(6, MODE_CREDIT, 1, 8, 0, 0, "credit written with OBJ_RING.HEAD past its limit",
+                    16'd9);
+    obj_config(7, MODE_RING, 3, 5, 0, 16'd4);
+    obj_expect_state(7, MODE_RING, 0, 0, 3, 5, 0, "ring 7 after WRITE", 16'd4, 16'd2);
+    csr_expect(RegObjMode, 32'h0000_0004, '1, "(after READ of a ring)");
+    csr_expect(RegObjRing, 32'h0002_0004, '1, "(after READ of a ring)");
+    csr_write(RegObjRing, 32'h0000_0001);
+    csr_expect(RegObjRing, 32'h0002_0001, '1, "(HEAD written after READ of a ring)");
+    obj_expect_state(6, MODE_CREDIT, 0, 0, 1, 8, 0, "credit written with a head");
+    csr_expect(RegObjRing, 32'h0, '1, "(after READ of a credit object)");
+    obj_expect(OP_OBJ_READ, 6, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 1), "READ of the credit object");
+    obj_expect(OP_OBJ_READ, 7, 0, ST_OK, obj_read_value(MODE_RING, 0, 0, 3, 16'd4), "READ of ring 7");
 
     // ERR_COUNT keeps its count on a write without strobes and clears on any byte
     foreach (strobes[i]) begin
@@ -1795,6 +1823,8 @@
   `include "tb_tests_obj.svh"
   `include "tb_tests_dma.svh"
   `include "tb_tests_mon.svh"
+  `include "tb_tests_ring.svh"
+  `include "tb_tests_ring_cases.svh"
 
   // Short enough for the gate-level netlist, and it reaches every unit: random atomics from
   // the eight cores while the directed port posts and takes, a doorbell burst wakes parked
@@ -1819,6 +1849,7 @@
     obj_wait_init();
     obj_clear_errors();
     obj_config(5, MODE_CREDIT, 2, 16);
+    obj_config(7, MODE_RING, 0, 4, 0, 16'd2);
     dma_configure(6, MODE_CREDIT, '0, 32'd16, 0);
 
     fork
@@ -1831,6 +1862,12 @@
         obj_expect(OP_OBJ_POST, 5, 1, ST_OK, 64'd1, "POST that covers the parked TAKE");
         expect_answer(source, tag, ST_OK, '0, "wake of the parked TAKE");
         obj_expect(OP_OBJ_READ, 5, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 0), "READ after the wake");
+
+        // Ring of 4 from slot 2, so the post wraps to slot 0
+        obj_expect(OP_OBJ_POST, 7, 3, ST_OK, ring_value(0, 2), "ring POST 3 at slot 2");
+        obj_expect(OP_OBJ_TAKE, 7, 2, ST_OK, ring_value(3, 2), "ring TAKE 2 granted at slot 2");
+        obj_expect(OP_OBJ_READ, 7, 0, ST_OK, obj_read_value(MODE_RING, 0, 0, 1, 16'd0),
+                   "ring READ after the take");
 
         // Doorbell burst of three posts of 1 under takes of 1 and 2
         obj_park(OP_OBJ_TAKE, 6, 1, first_source, first_tag, "TAKE 1 of 0");
@@ -1870,6 +1907,8 @@
     foreach (obj_test_names[i]) if (obj_test_names[i] == name) found = 1;
     foreach (dma_test_names[i]) if (dma_test_names[i] == name) found = 1;
     foreach (mon_test_names[i]) if (mon_test_names[i] == name) found = 1;
+    foreach (ring_test_names[i]) if (ring_test_names[i] == name) found = 1;
+    foreach (ring_case_test_names[i]) if (ring_case_test_names[i] == name) found = 1;
     if (selected_test < 0 && !found) begin
       env.error($sformatf("no test named %s", name));
       return;

@@ -73,6 +73,7 @@
     logic [31:0] count;
     logic [31:0] limit;
     logic [31:0] threshold;
+    logic [31:0] ring;
     int unsigned handle;
     csr_write(RegObjIndex, 32'(index));
     handle = env.model.obj_cmd_start(0, index, MODE_OFF, '0, '0, '0, env.cycle);
@@ -82,15 +83,18 @@
     csr_read(RegObjCount, count);
     csr_read(RegObjLimit, limit);
     csr_read(RegObjThreshold, threshold);
-    env.model.obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[1:0]), generation: mode[4],
+    csr_read(RegObjRing, ring);
+    env.model.obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[2:0]), generation: mode[4],
                                         waiters: mode[5], count: count, limit: limit,
-                                        threshold: threshold});
-    state = {28'h0, mode[5], mode[1:0], mode[4], count};
+                                        threshold: threshold, head: ring_idx_t'(ring[15:0]),
+                                        tail: ring_idx_t'(ring[31:16])});
+    state = dma_state_value(obj_mode_e'(mode[2:0]), mode[4], count, mode[5], ring[15:0]);
   endtask
 
+  // READ layout without the held bit, which these tests never set
   function automatic data_t dma_state_value(obj_mode_e mode, logic generation, count_t count,
-                                            bit waiters = 0);
-    return {28'h0, waiters, mode, generation, count};
+                                            bit waiters = 0, logic [15:0] head = '0);
+    return {head, 10'h0, mode[2], 1'b0, waiters, mode[1:0], generation, count};
   endfunction
 
   task automatic dma_expect_state(int unsigned index, data_t expected, string what);

@@ -54,8 +54,8 @@
   endfunction
 
   function automatic data_t obj_read_value(obj_mode_e mode, logic generation, bit waiters,
-                                           count_t count);
-    return {28'h0, waiters, mode, generation, count};
+                                           count_t count, ring_idx_t head = '0, bit held = 0);
+    return {head, 10'h0, mode[2], held, waiters, mode[1:0], generation, count};
   endfunction
 
   task automatic obj_expect(logic [4:0] opcode, int unsigned index, count_t amount, status_e status,
@@ -106,20 +106,25 @@
 
   // Object configuration through OBJ_CMD
 
-  function automatic bit obj_refused(int unsigned index, obj_mode_e mode, count_t count, count_t limit);
-    return env.model.obj_cmd_refused(index, mode, count, limit);
+  function automatic bit obj_refused(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
+                                     ring_idx_t head = '0);
+    return env.model.obj_cmd_refused(index, mode, count, limit, head);
   endfunction
 
+  // OBJ_RING is written only for a ring or a head given on purpose, so configurations of the
+  // other modes take no extra APB write
   task automatic obj_config(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
-                            count_t threshold = 0);
-    bit refuse = obj_refused(index, mode, count, limit);
+                            count_t threshold = 0, ring_idx_t head = '0);
+    bit refuse = obj_refused(index, mode, count, limit, head);
     int unsigned handle = 0;
     csr_write(RegObjIndex, index);
     csr_write(RegObjMode, 32'(mode));
     csr_write(RegObjCount, count);
     csr_write(RegObjLimit, limit);
     csr_write(RegObjThreshold, threshold);
-    if (!refuse) handle = env.model.obj_cmd_start(1, index, mode, count, limit, threshold, env.cycle);
+    if (mode == MODE_RING || head != '0) csr_write(RegObjRing, 32'(head));
+    if (!refuse)
+      handle = env.model.obj_cmd_start(1, index, mode, count, limit, threshold, env.cycle, head);
     csr_write(RegObjCmd, 32'd2, 4'hf, refuse);
     if (!refuse) env.model.obj_cmd_done(handle, 0, '0);
   endtask
@@ -129,6 +134,7 @@
     logic [31:0] count;
     logic [31:0] limit;
     logic [31:0] threshold;
+    logic [31:0] ring;
     int unsigned handle;
     csr_write(RegObjIndex, index);
     handle = env.model.obj_cmd_start(0, index, MODE_OFF, '0, '0, '0, env.cycle);
@@ -137,25 +143,32 @@
     csr_read(RegObjCount, count);
     csr_read(RegObjLimit, limit);
     csr_read(RegObjThreshold, threshold);
-    state.mode = obj_mode_e'(mode[1:0]);
+    csr_read(RegObjRing, ring);
+    state.held = mode[6];
+    state.mode = obj_mode_e'(mode[2:0]);
     state.generation = mode[4];
     state.waiters = mode[5];
     state.count = count;
     state.limit = limit;
     state.threshold = threshold;
-    env.model.obj_cmd_done(handle, 1, state);
+    state.head = ring[15:0];
+    state.tail = ring[31:16];
+    env.model.obj_cmd_done(handle, 1, state, 0, 1);
   endtask
 
+  // Head and tail stay 0 for every mode but ring
   task automatic obj_expect_state(int unsigned index, obj_mode_e mode, logic generation, bit waiters,
-                                  count_t count, count_t limit, count_t threshold, string what);
+                                  count_t count, count_t limit, count_t threshold, string what,
+                                  input ring_idx_t head = '0, input ring_idx_t tail = '0);
     obj_state_t state;
     obj_cmd_read(index, state);
     if (state.mode != mode || state.generation != generation || state.waiters != waiters ||
-        state.count != count || state.limit != limit || state.threshold != threshold)
-      env.error($sformatf("%s: OBJ_CMD READ of object %0d gives %s gen %0d waiters %0d count %0d limit %0d threshold %0d, expected %s gen %0d waiters %0d count %0d limit %0d threshold %0d",
-                          what, index, state.mode.name(), state.generation, state.waiters,
-                          state.count, state.limit, state.threshold, mode.name(), generation,
-                          waiters, count, limit, threshold));
+        state.count != count || state.limit != limit || state.threshold != threshold ||
+        state.head != head || state.tail != tail)
+      env.error($sformatf("%s: OBJ_CMD READ of object %0d gives mode %0d gen %0d waiters %0d count %0d limit %0d threshold %0d head %0d tail %0d, expected mode %0d gen %0d waiters %0d count %0d limit %0d threshold %0d head %0d tail %0d",
+                          what, index, state.mode, state.generation, state.waiters, state.count,
+                          state.limit, state.threshold, state.head, state.tail, mode, generation,
+                          waiters, count, limit, threshold, head, tail));
   endtask
 
   // Wait for the reset sweep to end. Object requests after this point are never refused by it.
@@ -226,6 +239,7 @@
   obj_mode_e obj_pool_mode[$];
   count_t obj_pool_limit[$];
   count_t obj_pool_threshold[$];
+  ring_idx_t obj_pool_head[$];
   int obj_open_core[int unsigned];
   int unsigned obj_open_count[NumCores+1];
   bit obj_collecting;
@@ -242,6 +256,7 @@
     obj_pool_mode.delete();
     obj_pool_limit.delete();
     obj_pool_threshold.delete();
+    obj_pool_head.delete();
     for (int i = 0; i < int'(objects); i++) begin
       index = (i * 37 + 11) % NumObjects;
       case (i % 3)
@@ -255,15 +270,17 @@
       obj_pool_mode.push_back(mode);
       obj_pool_limit.push_back(limit);
       obj_pool_threshold.push_back($urandom_range(1) ? count_t'($urandom_range(limit)) : '0);
+      obj_pool_head.push_back('0);
       obj_reconfigure(i);
     end
   endtask
 
   // Back to the pool object's starting state, which flushes its waiters
   task automatic obj_reconfigure(int unsigned pick);
-    obj_config(obj_pool[pick], obj_pool_mode[pick],
-               obj_pool_mode[pick] == MODE_CREDIT ? obj_pool_limit[pick] / 2 : 0, obj_pool_limit[pick],
-               obj_pool_threshold[pick]);
+    bit counted = obj_pool_mode[pick] inside {MODE_CREDIT, MODE_RING};
+    obj_config(obj_pool[pick], obj_pool_mode[pick], counted ? obj_pool_limit[pick] / 2 : 0,
+               obj_pool_limit[pick], obj_pool_threshold[pick],
+               obj_pool_mode[pick] == MODE_RING ? obj_pool_head[pick] : '0);
   endtask
 
   function automatic logic [4:0] obj_random_opcode(obj_mode_e mode);
@@ -271,12 +288,12 @@
     if (obj_errors_allowed && draw < 4) return 5'(OP_OBJ_POST + $urandom_range(7));
     if (obj_park_heavy)
       case (mode)
-        MODE_CREDIT: return draw < 20 ? 5'(OP_OBJ_POST) : draw < 90 ? 5'(OP_OBJ_TAKE) : 5'(OP_OBJ_TRY_TAKE);
+        MODE_CREDIT, MODE_RING: return draw < 20 ? 5'(OP_OBJ_POST) : draw < 90 ? 5'(OP_OBJ_TAKE) : 5'(OP_OBJ_TRY_TAKE);
         MODE_FLAG: return draw < 6 ? 5'(OP_OBJ_SET) : draw < 14 ? 5'(OP_OBJ_CLEAR) : 5'(OP_OBJ_WAIT);
         default: return 5'(OP_OBJ_ARRIVE);
       endcase
     case (mode)
-      MODE_CREDIT:
+      MODE_CREDIT, MODE_RING:
         return draw < 40 ? 5'(OP_OBJ_POST) : draw < 75 ? 5'(OP_OBJ_TAKE) : draw < 92 ? 5'(OP_OBJ_TRY_TAKE) :
             5'(OP_OBJ_READ);
       MODE_FLAG:
@@ -360,7 +377,7 @@
       env.tag_busy[source][tag] = 1'b1;
       obj_open_core[int'({source, tag})] = NumCores;
       case (obj_pool_mode[pick])
-        MODE_CREDIT: obj_send(OP_OBJ_POST, obj_pool[pick], 1 + $urandom_range(3), source, tag);
+        MODE_CREDIT, MODE_RING: obj_send(OP_OBJ_POST, obj_pool[pick], 1 + $urandom_range(3), source, tag);
         MODE_FLAG: obj_send(OP_OBJ_SET, obj_pool[pick], '0, source, tag);
         default: obj_send(OP_OBJ_ARRIVE, obj_pool[pick], '0, source, tag);
       endcase
@@ -1345,21 +1362,24 @@
 
   // One OBJ_CMD WRITE whose outcome the test states, so a wrong rule in the model shows too
   task automatic obj_config_case(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
-                                 count_t threshold, bit refuse, string what);
+                                 count_t threshold, bit refuse, string what,
+                                 input ring_idx_t head = '0);
     logic slverr;
     int unsigned handle = 0;
-    if (obj_refused(index, mode, count, limit) != refuse)
+    if (obj_refused(index, mode, count, limit, head) != refuse)
       env.error($sformatf("%s: the model %s the write", what, refuse ? "accepts" : "refuses"));
     csr_write(RegObjIndex, index);
     csr_write(RegObjMode, 32'(mode));
     csr_write(RegObjCount, count);
     csr_write(RegObjLimit, limit);
     csr_write(RegObjThreshold, threshold);
-    if (!refuse) handle = env.model.obj_cmd_start(1, index, mode, count, limit, threshold, env.cycle);
+    if (mode == MODE_RING || head != '0) csr_write(RegObjRing, 32'(head));
+    if (!refuse)
+      handle = env.model.obj_cmd_start(1, index, mode, count, limit, threshold, env.cycle, head);
     u_apb.write(RegObjCmd, 32'd2, 4'hf, slverr);
     if (slverr !== refuse)
-      env.error($sformatf("%s: OBJ_CMD WRITE of %s count %0d limit %0d answered PSLVERR %0b, expected %0b",
-                          what, mode.name(), count, limit, slverr, refuse));
+      env.error($sformatf("%s: OBJ_CMD WRITE of mode %0d count %0d limit %0d head %0d answered PSLVERR %0b, expected %0b",
+                          what, mode, count, limit, head, slverr, refuse));
     if (!refuse) env.model.obj_cmd_done(handle, 0, '0);
   endtask
 
@@ -1736,7 +1756,7 @@
     csr_write(RegObjIndex, 32'(index));
     csr_write(RegObjCmd, 32'd1);
     csr_read(RegObjMode, mode);
-    bad = mode[1:0] == 2'(MODE_OFF);
+    bad = mode[2:0] == MODE_OFF;
   endtask
 
   // A post to X that fails past the limit while two or more takes are parked and the amount
