@@ -547,6 +547,23 @@ module asu_sobj_exec
       valid_i && ring && !granted && (decision_i.action != ACT_CMD_WRITE) && !(decision_i.action inside {ACT_PARITY, ACT_LINK_ABORT}) && (record_o.limit != record_i.limit))
   `ASU_ASSERT_NEVER(RingGrantAboveSize_A, ring_moves && (decision_i.sub > decision_i.bound))
   `ASU_ASSERT_NEVER(RingGenerationSet_A, valid_i && ring && record_o.generation)
+
+  // A grant takes its slots from the head, and head moves on by exactly the
+  // granted amount modulo the size
+  int unsigned head_plain;
+  int unsigned head_expected;
+  ring_idx_t   head_written;
+
+  assign head_plain = int'(head_slot) + int'(decision_i.sub);
+  assign head_expected = (head_plain >= int'(decision_i.bound)) ?
+      head_plain - int'(decision_i.bound) : head_plain;
+  assign head_written = record_o.limit[CountWidth-1:RingIdxWidth];
+
+  `ASU_ASSERT(RingHeadStep_A, ring_moves |-> int'(head_written) == head_expected)
+  `ASU_ASSERT(
+      RingGrantSlot_A,
+      (valid_i && ring && granted && !pop) |-> (rsp_data_o[DataWidth-1:SlotFieldLsb] == SlotFieldWidth'(head_slot)))
+  `ASU_ASSERT(RingPopSlot_A, (valid_i && ring && pop) |-> wait_o.slot == head_slot)
   `ASU_ASSERT_NEVER(SlotOutsideRing_A, valid_i && !ring && (wait_o.slot != '0))
   `ASU_COVER(RingHeadWrap_C, ring_moves && head_wraps)
   `ASU_COVER(RingGrantAcrossWrap_C, ring_moves && head_wraps && (head_after != '0))
