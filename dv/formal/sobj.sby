@@ -4,8 +4,10 @@ order proof
 atomic proof
 ports proof
 kept proof
+ring proof
 cover reach
 kept_cover reach
+ring_cover reach
 
 [options]
 proof: mode bmc
@@ -15,8 +17,10 @@ order: depth 20
 atomic: depth 16
 ports: depth 16
 kept: depth 20
+ring: depth 17
 cover: depth 18
 kept_cover: depth 16
+ring_cover: depth 17
 
 [engines]
 proof: smtbmc bitwuzla
@@ -28,8 +32,10 @@ order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTR
 atomic: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DATOMIC --top sobj_formal -f files.f
 ports: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DPORTS --top sobj_formal -f files.f
 kept: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DKEPT --top sobj_formal -f files.f
+ring: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DRING --top sobj_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK --top sobj_formal -f files.f
 kept_cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DKEPT --top sobj_formal -f files.f
+ring_cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DRING_COVER --top sobj_formal -f files.f
 prep -top sobj_formal
 memory_map
 opt_clean

@@ -17,12 +17,14 @@ module sobj_formal
     input obj_idx_t dbl_obj_i,
     input count_t   dbl_data_i,
 
-    input logic     cmd_valid_i,
-    input logic     cmd_write_i,
-    input obj_idx_t cmd_obj_i,
-    input logic     cmd_credit_i,
-    input count_t   cmd_count_i,
-    input count_t   cmd_limit_i,
+    input logic      cmd_valid_i,
+    input logic      cmd_write_i,
+    input obj_idx_t  cmd_obj_i,
+    input logic      cmd_credit_i,
+    input logic      cmd_ring_i,
+    input count_t    cmd_count_i,
+    input count_t    cmd_limit_i,
+    input ring_idx_t cmd_head_i,
 
     // Combined barriers, driven with KEPT only
     input logic [NumCombined-1:0] combined_i,
@@ -60,7 +62,7 @@ module sobj_formal
   } tag_state_e;
 
   // Expected core response. A take's amount counts as granted when the
-  // design answers it OK.
+  // design answers it OK. Ring answers carry a slot index.
   typedef struct packed {
     tag_idx_t tag;
     status_e  status;
@@ -68,6 +70,7 @@ module sobj_formal
     obj_idx_t obj;
     logic     post;
     count_t   take;
+    logic     slot;
   } expect_rsp_t;
 
   typedef struct packed {
@@ -75,9 +78,26 @@ module sobj_formal
     data_t data;
   } expect_dbl_t;
 
+  function automatic data_t slot_data(input ring_idx_t slot);
+    return data_t'(slot) << SlotFieldLsb;
+  endfunction
+
   function automatic data_t read_data(input logic waiters, input obj_mode_e mode,
-                                      input count_t count);
-    return data_t'({waiters, mode, 1'b0, count});
+                                      input count_t count, input ring_idx_t head);
+    data_t data;
+    data        = slot_data(head) | data_t'(count);
+    data[34:33] = mode[1:0];
+    data[35]    = waiters;
+    data[37]    = mode[2];
+    return data;
+  endfunction
+
+  // The slot k places on from index, for k at most the ring's size
+  function automatic ring_idx_t ring_add(input ring_idx_t index, input count_t k,
+                                         input count_t size);
+    count_t sum;
+    sum = count_t'(index) + k;
+    return ring_idx_t'((sum >= size) ? sum - size : sum);
   endfunction
 
   // Design under test
@@ -146,12 +166,13 @@ module sobj_formal
     combined        = combined_i;
     link_valid      = link_valid_i;
 `else
-    cmd.mode        = cmd_credit_i ? MODE_CREDIT : MODE_OFF;
+    cmd.mode        = cmd_ring_i ? MODE_RING : (cmd_credit_i ? MODE_CREDIT : MODE_OFF);
     combined        = '0;
     link_valid      = 1'b0;
 `endif
     cmd.count       = cmd_count_i;
     cmd.limit       = cmd_limit_i;
+    cmd.head        = cmd_head_i;
   end
 
 `ifdef STREAK
@@ -226,11 +247,14 @@ module sobj_formal
   assign rsp_fire  = rsp_valid && rsp_ready_i;
   assign wake_fire = wake_valid && wake_ready_i;
 
-  // Model state. Every object is off or a credit object, with its parked
-  // takes and the takes released but not yet woken, in list order.
+  // Model state. Every object is off, a credit object or a ring, with its
+  // parked takes and the takes released but not yet woken, in list order.
+  // A ring keeps its size in limit. Its head is the next slot to grant, and
+  // each released take keeps the first slot it was granted.
   obj_mode_e         mode_q        [NumObjects];
   count_t            count_q       [NumObjects];
   count_t            limit_q       [NumObjects];
+  ring_idx_t         ring_head_q   [NumObjects];
   tag_list_t         parked_q      [NumObjects];
   len_t              parked_len_q  [NumObjects];
   tag_list_t         released_q    [NumObjects];
@@ -240,10 +264,12 @@ module sobj_formal
   tag_state_e        tag_state_q   [   NumTags];
   obj_idx_t          tag_obj_q     [   NumTags];
   count_t            tag_amount_q  [   NumTags];
+  ring_idx_t         tag_slot_q    [   NumTags];
 
   obj_mode_e         mode_d        [NumObjects];
   count_t            count_d       [NumObjects];
   count_t            limit_d       [NumObjects];
+  ring_idx_t         ring_head_d   [NumObjects];
   tag_list_t         parked_d      [NumObjects];
   len_t              parked_len_d  [NumObjects];
   tag_list_t         released_d    [NumObjects];
@@ -253,6 +279,7 @@ module sobj_formal
   tag_state_e        tag_state_d   [   NumTags];
   obj_idx_t          tag_obj_d     [   NumTags];
   count_t            tag_amount_d  [   NumTags];
+  ring_idx_t         tag_slot_d    [   NumTags];
 
   // Expected responses in the order the engine takes the operations
   expect_rsp_t       rsp_queue_q   [QueueDepth];
@@ -300,6 +327,9 @@ module sobj_formal
   count_t            available;
   tag_idx_t          head;
   logic        [1:0] post_released;
+  logic              credit;
+  logic              ring;
+  ring_idx_t         slot;
 
   assign core_tag = tag_idx_t'(core_count_q);
   assign wake_tag = tag_idx_t'(wake.tag);
@@ -308,6 +338,7 @@ module sobj_formal
     mode_d         = mode_q;
     count_d        = count_q;
     limit_d        = limit_q;
+    ring_head_d    = ring_head_q;
     parked_d       = parked_q;
     parked_len_d   = parked_len_q;
     released_d     = released_q;
@@ -317,6 +348,7 @@ module sobj_formal
     tag_state_d    = tag_state_q;
     tag_obj_d      = tag_obj_q;
     tag_amount_d   = tag_amount_q;
+    tag_slot_d     = tag_slot_q;
 
     rsp_push       = 1'b0;
     rsp_entry      = '0;
@@ -331,6 +363,9 @@ module sobj_formal
     available      = '0;
     head           = '0;
     post_released  = '0;
+    credit         = 1'b0;
+    ring           = 1'b0;
+    slot           = '0;
 
     // Wake and response leaving
     if (wake_fire) begin
@@ -347,10 +382,14 @@ module sobj_formal
           total_t'(rsp_queue_q[rsp_read_q].take);
     end
 
-    // Operation taken by the engine
+    // Operation taken by the engine. A ring acts as a credit object whose
+    // grants also carry the first slot index.
     if (core_fire) begin
       op_obj                 = core_obj_i;
       op_amount              = core_amount_i;
+      credit                 = mode_q[op_obj] inside {MODE_CREDIT, MODE_RING};
+      ring                   = mode_q[op_obj] == MODE_RING;
+      slot                   = ring_head_q[op_obj];
       tag_obj_d[core_tag]    = core_obj_i;
       tag_amount_d[core_tag] = core_amount_i;
       rsp_push               = 1'b1;
@@ -361,7 +400,7 @@ module sobj_formal
       if (core_kind_i inside {KindTake, KindTryTake}) begin
         rsp_entry.take = core_amount_i;
       end
-      if (mode_q[op_obj] == MODE_CREDIT) begin
+      if (credit) begin
         case (core_kind_i)
           KindPost: begin
             post = 1'b1;
@@ -371,8 +410,13 @@ module sobj_formal
               rsp_entry.status = ST_ERROR;
             end else if ((parked_len_q[op_obj] == '0) && (op_amount <= count_q[op_obj])) begin
               rsp_entry.status = ST_OK;
+              rsp_entry.slot   = ring;
               rsp_entry.data   = data_t'(count_q[op_obj]);
               count_d[op_obj]  = count_q[op_obj] - op_amount;
+              if (ring) begin
+                rsp_entry.data      = rsp_entry.data | slot_data(slot);
+                ring_head_d[op_obj] = ring_add(slot, op_amount, limit_q[op_obj]);
+              end
             end else begin
               rsp_push                               = 1'b0;
               tag_state_d[core_tag]                  = TAG_PARKED;
@@ -381,17 +425,25 @@ module sobj_formal
             end
           end
           KindTryTake: begin
+            rsp_entry.slot = ring;
             rsp_entry.data = data_t'(count_q[op_obj]);
+            if (ring) begin
+              rsp_entry.data = rsp_entry.data | slot_data(slot);
+            end
             if ((parked_len_q[op_obj] != '0) || (op_amount > count_q[op_obj])) begin
               rsp_entry.status = ST_FAIL;
             end else begin
               rsp_entry.status = ST_OK;
               count_d[op_obj]  = count_q[op_obj] - op_amount;
+              if (ring) begin
+                ring_head_d[op_obj] = ring_add(slot, op_amount, limit_q[op_obj]);
+              end
             end
           end
           default: begin
             rsp_entry.status = ST_OK;
-            rsp_entry.data = read_data(parked_len_q[op_obj] != '0, mode_q[op_obj], count_q[op_obj]);
+            rsp_entry.data   = read_data(parked_len_q[op_obj] != '0, mode_q[op_obj],
+                                         count_q[op_obj], slot);
           end
         endcase
       end
@@ -400,12 +452,16 @@ module sobj_formal
     if (dbl_fire) begin
       op_obj         = dbl_obj_i;
       op_amount      = dbl_data_i;
+      credit         = mode_q[op_obj] inside {MODE_CREDIT, MODE_RING};
+      ring           = mode_q[op_obj] == MODE_RING;
+      slot           = ring_head_q[op_obj];
       dbl_push       = 1'b1;
       dbl_entry.fail = 1'b1;
-      if (mode_q[op_obj] == MODE_CREDIT) begin
+      if (credit) begin
         if (dbl_read_i) begin
           dbl_entry.fail = 1'b0;
-          dbl_entry.data = read_data(parked_len_q[op_obj] != '0, mode_q[op_obj], count_q[op_obj]);
+          dbl_entry.data = read_data(parked_len_q[op_obj] != '0, mode_q[op_obj], count_q[op_obj],
+                                     slot);
         end else begin
           post = 1'b1;
         end
@@ -414,28 +470,38 @@ module sobj_formal
 
     // A post past the limit changes nothing. Otherwise the count rises and
     // the takes at the head of the list are served while the count covers
-    // them.
+    // them, each from the ring's head of the moment.
     if (post) begin
       post_ok = ({1'b0, count_q[op_obj]} + {1'b0, op_amount}) <= {1'b0, limit_q[op_obj]};
       if (post_ok) begin
         rsp_entry.status   = ST_OK;
+        rsp_entry.slot     = ring;
         rsp_entry.data     = data_t'(count_q[op_obj]);
         dbl_entry.fail     = 1'b0;
         supplied_d[op_obj] = supplied_q[op_obj] + total_t'(op_amount);
         available          = count_q[op_obj] + op_amount;
+        if (ring) begin
+          rsp_entry.data = rsp_entry.data |
+              slot_data(ring_add(slot, count_q[op_obj], limit_q[op_obj]));
+        end
         for (int unsigned k = 0; k < NumWaiters; k++) begin
           head = parked_d[op_obj][0];
           if ((parked_len_d[op_obj] != '0) && (tag_amount_q[head] <= available)) begin
             available                                  = available - tag_amount_q[head];
             tag_state_d[head]                          = TAG_RELEASED;
+            tag_slot_d[head]                           = ring ? slot : '0;
             released_d[op_obj][released_len_d[op_obj]] = head;
             released_len_d[op_obj]                     = released_len_d[op_obj] + 1'b1;
             parked_d[op_obj]                           = parked_d[op_obj] >> TagIdxWidth;
             parked_len_d[op_obj]                       = parked_len_d[op_obj] - 1'b1;
             post_released                              = post_released + 1'b1;
+            if (ring) begin
+              slot = ring_add(slot, tag_amount_q[head], limit_q[op_obj]);
+            end
           end
         end
-        count_d[op_obj] = available;
+        count_d[op_obj]     = available;
+        ring_head_d[op_obj] = slot;
       end
     end
 
@@ -449,9 +515,14 @@ module sobj_formal
         mode_d[cmd_obj_i] = cmd.mode;
         count_d[cmd_obj_i] = cmd_count_i;
         limit_d[cmd_obj_i] = cmd_limit_i;
+        ring_head_d[cmd_obj_i] = (cmd.mode == MODE_RING) ? cmd_head_i : '0;
         parked_len_d[cmd_obj_i] = '0;
         supplied_d[cmd_obj_i] = supplied_q[cmd_obj_i] - total_t'(count_q[cmd_obj_i]) +
             total_t'(cmd_count_i);
+        if (cmd.mode == MODE_RING) begin
+          cmd_entry.head = cmd_head_i;
+          cmd_entry.tail = ring_add(cmd_head_i, cmd_count_i, cmd_limit_i);
+        end
         for (int unsigned t = 0; t < NumTags; t++) begin
           if ((tag_state_q[t] == TAG_PARKED) && (tag_obj_q[t] == cmd_obj_i)) begin
             tag_state_d[t] = TAG_FLUSHED;
@@ -462,6 +533,11 @@ module sobj_formal
         cmd_entry.waiters = parked_len_q[cmd_obj_i] != '0;
         cmd_entry.count   = count_q[cmd_obj_i];
         cmd_entry.limit   = limit_q[cmd_obj_i];
+        if (mode_q[cmd_obj_i] == MODE_RING) begin
+          cmd_entry.head = ring_head_q[cmd_obj_i];
+          cmd_entry.tail = ring_add(ring_head_q[cmd_obj_i], count_q[cmd_obj_i],
+                                    limit_q[cmd_obj_i]);
+        end
       end
     end
   end
@@ -483,6 +559,7 @@ module sobj_formal
         mode_q[o]         <= MODE_OFF;
         count_q[o]        <= '0;
         limit_q[o]        <= '0;
+        ring_head_q[o]    <= '0;
         parked_len_q[o]   <= '0;
         released_len_q[o] <= '0;
         supplied_q[o]     <= '0;
@@ -496,6 +573,7 @@ module sobj_formal
       mode_q         <= mode_d;
       count_q        <= count_d;
       limit_q        <= limit_d;
+      ring_head_q    <= ring_head_d;
       parked_len_q   <= parked_len_d;
       released_len_q <= released_len_d;
       supplied_q     <= supplied_d;
@@ -533,6 +611,7 @@ module sobj_formal
     released_q   <= released_d;
     tag_obj_q    <= tag_obj_d;
     tag_amount_q <= tag_amount_d;
+    tag_slot_q   <= tag_slot_d;
     if (rsp_push) begin
       rsp_queue_q[rsp_write_q] <= rsp_entry;
     end
@@ -613,9 +692,14 @@ module sobj_formal
       assume (dbl_data_i < count_t'(4));
     end
 
-    // Only configurations the register block lets through
+    // Only configurations the register block lets through. A ring fits the
+    // 2-bit index of this build, so its size is 1 to 3.
     if (cmd_valid_i && cmd_write_i && cmd_credit_i) begin
       assume ((cmd_limit_i != '0) && (cmd_count_i <= cmd_limit_i));
+    end
+    if (cmd_valid_i && cmd_write_i && cmd_ring_i) begin
+      assume ((cmd_limit_i != '0) && (cmd_limit_i <= count_t'(RingMaxSize)) &&
+              (cmd_count_i <= cmd_limit_i) && (count_t'(cmd_head_i) < cmd_limit_i));
     end
   end
 
@@ -626,7 +710,7 @@ module sobj_formal
     if (rst_ni) begin
       for (int unsigned o = 0; o < NumObjects; o++) begin
         assert (granted_q[o] <= supplied_q[o]);
-        if (mode_q[o] == MODE_CREDIT) begin
+        if (mode_q[o] inside {MODE_CREDIT, MODE_RING}) begin
           assert (count_q[o] <= limit_q[o]);
         end
         if (idle) begin
@@ -653,18 +737,20 @@ module sobj_formal
 
 `ifdef ORDER
   // Every wake answers one released or flushed take, once. The takes of one
-  // object are woken OK in the order they parked.
+  // object are woken OK in the order they parked, each with the first slot
+  // the model granted it (0 on a credit object).
   always_comb begin
     if (rst_ni) begin
       if (wake_valid) begin
         assert (wake.tag < tag_t'(NumTags));
         assert (wake.source == source_t'(wake.tag));
-        assert (wake.data == '0);
         if (wake.status == ST_OK) begin
+          assert (wake.data == slot_data(tag_slot_q[wake_tag]));
           assert (tag_state_q[wake_tag] == TAG_RELEASED);
           assert (released_q[tag_obj_q[wake_tag]][0] == wake_tag);
         end else begin
           assert ((wake.status == ST_ERROR) && (tag_state_q[wake_tag] == TAG_FLUSHED));
+          assert (wake.data == '0);
         end
       end
       if (idle) begin
@@ -768,6 +854,46 @@ module sobj_formal
   end
 `endif
 
+`ifdef RING
+  // Every ring record written back keeps its count within its size and its
+  // head below it. Every answer to a post, take or try-take on a ring and
+  // every OK wake carry the slot the model expects. The model moves its head
+  // on by its own take amounts, so a slot granted twice, or skipped between
+  // two posts, shows up as a mismatch.
+  obj_record_t                      written;
+  ring_idx_t                        written_size;
+  ring_idx_t                        written_head;
+  expect_rsp_t                      rsp_expected;
+  logic        [SlotFieldWidth-1:0] rsp_slot;
+  logic        [SlotFieldWidth-1:0] rsp_expected_slot;
+  logic        [SlotFieldWidth-1:0] wake_slot;
+
+  assign written           = dut.s3_record_q;
+  assign written_size      = written.limit[RingIdxWidth-1:0];
+  assign written_head      = written.limit[CountWidth-1:RingIdxWidth];
+  assign rsp_expected      = rsp_queue_q[rsp_read_q];
+  assign rsp_slot          = rsp.data[DataWidth-1:SlotFieldLsb];
+  assign rsp_expected_slot = rsp_expected.data[DataWidth-1:SlotFieldLsb];
+  assign wake_slot         = wake.data[DataWidth-1:SlotFieldLsb];
+
+  always_comb begin
+    if (rst_ni) begin
+      if (dut.s3_valid_q && (written.mode == MODE_RING)) begin
+        assert (written.count <= count_t'(written_size));
+        assert (written_head < written_size);
+      end
+      if (rsp_valid && rsp_expected.slot) begin
+        assert ((rsp_fill_q != '0) && (rsp.tag == tag_t'(rsp_expected.tag)) &&
+                (rsp.status == rsp_expected.status) && (rsp_slot == rsp_expected_slot));
+      end
+      if (wake_valid && (wake.status == ST_OK)) begin
+        assert ((tag_state_q[wake_tag] == TAG_RELEASED) &&
+                (wake_slot == SlotFieldWidth'(tag_slot_q[wake_tag])));
+      end
+    end
+  end
+`endif
+
 `ifdef PORTS
   // Doorbell results and command reads see the same atomic model
   always_comb begin
@@ -789,15 +915,40 @@ module sobj_formal
 `ifndef KEPT
   // Reachable within the bounded depth
   logic [1:0] released_by_post_q;
+  logic       ring_post_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       released_by_post_q <= '0;
+      ring_post_q        <= 1'b0;
     end else if (post) begin
       released_by_post_q <= post_released;
+      ring_post_q        <= ring;
     end
   end
 
+`ifdef RING_COVER
+  count_t woken_end;
+
+  assign woken_end = count_t'(tag_slot_q[wake_tag]) + tag_amount_q[wake_tag];
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (core_fire && ring && (rsp_entry.status == ST_OK) && (rsp_entry.take > count_t'(1)) &&
+             (count_t'(ring_head_q[op_obj]) + rsp_entry.take > limit_q[op_obj]));
+      cover (wake_fire && (wake.status == ST_OK) && ring_post_q && (released_by_post_q == 2'd2) &&
+             (released_len_q[tag_obj_q[wake_tag]] == 3'd1) && (tag_slot_q[wake_tag] != '0));
+      cover (wake_fire && (wake.status == ST_OK) && (mode_q[tag_obj_q[wake_tag]] == MODE_RING) &&
+             (woken_end > limit_q[tag_obj_q[wake_tag]]));
+      cover (core_fire && ring && (core_kind_i == KindTryTake) && (parked_len_q[op_obj] != '0) &&
+             (core_amount_i <= count_q[op_obj]));
+      cover (post && ring && !post_ok && (parked_len_q[op_obj] != '0));
+      cover (core_fire && ring && (core_kind_i == KindTake) && (rsp_entry.status == ST_ERROR));
+      cover (cmd_fire && cmd_write_i && (cmd.mode == MODE_CREDIT) &&
+             (mode_q[cmd_obj_i] == MODE_RING) && (parked_len_q[cmd_obj_i] != '0));
+    end
+  end
+`else
   always_comb begin
     if (rst_ni) begin
       cover (post && (post_released == 2'd2));
@@ -810,6 +961,7 @@ module sobj_formal
       cover (post && !post_ok && (parked_len_q[op_obj] != '0));
     end
   end
+`endif
 `endif
 
 endmodule
