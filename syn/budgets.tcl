@@ -10,28 +10,28 @@ dict set asu_budgets asu_ingress {
   {arm_release_source_i[3]}   350.0
   {arm_release_source_i[4]}   315.0
   arm_release_valid_i        435.0
-  {cfg_i[0]}                 925.0
-  {cfg_i[1]}                1185.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1185.0
-  {cfg_i[4]}                 865.0
-  {cfg_i[5]}                 985.0
-  {cfg_i[6]}                1190.0
-  {cfg_i[7]}                1170.0
-  {cfg_i[8]}                1190.0
-  {cfg_i[9]}                1190.0
-  {cfg_i[10]}                765.0
-  {cfg_i[11]}                765.0
-  {cfg_i[12]}               1185.0
-  {cfg_i[13]}               1190.0
-  {cfg_i[14]}               1175.0
-  {cfg_i[15]}               1185.0
-  {cfg_i[16]}                260.0
-  {cfg_i[17]}                250.0
+  {cfg_i[0]}                 395.0
+  {cfg_i[1]}                 500.0
+  {cfg_i[2]}                 430.0
+  {cfg_i[3]}                 805.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 510.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                830.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                410.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                915.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                275.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                260.0
   {cfg_i[19]}                250.0
-  {cfg_i[20]}                250.0
-  {cfg_i[21]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -43,34 +43,34 @@ dict set asu_budgets asu_ingress {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                225.0
-  {cfg_i[35]}                230.0
-  {cfg_i[36]}                245.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                235.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                230.0
-  {cfg_i[42]}                235.0
-  {cfg_i[43]}                225.0
-  {cfg_i[44]}                235.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                225.0
-  {cfg_i[47]}                225.0
-  {cfg_i[48]}                225.0
-  {cfg_i[49]}                230.0
-  {cfg_i[50]}                230.0
-  {cfg_i[51]}                225.0
-  {cfg_i[52]}                235.0
-  {cfg_i[53]}                235.0
-  {cfg_i[54]}                260.0
+  {cfg_i[33]}                255.0
+  {cfg_i[34]}                235.0
+  {cfg_i[35]}                245.0
+  {cfg_i[36]}                265.0
+  {cfg_i[37]}                245.0
+  {cfg_i[38]}                255.0
+  {cfg_i[39]}                245.0
+  {cfg_i[40]}                250.0
+  {cfg_i[41]}                250.0
+  {cfg_i[42]}                245.0
+  {cfg_i[43]}                245.0
+  {cfg_i[44]}                255.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                255.0
+  {cfg_i[47]}                245.0
+  {cfg_i[48]}                245.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                245.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                265.0
+  {cfg_i[53]}                255.0
+  {cfg_i[54]}                245.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                250.0
+  {cfg_i[56]}                265.0
   {cfg_i[57]}                245.0
-  {cfg_i[58]}                245.0
-  {cfg_i[59]}                230.0
-  {cfg_i[60]}                265.0
+  {cfg_i[58]}                255.0
+  {cfg_i[59]}                245.0
+  {cfg_i[60]}                260.0
   {cfg_i[61]}                255.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -78,38 +78,38 @@ dict set asu_budgets asu_ingress {
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                200.0
-  {cfg_i[69]}                200.0
-  {cfg_i[70]}                190.0
-  {cfg_i[71]}                190.0
-  {cfg_i[72]}                190.0
-  {cfg_i[73]}                190.0
-  {cfg_i[74]}                195.0
-  {cfg_i[75]}                190.0
-  {cfg_i[76]}                200.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                205.0
-  {cfg_i[79]}                195.0
-  {cfg_i[80]}                200.0
-  {cfg_i[81]}                190.0
-  {cfg_i[82]}                190.0
-  {cfg_i[83]}                190.0
-  {cfg_i[84]}                190.0
-  {cfg_i[85]}                200.0
-  {cfg_i[86]}                190.0
-  {cfg_i[87]}                190.0
-  {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
-  {cfg_i[91]}                190.0
-  {cfg_i[92]}                190.0
-  {cfg_i[93]}                200.0
+  {cfg_i[68]}                225.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                200.0
+  {cfg_i[73]}                205.0
+  {cfg_i[74]}                215.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                215.0
+  {cfg_i[79]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                200.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
+  {cfg_i[86]}                215.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                205.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
+  {cfg_i[91]}                215.0
+  {cfg_i[92]}                215.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
   {cfg_i[95]}                205.0
-  {cfg_i[96]}                215.0
-  {cfg_i[97]}                200.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
   {cfg_i[98]}                200.0
-  {cfg_i[99]}                190.0
+  {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
@@ -118,112 +118,112 @@ dict set asu_budgets asu_ingress {
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               200.0
-  {cfg_i[109]}               200.0
-  {cfg_i[110]}               195.0
-  {cfg_i[111]}               190.0
-  {cfg_i[112]}               190.0
-  {cfg_i[113]}               190.0
-  {cfg_i[114]}               190.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               200.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               205.0
-  {cfg_i[119]}               195.0
-  {cfg_i[120]}               200.0
-  {cfg_i[121]}               190.0
-  {cfg_i[122]}               195.0
-  {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               200.0
-  {cfg_i[126]}               190.0
-  {cfg_i[127]}               190.0
-  {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
-  {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               200.0
-  {cfg_i[134]}               200.0
-  {cfg_i[135]}               205.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               200.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               205.0
-  {cfg_i[141]}               205.0
+  {cfg_i[108]}               225.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
+  {cfg_i[113]}               210.0
+  {cfg_i[114]}               215.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               215.0
+  {cfg_i[117]}               205.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               205.0
+  {cfg_i[120]}               215.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
+  {cfg_i[123]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
+  {cfg_i[126]}               215.0
+  {cfg_i[127]}               205.0
+  {cfg_i[128]}               205.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
+  {cfg_i[131]}               215.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               215.0
+  {cfg_i[134]}               185.0
+  {cfg_i[135]}               180.0
+  {cfg_i[136]}               195.0
+  {cfg_i[137]}               190.0
+  {cfg_i[138]}               180.0
+  {cfg_i[139]}               190.0
+  {cfg_i[140]}               195.0
+  {cfg_i[141]}               180.0
   core_req_i                 380.0
   core_req_ready_o          1500.0
   core_req_valid_i           380.0
-  {err_o[0]}                 505.0
-  {err_o[1]}                 505.0
-  {err_o[2]}                 505.0
-  {err_o[3]}                 505.0
-  {err_o[4]}                 505.0
-  {err_o[5]}                 505.0
-  {err_o[6]}                 625.0
-  {err_o[7]}                 505.0
-  {err_o[8]}                 505.0
-  {err_o[9]}                 505.0
-  {err_o[10]}                505.0
-  {err_o[11]}                505.0
-  {err_o[12]}                505.0
-  {err_o[13]}                505.0
-  {err_o[14]}                505.0
-  {err_o[15]}                505.0
-  {err_o[16]}                505.0
-  {err_o[17]}                505.0
-  {err_o[18]}                505.0
-  {err_o[19]}                505.0
-  {err_o[20]}                510.0
-  {err_o[21]}                510.0
-  {err_o[22]}                510.0
-  {err_o[23]}                510.0
-  {err_o[24]}                625.0
-  {err_o[25]}                510.0
-  {err_o[26]}                510.0
-  {err_o[27]}                510.0
-  {err_o[28]}                510.0
-  {err_o[29]}                510.0
-  {err_o[30]}                510.0
-  {err_o[31]}                510.0
-  {err_o[32]}                510.0
-  {err_o[33]}                510.0
-  {err_o[34]}                510.0
-  {err_o[35]}                510.0
-  {err_o[36]}                625.0
-  {err_o[37]}                510.0
-  {err_o[38]}                510.0
-  {err_o[39]}                505.0
-  {err_o[40]}                510.0
-  {err_o[41]}                510.0
-  {err_o[42]}                510.0
-  {err_o[43]}                510.0
-  {err_o[44]}                510.0
-  {err_o[45]}                510.0
-  {err_o[46]}                510.0
-  {err_o[47]}                510.0
-  {err_o[48]}                510.0
-  {err_o[49]}                510.0
-  {err_o[50]}                630.0
-  {err_o[51]}                510.0
-  {err_o[52]}                510.0
-  {err_o[53]}                510.0
+  {err_o[0]}                 550.0
+  {err_o[1]}                 550.0
+  {err_o[2]}                 550.0
+  {err_o[3]}                 550.0
+  {err_o[4]}                 550.0
+  {err_o[5]}                 550.0
+  {err_o[6]}                 550.0
+  {err_o[7]}                 550.0
+  {err_o[8]}                 550.0
+  {err_o[9]}                 550.0
+  {err_o[10]}                550.0
+  {err_o[11]}                550.0
+  {err_o[12]}                550.0
+  {err_o[13]}                550.0
+  {err_o[14]}                550.0
+  {err_o[15]}                550.0
+  {err_o[16]}                550.0
+  {err_o[17]}                550.0
+  {err_o[18]}                550.0
+  {err_o[19]}                550.0
+  {err_o[20]}                550.0
+  {err_o[21]}                550.0
+  {err_o[22]}                550.0
+  {err_o[23]}                550.0
+  {err_o[24]}                550.0
+  {err_o[25]}                550.0
+  {err_o[26]}                550.0
+  {err_o[27]}                550.0
+  {err_o[28]}                550.0
+  {err_o[29]}                550.0
+  {err_o[30]}                550.0
+  {err_o[31]}                550.0
+  {err_o[32]}                550.0
+  {err_o[33]}                550.0
+  {err_o[34]}                550.0
+  {err_o[35]}                550.0
+  {err_o[36]}                550.0
+  {err_o[37]}                550.0
+  {err_o[38]}                550.0
+  {err_o[39]}                550.0
+  {err_o[40]}                555.0
+  {err_o[41]}                555.0
+  {err_o[42]}                555.0
+  {err_o[43]}                555.0
+  {err_o[44]}                555.0
+  {err_o[45]}                550.0
+  {err_o[46]}                555.0
+  {err_o[47]}                555.0
+  {err_o[48]}                555.0
+  {err_o[49]}                555.0
+  {err_o[50]}                550.0
+  {err_o[51]}                550.0
+  {err_o[52]}                550.0
+  {err_o[53]}                550.0
   {err_o[54]}                  0.0
-  err_valid_o                265.0
-  idle_o                     510.0
-  init_busy_i                375.0
-  {rsp_o[0]}                1220.0
-  {rsp_o[1]}                1220.0
-  {rsp_o[2]}                1220.0
-  {rsp_o[3]}                1220.0
-  {rsp_o[4]}                1220.0
-  {rsp_o[5]}                1220.0
-  {rsp_o[6]}                1220.0
-  {rsp_o[7]}                1220.0
-  {rsp_o[8]}                1220.0
-  {rsp_o[9]}                1220.0
-  {rsp_o[10]}               1220.0
+  err_valid_o                310.0
+  idle_o                     455.0
+  init_busy_i                365.0
+  {rsp_o[0]}                1230.0
+  {rsp_o[1]}                1230.0
+  {rsp_o[2]}                1230.0
+  {rsp_o[3]}                1230.0
+  {rsp_o[4]}                1230.0
+  {rsp_o[5]}                1230.0
+  {rsp_o[6]}                1230.0
+  {rsp_o[7]}                1230.0
+  {rsp_o[8]}                1230.0
+  {rsp_o[9]}                1230.0
+  {rsp_o[10]}               1230.0
   {rsp_o[11]}                  0.0
   {rsp_o[12]}               1110.0
   {rsp_o[13]}               1110.0
@@ -294,7 +294,7 @@ dict set asu_budgets asu_ingress {
   rsp_ready_i                275.0
   rsp_valid_o                440.0
   rst_ni                     187.6
-  sobj_ready_i              1085.0
+  sobj_ready_i              1160.0
   {sobj_req_o[0]}           1190.0
   {sobj_req_o[1]}           1190.0
   {sobj_req_o[2]}           1190.0
@@ -307,50 +307,50 @@ dict set asu_budgets asu_ingress {
   {sobj_req_o[9]}           1170.0
   {sobj_req_o[10]}          1200.0
   {sobj_req_o[11]}          1170.0
-  {sobj_req_o[12]}          1175.0
-  {sobj_req_o[13]}          1175.0
-  {sobj_req_o[14]}          1175.0
-  {sobj_req_o[15]}          1175.0
-  {sobj_req_o[16]}          1175.0
-  {sobj_req_o[17]}          1175.0
-  {sobj_req_o[18]}          1175.0
-  {sobj_req_o[19]}          1175.0
-  {sobj_req_o[20]}          1175.0
-  {sobj_req_o[21]}          1175.0
-  {sobj_req_o[22]}          1175.0
-  {sobj_req_o[23]}          1175.0
-  {sobj_req_o[24]}          1175.0
-  {sobj_req_o[25]}          1175.0
-  {sobj_req_o[26]}          1175.0
-  {sobj_req_o[27]}          1175.0
-  {sobj_req_o[28]}          1175.0
-  {sobj_req_o[29]}          1175.0
-  {sobj_req_o[30]}          1175.0
-  {sobj_req_o[31]}          1175.0
-  {sobj_req_o[32]}          1175.0
-  {sobj_req_o[33]}          1175.0
-  {sobj_req_o[34]}          1175.0
-  {sobj_req_o[35]}          1175.0
-  {sobj_req_o[36]}          1175.0
-  {sobj_req_o[37]}          1175.0
-  {sobj_req_o[38]}          1175.0
-  {sobj_req_o[39]}          1175.0
-  {sobj_req_o[40]}          1175.0
-  {sobj_req_o[41]}          1175.0
+  {sobj_req_o[12]}          1375.0
+  {sobj_req_o[13]}          1375.0
+  {sobj_req_o[14]}          1375.0
+  {sobj_req_o[15]}          1375.0
+  {sobj_req_o[16]}          1375.0
+  {sobj_req_o[17]}          1375.0
+  {sobj_req_o[18]}          1375.0
+  {sobj_req_o[19]}          1375.0
+  {sobj_req_o[20]}          1375.0
+  {sobj_req_o[21]}          1375.0
+  {sobj_req_o[22]}          1375.0
+  {sobj_req_o[23]}          1375.0
+  {sobj_req_o[24]}          1375.0
+  {sobj_req_o[25]}          1375.0
+  {sobj_req_o[26]}          1375.0
+  {sobj_req_o[27]}          1375.0
+  {sobj_req_o[28]}          1375.0
+  {sobj_req_o[29]}          1375.0
+  {sobj_req_o[30]}          1375.0
+  {sobj_req_o[31]}          1375.0
+  {sobj_req_o[32]}          1375.0
+  {sobj_req_o[33]}          1375.0
+  {sobj_req_o[34]}          1375.0
+  {sobj_req_o[35]}          1375.0
+  {sobj_req_o[36]}          1375.0
+  {sobj_req_o[37]}          1375.0
+  {sobj_req_o[38]}          1375.0
+  {sobj_req_o[39]}          1375.0
+  {sobj_req_o[40]}          1375.0
+  {sobj_req_o[41]}          1375.0
   {sobj_req_o[42]}          1130.0
-  {sobj_req_o[43]}           350.0
-  {sobj_req_o[44]}           345.0
-  {sobj_req_o[45]}           345.0
-  {sobj_req_o[46]}           345.0
-  {sobj_req_o[47]}           345.0
-  {sobj_req_o[48]}           345.0
-  {sobj_req_o[49]}           350.0
-  {sobj_req_o[50]}           350.0
-  {sobj_req_o[51]}           805.0
+  {sobj_req_o[43]}           340.0
+  {sobj_req_o[44]}           335.0
+  {sobj_req_o[45]}           335.0
+  {sobj_req_o[46]}           335.0
+  {sobj_req_o[47]}           330.0
+  {sobj_req_o[48]}           335.0
+  {sobj_req_o[49]}           330.0
+  {sobj_req_o[50]}           340.0
+  {sobj_req_o[51]}           985.0
   {sobj_req_o[52]}           955.0
-  {sobj_req_o[53]}           985.0
-  {sobj_req_o[54]}           800.0
-  {sobj_req_o[55]}           730.0
+  {sobj_req_o[53]}           870.0
+  {sobj_req_o[54]}           840.0
+  {sobj_req_o[55]}           780.0
   sobj_valid_o               905.0
   {src_release_source_i[0]}   305.0
   {src_release_source_i[1]}   295.0
@@ -550,7 +550,7 @@ dict set asu_budgets asu_ingress {
   {trk_req_o[188]}           545.0
   {trk_req_o[189]}           515.0
   {trk_req_o[190]}           740.0
-  trk_valid_o               1105.0
+  trk_valid_o               1110.0
 }
 
 dict set asu_budgets asu_tracker {
@@ -746,7 +746,7 @@ dict set asu_budgets asu_tracker {
   {alloc_req_i[188]}         545.0
   {alloc_req_i[189]}         515.0
   {alloc_req_i[190]}         740.0
-  alloc_valid_i             1105.0
+  alloc_valid_i             1110.0
   arm_credit_i               320.0
   {done_entry_i[0]}          245.0
   {done_entry_i[1]}          240.0
@@ -756,7 +756,7 @@ dict set asu_budgets asu_tracker {
   done_valid_i               260.0
   home_rsp_i                 380.0
   home_rsp_valid_i           380.0
-  idle_o                     810.0
+  idle_o                     740.0
   {issue_o[0]}              1630.0
   {issue_o[1]}              1630.0
   {issue_o[2]}              1630.0
@@ -774,38 +774,38 @@ dict set asu_budgets asu_tracker {
   {issue_o[14]}             1630.0
   {issue_o[15]}             1630.0
   {issue_o[16]}             1630.0
-  {issue_o[17]}             1225.0
-  {issue_o[18]}             1235.0
-  {issue_o[19]}             1120.0
-  {issue_o[20]}             1325.0
-  {issue_o[21]}             1330.0
-  {issue_o[22]}             1150.0
-  {issue_o[23]}             1170.0
-  {issue_o[24]}             1260.0
-  {issue_o[25]}             1220.0
-  {issue_o[26]}             1150.0
-  {issue_o[27]}             1155.0
-  {issue_o[28]}             1220.0
-  {issue_o[29]}             1230.0
-  {issue_o[30]}             1220.0
-  {issue_o[31]}             1105.0
-  {issue_o[32]}             1360.0
-  {issue_o[33]}             1480.0
-  {issue_o[34]}             1265.0
-  {issue_o[35]}             1105.0
-  {issue_o[36]}             1255.0
-  {issue_o[37]}             1345.0
-  {issue_o[38]}             1175.0
-  {issue_o[39]}             1170.0
-  {issue_o[40]}             1170.0
-  {issue_o[41]}             1260.0
-  {issue_o[42]}             1485.0
-  {issue_o[43]}             1355.0
-  {issue_o[44]}             1475.0
-  {issue_o[45]}             1350.0
-  {issue_o[46]}             1235.0
-  {issue_o[47]}             1340.0
-  {issue_o[48]}             1235.0
+  {issue_o[17]}             1215.0
+  {issue_o[18]}             1240.0
+  {issue_o[19]}             1230.0
+  {issue_o[20]}             1400.0
+  {issue_o[21]}             1210.0
+  {issue_o[22]}             1370.0
+  {issue_o[23]}             1295.0
+  {issue_o[24]}             1420.0
+  {issue_o[25]}             1280.0
+  {issue_o[26]}             1210.0
+  {issue_o[27]}             1285.0
+  {issue_o[28]}             1215.0
+  {issue_o[29]}             1370.0
+  {issue_o[30]}             1295.0
+  {issue_o[31]}             1235.0
+  {issue_o[32]}             1370.0
+  {issue_o[33]}             1400.0
+  {issue_o[34]}             1285.0
+  {issue_o[35]}             1280.0
+  {issue_o[36]}             1365.0
+  {issue_o[37]}             1410.0
+  {issue_o[38]}             1420.0
+  {issue_o[39]}             1300.0
+  {issue_o[40]}             1290.0
+  {issue_o[41]}             1415.0
+  {issue_o[42]}             1375.0
+  {issue_o[43]}             1415.0
+  {issue_o[44]}             1415.0
+  {issue_o[45]}             1290.0
+  {issue_o[46]}             1380.0
+  {issue_o[47]}             1365.0
+  {issue_o[48]}             1300.0
   {issue_o[49]}             1705.0
   {issue_o[50]}             1705.0
   {issue_o[51]}             1705.0
@@ -838,71 +838,71 @@ dict set asu_budgets asu_tracker {
   {issue_o[78]}             1705.0
   {issue_o[79]}             1705.0
   {issue_o[80]}             1705.0
-  {issue_o[81]}              820.0
-  {issue_o[82]}              750.0
-  {issue_o[83]}              745.0
-  {issue_o[84]}              735.0
-  {issue_o[85]}              760.0
-  {issue_o[86]}              730.0
-  {issue_o[87]}              855.0
-  {issue_o[88]}              865.0
-  {issue_o[89]}              845.0
-  {issue_o[90]}              830.0
-  {issue_o[91]}              870.0
-  {issue_o[92]}              875.0
-  {issue_o[93]}              890.0
-  {issue_o[94]}              820.0
-  {issue_o[95]}              760.0
-  {issue_o[96]}              855.0
-  {issue_o[97]}              860.0
-  {issue_o[98]}              855.0
-  {issue_o[99]}              835.0
-  {issue_o[100]}             930.0
-  {issue_o[101]}             900.0
-  {issue_o[102]}             830.0
-  {issue_o[103]}             890.0
-  {issue_o[104]}             780.0
-  {issue_o[105]}             850.0
-  {issue_o[106]}             875.0
+  {issue_o[81]}              790.0
+  {issue_o[82]}              770.0
+  {issue_o[83]}              725.0
+  {issue_o[84]}              800.0
+  {issue_o[85]}              755.0
+  {issue_o[86]}              780.0
+  {issue_o[87]}              875.0
+  {issue_o[88]}              790.0
+  {issue_o[89]}              860.0
+  {issue_o[90]}              815.0
+  {issue_o[91]}              800.0
+  {issue_o[92]}              765.0
+  {issue_o[93]}              805.0
+  {issue_o[94]}              800.0
+  {issue_o[95]}              810.0
+  {issue_o[96]}              845.0
+  {issue_o[97]}              775.0
+  {issue_o[98]}              770.0
+  {issue_o[99]}              780.0
+  {issue_o[100]}             815.0
+  {issue_o[101]}             815.0
+  {issue_o[102]}             820.0
+  {issue_o[103]}             815.0
+  {issue_o[104]}             810.0
+  {issue_o[105]}             875.0
+  {issue_o[106]}             905.0
   {issue_o[107]}             965.0
-  {issue_o[108]}            1090.0
-  {issue_o[109]}            1000.0
-  {issue_o[110]}            1035.0
-  {issue_o[111]}            1005.0
-  {issue_o[112]}            1065.0
-  {issue_o[113]}             850.0
-  {issue_o[114]}             855.0
-  {issue_o[115]}             810.0
-  {issue_o[116]}             850.0
-  {issue_o[117]}             885.0
-  {issue_o[118]}             835.0
-  {issue_o[119]}             890.0
-  {issue_o[120]}             895.0
-  {issue_o[121]}             880.0
-  {issue_o[122]}             840.0
-  {issue_o[123]}             905.0
-  {issue_o[124]}             895.0
-  {issue_o[125]}             940.0
+  {issue_o[108]}             930.0
+  {issue_o[109]}            1010.0
+  {issue_o[110]}             930.0
+  {issue_o[111]}            1185.0
+  {issue_o[112]}            1115.0
+  {issue_o[113]}             795.0
+  {issue_o[114]}             790.0
+  {issue_o[115]}             800.0
+  {issue_o[116]}             860.0
+  {issue_o[117]}             835.0
+  {issue_o[118]}             815.0
+  {issue_o[119]}             940.0
+  {issue_o[120]}             830.0
+  {issue_o[121]}             855.0
+  {issue_o[122]}             830.0
+  {issue_o[123]}             860.0
+  {issue_o[124]}             840.0
+  {issue_o[125]}             855.0
   {issue_o[126]}             860.0
-  {issue_o[127]}             830.0
-  {issue_o[128]}             870.0
-  {issue_o[129]}             915.0
-  {issue_o[130]}             900.0
-  {issue_o[131]}             875.0
-  {issue_o[132]}             950.0
-  {issue_o[133]}             900.0
-  {issue_o[134]}             905.0
-  {issue_o[135]}             915.0
-  {issue_o[136]}             850.0
-  {issue_o[137]}             940.0
-  {issue_o[138]}             900.0
-  {issue_o[139]}             995.0
-  {issue_o[140]}            1060.0
-  {issue_o[141]}            1030.0
-  {issue_o[142]}            1015.0
-  {issue_o[143]}             990.0
-  {issue_o[144]}            1115.0
-  {issue_o[145]}             280.0
+  {issue_o[127]}             840.0
+  {issue_o[128]}             855.0
+  {issue_o[129]}             855.0
+  {issue_o[130]}             845.0
+  {issue_o[131]}             860.0
+  {issue_o[132]}             865.0
+  {issue_o[133]}             835.0
+  {issue_o[134]}             840.0
+  {issue_o[135]}             830.0
+  {issue_o[136]}             865.0
+  {issue_o[137]}             890.0
+  {issue_o[138]}             950.0
+  {issue_o[139]}             975.0
+  {issue_o[140]}             945.0
+  {issue_o[141]}            1020.0
+  {issue_o[142]}             980.0
+  {issue_o[143]}            1150.0
+  {issue_o[144]}            1160.0
+  {issue_o[145]}             260.0
   {issue_o[146]}             938.0
   {issue_o[147]}             938.0
   {issue_o[148]}             938.0
@@ -940,189 +940,187 @@ dict set asu_budgets asu_tracker {
   {issue_o[180]}            1630.0
   {issue_o[181]}            1630.0
   {issue_o[182]}            1630.0
-  {issue_o[183]}             280.0
+  {issue_o[183]}             255.0
   {issue_o[184]}             710.0
   {issue_o[185]}             710.0
-  {issue_o[186]}             725.0
+  {issue_o[186]}             730.0
   {issue_o[187]}             695.0
-  {issue_o[188]}             285.0
-  {issue_o[189]}             290.0
+  {issue_o[188]}             295.0
+  {issue_o[189]}             295.0
   {issue_o[190]}            1640.0
-  {issue_o[191]}             200.0
-  {issue_o[192]}             210.0
-  {issue_o[193]}             205.0
+  {issue_o[191]}             195.0
+  {issue_o[192]}             190.0
+  {issue_o[193]}             210.0
   {issue_o[194]}            1640.0
   {issue_o[195]}            1640.0
   {issue_o[196]}            1650.0
   {issue_o[197]}            1645.0
   {issue_o[198]}            1650.0
   issue_valid_o             1400.0
-  lookup_ack_i              1405.0
-  lookup_arm_o               215.0
+  lookup_ack_i              1415.0
+  lookup_arm_o               225.0
   {lookup_entry_o[0]}        190.0
   {lookup_entry_o[1]}        190.0
   {lookup_entry_o[2]}        205.0
   {lookup_entry_o[3]}        205.0
   {lookup_entry_o[4]}        210.0
-  {lookup_line_o[0]}         160.0
-  {lookup_line_o[1]}         160.0
-  {lookup_line_o[2]}         155.0
-  {lookup_line_o[3]}         160.0
+  {lookup_line_o[0]}         165.0
+  {lookup_line_o[1]}         165.0
+  {lookup_line_o[2]}         165.0
+  {lookup_line_o[3]}         165.0
   {lookup_line_o[4]}         165.0
-  {lookup_line_o[5]}         160.0
+  {lookup_line_o[5]}         165.0
   {lookup_line_o[6]}         165.0
-  {lookup_line_o[7]}         160.0
+  {lookup_line_o[7]}         170.0
   {lookup_line_o[8]}         165.0
-  {lookup_line_o[9]}         160.0
+  {lookup_line_o[9]}         165.0
   {lookup_line_o[10]}        165.0
-  {lookup_line_o[11]}        165.0
-  {lookup_line_o[12]}        160.0
-  {lookup_line_o[13]}        160.0
-  {lookup_line_o[14]}        160.0
-  {lookup_line_o[15]}        160.0
-  {lookup_line_o[16]}        165.0
-  {lookup_line_o[17]}        160.0
+  {lookup_line_o[11]}        170.0
+  {lookup_line_o[12]}        165.0
+  {lookup_line_o[13]}        165.0
+  {lookup_line_o[14]}        165.0
+  {lookup_line_o[15]}        165.0
+  {lookup_line_o[16]}        170.0
+  {lookup_line_o[17]}        165.0
   {lookup_line_o[18]}        165.0
   {lookup_line_o[19]}        165.0
-  {lookup_line_o[20]}        160.0
+  {lookup_line_o[20]}        165.0
   {lookup_line_o[21]}        165.0
-  {lookup_line_o[22]}        170.0
-  {lookup_line_o[23]}        160.0
-  {lookup_line_o[24]}        160.0
-  {lookup_line_o[25]}        160.0
-  {lookup_line_o[26]}        155.0
-  {lookup_line_o[27]}        160.0
-  {lookup_line_o[28]}        165.0
+  {lookup_line_o[22]}        165.0
+  {lookup_line_o[23]}        165.0
+  {lookup_line_o[24]}        165.0
+  {lookup_line_o[25]}        165.0
+  {lookup_line_o[26]}        165.0
+  {lookup_line_o[27]}        165.0
+  {lookup_line_o[28]}        160.0
   {lookup_line_o[29]}        165.0
-  {lookup_line_o[30]}        160.0
-  {lookup_line_o[31]}        160.0
-  {lookup_line_o[32]}        155.0
-  {lookup_line_o[33]}        165.0
-  lookup_read_i             1385.0
-  {lookup_slot_i[0]}        1325.0
-  {lookup_slot_i[1]}        1345.0
-  {lookup_slot_i[2]}        1370.0
-  lookup_valid_o             280.0
-  {lookup_word_o[0]}         185.0
-  {lookup_word_o[1]}         185.0
-  {lookup_word_o[2]}         190.0
-  {mon_alloc_handle_i[0]}   1135.0
-  {mon_alloc_handle_i[1]}   1120.0
+  {lookup_line_o[30]}        165.0
+  {lookup_line_o[31]}        170.0
+  {lookup_line_o[32]}        170.0
+  {lookup_line_o[33]}        170.0
+  lookup_read_i             1450.0
+  {lookup_slot_i[0]}        1355.0
+  {lookup_slot_i[1]}        1340.0
+  {lookup_slot_i[2]}        1395.0
+  lookup_valid_o             270.0
+  lookup_word_o              180.0
+  {mon_alloc_handle_i[0]}   1175.0
+  {mon_alloc_handle_i[1]}   1145.0
   {mon_alloc_handle_i[2]}   1100.0
   {mon_alloc_handle_i[3]}   1100.0
-  {mon_alloc_handle_i[4]}   1085.0
-  {mon_alloc_handle_i[5]}    310.0
+  {mon_alloc_handle_i[4]}   1100.0
+  {mon_alloc_handle_i[5]}    260.0
   {mon_alloc_o[0]}           680.0
   {mon_alloc_o[1]}           770.0
   {mon_alloc_o[2]}           770.0
   {mon_alloc_o[3]}           770.0
-  {mon_alloc_o[4]}           680.0
-  {mon_alloc_o[5]}           745.0
-  {mon_alloc_o[6]}           735.0
-  {mon_alloc_o[7]}           680.0
+  {mon_alloc_o[4]}           770.0
+  {mon_alloc_o[5]}           750.0
+  {mon_alloc_o[6]}           750.0
+  {mon_alloc_o[7]}           770.0
   {mon_alloc_o[8]}           675.0
   {mon_alloc_o[9]}           675.0
   {mon_alloc_o[10]}          675.0
   {mon_alloc_o[11]}          675.0
   {mon_alloc_o[12]}          675.0
   {mon_alloc_o[13]}          675.0
-  {mon_alloc_o[14]}          210.0
-  {mon_alloc_o[15]}          210.0
-  {mon_alloc_o[16]}          245.0
-  {mon_alloc_o[17]}          255.0
-  {mon_alloc_o[18]}          295.0
-  {mon_alloc_o[19]}          525.0
-  {mon_alloc_o[20]}          525.0
-  {mon_alloc_o[21]}          525.0
-  {mon_alloc_o[22]}          485.0
-  {mon_alloc_o[23]}          515.0
-  {mon_alloc_o[24]}          510.0
-  {mon_alloc_o[25]}          495.0
-  {mon_alloc_o[26]}          510.0
-  {mon_alloc_o[27]}          500.0
+  {mon_alloc_o[14]}          200.0
+  {mon_alloc_o[15]}          215.0
+  {mon_alloc_o[16]}          260.0
+  {mon_alloc_o[17]}          270.0
+  {mon_alloc_o[18]}          275.0
+  {mon_alloc_o[19]}          545.0
+  {mon_alloc_o[20]}          510.0
+  {mon_alloc_o[21]}          520.0
+  {mon_alloc_o[22]}          525.0
+  {mon_alloc_o[23]}          530.0
+  {mon_alloc_o[24]}          495.0
+  {mon_alloc_o[25]}          515.0
+  {mon_alloc_o[26]}          505.0
+  {mon_alloc_o[27]}          490.0
   {mon_alloc_o[28]}          485.0
-  {mon_alloc_o[29]}          530.0
-  {mon_alloc_o[30]}          520.0
+  {mon_alloc_o[29]}          545.0
+  {mon_alloc_o[30]}          515.0
   {mon_alloc_o[31]}          520.0
-  {mon_alloc_o[32]}          485.0
-  {mon_alloc_o[33]}          515.0
-  {mon_alloc_o[34]}          510.0
-  {mon_alloc_o[35]}          495.0
+  {mon_alloc_o[32]}          510.0
+  {mon_alloc_o[33]}          530.0
+  {mon_alloc_o[34]}          495.0
+  {mon_alloc_o[35]}          515.0
   {mon_alloc_o[36]}          505.0
-  {mon_alloc_o[37]}          500.0
-  {mon_alloc_o[38]}          485.0
-  {mon_alloc_o[39]}          510.0
+  {mon_alloc_o[37]}          490.0
+  {mon_alloc_o[38]}          480.0
+  {mon_alloc_o[39]}          530.0
   {mon_alloc_o[40]}          510.0
-  {mon_alloc_o[41]}          515.0
-  {mon_alloc_o[42]}          485.0
-  {mon_alloc_o[43]}          585.0
-  {mon_alloc_o[44]}          560.0
-  {mon_alloc_o[45]}          540.0
-  {mon_alloc_o[46]}          560.0
-  {mon_alloc_o[47]}          550.0
-  {mon_alloc_o[48]}          530.0
-  {mon_alloc_o[49]}          510.0
+  {mon_alloc_o[41]}          510.0
+  {mon_alloc_o[42]}          510.0
+  {mon_alloc_o[43]}          605.0
+  {mon_alloc_o[44]}          540.0
+  {mon_alloc_o[45]}          565.0
+  {mon_alloc_o[46]}          555.0
+  {mon_alloc_o[47]}          535.0
+  {mon_alloc_o[48]}          520.0
+  {mon_alloc_o[49]}          530.0
   {mon_alloc_o[50]}          510.0
   {mon_alloc_o[51]}          510.0
-  {mon_alloc_o[52]}          485.0
-  mon_alloc_ok_i            1140.0
-  mon_alloc_valid_o          745.0
+  {mon_alloc_o[52]}          525.0
+  mon_alloc_ok_i            1170.0
+  mon_alloc_valid_o          750.0
   rsp_credit_i               485.0
   rst_ni                     187.6
-  {slot_clear_i[0]}         1225.0
-  {slot_clear_i[1]}         1245.0
-  {slot_clear_i[2]}         1260.0
-  {slot_clear_i[3]}         1205.0
-  {slot_clear_i[4]}         1295.0
-  {slot_clear_i[5]}         1230.0
+  {slot_clear_i[0]}         1270.0
+  {slot_clear_i[1]}         1235.0
+  {slot_clear_i[2]}         1255.0
+  {slot_clear_i[3]}         1220.0
+  {slot_clear_i[4]}         1275.0
+  {slot_clear_i[5]}         1195.0
   {slot_clear_i[6]}         1280.0
-  {slot_clear_i[7]}         1215.0
-  {slot_held_o[0]}           560.0
-  {slot_held_o[1]}           560.0
-  {slot_held_o[2]}           570.0
-  {slot_held_o[3]}           555.0
-  {slot_held_o[4]}           555.0
-  {slot_held_o[5]}           620.0
-  {slot_held_o[6]}           560.0
-  {slot_held_o[7]}           570.0
+  {slot_clear_i[7]}         1210.0
+  {slot_held_o[0]}           555.0
+  {slot_held_o[1]}           550.0
+  {slot_held_o[2]}           550.0
+  {slot_held_o[3]}           540.0
+  {slot_held_o[4]}           540.0
+  {slot_held_o[5]}           590.0
+  {slot_held_o[6]}           555.0
+  {slot_held_o[7]}           560.0
   slot_issue_valid_o         355.0
   {slot_ready_i[0]}          475.0
-  {slot_ready_i[1]}          460.0
-  {slot_ready_i[2]}          470.0
-  {slot_ready_i[3]}          455.0
-  {slot_ready_i[4]}          455.0
-  {slot_ready_i[5]}          470.0
-  {slot_ready_i[6]}          455.0
-  {slot_ready_i[7]}          465.0
-  {slot_word_i[0]}           290.0
-  {slot_word_i[1]}           300.0
+  {slot_ready_i[1]}          465.0
+  {slot_ready_i[2]}          480.0
+  {slot_ready_i[3]}          460.0
+  {slot_ready_i[4]}          465.0
+  {slot_ready_i[5]}          460.0
+  {slot_ready_i[6]}          430.0
+  {slot_ready_i[7]}          425.0
+  {slot_word_i[0]}           300.0
+  {slot_word_i[1]}           310.0
   {slot_word_i[2]}           300.0
   {slot_word_i[3]}           285.0
   {slot_word_i[4]}           290.0
-  {slot_word_i[5]}           295.0
-  {slot_word_i[6]}           290.0
-  {slot_word_i[7]}           280.0
-  {slot_word_i[8]}           300.0
-  {slot_word_i[9]}           305.0
-  {slot_word_i[10]}          290.0
-  {slot_word_i[11]}          305.0
-  {slot_word_i[12]}          285.0
+  {slot_word_i[5]}           300.0
+  {slot_word_i[6]}           295.0
+  {slot_word_i[7]}           285.0
+  {slot_word_i[8]}           295.0
+  {slot_word_i[9]}           300.0
+  {slot_word_i[10]}          285.0
+  {slot_word_i[11]}          300.0
+  {slot_word_i[12]}          280.0
   {slot_word_i[13]}          290.0
   {slot_word_i[14]}          285.0
   {slot_word_i[15]}          285.0
-  {slot_word_i[16]}          280.0
+  {slot_word_i[16]}          285.0
   {slot_word_i[17]}          285.0
   {slot_word_i[18]}          290.0
   {slot_word_i[19]}          295.0
-  {slot_word_i[20]}          300.0
+  {slot_word_i[20]}          290.0
   {slot_word_i[21]}          285.0
   {slot_word_i[22]}          285.0
   {slot_word_i[23]}          290.0
 }
 
 dict set asu_budgets asu_own {
-  flush_busy_o               435.0
-  flush_i                    185.0
+  flush_busy_o               275.0
+  flush_i                    170.0
   {home_rel_o[0]}           1500.0
   {home_rel_o[1]}           1500.0
   {home_rel_o[2]}           1500.0
@@ -1187,736 +1185,734 @@ dict set asu_budgets asu_own {
   {home_rel_o[61]}          1500.0
   {home_rel_o[62]}          1500.0
   {home_rel_o[63]}          1500.0
-  {home_rel_o[64]}          1290.0
+  {home_rel_o[64]}          1315.0
   {home_rel_o[65]}          1500.0
   {home_rel_o[66]}          1500.0
   {home_rel_o[67]}          1500.0
-  {home_rel_o[68]}          1255.0
-  {home_rel_o[69]}          1250.0
-  {home_rel_o[70]}          1310.0
-  {home_rel_o[71]}          1310.0
-  {home_rel_o[72]}          1280.0
+  {home_rel_o[68]}          1220.0
+  {home_rel_o[69]}          1270.0
+  {home_rel_o[70]}          1250.0
+  {home_rel_o[71]}          1265.0
+  {home_rel_o[72]}          1250.0
   {home_rel_o[73]}          1255.0
-  {home_rel_o[74]}          1305.0
-  {home_rel_o[75]}          1305.0
-  {home_rel_o[76]}          1305.0
-  {home_rel_o[77]}          1290.0
-  {home_rel_o[78]}          1310.0
-  {home_rel_o[79]}          1255.0
-  {home_rel_o[80]}          1315.0
-  {home_rel_o[81]}          1285.0
-  {home_rel_o[82]}          1290.0
-  {home_rel_o[83]}          1280.0
-  {home_rel_o[84]}          1290.0
-  {home_rel_o[85]}          1315.0
-  {home_rel_o[86]}          1255.0
-  {home_rel_o[87]}          1305.0
-  {home_rel_o[88]}          1285.0
-  {home_rel_o[89]}          1305.0
-  {home_rel_o[90]}          1315.0
-  {home_rel_o[91]}          1285.0
-  {home_rel_o[92]}          1285.0
-  {home_rel_o[93]}          1280.0
-  {home_rel_o[94]}          1255.0
-  {home_rel_o[95]}          1310.0
-  {home_rel_o[96]}          1280.0
-  {home_rel_o[97]}          1255.0
-  {home_rel_o[98]}          1285.0
-  {home_rel_o[99]}          1310.0
-  {home_rel_o[100]}         1305.0
-  {home_rel_o[101]}         1310.0
+  {home_rel_o[74]}          1250.0
+  {home_rel_o[75]}          1235.0
+  {home_rel_o[76]}          1255.0
+  {home_rel_o[77]}          1280.0
+  {home_rel_o[78]}          1270.0
+  {home_rel_o[79]}          1290.0
+  {home_rel_o[80]}          1270.0
+  {home_rel_o[81]}          1220.0
+  {home_rel_o[82]}          1260.0
+  {home_rel_o[83]}          1270.0
+  {home_rel_o[84]}          1270.0
+  {home_rel_o[85]}          1280.0
+  {home_rel_o[86]}          1245.0
+  {home_rel_o[87]}          1260.0
+  {home_rel_o[88]}          1260.0
+  {home_rel_o[89]}          1280.0
+  {home_rel_o[90]}          1250.0
+  {home_rel_o[91]}          1270.0
+  {home_rel_o[92]}          1265.0
+  {home_rel_o[93]}          1270.0
+  {home_rel_o[94]}          1265.0
+  {home_rel_o[95]}          1200.0
+  {home_rel_o[96]}          1270.0
+  {home_rel_o[97]}          1285.0
+  {home_rel_o[98]}          1245.0
+  {home_rel_o[99]}          1270.0
+  {home_rel_o[100]}         1245.0
+  {home_rel_o[101]}         1270.0
   {home_rel_o[102]}         1500.0
   home_rel_ready_i           380.0
-  home_rel_valid_o          1370.0
+  home_rel_valid_o          1500.0
   home_req_o                1500.0
   home_req_ready_i           380.0
-  home_req_valid_o          1485.0
+  home_req_valid_o          1470.0
   home_rsp_i                 380.0
-  home_rsp_ready_o           865.0
+  home_rsp_ready_o           885.0
   home_rsp_valid_i           380.0
-  idle_o                     795.0
-  {issue_slot_i[0]}          200.0
-  {issue_slot_i[1]}          210.0
-  {issue_slot_i[2]}          205.0
+  idle_o                     755.0
+  {issue_slot_i[0]}          195.0
+  {issue_slot_i[1]}          190.0
+  {issue_slot_i[2]}          210.0
   issue_valid_i              355.0
-  lookup_ack_o              1405.0
-  lookup_arm_i               215.0
+  lookup_ack_o              1415.0
+  lookup_arm_i               225.0
   {lookup_entry_i[0]}        190.0
   {lookup_entry_i[1]}        190.0
   {lookup_entry_i[2]}        205.0
   {lookup_entry_i[3]}        205.0
   {lookup_entry_i[4]}        210.0
-  {lookup_line_i[0]}         160.0
-  {lookup_line_i[1]}         160.0
-  {lookup_line_i[2]}         155.0
-  {lookup_line_i[3]}         160.0
+  {lookup_line_i[0]}         165.0
+  {lookup_line_i[1]}         165.0
+  {lookup_line_i[2]}         165.0
+  {lookup_line_i[3]}         165.0
   {lookup_line_i[4]}         165.0
-  {lookup_line_i[5]}         160.0
+  {lookup_line_i[5]}         165.0
   {lookup_line_i[6]}         165.0
-  {lookup_line_i[7]}         160.0
+  {lookup_line_i[7]}         170.0
   {lookup_line_i[8]}         165.0
-  {lookup_line_i[9]}         160.0
+  {lookup_line_i[9]}         165.0
   {lookup_line_i[10]}        165.0
-  {lookup_line_i[11]}        165.0
-  {lookup_line_i[12]}        160.0
-  {lookup_line_i[13]}        160.0
-  {lookup_line_i[14]}        160.0
-  {lookup_line_i[15]}        160.0
-  {lookup_line_i[16]}        165.0
-  {lookup_line_i[17]}        160.0
+  {lookup_line_i[11]}        170.0
+  {lookup_line_i[12]}        165.0
+  {lookup_line_i[13]}        165.0
+  {lookup_line_i[14]}        165.0
+  {lookup_line_i[15]}        165.0
+  {lookup_line_i[16]}        170.0
+  {lookup_line_i[17]}        165.0
   {lookup_line_i[18]}        165.0
   {lookup_line_i[19]}        165.0
-  {lookup_line_i[20]}        160.0
+  {lookup_line_i[20]}        165.0
   {lookup_line_i[21]}        165.0
-  {lookup_line_i[22]}        170.0
-  {lookup_line_i[23]}        160.0
-  {lookup_line_i[24]}        160.0
-  {lookup_line_i[25]}        160.0
-  {lookup_line_i[26]}        155.0
-  {lookup_line_i[27]}        160.0
-  {lookup_line_i[28]}        165.0
+  {lookup_line_i[22]}        165.0
+  {lookup_line_i[23]}        165.0
+  {lookup_line_i[24]}        165.0
+  {lookup_line_i[25]}        165.0
+  {lookup_line_i[26]}        165.0
+  {lookup_line_i[27]}        165.0
+  {lookup_line_i[28]}        160.0
   {lookup_line_i[29]}        165.0
-  {lookup_line_i[30]}        160.0
-  {lookup_line_i[31]}        160.0
-  {lookup_line_i[32]}        155.0
-  {lookup_line_i[33]}        165.0
-  lookup_read_o             1385.0
-  {lookup_slot_o[0]}        1325.0
-  {lookup_slot_o[1]}        1345.0
-  {lookup_slot_o[2]}        1370.0
-  lookup_valid_i             280.0
-  {lookup_word_i[0]}         185.0
-  {lookup_word_i[1]}         185.0
-  {lookup_word_i[2]}         190.0
+  {lookup_line_i[30]}        165.0
+  {lookup_line_i[31]}        170.0
+  {lookup_line_i[32]}        170.0
+  {lookup_line_i[33]}        170.0
+  lookup_read_o             1450.0
+  {lookup_slot_o[0]}        1355.0
+  {lookup_slot_o[1]}        1340.0
+  {lookup_slot_o[2]}        1395.0
+  lookup_valid_i             270.0
+  lookup_word_i              180.0
   rst_ni                     187.6
-  {slot_clear_o[0]}         1225.0
-  {slot_clear_o[1]}         1245.0
-  {slot_clear_o[2]}         1260.0
-  {slot_clear_o[3]}         1205.0
-  {slot_clear_o[4]}         1295.0
-  {slot_clear_o[5]}         1230.0
+  {slot_clear_o[0]}         1270.0
+  {slot_clear_o[1]}         1235.0
+  {slot_clear_o[2]}         1255.0
+  {slot_clear_o[3]}         1220.0
+  {slot_clear_o[4]}         1275.0
+  {slot_clear_o[5]}         1195.0
   {slot_clear_o[6]}         1280.0
-  {slot_clear_o[7]}         1215.0
-  {slot_data_o[0]}           285.0
-  {slot_data_o[1]}           255.0
-  {slot_data_o[2]}           265.0
-  {slot_data_o[3]}           235.0
-  {slot_data_o[4]}           250.0
-  {slot_data_o[5]}           260.0
-  {slot_data_o[6]}           270.0
-  {slot_data_o[7]}           265.0
-  {slot_data_o[8]}           265.0
+  {slot_clear_o[7]}         1210.0
+  {slot_data_o[0]}           255.0
+  {slot_data_o[1]}           260.0
+  {slot_data_o[2]}           245.0
+  {slot_data_o[3]}           265.0
+  {slot_data_o[4]}           240.0
+  {slot_data_o[5]}           235.0
+  {slot_data_o[6]}           265.0
+  {slot_data_o[7]}           250.0
+  {slot_data_o[8]}           275.0
   {slot_data_o[9]}           265.0
-  {slot_data_o[10]}          265.0
-  {slot_data_o[11]}          265.0
-  {slot_data_o[12]}          250.0
-  {slot_data_o[13]}          245.0
-  {slot_data_o[14]}          250.0
-  {slot_data_o[15]}          255.0
-  {slot_data_o[16]}          280.0
-  {slot_data_o[17]}          295.0
+  {slot_data_o[10]}          235.0
+  {slot_data_o[11]}          250.0
+  {slot_data_o[12]}          255.0
+  {slot_data_o[13]}          250.0
+  {slot_data_o[14]}          255.0
+  {slot_data_o[15]}          250.0
+  {slot_data_o[16]}          260.0
+  {slot_data_o[17]}          255.0
   {slot_data_o[18]}          255.0
-  {slot_data_o[19]}          300.0
+  {slot_data_o[19]}          250.0
   {slot_data_o[20]}          265.0
   {slot_data_o[21]}          265.0
-  {slot_data_o[22]}          275.0
-  {slot_data_o[23]}          270.0
-  {slot_data_o[24]}          265.0
-  {slot_data_o[25]}          275.0
-  {slot_data_o[26]}          305.0
-  {slot_data_o[27]}          330.0
-  {slot_data_o[28]}          320.0
-  {slot_data_o[29]}          310.0
-  {slot_data_o[30]}          300.0
-  {slot_data_o[31]}          325.0
-  {slot_data_o[32]}          270.0
-  {slot_data_o[33]}          260.0
-  {slot_data_o[34]}          265.0
-  {slot_data_o[35]}          235.0
-  {slot_data_o[36]}          250.0
-  {slot_data_o[37]}          250.0
-  {slot_data_o[38]}          275.0
-  {slot_data_o[39]}          270.0
-  {slot_data_o[40]}          265.0
-  {slot_data_o[41]}          260.0
-  {slot_data_o[42]}          270.0
-  {slot_data_o[43]}          265.0
+  {slot_data_o[22]}          265.0
+  {slot_data_o[23]}          255.0
+  {slot_data_o[24]}          290.0
+  {slot_data_o[25]}          280.0
+  {slot_data_o[26]}          315.0
+  {slot_data_o[27]}          300.0
+  {slot_data_o[28]}          295.0
+  {slot_data_o[29]}          305.0
+  {slot_data_o[30]}          375.0
+  {slot_data_o[31]}          345.0
+  {slot_data_o[32]}          250.0
+  {slot_data_o[33]}          245.0
+  {slot_data_o[34]}          260.0
+  {slot_data_o[35]}          265.0
+  {slot_data_o[36]}          240.0
+  {slot_data_o[37]}          235.0
+  {slot_data_o[38]}          265.0
+  {slot_data_o[39]}          250.0
+  {slot_data_o[40]}          250.0
+  {slot_data_o[41]}          270.0
+  {slot_data_o[42]}          240.0
+  {slot_data_o[43]}          250.0
   {slot_data_o[44]}          255.0
-  {slot_data_o[45]}          250.0
-  {slot_data_o[46]}          250.0
-  {slot_data_o[47]}          260.0
-  {slot_data_o[48]}          285.0
-  {slot_data_o[49]}          290.0
+  {slot_data_o[45]}          245.0
+  {slot_data_o[46]}          255.0
+  {slot_data_o[47]}          250.0
+  {slot_data_o[48]}          255.0
+  {slot_data_o[49]}          250.0
   {slot_data_o[50]}          255.0
-  {slot_data_o[51]}          290.0
+  {slot_data_o[51]}          245.0
   {slot_data_o[52]}          265.0
   {slot_data_o[53]}          270.0
-  {slot_data_o[54]}          275.0
-  {slot_data_o[55]}          270.0
-  {slot_data_o[56]}          270.0
-  {slot_data_o[57]}          270.0
-  {slot_data_o[58]}          280.0
-  {slot_data_o[59]}          305.0
-  {slot_data_o[60]}          295.0
-  {slot_data_o[61]}          290.0
-  {slot_data_o[62]}          280.0
-  {slot_data_o[63]}          325.0
-  {slot_data_o[64]}          285.0
-  {slot_data_o[65]}          255.0
-  {slot_data_o[66]}          265.0
-  {slot_data_o[67]}          235.0
-  {slot_data_o[68]}          250.0
-  {slot_data_o[69]}          260.0
-  {slot_data_o[70]}          270.0
-  {slot_data_o[71]}          265.0
-  {slot_data_o[72]}          265.0
-  {slot_data_o[73]}          260.0
-  {slot_data_o[74]}          265.0
+  {slot_data_o[54]}          265.0
+  {slot_data_o[55]}          260.0
+  {slot_data_o[56]}          290.0
+  {slot_data_o[57]}          280.0
+  {slot_data_o[58]}          285.0
+  {slot_data_o[59]}          270.0
+  {slot_data_o[60]}          285.0
+  {slot_data_o[61]}          280.0
+  {slot_data_o[62]}          345.0
+  {slot_data_o[63]}          340.0
+  {slot_data_o[64]}          255.0
+  {slot_data_o[65]}          250.0
+  {slot_data_o[66]}          245.0
+  {slot_data_o[67]}          265.0
+  {slot_data_o[68]}          240.0
+  {slot_data_o[69]}          235.0
+  {slot_data_o[70]}          265.0
+  {slot_data_o[71]}          250.0
+  {slot_data_o[72]}          275.0
+  {slot_data_o[73]}          255.0
+  {slot_data_o[74]}          235.0
   {slot_data_o[75]}          250.0
-  {slot_data_o[76]}          250.0
-  {slot_data_o[77]}          245.0
-  {slot_data_o[78]}          250.0
-  {slot_data_o[79]}          255.0
-  {slot_data_o[80]}          280.0
-  {slot_data_o[81]}          300.0
+  {slot_data_o[76]}          255.0
+  {slot_data_o[77]}          240.0
+  {slot_data_o[78]}          255.0
+  {slot_data_o[79]}          250.0
+  {slot_data_o[80]}          260.0
+  {slot_data_o[81]}          255.0
   {slot_data_o[82]}          255.0
-  {slot_data_o[83]}          300.0
+  {slot_data_o[83]}          250.0
   {slot_data_o[84]}          265.0
   {slot_data_o[85]}          265.0
-  {slot_data_o[86]}          275.0
-  {slot_data_o[87]}          270.0
-  {slot_data_o[88]}          265.0
-  {slot_data_o[89]}          275.0
-  {slot_data_o[90]}          305.0
-  {slot_data_o[91]}          330.0
-  {slot_data_o[92]}          320.0
-  {slot_data_o[93]}          310.0
-  {slot_data_o[94]}          300.0
-  {slot_data_o[95]}          320.0
-  {slot_data_o[96]}          260.0
-  {slot_data_o[97]}          260.0
-  {slot_data_o[98]}          265.0
-  {slot_data_o[99]}          235.0
-  {slot_data_o[100]}         250.0
-  {slot_data_o[101]}         250.0
-  {slot_data_o[102]}         275.0
-  {slot_data_o[103]}         270.0
-  {slot_data_o[104]}         265.0
-  {slot_data_o[105]}         260.0
-  {slot_data_o[106]}         265.0
+  {slot_data_o[86]}          260.0
+  {slot_data_o[87]}          245.0
+  {slot_data_o[88]}          290.0
+  {slot_data_o[89]}          280.0
+  {slot_data_o[90]}          315.0
+  {slot_data_o[91]}          300.0
+  {slot_data_o[92]}          295.0
+  {slot_data_o[93]}          305.0
+  {slot_data_o[94]}          375.0
+  {slot_data_o[95]}          340.0
+  {slot_data_o[96]}          250.0
+  {slot_data_o[97]}          235.0
+  {slot_data_o[98]}          245.0
+  {slot_data_o[99]}          265.0
+  {slot_data_o[100]}         240.0
+  {slot_data_o[101]}         235.0
+  {slot_data_o[102]}         265.0
+  {slot_data_o[103]}         250.0
+  {slot_data_o[104]}         250.0
+  {slot_data_o[105]}         270.0
+  {slot_data_o[106]}         240.0
   {slot_data_o[107]}         250.0
   {slot_data_o[108]}         255.0
-  {slot_data_o[109]}         250.0
-  {slot_data_o[110]}         250.0
-  {slot_data_o[111]}         260.0
-  {slot_data_o[112]}         285.0
-  {slot_data_o[113]}         280.0
+  {slot_data_o[109]}         245.0
+  {slot_data_o[110]}         255.0
+  {slot_data_o[111]}         250.0
+  {slot_data_o[112]}         255.0
+  {slot_data_o[113]}         250.0
   {slot_data_o[114]}         255.0
-  {slot_data_o[115]}         290.0
+  {slot_data_o[115]}         245.0
   {slot_data_o[116]}         265.0
   {slot_data_o[117]}         265.0
-  {slot_data_o[118]}         275.0
-  {slot_data_o[119]}         270.0
-  {slot_data_o[120]}         270.0
-  {slot_data_o[121]}         270.0
-  {slot_data_o[122]}         280.0
-  {slot_data_o[123]}         300.0
-  {slot_data_o[124]}         290.0
-  {slot_data_o[125]}         290.0
-  {slot_data_o[126]}         280.0
-  {slot_data_o[127]}         325.0
-  {slot_data_o[128]}         285.0
-  {slot_data_o[129]}         255.0
-  {slot_data_o[130]}         265.0
-  {slot_data_o[131]}         235.0
-  {slot_data_o[132]}         250.0
-  {slot_data_o[133]}         260.0
-  {slot_data_o[134]}         270.0
-  {slot_data_o[135]}         265.0
-  {slot_data_o[136]}         265.0
-  {slot_data_o[137]}         270.0
-  {slot_data_o[138]}         265.0
-  {slot_data_o[139]}         265.0
-  {slot_data_o[140]}         250.0
-  {slot_data_o[141]}         250.0
+  {slot_data_o[118]}         265.0
+  {slot_data_o[119]}         250.0
+  {slot_data_o[120]}         290.0
+  {slot_data_o[121]}         280.0
+  {slot_data_o[122]}         285.0
+  {slot_data_o[123]}         270.0
+  {slot_data_o[124]}         285.0
+  {slot_data_o[125]}         280.0
+  {slot_data_o[126]}         340.0
+  {slot_data_o[127]}         340.0
+  {slot_data_o[128]}         255.0
+  {slot_data_o[129]}         265.0
+  {slot_data_o[130]}         245.0
+  {slot_data_o[131]}         265.0
+  {slot_data_o[132]}         240.0
+  {slot_data_o[133]}         235.0
+  {slot_data_o[134]}         265.0
+  {slot_data_o[135]}         250.0
+  {slot_data_o[136]}         270.0
+  {slot_data_o[137]}         255.0
+  {slot_data_o[138]}         235.0
+  {slot_data_o[139]}         250.0
+  {slot_data_o[140]}         255.0
+  {slot_data_o[141]}         245.0
   {slot_data_o[142]}         255.0
-  {slot_data_o[143]}         255.0
-  {slot_data_o[144]}         280.0
-  {slot_data_o[145]}         295.0
-  {slot_data_o[146]}         260.0
-  {slot_data_o[147]}         300.0
+  {slot_data_o[143]}         250.0
+  {slot_data_o[144]}         260.0
+  {slot_data_o[145]}         255.0
+  {slot_data_o[146]}         255.0
+  {slot_data_o[147]}         255.0
   {slot_data_o[148]}         265.0
   {slot_data_o[149]}         265.0
-  {slot_data_o[150]}         275.0
-  {slot_data_o[151]}         270.0
-  {slot_data_o[152]}         265.0
-  {slot_data_o[153]}         275.0
-  {slot_data_o[154]}         305.0
-  {slot_data_o[155]}         310.0
-  {slot_data_o[156]}         320.0
-  {slot_data_o[157]}         310.0
-  {slot_data_o[158]}         300.0
-  {slot_data_o[159]}         305.0
-  {slot_data_o[160]}         275.0
-  {slot_data_o[161]}         260.0
-  {slot_data_o[162]}         260.0
-  {slot_data_o[163]}         235.0
-  {slot_data_o[164]}         250.0
-  {slot_data_o[165]}         250.0
-  {slot_data_o[166]}         275.0
-  {slot_data_o[167]}         265.0
-  {slot_data_o[168]}         265.0
+  {slot_data_o[150]}         260.0
+  {slot_data_o[151]}         255.0
+  {slot_data_o[152]}         290.0
+  {slot_data_o[153]}         280.0
+  {slot_data_o[154]}         315.0
+  {slot_data_o[155]}         300.0
+  {slot_data_o[156]}         280.0
+  {slot_data_o[157]}         305.0
+  {slot_data_o[158]}         355.0
+  {slot_data_o[159]}         320.0
+  {slot_data_o[160]}         265.0
+  {slot_data_o[161]}         245.0
+  {slot_data_o[162]}         255.0
+  {slot_data_o[163]}         265.0
+  {slot_data_o[164]}         240.0
+  {slot_data_o[165]}         235.0
+  {slot_data_o[166]}         265.0
+  {slot_data_o[167]}         250.0
+  {slot_data_o[168]}         250.0
   {slot_data_o[169]}         265.0
-  {slot_data_o[170]}         265.0
-  {slot_data_o[171]}         265.0
-  {slot_data_o[172]}         260.0
-  {slot_data_o[173]}         255.0
+  {slot_data_o[170]}         245.0
+  {slot_data_o[171]}         250.0
+  {slot_data_o[172]}         265.0
+  {slot_data_o[173]}         245.0
   {slot_data_o[174]}         255.0
-  {slot_data_o[175]}         260.0
-  {slot_data_o[176]}         285.0
-  {slot_data_o[177]}         295.0
-  {slot_data_o[178]}         260.0
-  {slot_data_o[179]}         290.0
+  {slot_data_o[175]}         245.0
+  {slot_data_o[176]}         255.0
+  {slot_data_o[177]}         250.0
+  {slot_data_o[178]}         255.0
+  {slot_data_o[179]}         245.0
   {slot_data_o[180]}         265.0
-  {slot_data_o[181]}         270.0
-  {slot_data_o[182]}         280.0
-  {slot_data_o[183]}         270.0
-  {slot_data_o[184]}         270.0
-  {slot_data_o[185]}         270.0
-  {slot_data_o[186]}         280.0
-  {slot_data_o[187]}         305.0
-  {slot_data_o[188]}         295.0
-  {slot_data_o[189]}         290.0
-  {slot_data_o[190]}         280.0
-  {slot_data_o[191]}         325.0
-  {slot_data_o[192]}         285.0
-  {slot_data_o[193]}         260.0
-  {slot_data_o[194]}         265.0
-  {slot_data_o[195]}         240.0
-  {slot_data_o[196]}         255.0
-  {slot_data_o[197]}         260.0
-  {slot_data_o[198]}         270.0
-  {slot_data_o[199]}         270.0
-  {slot_data_o[200]}         265.0
-  {slot_data_o[201]}         285.0
-  {slot_data_o[202]}         270.0
+  {slot_data_o[181]}         265.0
+  {slot_data_o[182]}         265.0
+  {slot_data_o[183]}         260.0
+  {slot_data_o[184]}         290.0
+  {slot_data_o[185]}         280.0
+  {slot_data_o[186]}         285.0
+  {slot_data_o[187]}         270.0
+  {slot_data_o[188]}         270.0
+  {slot_data_o[189]}         280.0
+  {slot_data_o[190]}         325.0
+  {slot_data_o[191]}         320.0
+  {slot_data_o[192]}         255.0
+  {slot_data_o[193]}         265.0
+  {slot_data_o[194]}         245.0
+  {slot_data_o[195]}         265.0
+  {slot_data_o[196]}         240.0
+  {slot_data_o[197]}         235.0
+  {slot_data_o[198]}         265.0
+  {slot_data_o[199]}         250.0
+  {slot_data_o[200]}         270.0
+  {slot_data_o[201]}         245.0
+  {slot_data_o[202]}         250.0
   {slot_data_o[203]}         250.0
-  {slot_data_o[204]}         250.0
-  {slot_data_o[205]}         265.0
-  {slot_data_o[206]}         270.0
-  {slot_data_o[207]}         260.0
-  {slot_data_o[208]}         285.0
-  {slot_data_o[209]}         300.0
-  {slot_data_o[210]}         260.0
-  {slot_data_o[211]}         305.0
-  {slot_data_o[212]}         270.0
-  {slot_data_o[213]}         270.0
-  {slot_data_o[214]}         280.0
-  {slot_data_o[215]}         275.0
-  {slot_data_o[216]}         265.0
+  {slot_data_o[204]}         255.0
+  {slot_data_o[205]}         235.0
+  {slot_data_o[206]}         255.0
+  {slot_data_o[207]}         250.0
+  {slot_data_o[208]}         260.0
+  {slot_data_o[209]}         255.0
+  {slot_data_o[210]}         255.0
+  {slot_data_o[211]}         265.0
+  {slot_data_o[212]}         265.0
+  {slot_data_o[213]}         265.0
+  {slot_data_o[214]}         260.0
+  {slot_data_o[215]}         245.0
+  {slot_data_o[216]}         290.0
   {slot_data_o[217]}         280.0
-  {slot_data_o[218]}         305.0
+  {slot_data_o[218]}         315.0
   {slot_data_o[219]}         300.0
-  {slot_data_o[220]}         320.0
-  {slot_data_o[221]}         315.0
-  {slot_data_o[222]}         305.0
-  {slot_data_o[223]}         295.0
-  {slot_data_o[224]}         265.0
-  {slot_data_o[225]}         265.0
-  {slot_data_o[226]}         265.0
-  {slot_data_o[227]}         240.0
-  {slot_data_o[228]}         250.0
-  {slot_data_o[229]}         255.0
-  {slot_data_o[230]}         295.0
-  {slot_data_o[231]}         270.0
-  {slot_data_o[232]}         265.0
-  {slot_data_o[233]}         285.0
-  {slot_data_o[234]}         270.0
-  {slot_data_o[235]}         255.0
-  {slot_data_o[236]}         275.0
-  {slot_data_o[237]}         270.0
-  {slot_data_o[238]}         270.0
-  {slot_data_o[239]}         275.0
-  {slot_data_o[240]}         285.0
-  {slot_data_o[241]}         285.0
-  {slot_data_o[242]}         260.0
-  {slot_data_o[243]}         290.0
+  {slot_data_o[220]}         270.0
+  {slot_data_o[221]}         305.0
+  {slot_data_o[222]}         335.0
+  {slot_data_o[223]}         305.0
+  {slot_data_o[224]}         250.0
+  {slot_data_o[225]}         235.0
+  {slot_data_o[226]}         245.0
+  {slot_data_o[227]}         265.0
+  {slot_data_o[228]}         240.0
+  {slot_data_o[229]}         235.0
+  {slot_data_o[230]}         265.0
+  {slot_data_o[231]}         250.0
+  {slot_data_o[232]}         250.0
+  {slot_data_o[233]}         270.0
+  {slot_data_o[234]}         255.0
+  {slot_data_o[235]}         250.0
+  {slot_data_o[236]}         255.0
+  {slot_data_o[237]}         245.0
+  {slot_data_o[238]}         255.0
+  {slot_data_o[239]}         245.0
+  {slot_data_o[240]}         255.0
+  {slot_data_o[241]}         250.0
+  {slot_data_o[242]}         255.0
+  {slot_data_o[243]}         245.0
   {slot_data_o[244]}         265.0
-  {slot_data_o[245]}         270.0
-  {slot_data_o[246]}         280.0
-  {slot_data_o[247]}         275.0
-  {slot_data_o[248]}         270.0
-  {slot_data_o[249]}         270.0
+  {slot_data_o[245]}         265.0
+  {slot_data_o[246]}         265.0
+  {slot_data_o[247]}         250.0
+  {slot_data_o[248]}         290.0
+  {slot_data_o[249]}         280.0
   {slot_data_o[250]}         285.0
-  {slot_data_o[251]}         305.0
-  {slot_data_o[252]}         295.0
-  {slot_data_o[253]}         295.0
-  {slot_data_o[254]}         285.0
-  {slot_data_o[255]}         325.0
-  {slot_data_o[256]}         285.0
-  {slot_data_o[257]}         255.0
-  {slot_data_o[258]}         265.0
-  {slot_data_o[259]}         240.0
-  {slot_data_o[260]}         250.0
-  {slot_data_o[261]}         260.0
-  {slot_data_o[262]}         275.0
-  {slot_data_o[263]}         270.0
-  {slot_data_o[264]}         265.0
-  {slot_data_o[265]}         260.0
-  {slot_data_o[266]}         265.0
-  {slot_data_o[267]}         260.0
+  {slot_data_o[251]}         270.0
+  {slot_data_o[252]}         260.0
+  {slot_data_o[253]}         280.0
+  {slot_data_o[254]}         310.0
+  {slot_data_o[255]}         305.0
+  {slot_data_o[256]}         255.0
+  {slot_data_o[257]}         260.0
+  {slot_data_o[258]}         245.0
+  {slot_data_o[259]}         265.0
+  {slot_data_o[260]}         240.0
+  {slot_data_o[261]}         240.0
+  {slot_data_o[262]}         265.0
+  {slot_data_o[263]}         250.0
+  {slot_data_o[264]}         275.0
+  {slot_data_o[265]}         265.0
+  {slot_data_o[266]}         235.0
+  {slot_data_o[267]}         250.0
   {slot_data_o[268]}         250.0
   {slot_data_o[269]}         250.0
-  {slot_data_o[270]}         250.0
-  {slot_data_o[271]}         260.0
-  {slot_data_o[272]}         280.0
-  {slot_data_o[273]}         300.0
+  {slot_data_o[270]}         255.0
+  {slot_data_o[271]}         250.0
+  {slot_data_o[272]}         260.0
+  {slot_data_o[273]}         255.0
   {slot_data_o[274]}         255.0
-  {slot_data_o[275]}         300.0
+  {slot_data_o[275]}         250.0
   {slot_data_o[276]}         265.0
   {slot_data_o[277]}         265.0
-  {slot_data_o[278]}         275.0
-  {slot_data_o[279]}         270.0
-  {slot_data_o[280]}         265.0
-  {slot_data_o[281]}         275.0
-  {slot_data_o[282]}         305.0
-  {slot_data_o[283]}         330.0
-  {slot_data_o[284]}         320.0
-  {slot_data_o[285]}         310.0
-  {slot_data_o[286]}         300.0
-  {slot_data_o[287]}         325.0
-  {slot_data_o[288]}         270.0
-  {slot_data_o[289]}         260.0
-  {slot_data_o[290]}         265.0
-  {slot_data_o[291]}         245.0
-  {slot_data_o[292]}         250.0
-  {slot_data_o[293]}         250.0
-  {slot_data_o[294]}         270.0
-  {slot_data_o[295]}         270.0
-  {slot_data_o[296]}         265.0
-  {slot_data_o[297]}         260.0
-  {slot_data_o[298]}         265.0
-  {slot_data_o[299]}         260.0
-  {slot_data_o[300]}         250.0
+  {slot_data_o[278]}         265.0
+  {slot_data_o[279]}         255.0
+  {slot_data_o[280]}         290.0
+  {slot_data_o[281]}         280.0
+  {slot_data_o[282]}         315.0
+  {slot_data_o[283]}         300.0
+  {slot_data_o[284]}         295.0
+  {slot_data_o[285]}         305.0
+  {slot_data_o[286]}         375.0
+  {slot_data_o[287]}         345.0
+  {slot_data_o[288]}         265.0
+  {slot_data_o[289]}         245.0
+  {slot_data_o[290]}         255.0
+  {slot_data_o[291]}         280.0
+  {slot_data_o[292]}         240.0
+  {slot_data_o[293]}         240.0
+  {slot_data_o[294]}         265.0
+  {slot_data_o[295]}         250.0
+  {slot_data_o[296]}         250.0
+  {slot_data_o[297]}         270.0
+  {slot_data_o[298]}         235.0
+  {slot_data_o[299]}         250.0
+  {slot_data_o[300]}         265.0
   {slot_data_o[301]}         245.0
-  {slot_data_o[302]}         250.0
-  {slot_data_o[303]}         255.0
-  {slot_data_o[304]}         285.0
-  {slot_data_o[305]}         290.0
+  {slot_data_o[302]}         255.0
+  {slot_data_o[303]}         245.0
+  {slot_data_o[304]}         255.0
+  {slot_data_o[305]}         250.0
   {slot_data_o[306]}         255.0
-  {slot_data_o[307]}         290.0
+  {slot_data_o[307]}         245.0
   {slot_data_o[308]}         265.0
-  {slot_data_o[309]}         265.0
-  {slot_data_o[310]}         275.0
-  {slot_data_o[311]}         270.0
-  {slot_data_o[312]}         270.0
-  {slot_data_o[313]}         270.0
-  {slot_data_o[314]}         280.0
-  {slot_data_o[315]}         305.0
-  {slot_data_o[316]}         290.0
-  {slot_data_o[317]}         290.0
-  {slot_data_o[318]}         280.0
-  {slot_data_o[319]}         325.0
-  {slot_data_o[320]}         285.0
-  {slot_data_o[321]}         255.0
-  {slot_data_o[322]}         265.0
-  {slot_data_o[323]}         240.0
-  {slot_data_o[324]}         250.0
-  {slot_data_o[325]}         260.0
-  {slot_data_o[326]}         275.0
-  {slot_data_o[327]}         270.0
-  {slot_data_o[328]}         265.0
-  {slot_data_o[329]}         265.0
-  {slot_data_o[330]}         265.0
+  {slot_data_o[309]}         270.0
+  {slot_data_o[310]}         265.0
+  {slot_data_o[311]}         260.0
+  {slot_data_o[312]}         290.0
+  {slot_data_o[313]}         280.0
+  {slot_data_o[314]}         285.0
+  {slot_data_o[315]}         270.0
+  {slot_data_o[316]}         285.0
+  {slot_data_o[317]}         280.0
+  {slot_data_o[318]}         345.0
+  {slot_data_o[319]}         340.0
+  {slot_data_o[320]}         255.0
+  {slot_data_o[321]}         250.0
+  {slot_data_o[322]}         245.0
+  {slot_data_o[323]}         265.0
+  {slot_data_o[324]}         240.0
+  {slot_data_o[325]}         240.0
+  {slot_data_o[326]}         265.0
+  {slot_data_o[327]}         250.0
+  {slot_data_o[328]}         275.0
+  {slot_data_o[329]}         255.0
+  {slot_data_o[330]}         240.0
   {slot_data_o[331]}         250.0
-  {slot_data_o[332]}         250.0
-  {slot_data_o[333]}         250.0
-  {slot_data_o[334]}         250.0
-  {slot_data_o[335]}         260.0
-  {slot_data_o[336]}         280.0
-  {slot_data_o[337]}         300.0
+  {slot_data_o[332]}         240.0
+  {slot_data_o[333]}         240.0
+  {slot_data_o[334]}         255.0
+  {slot_data_o[335]}         250.0
+  {slot_data_o[336]}         260.0
+  {slot_data_o[337]}         255.0
   {slot_data_o[338]}         255.0
-  {slot_data_o[339]}         300.0
+  {slot_data_o[339]}         250.0
   {slot_data_o[340]}         265.0
   {slot_data_o[341]}         265.0
-  {slot_data_o[342]}         275.0
-  {slot_data_o[343]}         270.0
-  {slot_data_o[344]}         265.0
-  {slot_data_o[345]}         275.0
-  {slot_data_o[346]}         305.0
-  {slot_data_o[347]}         330.0
-  {slot_data_o[348]}         315.0
-  {slot_data_o[349]}         310.0
-  {slot_data_o[350]}         300.0
-  {slot_data_o[351]}         320.0
-  {slot_data_o[352]}         260.0
-  {slot_data_o[353]}         260.0
-  {slot_data_o[354]}         265.0
-  {slot_data_o[355]}         245.0
-  {slot_data_o[356]}         250.0
-  {slot_data_o[357]}         250.0
-  {slot_data_o[358]}         270.0
-  {slot_data_o[359]}         270.0
-  {slot_data_o[360]}         265.0
-  {slot_data_o[361]}         260.0
-  {slot_data_o[362]}         265.0
+  {slot_data_o[342]}         260.0
+  {slot_data_o[343]}         240.0
+  {slot_data_o[344]}         290.0
+  {slot_data_o[345]}         280.0
+  {slot_data_o[346]}         315.0
+  {slot_data_o[347]}         300.0
+  {slot_data_o[348]}         295.0
+  {slot_data_o[349]}         305.0
+  {slot_data_o[350]}         375.0
+  {slot_data_o[351]}         340.0
+  {slot_data_o[352]}         250.0
+  {slot_data_o[353]}         235.0
+  {slot_data_o[354]}         245.0
+  {slot_data_o[355]}         265.0
+  {slot_data_o[356]}         240.0
+  {slot_data_o[357]}         240.0
+  {slot_data_o[358]}         265.0
+  {slot_data_o[359]}         250.0
+  {slot_data_o[360]}         250.0
+  {slot_data_o[361]}         270.0
+  {slot_data_o[362]}         235.0
   {slot_data_o[363]}         250.0
-  {slot_data_o[364]}         250.0
+  {slot_data_o[364]}         255.0
   {slot_data_o[365]}         245.0
-  {slot_data_o[366]}         250.0
-  {slot_data_o[367]}         255.0
-  {slot_data_o[368]}         285.0
-  {slot_data_o[369]}         280.0
+  {slot_data_o[366]}         255.0
+  {slot_data_o[367]}         245.0
+  {slot_data_o[368]}         255.0
+  {slot_data_o[369]}         250.0
   {slot_data_o[370]}         255.0
-  {slot_data_o[371]}         290.0
+  {slot_data_o[371]}         245.0
   {slot_data_o[372]}         265.0
-  {slot_data_o[373]}         270.0
-  {slot_data_o[374]}         275.0
-  {slot_data_o[375]}         270.0
-  {slot_data_o[376]}         270.0
-  {slot_data_o[377]}         270.0
-  {slot_data_o[378]}         280.0
-  {slot_data_o[379]}         305.0
-  {slot_data_o[380]}         290.0
-  {slot_data_o[381]}         290.0
-  {slot_data_o[382]}         280.0
-  {slot_data_o[383]}         325.0
-  {slot_data_o[384]}         285.0
-  {slot_data_o[385]}         260.0
-  {slot_data_o[386]}         265.0
-  {slot_data_o[387]}         240.0
-  {slot_data_o[388]}         250.0
-  {slot_data_o[389]}         260.0
-  {slot_data_o[390]}         275.0
-  {slot_data_o[391]}         270.0
-  {slot_data_o[392]}         265.0
-  {slot_data_o[393]}         260.0
-  {slot_data_o[394]}         265.0
-  {slot_data_o[395]}         260.0
-  {slot_data_o[396]}         260.0
-  {slot_data_o[397]}         255.0
-  {slot_data_o[398]}         250.0
-  {slot_data_o[399]}         260.0
-  {slot_data_o[400]}         280.0
-  {slot_data_o[401]}         295.0
-  {slot_data_o[402]}         260.0
-  {slot_data_o[403]}         300.0
+  {slot_data_o[373]}         265.0
+  {slot_data_o[374]}         265.0
+  {slot_data_o[375]}         245.0
+  {slot_data_o[376]}         290.0
+  {slot_data_o[377]}         280.0
+  {slot_data_o[378]}         285.0
+  {slot_data_o[379]}         270.0
+  {slot_data_o[380]}         285.0
+  {slot_data_o[381]}         280.0
+  {slot_data_o[382]}         340.0
+  {slot_data_o[383]}         340.0
+  {slot_data_o[384]}         255.0
+  {slot_data_o[385]}         265.0
+  {slot_data_o[386]}         245.0
+  {slot_data_o[387]}         265.0
+  {slot_data_o[388]}         240.0
+  {slot_data_o[389]}         245.0
+  {slot_data_o[390]}         265.0
+  {slot_data_o[391]}         250.0
+  {slot_data_o[392]}         270.0
+  {slot_data_o[393]}         270.0
+  {slot_data_o[394]}         240.0
+  {slot_data_o[395]}         250.0
+  {slot_data_o[396]}         250.0
+  {slot_data_o[397]}         250.0
+  {slot_data_o[398]}         255.0
+  {slot_data_o[399]}         250.0
+  {slot_data_o[400]}         260.0
+  {slot_data_o[401]}         255.0
+  {slot_data_o[402]}         255.0
+  {slot_data_o[403]}         255.0
   {slot_data_o[404]}         265.0
   {slot_data_o[405]}         265.0
-  {slot_data_o[406]}         275.0
-  {slot_data_o[407]}         270.0
-  {slot_data_o[408]}         265.0
-  {slot_data_o[409]}         275.0
-  {slot_data_o[410]}         305.0
-  {slot_data_o[411]}         330.0
-  {slot_data_o[412]}         320.0
-  {slot_data_o[413]}         310.0
-  {slot_data_o[414]}         300.0
-  {slot_data_o[415]}         325.0
-  {slot_data_o[416]}         275.0
-  {slot_data_o[417]}         260.0
+  {slot_data_o[406]}         265.0
+  {slot_data_o[407]}         255.0
+  {slot_data_o[408]}         290.0
+  {slot_data_o[409]}         280.0
+  {slot_data_o[410]}         315.0
+  {slot_data_o[411]}         300.0
+  {slot_data_o[412]}         295.0
+  {slot_data_o[413]}         305.0
+  {slot_data_o[414]}         380.0
+  {slot_data_o[415]}         345.0
+  {slot_data_o[416]}         255.0
+  {slot_data_o[417]}         245.0
   {slot_data_o[418]}         260.0
-  {slot_data_o[419]}         250.0
-  {slot_data_o[420]}         250.0
-  {slot_data_o[421]}         250.0
-  {slot_data_o[422]}         270.0
-  {slot_data_o[423]}         270.0
-  {slot_data_o[424]}         265.0
-  {slot_data_o[425]}         260.0
-  {slot_data_o[426]}         265.0
-  {slot_data_o[427]}         260.0
-  {slot_data_o[428]}         250.0
+  {slot_data_o[419]}         280.0
+  {slot_data_o[420]}         240.0
+  {slot_data_o[421]}         245.0
+  {slot_data_o[422]}         265.0
+  {slot_data_o[423]}         250.0
+  {slot_data_o[424]}         250.0
+  {slot_data_o[425]}         270.0
+  {slot_data_o[426]}         235.0
+  {slot_data_o[427]}         250.0
+  {slot_data_o[428]}         255.0
   {slot_data_o[429]}         245.0
-  {slot_data_o[430]}         250.0
-  {slot_data_o[431]}         255.0
-  {slot_data_o[432]}         285.0
-  {slot_data_o[433]}         295.0
-  {slot_data_o[434]}         260.0
-  {slot_data_o[435]}         285.0
+  {slot_data_o[430]}         255.0
+  {slot_data_o[431]}         245.0
+  {slot_data_o[432]}         255.0
+  {slot_data_o[433]}         250.0
+  {slot_data_o[434]}         255.0
+  {slot_data_o[435]}         245.0
   {slot_data_o[436]}         265.0
-  {slot_data_o[437]}         270.0
-  {slot_data_o[438]}         280.0
-  {slot_data_o[439]}         270.0
-  {slot_data_o[440]}         270.0
-  {slot_data_o[441]}         270.0
-  {slot_data_o[442]}         280.0
-  {slot_data_o[443]}         305.0
-  {slot_data_o[444]}         295.0
-  {slot_data_o[445]}         290.0
-  {slot_data_o[446]}         280.0
-  {slot_data_o[447]}         325.0
-  {slot_data_o[448]}         290.0
+  {slot_data_o[437]}         265.0
+  {slot_data_o[438]}         265.0
+  {slot_data_o[439]}         260.0
+  {slot_data_o[440]}         290.0
+  {slot_data_o[441]}         280.0
+  {slot_data_o[442]}         285.0
+  {slot_data_o[443]}         270.0
+  {slot_data_o[444]}         290.0
+  {slot_data_o[445]}         280.0
+  {slot_data_o[446]}         350.0
+  {slot_data_o[447]}         340.0
+  {slot_data_o[448]}         255.0
   {slot_data_o[449]}         260.0
-  {slot_data_o[450]}         265.0
-  {slot_data_o[451]}         245.0
-  {slot_data_o[452]}         255.0
-  {slot_data_o[453]}         260.0
-  {slot_data_o[454]}         295.0
-  {slot_data_o[455]}         270.0
-  {slot_data_o[456]}         265.0
-  {slot_data_o[457]}         265.0
-  {slot_data_o[458]}         270.0
+  {slot_data_o[450]}         245.0
+  {slot_data_o[451]}         265.0
+  {slot_data_o[452]}         240.0
+  {slot_data_o[453]}         255.0
+  {slot_data_o[454]}         265.0
+  {slot_data_o[455]}         250.0
+  {slot_data_o[456]}         270.0
+  {slot_data_o[457]}         255.0
+  {slot_data_o[458]}         255.0
   {slot_data_o[459]}         250.0
-  {slot_data_o[460]}         275.0
-  {slot_data_o[461]}         270.0
-  {slot_data_o[462]}         250.0
-  {slot_data_o[463]}         280.0
-  {slot_data_o[464]}         285.0
-  {slot_data_o[465]}         300.0
-  {slot_data_o[466]}         260.0
-  {slot_data_o[467]}         305.0
-  {slot_data_o[468]}         270.0
-  {slot_data_o[469]}         270.0
-  {slot_data_o[470]}         280.0
-  {slot_data_o[471]}         275.0
-  {slot_data_o[472]}         265.0
+  {slot_data_o[460]}         240.0
+  {slot_data_o[461]}         240.0
+  {slot_data_o[462]}         255.0
+  {slot_data_o[463]}         250.0
+  {slot_data_o[464]}         260.0
+  {slot_data_o[465]}         255.0
+  {slot_data_o[466]}         255.0
+  {slot_data_o[467]}         265.0
+  {slot_data_o[468]}         265.0
+  {slot_data_o[469]}         265.0
+  {slot_data_o[470]}         260.0
+  {slot_data_o[471]}         240.0
+  {slot_data_o[472]}         290.0
   {slot_data_o[473]}         280.0
-  {slot_data_o[474]}         305.0
-  {slot_data_o[475]}         315.0
-  {slot_data_o[476]}         320.0
-  {slot_data_o[477]}         315.0
-  {slot_data_o[478]}         305.0
-  {slot_data_o[479]}         310.0
-  {slot_data_o[480]}         265.0
-  {slot_data_o[481]}         265.0
-  {slot_data_o[482]}         265.0
+  {slot_data_o[474]}         315.0
+  {slot_data_o[475]}         300.0
+  {slot_data_o[476]}         285.0
+  {slot_data_o[477]}         305.0
+  {slot_data_o[478]}         360.0
+  {slot_data_o[479]}         325.0
+  {slot_data_o[480]}         255.0
+  {slot_data_o[481]}         235.0
+  {slot_data_o[482]}         245.0
   {slot_data_o[483]}         265.0
-  {slot_data_o[484]}         250.0
+  {slot_data_o[484]}         240.0
   {slot_data_o[485]}         255.0
-  {slot_data_o[486]}         270.0
-  {slot_data_o[487]}         270.0
-  {slot_data_o[488]}         265.0
-  {slot_data_o[489]}         265.0
-  {slot_data_o[490]}         270.0
-  {slot_data_o[491]}         255.0
-  {slot_data_o[492]}         250.0
+  {slot_data_o[486]}         265.0
+  {slot_data_o[487]}         250.0
+  {slot_data_o[488]}         250.0
+  {slot_data_o[489]}         270.0
+  {slot_data_o[490]}         235.0
+  {slot_data_o[491]}         250.0
+  {slot_data_o[492]}         255.0
   {slot_data_o[493]}         245.0
-  {slot_data_o[494]}         250.0
-  {slot_data_o[495]}         260.0
-  {slot_data_o[496]}         285.0
-  {slot_data_o[497]}         285.0
-  {slot_data_o[498]}         260.0
-  {slot_data_o[499]}         290.0
+  {slot_data_o[494]}         255.0
+  {slot_data_o[495]}         245.0
+  {slot_data_o[496]}         255.0
+  {slot_data_o[497]}         250.0
+  {slot_data_o[498]}         255.0
+  {slot_data_o[499]}         245.0
   {slot_data_o[500]}         265.0
-  {slot_data_o[501]}         270.0
-  {slot_data_o[502]}         280.0
-  {slot_data_o[503]}         275.0
-  {slot_data_o[504]}         270.0
-  {slot_data_o[505]}         270.0
+  {slot_data_o[501]}         265.0
+  {slot_data_o[502]}         265.0
+  {slot_data_o[503]}         245.0
+  {slot_data_o[504]}         290.0
+  {slot_data_o[505]}         280.0
   {slot_data_o[506]}         285.0
-  {slot_data_o[507]}         305.0
-  {slot_data_o[508]}         295.0
-  {slot_data_o[509]}         295.0
-  {slot_data_o[510]}         285.0
-  {slot_data_o[511]}         325.0
-  {slot_held_i[0]}           560.0
-  {slot_held_i[1]}           560.0
-  {slot_held_i[2]}           570.0
-  {slot_held_i[3]}           555.0
-  {slot_held_i[4]}           555.0
-  {slot_held_i[5]}           620.0
-  {slot_held_i[6]}           560.0
-  {slot_held_i[7]}           570.0
+  {slot_data_o[507]}         270.0
+  {slot_data_o[508]}         275.0
+  {slot_data_o[509]}         280.0
+  {slot_data_o[510]}         330.0
+  {slot_data_o[511]}         320.0
+  {slot_held_i[0]}           555.0
+  {slot_held_i[1]}           550.0
+  {slot_held_i[2]}           550.0
+  {slot_held_i[3]}           540.0
+  {slot_held_i[4]}           540.0
+  {slot_held_i[5]}           590.0
+  {slot_held_i[6]}           555.0
+  {slot_held_i[7]}           560.0
   {slot_ready_o[0]}          475.0
-  {slot_ready_o[1]}          460.0
-  {slot_ready_o[2]}          470.0
-  {slot_ready_o[3]}          455.0
-  {slot_ready_o[4]}          455.0
-  {slot_ready_o[5]}          470.0
-  {slot_ready_o[6]}          455.0
-  {slot_ready_o[7]}          465.0
-  {slot_word_o[0]}           290.0
-  {slot_word_o[1]}           300.0
+  {slot_ready_o[1]}          465.0
+  {slot_ready_o[2]}          480.0
+  {slot_ready_o[3]}          460.0
+  {slot_ready_o[4]}          465.0
+  {slot_ready_o[5]}          460.0
+  {slot_ready_o[6]}          430.0
+  {slot_ready_o[7]}          425.0
+  {slot_word_o[0]}           300.0
+  {slot_word_o[1]}           310.0
   {slot_word_o[2]}           300.0
   {slot_word_o[3]}           285.0
   {slot_word_o[4]}           290.0
-  {slot_word_o[5]}           295.0
-  {slot_word_o[6]}           290.0
-  {slot_word_o[7]}           280.0
-  {slot_word_o[8]}           300.0
-  {slot_word_o[9]}           305.0
-  {slot_word_o[10]}          290.0
-  {slot_word_o[11]}          305.0
-  {slot_word_o[12]}          285.0
+  {slot_word_o[5]}           300.0
+  {slot_word_o[6]}           295.0
+  {slot_word_o[7]}           285.0
+  {slot_word_o[8]}           295.0
+  {slot_word_o[9]}           300.0
+  {slot_word_o[10]}          285.0
+  {slot_word_o[11]}          300.0
+  {slot_word_o[12]}          280.0
   {slot_word_o[13]}          290.0
   {slot_word_o[14]}          285.0
   {slot_word_o[15]}          285.0
-  {slot_word_o[16]}          280.0
+  {slot_word_o[16]}          285.0
   {slot_word_o[17]}          285.0
   {slot_word_o[18]}          290.0
   {slot_word_o[19]}          295.0
-  {slot_word_o[20]}          300.0
+  {slot_word_o[20]}          290.0
   {slot_word_o[21]}          285.0
   {slot_word_o[22]}          285.0
   {slot_word_o[23]}          290.0
-  {wb_data_i[0]}             330.0
-  {wb_data_i[1]}             305.0
-  {wb_data_i[2]}             295.0
-  {wb_data_i[3]}             285.0
-  {wb_data_i[4]}             295.0
+  {wb_data_i[0]}             280.0
+  {wb_data_i[1]}             260.0
+  {wb_data_i[2]}             265.0
+  {wb_data_i[3]}             290.0
+  {wb_data_i[4]}             275.0
   {wb_data_i[5]}             275.0
-  {wb_data_i[6]}             310.0
-  {wb_data_i[7]}             315.0
+  {wb_data_i[6]}             295.0
+  {wb_data_i[7]}             290.0
   {wb_data_i[8]}             305.0
-  {wb_data_i[9]}             305.0
-  {wb_data_i[10]}            315.0
-  {wb_data_i[11]}            300.0
-  {wb_data_i[12]}            285.0
-  {wb_data_i[13]}            280.0
+  {wb_data_i[9]}             310.0
+  {wb_data_i[10]}            295.0
+  {wb_data_i[11]}            275.0
+  {wb_data_i[12]}            290.0
+  {wb_data_i[13]}            290.0
   {wb_data_i[14]}            280.0
-  {wb_data_i[15]}            300.0
-  {wb_data_i[16]}            340.0
-  {wb_data_i[17]}            340.0
-  {wb_data_i[18]}            315.0
-  {wb_data_i[19]}            335.0
-  {wb_data_i[20]}            330.0
+  {wb_data_i[15]}            305.0
+  {wb_data_i[16]}            315.0
+  {wb_data_i[17]}            310.0
+  {wb_data_i[18]}            320.0
+  {wb_data_i[19]}            295.0
+  {wb_data_i[20]}            295.0
   {wb_data_i[21]}            300.0
-  {wb_data_i[22]}            315.0
-  {wb_data_i[23]}            305.0
-  {wb_data_i[24]}            310.0
+  {wb_data_i[22]}            295.0
+  {wb_data_i[23]}            280.0
+  {wb_data_i[24]}            330.0
   {wb_data_i[25]}            335.0
-  {wb_data_i[26]}            385.0
-  {wb_data_i[27]}            435.0
-  {wb_data_i[28]}            410.0
-  {wb_data_i[29]}            405.0
-  {wb_data_i[30]}            395.0
-  {wb_data_i[31]}            425.0
-  {wb_data_i[32]}            320.0
-  {wb_data_i[33]}            285.0
-  {wb_data_i[34]}            295.0
-  {wb_data_i[35]}            270.0
-  {wb_data_i[36]}            285.0
-  {wb_data_i[37]}            265.0
-  {wb_data_i[38]}            305.0
-  {wb_data_i[39]}            325.0
-  {wb_data_i[40]}            305.0
+  {wb_data_i[26]}            375.0
+  {wb_data_i[27]}            355.0
+  {wb_data_i[28]}            380.0
+  {wb_data_i[29]}            360.0
+  {wb_data_i[30]}            520.0
+  {wb_data_i[31]}            455.0
+  {wb_data_i[32]}            260.0
+  {wb_data_i[33]}            250.0
+  {wb_data_i[34]}            265.0
+  {wb_data_i[35]}            290.0
+  {wb_data_i[36]}            275.0
+  {wb_data_i[37]}            280.0
+  {wb_data_i[38]}            295.0
+  {wb_data_i[39]}            290.0
+  {wb_data_i[40]}            280.0
   {wb_data_i[41]}            290.0
-  {wb_data_i[42]}            300.0
-  {wb_data_i[43]}            295.0
-  {wb_data_i[44]}            280.0
-  {wb_data_i[45]}            275.0
-  {wb_data_i[46]}            270.0
-  {wb_data_i[47]}            285.0
-  {wb_data_i[48]}            325.0
-  {wb_data_i[49]}            330.0
-  {wb_data_i[50]}            310.0
-  {wb_data_i[51]}            335.0
-  {wb_data_i[52]}            325.0
+  {wb_data_i[42]}            275.0
+  {wb_data_i[43]}            285.0
+  {wb_data_i[44]}            275.0
+  {wb_data_i[45]}            295.0
+  {wb_data_i[46]}            285.0
+  {wb_data_i[47]}            295.0
+  {wb_data_i[48]}            295.0
+  {wb_data_i[49]}            290.0
+  {wb_data_i[50]}            295.0
+  {wb_data_i[51]}            305.0
+  {wb_data_i[52]}            295.0
   {wb_data_i[53]}            300.0
-  {wb_data_i[54]}            315.0
-  {wb_data_i[55]}            305.0
+  {wb_data_i[54]}            295.0
+  {wb_data_i[55]}            285.0
   {wb_data_i[56]}            330.0
-  {wb_data_i[57]}            330.0
-  {wb_data_i[58]}            360.0
-  {wb_data_i[59]}            395.0
-  {wb_data_i[60]}            370.0
-  {wb_data_i[61]}            370.0
-  {wb_data_i[62]}            360.0
-  {wb_data_i[63]}            420.0
-  {wb_slot_i[0]}             235.0
-  {wb_slot_i[1]}             225.0
-  {wb_slot_i[2]}             225.0
-  wb_valid_i                 260.0
+  {wb_data_i[57]}            315.0
+  {wb_data_i[58]}            340.0
+  {wb_data_i[59]}            325.0
+  {wb_data_i[60]}            365.0
+  {wb_data_i[61]}            345.0
+  {wb_data_i[62]}            465.0
+  {wb_data_i[63]}            450.0
+  {wb_slot_i[0]}             225.0
+  {wb_slot_i[1]}             215.0
+  {wb_slot_i[2]}             215.0
+  wb_valid_i                 240.0
 }
 
 dict set asu_budgets asu_alu {
@@ -1933,7 +1929,7 @@ dict set asu_budgets asu_alu {
   {done_entry_o[3]}          225.0
   {done_entry_o[4]}          245.0
   done_valid_o               260.0
-  idle_o                     480.0
+  idle_o                     430.0
   {issue_i[0]}              1630.0
   {issue_i[1]}              1630.0
   {issue_i[2]}              1630.0
@@ -1951,38 +1947,38 @@ dict set asu_budgets asu_alu {
   {issue_i[14]}             1630.0
   {issue_i[15]}             1630.0
   {issue_i[16]}             1630.0
-  {issue_i[17]}             1225.0
-  {issue_i[18]}             1235.0
-  {issue_i[19]}             1120.0
-  {issue_i[20]}             1325.0
-  {issue_i[21]}             1330.0
-  {issue_i[22]}             1150.0
-  {issue_i[23]}             1170.0
-  {issue_i[24]}             1260.0
-  {issue_i[25]}             1220.0
-  {issue_i[26]}             1150.0
-  {issue_i[27]}             1155.0
-  {issue_i[28]}             1220.0
-  {issue_i[29]}             1230.0
-  {issue_i[30]}             1220.0
-  {issue_i[31]}             1105.0
-  {issue_i[32]}             1360.0
-  {issue_i[33]}             1480.0
-  {issue_i[34]}             1265.0
-  {issue_i[35]}             1105.0
-  {issue_i[36]}             1255.0
-  {issue_i[37]}             1345.0
-  {issue_i[38]}             1175.0
-  {issue_i[39]}             1170.0
-  {issue_i[40]}             1170.0
-  {issue_i[41]}             1260.0
-  {issue_i[42]}             1485.0
-  {issue_i[43]}             1355.0
-  {issue_i[44]}             1475.0
-  {issue_i[45]}             1350.0
-  {issue_i[46]}             1235.0
-  {issue_i[47]}             1340.0
-  {issue_i[48]}             1235.0
+  {issue_i[17]}             1215.0
+  {issue_i[18]}             1240.0
+  {issue_i[19]}             1230.0
+  {issue_i[20]}             1400.0
+  {issue_i[21]}             1210.0
+  {issue_i[22]}             1370.0
+  {issue_i[23]}             1295.0
+  {issue_i[24]}             1420.0
+  {issue_i[25]}             1280.0
+  {issue_i[26]}             1210.0
+  {issue_i[27]}             1285.0
+  {issue_i[28]}             1215.0
+  {issue_i[29]}             1370.0
+  {issue_i[30]}             1295.0
+  {issue_i[31]}             1235.0
+  {issue_i[32]}             1370.0
+  {issue_i[33]}             1400.0
+  {issue_i[34]}             1285.0
+  {issue_i[35]}             1280.0
+  {issue_i[36]}             1365.0
+  {issue_i[37]}             1410.0
+  {issue_i[38]}             1420.0
+  {issue_i[39]}             1300.0
+  {issue_i[40]}             1290.0
+  {issue_i[41]}             1415.0
+  {issue_i[42]}             1375.0
+  {issue_i[43]}             1415.0
+  {issue_i[44]}             1415.0
+  {issue_i[45]}             1290.0
+  {issue_i[46]}             1380.0
+  {issue_i[47]}             1365.0
+  {issue_i[48]}             1300.0
   {issue_i[49]}             1705.0
   {issue_i[50]}             1705.0
   {issue_i[51]}             1705.0
@@ -2015,71 +2011,71 @@ dict set asu_budgets asu_alu {
   {issue_i[78]}             1705.0
   {issue_i[79]}             1705.0
   {issue_i[80]}             1705.0
-  {issue_i[81]}              820.0
-  {issue_i[82]}              750.0
-  {issue_i[83]}              745.0
-  {issue_i[84]}              735.0
-  {issue_i[85]}              760.0
-  {issue_i[86]}              730.0
-  {issue_i[87]}              855.0
-  {issue_i[88]}              865.0
-  {issue_i[89]}              845.0
-  {issue_i[90]}              830.0
-  {issue_i[91]}              870.0
-  {issue_i[92]}              875.0
-  {issue_i[93]}              890.0
-  {issue_i[94]}              820.0
-  {issue_i[95]}              760.0
-  {issue_i[96]}              855.0
-  {issue_i[97]}              860.0
-  {issue_i[98]}              855.0
-  {issue_i[99]}              835.0
-  {issue_i[100]}             930.0
-  {issue_i[101]}             900.0
-  {issue_i[102]}             830.0
-  {issue_i[103]}             890.0
-  {issue_i[104]}             780.0
-  {issue_i[105]}             850.0
-  {issue_i[106]}             875.0
+  {issue_i[81]}              790.0
+  {issue_i[82]}              770.0
+  {issue_i[83]}              725.0
+  {issue_i[84]}              800.0
+  {issue_i[85]}              755.0
+  {issue_i[86]}              780.0
+  {issue_i[87]}              875.0
+  {issue_i[88]}              790.0
+  {issue_i[89]}              860.0
+  {issue_i[90]}              815.0
+  {issue_i[91]}              800.0
+  {issue_i[92]}              765.0
+  {issue_i[93]}              805.0
+  {issue_i[94]}              800.0
+  {issue_i[95]}              810.0
+  {issue_i[96]}              845.0
+  {issue_i[97]}              775.0
+  {issue_i[98]}              770.0
+  {issue_i[99]}              780.0
+  {issue_i[100]}             815.0
+  {issue_i[101]}             815.0
+  {issue_i[102]}             820.0
+  {issue_i[103]}             815.0
+  {issue_i[104]}             810.0
+  {issue_i[105]}             875.0
+  {issue_i[106]}             905.0
   {issue_i[107]}             965.0
-  {issue_i[108]}            1090.0
-  {issue_i[109]}            1000.0
-  {issue_i[110]}            1035.0
-  {issue_i[111]}            1005.0
-  {issue_i[112]}            1065.0
-  {issue_i[113]}             850.0
-  {issue_i[114]}             855.0
-  {issue_i[115]}             810.0
-  {issue_i[116]}             850.0
-  {issue_i[117]}             885.0
-  {issue_i[118]}             835.0
-  {issue_i[119]}             890.0
-  {issue_i[120]}             895.0
-  {issue_i[121]}             880.0
-  {issue_i[122]}             840.0
-  {issue_i[123]}             905.0
-  {issue_i[124]}             895.0
-  {issue_i[125]}             940.0
+  {issue_i[108]}             930.0
+  {issue_i[109]}            1010.0
+  {issue_i[110]}             930.0
+  {issue_i[111]}            1185.0
+  {issue_i[112]}            1115.0
+  {issue_i[113]}             795.0
+  {issue_i[114]}             790.0
+  {issue_i[115]}             800.0
+  {issue_i[116]}             860.0
+  {issue_i[117]}             835.0
+  {issue_i[118]}             815.0
+  {issue_i[119]}             940.0
+  {issue_i[120]}             830.0
+  {issue_i[121]}             855.0
+  {issue_i[122]}             830.0
+  {issue_i[123]}             860.0
+  {issue_i[124]}             840.0
+  {issue_i[125]}             855.0
   {issue_i[126]}             860.0
-  {issue_i[127]}             830.0
-  {issue_i[128]}             870.0
-  {issue_i[129]}             915.0
-  {issue_i[130]}             900.0
-  {issue_i[131]}             875.0
-  {issue_i[132]}             950.0
-  {issue_i[133]}             900.0
-  {issue_i[134]}             905.0
-  {issue_i[135]}             915.0
-  {issue_i[136]}             850.0
-  {issue_i[137]}             940.0
-  {issue_i[138]}             900.0
-  {issue_i[139]}             995.0
-  {issue_i[140]}            1060.0
-  {issue_i[141]}            1030.0
-  {issue_i[142]}            1015.0
-  {issue_i[143]}             990.0
-  {issue_i[144]}            1115.0
-  {issue_i[145]}             280.0
+  {issue_i[127]}             840.0
+  {issue_i[128]}             855.0
+  {issue_i[129]}             855.0
+  {issue_i[130]}             845.0
+  {issue_i[131]}             860.0
+  {issue_i[132]}             865.0
+  {issue_i[133]}             835.0
+  {issue_i[134]}             840.0
+  {issue_i[135]}             830.0
+  {issue_i[136]}             865.0
+  {issue_i[137]}             890.0
+  {issue_i[138]}             950.0
+  {issue_i[139]}             975.0
+  {issue_i[140]}             945.0
+  {issue_i[141]}            1020.0
+  {issue_i[142]}             980.0
+  {issue_i[143]}            1150.0
+  {issue_i[144]}            1160.0
+  {issue_i[145]}             260.0
   {issue_i[146]}             938.0
   {issue_i[147]}             938.0
   {issue_i[148]}             938.0
@@ -2117,17 +2113,17 @@ dict set asu_budgets asu_alu {
   {issue_i[180]}            1630.0
   {issue_i[181]}            1630.0
   {issue_i[182]}            1630.0
-  {issue_i[183]}             280.0
+  {issue_i[183]}             255.0
   {issue_i[184]}             710.0
   {issue_i[185]}             710.0
-  {issue_i[186]}             725.0
+  {issue_i[186]}             730.0
   {issue_i[187]}             695.0
-  {issue_i[188]}             285.0
-  {issue_i[189]}             290.0
+  {issue_i[188]}             295.0
+  {issue_i[189]}             295.0
   {issue_i[190]}            1640.0
-  {issue_i[191]}             200.0
-  {issue_i[192]}             210.0
-  {issue_i[193]}             205.0
+  {issue_i[191]}             195.0
+  {issue_i[192]}             190.0
+  {issue_i[193]}             210.0
   {issue_i[194]}            1640.0
   {issue_i[195]}            1640.0
   {issue_i[196]}            1650.0
@@ -2135,14 +2131,14 @@ dict set asu_budgets asu_alu {
   {issue_i[198]}            1650.0
   issue_valid_i             1400.0
   mon_resolve_equal_o       1190.0
-  {mon_resolve_handle_o[0]}   275.0
-  {mon_resolve_handle_o[1]}   270.0
-  {mon_resolve_handle_o[2]}   260.0
-  {mon_resolve_handle_o[3]}   265.0
+  {mon_resolve_handle_o[0]}   230.0
+  {mon_resolve_handle_o[1]}   225.0
+  {mon_resolve_handle_o[2]}   250.0
+  {mon_resolve_handle_o[3]}   225.0
   {mon_resolve_handle_o[4]}   250.0
-  {mon_resolve_handle_o[5]}   250.0
-  mon_resolve_hit_i         1645.0
-  mon_resolve_valid_o        370.0
+  {mon_resolve_handle_o[5]}   230.0
+  mon_resolve_hit_i         1625.0
+  mon_resolve_valid_o        360.0
   notice_line_o             1570.0
   notice_valid_o            1355.0
   {rsp_o[0]}                 835.0
@@ -2225,586 +2221,586 @@ dict set asu_budgets asu_alu {
   {rsp_o[77]}                835.0
   rsp_valid_o                415.0
   rst_ni                     187.6
-  {slot_data_i[0]}           285.0
-  {slot_data_i[1]}           255.0
-  {slot_data_i[2]}           265.0
-  {slot_data_i[3]}           235.0
-  {slot_data_i[4]}           250.0
-  {slot_data_i[5]}           260.0
-  {slot_data_i[6]}           270.0
-  {slot_data_i[7]}           265.0
-  {slot_data_i[8]}           265.0
+  {slot_data_i[0]}           255.0
+  {slot_data_i[1]}           260.0
+  {slot_data_i[2]}           245.0
+  {slot_data_i[3]}           265.0
+  {slot_data_i[4]}           240.0
+  {slot_data_i[5]}           235.0
+  {slot_data_i[6]}           265.0
+  {slot_data_i[7]}           250.0
+  {slot_data_i[8]}           275.0
   {slot_data_i[9]}           265.0
-  {slot_data_i[10]}          265.0
-  {slot_data_i[11]}          265.0
-  {slot_data_i[12]}          250.0
-  {slot_data_i[13]}          245.0
-  {slot_data_i[14]}          250.0
-  {slot_data_i[15]}          255.0
-  {slot_data_i[16]}          280.0
-  {slot_data_i[17]}          295.0
+  {slot_data_i[10]}          235.0
+  {slot_data_i[11]}          250.0
+  {slot_data_i[12]}          255.0
+  {slot_data_i[13]}          250.0
+  {slot_data_i[14]}          255.0
+  {slot_data_i[15]}          250.0
+  {slot_data_i[16]}          260.0
+  {slot_data_i[17]}          255.0
   {slot_data_i[18]}          255.0
-  {slot_data_i[19]}          300.0
+  {slot_data_i[19]}          250.0
   {slot_data_i[20]}          265.0
   {slot_data_i[21]}          265.0
-  {slot_data_i[22]}          275.0
-  {slot_data_i[23]}          270.0
-  {slot_data_i[24]}          265.0
-  {slot_data_i[25]}          275.0
-  {slot_data_i[26]}          305.0
-  {slot_data_i[27]}          330.0
-  {slot_data_i[28]}          320.0
-  {slot_data_i[29]}          310.0
-  {slot_data_i[30]}          300.0
-  {slot_data_i[31]}          325.0
-  {slot_data_i[32]}          270.0
-  {slot_data_i[33]}          260.0
-  {slot_data_i[34]}          265.0
-  {slot_data_i[35]}          235.0
-  {slot_data_i[36]}          250.0
-  {slot_data_i[37]}          250.0
-  {slot_data_i[38]}          275.0
-  {slot_data_i[39]}          270.0
-  {slot_data_i[40]}          265.0
-  {slot_data_i[41]}          260.0
-  {slot_data_i[42]}          270.0
-  {slot_data_i[43]}          265.0
+  {slot_data_i[22]}          265.0
+  {slot_data_i[23]}          255.0
+  {slot_data_i[24]}          290.0
+  {slot_data_i[25]}          280.0
+  {slot_data_i[26]}          315.0
+  {slot_data_i[27]}          300.0
+  {slot_data_i[28]}          295.0
+  {slot_data_i[29]}          305.0
+  {slot_data_i[30]}          375.0
+  {slot_data_i[31]}          345.0
+  {slot_data_i[32]}          250.0
+  {slot_data_i[33]}          245.0
+  {slot_data_i[34]}          260.0
+  {slot_data_i[35]}          265.0
+  {slot_data_i[36]}          240.0
+  {slot_data_i[37]}          235.0
+  {slot_data_i[38]}          265.0
+  {slot_data_i[39]}          250.0
+  {slot_data_i[40]}          250.0
+  {slot_data_i[41]}          270.0
+  {slot_data_i[42]}          240.0
+  {slot_data_i[43]}          250.0
   {slot_data_i[44]}          255.0
-  {slot_data_i[45]}          250.0
-  {slot_data_i[46]}          250.0
-  {slot_data_i[47]}          260.0
-  {slot_data_i[48]}          285.0
-  {slot_data_i[49]}          290.0
+  {slot_data_i[45]}          245.0
+  {slot_data_i[46]}          255.0
+  {slot_data_i[47]}          250.0
+  {slot_data_i[48]}          255.0
+  {slot_data_i[49]}          250.0
   {slot_data_i[50]}          255.0
-  {slot_data_i[51]}          290.0
+  {slot_data_i[51]}          245.0
   {slot_data_i[52]}          265.0
   {slot_data_i[53]}          270.0
-  {slot_data_i[54]}          275.0
-  {slot_data_i[55]}          270.0
-  {slot_data_i[56]}          270.0
-  {slot_data_i[57]}          270.0
-  {slot_data_i[58]}          280.0
-  {slot_data_i[59]}          305.0
-  {slot_data_i[60]}          295.0
-  {slot_data_i[61]}          290.0
-  {slot_data_i[62]}          280.0
-  {slot_data_i[63]}          325.0
-  {slot_data_i[64]}          285.0
-  {slot_data_i[65]}          255.0
-  {slot_data_i[66]}          265.0
-  {slot_data_i[67]}          235.0
-  {slot_data_i[68]}          250.0
-  {slot_data_i[69]}          260.0
-  {slot_data_i[70]}          270.0
-  {slot_data_i[71]}          265.0
-  {slot_data_i[72]}          265.0
-  {slot_data_i[73]}          260.0
-  {slot_data_i[74]}          265.0
+  {slot_data_i[54]}          265.0
+  {slot_data_i[55]}          260.0
+  {slot_data_i[56]}          290.0
+  {slot_data_i[57]}          280.0
+  {slot_data_i[58]}          285.0
+  {slot_data_i[59]}          270.0
+  {slot_data_i[60]}          285.0
+  {slot_data_i[61]}          280.0
+  {slot_data_i[62]}          345.0
+  {slot_data_i[63]}          340.0
+  {slot_data_i[64]}          255.0
+  {slot_data_i[65]}          250.0
+  {slot_data_i[66]}          245.0
+  {slot_data_i[67]}          265.0
+  {slot_data_i[68]}          240.0
+  {slot_data_i[69]}          235.0
+  {slot_data_i[70]}          265.0
+  {slot_data_i[71]}          250.0
+  {slot_data_i[72]}          275.0
+  {slot_data_i[73]}          255.0
+  {slot_data_i[74]}          235.0
   {slot_data_i[75]}          250.0
-  {slot_data_i[76]}          250.0
-  {slot_data_i[77]}          245.0
-  {slot_data_i[78]}          250.0
-  {slot_data_i[79]}          255.0
-  {slot_data_i[80]}          280.0
-  {slot_data_i[81]}          300.0
+  {slot_data_i[76]}          255.0
+  {slot_data_i[77]}          240.0
+  {slot_data_i[78]}          255.0
+  {slot_data_i[79]}          250.0
+  {slot_data_i[80]}          260.0
+  {slot_data_i[81]}          255.0
   {slot_data_i[82]}          255.0
-  {slot_data_i[83]}          300.0
+  {slot_data_i[83]}          250.0
   {slot_data_i[84]}          265.0
   {slot_data_i[85]}          265.0
-  {slot_data_i[86]}          275.0
-  {slot_data_i[87]}          270.0
-  {slot_data_i[88]}          265.0
-  {slot_data_i[89]}          275.0
-  {slot_data_i[90]}          305.0
-  {slot_data_i[91]}          330.0
-  {slot_data_i[92]}          320.0
-  {slot_data_i[93]}          310.0
-  {slot_data_i[94]}          300.0
-  {slot_data_i[95]}          320.0
-  {slot_data_i[96]}          260.0
-  {slot_data_i[97]}          260.0
-  {slot_data_i[98]}          265.0
-  {slot_data_i[99]}          235.0
-  {slot_data_i[100]}         250.0
-  {slot_data_i[101]}         250.0
-  {slot_data_i[102]}         275.0
-  {slot_data_i[103]}         270.0
-  {slot_data_i[104]}         265.0
-  {slot_data_i[105]}         260.0
-  {slot_data_i[106]}         265.0
+  {slot_data_i[86]}          260.0
+  {slot_data_i[87]}          245.0
+  {slot_data_i[88]}          290.0
+  {slot_data_i[89]}          280.0
+  {slot_data_i[90]}          315.0
+  {slot_data_i[91]}          300.0
+  {slot_data_i[92]}          295.0
+  {slot_data_i[93]}          305.0
+  {slot_data_i[94]}          375.0
+  {slot_data_i[95]}          340.0
+  {slot_data_i[96]}          250.0
+  {slot_data_i[97]}          235.0
+  {slot_data_i[98]}          245.0
+  {slot_data_i[99]}          265.0
+  {slot_data_i[100]}         240.0
+  {slot_data_i[101]}         235.0
+  {slot_data_i[102]}         265.0
+  {slot_data_i[103]}         250.0
+  {slot_data_i[104]}         250.0
+  {slot_data_i[105]}         270.0
+  {slot_data_i[106]}         240.0
   {slot_data_i[107]}         250.0
   {slot_data_i[108]}         255.0
-  {slot_data_i[109]}         250.0
-  {slot_data_i[110]}         250.0
-  {slot_data_i[111]}         260.0
-  {slot_data_i[112]}         285.0
-  {slot_data_i[113]}         280.0
+  {slot_data_i[109]}         245.0
+  {slot_data_i[110]}         255.0
+  {slot_data_i[111]}         250.0
+  {slot_data_i[112]}         255.0
+  {slot_data_i[113]}         250.0
   {slot_data_i[114]}         255.0
-  {slot_data_i[115]}         290.0
+  {slot_data_i[115]}         245.0
   {slot_data_i[116]}         265.0
   {slot_data_i[117]}         265.0
-  {slot_data_i[118]}         275.0
-  {slot_data_i[119]}         270.0
-  {slot_data_i[120]}         270.0
-  {slot_data_i[121]}         270.0
-  {slot_data_i[122]}         280.0
-  {slot_data_i[123]}         300.0
-  {slot_data_i[124]}         290.0
-  {slot_data_i[125]}         290.0
-  {slot_data_i[126]}         280.0
-  {slot_data_i[127]}         325.0
-  {slot_data_i[128]}         285.0
-  {slot_data_i[129]}         255.0
-  {slot_data_i[130]}         265.0
-  {slot_data_i[131]}         235.0
-  {slot_data_i[132]}         250.0
-  {slot_data_i[133]}         260.0
-  {slot_data_i[134]}         270.0
-  {slot_data_i[135]}         265.0
-  {slot_data_i[136]}         265.0
-  {slot_data_i[137]}         270.0
-  {slot_data_i[138]}         265.0
-  {slot_data_i[139]}         265.0
-  {slot_data_i[140]}         250.0
-  {slot_data_i[141]}         250.0
+  {slot_data_i[118]}         265.0
+  {slot_data_i[119]}         250.0
+  {slot_data_i[120]}         290.0
+  {slot_data_i[121]}         280.0
+  {slot_data_i[122]}         285.0
+  {slot_data_i[123]}         270.0
+  {slot_data_i[124]}         285.0
+  {slot_data_i[125]}         280.0
+  {slot_data_i[126]}         340.0
+  {slot_data_i[127]}         340.0
+  {slot_data_i[128]}         255.0
+  {slot_data_i[129]}         265.0
+  {slot_data_i[130]}         245.0
+  {slot_data_i[131]}         265.0
+  {slot_data_i[132]}         240.0
+  {slot_data_i[133]}         235.0
+  {slot_data_i[134]}         265.0
+  {slot_data_i[135]}         250.0
+  {slot_data_i[136]}         270.0
+  {slot_data_i[137]}         255.0
+  {slot_data_i[138]}         235.0
+  {slot_data_i[139]}         250.0
+  {slot_data_i[140]}         255.0
+  {slot_data_i[141]}         245.0
   {slot_data_i[142]}         255.0
-  {slot_data_i[143]}         255.0
-  {slot_data_i[144]}         280.0
-  {slot_data_i[145]}         295.0
-  {slot_data_i[146]}         260.0
-  {slot_data_i[147]}         300.0
+  {slot_data_i[143]}         250.0
+  {slot_data_i[144]}         260.0
+  {slot_data_i[145]}         255.0
+  {slot_data_i[146]}         255.0
+  {slot_data_i[147]}         255.0
   {slot_data_i[148]}         265.0
   {slot_data_i[149]}         265.0
-  {slot_data_i[150]}         275.0
-  {slot_data_i[151]}         270.0
-  {slot_data_i[152]}         265.0
-  {slot_data_i[153]}         275.0
-  {slot_data_i[154]}         305.0
-  {slot_data_i[155]}         310.0
-  {slot_data_i[156]}         320.0
-  {slot_data_i[157]}         310.0
-  {slot_data_i[158]}         300.0
-  {slot_data_i[159]}         305.0
-  {slot_data_i[160]}         275.0
-  {slot_data_i[161]}         260.0
-  {slot_data_i[162]}         260.0
-  {slot_data_i[163]}         235.0
-  {slot_data_i[164]}         250.0
-  {slot_data_i[165]}         250.0
-  {slot_data_i[166]}         275.0
-  {slot_data_i[167]}         265.0
-  {slot_data_i[168]}         265.0
+  {slot_data_i[150]}         260.0
+  {slot_data_i[151]}         255.0
+  {slot_data_i[152]}         290.0
+  {slot_data_i[153]}         280.0
+  {slot_data_i[154]}         315.0
+  {slot_data_i[155]}         300.0
+  {slot_data_i[156]}         280.0
+  {slot_data_i[157]}         305.0
+  {slot_data_i[158]}         355.0
+  {slot_data_i[159]}         320.0
+  {slot_data_i[160]}         265.0
+  {slot_data_i[161]}         245.0
+  {slot_data_i[162]}         255.0
+  {slot_data_i[163]}         265.0
+  {slot_data_i[164]}         240.0
+  {slot_data_i[165]}         235.0
+  {slot_data_i[166]}         265.0
+  {slot_data_i[167]}         250.0
+  {slot_data_i[168]}         250.0
   {slot_data_i[169]}         265.0
-  {slot_data_i[170]}         265.0
-  {slot_data_i[171]}         265.0
-  {slot_data_i[172]}         260.0
-  {slot_data_i[173]}         255.0
+  {slot_data_i[170]}         245.0
+  {slot_data_i[171]}         250.0
+  {slot_data_i[172]}         265.0
+  {slot_data_i[173]}         245.0
   {slot_data_i[174]}         255.0
-  {slot_data_i[175]}         260.0
-  {slot_data_i[176]}         285.0
-  {slot_data_i[177]}         295.0
-  {slot_data_i[178]}         260.0
-  {slot_data_i[179]}         290.0
+  {slot_data_i[175]}         245.0
+  {slot_data_i[176]}         255.0
+  {slot_data_i[177]}         250.0
+  {slot_data_i[178]}         255.0
+  {slot_data_i[179]}         245.0
   {slot_data_i[180]}         265.0
-  {slot_data_i[181]}         270.0
-  {slot_data_i[182]}         280.0
-  {slot_data_i[183]}         270.0
-  {slot_data_i[184]}         270.0
-  {slot_data_i[185]}         270.0
-  {slot_data_i[186]}         280.0
-  {slot_data_i[187]}         305.0
-  {slot_data_i[188]}         295.0
-  {slot_data_i[189]}         290.0
-  {slot_data_i[190]}         280.0
-  {slot_data_i[191]}         325.0
-  {slot_data_i[192]}         285.0
-  {slot_data_i[193]}         260.0
-  {slot_data_i[194]}         265.0
-  {slot_data_i[195]}         240.0
-  {slot_data_i[196]}         255.0
-  {slot_data_i[197]}         260.0
-  {slot_data_i[198]}         270.0
-  {slot_data_i[199]}         270.0
-  {slot_data_i[200]}         265.0
-  {slot_data_i[201]}         285.0
-  {slot_data_i[202]}         270.0
+  {slot_data_i[181]}         265.0
+  {slot_data_i[182]}         265.0
+  {slot_data_i[183]}         260.0
+  {slot_data_i[184]}         290.0
+  {slot_data_i[185]}         280.0
+  {slot_data_i[186]}         285.0
+  {slot_data_i[187]}         270.0
+  {slot_data_i[188]}         270.0
+  {slot_data_i[189]}         280.0
+  {slot_data_i[190]}         325.0
+  {slot_data_i[191]}         320.0
+  {slot_data_i[192]}         255.0
+  {slot_data_i[193]}         265.0
+  {slot_data_i[194]}         245.0
+  {slot_data_i[195]}         265.0
+  {slot_data_i[196]}         240.0
+  {slot_data_i[197]}         235.0
+  {slot_data_i[198]}         265.0
+  {slot_data_i[199]}         250.0
+  {slot_data_i[200]}         270.0
+  {slot_data_i[201]}         245.0
+  {slot_data_i[202]}         250.0
   {slot_data_i[203]}         250.0
-  {slot_data_i[204]}         250.0
-  {slot_data_i[205]}         265.0
-  {slot_data_i[206]}         270.0
-  {slot_data_i[207]}         260.0
-  {slot_data_i[208]}         285.0
-  {slot_data_i[209]}         300.0
-  {slot_data_i[210]}         260.0
-  {slot_data_i[211]}         305.0
-  {slot_data_i[212]}         270.0
-  {slot_data_i[213]}         270.0
-  {slot_data_i[214]}         280.0
-  {slot_data_i[215]}         275.0
-  {slot_data_i[216]}         265.0
+  {slot_data_i[204]}         255.0
+  {slot_data_i[205]}         235.0
+  {slot_data_i[206]}         255.0
+  {slot_data_i[207]}         250.0
+  {slot_data_i[208]}         260.0
+  {slot_data_i[209]}         255.0
+  {slot_data_i[210]}         255.0
+  {slot_data_i[211]}         265.0
+  {slot_data_i[212]}         265.0
+  {slot_data_i[213]}         265.0
+  {slot_data_i[214]}         260.0
+  {slot_data_i[215]}         245.0
+  {slot_data_i[216]}         290.0
   {slot_data_i[217]}         280.0
-  {slot_data_i[218]}         305.0
+  {slot_data_i[218]}         315.0
   {slot_data_i[219]}         300.0
-  {slot_data_i[220]}         320.0
-  {slot_data_i[221]}         315.0
-  {slot_data_i[222]}         305.0
-  {slot_data_i[223]}         295.0
-  {slot_data_i[224]}         265.0
-  {slot_data_i[225]}         265.0
-  {slot_data_i[226]}         265.0
-  {slot_data_i[227]}         240.0
-  {slot_data_i[228]}         250.0
-  {slot_data_i[229]}         255.0
-  {slot_data_i[230]}         295.0
-  {slot_data_i[231]}         270.0
-  {slot_data_i[232]}         265.0
-  {slot_data_i[233]}         285.0
-  {slot_data_i[234]}         270.0
-  {slot_data_i[235]}         255.0
-  {slot_data_i[236]}         275.0
-  {slot_data_i[237]}         270.0
-  {slot_data_i[238]}         270.0
-  {slot_data_i[239]}         275.0
-  {slot_data_i[240]}         285.0
-  {slot_data_i[241]}         285.0
-  {slot_data_i[242]}         260.0
-  {slot_data_i[243]}         290.0
+  {slot_data_i[220]}         270.0
+  {slot_data_i[221]}         305.0
+  {slot_data_i[222]}         335.0
+  {slot_data_i[223]}         305.0
+  {slot_data_i[224]}         250.0
+  {slot_data_i[225]}         235.0
+  {slot_data_i[226]}         245.0
+  {slot_data_i[227]}         265.0
+  {slot_data_i[228]}         240.0
+  {slot_data_i[229]}         235.0
+  {slot_data_i[230]}         265.0
+  {slot_data_i[231]}         250.0
+  {slot_data_i[232]}         250.0
+  {slot_data_i[233]}         270.0
+  {slot_data_i[234]}         255.0
+  {slot_data_i[235]}         250.0
+  {slot_data_i[236]}         255.0
+  {slot_data_i[237]}         245.0
+  {slot_data_i[238]}         255.0
+  {slot_data_i[239]}         245.0
+  {slot_data_i[240]}         255.0
+  {slot_data_i[241]}         250.0
+  {slot_data_i[242]}         255.0
+  {slot_data_i[243]}         245.0
   {slot_data_i[244]}         265.0
-  {slot_data_i[245]}         270.0
-  {slot_data_i[246]}         280.0
-  {slot_data_i[247]}         275.0
-  {slot_data_i[248]}         270.0
-  {slot_data_i[249]}         270.0
+  {slot_data_i[245]}         265.0
+  {slot_data_i[246]}         265.0
+  {slot_data_i[247]}         250.0
+  {slot_data_i[248]}         290.0
+  {slot_data_i[249]}         280.0
   {slot_data_i[250]}         285.0
-  {slot_data_i[251]}         305.0
-  {slot_data_i[252]}         295.0
-  {slot_data_i[253]}         295.0
-  {slot_data_i[254]}         285.0
-  {slot_data_i[255]}         325.0
-  {slot_data_i[256]}         285.0
-  {slot_data_i[257]}         255.0
-  {slot_data_i[258]}         265.0
-  {slot_data_i[259]}         240.0
-  {slot_data_i[260]}         250.0
-  {slot_data_i[261]}         260.0
-  {slot_data_i[262]}         275.0
-  {slot_data_i[263]}         270.0
-  {slot_data_i[264]}         265.0
-  {slot_data_i[265]}         260.0
-  {slot_data_i[266]}         265.0
-  {slot_data_i[267]}         260.0
+  {slot_data_i[251]}         270.0
+  {slot_data_i[252]}         260.0
+  {slot_data_i[253]}         280.0
+  {slot_data_i[254]}         310.0
+  {slot_data_i[255]}         305.0
+  {slot_data_i[256]}         255.0
+  {slot_data_i[257]}         260.0
+  {slot_data_i[258]}         245.0
+  {slot_data_i[259]}         265.0
+  {slot_data_i[260]}         240.0
+  {slot_data_i[261]}         240.0
+  {slot_data_i[262]}         265.0
+  {slot_data_i[263]}         250.0
+  {slot_data_i[264]}         275.0
+  {slot_data_i[265]}         265.0
+  {slot_data_i[266]}         235.0
+  {slot_data_i[267]}         250.0
   {slot_data_i[268]}         250.0
   {slot_data_i[269]}         250.0
-  {slot_data_i[270]}         250.0
-  {slot_data_i[271]}         260.0
-  {slot_data_i[272]}         280.0
-  {slot_data_i[273]}         300.0
+  {slot_data_i[270]}         255.0
+  {slot_data_i[271]}         250.0
+  {slot_data_i[272]}         260.0
+  {slot_data_i[273]}         255.0
   {slot_data_i[274]}         255.0
-  {slot_data_i[275]}         300.0
+  {slot_data_i[275]}         250.0
   {slot_data_i[276]}         265.0
   {slot_data_i[277]}         265.0
-  {slot_data_i[278]}         275.0
-  {slot_data_i[279]}         270.0
-  {slot_data_i[280]}         265.0
-  {slot_data_i[281]}         275.0
-  {slot_data_i[282]}         305.0
-  {slot_data_i[283]}         330.0
-  {slot_data_i[284]}         320.0
-  {slot_data_i[285]}         310.0
-  {slot_data_i[286]}         300.0
-  {slot_data_i[287]}         325.0
-  {slot_data_i[288]}         270.0
-  {slot_data_i[289]}         260.0
-  {slot_data_i[290]}         265.0
-  {slot_data_i[291]}         245.0
-  {slot_data_i[292]}         250.0
-  {slot_data_i[293]}         250.0
-  {slot_data_i[294]}         270.0
-  {slot_data_i[295]}         270.0
-  {slot_data_i[296]}         265.0
-  {slot_data_i[297]}         260.0
-  {slot_data_i[298]}         265.0
-  {slot_data_i[299]}         260.0
-  {slot_data_i[300]}         250.0
+  {slot_data_i[278]}         265.0
+  {slot_data_i[279]}         255.0
+  {slot_data_i[280]}         290.0
+  {slot_data_i[281]}         280.0
+  {slot_data_i[282]}         315.0
+  {slot_data_i[283]}         300.0
+  {slot_data_i[284]}         295.0
+  {slot_data_i[285]}         305.0
+  {slot_data_i[286]}         375.0
+  {slot_data_i[287]}         345.0
+  {slot_data_i[288]}         265.0
+  {slot_data_i[289]}         245.0
+  {slot_data_i[290]}         255.0
+  {slot_data_i[291]}         280.0
+  {slot_data_i[292]}         240.0
+  {slot_data_i[293]}         240.0
+  {slot_data_i[294]}         265.0
+  {slot_data_i[295]}         250.0
+  {slot_data_i[296]}         250.0
+  {slot_data_i[297]}         270.0
+  {slot_data_i[298]}         235.0
+  {slot_data_i[299]}         250.0
+  {slot_data_i[300]}         265.0
   {slot_data_i[301]}         245.0
-  {slot_data_i[302]}         250.0
-  {slot_data_i[303]}         255.0
-  {slot_data_i[304]}         285.0
-  {slot_data_i[305]}         290.0
+  {slot_data_i[302]}         255.0
+  {slot_data_i[303]}         245.0
+  {slot_data_i[304]}         255.0
+  {slot_data_i[305]}         250.0
   {slot_data_i[306]}         255.0
-  {slot_data_i[307]}         290.0
+  {slot_data_i[307]}         245.0
   {slot_data_i[308]}         265.0
-  {slot_data_i[309]}         265.0
-  {slot_data_i[310]}         275.0
-  {slot_data_i[311]}         270.0
-  {slot_data_i[312]}         270.0
-  {slot_data_i[313]}         270.0
-  {slot_data_i[314]}         280.0
-  {slot_data_i[315]}         305.0
-  {slot_data_i[316]}         290.0
-  {slot_data_i[317]}         290.0
-  {slot_data_i[318]}         280.0
-  {slot_data_i[319]}         325.0
-  {slot_data_i[320]}         285.0
-  {slot_data_i[321]}         255.0
-  {slot_data_i[322]}         265.0
-  {slot_data_i[323]}         240.0
-  {slot_data_i[324]}         250.0
-  {slot_data_i[325]}         260.0
-  {slot_data_i[326]}         275.0
-  {slot_data_i[327]}         270.0
-  {slot_data_i[328]}         265.0
-  {slot_data_i[329]}         265.0
-  {slot_data_i[330]}         265.0
+  {slot_data_i[309]}         270.0
+  {slot_data_i[310]}         265.0
+  {slot_data_i[311]}         260.0
+  {slot_data_i[312]}         290.0
+  {slot_data_i[313]}         280.0
+  {slot_data_i[314]}         285.0
+  {slot_data_i[315]}         270.0
+  {slot_data_i[316]}         285.0
+  {slot_data_i[317]}         280.0
+  {slot_data_i[318]}         345.0
+  {slot_data_i[319]}         340.0
+  {slot_data_i[320]}         255.0
+  {slot_data_i[321]}         250.0
+  {slot_data_i[322]}         245.0
+  {slot_data_i[323]}         265.0
+  {slot_data_i[324]}         240.0
+  {slot_data_i[325]}         240.0
+  {slot_data_i[326]}         265.0
+  {slot_data_i[327]}         250.0
+  {slot_data_i[328]}         275.0
+  {slot_data_i[329]}         255.0
+  {slot_data_i[330]}         240.0
   {slot_data_i[331]}         250.0
-  {slot_data_i[332]}         250.0
-  {slot_data_i[333]}         250.0
-  {slot_data_i[334]}         250.0
-  {slot_data_i[335]}         260.0
-  {slot_data_i[336]}         280.0
-  {slot_data_i[337]}         300.0
+  {slot_data_i[332]}         240.0
+  {slot_data_i[333]}         240.0
+  {slot_data_i[334]}         255.0
+  {slot_data_i[335]}         250.0
+  {slot_data_i[336]}         260.0
+  {slot_data_i[337]}         255.0
   {slot_data_i[338]}         255.0
-  {slot_data_i[339]}         300.0
+  {slot_data_i[339]}         250.0
   {slot_data_i[340]}         265.0
   {slot_data_i[341]}         265.0
-  {slot_data_i[342]}         275.0
-  {slot_data_i[343]}         270.0
-  {slot_data_i[344]}         265.0
-  {slot_data_i[345]}         275.0
-  {slot_data_i[346]}         305.0
-  {slot_data_i[347]}         330.0
-  {slot_data_i[348]}         315.0
-  {slot_data_i[349]}         310.0
-  {slot_data_i[350]}         300.0
-  {slot_data_i[351]}         320.0
-  {slot_data_i[352]}         260.0
-  {slot_data_i[353]}         260.0
-  {slot_data_i[354]}         265.0
-  {slot_data_i[355]}         245.0
-  {slot_data_i[356]}         250.0
-  {slot_data_i[357]}         250.0
-  {slot_data_i[358]}         270.0
-  {slot_data_i[359]}         270.0
-  {slot_data_i[360]}         265.0
-  {slot_data_i[361]}         260.0
-  {slot_data_i[362]}         265.0
+  {slot_data_i[342]}         260.0
+  {slot_data_i[343]}         240.0
+  {slot_data_i[344]}         290.0
+  {slot_data_i[345]}         280.0
+  {slot_data_i[346]}         315.0
+  {slot_data_i[347]}         300.0
+  {slot_data_i[348]}         295.0
+  {slot_data_i[349]}         305.0
+  {slot_data_i[350]}         375.0
+  {slot_data_i[351]}         340.0
+  {slot_data_i[352]}         250.0
+  {slot_data_i[353]}         235.0
+  {slot_data_i[354]}         245.0
+  {slot_data_i[355]}         265.0
+  {slot_data_i[356]}         240.0
+  {slot_data_i[357]}         240.0
+  {slot_data_i[358]}         265.0
+  {slot_data_i[359]}         250.0
+  {slot_data_i[360]}         250.0
+  {slot_data_i[361]}         270.0
+  {slot_data_i[362]}         235.0
   {slot_data_i[363]}         250.0
-  {slot_data_i[364]}         250.0
+  {slot_data_i[364]}         255.0
   {slot_data_i[365]}         245.0
-  {slot_data_i[366]}         250.0
-  {slot_data_i[367]}         255.0
-  {slot_data_i[368]}         285.0
-  {slot_data_i[369]}         280.0
+  {slot_data_i[366]}         255.0
+  {slot_data_i[367]}         245.0
+  {slot_data_i[368]}         255.0
+  {slot_data_i[369]}         250.0
   {slot_data_i[370]}         255.0
-  {slot_data_i[371]}         290.0
+  {slot_data_i[371]}         245.0
   {slot_data_i[372]}         265.0
-  {slot_data_i[373]}         270.0
-  {slot_data_i[374]}         275.0
-  {slot_data_i[375]}         270.0
-  {slot_data_i[376]}         270.0
-  {slot_data_i[377]}         270.0
-  {slot_data_i[378]}         280.0
-  {slot_data_i[379]}         305.0
-  {slot_data_i[380]}         290.0
-  {slot_data_i[381]}         290.0
-  {slot_data_i[382]}         280.0
-  {slot_data_i[383]}         325.0
-  {slot_data_i[384]}         285.0
-  {slot_data_i[385]}         260.0
-  {slot_data_i[386]}         265.0
-  {slot_data_i[387]}         240.0
-  {slot_data_i[388]}         250.0
-  {slot_data_i[389]}         260.0
-  {slot_data_i[390]}         275.0
-  {slot_data_i[391]}         270.0
-  {slot_data_i[392]}         265.0
-  {slot_data_i[393]}         260.0
-  {slot_data_i[394]}         265.0
-  {slot_data_i[395]}         260.0
-  {slot_data_i[396]}         260.0
-  {slot_data_i[397]}         255.0
-  {slot_data_i[398]}         250.0
-  {slot_data_i[399]}         260.0
-  {slot_data_i[400]}         280.0
-  {slot_data_i[401]}         295.0
-  {slot_data_i[402]}         260.0
-  {slot_data_i[403]}         300.0
+  {slot_data_i[373]}         265.0
+  {slot_data_i[374]}         265.0
+  {slot_data_i[375]}         245.0
+  {slot_data_i[376]}         290.0
+  {slot_data_i[377]}         280.0
+  {slot_data_i[378]}         285.0
+  {slot_data_i[379]}         270.0
+  {slot_data_i[380]}         285.0
+  {slot_data_i[381]}         280.0
+  {slot_data_i[382]}         340.0
+  {slot_data_i[383]}         340.0
+  {slot_data_i[384]}         255.0
+  {slot_data_i[385]}         265.0
+  {slot_data_i[386]}         245.0
+  {slot_data_i[387]}         265.0
+  {slot_data_i[388]}         240.0
+  {slot_data_i[389]}         245.0
+  {slot_data_i[390]}         265.0
+  {slot_data_i[391]}         250.0
+  {slot_data_i[392]}         270.0
+  {slot_data_i[393]}         270.0
+  {slot_data_i[394]}         240.0
+  {slot_data_i[395]}         250.0
+  {slot_data_i[396]}         250.0
+  {slot_data_i[397]}         250.0
+  {slot_data_i[398]}         255.0
+  {slot_data_i[399]}         250.0
+  {slot_data_i[400]}         260.0
+  {slot_data_i[401]}         255.0
+  {slot_data_i[402]}         255.0
+  {slot_data_i[403]}         255.0
   {slot_data_i[404]}         265.0
   {slot_data_i[405]}         265.0
-  {slot_data_i[406]}         275.0
-  {slot_data_i[407]}         270.0
-  {slot_data_i[408]}         265.0
-  {slot_data_i[409]}         275.0
-  {slot_data_i[410]}         305.0
-  {slot_data_i[411]}         330.0
-  {slot_data_i[412]}         320.0
-  {slot_data_i[413]}         310.0
-  {slot_data_i[414]}         300.0
-  {slot_data_i[415]}         325.0
-  {slot_data_i[416]}         275.0
-  {slot_data_i[417]}         260.0
+  {slot_data_i[406]}         265.0
+  {slot_data_i[407]}         255.0
+  {slot_data_i[408]}         290.0
+  {slot_data_i[409]}         280.0
+  {slot_data_i[410]}         315.0
+  {slot_data_i[411]}         300.0
+  {slot_data_i[412]}         295.0
+  {slot_data_i[413]}         305.0
+  {slot_data_i[414]}         380.0
+  {slot_data_i[415]}         345.0
+  {slot_data_i[416]}         255.0
+  {slot_data_i[417]}         245.0
   {slot_data_i[418]}         260.0
-  {slot_data_i[419]}         250.0
-  {slot_data_i[420]}         250.0
-  {slot_data_i[421]}         250.0
-  {slot_data_i[422]}         270.0
-  {slot_data_i[423]}         270.0
-  {slot_data_i[424]}         265.0
-  {slot_data_i[425]}         260.0
-  {slot_data_i[426]}         265.0
-  {slot_data_i[427]}         260.0
-  {slot_data_i[428]}         250.0
+  {slot_data_i[419]}         280.0
+  {slot_data_i[420]}         240.0
+  {slot_data_i[421]}         245.0
+  {slot_data_i[422]}         265.0
+  {slot_data_i[423]}         250.0
+  {slot_data_i[424]}         250.0
+  {slot_data_i[425]}         270.0
+  {slot_data_i[426]}         235.0
+  {slot_data_i[427]}         250.0
+  {slot_data_i[428]}         255.0
   {slot_data_i[429]}         245.0
-  {slot_data_i[430]}         250.0
-  {slot_data_i[431]}         255.0
-  {slot_data_i[432]}         285.0
-  {slot_data_i[433]}         295.0
-  {slot_data_i[434]}         260.0
-  {slot_data_i[435]}         285.0
+  {slot_data_i[430]}         255.0
+  {slot_data_i[431]}         245.0
+  {slot_data_i[432]}         255.0
+  {slot_data_i[433]}         250.0
+  {slot_data_i[434]}         255.0
+  {slot_data_i[435]}         245.0
   {slot_data_i[436]}         265.0
-  {slot_data_i[437]}         270.0
-  {slot_data_i[438]}         280.0
-  {slot_data_i[439]}         270.0
-  {slot_data_i[440]}         270.0
-  {slot_data_i[441]}         270.0
-  {slot_data_i[442]}         280.0
-  {slot_data_i[443]}         305.0
-  {slot_data_i[444]}         295.0
-  {slot_data_i[445]}         290.0
-  {slot_data_i[446]}         280.0
-  {slot_data_i[447]}         325.0
-  {slot_data_i[448]}         290.0
+  {slot_data_i[437]}         265.0
+  {slot_data_i[438]}         265.0
+  {slot_data_i[439]}         260.0
+  {slot_data_i[440]}         290.0
+  {slot_data_i[441]}         280.0
+  {slot_data_i[442]}         285.0
+  {slot_data_i[443]}         270.0
+  {slot_data_i[444]}         290.0
+  {slot_data_i[445]}         280.0
+  {slot_data_i[446]}         350.0
+  {slot_data_i[447]}         340.0
+  {slot_data_i[448]}         255.0
   {slot_data_i[449]}         260.0
-  {slot_data_i[450]}         265.0
-  {slot_data_i[451]}         245.0
-  {slot_data_i[452]}         255.0
-  {slot_data_i[453]}         260.0
-  {slot_data_i[454]}         295.0
-  {slot_data_i[455]}         270.0
-  {slot_data_i[456]}         265.0
-  {slot_data_i[457]}         265.0
-  {slot_data_i[458]}         270.0
+  {slot_data_i[450]}         245.0
+  {slot_data_i[451]}         265.0
+  {slot_data_i[452]}         240.0
+  {slot_data_i[453]}         255.0
+  {slot_data_i[454]}         265.0
+  {slot_data_i[455]}         250.0
+  {slot_data_i[456]}         270.0
+  {slot_data_i[457]}         255.0
+  {slot_data_i[458]}         255.0
   {slot_data_i[459]}         250.0
-  {slot_data_i[460]}         275.0
-  {slot_data_i[461]}         270.0
-  {slot_data_i[462]}         250.0
-  {slot_data_i[463]}         280.0
-  {slot_data_i[464]}         285.0
-  {slot_data_i[465]}         300.0
-  {slot_data_i[466]}         260.0
-  {slot_data_i[467]}         305.0
-  {slot_data_i[468]}         270.0
-  {slot_data_i[469]}         270.0
-  {slot_data_i[470]}         280.0
-  {slot_data_i[471]}         275.0
-  {slot_data_i[472]}         265.0
+  {slot_data_i[460]}         240.0
+  {slot_data_i[461]}         240.0
+  {slot_data_i[462]}         255.0
+  {slot_data_i[463]}         250.0
+  {slot_data_i[464]}         260.0
+  {slot_data_i[465]}         255.0
+  {slot_data_i[466]}         255.0
+  {slot_data_i[467]}         265.0
+  {slot_data_i[468]}         265.0
+  {slot_data_i[469]}         265.0
+  {slot_data_i[470]}         260.0
+  {slot_data_i[471]}         240.0
+  {slot_data_i[472]}         290.0
   {slot_data_i[473]}         280.0
-  {slot_data_i[474]}         305.0
-  {slot_data_i[475]}         315.0
-  {slot_data_i[476]}         320.0
-  {slot_data_i[477]}         315.0
-  {slot_data_i[478]}         305.0
-  {slot_data_i[479]}         310.0
-  {slot_data_i[480]}         265.0
-  {slot_data_i[481]}         265.0
-  {slot_data_i[482]}         265.0
+  {slot_data_i[474]}         315.0
+  {slot_data_i[475]}         300.0
+  {slot_data_i[476]}         285.0
+  {slot_data_i[477]}         305.0
+  {slot_data_i[478]}         360.0
+  {slot_data_i[479]}         325.0
+  {slot_data_i[480]}         255.0
+  {slot_data_i[481]}         235.0
+  {slot_data_i[482]}         245.0
   {slot_data_i[483]}         265.0
-  {slot_data_i[484]}         250.0
+  {slot_data_i[484]}         240.0
   {slot_data_i[485]}         255.0
-  {slot_data_i[486]}         270.0
-  {slot_data_i[487]}         270.0
-  {slot_data_i[488]}         265.0
-  {slot_data_i[489]}         265.0
-  {slot_data_i[490]}         270.0
-  {slot_data_i[491]}         255.0
-  {slot_data_i[492]}         250.0
+  {slot_data_i[486]}         265.0
+  {slot_data_i[487]}         250.0
+  {slot_data_i[488]}         250.0
+  {slot_data_i[489]}         270.0
+  {slot_data_i[490]}         235.0
+  {slot_data_i[491]}         250.0
+  {slot_data_i[492]}         255.0
   {slot_data_i[493]}         245.0
-  {slot_data_i[494]}         250.0
-  {slot_data_i[495]}         260.0
-  {slot_data_i[496]}         285.0
-  {slot_data_i[497]}         285.0
-  {slot_data_i[498]}         260.0
-  {slot_data_i[499]}         290.0
+  {slot_data_i[494]}         255.0
+  {slot_data_i[495]}         245.0
+  {slot_data_i[496]}         255.0
+  {slot_data_i[497]}         250.0
+  {slot_data_i[498]}         255.0
+  {slot_data_i[499]}         245.0
   {slot_data_i[500]}         265.0
-  {slot_data_i[501]}         270.0
-  {slot_data_i[502]}         280.0
-  {slot_data_i[503]}         275.0
-  {slot_data_i[504]}         270.0
-  {slot_data_i[505]}         270.0
+  {slot_data_i[501]}         265.0
+  {slot_data_i[502]}         265.0
+  {slot_data_i[503]}         245.0
+  {slot_data_i[504]}         290.0
+  {slot_data_i[505]}         280.0
   {slot_data_i[506]}         285.0
-  {slot_data_i[507]}         305.0
-  {slot_data_i[508]}         295.0
-  {slot_data_i[509]}         295.0
-  {slot_data_i[510]}         285.0
-  {slot_data_i[511]}         325.0
-  {wb_data_o[0]}             330.0
-  {wb_data_o[1]}             305.0
-  {wb_data_o[2]}             295.0
-  {wb_data_o[3]}             285.0
-  {wb_data_o[4]}             295.0
+  {slot_data_i[507]}         270.0
+  {slot_data_i[508]}         275.0
+  {slot_data_i[509]}         280.0
+  {slot_data_i[510]}         330.0
+  {slot_data_i[511]}         320.0
+  {wb_data_o[0]}             280.0
+  {wb_data_o[1]}             260.0
+  {wb_data_o[2]}             265.0
+  {wb_data_o[3]}             290.0
+  {wb_data_o[4]}             275.0
   {wb_data_o[5]}             275.0
-  {wb_data_o[6]}             310.0
-  {wb_data_o[7]}             315.0
+  {wb_data_o[6]}             295.0
+  {wb_data_o[7]}             290.0
   {wb_data_o[8]}             305.0
-  {wb_data_o[9]}             305.0
-  {wb_data_o[10]}            315.0
-  {wb_data_o[11]}            300.0
-  {wb_data_o[12]}            285.0
-  {wb_data_o[13]}            280.0
+  {wb_data_o[9]}             310.0
+  {wb_data_o[10]}            295.0
+  {wb_data_o[11]}            275.0
+  {wb_data_o[12]}            290.0
+  {wb_data_o[13]}            290.0
   {wb_data_o[14]}            280.0
-  {wb_data_o[15]}            300.0
-  {wb_data_o[16]}            340.0
-  {wb_data_o[17]}            340.0
-  {wb_data_o[18]}            315.0
-  {wb_data_o[19]}            335.0
-  {wb_data_o[20]}            330.0
+  {wb_data_o[15]}            305.0
+  {wb_data_o[16]}            315.0
+  {wb_data_o[17]}            310.0
+  {wb_data_o[18]}            320.0
+  {wb_data_o[19]}            295.0
+  {wb_data_o[20]}            295.0
   {wb_data_o[21]}            300.0
-  {wb_data_o[22]}            315.0
-  {wb_data_o[23]}            305.0
-  {wb_data_o[24]}            310.0
+  {wb_data_o[22]}            295.0
+  {wb_data_o[23]}            280.0
+  {wb_data_o[24]}            330.0
   {wb_data_o[25]}            335.0
-  {wb_data_o[26]}            385.0
-  {wb_data_o[27]}            435.0
-  {wb_data_o[28]}            410.0
-  {wb_data_o[29]}            405.0
-  {wb_data_o[30]}            395.0
-  {wb_data_o[31]}            425.0
-  {wb_data_o[32]}            320.0
-  {wb_data_o[33]}            285.0
-  {wb_data_o[34]}            295.0
-  {wb_data_o[35]}            270.0
-  {wb_data_o[36]}            285.0
-  {wb_data_o[37]}            265.0
-  {wb_data_o[38]}            305.0
-  {wb_data_o[39]}            325.0
-  {wb_data_o[40]}            305.0
+  {wb_data_o[26]}            375.0
+  {wb_data_o[27]}            355.0
+  {wb_data_o[28]}            380.0
+  {wb_data_o[29]}            360.0
+  {wb_data_o[30]}            520.0
+  {wb_data_o[31]}            455.0
+  {wb_data_o[32]}            260.0
+  {wb_data_o[33]}            250.0
+  {wb_data_o[34]}            265.0
+  {wb_data_o[35]}            290.0
+  {wb_data_o[36]}            275.0
+  {wb_data_o[37]}            280.0
+  {wb_data_o[38]}            295.0
+  {wb_data_o[39]}            290.0
+  {wb_data_o[40]}            280.0
   {wb_data_o[41]}            290.0
-  {wb_data_o[42]}            300.0
-  {wb_data_o[43]}            295.0
-  {wb_data_o[44]}            280.0
-  {wb_data_o[45]}            275.0
-  {wb_data_o[46]}            270.0
-  {wb_data_o[47]}            285.0
-  {wb_data_o[48]}            325.0
-  {wb_data_o[49]}            330.0
-  {wb_data_o[50]}            310.0
-  {wb_data_o[51]}            335.0
-  {wb_data_o[52]}            325.0
+  {wb_data_o[42]}            275.0
+  {wb_data_o[43]}            285.0
+  {wb_data_o[44]}            275.0
+  {wb_data_o[45]}            295.0
+  {wb_data_o[46]}            285.0
+  {wb_data_o[47]}            295.0
+  {wb_data_o[48]}            295.0
+  {wb_data_o[49]}            290.0
+  {wb_data_o[50]}            295.0
+  {wb_data_o[51]}            305.0
+  {wb_data_o[52]}            295.0
   {wb_data_o[53]}            300.0
-  {wb_data_o[54]}            315.0
-  {wb_data_o[55]}            305.0
+  {wb_data_o[54]}            295.0
+  {wb_data_o[55]}            285.0
   {wb_data_o[56]}            330.0
-  {wb_data_o[57]}            330.0
-  {wb_data_o[58]}            360.0
-  {wb_data_o[59]}            395.0
-  {wb_data_o[60]}            370.0
-  {wb_data_o[61]}            370.0
-  {wb_data_o[62]}            360.0
-  {wb_data_o[63]}            420.0
-  {wb_slot_o[0]}             235.0
-  {wb_slot_o[1]}             225.0
-  {wb_slot_o[2]}             225.0
-  wb_valid_o                 260.0
+  {wb_data_o[57]}            315.0
+  {wb_data_o[58]}            340.0
+  {wb_data_o[59]}            325.0
+  {wb_data_o[60]}            365.0
+  {wb_data_o[61]}            345.0
+  {wb_data_o[62]}            465.0
+  {wb_data_o[63]}            450.0
+  {wb_slot_o[0]}             225.0
+  {wb_slot_o[1]}             215.0
+  {wb_slot_o[2]}             215.0
+  wb_valid_o                 240.0
 }
 
 dict set asu_budgets asu_resp {
@@ -2897,19 +2893,19 @@ dict set asu_budgets asu_resp {
   core_rsp_o                1500.0
   core_rsp_ready_i           380.0
   core_rsp_valid_o          1320.0
-  idle_o                     570.0
+  idle_o                     515.0
   ing_ready_o                275.0
-  {ing_rsp_i[0]}            1220.0
-  {ing_rsp_i[1]}            1220.0
-  {ing_rsp_i[2]}            1220.0
-  {ing_rsp_i[3]}            1220.0
-  {ing_rsp_i[4]}            1220.0
-  {ing_rsp_i[5]}            1220.0
-  {ing_rsp_i[6]}            1220.0
-  {ing_rsp_i[7]}            1220.0
-  {ing_rsp_i[8]}            1220.0
-  {ing_rsp_i[9]}            1220.0
-  {ing_rsp_i[10]}           1220.0
+  {ing_rsp_i[0]}            1230.0
+  {ing_rsp_i[1]}            1230.0
+  {ing_rsp_i[2]}            1230.0
+  {ing_rsp_i[3]}            1230.0
+  {ing_rsp_i[4]}            1230.0
+  {ing_rsp_i[5]}            1230.0
+  {ing_rsp_i[6]}            1230.0
+  {ing_rsp_i[7]}            1230.0
+  {ing_rsp_i[8]}            1230.0
+  {ing_rsp_i[9]}            1230.0
+  {ing_rsp_i[10]}           1230.0
   {ing_rsp_i[11]}              0.0
   {ing_rsp_i[12]}           1110.0
   {ing_rsp_i[13]}           1110.0
@@ -2978,17 +2974,17 @@ dict set asu_budgets asu_resp {
   {ing_rsp_i[76]}              0.0
   {ing_rsp_i[77]}              0.0
   ing_valid_i                440.0
-  mon_ready_o                235.0
+  mon_ready_o                195.0
   {mon_rsp_i[0]}            1110.0
   {mon_rsp_i[1]}            1110.0
   {mon_rsp_i[2]}            1110.0
   {mon_rsp_i[3]}            1110.0
   {mon_rsp_i[4]}            1110.0
-  {mon_rsp_i[5]}            1015.0
+  {mon_rsp_i[5]}            1110.0
   {mon_rsp_i[6]}            1110.0
   {mon_rsp_i[7]}            1110.0
   {mon_rsp_i[8]}            1110.0
-  {mon_rsp_i[9]}            1110.0
+  {mon_rsp_i[9]}             515.0
   {mon_rsp_i[10]}           1110.0
   {mon_rsp_i[11]}            955.0
   {mon_rsp_i[12]}           1225.0
@@ -3057,61 +3053,61 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[75]}              0.0
   {mon_rsp_i[76]}              0.0
   {mon_rsp_i[77]}              0.0
-  mon_valid_i                365.0
+  mon_valid_i                350.0
   rst_ni                     187.6
-  sobj_ready_o               375.0
-  {sobj_rsp_i[0]}           1455.0
-  {sobj_rsp_i[1]}           1455.0
-  {sobj_rsp_i[2]}           1455.0
-  {sobj_rsp_i[3]}           1455.0
-  {sobj_rsp_i[4]}           1455.0
-  {sobj_rsp_i[5]}           1455.0
-  {sobj_rsp_i[6]}           1455.0
-  {sobj_rsp_i[7]}           1455.0
-  {sobj_rsp_i[8]}           1455.0
-  {sobj_rsp_i[9]}           1455.0
-  {sobj_rsp_i[10]}          1455.0
-  {sobj_rsp_i[11]}          1455.0
-  {sobj_rsp_i[12]}          1455.0
-  {sobj_rsp_i[13]}          1455.0
-  {sobj_rsp_i[14]}          1455.0
-  {sobj_rsp_i[15]}          1455.0
-  {sobj_rsp_i[16]}          1455.0
-  {sobj_rsp_i[17]}          1455.0
-  {sobj_rsp_i[18]}          1455.0
-  {sobj_rsp_i[19]}          1455.0
-  {sobj_rsp_i[20]}          1455.0
-  {sobj_rsp_i[21]}          1455.0
-  {sobj_rsp_i[22]}          1455.0
-  {sobj_rsp_i[23]}          1455.0
-  {sobj_rsp_i[24]}          1455.0
-  {sobj_rsp_i[25]}          1455.0
-  {sobj_rsp_i[26]}          1455.0
-  {sobj_rsp_i[27]}          1455.0
-  {sobj_rsp_i[28]}          1455.0
-  {sobj_rsp_i[29]}          1455.0
-  {sobj_rsp_i[30]}          1455.0
-  {sobj_rsp_i[31]}          1455.0
-  {sobj_rsp_i[32]}          1455.0
-  {sobj_rsp_i[33]}          1455.0
-  {sobj_rsp_i[34]}          1455.0
-  {sobj_rsp_i[35]}          1455.0
-  {sobj_rsp_i[36]}          1455.0
-  {sobj_rsp_i[37]}          1455.0
-  {sobj_rsp_i[38]}          1455.0
-  {sobj_rsp_i[39]}          1455.0
-  {sobj_rsp_i[40]}          1455.0
-  {sobj_rsp_i[41]}          1455.0
-  {sobj_rsp_i[42]}          1455.0
-  {sobj_rsp_i[43]}          1455.0
-  {sobj_rsp_i[44]}          1455.0
-  {sobj_rsp_i[45]}          1455.0
-  {sobj_rsp_i[46]}          1455.0
-  {sobj_rsp_i[47]}          1455.0
-  {sobj_rsp_i[48]}          1455.0
-  {sobj_rsp_i[49]}          1455.0
-  {sobj_rsp_i[50]}          1370.0
-  {sobj_rsp_i[51]}             0.0
+  sobj_ready_o               385.0
+  {sobj_rsp_i[0]}           1445.0
+  {sobj_rsp_i[1]}           1445.0
+  {sobj_rsp_i[2]}           1445.0
+  {sobj_rsp_i[3]}           1445.0
+  {sobj_rsp_i[4]}           1445.0
+  {sobj_rsp_i[5]}           1445.0
+  {sobj_rsp_i[6]}           1445.0
+  {sobj_rsp_i[7]}           1440.0
+  {sobj_rsp_i[8]}           1440.0
+  {sobj_rsp_i[9]}           1440.0
+  {sobj_rsp_i[10]}          1440.0
+  {sobj_rsp_i[11]}          1440.0
+  {sobj_rsp_i[12]}          1440.0
+  {sobj_rsp_i[13]}          1440.0
+  {sobj_rsp_i[14]}          1440.0
+  {sobj_rsp_i[15]}          1440.0
+  {sobj_rsp_i[16]}          1440.0
+  {sobj_rsp_i[17]}          1440.0
+  {sobj_rsp_i[18]}          1440.0
+  {sobj_rsp_i[19]}          1440.0
+  {sobj_rsp_i[20]}          1440.0
+  {sobj_rsp_i[21]}          1440.0
+  {sobj_rsp_i[22]}          1440.0
+  {sobj_rsp_i[23]}          1440.0
+  {sobj_rsp_i[24]}          1440.0
+  {sobj_rsp_i[25]}          1440.0
+  {sobj_rsp_i[26]}          1440.0
+  {sobj_rsp_i[27]}          1440.0
+  {sobj_rsp_i[28]}          1440.0
+  {sobj_rsp_i[29]}          1440.0
+  {sobj_rsp_i[30]}          1440.0
+  {sobj_rsp_i[31]}          1440.0
+  {sobj_rsp_i[32]}          1440.0
+  {sobj_rsp_i[33]}          1440.0
+  {sobj_rsp_i[34]}          1440.0
+  {sobj_rsp_i[35]}          1440.0
+  {sobj_rsp_i[36]}          1440.0
+  {sobj_rsp_i[37]}          1440.0
+  {sobj_rsp_i[38]}          1440.0
+  {sobj_rsp_i[39]}          1440.0
+  {sobj_rsp_i[40]}          1440.0
+  {sobj_rsp_i[41]}          1440.0
+  {sobj_rsp_i[42]}          1440.0
+  {sobj_rsp_i[43]}          1440.0
+  {sobj_rsp_i[44]}          1440.0
+  {sobj_rsp_i[45]}          1440.0
+  {sobj_rsp_i[46]}          1440.0
+  {sobj_rsp_i[47]}          1490.0
+  {sobj_rsp_i[48]}          1490.0
+  {sobj_rsp_i[49]}          1490.0
+  {sobj_rsp_i[50]}          1490.0
+  {sobj_rsp_i[51]}          1490.0
   {sobj_rsp_i[52]}             0.0
   {sobj_rsp_i[53]}             0.0
   {sobj_rsp_i[54]}             0.0
@@ -3122,39 +3118,39 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[59]}             0.0
   {sobj_rsp_i[60]}             0.0
   {sobj_rsp_i[61]}             0.0
-  {sobj_rsp_i[62]}             0.0
-  {sobj_rsp_i[63]}             0.0
-  {sobj_rsp_i[64]}             0.0
-  {sobj_rsp_i[65]}             0.0
-  {sobj_rsp_i[66]}             0.0
-  {sobj_rsp_i[67]}             0.0
-  {sobj_rsp_i[68]}             0.0
-  {sobj_rsp_i[69]}             0.0
-  {sobj_rsp_i[70]}             0.0
-  {sobj_rsp_i[71]}             0.0
-  {sobj_rsp_i[72]}             0.0
-  {sobj_rsp_i[73]}             0.0
-  {sobj_rsp_i[74]}             0.0
-  {sobj_rsp_i[75]}             0.0
-  {sobj_rsp_i[76]}             0.0
-  {sobj_rsp_i[77]}             0.0
-  sobj_valid_i               295.0
-  wake_ready_o               285.0
-  {wake_rsp_i[0]}           1110.0
-  {wake_rsp_i[1]}           1110.0
-  {wake_rsp_i[2]}           1015.0
-  {wake_rsp_i[3]}           1020.0
-  {wake_rsp_i[4]}           1020.0
-  {wake_rsp_i[5]}           1020.0
-  {wake_rsp_i[6]}           1020.0
-  {wake_rsp_i[7]}           1020.0
-  {wake_rsp_i[8]}           1020.0
-  {wake_rsp_i[9]}           1020.0
-  {wake_rsp_i[10]}          1110.0
+  {sobj_rsp_i[62]}          1490.0
+  {sobj_rsp_i[63]}          1490.0
+  {sobj_rsp_i[64]}          1490.0
+  {sobj_rsp_i[65]}          1490.0
+  {sobj_rsp_i[66]}          1490.0
+  {sobj_rsp_i[67]}          1505.0
+  {sobj_rsp_i[68]}          1505.0
+  {sobj_rsp_i[69]}          1505.0
+  {sobj_rsp_i[70]}          1505.0
+  {sobj_rsp_i[71]}          1505.0
+  {sobj_rsp_i[72]}          1505.0
+  {sobj_rsp_i[73]}          1505.0
+  {sobj_rsp_i[74]}          1505.0
+  {sobj_rsp_i[75]}          1505.0
+  {sobj_rsp_i[76]}          1505.0
+  {sobj_rsp_i[77]}          1445.0
+  sobj_valid_i               275.0
+  wake_ready_o               245.0
+  {wake_rsp_i[0]}           1045.0
+  {wake_rsp_i[1]}           1045.0
+  {wake_rsp_i[2]}           1045.0
+  {wake_rsp_i[3]}           1045.0
+  {wake_rsp_i[4]}           1045.0
+  {wake_rsp_i[5]}           1045.0
+  {wake_rsp_i[6]}           1045.0
+  {wake_rsp_i[7]}           1110.0
+  {wake_rsp_i[8]}           1110.0
+  {wake_rsp_i[9]}           1110.0
+  {wake_rsp_i[10]}          1045.0
   {wake_rsp_i[11]}             0.0
   {wake_rsp_i[12]}             0.0
   {wake_rsp_i[13]}          1110.0
-  {wake_rsp_i[14]}          1110.0
+  {wake_rsp_i[14]}          1045.0
   {wake_rsp_i[15]}             0.0
   {wake_rsp_i[16]}             0.0
   {wake_rsp_i[17]}             0.0
@@ -3202,23 +3198,23 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[59]}             0.0
   {wake_rsp_i[60]}             0.0
   {wake_rsp_i[61]}             0.0
-  {wake_rsp_i[62]}             0.0
-  {wake_rsp_i[63]}             0.0
-  {wake_rsp_i[64]}             0.0
-  {wake_rsp_i[65]}             0.0
-  {wake_rsp_i[66]}             0.0
-  {wake_rsp_i[67]}             0.0
-  {wake_rsp_i[68]}             0.0
-  {wake_rsp_i[69]}             0.0
-  {wake_rsp_i[70]}             0.0
-  {wake_rsp_i[71]}             0.0
-  {wake_rsp_i[72]}             0.0
-  {wake_rsp_i[73]}             0.0
-  {wake_rsp_i[74]}             0.0
-  {wake_rsp_i[75]}             0.0
-  {wake_rsp_i[76]}             0.0
-  {wake_rsp_i[77]}             0.0
-  wake_valid_i               495.0
+  {wake_rsp_i[62]}          1110.0
+  {wake_rsp_i[63]}          1110.0
+  {wake_rsp_i[64]}          1110.0
+  {wake_rsp_i[65]}          1110.0
+  {wake_rsp_i[66]}          1110.0
+  {wake_rsp_i[67]}          1110.0
+  {wake_rsp_i[68]}          1110.0
+  {wake_rsp_i[69]}          1110.0
+  {wake_rsp_i[70]}          1110.0
+  {wake_rsp_i[71]}          1110.0
+  {wake_rsp_i[72]}          1110.0
+  {wake_rsp_i[73]}          1110.0
+  {wake_rsp_i[74]}          1110.0
+  {wake_rsp_i[75]}          1110.0
+  {wake_rsp_i[76]}          1110.0
+  {wake_rsp_i[77]}          1110.0
+  wake_valid_i               315.0
 }
 
 dict set asu_budgets asu_csr {
@@ -3277,28 +3273,28 @@ dict set asu_budgets asu_csr {
   {apb_i[52]}                380.0
   {apb_i[53]}                380.0
   apb_o                     1500.0
-  {cfg_o[0]}                 925.0
-  {cfg_o[1]}                1185.0
-  {cfg_o[2]}                1185.0
-  {cfg_o[3]}                1185.0
-  {cfg_o[4]}                 865.0
-  {cfg_o[5]}                 985.0
-  {cfg_o[6]}                1190.0
-  {cfg_o[7]}                1170.0
-  {cfg_o[8]}                1190.0
-  {cfg_o[9]}                1190.0
-  {cfg_o[10]}                765.0
-  {cfg_o[11]}                765.0
-  {cfg_o[12]}               1185.0
-  {cfg_o[13]}               1190.0
-  {cfg_o[14]}               1175.0
-  {cfg_o[15]}               1185.0
-  {cfg_o[16]}                260.0
-  {cfg_o[17]}                250.0
+  {cfg_o[0]}                 395.0
+  {cfg_o[1]}                 500.0
+  {cfg_o[2]}                 430.0
+  {cfg_o[3]}                 805.0
+  {cfg_o[4]}                 938.0
+  {cfg_o[5]}                 938.0
+  {cfg_o[6]}                 510.0
+  {cfg_o[7]}                 938.0
+  {cfg_o[8]}                 938.0
+  {cfg_o[9]}                 938.0
+  {cfg_o[10]}                830.0
+  {cfg_o[11]}                938.0
+  {cfg_o[12]}                410.0
+  {cfg_o[13]}                938.0
+  {cfg_o[14]}                915.0
+  {cfg_o[15]}                938.0
+  {cfg_o[16]}                275.0
+  {cfg_o[17]}                255.0
   {cfg_o[18]}                260.0
   {cfg_o[19]}                250.0
-  {cfg_o[20]}                250.0
-  {cfg_o[21]}                255.0
+  {cfg_o[20]}                255.0
+  {cfg_o[21]}                275.0
   {cfg_o[22]}                  0.0
   {cfg_o[23]}                  0.0
   {cfg_o[24]}                  0.0
@@ -3310,34 +3306,34 @@ dict set asu_budgets asu_csr {
   {cfg_o[30]}                  0.0
   {cfg_o[31]}                  0.0
   {cfg_o[32]}                  0.0
-  {cfg_o[33]}                230.0
-  {cfg_o[34]}                225.0
-  {cfg_o[35]}                230.0
-  {cfg_o[36]}                245.0
-  {cfg_o[37]}                230.0
-  {cfg_o[38]}                245.0
-  {cfg_o[39]}                235.0
-  {cfg_o[40]}                230.0
-  {cfg_o[41]}                230.0
-  {cfg_o[42]}                235.0
-  {cfg_o[43]}                225.0
-  {cfg_o[44]}                235.0
-  {cfg_o[45]}                225.0
-  {cfg_o[46]}                225.0
-  {cfg_o[47]}                225.0
-  {cfg_o[48]}                225.0
-  {cfg_o[49]}                230.0
-  {cfg_o[50]}                230.0
-  {cfg_o[51]}                225.0
-  {cfg_o[52]}                235.0
-  {cfg_o[53]}                235.0
-  {cfg_o[54]}                260.0
+  {cfg_o[33]}                255.0
+  {cfg_o[34]}                235.0
+  {cfg_o[35]}                245.0
+  {cfg_o[36]}                265.0
+  {cfg_o[37]}                245.0
+  {cfg_o[38]}                255.0
+  {cfg_o[39]}                245.0
+  {cfg_o[40]}                250.0
+  {cfg_o[41]}                250.0
+  {cfg_o[42]}                245.0
+  {cfg_o[43]}                245.0
+  {cfg_o[44]}                255.0
+  {cfg_o[45]}                240.0
+  {cfg_o[46]}                255.0
+  {cfg_o[47]}                245.0
+  {cfg_o[48]}                245.0
+  {cfg_o[49]}                245.0
+  {cfg_o[50]}                245.0
+  {cfg_o[51]}                235.0
+  {cfg_o[52]}                265.0
+  {cfg_o[53]}                255.0
+  {cfg_o[54]}                245.0
   {cfg_o[55]}                245.0
-  {cfg_o[56]}                250.0
+  {cfg_o[56]}                265.0
   {cfg_o[57]}                245.0
-  {cfg_o[58]}                245.0
-  {cfg_o[59]}                230.0
-  {cfg_o[60]}                265.0
+  {cfg_o[58]}                255.0
+  {cfg_o[59]}                245.0
+  {cfg_o[60]}                260.0
   {cfg_o[61]}                255.0
   {cfg_o[62]}                  0.0
   {cfg_o[63]}                  0.0
@@ -3345,38 +3341,38 @@ dict set asu_budgets asu_csr {
   {cfg_o[65]}                  0.0
   {cfg_o[66]}                  0.0
   {cfg_o[67]}                  0.0
-  {cfg_o[68]}                200.0
-  {cfg_o[69]}                200.0
-  {cfg_o[70]}                190.0
-  {cfg_o[71]}                190.0
-  {cfg_o[72]}                190.0
-  {cfg_o[73]}                190.0
-  {cfg_o[74]}                195.0
-  {cfg_o[75]}                190.0
-  {cfg_o[76]}                200.0
-  {cfg_o[77]}                190.0
-  {cfg_o[78]}                205.0
-  {cfg_o[79]}                195.0
-  {cfg_o[80]}                200.0
-  {cfg_o[81]}                190.0
-  {cfg_o[82]}                190.0
-  {cfg_o[83]}                190.0
-  {cfg_o[84]}                190.0
-  {cfg_o[85]}                200.0
-  {cfg_o[86]}                190.0
-  {cfg_o[87]}                190.0
-  {cfg_o[88]}                190.0
-  {cfg_o[89]}                190.0
-  {cfg_o[90]}                190.0
-  {cfg_o[91]}                190.0
-  {cfg_o[92]}                190.0
-  {cfg_o[93]}                200.0
+  {cfg_o[68]}                225.0
+  {cfg_o[69]}                215.0
+  {cfg_o[70]}                205.0
+  {cfg_o[71]}                205.0
+  {cfg_o[72]}                200.0
+  {cfg_o[73]}                205.0
+  {cfg_o[74]}                215.0
+  {cfg_o[75]}                205.0
+  {cfg_o[76]}                215.0
+  {cfg_o[77]}                205.0
+  {cfg_o[78]}                215.0
+  {cfg_o[79]}                205.0
+  {cfg_o[80]}                215.0
+  {cfg_o[81]}                205.0
+  {cfg_o[82]}                200.0
+  {cfg_o[83]}                205.0
+  {cfg_o[84]}                205.0
+  {cfg_o[85]}                215.0
+  {cfg_o[86]}                215.0
+  {cfg_o[87]}                200.0
+  {cfg_o[88]}                205.0
+  {cfg_o[89]}                205.0
+  {cfg_o[90]}                205.0
+  {cfg_o[91]}                215.0
+  {cfg_o[92]}                215.0
+  {cfg_o[93]}                220.0
   {cfg_o[94]}                205.0
   {cfg_o[95]}                205.0
-  {cfg_o[96]}                215.0
-  {cfg_o[97]}                200.0
+  {cfg_o[96]}                225.0
+  {cfg_o[97]}                205.0
   {cfg_o[98]}                200.0
-  {cfg_o[99]}                190.0
+  {cfg_o[99]}                205.0
   {cfg_o[100]}               205.0
   {cfg_o[101]}               205.0
   {cfg_o[102]}                 0.0
@@ -3385,191 +3381,191 @@ dict set asu_budgets asu_csr {
   {cfg_o[105]}                 0.0
   {cfg_o[106]}                 0.0
   {cfg_o[107]}                 0.0
-  {cfg_o[108]}               200.0
-  {cfg_o[109]}               200.0
-  {cfg_o[110]}               195.0
-  {cfg_o[111]}               190.0
-  {cfg_o[112]}               190.0
-  {cfg_o[113]}               190.0
-  {cfg_o[114]}               190.0
-  {cfg_o[115]}               190.0
-  {cfg_o[116]}               200.0
-  {cfg_o[117]}               190.0
-  {cfg_o[118]}               205.0
-  {cfg_o[119]}               195.0
-  {cfg_o[120]}               200.0
-  {cfg_o[121]}               190.0
-  {cfg_o[122]}               195.0
-  {cfg_o[123]}               190.0
-  {cfg_o[124]}               190.0
-  {cfg_o[125]}               200.0
-  {cfg_o[126]}               190.0
-  {cfg_o[127]}               190.0
-  {cfg_o[128]}               190.0
-  {cfg_o[129]}               190.0
-  {cfg_o[130]}               190.0
-  {cfg_o[131]}               195.0
-  {cfg_o[132]}               190.0
-  {cfg_o[133]}               200.0
-  {cfg_o[134]}               200.0
-  {cfg_o[135]}               205.0
-  {cfg_o[136]}               215.0
-  {cfg_o[137]}               200.0
-  {cfg_o[138]}               200.0
-  {cfg_o[139]}               215.0
-  {cfg_o[140]}               205.0
-  {cfg_o[141]}               205.0
+  {cfg_o[108]}               225.0
+  {cfg_o[109]}               215.0
+  {cfg_o[110]}               205.0
+  {cfg_o[111]}               205.0
+  {cfg_o[112]}               205.0
+  {cfg_o[113]}               210.0
+  {cfg_o[114]}               215.0
+  {cfg_o[115]}               205.0
+  {cfg_o[116]}               215.0
+  {cfg_o[117]}               205.0
+  {cfg_o[118]}               215.0
+  {cfg_o[119]}               205.0
+  {cfg_o[120]}               215.0
+  {cfg_o[121]}               205.0
+  {cfg_o[122]}               205.0
+  {cfg_o[123]}               205.0
+  {cfg_o[124]}               205.0
+  {cfg_o[125]}               215.0
+  {cfg_o[126]}               215.0
+  {cfg_o[127]}               205.0
+  {cfg_o[128]}               205.0
+  {cfg_o[129]}               205.0
+  {cfg_o[130]}               205.0
+  {cfg_o[131]}               215.0
+  {cfg_o[132]}               215.0
+  {cfg_o[133]}               215.0
+  {cfg_o[134]}               185.0
+  {cfg_o[135]}               180.0
+  {cfg_o[136]}               195.0
+  {cfg_o[137]}               190.0
+  {cfg_o[138]}               180.0
+  {cfg_o[139]}               190.0
+  {cfg_o[140]}               195.0
+  {cfg_o[141]}               180.0
   cluster_id_i               380.0
-  {err_i[0]}                 505.0
-  {err_i[1]}                 505.0
-  {err_i[2]}                 505.0
-  {err_i[3]}                 505.0
-  {err_i[4]}                 505.0
-  {err_i[5]}                 505.0
-  {err_i[6]}                 625.0
-  {err_i[7]}                 505.0
-  {err_i[8]}                 505.0
-  {err_i[9]}                 505.0
-  {err_i[10]}                505.0
-  {err_i[11]}                505.0
-  {err_i[12]}                505.0
-  {err_i[13]}                505.0
-  {err_i[14]}                505.0
-  {err_i[15]}                505.0
-  {err_i[16]}                505.0
-  {err_i[17]}                505.0
-  {err_i[18]}                505.0
-  {err_i[19]}                505.0
-  {err_i[20]}                510.0
-  {err_i[21]}                510.0
-  {err_i[22]}                510.0
-  {err_i[23]}                510.0
-  {err_i[24]}                625.0
-  {err_i[25]}                510.0
-  {err_i[26]}                510.0
-  {err_i[27]}                510.0
-  {err_i[28]}                510.0
-  {err_i[29]}                510.0
-  {err_i[30]}                510.0
-  {err_i[31]}                510.0
-  {err_i[32]}                510.0
-  {err_i[33]}                510.0
-  {err_i[34]}                510.0
-  {err_i[35]}                510.0
-  {err_i[36]}                625.0
-  {err_i[37]}                510.0
-  {err_i[38]}                510.0
-  {err_i[39]}                505.0
-  {err_i[40]}                510.0
-  {err_i[41]}                510.0
-  {err_i[42]}                510.0
-  {err_i[43]}                510.0
-  {err_i[44]}                510.0
-  {err_i[45]}                510.0
-  {err_i[46]}                510.0
-  {err_i[47]}                510.0
-  {err_i[48]}                510.0
-  {err_i[49]}                510.0
-  {err_i[50]}                630.0
-  {err_i[51]}                510.0
-  {err_i[52]}                510.0
-  {err_i[53]}                510.0
+  {err_i[0]}                 550.0
+  {err_i[1]}                 550.0
+  {err_i[2]}                 550.0
+  {err_i[3]}                 550.0
+  {err_i[4]}                 550.0
+  {err_i[5]}                 550.0
+  {err_i[6]}                 550.0
+  {err_i[7]}                 550.0
+  {err_i[8]}                 550.0
+  {err_i[9]}                 550.0
+  {err_i[10]}                550.0
+  {err_i[11]}                550.0
+  {err_i[12]}                550.0
+  {err_i[13]}                550.0
+  {err_i[14]}                550.0
+  {err_i[15]}                550.0
+  {err_i[16]}                550.0
+  {err_i[17]}                550.0
+  {err_i[18]}                550.0
+  {err_i[19]}                550.0
+  {err_i[20]}                550.0
+  {err_i[21]}                550.0
+  {err_i[22]}                550.0
+  {err_i[23]}                550.0
+  {err_i[24]}                550.0
+  {err_i[25]}                550.0
+  {err_i[26]}                550.0
+  {err_i[27]}                550.0
+  {err_i[28]}                550.0
+  {err_i[29]}                550.0
+  {err_i[30]}                550.0
+  {err_i[31]}                550.0
+  {err_i[32]}                550.0
+  {err_i[33]}                550.0
+  {err_i[34]}                550.0
+  {err_i[35]}                550.0
+  {err_i[36]}                550.0
+  {err_i[37]}                550.0
+  {err_i[38]}                550.0
+  {err_i[39]}                550.0
+  {err_i[40]}                555.0
+  {err_i[41]}                555.0
+  {err_i[42]}                555.0
+  {err_i[43]}                555.0
+  {err_i[44]}                555.0
+  {err_i[45]}                550.0
+  {err_i[46]}                555.0
+  {err_i[47]}                555.0
+  {err_i[48]}                555.0
+  {err_i[49]}                555.0
+  {err_i[50]}                550.0
+  {err_i[51]}                550.0
+  {err_i[52]}                550.0
+  {err_i[53]}                550.0
   {err_i[54]}                  0.0
   {err_i[55]}                  0.0
   {err_i[56]}                  0.0
   {err_i[57]}                  0.0
-  {err_i[58]}                210.0
+  {err_i[58]}                205.0
   {err_i[59]}                205.0
   {err_i[60]}                200.0
   {err_i[61]}                195.0
-  {err_i[62]}                270.0
+  {err_i[62]}                295.0
   {err_i[63]}                280.0
   {err_i[64]}                285.0
-  {err_i[65]}                280.0
-  {err_i[66]}                735.0
-  {err_i[67]}                735.0
-  {err_i[68]}                735.0
-  {err_i[69]}                735.0
-  {err_i[70]}                735.0
-  {err_i[71]}                735.0
-  {err_i[72]}                735.0
-  {err_i[73]}                735.0
-  {err_i[74]}                735.0
-  {err_i[75]}                735.0
-  {err_i[76]}                735.0
-  {err_i[77]}                735.0
-  {err_i[78]}                735.0
-  {err_i[79]}                700.0
-  {err_i[80]}                735.0
-  {err_i[81]}                735.0
-  {err_i[82]}                735.0
-  {err_i[83]}                735.0
-  {err_i[84]}                735.0
-  {err_i[85]}                735.0
-  {err_i[86]}                735.0
-  {err_i[87]}                735.0
-  {err_i[88]}                735.0
-  {err_i[89]}                735.0
-  {err_i[90]}                735.0
-  {err_i[91]}                700.0
-  {err_i[92]}                735.0
-  {err_i[93]}                735.0
-  {err_i[94]}                735.0
-  {err_i[95]}                735.0
-  {err_i[96]}                735.0
-  {err_i[97]}                735.0
-  {err_i[98]}                735.0
-  {err_i[99]}                735.0
-  {err_i[100]}               735.0
-  {err_i[101]}               735.0
-  {err_i[102]}               735.0
-  {err_i[103]}               735.0
-  {err_i[104]}               735.0
-  {err_i[105]}               700.0
-  {err_i[106]}               735.0
-  {err_i[107]}               735.0
-  {err_i[108]}               725.0
-  {err_i[109]}               730.0
-  {err_i[110]}               675.0
-  {err_i[111]}               675.0
-  {err_i[112]}               675.0
-  {err_i[113]}               675.0
-  {err_i[114]}               675.0
-  {err_i[115]}               675.0
-  {err_i[116]}               625.0
-  {err_i[117]}               675.0
-  {err_i[118]}               675.0
-  {err_i[119]}               675.0
-  {err_i[120]}               675.0
-  {err_i[121]}               675.0
-  {err_i[122]}               675.0
-  {err_i[123]}               675.0
-  {err_i[124]}               675.0
-  {err_i[125]}               675.0
-  {err_i[126]}               675.0
-  {err_i[127]}               675.0
-  {err_i[128]}               675.0
-  {err_i[129]}               675.0
-  {err_i[130]}               675.0
-  {err_i[131]}               675.0
-  {err_i[132]}               675.0
-  {err_i[133]}               675.0
-  {err_i[134]}               625.0
-  {err_i[135]}               675.0
-  {err_i[136]}               675.0
-  {err_i[137]}               675.0
-  {err_i[138]}               675.0
-  {err_i[139]}               675.0
-  {err_i[140]}               675.0
-  {err_i[141]}               675.0
-  {err_i[142]}               675.0
-  {err_i[143]}               675.0
-  {err_i[144]}               675.0
-  {err_i[145]}               675.0
-  {err_i[146]}               625.0
-  {err_i[147]}               675.0
-  {err_i[148]}               675.0
-  {err_i[149]}               675.0
+  {err_i[65]}                300.0
+  {err_i[66]}                765.0
+  {err_i[67]}                765.0
+  {err_i[68]}                765.0
+  {err_i[69]}                765.0
+  {err_i[70]}                765.0
+  {err_i[71]}                765.0
+  {err_i[72]}                765.0
+  {err_i[73]}                765.0
+  {err_i[74]}                765.0
+  {err_i[75]}                765.0
+  {err_i[76]}                765.0
+  {err_i[77]}                765.0
+  {err_i[78]}                765.0
+  {err_i[79]}                765.0
+  {err_i[80]}                765.0
+  {err_i[81]}                765.0
+  {err_i[82]}                765.0
+  {err_i[83]}                765.0
+  {err_i[84]}                765.0
+  {err_i[85]}                765.0
+  {err_i[86]}                765.0
+  {err_i[87]}                765.0
+  {err_i[88]}                765.0
+  {err_i[89]}                765.0
+  {err_i[90]}                765.0
+  {err_i[91]}                765.0
+  {err_i[92]}                765.0
+  {err_i[93]}                765.0
+  {err_i[94]}                760.0
+  {err_i[95]}                765.0
+  {err_i[96]}                765.0
+  {err_i[97]}                765.0
+  {err_i[98]}                765.0
+  {err_i[99]}                765.0
+  {err_i[100]}               760.0
+  {err_i[101]}               765.0
+  {err_i[102]}               765.0
+  {err_i[103]}               765.0
+  {err_i[104]}               765.0
+  {err_i[105]}               760.0
+  {err_i[106]}               765.0
+  {err_i[107]}               765.0
+  {err_i[108]}               760.0
+  {err_i[109]}               760.0
+  {err_i[110]}               705.0
+  {err_i[111]}               710.0
+  {err_i[112]}               710.0
+  {err_i[113]}               710.0
+  {err_i[114]}               710.0
+  {err_i[115]}               710.0
+  {err_i[116]}               710.0
+  {err_i[117]}               710.0
+  {err_i[118]}               710.0
+  {err_i[119]}               710.0
+  {err_i[120]}               710.0
+  {err_i[121]}               710.0
+  {err_i[122]}               710.0
+  {err_i[123]}               710.0
+  {err_i[124]}               710.0
+  {err_i[125]}               710.0
+  {err_i[126]}               710.0
+  {err_i[127]}               710.0
+  {err_i[128]}               710.0
+  {err_i[129]}               710.0
+  {err_i[130]}               710.0
+  {err_i[131]}               710.0
+  {err_i[132]}               710.0
+  {err_i[133]}               710.0
+  {err_i[134]}               710.0
+  {err_i[135]}               710.0
+  {err_i[136]}               710.0
+  {err_i[137]}               710.0
+  {err_i[138]}               710.0
+  {err_i[139]}               710.0
+  {err_i[140]}               710.0
+  {err_i[141]}               710.0
+  {err_i[142]}               710.0
+  {err_i[143]}               710.0
+  {err_i[144]}               710.0
+  {err_i[145]}               710.0
+  {err_i[146]}               710.0
+  {err_i[147]}               710.0
+  {err_i[148]}               710.0
+  {err_i[149]}               705.0
   {err_i[150]}                 0.0
   {err_i[151]}                 0.0
   {err_i[152]}                 0.0
@@ -3585,50 +3581,50 @@ dict set asu_budgets asu_csr {
   {err_i[162]}                 0.0
   {err_i[163]}                 0.0
   {err_i[164]}                 0.0
-  {err_i[165]}               905.0
-  {err_i[166]}               910.0
-  {err_i[167]}               910.0
-  {err_i[168]}               905.0
-  {err_i[169]}               905.0
-  {err_i[170]}               905.0
-  {err_i[171]}              1090.0
-  {err_i[172]}               910.0
-  {err_i[173]}               910.0
-  {err_i[174]}               910.0
-  {err_i[175]}               910.0
-  {err_i[176]}               910.0
-  {err_i[177]}               910.0
-  {err_i[178]}               910.0
-  {err_i[179]}               910.0
-  {err_i[180]}               860.0
-  {err_i[181]}               860.0
-  {err_i[182]}               860.0
-  {err_i[183]}               860.0
-  {err_i[184]}               860.0
-  {err_i[185]}               860.0
-  {err_i[186]}               860.0
-  {err_i[187]}               860.0
-  {err_i[188]}               860.0
-  {err_i[189]}              1045.0
-  {err_i[190]}               860.0
-  {err_i[191]}               860.0
-  {err_i[192]}               860.0
-  {err_i[193]}               860.0
-  {err_i[194]}               860.0
-  {err_i[195]}               860.0
-  {err_i[196]}               860.0
-  {err_i[197]}               875.0
-  {err_i[198]}               860.0
-  {err_i[199]}               860.0
-  {err_i[200]}               860.0
-  {err_i[201]}              1045.0
-  {err_i[202]}               860.0
-  {err_i[203]}               860.0
-  {err_i[204]}               860.0
-  {err_i[205]}               910.0
-  {err_i[206]}               910.0
-  {err_i[207]}               905.0
-  {err_i[208]}               910.0
+  {err_i[165]}               940.0
+  {err_i[166]}               945.0
+  {err_i[167]}               945.0
+  {err_i[168]}               945.0
+  {err_i[169]}               945.0
+  {err_i[170]}               945.0
+  {err_i[171]}               945.0
+  {err_i[172]}               945.0
+  {err_i[173]}               945.0
+  {err_i[174]}               945.0
+  {err_i[175]}               945.0
+  {err_i[176]}               965.0
+  {err_i[177]}               950.0
+  {err_i[178]}               950.0
+  {err_i[179]}               950.0
+  {err_i[180]}               900.0
+  {err_i[181]}               900.0
+  {err_i[182]}               900.0
+  {err_i[183]}               900.0
+  {err_i[184]}               900.0
+  {err_i[185]}               900.0
+  {err_i[186]}               900.0
+  {err_i[187]}               900.0
+  {err_i[188]}               895.0
+  {err_i[189]}               915.0
+  {err_i[190]}               895.0
+  {err_i[191]}               895.0
+  {err_i[192]}               895.0
+  {err_i[193]}               895.0
+  {err_i[194]}               895.0
+  {err_i[195]}               915.0
+  {err_i[196]}               900.0
+  {err_i[197]}               895.0
+  {err_i[198]}               900.0
+  {err_i[199]}               915.0
+  {err_i[200]}               900.0
+  {err_i[201]}               895.0
+  {err_i[202]}               900.0
+  {err_i[203]}               895.0
+  {err_i[204]}               895.0
+  {err_i[205]}               945.0
+  {err_i[206]}               945.0
+  {err_i[207]}               945.0
+  {err_i[208]}               945.0
   {err_i[209]}                 0.0
   {err_i[210]}                 0.0
   {err_i[211]}                 0.0
@@ -3636,53 +3632,53 @@ dict set asu_budgets asu_csr {
   {err_i[213]}                 0.0
   {err_i[214]}                 0.0
   {err_i[215]}                 0.0
-  {err_i[216]}               745.0
+  {err_i[216]}               775.0
   {err_i[217]}                 0.0
   {err_i[218]}                 0.0
-  {err_i[219]}               905.0
-  {err_i[220]}               815.0
-  {err_i[221]}               820.0
-  {err_i[222]}               820.0
-  {err_i[223]}               820.0
-  {err_i[224]}               820.0
-  {err_i[225]}               820.0
-  {err_i[226]}               955.0
-  {err_i[227]}               820.0
-  {err_i[228]}               820.0
-  {err_i[229]}               650.0
-  {err_i[230]}               650.0
-  {err_i[231]}               775.0
-  {err_i[232]}               775.0
-  {err_i[233]}               760.0
-  {err_i[234]}               760.0
-  {err_i[235]}               760.0
-  {err_i[236]}               760.0
-  {err_i[237]}               760.0
-  {err_i[238]}               760.0
-  {err_i[239]}               760.0
-  {err_i[240]}               760.0
-  {err_i[241]}               760.0
-  {err_i[242]}               760.0
-  {err_i[243]}               760.0
-  {err_i[244]}               895.0
-  {err_i[245]}               760.0
-  {err_i[246]}               760.0
-  {err_i[247]}               760.0
-  {err_i[248]}               760.0
-  {err_i[249]}               760.0
-  {err_i[250]}               760.0
-  {err_i[251]}               760.0
-  {err_i[252]}               760.0
-  {err_i[253]}               760.0
-  {err_i[254]}               760.0
-  {err_i[255]}               760.0
-  {err_i[256]}               895.0
-  {err_i[257]}               760.0
-  {err_i[258]}               760.0
-  {err_i[259]}               760.0
+  {err_i[219]}               940.0
+  {err_i[220]}               855.0
+  {err_i[221]}               860.0
+  {err_i[222]}               860.0
+  {err_i[223]}               860.0
+  {err_i[224]}               860.0
+  {err_i[225]}               860.0
+  {err_i[226]}               860.0
+  {err_i[227]}               860.0
+  {err_i[228]}               860.0
+  {err_i[229]}               685.0
+  {err_i[230]}               685.0
+  {err_i[231]}               815.0
+  {err_i[232]}               815.0
+  {err_i[233]}               800.0
+  {err_i[234]}               800.0
+  {err_i[235]}               800.0
+  {err_i[236]}               800.0
+  {err_i[237]}               800.0
+  {err_i[238]}               800.0
+  {err_i[239]}               800.0
+  {err_i[240]}               800.0
+  {err_i[241]}               800.0
+  {err_i[242]}               800.0
+  {err_i[243]}               800.0
+  {err_i[244]}               800.0
+  {err_i[245]}               800.0
+  {err_i[246]}               800.0
+  {err_i[247]}               800.0
+  {err_i[248]}               800.0
+  {err_i[249]}               800.0
+  {err_i[250]}               800.0
+  {err_i[251]}               800.0
+  {err_i[252]}               800.0
+  {err_i[253]}               800.0
+  {err_i[254]}               800.0
+  {err_i[255]}               800.0
+  {err_i[256]}               800.0
+  {err_i[257]}               800.0
+  {err_i[258]}               800.0
+  {err_i[259]}               800.0
   {err_i[260]}                 0.0
-  {err_i[261]}               665.0
-  {err_i[262]}               815.0
+  {err_i[261]}               700.0
+  {err_i[262]}               855.0
   {err_i[263]}                 0.0
   {err_i[264]}                 0.0
   {err_i[265]}                 0.0
@@ -3691,66 +3687,66 @@ dict set asu_budgets asu_csr {
   {err_i[268]}                 0.0
   {err_i[269]}                 0.0
   {err_i[270]}                 0.0
-  {err_i[271]}               815.0
+  {err_i[271]}               855.0
   {err_i[272]}                 0.0
   {err_i[273]}                 0.0
-  {err_i[274]}               815.0
-  {err_valid_i[0]}           265.0
-  {err_valid_i[1]}           255.0
-  {err_valid_i[2]}           265.0
-  {err_valid_i[3]}           295.0
-  {err_valid_i[4]}           240.0
-  flush_busy_i               435.0
-  flush_o                    185.0
-  idle_i                    1120.0
-  init_busy_i                375.0
+  {err_i[274]}               855.0
+  {err_valid_i[0]}           310.0
+  {err_valid_i[1]}           310.0
+  {err_valid_i[2]}           330.0
+  {err_valid_i[3]}           325.0
+  {err_valid_i[4]}           320.0
+  flush_busy_i               275.0
+  flush_o                    170.0
+  idle_i                    1060.0
+  init_busy_i                365.0
   irq_error_o               1500.0
   irq_threshold_o           1500.0
-  {link_cfg_write_data_o[0]}   215.0
-  {link_cfg_write_data_o[1]}   210.0
-  {link_cfg_write_data_o[2]}   205.0
-  {link_cfg_write_data_o[3]}   215.0
-  {link_cfg_write_data_o[4]}   190.0
-  {link_cfg_write_data_o[5]}   190.0
-  {link_cfg_write_data_o[6]}   200.0
-  {link_cfg_write_data_o[7]}   205.0
-  {link_cfg_write_data_o[8]}   200.0
-  {link_cfg_write_data_o[9]}   210.0
-  {link_cfg_write_data_o[10]}   215.0
-  {link_cfg_write_index_o[0]}   190.0
-  {link_cfg_write_index_o[1]}   195.0
-  {link_cfg_write_index_o[2]}   195.0
-  {link_cfg_write_index_o[3]}   185.0
-  link_cfg_write_o           240.0
-  {link_reg_cfg_i[0]}       1420.0
-  {link_reg_cfg_i[1]}       1425.0
-  {link_reg_cfg_i[2]}       1400.0
-  {link_reg_cfg_i[3]}       1400.0
-  {link_reg_cfg_i[4]}       1270.0
-  {link_reg_cfg_i[5]}       1325.0
-  {link_reg_cfg_i[6]}       1350.0
-  {link_reg_cfg_i[7]}       1385.0
-  {link_reg_cfg_i[8]}       1310.0
-  {link_reg_cfg_i[9]}       1305.0
-  {link_reg_cfg_i[10]}      1370.0
-  {link_reg_index_o[0]}      540.0
-  {link_reg_index_o[1]}      560.0
-  {link_reg_index_o[2]}      540.0
-  {link_reg_index_o[3]}      525.0
-  {link_reg_state_i[0]}     1365.0
-  {link_reg_state_i[1]}     1300.0
-  {link_reg_state_i[2]}     1340.0
-  {link_reg_state_i[3]}     1360.0
-  {link_reg_state_i[4]}     1265.0
-  {link_reg_state_i[5]}     1325.0
-  {link_reg_state_i[6]}     1320.0
-  {link_reg_state_i[7]}     1360.0
-  {link_reg_state_i[8]}     1285.0
-  {link_reg_state_i[9]}     1280.0
-  {link_reg_state_i[10]}    1370.0
-  {link_reg_state_i[11]}    1295.0
-  {link_reg_state_i[12]}    1340.0
-  obj_cmd_done_i             375.0
+  {link_cfg_write_data_o[0]}   885.0
+  {link_cfg_write_data_o[1]}   880.0
+  {link_cfg_write_data_o[2]}   880.0
+  {link_cfg_write_data_o[3]}   895.0
+  {link_cfg_write_data_o[4]}   785.0
+  {link_cfg_write_data_o[5]}   800.0
+  {link_cfg_write_data_o[6]}   785.0
+  {link_cfg_write_data_o[7]}   785.0
+  {link_cfg_write_data_o[8]}   790.0
+  {link_cfg_write_data_o[9]}   800.0
+  {link_cfg_write_data_o[10]}   905.0
+  {link_cfg_write_index_o[0]}   105.0
+  {link_cfg_write_index_o[1]}   110.0
+  {link_cfg_write_index_o[2]}   110.0
+  {link_cfg_write_index_o[3]}   105.0
+  link_cfg_write_o           960.0
+  {link_reg_cfg_i[0]}        840.0
+  {link_reg_cfg_i[1]}        830.0
+  {link_reg_cfg_i[2]}        835.0
+  {link_reg_cfg_i[3]}        840.0
+  {link_reg_cfg_i[4]}        720.0
+  {link_reg_cfg_i[5]}        735.0
+  {link_reg_cfg_i[6]}        720.0
+  {link_reg_cfg_i[7]}        720.0
+  {link_reg_cfg_i[8]}        725.0
+  {link_reg_cfg_i[9]}        720.0
+  {link_reg_cfg_i[10]}       780.0
+  {link_reg_index_o[0]}      145.0
+  {link_reg_index_o[1]}      150.0
+  {link_reg_index_o[2]}      140.0
+  {link_reg_index_o[3]}      130.0
+  {link_reg_state_i[0]}     1280.0
+  {link_reg_state_i[1]}      670.0
+  {link_reg_state_i[2]}      675.0
+  {link_reg_state_i[3]}      765.0
+  {link_reg_state_i[4]}      735.0
+  {link_reg_state_i[5]}      735.0
+  {link_reg_state_i[6]}      735.0
+  {link_reg_state_i[7]}      740.0
+  {link_reg_state_i[8]}     1225.0
+  {link_reg_state_i[9]}     1175.0
+  {link_reg_state_i[10]}    1280.0
+  {link_reg_state_i[11]}    1280.0
+  {link_reg_state_i[12]}    1255.0
+  obj_cmd_done_i             390.0
   {obj_cmd_o[0]}            1050.0
   {obj_cmd_o[1]}            1050.0
   {obj_cmd_o[2]}            1050.0
@@ -3815,23 +3811,23 @@ dict set asu_budgets asu_csr {
   {obj_cmd_o[61]}           1050.0
   {obj_cmd_o[62]}           1050.0
   {obj_cmd_o[63]}           1050.0
-  {obj_cmd_o[64]}            790.0
-  {obj_cmd_o[65]}            775.0
-  {obj_cmd_o[66]}            775.0
-  {obj_cmd_o[67]}            775.0
-  {obj_cmd_o[68]}            775.0
-  {obj_cmd_o[69]}            775.0
-  {obj_cmd_o[70]}            775.0
-  {obj_cmd_o[71]}            775.0
-  {obj_cmd_o[72]}            775.0
-  {obj_cmd_o[73]}            775.0
-  {obj_cmd_o[74]}            775.0
-  {obj_cmd_o[75]}            775.0
-  {obj_cmd_o[76]}            775.0
-  {obj_cmd_o[77]}            775.0
-  {obj_cmd_o[78]}            775.0
-  {obj_cmd_o[79]}            775.0
-  {obj_cmd_o[80]}            775.0
+  {obj_cmd_o[64]}           1050.0
+  {obj_cmd_o[65]}           1050.0
+  {obj_cmd_o[66]}           1050.0
+  {obj_cmd_o[67]}           1050.0
+  {obj_cmd_o[68]}           1050.0
+  {obj_cmd_o[69]}           1050.0
+  {obj_cmd_o[70]}           1050.0
+  {obj_cmd_o[71]}           1050.0
+  {obj_cmd_o[72]}           1050.0
+  {obj_cmd_o[73]}           1050.0
+  {obj_cmd_o[74]}           1050.0
+  {obj_cmd_o[75]}           1050.0
+  {obj_cmd_o[76]}           1050.0
+  {obj_cmd_o[77]}           1050.0
+  {obj_cmd_o[78]}           1050.0
+  {obj_cmd_o[79]}           1050.0
+  {obj_cmd_o[80]}            705.0
   {obj_cmd_o[81]}            775.0
   {obj_cmd_o[82]}            775.0
   {obj_cmd_o[83]}            775.0
@@ -3845,160 +3841,210 @@ dict set asu_budgets asu_csr {
   {obj_cmd_o[91]}            775.0
   {obj_cmd_o[92]}            775.0
   {obj_cmd_o[93]}            775.0
-  {obj_cmd_o[94]}            765.0
-  {obj_cmd_o[95]}            725.0
-  {obj_cmd_o[96]}           1050.0
-  {obj_cmd_o[97]}           1050.0
-  {obj_cmd_o[98]}            265.0
-  {obj_cmd_o[99]}            260.0
-  {obj_cmd_o[100]}           260.0
-  {obj_cmd_o[101]}           260.0
-  {obj_cmd_o[102]}           260.0
-  {obj_cmd_o[103]}           260.0
-  {obj_cmd_o[104]}           260.0
-  {obj_cmd_o[105]}           265.0
-  {obj_cmd_o[106]}           370.0
-  obj_cmd_ready_i           1185.0
-  {obj_cmd_state_i[0]}      1005.0
-  {obj_cmd_state_i[1]}      1140.0
-  {obj_cmd_state_i[2]}      1140.0
-  {obj_cmd_state_i[3]}      1140.0
-  {obj_cmd_state_i[4]}      1005.0
-  {obj_cmd_state_i[5]}      1140.0
-  {obj_cmd_state_i[6]}      1070.0
-  {obj_cmd_state_i[7]}       950.0
-  {obj_cmd_state_i[8]}      1140.0
-  {obj_cmd_state_i[9]}      1130.0
-  {obj_cmd_state_i[10]}     1140.0
-  {obj_cmd_state_i[11]}     1005.0
-  {obj_cmd_state_i[12]}      965.0
-  {obj_cmd_state_i[13]}     1140.0
-  {obj_cmd_state_i[14]}     1140.0
-  {obj_cmd_state_i[15]}     1140.0
-  {obj_cmd_state_i[16]}     1075.0
-  {obj_cmd_state_i[17]}     1075.0
-  {obj_cmd_state_i[18]}      965.0
-  {obj_cmd_state_i[19]}      965.0
-  {obj_cmd_state_i[20]}     1080.0
-  {obj_cmd_state_i[21]}      965.0
-  {obj_cmd_state_i[22]}     1140.0
-  {obj_cmd_state_i[23]}     1140.0
-  {obj_cmd_state_i[24]}     1140.0
-  {obj_cmd_state_i[25]}     1140.0
-  {obj_cmd_state_i[26]}     1140.0
-  {obj_cmd_state_i[27]}     1140.0
-  {obj_cmd_state_i[28]}     1140.0
-  {obj_cmd_state_i[29]}     1140.0
-  {obj_cmd_state_i[30]}     1140.0
-  {obj_cmd_state_i[31]}     1140.0
-  {obj_cmd_state_i[32]}     1140.0
-  {obj_cmd_state_i[33]}     1140.0
-  {obj_cmd_state_i[34]}     1140.0
-  {obj_cmd_state_i[35]}     1140.0
-  {obj_cmd_state_i[36]}     1005.0
-  {obj_cmd_state_i[37]}     1140.0
+  {obj_cmd_o[94]}            775.0
+  {obj_cmd_o[95]}            775.0
+  {obj_cmd_o[96]}            775.0
+  {obj_cmd_o[97]}            775.0
+  {obj_cmd_o[98]}            775.0
+  {obj_cmd_o[99]}            775.0
+  {obj_cmd_o[100]}           775.0
+  {obj_cmd_o[101]}           775.0
+  {obj_cmd_o[102]}           775.0
+  {obj_cmd_o[103]}           775.0
+  {obj_cmd_o[104]}           775.0
+  {obj_cmd_o[105]}           775.0
+  {obj_cmd_o[106]}           775.0
+  {obj_cmd_o[107]}           775.0
+  {obj_cmd_o[108]}           775.0
+  {obj_cmd_o[109]}           775.0
+  {obj_cmd_o[110]}           775.0
+  {obj_cmd_o[111]}           725.0
+  {obj_cmd_o[112]}          1050.0
+  {obj_cmd_o[113]}          1050.0
+  {obj_cmd_o[114]}          1050.0
+  {obj_cmd_o[115]}           255.0
+  {obj_cmd_o[116]}           250.0
+  {obj_cmd_o[117]}           250.0
+  {obj_cmd_o[118]}           250.0
+  {obj_cmd_o[119]}           250.0
+  {obj_cmd_o[120]}           250.0
+  {obj_cmd_o[121]}           250.0
+  {obj_cmd_o[122]}           255.0
+  {obj_cmd_o[123]}           435.0
+  obj_cmd_ready_i           1260.0
+  {obj_cmd_state_i[0]}      1045.0
+  {obj_cmd_state_i[1]}      1045.0
+  {obj_cmd_state_i[2]}      1045.0
+  {obj_cmd_state_i[3]}      1045.0
+  {obj_cmd_state_i[4]}      1045.0
+  {obj_cmd_state_i[5]}      1045.0
+  {obj_cmd_state_i[6]}      1045.0
+  {obj_cmd_state_i[7]}      1045.0
+  {obj_cmd_state_i[8]}      1045.0
+  {obj_cmd_state_i[9]}      1045.0
+  {obj_cmd_state_i[10]}     1045.0
+  {obj_cmd_state_i[11]}     1045.0
+  {obj_cmd_state_i[12]}     1045.0
+  {obj_cmd_state_i[13]}     1045.0
+  {obj_cmd_state_i[14]}     1045.0
+  {obj_cmd_state_i[15]}     1045.0
+  {obj_cmd_state_i[16]}     1050.0
+  {obj_cmd_state_i[17]}     1050.0
+  {obj_cmd_state_i[18]}      830.0
+  {obj_cmd_state_i[19]}     1065.0
+  {obj_cmd_state_i[20]}      930.0
+  {obj_cmd_state_i[21]}      835.0
+  {obj_cmd_state_i[22]}      990.0
+  {obj_cmd_state_i[23]}      670.0
+  {obj_cmd_state_i[24]}      930.0
+  {obj_cmd_state_i[25]}      705.0
+  {obj_cmd_state_i[26]}      980.0
+  {obj_cmd_state_i[27]}     1070.0
+  {obj_cmd_state_i[28]}      705.0
+  {obj_cmd_state_i[29]}     1065.0
+  {obj_cmd_state_i[30]}      925.0
+  {obj_cmd_state_i[31]}     1060.0
+  {obj_cmd_state_i[32]}     1070.0
+  {obj_cmd_state_i[33]}      990.0
+  {obj_cmd_state_i[34]}      990.0
+  {obj_cmd_state_i[35]}     1070.0
+  {obj_cmd_state_i[36]}      965.0
+  {obj_cmd_state_i[37]}      985.0
   {obj_cmd_state_i[38]}      985.0
-  {obj_cmd_state_i[39]}      950.0
-  {obj_cmd_state_i[40]}     1140.0
-  {obj_cmd_state_i[41]}     1140.0
-  {obj_cmd_state_i[42]}     1140.0
-  {obj_cmd_state_i[43]}     1140.0
-  {obj_cmd_state_i[44]}      965.0
-  {obj_cmd_state_i[45]}     1140.0
-  {obj_cmd_state_i[46]}     1140.0
-  {obj_cmd_state_i[47]}     1140.0
-  {obj_cmd_state_i[48]}     1075.0
-  {obj_cmd_state_i[49]}     1075.0
-  {obj_cmd_state_i[50]}      965.0
-  {obj_cmd_state_i[51]}      965.0
-  {obj_cmd_state_i[52]}     1080.0
-  {obj_cmd_state_i[53]}      965.0
-  {obj_cmd_state_i[54]}     1140.0
-  {obj_cmd_state_i[55]}     1140.0
-  {obj_cmd_state_i[56]}     1140.0
-  {obj_cmd_state_i[57]}     1140.0
-  {obj_cmd_state_i[58]}     1140.0
-  {obj_cmd_state_i[59]}     1140.0
-  {obj_cmd_state_i[60]}     1140.0
+  {obj_cmd_state_i[39]}      990.0
+  {obj_cmd_state_i[40]}     1025.0
+  {obj_cmd_state_i[41]}      990.0
+  {obj_cmd_state_i[42]}      990.0
+  {obj_cmd_state_i[43]}      965.0
+  {obj_cmd_state_i[44]}      990.0
+  {obj_cmd_state_i[45]}      990.0
+  {obj_cmd_state_i[46]}      965.0
+  {obj_cmd_state_i[47]}      990.0
+  {obj_cmd_state_i[48]}      990.0
+  {obj_cmd_state_i[49]}      990.0
+  {obj_cmd_state_i[50]}      990.0
+  {obj_cmd_state_i[51]}      990.0
+  {obj_cmd_state_i[52]}      990.0
+  {obj_cmd_state_i[53]}      990.0
+  {obj_cmd_state_i[54]}      990.0
+  {obj_cmd_state_i[55]}      990.0
+  {obj_cmd_state_i[56]}      990.0
+  {obj_cmd_state_i[57]}      990.0
+  {obj_cmd_state_i[58]}      990.0
+  {obj_cmd_state_i[59]}      990.0
+  {obj_cmd_state_i[60]}      990.0
   {obj_cmd_state_i[61]}     1140.0
-  {obj_cmd_state_i[62]}     1140.0
-  {obj_cmd_state_i[63]}     1140.0
-  {obj_cmd_state_i[64]}     1140.0
-  {obj_cmd_state_i[65]}     1140.0
-  {obj_cmd_state_i[66]}     1140.0
-  {obj_cmd_state_i[67]}     1140.0
-  {obj_cmd_state_i[68]}     1005.0
+  {obj_cmd_state_i[62]}      990.0
+  {obj_cmd_state_i[63]}      990.0
+  {obj_cmd_state_i[64]}     1070.0
+  {obj_cmd_state_i[65]}      960.0
+  {obj_cmd_state_i[66]}      985.0
+  {obj_cmd_state_i[67]}     1070.0
+  {obj_cmd_state_i[68]}      965.0
   {obj_cmd_state_i[69]}     1140.0
-  {obj_cmd_state_i[70]}      990.0
-  {obj_cmd_state_i[71]}      955.0
-  {obj_cmd_state_i[72]}     1140.0
-  {obj_cmd_state_i[73]}     1140.0
-  {obj_cmd_state_i[74]}     1140.0
+  {obj_cmd_state_i[70]}     1010.0
+  {obj_cmd_state_i[71]}      965.0
+  {obj_cmd_state_i[72]}      965.0
+  {obj_cmd_state_i[73]}      990.0
+  {obj_cmd_state_i[74]}      990.0
   {obj_cmd_state_i[75]}     1140.0
-  {obj_cmd_state_i[76]}      965.0
-  {obj_cmd_state_i[77]}     1140.0
-  {obj_cmd_state_i[78]}     1140.0
-  {obj_cmd_state_i[79]}     1140.0
-  {obj_cmd_state_i[80]}     1075.0
-  {obj_cmd_state_i[81]}     1075.0
-  {obj_cmd_state_i[82]}      965.0
-  {obj_cmd_state_i[83]}      965.0
-  {obj_cmd_state_i[84]}     1080.0
-  {obj_cmd_state_i[85]}      965.0
-  {obj_cmd_state_i[86]}     1140.0
-  {obj_cmd_state_i[87]}     1140.0
-  {obj_cmd_state_i[88]}     1140.0
-  {obj_cmd_state_i[89]}     1140.0
-  {obj_cmd_state_i[90]}     1140.0
-  {obj_cmd_state_i[91]}     1140.0
-  {obj_cmd_state_i[92]}     1140.0
+  {obj_cmd_state_i[76]}      990.0
+  {obj_cmd_state_i[77]}      985.0
+  {obj_cmd_state_i[78]}      965.0
+  {obj_cmd_state_i[79]}      990.0
+  {obj_cmd_state_i[80]}      990.0
+  {obj_cmd_state_i[81]}      990.0
+  {obj_cmd_state_i[82]}      990.0
+  {obj_cmd_state_i[83]}      990.0
+  {obj_cmd_state_i[84]}      990.0
+  {obj_cmd_state_i[85]}      990.0
+  {obj_cmd_state_i[86]}      990.0
+  {obj_cmd_state_i[87]}      990.0
+  {obj_cmd_state_i[88]}      990.0
+  {obj_cmd_state_i[89]}      990.0
+  {obj_cmd_state_i[90]}      990.0
+  {obj_cmd_state_i[91]}      990.0
+  {obj_cmd_state_i[92]}      990.0
   {obj_cmd_state_i[93]}     1140.0
-  {obj_cmd_state_i[94]}     1140.0
-  {obj_cmd_state_i[95]}     1140.0
-  {obj_cmd_state_i[96]}     1165.0
-  {obj_cmd_state_i[97]}     1020.0
-  {obj_cmd_state_i[98]}     1140.0
-  {obj_cmd_state_i[99]}     1000.0
-  {obj_cmd_state_i[100]}    1165.0
-  obj_cmd_valid_o            375.0
-  parity_inject_done_i      1040.0
-  parity_inject_o            365.0
+  {obj_cmd_state_i[94]}      990.0
+  {obj_cmd_state_i[95]}      990.0
+  {obj_cmd_state_i[96]}     1070.0
+  {obj_cmd_state_i[97]}      990.0
+  {obj_cmd_state_i[98]}      990.0
+  {obj_cmd_state_i[99]}     1070.0
+  {obj_cmd_state_i[100]}     965.0
+  {obj_cmd_state_i[101]}     985.0
+  {obj_cmd_state_i[102]}     990.0
+  {obj_cmd_state_i[103]}     990.0
+  {obj_cmd_state_i[104]}     965.0
+  {obj_cmd_state_i[105]}     990.0
+  {obj_cmd_state_i[106]}     990.0
+  {obj_cmd_state_i[107]}     965.0
+  {obj_cmd_state_i[108]}     990.0
+  {obj_cmd_state_i[109]}     990.0
+  {obj_cmd_state_i[110]}     960.0
+  {obj_cmd_state_i[111]}     990.0
+  {obj_cmd_state_i[112]}     990.0
+  {obj_cmd_state_i[113]}     990.0
+  {obj_cmd_state_i[114]}     990.0
+  {obj_cmd_state_i[115]}     990.0
+  {obj_cmd_state_i[116]}     990.0
+  {obj_cmd_state_i[117]}     990.0
+  {obj_cmd_state_i[118]}     990.0
+  {obj_cmd_state_i[119]}     985.0
+  {obj_cmd_state_i[120]}     990.0
+  {obj_cmd_state_i[121]}     990.0
+  {obj_cmd_state_i[122]}     985.0
+  {obj_cmd_state_i[123]}     985.0
+  {obj_cmd_state_i[124]}     985.0
+  {obj_cmd_state_i[125]}    1140.0
+  {obj_cmd_state_i[126]}     985.0
+  {obj_cmd_state_i[127]}     990.0
+  {obj_cmd_state_i[128]}    1170.0
+  {obj_cmd_state_i[129]}    1170.0
+  {obj_cmd_state_i[130]}     530.0
+  {obj_cmd_state_i[131]}     525.0
+  {obj_cmd_state_i[132]}     545.0
+  {obj_cmd_state_i[133]}    1170.0
+  obj_cmd_valid_o            360.0
+  parity_inject_done_i       715.0
+  parity_inject_o            380.0
   rst_ni                     187.6
-  {thresh_obj_i[0]}          345.0
-  {thresh_obj_i[1]}          370.0
-  {thresh_obj_i[2]}          335.0
-  {thresh_obj_i[3]}          385.0
-  {thresh_obj_i[4]}          340.0
-  {thresh_obj_i[5]}          350.0
-  {thresh_obj_i[6]}          395.0
-  {thresh_obj_i[7]}          355.0
-  thresh_valid_i             295.0
-  tick_o                     260.0
+  {thresh_obj_i[0]}          365.0
+  {thresh_obj_i[1]}          360.0
+  {thresh_obj_i[2]}          405.0
+  {thresh_obj_i[3]}          360.0
+  {thresh_obj_i[4]}          390.0
+  {thresh_obj_i[5]}          355.0
+  {thresh_obj_i[6]}          355.0
+  {thresh_obj_i[7]}          415.0
+  thresh_valid_i             340.0
+  tick_o                     265.0
 }
 
 dict set asu_budgets asu_sobj {
-  {cfg_i[0]}                 925.0
-  {cfg_i[1]}                1185.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1185.0
-  {cfg_i[4]}                 865.0
-  {cfg_i[5]}                 985.0
-  {cfg_i[6]}                1190.0
-  {cfg_i[7]}                1170.0
-  {cfg_i[8]}                1190.0
-  {cfg_i[9]}                1190.0
-  {cfg_i[10]}                765.0
-  {cfg_i[11]}                765.0
-  {cfg_i[12]}               1185.0
-  {cfg_i[13]}               1190.0
-  {cfg_i[14]}               1175.0
-  {cfg_i[15]}               1185.0
-  {cfg_i[16]}                260.0
-  {cfg_i[17]}                250.0
+  {cfg_i[0]}                 395.0
+  {cfg_i[1]}                 500.0
+  {cfg_i[2]}                 430.0
+  {cfg_i[3]}                 805.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 510.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                830.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                410.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                915.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                275.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                260.0
   {cfg_i[19]}                250.0
-  {cfg_i[20]}                250.0
-  {cfg_i[21]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -4010,34 +4056,34 @@ dict set asu_budgets asu_sobj {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                225.0
-  {cfg_i[35]}                230.0
-  {cfg_i[36]}                245.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                235.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                230.0
-  {cfg_i[42]}                235.0
-  {cfg_i[43]}                225.0
-  {cfg_i[44]}                235.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                225.0
-  {cfg_i[47]}                225.0
-  {cfg_i[48]}                225.0
-  {cfg_i[49]}                230.0
-  {cfg_i[50]}                230.0
-  {cfg_i[51]}                225.0
-  {cfg_i[52]}                235.0
-  {cfg_i[53]}                235.0
-  {cfg_i[54]}                260.0
+  {cfg_i[33]}                255.0
+  {cfg_i[34]}                235.0
+  {cfg_i[35]}                245.0
+  {cfg_i[36]}                265.0
+  {cfg_i[37]}                245.0
+  {cfg_i[38]}                255.0
+  {cfg_i[39]}                245.0
+  {cfg_i[40]}                250.0
+  {cfg_i[41]}                250.0
+  {cfg_i[42]}                245.0
+  {cfg_i[43]}                245.0
+  {cfg_i[44]}                255.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                255.0
+  {cfg_i[47]}                245.0
+  {cfg_i[48]}                245.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                245.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                265.0
+  {cfg_i[53]}                255.0
+  {cfg_i[54]}                245.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                250.0
+  {cfg_i[56]}                265.0
   {cfg_i[57]}                245.0
-  {cfg_i[58]}                245.0
-  {cfg_i[59]}                230.0
-  {cfg_i[60]}                265.0
+  {cfg_i[58]}                255.0
+  {cfg_i[59]}                245.0
+  {cfg_i[60]}                260.0
   {cfg_i[61]}                255.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -4045,38 +4091,38 @@ dict set asu_budgets asu_sobj {
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                200.0
-  {cfg_i[69]}                200.0
-  {cfg_i[70]}                190.0
-  {cfg_i[71]}                190.0
-  {cfg_i[72]}                190.0
-  {cfg_i[73]}                190.0
-  {cfg_i[74]}                195.0
-  {cfg_i[75]}                190.0
-  {cfg_i[76]}                200.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                205.0
-  {cfg_i[79]}                195.0
-  {cfg_i[80]}                200.0
-  {cfg_i[81]}                190.0
-  {cfg_i[82]}                190.0
-  {cfg_i[83]}                190.0
-  {cfg_i[84]}                190.0
-  {cfg_i[85]}                200.0
-  {cfg_i[86]}                190.0
-  {cfg_i[87]}                190.0
-  {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
-  {cfg_i[91]}                190.0
-  {cfg_i[92]}                190.0
-  {cfg_i[93]}                200.0
+  {cfg_i[68]}                225.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                200.0
+  {cfg_i[73]}                205.0
+  {cfg_i[74]}                215.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                215.0
+  {cfg_i[79]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                200.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
+  {cfg_i[86]}                215.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                205.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
+  {cfg_i[91]}                215.0
+  {cfg_i[92]}                215.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
   {cfg_i[95]}                205.0
-  {cfg_i[96]}                215.0
-  {cfg_i[97]}                200.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
   {cfg_i[98]}                200.0
-  {cfg_i[99]}                190.0
+  {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
@@ -4085,41 +4131,41 @@ dict set asu_budgets asu_sobj {
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               200.0
-  {cfg_i[109]}               200.0
-  {cfg_i[110]}               195.0
-  {cfg_i[111]}               190.0
-  {cfg_i[112]}               190.0
-  {cfg_i[113]}               190.0
-  {cfg_i[114]}               190.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               200.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               205.0
-  {cfg_i[119]}               195.0
-  {cfg_i[120]}               200.0
-  {cfg_i[121]}               190.0
-  {cfg_i[122]}               195.0
-  {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               200.0
-  {cfg_i[126]}               190.0
-  {cfg_i[127]}               190.0
-  {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
-  {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               200.0
-  {cfg_i[134]}               200.0
-  {cfg_i[135]}               205.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               200.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               205.0
-  {cfg_i[141]}               205.0
-  cmd_done_o                 375.0
+  {cfg_i[108]}               225.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
+  {cfg_i[113]}               210.0
+  {cfg_i[114]}               215.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               215.0
+  {cfg_i[117]}               205.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               205.0
+  {cfg_i[120]}               215.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
+  {cfg_i[123]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
+  {cfg_i[126]}               215.0
+  {cfg_i[127]}               205.0
+  {cfg_i[128]}               205.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
+  {cfg_i[131]}               215.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               215.0
+  {cfg_i[134]}               185.0
+  {cfg_i[135]}               180.0
+  {cfg_i[136]}               195.0
+  {cfg_i[137]}               190.0
+  {cfg_i[138]}               180.0
+  {cfg_i[139]}               190.0
+  {cfg_i[140]}               195.0
+  {cfg_i[141]}               180.0
+  cmd_done_o                 390.0
   {cmd_i[0]}                1050.0
   {cmd_i[1]}                1050.0
   {cmd_i[2]}                1050.0
@@ -4184,23 +4230,23 @@ dict set asu_budgets asu_sobj {
   {cmd_i[61]}               1050.0
   {cmd_i[62]}               1050.0
   {cmd_i[63]}               1050.0
-  {cmd_i[64]}                790.0
-  {cmd_i[65]}                775.0
-  {cmd_i[66]}                775.0
-  {cmd_i[67]}                775.0
-  {cmd_i[68]}                775.0
-  {cmd_i[69]}                775.0
-  {cmd_i[70]}                775.0
-  {cmd_i[71]}                775.0
-  {cmd_i[72]}                775.0
-  {cmd_i[73]}                775.0
-  {cmd_i[74]}                775.0
-  {cmd_i[75]}                775.0
-  {cmd_i[76]}                775.0
-  {cmd_i[77]}                775.0
-  {cmd_i[78]}                775.0
-  {cmd_i[79]}                775.0
-  {cmd_i[80]}                775.0
+  {cmd_i[64]}               1050.0
+  {cmd_i[65]}               1050.0
+  {cmd_i[66]}               1050.0
+  {cmd_i[67]}               1050.0
+  {cmd_i[68]}               1050.0
+  {cmd_i[69]}               1050.0
+  {cmd_i[70]}               1050.0
+  {cmd_i[71]}               1050.0
+  {cmd_i[72]}               1050.0
+  {cmd_i[73]}               1050.0
+  {cmd_i[74]}               1050.0
+  {cmd_i[75]}               1050.0
+  {cmd_i[76]}               1050.0
+  {cmd_i[77]}               1050.0
+  {cmd_i[78]}               1050.0
+  {cmd_i[79]}               1050.0
+  {cmd_i[80]}                705.0
   {cmd_i[81]}                775.0
   {cmd_i[82]}                775.0
   {cmd_i[83]}                775.0
@@ -4214,139 +4260,189 @@ dict set asu_budgets asu_sobj {
   {cmd_i[91]}                775.0
   {cmd_i[92]}                775.0
   {cmd_i[93]}                775.0
-  {cmd_i[94]}                765.0
-  {cmd_i[95]}                725.0
-  {cmd_i[96]}               1050.0
-  {cmd_i[97]}               1050.0
-  {cmd_i[98]}                265.0
-  {cmd_i[99]}                260.0
-  {cmd_i[100]}               260.0
-  {cmd_i[101]}               260.0
-  {cmd_i[102]}               260.0
-  {cmd_i[103]}               260.0
-  {cmd_i[104]}               260.0
-  {cmd_i[105]}               265.0
-  {cmd_i[106]}               370.0
-  cmd_ready_o               1185.0
-  {cmd_state_o[0]}          1005.0
-  {cmd_state_o[1]}          1140.0
-  {cmd_state_o[2]}          1140.0
-  {cmd_state_o[3]}          1140.0
-  {cmd_state_o[4]}          1005.0
-  {cmd_state_o[5]}          1140.0
-  {cmd_state_o[6]}          1070.0
-  {cmd_state_o[7]}           950.0
-  {cmd_state_o[8]}          1140.0
-  {cmd_state_o[9]}          1130.0
-  {cmd_state_o[10]}         1140.0
-  {cmd_state_o[11]}         1005.0
-  {cmd_state_o[12]}          965.0
-  {cmd_state_o[13]}         1140.0
-  {cmd_state_o[14]}         1140.0
-  {cmd_state_o[15]}         1140.0
-  {cmd_state_o[16]}         1075.0
-  {cmd_state_o[17]}         1075.0
-  {cmd_state_o[18]}          965.0
-  {cmd_state_o[19]}          965.0
-  {cmd_state_o[20]}         1080.0
-  {cmd_state_o[21]}          965.0
-  {cmd_state_o[22]}         1140.0
-  {cmd_state_o[23]}         1140.0
-  {cmd_state_o[24]}         1140.0
-  {cmd_state_o[25]}         1140.0
-  {cmd_state_o[26]}         1140.0
-  {cmd_state_o[27]}         1140.0
-  {cmd_state_o[28]}         1140.0
-  {cmd_state_o[29]}         1140.0
-  {cmd_state_o[30]}         1140.0
-  {cmd_state_o[31]}         1140.0
-  {cmd_state_o[32]}         1140.0
-  {cmd_state_o[33]}         1140.0
-  {cmd_state_o[34]}         1140.0
-  {cmd_state_o[35]}         1140.0
-  {cmd_state_o[36]}         1005.0
-  {cmd_state_o[37]}         1140.0
+  {cmd_i[94]}                775.0
+  {cmd_i[95]}                775.0
+  {cmd_i[96]}                775.0
+  {cmd_i[97]}                775.0
+  {cmd_i[98]}                775.0
+  {cmd_i[99]}                775.0
+  {cmd_i[100]}               775.0
+  {cmd_i[101]}               775.0
+  {cmd_i[102]}               775.0
+  {cmd_i[103]}               775.0
+  {cmd_i[104]}               775.0
+  {cmd_i[105]}               775.0
+  {cmd_i[106]}               775.0
+  {cmd_i[107]}               775.0
+  {cmd_i[108]}               775.0
+  {cmd_i[109]}               775.0
+  {cmd_i[110]}               775.0
+  {cmd_i[111]}               725.0
+  {cmd_i[112]}              1050.0
+  {cmd_i[113]}              1050.0
+  {cmd_i[114]}              1050.0
+  {cmd_i[115]}               255.0
+  {cmd_i[116]}               250.0
+  {cmd_i[117]}               250.0
+  {cmd_i[118]}               250.0
+  {cmd_i[119]}               250.0
+  {cmd_i[120]}               250.0
+  {cmd_i[121]}               250.0
+  {cmd_i[122]}               255.0
+  {cmd_i[123]}               435.0
+  cmd_ready_o               1260.0
+  {cmd_state_o[0]}          1045.0
+  {cmd_state_o[1]}          1045.0
+  {cmd_state_o[2]}          1045.0
+  {cmd_state_o[3]}          1045.0
+  {cmd_state_o[4]}          1045.0
+  {cmd_state_o[5]}          1045.0
+  {cmd_state_o[6]}          1045.0
+  {cmd_state_o[7]}          1045.0
+  {cmd_state_o[8]}          1045.0
+  {cmd_state_o[9]}          1045.0
+  {cmd_state_o[10]}         1045.0
+  {cmd_state_o[11]}         1045.0
+  {cmd_state_o[12]}         1045.0
+  {cmd_state_o[13]}         1045.0
+  {cmd_state_o[14]}         1045.0
+  {cmd_state_o[15]}         1045.0
+  {cmd_state_o[16]}         1050.0
+  {cmd_state_o[17]}         1050.0
+  {cmd_state_o[18]}          830.0
+  {cmd_state_o[19]}         1065.0
+  {cmd_state_o[20]}          930.0
+  {cmd_state_o[21]}          835.0
+  {cmd_state_o[22]}          990.0
+  {cmd_state_o[23]}          670.0
+  {cmd_state_o[24]}          930.0
+  {cmd_state_o[25]}          705.0
+  {cmd_state_o[26]}          980.0
+  {cmd_state_o[27]}         1070.0
+  {cmd_state_o[28]}          705.0
+  {cmd_state_o[29]}         1065.0
+  {cmd_state_o[30]}          925.0
+  {cmd_state_o[31]}         1060.0
+  {cmd_state_o[32]}         1070.0
+  {cmd_state_o[33]}          990.0
+  {cmd_state_o[34]}          990.0
+  {cmd_state_o[35]}         1070.0
+  {cmd_state_o[36]}          965.0
+  {cmd_state_o[37]}          985.0
   {cmd_state_o[38]}          985.0
-  {cmd_state_o[39]}          950.0
-  {cmd_state_o[40]}         1140.0
-  {cmd_state_o[41]}         1140.0
-  {cmd_state_o[42]}         1140.0
-  {cmd_state_o[43]}         1140.0
-  {cmd_state_o[44]}          965.0
-  {cmd_state_o[45]}         1140.0
-  {cmd_state_o[46]}         1140.0
-  {cmd_state_o[47]}         1140.0
-  {cmd_state_o[48]}         1075.0
-  {cmd_state_o[49]}         1075.0
-  {cmd_state_o[50]}          965.0
-  {cmd_state_o[51]}          965.0
-  {cmd_state_o[52]}         1080.0
-  {cmd_state_o[53]}          965.0
-  {cmd_state_o[54]}         1140.0
-  {cmd_state_o[55]}         1140.0
-  {cmd_state_o[56]}         1140.0
-  {cmd_state_o[57]}         1140.0
-  {cmd_state_o[58]}         1140.0
-  {cmd_state_o[59]}         1140.0
-  {cmd_state_o[60]}         1140.0
+  {cmd_state_o[39]}          990.0
+  {cmd_state_o[40]}         1025.0
+  {cmd_state_o[41]}          990.0
+  {cmd_state_o[42]}          990.0
+  {cmd_state_o[43]}          965.0
+  {cmd_state_o[44]}          990.0
+  {cmd_state_o[45]}          990.0
+  {cmd_state_o[46]}          965.0
+  {cmd_state_o[47]}          990.0
+  {cmd_state_o[48]}          990.0
+  {cmd_state_o[49]}          990.0
+  {cmd_state_o[50]}          990.0
+  {cmd_state_o[51]}          990.0
+  {cmd_state_o[52]}          990.0
+  {cmd_state_o[53]}          990.0
+  {cmd_state_o[54]}          990.0
+  {cmd_state_o[55]}          990.0
+  {cmd_state_o[56]}          990.0
+  {cmd_state_o[57]}          990.0
+  {cmd_state_o[58]}          990.0
+  {cmd_state_o[59]}          990.0
+  {cmd_state_o[60]}          990.0
   {cmd_state_o[61]}         1140.0
-  {cmd_state_o[62]}         1140.0
-  {cmd_state_o[63]}         1140.0
-  {cmd_state_o[64]}         1140.0
-  {cmd_state_o[65]}         1140.0
-  {cmd_state_o[66]}         1140.0
-  {cmd_state_o[67]}         1140.0
-  {cmd_state_o[68]}         1005.0
+  {cmd_state_o[62]}          990.0
+  {cmd_state_o[63]}          990.0
+  {cmd_state_o[64]}         1070.0
+  {cmd_state_o[65]}          960.0
+  {cmd_state_o[66]}          985.0
+  {cmd_state_o[67]}         1070.0
+  {cmd_state_o[68]}          965.0
   {cmd_state_o[69]}         1140.0
-  {cmd_state_o[70]}          990.0
-  {cmd_state_o[71]}          955.0
-  {cmd_state_o[72]}         1140.0
-  {cmd_state_o[73]}         1140.0
-  {cmd_state_o[74]}         1140.0
+  {cmd_state_o[70]}         1010.0
+  {cmd_state_o[71]}          965.0
+  {cmd_state_o[72]}          965.0
+  {cmd_state_o[73]}          990.0
+  {cmd_state_o[74]}          990.0
   {cmd_state_o[75]}         1140.0
-  {cmd_state_o[76]}          965.0
-  {cmd_state_o[77]}         1140.0
-  {cmd_state_o[78]}         1140.0
-  {cmd_state_o[79]}         1140.0
-  {cmd_state_o[80]}         1075.0
-  {cmd_state_o[81]}         1075.0
-  {cmd_state_o[82]}          965.0
-  {cmd_state_o[83]}          965.0
-  {cmd_state_o[84]}         1080.0
-  {cmd_state_o[85]}          965.0
-  {cmd_state_o[86]}         1140.0
-  {cmd_state_o[87]}         1140.0
-  {cmd_state_o[88]}         1140.0
-  {cmd_state_o[89]}         1140.0
-  {cmd_state_o[90]}         1140.0
-  {cmd_state_o[91]}         1140.0
-  {cmd_state_o[92]}         1140.0
+  {cmd_state_o[76]}          990.0
+  {cmd_state_o[77]}          985.0
+  {cmd_state_o[78]}          965.0
+  {cmd_state_o[79]}          990.0
+  {cmd_state_o[80]}          990.0
+  {cmd_state_o[81]}          990.0
+  {cmd_state_o[82]}          990.0
+  {cmd_state_o[83]}          990.0
+  {cmd_state_o[84]}          990.0
+  {cmd_state_o[85]}          990.0
+  {cmd_state_o[86]}          990.0
+  {cmd_state_o[87]}          990.0
+  {cmd_state_o[88]}          990.0
+  {cmd_state_o[89]}          990.0
+  {cmd_state_o[90]}          990.0
+  {cmd_state_o[91]}          990.0
+  {cmd_state_o[92]}          990.0
   {cmd_state_o[93]}         1140.0
-  {cmd_state_o[94]}         1140.0
-  {cmd_state_o[95]}         1140.0
-  {cmd_state_o[96]}         1165.0
-  {cmd_state_o[97]}         1020.0
-  {cmd_state_o[98]}         1140.0
-  {cmd_state_o[99]}         1000.0
-  {cmd_state_o[100]}        1165.0
-  cmd_valid_i                375.0
+  {cmd_state_o[94]}          990.0
+  {cmd_state_o[95]}          990.0
+  {cmd_state_o[96]}         1070.0
+  {cmd_state_o[97]}          990.0
+  {cmd_state_o[98]}          990.0
+  {cmd_state_o[99]}         1070.0
+  {cmd_state_o[100]}         965.0
+  {cmd_state_o[101]}         985.0
+  {cmd_state_o[102]}         990.0
+  {cmd_state_o[103]}         990.0
+  {cmd_state_o[104]}         965.0
+  {cmd_state_o[105]}         990.0
+  {cmd_state_o[106]}         990.0
+  {cmd_state_o[107]}         965.0
+  {cmd_state_o[108]}         990.0
+  {cmd_state_o[109]}         990.0
+  {cmd_state_o[110]}         960.0
+  {cmd_state_o[111]}         990.0
+  {cmd_state_o[112]}         990.0
+  {cmd_state_o[113]}         990.0
+  {cmd_state_o[114]}         990.0
+  {cmd_state_o[115]}         990.0
+  {cmd_state_o[116]}         990.0
+  {cmd_state_o[117]}         990.0
+  {cmd_state_o[118]}         990.0
+  {cmd_state_o[119]}         985.0
+  {cmd_state_o[120]}         990.0
+  {cmd_state_o[121]}         990.0
+  {cmd_state_o[122]}         985.0
+  {cmd_state_o[123]}         985.0
+  {cmd_state_o[124]}         985.0
+  {cmd_state_o[125]}        1140.0
+  {cmd_state_o[126]}         985.0
+  {cmd_state_o[127]}         990.0
+  {cmd_state_o[128]}        1170.0
+  {cmd_state_o[129]}        1170.0
+  {cmd_state_o[130]}         530.0
+  {cmd_state_o[131]}         525.0
+  {cmd_state_o[132]}         545.0
+  {cmd_state_o[133]}        1170.0
+  cmd_valid_i                360.0
   {combined_i[0]}           1025.0
-  {combined_i[1]}           1130.0
-  {combined_i[2]}           1085.0
-  {combined_i[3]}           1090.0
+  {combined_i[1]}           1080.0
+  {combined_i[2]}           1170.0
+  {combined_i[3]}           1115.0
   {combined_i[4]}           1135.0
-  {combined_i[5]}           1090.0
-  {combined_i[6]}           1095.0
-  {combined_i[7]}           1155.0
+  {combined_i[5]}           1040.0
+  {combined_i[6]}           1185.0
+  {combined_i[7]}           1180.0
   {combined_i[8]}           1165.0
-  {combined_i[9]}           1090.0
-  {combined_i[10]}          1100.0
-  {combined_i[11]}          1080.0
-  {combined_i[12]}          1100.0
-  {combined_i[13]}          1160.0
-  {combined_i[14]}          1070.0
-  {combined_i[15]}          1040.0
-  core_ready_o              1085.0
+  {combined_i[9]}           1045.0
+  {combined_i[10]}          1185.0
+  {combined_i[11]}          1105.0
+  {combined_i[12]}          1105.0
+  {combined_i[13]}          1110.0
+  {combined_i[14]}          1155.0
+  {combined_i[15]}          1060.0
+  core_ready_o              1160.0
   {core_req_i[0]}           1190.0
   {core_req_i[1]}           1190.0
   {core_req_i[2]}           1190.0
@@ -4359,65 +4455,65 @@ dict set asu_budgets asu_sobj {
   {core_req_i[9]}           1170.0
   {core_req_i[10]}          1200.0
   {core_req_i[11]}          1170.0
-  {core_req_i[12]}          1175.0
-  {core_req_i[13]}          1175.0
-  {core_req_i[14]}          1175.0
-  {core_req_i[15]}          1175.0
-  {core_req_i[16]}          1175.0
-  {core_req_i[17]}          1175.0
-  {core_req_i[18]}          1175.0
-  {core_req_i[19]}          1175.0
-  {core_req_i[20]}          1175.0
-  {core_req_i[21]}          1175.0
-  {core_req_i[22]}          1175.0
-  {core_req_i[23]}          1175.0
-  {core_req_i[24]}          1175.0
-  {core_req_i[25]}          1175.0
-  {core_req_i[26]}          1175.0
-  {core_req_i[27]}          1175.0
-  {core_req_i[28]}          1175.0
-  {core_req_i[29]}          1175.0
-  {core_req_i[30]}          1175.0
-  {core_req_i[31]}          1175.0
-  {core_req_i[32]}          1175.0
-  {core_req_i[33]}          1175.0
-  {core_req_i[34]}          1175.0
-  {core_req_i[35]}          1175.0
-  {core_req_i[36]}          1175.0
-  {core_req_i[37]}          1175.0
-  {core_req_i[38]}          1175.0
-  {core_req_i[39]}          1175.0
-  {core_req_i[40]}          1175.0
-  {core_req_i[41]}          1175.0
+  {core_req_i[12]}          1375.0
+  {core_req_i[13]}          1375.0
+  {core_req_i[14]}          1375.0
+  {core_req_i[15]}          1375.0
+  {core_req_i[16]}          1375.0
+  {core_req_i[17]}          1375.0
+  {core_req_i[18]}          1375.0
+  {core_req_i[19]}          1375.0
+  {core_req_i[20]}          1375.0
+  {core_req_i[21]}          1375.0
+  {core_req_i[22]}          1375.0
+  {core_req_i[23]}          1375.0
+  {core_req_i[24]}          1375.0
+  {core_req_i[25]}          1375.0
+  {core_req_i[26]}          1375.0
+  {core_req_i[27]}          1375.0
+  {core_req_i[28]}          1375.0
+  {core_req_i[29]}          1375.0
+  {core_req_i[30]}          1375.0
+  {core_req_i[31]}          1375.0
+  {core_req_i[32]}          1375.0
+  {core_req_i[33]}          1375.0
+  {core_req_i[34]}          1375.0
+  {core_req_i[35]}          1375.0
+  {core_req_i[36]}          1375.0
+  {core_req_i[37]}          1375.0
+  {core_req_i[38]}          1375.0
+  {core_req_i[39]}          1375.0
+  {core_req_i[40]}          1375.0
+  {core_req_i[41]}          1375.0
   {core_req_i[42]}          1130.0
-  {core_req_i[43]}           350.0
-  {core_req_i[44]}           345.0
-  {core_req_i[45]}           345.0
-  {core_req_i[46]}           345.0
-  {core_req_i[47]}           345.0
-  {core_req_i[48]}           345.0
-  {core_req_i[49]}           350.0
-  {core_req_i[50]}           350.0
-  {core_req_i[51]}           805.0
+  {core_req_i[43]}           340.0
+  {core_req_i[44]}           335.0
+  {core_req_i[45]}           335.0
+  {core_req_i[46]}           335.0
+  {core_req_i[47]}           330.0
+  {core_req_i[48]}           335.0
+  {core_req_i[49]}           330.0
+  {core_req_i[50]}           340.0
+  {core_req_i[51]}           985.0
   {core_req_i[52]}           955.0
-  {core_req_i[53]}           985.0
-  {core_req_i[54]}           800.0
-  {core_req_i[55]}           730.0
+  {core_req_i[53]}           870.0
+  {core_req_i[54]}           840.0
+  {core_req_i[55]}           780.0
   core_valid_i               905.0
-  dbl_ready_o               1320.0
-  {dbl_req_i[0]}            1360.0
+  dbl_ready_o               1310.0
+  {dbl_req_i[0]}            1255.0
   {dbl_req_i[1]}            1235.0
-  {dbl_req_i[2]}            1240.0
+  {dbl_req_i[2]}            1235.0
   {dbl_req_i[3]}            1235.0
-  {dbl_req_i[4]}            1235.0
+  {dbl_req_i[4]}            1240.0
   {dbl_req_i[5]}            1235.0
-  {dbl_req_i[6]}            1240.0
+  {dbl_req_i[6]}            1235.0
   {dbl_req_i[7]}            1235.0
-  {dbl_req_i[8]}            1240.0
+  {dbl_req_i[8]}            1235.0
   {dbl_req_i[9]}            1140.0
   {dbl_req_i[10]}           1235.0
-  {dbl_req_i[11]}           1240.0
-  {dbl_req_i[12]}           1240.0
+  {dbl_req_i[11]}           1235.0
+  {dbl_req_i[12]}           1235.0
   {dbl_req_i[13]}           1235.0
   {dbl_req_i[14]}           1235.0
   {dbl_req_i[15]}           1235.0
@@ -4425,27 +4521,27 @@ dict set asu_budgets asu_sobj {
   {dbl_req_i[17]}           1235.0
   {dbl_req_i[18]}           1235.0
   {dbl_req_i[19]}           1235.0
-  {dbl_req_i[20]}           1240.0
+  {dbl_req_i[20]}           1235.0
   {dbl_req_i[21]}           1235.0
   {dbl_req_i[22]}           1235.0
   {dbl_req_i[23]}           1235.0
   {dbl_req_i[24]}           1235.0
-  {dbl_req_i[25]}           1240.0
+  {dbl_req_i[25]}           1235.0
   {dbl_req_i[26]}           1235.0
-  {dbl_req_i[27]}           1240.0
+  {dbl_req_i[27]}           1235.0
   {dbl_req_i[28]}           1235.0
   {dbl_req_i[29]}           1235.0
-  {dbl_req_i[30]}           1255.0
+  {dbl_req_i[30]}           1235.0
   {dbl_req_i[31]}           1225.0
-  {dbl_req_i[32]}            510.0
-  {dbl_req_i[33]}            510.0
-  {dbl_req_i[34]}            510.0
-  {dbl_req_i[35]}            510.0
-  {dbl_req_i[36]}            510.0
-  {dbl_req_i[37]}            510.0
-  {dbl_req_i[38]}            510.0
-  {dbl_req_i[39]}            515.0
-  {dbl_req_i[40]}           1030.0
+  {dbl_req_i[32]}            535.0
+  {dbl_req_i[33]}            525.0
+  {dbl_req_i[34]}            530.0
+  {dbl_req_i[35]}            525.0
+  {dbl_req_i[36]}            525.0
+  {dbl_req_i[37]}            525.0
+  {dbl_req_i[38]}            525.0
+  {dbl_req_i[39]}            535.0
+  {dbl_req_i[40]}           1175.0
   {dbl_rsp_o[0]}            1065.0
   {dbl_rsp_o[1]}            1065.0
   {dbl_rsp_o[2]}            1065.0
@@ -4483,7 +4579,7 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[34]}           1065.0
   {dbl_rsp_o[35]}           1065.0
   {dbl_rsp_o[36]}           1065.0
-  {dbl_rsp_o[37]}              0.0
+  {dbl_rsp_o[37]}           1065.0
   {dbl_rsp_o[38]}              0.0
   {dbl_rsp_o[39]}              0.0
   {dbl_rsp_o[40]}              0.0
@@ -4494,152 +4590,152 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[45]}              0.0
   {dbl_rsp_o[46]}              0.0
   {dbl_rsp_o[47]}              0.0
-  {dbl_rsp_o[48]}              0.0
-  {dbl_rsp_o[49]}              0.0
-  {dbl_rsp_o[50]}              0.0
-  {dbl_rsp_o[51]}              0.0
-  {dbl_rsp_o[52]}              0.0
-  {dbl_rsp_o[53]}              0.0
-  {dbl_rsp_o[54]}              0.0
-  {dbl_rsp_o[55]}              0.0
-  {dbl_rsp_o[56]}              0.0
-  {dbl_rsp_o[57]}              0.0
-  {dbl_rsp_o[58]}              0.0
-  {dbl_rsp_o[59]}              0.0
-  {dbl_rsp_o[60]}              0.0
-  {dbl_rsp_o[61]}              0.0
-  {dbl_rsp_o[62]}              0.0
-  {dbl_rsp_o[63]}              0.0
+  {dbl_rsp_o[48]}           1050.0
+  {dbl_rsp_o[49]}           1050.0
+  {dbl_rsp_o[50]}           1050.0
+  {dbl_rsp_o[51]}           1050.0
+  {dbl_rsp_o[52]}           1050.0
+  {dbl_rsp_o[53]}           1050.0
+  {dbl_rsp_o[54]}           1050.0
+  {dbl_rsp_o[55]}           1050.0
+  {dbl_rsp_o[56]}           1050.0
+  {dbl_rsp_o[57]}           1050.0
+  {dbl_rsp_o[58]}           1050.0
+  {dbl_rsp_o[59]}           1050.0
+  {dbl_rsp_o[60]}           1050.0
+  {dbl_rsp_o[61]}           1050.0
+  {dbl_rsp_o[62]}           1050.0
+  {dbl_rsp_o[63]}           1050.0
   {dbl_rsp_o[64]}            540.0
   dbl_rsp_valid_o            325.0
-  dbl_valid_i                275.0
+  dbl_valid_i                255.0
   {err_o[0]}                   0.0
   {err_o[1]}                   0.0
   {err_o[2]}                   0.0
-  {err_o[3]}                 210.0
+  {err_o[3]}                 205.0
   {err_o[4]}                 205.0
   {err_o[5]}                 200.0
   {err_o[6]}                 195.0
-  {err_o[7]}                 270.0
+  {err_o[7]}                 295.0
   {err_o[8]}                 280.0
   {err_o[9]}                 285.0
-  {err_o[10]}                280.0
-  {err_o[11]}                735.0
-  {err_o[12]}                735.0
-  {err_o[13]}                735.0
-  {err_o[14]}                735.0
-  {err_o[15]}                735.0
-  {err_o[16]}                735.0
-  {err_o[17]}                735.0
-  {err_o[18]}                735.0
-  {err_o[19]}                735.0
-  {err_o[20]}                735.0
-  {err_o[21]}                735.0
-  {err_o[22]}                735.0
-  {err_o[23]}                735.0
-  {err_o[24]}                700.0
-  {err_o[25]}                735.0
-  {err_o[26]}                735.0
-  {err_o[27]}                735.0
-  {err_o[28]}                735.0
-  {err_o[29]}                735.0
-  {err_o[30]}                735.0
-  {err_o[31]}                735.0
-  {err_o[32]}                735.0
-  {err_o[33]}                735.0
-  {err_o[34]}                735.0
-  {err_o[35]}                735.0
-  {err_o[36]}                700.0
-  {err_o[37]}                735.0
-  {err_o[38]}                735.0
-  {err_o[39]}                735.0
-  {err_o[40]}                735.0
-  {err_o[41]}                735.0
-  {err_o[42]}                735.0
-  {err_o[43]}                735.0
-  {err_o[44]}                735.0
-  {err_o[45]}                735.0
-  {err_o[46]}                735.0
-  {err_o[47]}                735.0
-  {err_o[48]}                735.0
-  {err_o[49]}                735.0
-  {err_o[50]}                700.0
-  {err_o[51]}                735.0
-  {err_o[52]}                735.0
-  {err_o[53]}                725.0
-  {err_o[54]}                730.0
-  err_valid_o                255.0
-  idle_o                     960.0
-  init_busy_o                375.0
+  {err_o[10]}                300.0
+  {err_o[11]}                765.0
+  {err_o[12]}                765.0
+  {err_o[13]}                765.0
+  {err_o[14]}                765.0
+  {err_o[15]}                765.0
+  {err_o[16]}                765.0
+  {err_o[17]}                765.0
+  {err_o[18]}                765.0
+  {err_o[19]}                765.0
+  {err_o[20]}                765.0
+  {err_o[21]}                765.0
+  {err_o[22]}                765.0
+  {err_o[23]}                765.0
+  {err_o[24]}                765.0
+  {err_o[25]}                765.0
+  {err_o[26]}                765.0
+  {err_o[27]}                765.0
+  {err_o[28]}                765.0
+  {err_o[29]}                765.0
+  {err_o[30]}                765.0
+  {err_o[31]}                765.0
+  {err_o[32]}                765.0
+  {err_o[33]}                765.0
+  {err_o[34]}                765.0
+  {err_o[35]}                765.0
+  {err_o[36]}                765.0
+  {err_o[37]}                765.0
+  {err_o[38]}                765.0
+  {err_o[39]}                760.0
+  {err_o[40]}                765.0
+  {err_o[41]}                765.0
+  {err_o[42]}                765.0
+  {err_o[43]}                765.0
+  {err_o[44]}                765.0
+  {err_o[45]}                760.0
+  {err_o[46]}                765.0
+  {err_o[47]}                765.0
+  {err_o[48]}                765.0
+  {err_o[49]}                765.0
+  {err_o[50]}                760.0
+  {err_o[51]}                765.0
+  {err_o[52]}                765.0
+  {err_o[53]}                760.0
+  {err_o[54]}                760.0
+  err_valid_o                310.0
+  idle_o                     945.0
+  init_busy_o                365.0
   {link_event_o[0]}          200.0
   {link_event_o[1]}          280.0
   {link_event_o[2]}          285.0
-  {link_event_o[3]}          260.0
-  {link_event_o[4]}          250.0
+  {link_event_o[3]}          255.0
+  {link_event_o[4]}          245.0
   {link_event_o[5]}          215.0
   link_event_valid_o         235.0
-  {link_op_i[0]}             275.0
-  {link_op_i[1]}             210.0
-  {link_op_i[2]}             220.0
-  {link_op_i[3]}             225.0
-  {link_op_i[4]}             210.0
-  {link_op_i[5]}             305.0
-  link_ready_o               980.0
+  {link_op_i[0]}             290.0
+  {link_op_i[1]}             125.0
+  {link_op_i[2]}             130.0
+  {link_op_i[3]}             130.0
+  {link_op_i[4]}             125.0
+  {link_op_i[5]}             145.0
+  link_ready_o              1020.0
   link_valid_i               325.0
-  parity_inject_done_o      1040.0
-  parity_inject_i            365.0
-  {rsp_o[0]}                1455.0
-  {rsp_o[1]}                1455.0
-  {rsp_o[2]}                1455.0
-  {rsp_o[3]}                1455.0
-  {rsp_o[4]}                1455.0
-  {rsp_o[5]}                1455.0
-  {rsp_o[6]}                1455.0
-  {rsp_o[7]}                1455.0
-  {rsp_o[8]}                1455.0
-  {rsp_o[9]}                1455.0
-  {rsp_o[10]}               1455.0
-  {rsp_o[11]}               1455.0
-  {rsp_o[12]}               1455.0
-  {rsp_o[13]}               1455.0
-  {rsp_o[14]}               1455.0
-  {rsp_o[15]}               1455.0
-  {rsp_o[16]}               1455.0
-  {rsp_o[17]}               1455.0
-  {rsp_o[18]}               1455.0
-  {rsp_o[19]}               1455.0
-  {rsp_o[20]}               1455.0
-  {rsp_o[21]}               1455.0
-  {rsp_o[22]}               1455.0
-  {rsp_o[23]}               1455.0
-  {rsp_o[24]}               1455.0
-  {rsp_o[25]}               1455.0
-  {rsp_o[26]}               1455.0
-  {rsp_o[27]}               1455.0
-  {rsp_o[28]}               1455.0
-  {rsp_o[29]}               1455.0
-  {rsp_o[30]}               1455.0
-  {rsp_o[31]}               1455.0
-  {rsp_o[32]}               1455.0
-  {rsp_o[33]}               1455.0
-  {rsp_o[34]}               1455.0
-  {rsp_o[35]}               1455.0
-  {rsp_o[36]}               1455.0
-  {rsp_o[37]}               1455.0
-  {rsp_o[38]}               1455.0
-  {rsp_o[39]}               1455.0
-  {rsp_o[40]}               1455.0
-  {rsp_o[41]}               1455.0
-  {rsp_o[42]}               1455.0
-  {rsp_o[43]}               1455.0
-  {rsp_o[44]}               1455.0
-  {rsp_o[45]}               1455.0
-  {rsp_o[46]}               1455.0
-  {rsp_o[47]}               1455.0
-  {rsp_o[48]}               1455.0
-  {rsp_o[49]}               1455.0
-  {rsp_o[50]}               1370.0
-  {rsp_o[51]}                  0.0
+  parity_inject_done_o       715.0
+  parity_inject_i            380.0
+  {rsp_o[0]}                1445.0
+  {rsp_o[1]}                1445.0
+  {rsp_o[2]}                1445.0
+  {rsp_o[3]}                1445.0
+  {rsp_o[4]}                1445.0
+  {rsp_o[5]}                1445.0
+  {rsp_o[6]}                1445.0
+  {rsp_o[7]}                1440.0
+  {rsp_o[8]}                1440.0
+  {rsp_o[9]}                1440.0
+  {rsp_o[10]}               1440.0
+  {rsp_o[11]}               1440.0
+  {rsp_o[12]}               1440.0
+  {rsp_o[13]}               1440.0
+  {rsp_o[14]}               1440.0
+  {rsp_o[15]}               1440.0
+  {rsp_o[16]}               1440.0
+  {rsp_o[17]}               1440.0
+  {rsp_o[18]}               1440.0
+  {rsp_o[19]}               1440.0
+  {rsp_o[20]}               1440.0
+  {rsp_o[21]}               1440.0
+  {rsp_o[22]}               1440.0
+  {rsp_o[23]}               1440.0
+  {rsp_o[24]}               1440.0
+  {rsp_o[25]}               1440.0
+  {rsp_o[26]}               1440.0
+  {rsp_o[27]}               1440.0
+  {rsp_o[28]}               1440.0
+  {rsp_o[29]}               1440.0
+  {rsp_o[30]}               1440.0
+  {rsp_o[31]}               1440.0
+  {rsp_o[32]}               1440.0
+  {rsp_o[33]}               1440.0
+  {rsp_o[34]}               1440.0
+  {rsp_o[35]}               1440.0
+  {rsp_o[36]}               1440.0
+  {rsp_o[37]}               1440.0
+  {rsp_o[38]}               1440.0
+  {rsp_o[39]}               1440.0
+  {rsp_o[40]}               1440.0
+  {rsp_o[41]}               1440.0
+  {rsp_o[42]}               1440.0
+  {rsp_o[43]}               1440.0
+  {rsp_o[44]}               1440.0
+  {rsp_o[45]}               1440.0
+  {rsp_o[46]}               1440.0
+  {rsp_o[47]}               1490.0
+  {rsp_o[48]}               1490.0
+  {rsp_o[49]}               1490.0
+  {rsp_o[50]}               1490.0
+  {rsp_o[51]}               1490.0
   {rsp_o[52]}                  0.0
   {rsp_o[53]}                  0.0
   {rsp_o[54]}                  0.0
@@ -4650,49 +4746,49 @@ dict set asu_budgets asu_sobj {
   {rsp_o[59]}                  0.0
   {rsp_o[60]}                  0.0
   {rsp_o[61]}                  0.0
-  {rsp_o[62]}                  0.0
-  {rsp_o[63]}                  0.0
-  {rsp_o[64]}                  0.0
-  {rsp_o[65]}                  0.0
-  {rsp_o[66]}                  0.0
-  {rsp_o[67]}                  0.0
-  {rsp_o[68]}                  0.0
-  {rsp_o[69]}                  0.0
-  {rsp_o[70]}                  0.0
-  {rsp_o[71]}                  0.0
-  {rsp_o[72]}                  0.0
-  {rsp_o[73]}                  0.0
-  {rsp_o[74]}                  0.0
-  {rsp_o[75]}                  0.0
-  {rsp_o[76]}                  0.0
-  {rsp_o[77]}                  0.0
-  rsp_ready_i                375.0
-  rsp_valid_o                295.0
+  {rsp_o[62]}               1490.0
+  {rsp_o[63]}               1490.0
+  {rsp_o[64]}               1490.0
+  {rsp_o[65]}               1490.0
+  {rsp_o[66]}               1490.0
+  {rsp_o[67]}               1505.0
+  {rsp_o[68]}               1505.0
+  {rsp_o[69]}               1505.0
+  {rsp_o[70]}               1505.0
+  {rsp_o[71]}               1505.0
+  {rsp_o[72]}               1505.0
+  {rsp_o[73]}               1505.0
+  {rsp_o[74]}               1505.0
+  {rsp_o[75]}               1505.0
+  {rsp_o[76]}               1505.0
+  {rsp_o[77]}               1445.0
+  rsp_ready_i                385.0
+  rsp_valid_o                275.0
   rst_ni                     187.6
-  {thresh_obj_o[0]}          345.0
-  {thresh_obj_o[1]}          370.0
-  {thresh_obj_o[2]}          335.0
-  {thresh_obj_o[3]}          385.0
-  {thresh_obj_o[4]}          340.0
-  {thresh_obj_o[5]}          350.0
-  {thresh_obj_o[6]}          395.0
-  {thresh_obj_o[7]}          355.0
-  thresh_valid_o             295.0
-  {wake_o[0]}               1110.0
-  {wake_o[1]}               1110.0
-  {wake_o[2]}               1015.0
-  {wake_o[3]}               1020.0
-  {wake_o[4]}               1020.0
-  {wake_o[5]}               1020.0
-  {wake_o[6]}               1020.0
-  {wake_o[7]}               1020.0
-  {wake_o[8]}               1020.0
-  {wake_o[9]}               1020.0
-  {wake_o[10]}              1110.0
+  {thresh_obj_o[0]}          365.0
+  {thresh_obj_o[1]}          360.0
+  {thresh_obj_o[2]}          405.0
+  {thresh_obj_o[3]}          360.0
+  {thresh_obj_o[4]}          390.0
+  {thresh_obj_o[5]}          355.0
+  {thresh_obj_o[6]}          355.0
+  {thresh_obj_o[7]}          415.0
+  thresh_valid_o             340.0
+  {wake_o[0]}               1045.0
+  {wake_o[1]}               1045.0
+  {wake_o[2]}               1045.0
+  {wake_o[3]}               1045.0
+  {wake_o[4]}               1045.0
+  {wake_o[5]}               1045.0
+  {wake_o[6]}               1045.0
+  {wake_o[7]}               1110.0
+  {wake_o[8]}               1110.0
+  {wake_o[9]}               1110.0
+  {wake_o[10]}              1045.0
   {wake_o[11]}                 0.0
   {wake_o[12]}                 0.0
   {wake_o[13]}              1110.0
-  {wake_o[14]}              1110.0
+  {wake_o[14]}              1045.0
   {wake_o[15]}                 0.0
   {wake_o[16]}                 0.0
   {wake_o[17]}                 0.0
@@ -4740,24 +4836,24 @@ dict set asu_budgets asu_sobj {
   {wake_o[59]}                 0.0
   {wake_o[60]}                 0.0
   {wake_o[61]}                 0.0
-  {wake_o[62]}                 0.0
-  {wake_o[63]}                 0.0
-  {wake_o[64]}                 0.0
-  {wake_o[65]}                 0.0
-  {wake_o[66]}                 0.0
-  {wake_o[67]}                 0.0
-  {wake_o[68]}                 0.0
-  {wake_o[69]}                 0.0
-  {wake_o[70]}                 0.0
-  {wake_o[71]}                 0.0
-  {wake_o[72]}                 0.0
-  {wake_o[73]}                 0.0
-  {wake_o[74]}                 0.0
-  {wake_o[75]}                 0.0
-  {wake_o[76]}                 0.0
-  {wake_o[77]}                 0.0
-  wake_ready_i               285.0
-  wake_valid_o               495.0
+  {wake_o[62]}              1110.0
+  {wake_o[63]}              1110.0
+  {wake_o[64]}              1110.0
+  {wake_o[65]}              1110.0
+  {wake_o[66]}              1110.0
+  {wake_o[67]}              1110.0
+  {wake_o[68]}              1110.0
+  {wake_o[69]}              1110.0
+  {wake_o[70]}              1110.0
+  {wake_o[71]}              1110.0
+  {wake_o[72]}              1110.0
+  {wake_o[73]}              1110.0
+  {wake_o[74]}              1110.0
+  {wake_o[75]}              1110.0
+  {wake_o[76]}              1110.0
+  {wake_o[77]}              1110.0
+  wake_ready_i               245.0
+  wake_valid_o               315.0
 }
 
 dict set asu_budgets asu_dma {
@@ -4984,28 +5080,28 @@ dict set asu_budgets asu_dma {
   {axi_w_i[72]}              938.0
   axi_w_ready_o             1400.0
   axi_w_valid_i              380.0
-  {cfg_i[0]}                 925.0
-  {cfg_i[1]}                1185.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1185.0
-  {cfg_i[4]}                 865.0
-  {cfg_i[5]}                 985.0
-  {cfg_i[6]}                1190.0
-  {cfg_i[7]}                1170.0
-  {cfg_i[8]}                1190.0
-  {cfg_i[9]}                1190.0
-  {cfg_i[10]}                765.0
-  {cfg_i[11]}                765.0
-  {cfg_i[12]}               1185.0
-  {cfg_i[13]}               1190.0
-  {cfg_i[14]}               1175.0
-  {cfg_i[15]}               1185.0
-  {cfg_i[16]}                260.0
-  {cfg_i[17]}                250.0
+  {cfg_i[0]}                 395.0
+  {cfg_i[1]}                 500.0
+  {cfg_i[2]}                 430.0
+  {cfg_i[3]}                 805.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 510.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                830.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                410.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                915.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                275.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                260.0
   {cfg_i[19]}                250.0
-  {cfg_i[20]}                250.0
-  {cfg_i[21]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -5017,34 +5113,34 @@ dict set asu_budgets asu_dma {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                225.0
-  {cfg_i[35]}                230.0
-  {cfg_i[36]}                245.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                235.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                230.0
-  {cfg_i[42]}                235.0
-  {cfg_i[43]}                225.0
-  {cfg_i[44]}                235.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                225.0
-  {cfg_i[47]}                225.0
-  {cfg_i[48]}                225.0
-  {cfg_i[49]}                230.0
-  {cfg_i[50]}                230.0
-  {cfg_i[51]}                225.0
-  {cfg_i[52]}                235.0
-  {cfg_i[53]}                235.0
-  {cfg_i[54]}                260.0
+  {cfg_i[33]}                255.0
+  {cfg_i[34]}                235.0
+  {cfg_i[35]}                245.0
+  {cfg_i[36]}                265.0
+  {cfg_i[37]}                245.0
+  {cfg_i[38]}                255.0
+  {cfg_i[39]}                245.0
+  {cfg_i[40]}                250.0
+  {cfg_i[41]}                250.0
+  {cfg_i[42]}                245.0
+  {cfg_i[43]}                245.0
+  {cfg_i[44]}                255.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                255.0
+  {cfg_i[47]}                245.0
+  {cfg_i[48]}                245.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                245.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                265.0
+  {cfg_i[53]}                255.0
+  {cfg_i[54]}                245.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                250.0
+  {cfg_i[56]}                265.0
   {cfg_i[57]}                245.0
-  {cfg_i[58]}                245.0
-  {cfg_i[59]}                230.0
-  {cfg_i[60]}                265.0
+  {cfg_i[58]}                255.0
+  {cfg_i[59]}                245.0
+  {cfg_i[60]}                260.0
   {cfg_i[61]}                255.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -5052,38 +5148,38 @@ dict set asu_budgets asu_dma {
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                200.0
-  {cfg_i[69]}                200.0
-  {cfg_i[70]}                190.0
-  {cfg_i[71]}                190.0
-  {cfg_i[72]}                190.0
-  {cfg_i[73]}                190.0
-  {cfg_i[74]}                195.0
-  {cfg_i[75]}                190.0
-  {cfg_i[76]}                200.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                205.0
-  {cfg_i[79]}                195.0
-  {cfg_i[80]}                200.0
-  {cfg_i[81]}                190.0
-  {cfg_i[82]}                190.0
-  {cfg_i[83]}                190.0
-  {cfg_i[84]}                190.0
-  {cfg_i[85]}                200.0
-  {cfg_i[86]}                190.0
-  {cfg_i[87]}                190.0
-  {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
-  {cfg_i[91]}                190.0
-  {cfg_i[92]}                190.0
-  {cfg_i[93]}                200.0
+  {cfg_i[68]}                225.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                200.0
+  {cfg_i[73]}                205.0
+  {cfg_i[74]}                215.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                215.0
+  {cfg_i[79]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                200.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
+  {cfg_i[86]}                215.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                205.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
+  {cfg_i[91]}                215.0
+  {cfg_i[92]}                215.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
   {cfg_i[95]}                205.0
-  {cfg_i[96]}                215.0
-  {cfg_i[97]}                200.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
   {cfg_i[98]}                200.0
-  {cfg_i[99]}                190.0
+  {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
@@ -5092,54 +5188,54 @@ dict set asu_budgets asu_dma {
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               200.0
-  {cfg_i[109]}               200.0
-  {cfg_i[110]}               195.0
-  {cfg_i[111]}               190.0
-  {cfg_i[112]}               190.0
-  {cfg_i[113]}               190.0
-  {cfg_i[114]}               190.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               200.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               205.0
-  {cfg_i[119]}               195.0
-  {cfg_i[120]}               200.0
-  {cfg_i[121]}               190.0
-  {cfg_i[122]}               195.0
-  {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               200.0
-  {cfg_i[126]}               190.0
-  {cfg_i[127]}               190.0
-  {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
-  {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               200.0
-  {cfg_i[134]}               200.0
-  {cfg_i[135]}               205.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               200.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               205.0
-  {cfg_i[141]}               205.0
-  dbl_ready_i               1320.0
-  {dbl_req_o[0]}            1360.0
+  {cfg_i[108]}               225.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
+  {cfg_i[113]}               210.0
+  {cfg_i[114]}               215.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               215.0
+  {cfg_i[117]}               205.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               205.0
+  {cfg_i[120]}               215.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
+  {cfg_i[123]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
+  {cfg_i[126]}               215.0
+  {cfg_i[127]}               205.0
+  {cfg_i[128]}               205.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
+  {cfg_i[131]}               215.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               215.0
+  {cfg_i[134]}               185.0
+  {cfg_i[135]}               180.0
+  {cfg_i[136]}               195.0
+  {cfg_i[137]}               190.0
+  {cfg_i[138]}               180.0
+  {cfg_i[139]}               190.0
+  {cfg_i[140]}               195.0
+  {cfg_i[141]}               180.0
+  dbl_ready_i               1310.0
+  {dbl_req_o[0]}            1255.0
   {dbl_req_o[1]}            1235.0
-  {dbl_req_o[2]}            1240.0
+  {dbl_req_o[2]}            1235.0
   {dbl_req_o[3]}            1235.0
-  {dbl_req_o[4]}            1235.0
+  {dbl_req_o[4]}            1240.0
   {dbl_req_o[5]}            1235.0
-  {dbl_req_o[6]}            1240.0
+  {dbl_req_o[6]}            1235.0
   {dbl_req_o[7]}            1235.0
-  {dbl_req_o[8]}            1240.0
+  {dbl_req_o[8]}            1235.0
   {dbl_req_o[9]}            1140.0
   {dbl_req_o[10]}           1235.0
-  {dbl_req_o[11]}           1240.0
-  {dbl_req_o[12]}           1240.0
+  {dbl_req_o[11]}           1235.0
+  {dbl_req_o[12]}           1235.0
   {dbl_req_o[13]}           1235.0
   {dbl_req_o[14]}           1235.0
   {dbl_req_o[15]}           1235.0
@@ -5147,27 +5243,27 @@ dict set asu_budgets asu_dma {
   {dbl_req_o[17]}           1235.0
   {dbl_req_o[18]}           1235.0
   {dbl_req_o[19]}           1235.0
-  {dbl_req_o[20]}           1240.0
+  {dbl_req_o[20]}           1235.0
   {dbl_req_o[21]}           1235.0
   {dbl_req_o[22]}           1235.0
   {dbl_req_o[23]}           1235.0
   {dbl_req_o[24]}           1235.0
-  {dbl_req_o[25]}           1240.0
+  {dbl_req_o[25]}           1235.0
   {dbl_req_o[26]}           1235.0
-  {dbl_req_o[27]}           1240.0
+  {dbl_req_o[27]}           1235.0
   {dbl_req_o[28]}           1235.0
   {dbl_req_o[29]}           1235.0
-  {dbl_req_o[30]}           1255.0
+  {dbl_req_o[30]}           1235.0
   {dbl_req_o[31]}           1225.0
-  {dbl_req_o[32]}            510.0
-  {dbl_req_o[33]}            510.0
-  {dbl_req_o[34]}            510.0
-  {dbl_req_o[35]}            510.0
-  {dbl_req_o[36]}            510.0
-  {dbl_req_o[37]}            510.0
-  {dbl_req_o[38]}            510.0
-  {dbl_req_o[39]}            515.0
-  {dbl_req_o[40]}           1030.0
+  {dbl_req_o[32]}            535.0
+  {dbl_req_o[33]}            525.0
+  {dbl_req_o[34]}            530.0
+  {dbl_req_o[35]}            525.0
+  {dbl_req_o[36]}            525.0
+  {dbl_req_o[37]}            525.0
+  {dbl_req_o[38]}            525.0
+  {dbl_req_o[39]}            535.0
+  {dbl_req_o[40]}           1175.0
   {dbl_rsp_i[0]}            1065.0
   {dbl_rsp_i[1]}            1065.0
   {dbl_rsp_i[2]}            1065.0
@@ -5205,7 +5301,7 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[34]}           1065.0
   {dbl_rsp_i[35]}           1065.0
   {dbl_rsp_i[36]}           1065.0
-  {dbl_rsp_i[37]}              0.0
+  {dbl_rsp_i[37]}           1065.0
   {dbl_rsp_i[38]}              0.0
   {dbl_rsp_i[39]}              0.0
   {dbl_rsp_i[40]}              0.0
@@ -5216,65 +5312,65 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[45]}              0.0
   {dbl_rsp_i[46]}              0.0
   {dbl_rsp_i[47]}              0.0
-  {dbl_rsp_i[48]}              0.0
-  {dbl_rsp_i[49]}              0.0
-  {dbl_rsp_i[50]}              0.0
-  {dbl_rsp_i[51]}              0.0
-  {dbl_rsp_i[52]}              0.0
-  {dbl_rsp_i[53]}              0.0
-  {dbl_rsp_i[54]}              0.0
-  {dbl_rsp_i[55]}              0.0
-  {dbl_rsp_i[56]}              0.0
-  {dbl_rsp_i[57]}              0.0
-  {dbl_rsp_i[58]}              0.0
-  {dbl_rsp_i[59]}              0.0
-  {dbl_rsp_i[60]}              0.0
-  {dbl_rsp_i[61]}              0.0
-  {dbl_rsp_i[62]}              0.0
-  {dbl_rsp_i[63]}              0.0
+  {dbl_rsp_i[48]}           1050.0
+  {dbl_rsp_i[49]}           1050.0
+  {dbl_rsp_i[50]}           1050.0
+  {dbl_rsp_i[51]}           1050.0
+  {dbl_rsp_i[52]}           1050.0
+  {dbl_rsp_i[53]}           1050.0
+  {dbl_rsp_i[54]}           1050.0
+  {dbl_rsp_i[55]}           1050.0
+  {dbl_rsp_i[56]}           1050.0
+  {dbl_rsp_i[57]}           1050.0
+  {dbl_rsp_i[58]}           1050.0
+  {dbl_rsp_i[59]}           1050.0
+  {dbl_rsp_i[60]}           1050.0
+  {dbl_rsp_i[61]}           1050.0
+  {dbl_rsp_i[62]}           1050.0
+  {dbl_rsp_i[63]}           1050.0
   {dbl_rsp_i[64]}            540.0
   dbl_rsp_valid_i            325.0
-  dbl_valid_o                275.0
-  {err_o[0]}                 675.0
-  {err_o[1]}                 675.0
-  {err_o[2]}                 675.0
-  {err_o[3]}                 675.0
-  {err_o[4]}                 675.0
-  {err_o[5]}                 675.0
-  {err_o[6]}                 625.0
-  {err_o[7]}                 675.0
-  {err_o[8]}                 675.0
-  {err_o[9]}                 675.0
-  {err_o[10]}                675.0
-  {err_o[11]}                675.0
-  {err_o[12]}                675.0
-  {err_o[13]}                675.0
-  {err_o[14]}                675.0
-  {err_o[15]}                675.0
-  {err_o[16]}                675.0
-  {err_o[17]}                675.0
-  {err_o[18]}                675.0
-  {err_o[19]}                675.0
-  {err_o[20]}                675.0
-  {err_o[21]}                675.0
-  {err_o[22]}                675.0
-  {err_o[23]}                675.0
-  {err_o[24]}                625.0
-  {err_o[25]}                675.0
-  {err_o[26]}                675.0
-  {err_o[27]}                675.0
-  {err_o[28]}                675.0
-  {err_o[29]}                675.0
-  {err_o[30]}                675.0
-  {err_o[31]}                675.0
-  {err_o[32]}                675.0
-  {err_o[33]}                675.0
-  {err_o[34]}                675.0
-  {err_o[35]}                675.0
-  {err_o[36]}                625.0
-  {err_o[37]}                675.0
-  {err_o[38]}                675.0
-  {err_o[39]}                675.0
+  dbl_valid_o                255.0
+  {err_o[0]}                 705.0
+  {err_o[1]}                 710.0
+  {err_o[2]}                 710.0
+  {err_o[3]}                 710.0
+  {err_o[4]}                 710.0
+  {err_o[5]}                 710.0
+  {err_o[6]}                 710.0
+  {err_o[7]}                 710.0
+  {err_o[8]}                 710.0
+  {err_o[9]}                 710.0
+  {err_o[10]}                710.0
+  {err_o[11]}                710.0
+  {err_o[12]}                710.0
+  {err_o[13]}                710.0
+  {err_o[14]}                710.0
+  {err_o[15]}                710.0
+  {err_o[16]}                710.0
+  {err_o[17]}                710.0
+  {err_o[18]}                710.0
+  {err_o[19]}                710.0
+  {err_o[20]}                710.0
+  {err_o[21]}                710.0
+  {err_o[22]}                710.0
+  {err_o[23]}                710.0
+  {err_o[24]}                710.0
+  {err_o[25]}                710.0
+  {err_o[26]}                710.0
+  {err_o[27]}                710.0
+  {err_o[28]}                710.0
+  {err_o[29]}                710.0
+  {err_o[30]}                710.0
+  {err_o[31]}                710.0
+  {err_o[32]}                710.0
+  {err_o[33]}                710.0
+  {err_o[34]}                710.0
+  {err_o[35]}                710.0
+  {err_o[36]}                710.0
+  {err_o[37]}                710.0
+  {err_o[38]}                710.0
+  {err_o[39]}                705.0
   {err_o[40]}                  0.0
   {err_o[41]}                  0.0
   {err_o[42]}                  0.0
@@ -5290,99 +5386,99 @@ dict set asu_budgets asu_dma {
   {err_o[52]}                  0.0
   {err_o[53]}                  0.0
   {err_o[54]}                  0.0
-  err_valid_o                265.0
-  idle_o                     610.0
-  init_busy_i                375.0
+  err_valid_o                330.0
+  idle_o                     555.0
+  init_busy_i                365.0
   rst_ni                     187.6
 }
 
 dict set asu_budgets asu_mon {
-  {alloc_handle_o[0]}       1135.0
-  {alloc_handle_o[1]}       1120.0
+  {alloc_handle_o[0]}       1175.0
+  {alloc_handle_o[1]}       1145.0
   {alloc_handle_o[2]}       1100.0
   {alloc_handle_o[3]}       1100.0
-  {alloc_handle_o[4]}       1085.0
-  {alloc_handle_o[5]}        310.0
+  {alloc_handle_o[4]}       1100.0
+  {alloc_handle_o[5]}        260.0
   {alloc_i[0]}               680.0
   {alloc_i[1]}               770.0
   {alloc_i[2]}               770.0
   {alloc_i[3]}               770.0
-  {alloc_i[4]}               680.0
-  {alloc_i[5]}               745.0
-  {alloc_i[6]}               735.0
-  {alloc_i[7]}               680.0
+  {alloc_i[4]}               770.0
+  {alloc_i[5]}               750.0
+  {alloc_i[6]}               750.0
+  {alloc_i[7]}               770.0
   {alloc_i[8]}               675.0
   {alloc_i[9]}               675.0
   {alloc_i[10]}              675.0
   {alloc_i[11]}              675.0
   {alloc_i[12]}              675.0
   {alloc_i[13]}              675.0
-  {alloc_i[14]}              210.0
-  {alloc_i[15]}              210.0
-  {alloc_i[16]}              245.0
-  {alloc_i[17]}              255.0
-  {alloc_i[18]}              295.0
-  {alloc_i[19]}              525.0
-  {alloc_i[20]}              525.0
-  {alloc_i[21]}              525.0
-  {alloc_i[22]}              485.0
-  {alloc_i[23]}              515.0
-  {alloc_i[24]}              510.0
-  {alloc_i[25]}              495.0
-  {alloc_i[26]}              510.0
-  {alloc_i[27]}              500.0
+  {alloc_i[14]}              200.0
+  {alloc_i[15]}              215.0
+  {alloc_i[16]}              260.0
+  {alloc_i[17]}              270.0
+  {alloc_i[18]}              275.0
+  {alloc_i[19]}              545.0
+  {alloc_i[20]}              510.0
+  {alloc_i[21]}              520.0
+  {alloc_i[22]}              525.0
+  {alloc_i[23]}              530.0
+  {alloc_i[24]}              495.0
+  {alloc_i[25]}              515.0
+  {alloc_i[26]}              505.0
+  {alloc_i[27]}              490.0
   {alloc_i[28]}              485.0
-  {alloc_i[29]}              530.0
-  {alloc_i[30]}              520.0
+  {alloc_i[29]}              545.0
+  {alloc_i[30]}              515.0
   {alloc_i[31]}              520.0
-  {alloc_i[32]}              485.0
-  {alloc_i[33]}              515.0
-  {alloc_i[34]}              510.0
-  {alloc_i[35]}              495.0
+  {alloc_i[32]}              510.0
+  {alloc_i[33]}              530.0
+  {alloc_i[34]}              495.0
+  {alloc_i[35]}              515.0
   {alloc_i[36]}              505.0
-  {alloc_i[37]}              500.0
-  {alloc_i[38]}              485.0
-  {alloc_i[39]}              510.0
+  {alloc_i[37]}              490.0
+  {alloc_i[38]}              480.0
+  {alloc_i[39]}              530.0
   {alloc_i[40]}              510.0
-  {alloc_i[41]}              515.0
-  {alloc_i[42]}              485.0
-  {alloc_i[43]}              585.0
-  {alloc_i[44]}              560.0
-  {alloc_i[45]}              540.0
-  {alloc_i[46]}              560.0
-  {alloc_i[47]}              550.0
-  {alloc_i[48]}              530.0
-  {alloc_i[49]}              510.0
+  {alloc_i[41]}              510.0
+  {alloc_i[42]}              510.0
+  {alloc_i[43]}              605.0
+  {alloc_i[44]}              540.0
+  {alloc_i[45]}              565.0
+  {alloc_i[46]}              555.0
+  {alloc_i[47]}              535.0
+  {alloc_i[48]}              520.0
+  {alloc_i[49]}              530.0
   {alloc_i[50]}              510.0
   {alloc_i[51]}              510.0
-  {alloc_i[52]}              485.0
-  alloc_ok_o                1140.0
-  alloc_valid_i              745.0
+  {alloc_i[52]}              525.0
+  alloc_ok_o                1170.0
+  alloc_valid_i              750.0
   home_notice_i              380.0
   home_notice_ready_o       1500.0
   home_notice_valid_i        380.0
-  idle_o                     980.0
+  idle_o                     885.0
   int_notice_line_i         1570.0
   int_notice_valid_i        1355.0
   resolve_equal_i           1190.0
-  {resolve_handle_i[0]}      275.0
-  {resolve_handle_i[1]}      270.0
-  {resolve_handle_i[2]}      260.0
-  {resolve_handle_i[3]}      265.0
+  {resolve_handle_i[0]}      230.0
+  {resolve_handle_i[1]}      225.0
+  {resolve_handle_i[2]}      250.0
+  {resolve_handle_i[3]}      225.0
   {resolve_handle_i[4]}      250.0
-  {resolve_handle_i[5]}      250.0
-  resolve_hit_o             1645.0
-  resolve_valid_i            370.0
+  {resolve_handle_i[5]}      230.0
+  resolve_hit_o             1625.0
+  resolve_valid_i            360.0
   {rsp_o[0]}                1110.0
   {rsp_o[1]}                1110.0
   {rsp_o[2]}                1110.0
   {rsp_o[3]}                1110.0
   {rsp_o[4]}                1110.0
-  {rsp_o[5]}                1015.0
+  {rsp_o[5]}                1110.0
   {rsp_o[6]}                1110.0
   {rsp_o[7]}                1110.0
   {rsp_o[8]}                1110.0
-  {rsp_o[9]}                1110.0
+  {rsp_o[9]}                 515.0
   {rsp_o[10]}               1110.0
   {rsp_o[11]}                955.0
   {rsp_o[12]}               1225.0
@@ -5451,35 +5547,35 @@ dict set asu_budgets asu_mon {
   {rsp_o[75]}                  0.0
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
-  rsp_ready_i                235.0
-  rsp_valid_o                365.0
+  rsp_ready_i                195.0
+  rsp_valid_o                350.0
   rst_ni                     187.6
-  tick_i                     260.0
+  tick_i                     265.0
 }
 
 dict set asu_budgets asu_link {
-  {cfg_i[0]}                 925.0
-  {cfg_i[1]}                1185.0
-  {cfg_i[2]}                1185.0
-  {cfg_i[3]}                1185.0
-  {cfg_i[4]}                 865.0
-  {cfg_i[5]}                 985.0
-  {cfg_i[6]}                1190.0
-  {cfg_i[7]}                1170.0
-  {cfg_i[8]}                1190.0
-  {cfg_i[9]}                1190.0
-  {cfg_i[10]}                765.0
-  {cfg_i[11]}                765.0
-  {cfg_i[12]}               1185.0
-  {cfg_i[13]}               1190.0
-  {cfg_i[14]}               1175.0
-  {cfg_i[15]}               1185.0
-  {cfg_i[16]}                260.0
-  {cfg_i[17]}                250.0
+  {cfg_i[0]}                 395.0
+  {cfg_i[1]}                 500.0
+  {cfg_i[2]}                 430.0
+  {cfg_i[3]}                 805.0
+  {cfg_i[4]}                 938.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 510.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                 938.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}                830.0
+  {cfg_i[11]}                938.0
+  {cfg_i[12]}                410.0
+  {cfg_i[13]}                938.0
+  {cfg_i[14]}                915.0
+  {cfg_i[15]}                938.0
+  {cfg_i[16]}                275.0
+  {cfg_i[17]}                255.0
   {cfg_i[18]}                260.0
   {cfg_i[19]}                250.0
-  {cfg_i[20]}                250.0
-  {cfg_i[21]}                255.0
+  {cfg_i[20]}                255.0
+  {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -5491,34 +5587,34 @@ dict set asu_budgets asu_link {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                225.0
-  {cfg_i[35]}                230.0
-  {cfg_i[36]}                245.0
-  {cfg_i[37]}                230.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                235.0
-  {cfg_i[40]}                230.0
-  {cfg_i[41]}                230.0
-  {cfg_i[42]}                235.0
-  {cfg_i[43]}                225.0
-  {cfg_i[44]}                235.0
-  {cfg_i[45]}                225.0
-  {cfg_i[46]}                225.0
-  {cfg_i[47]}                225.0
-  {cfg_i[48]}                225.0
-  {cfg_i[49]}                230.0
-  {cfg_i[50]}                230.0
-  {cfg_i[51]}                225.0
-  {cfg_i[52]}                235.0
-  {cfg_i[53]}                235.0
-  {cfg_i[54]}                260.0
+  {cfg_i[33]}                255.0
+  {cfg_i[34]}                235.0
+  {cfg_i[35]}                245.0
+  {cfg_i[36]}                265.0
+  {cfg_i[37]}                245.0
+  {cfg_i[38]}                255.0
+  {cfg_i[39]}                245.0
+  {cfg_i[40]}                250.0
+  {cfg_i[41]}                250.0
+  {cfg_i[42]}                245.0
+  {cfg_i[43]}                245.0
+  {cfg_i[44]}                255.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                255.0
+  {cfg_i[47]}                245.0
+  {cfg_i[48]}                245.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                245.0
+  {cfg_i[51]}                235.0
+  {cfg_i[52]}                265.0
+  {cfg_i[53]}                255.0
+  {cfg_i[54]}                245.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                250.0
+  {cfg_i[56]}                265.0
   {cfg_i[57]}                245.0
-  {cfg_i[58]}                245.0
-  {cfg_i[59]}                230.0
-  {cfg_i[60]}                265.0
+  {cfg_i[58]}                255.0
+  {cfg_i[59]}                245.0
+  {cfg_i[60]}                260.0
   {cfg_i[61]}                255.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -5526,38 +5622,38 @@ dict set asu_budgets asu_link {
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                200.0
-  {cfg_i[69]}                200.0
-  {cfg_i[70]}                190.0
-  {cfg_i[71]}                190.0
-  {cfg_i[72]}                190.0
-  {cfg_i[73]}                190.0
-  {cfg_i[74]}                195.0
-  {cfg_i[75]}                190.0
-  {cfg_i[76]}                200.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                205.0
-  {cfg_i[79]}                195.0
-  {cfg_i[80]}                200.0
-  {cfg_i[81]}                190.0
-  {cfg_i[82]}                190.0
-  {cfg_i[83]}                190.0
-  {cfg_i[84]}                190.0
-  {cfg_i[85]}                200.0
-  {cfg_i[86]}                190.0
-  {cfg_i[87]}                190.0
-  {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
-  {cfg_i[91]}                190.0
-  {cfg_i[92]}                190.0
-  {cfg_i[93]}                200.0
+  {cfg_i[68]}                225.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
+  {cfg_i[71]}                205.0
+  {cfg_i[72]}                200.0
+  {cfg_i[73]}                205.0
+  {cfg_i[74]}                215.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                215.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                215.0
+  {cfg_i[79]}                205.0
+  {cfg_i[80]}                215.0
+  {cfg_i[81]}                205.0
+  {cfg_i[82]}                200.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                205.0
+  {cfg_i[85]}                215.0
+  {cfg_i[86]}                215.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                205.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
+  {cfg_i[91]}                215.0
+  {cfg_i[92]}                215.0
+  {cfg_i[93]}                220.0
   {cfg_i[94]}                205.0
   {cfg_i[95]}                205.0
-  {cfg_i[96]}                215.0
-  {cfg_i[97]}                200.0
+  {cfg_i[96]}                225.0
+  {cfg_i[97]}                205.0
   {cfg_i[98]}                200.0
-  {cfg_i[99]}                190.0
+  {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
@@ -5566,117 +5662,117 @@ dict set asu_budgets asu_link {
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               200.0
-  {cfg_i[109]}               200.0
-  {cfg_i[110]}               195.0
-  {cfg_i[111]}               190.0
-  {cfg_i[112]}               190.0
-  {cfg_i[113]}               190.0
-  {cfg_i[114]}               190.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               200.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               205.0
-  {cfg_i[119]}               195.0
-  {cfg_i[120]}               200.0
-  {cfg_i[121]}               190.0
-  {cfg_i[122]}               195.0
-  {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               200.0
-  {cfg_i[126]}               190.0
-  {cfg_i[127]}               190.0
-  {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
-  {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               200.0
-  {cfg_i[134]}               200.0
-  {cfg_i[135]}               205.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               200.0
-  {cfg_i[139]}               215.0
-  {cfg_i[140]}               205.0
-  {cfg_i[141]}               205.0
-  {cfg_write_data_i[0]}      215.0
-  {cfg_write_data_i[1]}      210.0
-  {cfg_write_data_i[2]}      205.0
-  {cfg_write_data_i[3]}      215.0
-  {cfg_write_data_i[4]}      190.0
-  {cfg_write_data_i[5]}      190.0
-  {cfg_write_data_i[6]}      200.0
-  {cfg_write_data_i[7]}      205.0
-  {cfg_write_data_i[8]}      200.0
-  {cfg_write_data_i[9]}      210.0
-  {cfg_write_data_i[10]}     215.0
-  cfg_write_i                240.0
-  {cfg_write_index_i[0]}     190.0
-  {cfg_write_index_i[1]}     195.0
-  {cfg_write_index_i[2]}     195.0
-  {cfg_write_index_i[3]}     185.0
+  {cfg_i[108]}               225.0
+  {cfg_i[109]}               215.0
+  {cfg_i[110]}               205.0
+  {cfg_i[111]}               205.0
+  {cfg_i[112]}               205.0
+  {cfg_i[113]}               210.0
+  {cfg_i[114]}               215.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               215.0
+  {cfg_i[117]}               205.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               205.0
+  {cfg_i[120]}               215.0
+  {cfg_i[121]}               205.0
+  {cfg_i[122]}               205.0
+  {cfg_i[123]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               215.0
+  {cfg_i[126]}               215.0
+  {cfg_i[127]}               205.0
+  {cfg_i[128]}               205.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
+  {cfg_i[131]}               215.0
+  {cfg_i[132]}               215.0
+  {cfg_i[133]}               215.0
+  {cfg_i[134]}               185.0
+  {cfg_i[135]}               180.0
+  {cfg_i[136]}               195.0
+  {cfg_i[137]}               190.0
+  {cfg_i[138]}               180.0
+  {cfg_i[139]}               190.0
+  {cfg_i[140]}               195.0
+  {cfg_i[141]}               180.0
+  {cfg_write_data_i[0]}      885.0
+  {cfg_write_data_i[1]}      880.0
+  {cfg_write_data_i[2]}      880.0
+  {cfg_write_data_i[3]}      895.0
+  {cfg_write_data_i[4]}      785.0
+  {cfg_write_data_i[5]}      800.0
+  {cfg_write_data_i[6]}      785.0
+  {cfg_write_data_i[7]}      785.0
+  {cfg_write_data_i[8]}      790.0
+  {cfg_write_data_i[9]}      800.0
+  {cfg_write_data_i[10]}     905.0
+  cfg_write_i                960.0
+  {cfg_write_index_i[0]}     105.0
+  {cfg_write_index_i[1]}     110.0
+  {cfg_write_index_i[2]}     110.0
+  {cfg_write_index_i[3]}     105.0
   cluster_id_i               380.0
   {combined_o[0]}           1025.0
-  {combined_o[1]}           1130.0
-  {combined_o[2]}           1085.0
-  {combined_o[3]}           1090.0
+  {combined_o[1]}           1080.0
+  {combined_o[2]}           1170.0
+  {combined_o[3]}           1115.0
   {combined_o[4]}           1135.0
-  {combined_o[5]}           1090.0
-  {combined_o[6]}           1095.0
-  {combined_o[7]}           1155.0
+  {combined_o[5]}           1040.0
+  {combined_o[6]}           1185.0
+  {combined_o[7]}           1180.0
   {combined_o[8]}           1165.0
-  {combined_o[9]}           1090.0
-  {combined_o[10]}          1100.0
-  {combined_o[11]}          1080.0
-  {combined_o[12]}          1100.0
-  {combined_o[13]}          1160.0
-  {combined_o[14]}          1070.0
-  {combined_o[15]}          1040.0
-  {err_o[0]}                 905.0
-  {err_o[1]}                 910.0
-  {err_o[2]}                 910.0
-  {err_o[3]}                 905.0
-  {err_o[4]}                 905.0
-  {err_o[5]}                 905.0
-  {err_o[6]}                1090.0
-  {err_o[7]}                 910.0
-  {err_o[8]}                 910.0
-  {err_o[9]}                 910.0
-  {err_o[10]}                910.0
-  {err_o[11]}                910.0
-  {err_o[12]}                910.0
-  {err_o[13]}                910.0
-  {err_o[14]}                910.0
-  {err_o[15]}                860.0
-  {err_o[16]}                860.0
-  {err_o[17]}                860.0
-  {err_o[18]}                860.0
-  {err_o[19]}                860.0
-  {err_o[20]}                860.0
-  {err_o[21]}                860.0
-  {err_o[22]}                860.0
-  {err_o[23]}                860.0
-  {err_o[24]}               1045.0
-  {err_o[25]}                860.0
-  {err_o[26]}                860.0
-  {err_o[27]}                860.0
-  {err_o[28]}                860.0
-  {err_o[29]}                860.0
-  {err_o[30]}                860.0
-  {err_o[31]}                860.0
-  {err_o[32]}                875.0
-  {err_o[33]}                860.0
-  {err_o[34]}                860.0
-  {err_o[35]}                860.0
-  {err_o[36]}               1045.0
-  {err_o[37]}                860.0
-  {err_o[38]}                860.0
-  {err_o[39]}                860.0
-  {err_o[40]}                910.0
-  {err_o[41]}                910.0
-  {err_o[42]}                905.0
-  {err_o[43]}                910.0
+  {combined_o[9]}           1045.0
+  {combined_o[10]}          1185.0
+  {combined_o[11]}          1105.0
+  {combined_o[12]}          1105.0
+  {combined_o[13]}          1110.0
+  {combined_o[14]}          1155.0
+  {combined_o[15]}          1060.0
+  {err_o[0]}                 940.0
+  {err_o[1]}                 945.0
+  {err_o[2]}                 945.0
+  {err_o[3]}                 945.0
+  {err_o[4]}                 945.0
+  {err_o[5]}                 945.0
+  {err_o[6]}                 945.0
+  {err_o[7]}                 945.0
+  {err_o[8]}                 945.0
+  {err_o[9]}                 945.0
+  {err_o[10]}                945.0
+  {err_o[11]}                965.0
+  {err_o[12]}                950.0
+  {err_o[13]}                950.0
+  {err_o[14]}                950.0
+  {err_o[15]}                900.0
+  {err_o[16]}                900.0
+  {err_o[17]}                900.0
+  {err_o[18]}                900.0
+  {err_o[19]}                900.0
+  {err_o[20]}                900.0
+  {err_o[21]}                900.0
+  {err_o[22]}                900.0
+  {err_o[23]}                895.0
+  {err_o[24]}                915.0
+  {err_o[25]}                895.0
+  {err_o[26]}                895.0
+  {err_o[27]}                895.0
+  {err_o[28]}                895.0
+  {err_o[29]}                895.0
+  {err_o[30]}                915.0
+  {err_o[31]}                900.0
+  {err_o[32]}                895.0
+  {err_o[33]}                900.0
+  {err_o[34]}                915.0
+  {err_o[35]}                900.0
+  {err_o[36]}                895.0
+  {err_o[37]}                900.0
+  {err_o[38]}                895.0
+  {err_o[39]}                895.0
+  {err_o[40]}                945.0
+  {err_o[41]}                945.0
+  {err_o[42]}                945.0
+  {err_o[43]}                945.0
   {err_o[44]}                  0.0
   {err_o[45]}                  0.0
   {err_o[46]}                  0.0
@@ -5684,53 +5780,53 @@ dict set asu_budgets asu_link {
   {err_o[48]}                  0.0
   {err_o[49]}                  0.0
   {err_o[50]}                  0.0
-  {err_o[51]}                745.0
+  {err_o[51]}                775.0
   {err_o[52]}                  0.0
   {err_o[53]}                  0.0
-  {err_o[54]}                905.0
-  {err_o[55]}                815.0
-  {err_o[56]}                820.0
-  {err_o[57]}                820.0
-  {err_o[58]}                820.0
-  {err_o[59]}                820.0
-  {err_o[60]}                820.0
-  {err_o[61]}                955.0
-  {err_o[62]}                820.0
-  {err_o[63]}                820.0
-  {err_o[64]}                650.0
-  {err_o[65]}                650.0
-  {err_o[66]}                775.0
-  {err_o[67]}                775.0
-  {err_o[68]}                760.0
-  {err_o[69]}                760.0
-  {err_o[70]}                760.0
-  {err_o[71]}                760.0
-  {err_o[72]}                760.0
-  {err_o[73]}                760.0
-  {err_o[74]}                760.0
-  {err_o[75]}                760.0
-  {err_o[76]}                760.0
-  {err_o[77]}                760.0
-  {err_o[78]}                760.0
-  {err_o[79]}                895.0
-  {err_o[80]}                760.0
-  {err_o[81]}                760.0
-  {err_o[82]}                760.0
-  {err_o[83]}                760.0
-  {err_o[84]}                760.0
-  {err_o[85]}                760.0
-  {err_o[86]}                760.0
-  {err_o[87]}                760.0
-  {err_o[88]}                760.0
-  {err_o[89]}                760.0
-  {err_o[90]}                760.0
-  {err_o[91]}                895.0
-  {err_o[92]}                760.0
-  {err_o[93]}                760.0
-  {err_o[94]}                760.0
+  {err_o[54]}                940.0
+  {err_o[55]}                855.0
+  {err_o[56]}                860.0
+  {err_o[57]}                860.0
+  {err_o[58]}                860.0
+  {err_o[59]}                860.0
+  {err_o[60]}                860.0
+  {err_o[61]}                860.0
+  {err_o[62]}                860.0
+  {err_o[63]}                860.0
+  {err_o[64]}                685.0
+  {err_o[65]}                685.0
+  {err_o[66]}                815.0
+  {err_o[67]}                815.0
+  {err_o[68]}                800.0
+  {err_o[69]}                800.0
+  {err_o[70]}                800.0
+  {err_o[71]}                800.0
+  {err_o[72]}                800.0
+  {err_o[73]}                800.0
+  {err_o[74]}                800.0
+  {err_o[75]}                800.0
+  {err_o[76]}                800.0
+  {err_o[77]}                800.0
+  {err_o[78]}                800.0
+  {err_o[79]}                800.0
+  {err_o[80]}                800.0
+  {err_o[81]}                800.0
+  {err_o[82]}                800.0
+  {err_o[83]}                800.0
+  {err_o[84]}                800.0
+  {err_o[85]}                800.0
+  {err_o[86]}                800.0
+  {err_o[87]}                800.0
+  {err_o[88]}                800.0
+  {err_o[89]}                800.0
+  {err_o[90]}                800.0
+  {err_o[91]}                800.0
+  {err_o[92]}                800.0
+  {err_o[93]}                800.0
+  {err_o[94]}                800.0
   {err_o[95]}                  0.0
-  {err_o[96]}                665.0
-  {err_o[97]}                815.0
+  {err_o[96]}                700.0
+  {err_o[97]}                855.0
   {err_o[98]}                  0.0
   {err_o[99]}                  0.0
   {err_o[100]}                 0.0
@@ -5739,61 +5835,61 @@ dict set asu_budgets asu_link {
   {err_o[103]}                 0.0
   {err_o[104]}                 0.0
   {err_o[105]}                 0.0
-  {err_o[106]}               815.0
+  {err_o[106]}               855.0
   {err_o[107]}                 0.0
   {err_o[108]}                 0.0
-  {err_o[109]}               815.0
-  {err_valid_o[0]}           295.0
-  {err_valid_o[1]}           240.0
+  {err_o[109]}               855.0
+  {err_valid_o[0]}           325.0
+  {err_valid_o[1]}           320.0
   {event_i[0]}               200.0
   {event_i[1]}               280.0
   {event_i[2]}               285.0
-  {event_i[3]}               260.0
-  {event_i[4]}               250.0
+  {event_i[3]}               255.0
+  {event_i[4]}               245.0
   {event_i[5]}               215.0
   event_valid_i              235.0
-  idle_o                     910.0
+  idle_o                     845.0
   link_in_i                  380.0
   link_in_ready_o           1500.0
   link_in_valid_i            380.0
   link_out_o                1500.0
   link_out_ready_i           380.0
   link_out_valid_o          1500.0
-  {op_o[0]}                  275.0
-  {op_o[1]}                  210.0
-  {op_o[2]}                  220.0
-  {op_o[3]}                  225.0
-  {op_o[4]}                  210.0
-  {op_o[5]}                  305.0
-  op_ready_i                 980.0
+  {op_o[0]}                  290.0
+  {op_o[1]}                  125.0
+  {op_o[2]}                  130.0
+  {op_o[3]}                  130.0
+  {op_o[4]}                  125.0
+  {op_o[5]}                  145.0
+  op_ready_i                1020.0
   op_valid_o                 325.0
-  {reg_cfg_o[0]}            1420.0
-  {reg_cfg_o[1]}            1425.0
-  {reg_cfg_o[2]}            1400.0
-  {reg_cfg_o[3]}            1400.0
-  {reg_cfg_o[4]}            1270.0
-  {reg_cfg_o[5]}            1325.0
-  {reg_cfg_o[6]}            1350.0
-  {reg_cfg_o[7]}            1385.0
-  {reg_cfg_o[8]}            1310.0
-  {reg_cfg_o[9]}            1305.0
-  {reg_cfg_o[10]}           1370.0
-  {reg_index_i[0]}           540.0
-  {reg_index_i[1]}           560.0
-  {reg_index_i[2]}           540.0
-  {reg_index_i[3]}           525.0
-  {reg_state_o[0]}          1365.0
-  {reg_state_o[1]}          1300.0
-  {reg_state_o[2]}          1340.0
-  {reg_state_o[3]}          1360.0
-  {reg_state_o[4]}          1265.0
-  {reg_state_o[5]}          1325.0
-  {reg_state_o[6]}          1320.0
-  {reg_state_o[7]}          1360.0
-  {reg_state_o[8]}          1285.0
-  {reg_state_o[9]}          1280.0
-  {reg_state_o[10]}         1370.0
-  {reg_state_o[11]}         1295.0
-  {reg_state_o[12]}         1340.0
+  {reg_cfg_o[0]}             840.0
+  {reg_cfg_o[1]}             830.0
+  {reg_cfg_o[2]}             835.0
+  {reg_cfg_o[3]}             840.0
+  {reg_cfg_o[4]}             720.0
+  {reg_cfg_o[5]}             735.0
+  {reg_cfg_o[6]}             720.0
+  {reg_cfg_o[7]}             720.0
+  {reg_cfg_o[8]}             725.0
+  {reg_cfg_o[9]}             720.0
+  {reg_cfg_o[10]}            780.0
+  {reg_index_i[0]}           145.0
+  {reg_index_i[1]}           150.0
+  {reg_index_i[2]}           140.0
+  {reg_index_i[3]}           130.0
+  {reg_state_o[0]}          1280.0
+  {reg_state_o[1]}           670.0
+  {reg_state_o[2]}           675.0
+  {reg_state_o[3]}           765.0
+  {reg_state_o[4]}           735.0
+  {reg_state_o[5]}           735.0
+  {reg_state_o[6]}           735.0
+  {reg_state_o[7]}           740.0
+  {reg_state_o[8]}          1225.0
+  {reg_state_o[9]}          1175.0
+  {reg_state_o[10]}         1280.0
+  {reg_state_o[11]}         1280.0
+  {reg_state_o[12]}         1255.0
   rst_ni                     187.6
 }
