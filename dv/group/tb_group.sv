@@ -107,31 +107,38 @@ module tb_group;
   // APB access to one cluster's register block. We write the wait once for the four
   // masters, because a blocking task call per cluster put four copies of the master's
   // wait loop into every caller Verilator inlines, and that was most of the bench's C++.
-  task automatic apb_transfer(int c, bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata,
-                              logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
-    int unsigned ticket;
-    logic [31:0] data;
-    bit done;
+  function automatic int unsigned apb_issue(int c, bit write, logic [ApbAddrWidth-1:0] addr,
+                                            logic [31:0] wdata, logic [3:0] strb);
     if (!write) begin
       wdata = '0;
       strb = '0;
     end
     case (c)
-      0: ticket = g_cluster[0].u_cluster.u_apb.issue(write, addr, wdata, strb);
-      1: ticket = g_cluster[1].u_cluster.u_apb.issue(write, addr, wdata, strb);
-      2: ticket = g_cluster[2].u_cluster.u_apb.issue(write, addr, wdata, strb);
-      default: ticket = g_cluster[3].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      0: return g_cluster[0].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      1: return g_cluster[1].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      2: return g_cluster[2].u_cluster.u_apb.issue(write, addr, wdata, strb);
+      default: return g_cluster[3].u_cluster.u_apb.issue(write, addr, wdata, strb);
     endcase
+  endfunction
+
+  task automatic apb_wait(int c, int unsigned ticket, output logic [31:0] rdata, output logic slverr);
+    bit done;
     forever begin
       case (c)
-        0: done = g_cluster[0].u_cluster.u_apb.take_result(ticket, data, slverr);
-        1: done = g_cluster[1].u_cluster.u_apb.take_result(ticket, data, slverr);
-        2: done = g_cluster[2].u_cluster.u_apb.take_result(ticket, data, slverr);
-        default: done = g_cluster[3].u_cluster.u_apb.take_result(ticket, data, slverr);
+        0: done = g_cluster[0].u_cluster.u_apb.take_result(ticket, rdata, slverr);
+        1: done = g_cluster[1].u_cluster.u_apb.take_result(ticket, rdata, slverr);
+        2: done = g_cluster[2].u_cluster.u_apb.take_result(ticket, rdata, slverr);
+        default: done = g_cluster[3].u_cluster.u_apb.take_result(ticket, rdata, slverr);
       endcase
       if (done) break;
       @(posedge clk);
     end
+  endtask
+
+  task automatic apb_transfer(int c, bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata,
+                              logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+    logic [31:0] data;
+    apb_wait(c, apb_issue(c, write, addr, wdata, strb), data, slverr);
     rdata = write ? '0 : data;
   endtask
 
@@ -181,6 +188,7 @@ module tb_group;
                           output count_t limit);
     int unsigned handle;
     count_t threshold;
+    logic [31:0] ring;
     csr_write(c, RegObjIndex, 32'(index));
     if (group.single_on)
       handle = group.single[c].obj_cmd_start(0, index, MODE_OFF, '0, '0, '0, group.cycle);
@@ -189,13 +197,16 @@ module tb_group;
     csr_read(c, RegObjCount, count);
     csr_read(c, RegObjLimit, limit);
     csr_read(c, RegObjThreshold, threshold);
+    csr_read(c, RegObjRing, ring);
     if (group.single_on)
-      group.single[c].obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[1:0]),
+      group.single[c].obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[2:0]),
                                                generation: mode[4], waiters: mode[5], count: count,
-                                               limit: limit, threshold: threshold}, 1);
+                                               limit: limit, threshold: threshold,
+                                               head: ring_idx_t'(ring[15:0]),
+                                               tail: ring_idx_t'(ring[31:16])}, 1, 1);
   endtask
 
-  // OBJ_MODE: [1:0] mode, [4] generation, [5] waiters, [6] held
+  // OBJ_MODE: [2:0] mode, [4] generation, [5] waiters, [6] held
   task automatic obj_expect(int c, int unsigned index, obj_mode_e mode, logic generation, bit held,
                             count_t count, count_t limit, string what);
     logic [31:0] mode_reg;
@@ -214,20 +225,24 @@ module tb_group;
     return 32'(enable) | (32'(root) << 4) | (32'(mask) << 8) | (32'(epoch) << 16);
   endfunction
 
-  task automatic link_cfg(int c, int unsigned b, bit enable, int unsigned root, cluster_mask_t mask,
-                          epoch_t epoch, bit expect_slverr = 0);
-    logic [31:0] data = link_cfg_value(enable, root, mask, epoch);
+  task automatic link_cfg_raw(int c, int unsigned b, logic [31:0] data, logic [3:0] strb,
+                              bit expect_slverr = 0);
     logic [31:0] unused;
     logic slverr;
     int unsigned handle;
     if (group.single_on)
-      handle = group.single[c].link_reg_start(tb_pkg::LINK_REG_CFG_WRITE, b, data, 4'hf, group.cycle);
-    apb_transfer(c, 1, RegLinkCfg0 + 12'(4 * b), data, 4'hf, unused, slverr);
+      handle = group.single[c].link_reg_start(tb_pkg::LINK_REG_CFG_WRITE, b, data, strb, group.cycle);
+    apb_transfer(c, 1, RegLinkCfg0 + 12'(4 * b), data, strb, unused, slverr);
     if (slverr !== expect_slverr)
-      group.error($sformatf("cluster %0d: LINK_CFG[%0d] write %08h: PSLVERR %0b, expected %0b", c, b,
-                            data, slverr, expect_slverr));
+      group.error($sformatf("cluster %0d: LINK_CFG[%0d] write %08h strobes %04b: PSLVERR %0b, expected %0b", c,
+                            b, data, strb, slverr, expect_slverr));
     if (group.single_on) group.single[c].link_reg_done(handle, slverr, '0);
     if (!slverr) group.model.link_cfg_written(c, b);
+  endtask
+
+  task automatic link_cfg(int c, int unsigned b, bit enable, int unsigned root, cluster_mask_t mask,
+                          epoch_t epoch, bit expect_slverr = 0);
+    link_cfg_raw(c, b, link_cfg_value(enable, root, mask, epoch), 4'hf, expect_slverr);
   endtask
 
   task automatic link_reg_read(int c, int unsigned b, bit state, output logic [31:0] data,

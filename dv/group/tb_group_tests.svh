@@ -416,9 +416,9 @@
       obj_read(target, b, mode, count, limit);
       if (group.single_on) group.single[target].obj_mark_parity(b);
       obj_read(target, b, mode, count, limit);
-      if (mode[1:0] != MODE_OFF || count != 0 || limit != 0)
+      if (mode[2:0] != MODE_OFF || count != 0 || limit != 0)
         group.error($sformatf("%s: OBJ_CMD READ of the bad record loaded mode %0d count %0d limit %0d",
-                              what, mode[1:0], count, limit));
+                              what, mode[2:0], count, limit));
     end else begin
       obj_write(target, b, MODE_BARRIER, 0, 3);
     end
@@ -465,6 +465,156 @@
     full_round(bar, 0, "first round after the abort");
     full_round(bar, 1, "second round after the abort");
     wait_quiet();
+  endtask
+
+  // OBJ_CMD WRITE of a combined barrier at one cluster, with a LINK_CFG write of the same
+  // entry queued right behind it when delay is negative, or delay cycles after it
+  task automatic abort_cmd_with_cfg(int c, int unsigned b, int delay, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] unused;
+    logic slverr;
+    int unsigned cmd_handle;
+    int unsigned cfg_handle;
+    int unsigned cmd_ticket;
+    int unsigned cfg_ticket;
+    csr_write(c, RegObjIndex, 32'(b));
+    csr_write(c, RegObjMode, 32'(MODE_BARRIER));
+    csr_write(c, RegObjCount, 0);
+    csr_write(c, RegObjLimit, 3);
+    csr_write(c, RegObjThreshold, '0);
+    if (group.single_on) cmd_handle = group.single[c].obj_cmd_start(1, b, MODE_BARRIER, 0, 3, '0, group.cycle);
+    cmd_ticket = apb_issue(c, 1, RegObjCmd, 32'd2, 4'hf);
+    if (delay < 0) cfg_ticket = apb_issue(c, 1, RegLinkCfg0 + 12'(4 * b), data, strb);
+    apb_wait(c, cmd_ticket, unused, slverr);
+    if (slverr) group.error($sformatf("cluster %0d: OBJ_CMD WRITE of object %0d answered PSLVERR", c, b));
+
+    // The queued write's setup phase follows the command's access phase at once
+    if (delay < 0 && group.single_on)
+      cfg_handle = group.single[c].link_reg_start(tb_pkg::LINK_REG_CFG_WRITE, b, data, strb, group.cycle);
+    if (group.single_on) group.single[c].obj_cmd_done(cmd_handle, 0, '0);
+    if (delay >= 0) begin
+      wait_cycles(delay);
+      link_cfg_raw(c, b, data, strb);
+      return;
+    end
+    apb_wait(c, cfg_ticket, unused, slverr);
+    if (slverr)
+      group.error($sformatf("cluster %0d: LINK_CFG[%0d] write %08h strobes %04b answered PSLVERR", c, b, data, strb));
+    if (group.single_on) group.single[c].link_reg_done(cfg_handle, slverr, '0);
+    group.model.link_cfg_written(c, b);
+  endtask
+
+  // An abort and a LINK_CFG write of one cluster's entry with only some byte strobes set,
+  // swept against each other one cycle at a time. The write puts back the values that the
+  // EPOCH byte or the two upper bytes hold. Without received, the abort starts at the
+  // written cluster with an OBJ_CMD WRITE. With it, the abort starts at a member and the
+  // fabric holds the ABORT that reaches the written cluster until the sweep lets it go.
+  // Either way every parked arrival of every cluster must end with ERROR.
+  task automatic test_abort_cfg_race(bit received);
+    int unsigned b = 9;
+    int unsigned limits[NumClusters];
+    int unsigned runs = 0;
+    int unsigned failed = 0;
+    int low = received ? -4 : -1;
+    int high = 5;
+    int root;
+    int origin;
+    int racer;
+    int source;
+    logic [31:0] noise;
+    logic [3:0] strb;
+    epoch_t epoch;
+    logic [31:0] data;
+    int unsigned errors_before;
+    int unsigned stranded;
+    group_barrier bar;
+    group_request parked[$];
+    string trigger;
+    string place;
+    string verdict;
+    string what;
+    foreach (limits[c]) limits[c] = 3;
+    random_fabric(12, 0, 1);
+
+    for (int role = 0; role < 2; role++)
+      for (int delay = low; delay <= high; delay++) begin
+        root = $urandom_range(NumClusters - 1);
+        origin = (root + 1 + int'($urandom_range(2))) % NumClusters;
+        noise = $urandom;
+        strb = runs % 2 ? 4'b1100 : 4'b0100;
+        epoch = new_epoch(b);
+        data = {noise[31:20], epoch, noise[15:0]};
+        errors_before = group.errors;
+        parked.delete();
+
+        // The written cluster is the root or a member, and with received it is not the origin
+        if (role != 0) racer = root;
+        else if (!received) racer = origin;
+        else if ((origin + 1) % NumClusters == root) racer = (origin + 2) % NumClusters;
+        else racer = (origin + 1) % NumClusters;
+        if (!received) origin = racer;
+        source = racer == root ? origin : root;
+        trigger = "OBJ_CMD WRITE";
+        if (received) trigger = "ABORT received";
+        place = "member";
+        if (racer == root) place = "root";
+        verdict = "pass";
+        what = $sformatf("%s at cluster %0d (%s), root %0d, strobes %04b %0d cycles after it", trigger, racer, place,
+                         root, strb, delay);
+
+        configure_combined(b, root, 4'b1111, epoch, limits, bar);
+        free_threads();
+        for (int c = 0; c < NumClusters; c++) arrive_cores(c, 0, 2, bar, 0, parked);
+        wait_accepted(parked);
+        wait_link_quiet();
+        expect_none_answered(parked, what);
+
+        // The race
+        group.model.abort_expected(bar);
+        if (!received) begin
+          abort_cmd_with_cfg(racer, b, delay, data, strb);
+        end else begin
+          group.hold(int'(LINK_ABORT), b, source, racer);
+          obj_write(origin, b, MODE_BARRIER, 0, 3);
+          wait_held(1);
+          fork
+            begin
+              wait_cycles(delay < 0 ? -delay : 0);
+              group.let_go(0);
+            end
+            begin
+              wait_cycles(delay > 0 ? delay : 0);
+              link_cfg_raw(racer, b, data, strb);
+            end
+          join
+        end
+
+        // Every parked arrival of every cluster answered ERROR, every entry disabled
+        for (int n = 0; n < 3000 && count_answered(parked) < parked.size(); n++) @(posedge clk);
+        stranded = parked.size() - count_answered(parked);
+        if (stranded != 0)
+          group.error($sformatf("%s: %0d of %0d parked arrivals left without an answer", what, stranded,
+                                parked.size()));
+        if (count_status(parked, ST_ERROR) != count_answered(parked))
+          group.error($sformatf("%s: %0d arrivals answered, %0d of them ERROR", what, count_answered(parked),
+                                count_status(parked, ST_ERROR)));
+        for (int c = 0; c < NumClusters; c++)
+          if (c == racer)
+            link_reg_expect(c, b, 0, link_cfg_value(0, root, 4'b1111, epoch), '1, {what, ": written entry"});
+          else link_reg_expect(c, b, 0, 32'h0, 32'h1, {what, ": ENABLE"});
+
+        // Software takes the barrier down, which answers what the abort left parked
+        deconfigure_combined(bar);
+        wait_answered(parked);
+        wait_quiet();
+        runs++;
+        if (group.errors != errors_before) begin
+          failed++;
+          verdict = "FAIL";
+        end
+        $display("race %s: %0d of %0d arrivals answered by the abort, %s", what, parked.size() - stranded,
+                 parked.size(), verdict);
+      end
+    $display("abort and partial LINK_CFG write: %0d runs, %0d failed", runs, failed);
   endtask
 
   // DR-16: the pool full of parked arrivals and takes when the completing arrival comes,
@@ -1398,6 +1548,8 @@
       "abort_cmd_root": test_abort(0, 1);
       "abort_parity_member": test_abort(1, 0);
       "abort_parity_root": test_abort(1, 1);
+      "abort_cfg_race_cmd": test_abort_cfg_race(0);
+      "abort_cfg_race_received": test_abort_cfg_race(1);
       "full_pool": test_full_pool();
       "walk_reconfigure": test_walk_reconfigure();
       "group_reset": test_group_reset();

@@ -113,8 +113,13 @@
     function void link_reg_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
       logic [31:0] value;
       link_cfg_t cfg;
+      link_state_t seen;
       case (op.link_reg)
         LINK_REG_CFG_WRITE: begin
+          // The block holds the write while the entry owes ABORTs or an abort operation, so a
+          // serialization that writes it here is one the block never takes
+          seen = link_state_seen(c);
+          if ((seen.owed_abort && seen.owed != '0) || (seen.local_owed && seen.local_abort)) oc.fail = 1;
           value = link_cfg_value(c.link_cfg);
           for (int k = 0; k < 4; k++) if (op.link_strb[k]) value[8*k+:8] = op.link_data[8*k+:8];
           cfg = link_cfg_of(value);
@@ -125,8 +130,28 @@
           end
         end
         LINK_REG_CFG_READ: oc.link_value = link_cfg_value(c.link_cfg);
-        default: oc.link_value = link_state_value(link_state_seen(c));
+        default: begin
+          oc.link_value = link_state_value(link_state_seen(c));
+          oc.data = link_state_early(c);
+        end
       endcase
+    endfunction
+
+    // A member's local completion reaches its entry a few cycles after the engine took the
+    // arrival or the RELEASE operation behind it, and a read may fall in between. Until its
+    // ARRIVE has left, LINK_STATE may then show the generation before it with nothing owed.
+    // The value goes in data[31:0] of the read's outcome, with data[32] set when it applies.
+    function data_t link_state_early(tb_obj_cand c);
+      link_state_t state = link_state_seen(c);
+      if (c.link_cfg.root == link_cluster || c.link.owed_abort || c.link.owed != link_bit_of(c.link_cfg.root))
+        return '0;
+      state.owed = '0;
+      state.generation = ~state.generation;
+      return {31'h0, 1'b1, link_state_value(state)};
+    endfunction
+
+    function cluster_mask_t link_bit_of(cluster_id_t cluster);
+      return cluster_mask_t'(1) << cluster;
     endfunction
 
     // An operation that the entry owed before this one and owes no more may have been
@@ -365,16 +390,19 @@
       return c.link.owed == '0 && !c.link.local_owed && !c.handed && c.pos[OBJ_PORT_LINK] >= obj_next_seq[o][OBJ_PORT_LINK];
     endfunction
 
-    // A register access samples the table in the cycle after its start, and the message seen
-    // at cycle S entered the output register at S - 1. Accesses started two or more cycles
-    // earlier come first, and the ones of the last three cycles may fall on either side.
-    parameter int unsigned LinkRegWindow = 2;
+    // A register read samples the table in its first access cycle, the second cycle after its
+    // start, and the message seen at cycle S entered the output register at S - 1. Reads
+    // started three or more cycles earlier come first, and the ones of the last four cycles
+    // may fall on either side. A LINK_CFG write waits as long as its entry owes part of an
+    // abort, so it stays open until the bench sees PREADY, and only then is its place among
+    // the messages known.
+    parameter int unsigned LinkRegWindow = 3;
 
     function bit link_reg_open(tb_obj_cand c, int unsigned o, longint unsigned cycle);
       foreach (obj_queue[o][OBJ_PORT_APB][i]) begin
         obj_op_t op = obj_ops[obj_queue[o][OBJ_PORT_APB][i]];
         if (op.seq < c.pos[OBJ_PORT_APB] || op.link_reg == LINK_REG_NONE) continue;
-        if (op.cycle + LinkRegWindow >= cycle) return 1;
+        if (op.link_reg == LINK_REG_CFG_WRITE || op.cycle + LinkRegWindow >= cycle) return 1;
       end
       return 0;
     endfunction
@@ -383,6 +411,7 @@
       int unsigned last = 0;
       foreach (obj_queue[o][OBJ_PORT_APB][i]) begin
         obj_op_t op = obj_ops[obj_queue[o][OBJ_PORT_APB][i]];
+        if (op.link_reg == LINK_REG_CFG_WRITE) continue;
         if (op.link_reg != LINK_REG_NONE && op.cycle + LinkRegWindow < cycle) last = op.id;
       end
       if (last != 0) obj_force(last);
@@ -471,12 +500,17 @@
       handle = obj_push(op);
       obj_ops[handle].floor[OBJ_PORT_LINK] = obj_first_seq[b][OBJ_PORT_LINK];
       foreach (obj_queue[b][OBJ_PORT_LINK][i])
-        if (obj_ops[obj_queue[b][OBJ_PORT_LINK][i]].cycle + LinkRegWindow <= cycle)
+        if (obj_ops[obj_queue[b][OBJ_PORT_LINK][i]].cycle + 2 <= cycle)
           obj_ops[handle].floor[OBJ_PORT_LINK] = obj_ops[obj_queue[b][OBJ_PORT_LINK][i]].seq + 1;
       return handle;
     endfunction
 
-    function void link_reg_done(int unsigned handle, bit slverr, logic [31:0] data);
+    // A write's entry changes in the cycle before PREADY, at edge completed - 1. A message
+    // accepted at that edge meets the written entry, one accepted an edge earlier meets
+    // either, and older ones come first. Without completed the write may take any place
+    // after its start.
+    function void link_reg_done(int unsigned handle, bit slverr, logic [31:0] data,
+                                longint unsigned completed = 0);
       int unsigned o;
       obj_op_t op;
       tb_obj_cand kept[$];
@@ -486,16 +520,21 @@
       if (!obj_ops.exists(handle)) return;
       op = obj_ops[handle];
       o = op.index;
+      if (op.link_reg == LINK_REG_CFG_WRITE && completed != 0)
+        foreach (obj_queue[o][OBJ_PORT_LINK][i])
+          if (obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].cycle + 3 <= completed &&
+              obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].seq + 1 > obj_ops[handle].floor[OBJ_PORT_LINK])
+            obj_ops[handle].floor[OBJ_PORT_LINK] = obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].seq + 1;
       obj_force(handle);
       foreach (obj_cands[o][i]) begin
         if (!obj_cands[o][i].outcome.exists(handle)) continue;
         oc = obj_cands[o][i].outcome[handle];
-        if (op.link_reg == LINK_REG_CFG_WRITE) pass = oc.link_refused == slverr;
-        else pass = !slverr && oc.link_value == data;
+        if (op.link_reg == LINK_REG_CFG_WRITE) pass = !oc.fail && oc.link_refused == slverr;
+        else pass = !slverr && (oc.link_value == data || (oc.data[32] && oc.data[31:0] == data));
         if (pass) kept.push_back(obj_cands[o][i]);
         else if (i < 4)
-          allowed = {allowed, op.link_reg == LINK_REG_CFG_WRITE ?
-                     (oc.link_refused ? " PSLVERR" : " accepted") : $sformatf(" %08h", oc.link_value)};
+          allowed = {allowed, op.link_reg != LINK_REG_CFG_WRITE ? $sformatf(" %08h", oc.link_value) :
+                     oc.fail ? " no write while an abort is owed" : oc.link_refused ? " PSLVERR" : " accepted"};
       end
       if (kept.size() == 0) begin
         fail($sformatf("%s: %s, model allows%s (object was %s)", link_op_text(op),

@@ -22,7 +22,10 @@
     "link_stale_release",
     "link_stale_after_trigger",
     "link_doorbell_refused",
-    "link_stale_owed"
+    "link_stale_owed",
+    "link_cfg_abort_cmd",
+    "link_cfg_abort_parity",
+    "link_cfg_abort_received"
   };
 
   function automatic bit link_test(string name);
@@ -37,6 +40,43 @@
     foreach (link_test_names[i]) if (link_test_names[i] == name) link_selected = i;
     wait (test_done);
   endtask
+
+  // Handshakes that the link tests time, all in one count. The ARRIVE budget starts where the
+  // object engine takes the arrival, so we look at the ports of the u_sobj instance and at
+  // nothing inside it.
+  longint unsigned link_engine_cycle = 0;
+  longint unsigned link_engine_core[int unsigned];
+  longint unsigned link_engine_doorbell[int unsigned];
+
+  // APB phases of the watched LINK_CFG write and OBJ_CMD, and READs of the watched object
+  logic [ApbAddrWidth-1:0] link_watch_addr = '1;
+  int link_watch_object = -1;
+  longint unsigned link_watch_setup = 0;
+  longint unsigned link_watch_access = 0;
+  longint unsigned link_watch_cmd = 0;
+  longint unsigned link_watch_read = 0;
+  longint unsigned link_cfg_completed = 0;
+
+  always @(posedge clk) begin
+    link_engine_cycle++;
+    if (apb_req.psel && apb_req.pwrite && apb_req.paddr == link_watch_addr) begin
+      if (!apb_req.penable) link_watch_setup = link_engine_cycle;
+      else if (apb_rsp.pready) link_watch_access = link_engine_cycle;
+    end
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_req.paddr == RegObjCmd && apb_rsp.pready)
+      link_watch_cmd = link_engine_cycle;
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready && apb_req.paddr >= RegLinkCfg0 &&
+        apb_req.paddr < RegLinkCfg0 + 12'(4 * NumCombined))
+      link_cfg_completed = link_engine_cycle;
+    if (u_dut.u_sobj.core_valid_i && u_dut.u_sobj.core_ready_o && u_dut.u_sobj.core_req_i.op == OP_OBJ_READ &&
+        int'(u_dut.u_sobj.core_req_i.obj) == link_watch_object)
+      link_watch_read = link_engine_cycle;
+    if (u_dut.u_sobj.core_valid_i && u_dut.u_sobj.core_ready_o &&
+        u_dut.u_sobj.core_req_i.op == OP_OBJ_ARRIVE)
+      link_engine_core[{u_dut.u_sobj.core_req_i.source, u_dut.u_sobj.core_req_i.tag}] = link_engine_cycle;
+    if (u_dut.u_sobj.dbl_valid_i && u_dut.u_sobj.dbl_ready_o && !u_dut.u_sobj.dbl_req_i.read)
+      link_engine_doorbell[int'(u_dut.u_sobj.dbl_req_i.obj)] = link_engine_cycle;
+  end
 
   // Clusters relative to this one
   function automatic cluster_id_t link_peer(int unsigned offset);
@@ -151,7 +191,10 @@
     if (slverr !== refuse)
       env.error($sformatf("%s: LINK_CFG[%0d] write %08h strobes %04b answered PSLVERR %0b, expected %0b",
                           what, barrier, data, strb, slverr, refuse));
-    env.model.link_reg_done(handle, slverr, '0);
+
+    // Past the edge that completed the write, so its cycle has been taken
+    #1;
+    env.model.link_reg_done(handle, slverr, '0, link_cfg_completed);
   endtask
 
   task automatic link_cfg_set(int unsigned barrier, bit enable, cluster_id_t root, cluster_mask_t mask,
@@ -196,7 +239,7 @@
 
   function automatic data_t link_read_value(obj_mode_e mode, logic generation, bit waiters, count_t count,
                                             bit held);
-    return {27'h0, held, waiters, mode, generation, count};
+    return {26'h0, mode[2], held, waiters, mode[1:0], generation, count};
   endfunction
 
   // OBJ_CMD READ with OBJ_MODE.HELD
@@ -205,6 +248,7 @@
     logic [31:0] count;
     logic [31:0] limit;
     logic [31:0] threshold;
+    logic [31:0] ring;
     int unsigned handle;
     csr_write(RegObjIndex, index);
     handle = env.model.obj_cmd_start(0, index, MODE_OFF, '0, '0, '0, env.cycle);
@@ -213,17 +257,20 @@
     csr_read(RegObjCount, count);
     csr_read(RegObjLimit, limit);
     csr_read(RegObjThreshold, threshold);
-    if (mode[31:7] != '0 || mode[3:2] != '0)
+    csr_read(RegObjRing, ring);
+    if (mode[31:7] != '0 || mode[3] != 1'b0)
       env.error($sformatf("OBJ_MODE reads %08h after OBJ_CMD READ of object %0d, bits outside the fields",
                           mode, index));
     state.held = mode[6];
-    state.mode = obj_mode_e'(mode[1:0]);
+    state.mode = obj_mode_e'(mode[2:0]);
     state.generation = mode[4];
     state.waiters = mode[5];
     state.count = count;
     state.limit = limit;
     state.threshold = threshold;
-    env.model.obj_cmd_done(handle, 1, state, 1);
+    state.head = ring_idx_t'(ring[15:0]);
+    state.tail = ring_idx_t'(ring[31:16]);
+    env.model.obj_cmd_done(handle, 1, state, 1, 1);
   endtask
 
   task automatic link_expect_object(int unsigned index, obj_mode_e mode, logic generation, bit waiters,
@@ -1617,8 +1664,9 @@
   // Budgets
 
   // Root: last ARRIVE taken to the first RELEASE valid. Member: RELEASE taken to the first
-  // woken arrival's response valid on an idle port. Completing arrival to ARRIVE valid, which
-  // the specification bounds inside the block only, so it is reported as a figure.
+  // woken arrival's response valid on an idle port, and the completing arrival taken at the
+  // object engine's port to ARRIVE valid. The same arrival from the block's own ports is
+  // reported as a figure.
   task automatic test_link_budgets();
     cluster_id_t other = link_peer(1);
     cluster_id_t third = link_peer(2);
@@ -1636,6 +1684,10 @@
     int unsigned completer_worst = 0;
     int unsigned core_worst = 0;
     int unsigned doorbell_worst = 0;
+    int unsigned engine_core_worst = 0;
+    int unsigned engine_doorbell_worst = 0;
+    int unsigned engine_seen = 0;
+    longint unsigned taken;
     dma_burst burst;
     link_start();
     env.rsp_ready_pct = 100;
@@ -1660,16 +1712,35 @@
       // Member: a core arrival completes, then the RELEASE wakes the parked ones
       link_round_clear(round);
       link_arrivals(member_entry, 3, g % 2 == 0, round, "member");
+      link_engine_doorbell.delete(member_entry);
       if (g % 2 == 0) begin
         link_expect_out(LINK_ARRIVE, other, member_entry, epoch, 1'(g), "ARRIVE after a core arrival", seen);
         accepted = dma_req_cycle[{round.kept_source, round.kept_tag}];
         if (seen - 1 - accepted > core_worst) core_worst = seen - 1 - accepted;
+        if (!link_engine_core.exists({round.kept_source, round.kept_tag})) begin
+          env.error($sformatf("generation %0d: asu_sobj's core port never took the completing arrival", g));
+        end else begin
+          taken = link_engine_core[{round.kept_source, round.kept_tag}];
+          if (seen <= taken)
+            env.error($sformatf("ARRIVE seen at %0d, not after the engine took the arrival at %0d", seen, taken));
+          else if (seen - 1 - taken > engine_core_worst) engine_core_worst = seen - 1 - taken;
+          engine_seen++;
+        end
       end else begin
         burst = dma_post(1, member_entry, 32'd1);
         for (int n = 0; n < 200 && !burst.beat_sent[0]; n++) @(posedge clk);
         link_expect_out(LINK_ARRIVE, other, member_entry, epoch, 1'(g), "ARRIVE after a doorbell arrival", seen);
         accepted = dma_w_cycle;
         if (seen - 1 - accepted > doorbell_worst) doorbell_worst = seen - 1 - accepted;
+        if (!link_engine_doorbell.exists(member_entry)) begin
+          env.error($sformatf("generation %0d: asu_sobj's doorbell port never took the completing beat", g));
+        end else begin
+          taken = link_engine_doorbell[member_entry];
+          if (seen <= taken)
+            env.error($sformatf("ARRIVE seen at %0d, not after the engine took the doorbell at %0d", seen, taken));
+          else if (seen - 1 - taken > engine_doorbell_worst) engine_doorbell_worst = seen - 1 - taken;
+          engine_seen++;
+        end
         dma_expect_b(burst, AXI_RESP_OKAY, "doorbell arrival that completes");
       end
       wait_cycles(30);
@@ -1689,13 +1760,339 @@
       end
       link_expect_released(round, 1'(g), "member budget");
     end
+    if (engine_seen != 6)
+      env.error($sformatf("the engine's handshake was found for %0d of 6 completing arrivals", engine_seen));
     metric("link_root_arrive_to_release_cycles", real'(root_worst), "cycles", "<=", 4.0);
     metric("link_member_release_to_wake_cycles", real'(member_worst), "cycles", "<=", 10.0);
+    metric("link_engine_arrival_to_arrive_cycles",
+           real'(engine_core_worst > engine_doorbell_worst ? engine_core_worst : engine_doorbell_worst), "cycles", "<=",
+           4.0);
+    $display("FIGURE link_engine_core_arrival_to_arrive_cycles %0d (asu_sobj's core port to ARRIVE valid)",
+             engine_core_worst);
+    $display("FIGURE link_engine_doorbell_arrival_to_arrive_cycles %0d (asu_sobj's doorbell port to ARRIVE valid)",
+             engine_doorbell_worst);
     $display("FIGURE link_member_release_to_completer_answer_cycles %0d", completer_worst);
-    $display("FIGURE link_core_arrival_to_arrive_cycles %0d (request taken to ARRIVE valid)", core_worst);
-    $display("FIGURE link_doorbell_arrival_to_arrive_cycles %0d (W beat taken to ARRIVE valid)", doorbell_worst);
+    $display("FIGURE link_core_request_to_arrive_cycles %0d (request taken at core_req to ARRIVE valid)", core_worst);
+    $display("FIGURE link_doorbell_beat_to_arrive_cycles %0d (W beat taken at the AXI port to ARRIVE valid)",
+             doorbell_worst);
     link_check_error_count("budgets", 0);
     link_finish("budgets");
+  endtask
+
+  // Aborts against partial LINK_CFG writes
+
+  // An abort and a LINK_CFG write with some byte strobes clear, swept against each other one
+  // cycle at a time, so that the abort reaches the entry before the write in some runs and
+  // after it in others. The bytes the write leaves out come from the entry as it stands when
+  // the write takes effect, so the abort is never undone. We also ask that the write cancels
+  // nothing the abort owes: every ABORT leaves and every arrival parked here gets ERROR.
+
+  typedef enum int unsigned {
+    LINK_RACE_CMD,
+    LINK_RACE_PARITY,
+    LINK_RACE_RECEIVED
+  } link_race_e;
+
+  // The EPOCH byte or the two upper bytes written with the values they hold, or the EPOCH
+  // byte written with the next epoch
+  typedef enum int unsigned {
+    LINK_WRITE_EPOCH_BYTE,
+    LINK_WRITE_UPPER_BYTES,
+    LINK_WRITE_NEW_EPOCH
+  } link_write_e;
+
+  int unsigned link_race_write_first;
+  int unsigned link_race_abort_first;
+  int unsigned link_race_failed_runs;
+
+  function automatic string link_race_name(link_race_e trigger);
+    case (trigger)
+      LINK_RACE_CMD: return "OBJ_CMD WRITE";
+      LINK_RACE_PARITY: return "parity error";
+      default: return "received ABORT";
+    endcase
+  endfunction
+
+  function automatic string link_write_name(link_write_e kind);
+    case (kind)
+      LINK_WRITE_EPOCH_BYTE: return "EPOCH byte";
+      LINK_WRITE_UPPER_BYTES: return "upper bytes";
+      default: return "new EPOCH byte";
+    endcase
+  endfunction
+
+  // Unused bits and the bytes outside the strobes carry noise
+  function automatic logic [31:0] link_race_word(link_write_e kind, epoch_t epoch, output logic [3:0] strb);
+    logic [31:0] noise = $urandom;
+    strb = kind == LINK_WRITE_UPPER_BYTES ? 4'b1100 : 4'b0100;
+    return {noise[31:20], epoch, noise[15:0]};
+  endfunction
+
+  // Two arrivals of three parked here. As the root of all four clusters one member has
+  // arrived too, and sender is a member that may abort. As a member the root is sender.
+  task automatic link_race_setup(int unsigned b, bit at_root, epoch_t epoch, output cluster_id_t root,
+                                 output cluster_mask_t mask, output cluster_id_t sender,
+                                 output link_round_t round, input string what);
+    cluster_id_t members[$];
+    if (at_root) begin
+      root = cluster_id;
+      mask = '1;
+      link_members(mask, members);
+      members.shuffle();
+      sender = members[0];
+    end else begin
+      root = link_peer(1);
+      mask = link_bit(cluster_id) | link_bit(root) | link_bit(link_peer(2));
+      sender = root;
+    end
+    link_barrier(b, 3, root, mask, epoch);
+    link_round_clear(round);
+    link_arrivals(b, 2, 0, round, what);
+    if (at_root) link_deliver(link_to_me(LINK_ARRIVE, members[1], b, epoch, 1'b0));
+  endtask
+
+  // The ABORTs the abort owes: to the root from a member, and from the root to every other
+  // member but the one whose ABORT started it
+  function automatic void link_race_aborts(link_race_e trigger, bit at_root, cluster_id_t root,
+                                           cluster_mask_t mask, cluster_id_t sender,
+                                           output cluster_id_t expected[$]);
+    cluster_id_t members[$];
+    expected.delete();
+    if (!at_root) begin
+      if (trigger != LINK_RACE_RECEIVED) expected.push_back(root);
+      return;
+    end
+    link_members(mask, members);
+    foreach (members[i]) if (trigger != LINK_RACE_RECEIVED || members[i] != sender) expected.push_back(members[i]);
+  endfunction
+
+  // OBJ_CMD WRITE of the barrier, with the LINK_CFG write queued right behind it when delay is
+  // negative, or delay cycles after it
+  task automatic link_race_cmd(int unsigned b, int delay, logic [31:0] data, logic [3:0] strb, string what);
+    logic [ApbAddrWidth-1:0] cfg_addr = RegLinkCfg0 + 12'(4 * b);
+    logic [31:0] unused;
+    logic slverr;
+    int unsigned cmd_handle;
+    int unsigned cfg_handle = 0;
+    int unsigned cmd_ticket;
+    int unsigned cfg_ticket = 0;
+    csr_write(RegObjIndex, b);
+    csr_write(RegObjMode, 32'(MODE_BARRIER));
+    csr_write(RegObjCount, 0);
+    csr_write(RegObjLimit, 3);
+    csr_write(RegObjThreshold, 0);
+    cmd_handle = env.model.obj_cmd_start(1, b, MODE_BARRIER, 0, 3, 0, env.cycle);
+    cmd_ticket = u_apb.issue(1'b1, RegObjCmd, 32'd2, 4'hf);
+    if (delay < 0) cfg_ticket = u_apb.issue(1'b1, cfg_addr, data, strb);
+    while (!u_apb.take_result(cmd_ticket, unused, slverr)) @(posedge clk);
+    if (slverr) env.error($sformatf("%s: OBJ_CMD WRITE answered PSLVERR", what));
+
+    // The queued write's setup phase follows the command's access phase at once
+    if (delay < 0) cfg_handle = env.model.link_reg_start(LINK_REG_CFG_WRITE, b, data, strb, env.cycle);
+    env.model.obj_cmd_done(cmd_handle, 0, '0);
+    if (delay >= 0) begin
+      wait_cycles(delay);
+      link_cfg_raw(b, data, strb, 0, what);
+      return;
+    end
+    while (!u_apb.take_result(cfg_ticket, unused, slverr)) @(posedge clk);
+    if (slverr) env.error($sformatf("%s: LINK_CFG[%0d] write %08h strobes %04b answered PSLVERR", what, b, data, strb));
+    #1;
+    env.model.link_reg_done(cfg_handle, slverr, '0, link_cfg_completed);
+  endtask
+
+  // One run: set up, race the trigger against the write, then check what the group needs
+  task automatic link_race_run(link_race_e trigger, int unsigned b, bit at_root, int delay, link_write_e kind,
+                               bit hold, inout epoch_t epoch);
+    cluster_id_t root;
+    cluster_mask_t mask;
+    cluster_id_t sender;
+    cluster_id_t expected[$];
+    link_round_t round;
+    link_msg_t msg;
+    epoch_t written;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [31:0] state;
+    source_t source;
+    tag_t tag;
+    source_t stranded_sources[$];
+    tag_t stranded_tags[$];
+    int unsigned sent[NumClusters];
+    int unsigned answered_count = 0;
+    int unsigned aborts_missing = 0;
+    int unsigned errors_before = env.errors;
+    bit write_first;
+    string role = "member";
+    string held = "";
+    string order = "abort first";
+    string timing;
+    longint unsigned start;
+    string verdict = "pass";
+    string what;
+
+    if (at_root) role = "root";
+    if (hold) held = ", link_out held";
+    what = $sformatf("%s at the %s, %s write %0d cycles after it%s", link_race_name(trigger), role,
+                     link_write_name(kind), delay, held);
+    epoch = epoch + 1;
+    written = kind == LINK_WRITE_NEW_EPOCH ? epoch + 1 : epoch;
+    link_race_setup(b, at_root, epoch, root, mask, sender, round, what);
+    link_race_aborts(trigger, at_root, root, mask, sender, expected);
+    data = link_race_word(kind, written, strb);
+    if (trigger == LINK_RACE_PARITY) begin
+      csr_write(RegParityInject, 32'h1);
+      obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'b0, 1, 2, 0),
+                 {what, ": READ whose write carries bad parity"});
+      env.model.obj_mark_parity(b);
+    end
+    link_clear_errors();
+    u_link.out_seen.delete();
+
+    // A held link output keeps the ABORTs owed, and a LINK_CFG write waits for them
+    if (hold) begin
+      u_link.out_stall = 1;
+      fork
+        begin
+          wait_cycles(40);
+          u_link.out_stall = 0;
+        end
+      join_none
+    end
+    link_watch_addr = RegLinkCfg0 + 12'(4 * b);
+    link_watch_object = b;
+    link_watch_setup = 0;
+    link_watch_access = 0;
+
+    // The race
+    case (trigger)
+      LINK_RACE_CMD: link_race_cmd(b, delay, data, strb, what);
+      LINK_RACE_PARITY: begin
+        obj_next_key(source, tag);
+        fork
+          begin
+            wait_cycles(delay < 0 ? -delay : 0);
+            obj_send(OP_OBJ_READ, b, 0, source, tag);
+          end
+          begin
+            wait_cycles(delay > 0 ? delay : 0);
+            link_cfg_raw(b, data, strb, 0, what);
+          end
+        join
+        expect_answer(source, tag, ST_ERROR, '0, {what, ": READ of the bad record"});
+      end
+      default: begin
+        fork
+          begin
+            wait_cycles(delay < 0 ? -delay : 0);
+            link_send(link_to_me(LINK_ABORT, sender, b, epoch, 1'b0));
+          end
+          begin
+            wait_cycles(delay > 0 ? delay : 0);
+            link_cfg_raw(b, data, strb, 0, what);
+          end
+        join
+      end
+    endcase
+    wait_cycles(hold ? 50 : 20);
+    case (trigger)
+      LINK_RACE_CMD: start = link_watch_cmd;
+      LINK_RACE_PARITY: start = link_watch_read;
+      default: start = link_last_taken();
+    endcase
+    timing = $sformatf("setup %0d, access %0d", int'(link_watch_setup - start), int'(link_watch_access - start));
+
+    // Every arrival parked here answered ERROR
+    for (int n = 0; n < 500; n++) begin
+      answered_count = 0;
+      foreach (round.sources[i]) if (answered(round.sources[i], round.tags[i])) answered_count++;
+      if (answered_count == round.sources.size()) break;
+      @(posedge clk);
+    end
+    foreach (round.sources[i])
+      if (answered(round.sources[i], round.tags[i])) begin
+        expect_answer(round.sources[i], round.tags[i], ST_ERROR, '0, {what, ": parked arrival"});
+      end else begin
+        stranded_sources.push_back(round.sources[i]);
+        stranded_tags.push_back(round.tags[i]);
+      end
+    if (stranded_sources.size() != 0)
+      env.error($sformatf("%s: %0d parked arrivals left without an answer", what, stranded_sources.size()));
+
+    // Every ABORT the abort owes leaves once, with the epoch the other clusters hold, unless the
+    // write moved this entry to another epoch
+    wait_cycles(40);
+    foreach (sent[k]) sent[k] = 0;
+    foreach (u_link.out_seen[i]) begin
+      msg = u_link.out_seen[i].msg;
+      if (int'(msg.barrier) != b) continue;
+      if (msg.kind != LINK_ABORT || (msg.epoch != epoch && !(kind == LINK_WRITE_NEW_EPOCH && msg.epoch == written)))
+        env.error($sformatf("%s: unexpected link_out %s", what, link_text(msg)));
+      else sent[msg.destination]++;
+    end
+    u_link.out_seen.delete();
+    for (int k = 0; k < NumClusters; k++) begin
+      bit owed = 0;
+      foreach (expected[i]) if (int'(expected[i]) == k) owed = 1;
+      if (sent[k] > 1 || (!owed && sent[k] != 0))
+        env.error($sformatf("%s: %0d ABORTs to cluster %0d, expected %0d", what, sent[k], k, owed));
+      if (owed && sent[k] == 0) aborts_missing++;
+    end
+    if (aborts_missing != 0)
+      env.error($sformatf("%s: %0d of %0d ABORTs never left, so the arrivals parked there get no answer", what,
+                          aborts_missing, expected.size()));
+
+    // The entry stays disabled. Its state shows the abort only when the write came first.
+    link_expect_cfg(b, link_cfg_word(0, root, mask, written), what);
+    link_reg_read(LINK_REG_STATE_READ, b, state);
+    write_first = state[12] || state[14];
+    if (write_first) link_race_write_first++;
+    else link_race_abort_first++;
+    link_check_error_count(what);
+    env.model.link_check_settled(b, what);
+
+    // Software takes the barrier down, which answers what the abort left parked
+    link_unconfigure(b);
+    foreach (stranded_sources[i])
+      expect_answer(stranded_sources[i], stranded_tags[i], ST_ERROR, '0, {what, ": arrival flushed by software"});
+    if (env.errors != errors_before) link_race_failed_runs++;
+    if (write_first) order = "write first";
+    if (env.errors != errors_before) verdict = "FAIL";
+    $display("race %s: %s (%s), %0d of %0d ABORTs, %0d of %0d arrivals answered, %s", what, order, timing,
+             expected.size() - aborts_missing, expected.size(), round.sources.size() - stranded_sources.size(),
+             round.sources.size(), verdict);
+  endtask
+
+  task automatic test_link_cfg_abort(link_race_e trigger);
+    int unsigned b = $urandom_range(NumCombined - 1);
+    epoch_t epoch = epoch_t'($urandom_range(15));
+    int low = trigger == LINK_RACE_CMD ? -1 : trigger == LINK_RACE_RECEIVED ? -4 : -2;
+    int high = trigger == LINK_RACE_PARITY ? 12 : 6;
+    int unsigned kinds = trigger == LINK_RACE_RECEIVED ? 2 : 3;
+    int unsigned runs = 0;
+    link_start();
+    link_race_write_first = 0;
+    link_race_abort_first = 0;
+    link_race_failed_runs = 0;
+
+    // A received ABORT of another epoch would be dropped, so that trigger keeps the epoch
+    for (int role = 0; role < 2; role++) begin
+      for (int d = low; d <= high; d++) begin
+        link_race_run(trigger, b, role != 0, d, link_write_e'((runs + role) % kinds), 0, epoch);
+        runs++;
+      end
+      for (int k = 0; k < 2; k++) begin
+        link_race_run(trigger, b, role != 0, (low + high) / 2 + k, link_write_e'(k), 1, epoch);
+        runs++;
+      end
+    end
+
+    $display("%s races: %0d runs, write first in %0d, abort first in %0d, %0d runs failed", link_race_name(trigger),
+             runs, link_race_write_first, link_race_abort_first, link_race_failed_runs);
+    // An OBJ_CMD WRITE always ends before the LINK_CFG write behind it on the one APB port
+    if (trigger != LINK_RACE_CMD && (link_race_write_first == 0 || link_race_abort_first == 0))
+      env.error("the sweep did not place the abort on both sides of the write");
+    link_finish("abort and partial LINK_CFG write");
   endtask
 
   // Random traffic
@@ -2668,5 +3065,23 @@
   initial begin
     wait (link_selected == 21);
     test_link_stale_owed();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (link_selected == 22);
+    test_link_cfg_abort(LINK_RACE_CMD);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (link_selected == 23);
+    test_link_cfg_abort(LINK_RACE_PARITY);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (link_selected == 24);
+    test_link_cfg_abort(LINK_RACE_RECEIVED);
     test_done = 1;
   end
