@@ -19,6 +19,7 @@
     logic generation;
     count_t count;
     count_t limit;
+    ring_idx_t head;
   } dma_object_t;
 
   class dma_burst;
@@ -99,8 +100,10 @@
       logged.delete();
     endfunction
 
-    function void know(int unsigned index, obj_mode_e mode, count_t count, count_t limit);
-      shadow[index] = '{mode: mode, generation: 1'b0, count: count, limit: limit};
+    function void know(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
+                       ring_idx_t head = '0);
+      shadow[index] = '{mode: mode, generation: 1'b0, count: count, limit: limit,
+                        head: mode == MODE_RING ? head : '0};
     endfunction
 
     function void forget(int unsigned index);
@@ -120,7 +123,7 @@
     endfunction
 
     function logic [AxiDataWidth-1:0] read_format(dma_object_t state);
-      return {28'h0, 1'b0, state.mode, state.generation, state.count};
+      return {state.head, 10'h0, state.mode[2], 2'b00, state.mode[1:0], state.generation, state.count};
     endfunction
 
     function void log_error(addr_t addr, bit certain);
@@ -207,7 +210,7 @@
         return;
       end
       case (shadow[index].mode)
-        MODE_CREDIT: begin
+        MODE_CREDIT, MODE_RING: begin
           if (33'(shadow[index].count) + 33'(amount) > 33'(shadow[index].limit))
             b.fail[i] = FAIL_ALWAYS;
           else shadow[index].count += amount;

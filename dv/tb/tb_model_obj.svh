@@ -28,6 +28,11 @@
     int unsigned obj_errors_maybe;
     bit obj_seen_mixed;
 
+    // Slot order of every ring, and of its configuration before the last OBJ_CMD WRITE,
+    // whose grants may still be on their way
+    tb_ring_order ring_order[NumObjectsFull];
+    tb_ring_order ring_order_before[NumObjectsFull];
+
     function void obj_reset();
       tb_obj_cand c;
       obj_settle();
@@ -47,6 +52,8 @@
         obj_cands[o].push_back(c);
         obj_supply[o] = 0;
         obj_granted[o] = 0;
+        ring_order[o] = null;
+        ring_order_before[o] = null;
       end
       obj_next_id = 1;
       obj_sweep_end = '1;
@@ -71,8 +78,9 @@
         OBJ_PORT_DBL_WRITE: return $sformatf("doorbell write object %0d data %08h", op.index, op.amount);
         OBJ_PORT_DBL_READ: return $sformatf("doorbell read object %0d", op.index);
         default:
-          return op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d",
-                                      op.index, op.mode.name(), op.count, op.limit, op.threshold) :
+          return op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d%s",
+                                      op.index, op.mode.name(), op.count, op.limit, op.threshold,
+                                      op.mode == MODE_RING ? $sformatf(" head %0d", op.head) : "") :
                             $sformatf("OBJ_CMD READ object %0d", op.index);
       endcase
     endfunction
@@ -101,10 +109,12 @@
       op.count = '0;
       op.limit = '0;
       op.threshold = '0;
+      op.head = '0;
       op.sweep_retry = 0;
       op.pool_high = 0;
       op.answered = 0;
       op.cycle = cycle;
+      op.ready_at = ready_cycles;
       op.seen_status = ST_OK;
       op.seen_data = '0;
       op.req.requester = -1;
@@ -115,6 +125,7 @@
       op.check_data = 0;
       op.check_state = 0;
       op.check_held = 0;
+      op.check_ring = 0;
       op.seen_state = '0;
       op.link_reg = LINK_REG_NONE;
       op.link_data = '0;
@@ -210,8 +221,51 @@
         if (obj_granted[op.index] > obj_supply[op.index])
           fail($sformatf("object %0d granted %0d credits, more than its initial counts and posts (%0d)",
                          op.index, obj_granted[op.index], obj_supply[op.index]));
+        if (op.amount != 0) ring_granted(op, ring_idx_t'(rsp.data[DataWidth-1:SlotFieldLsb]));
       end
       return op.req.requester;
+    endfunction
+
+    // Slot order of rings
+
+    // A write starts a new sequence at its head. The sequence before it stays open for
+    // grants that were given before the write and are answered after it.
+    function void ring_configured(int unsigned index, obj_mode_e mode, count_t size, ring_idx_t head);
+      ring_order_before[index] = ring_order[index];
+      ring_order[index] = null;
+      if (mode == MODE_RING) ring_order[index] = new(size, head);
+    endfunction
+
+    function void ring_granted(obj_op_t op, ring_idx_t start);
+      tb_ring_order current = ring_order[op.index];
+      tb_ring_order previous = ring_order_before[op.index];
+      if (current != null && current.take(start, op.amount)) return;
+      if (previous != null && previous.take(start, op.amount)) return;
+      if (current == null) current = previous;
+      if (current == null) return;
+      if (longint'(start) >= longint'(current.size) || op.amount > current.size)
+        fail($sformatf("%s: granted from slot %0d of a ring of %0d", obj_op_text(op), start, current.size));
+      else current.ahead.push_back('{start, op.amount});
+    endfunction
+
+    // Slots handed out by the ring's current configuration
+    function longint unsigned ring_slots(int unsigned index);
+      return ring_order[index] == null ? 0 : ring_order[index].slots;
+    endfunction
+
+    function longint unsigned ring_laps(int unsigned index);
+      return ring_order[index] == null ? 0 : ring_order[index].laps();
+    endfunction
+
+    // Every grant seen must have joined its ring's sequence
+    function void ring_final_check();
+      for (int o = 0; o < NumObjectsFull; o++) begin
+        if (ring_order[o] != null && ring_order[o].ahead.size() != 0)
+          fail($sformatf("ring %0d handed out slots out of order: %s", o, ring_order[o].text()));
+        if (ring_order_before[o] != null && ring_order_before[o].ahead.size() != 0)
+          fail($sformatf("ring %0d before its last OBJ_CMD WRITE handed out slots out of order: %s", o,
+                         ring_order_before[o].text()));
+      end
     endfunction
 
     // Effects of one operation on one serialization
@@ -229,16 +283,18 @@
       bit pass_due;
       if (c.waiters.size() == 0 || c.waiters[0].amount > c.count) return;
       pass_due = c.waiters.size() >= 2;
-      c.count -= c.waiters[0].amount;
-      c.wakes.push_back('{c.waiters[0].id, '0});
-      void'(c.waiters.pop_front());
+      obj_wake_take(c);
       if (pass_due) obj_pass_parity(c, oc);
       if (oc.pass_parity) return;
-      while (c.waiters.size() > 0 && c.waiters[0].amount <= c.count) begin
-        c.count -= c.waiters[0].amount;
-        c.wakes.push_back('{c.waiters[0].id, '0});
-        void'(c.waiters.pop_front());
-      end
+      while (c.waiters.size() > 0 && c.waiters[0].amount <= c.count) obj_wake_take(c);
+    endfunction
+
+    // A woken take of a ring gets its own first slot
+    function void obj_wake_take(tb_obj_cand c);
+      c.count -= c.waiters[0].amount;
+      c.wakes.push_back('{c.waiters[0].id, c.ring() ? {c.head, 48'h0} : '0});
+      if (c.ring()) c.head = c.ring_step(c.head, c.waiters[0].amount);
+      void'(c.waiters.pop_front());
     endfunction
 
     // A post that fails past its limit is still followed by a pass when two or more waiters
@@ -277,6 +333,7 @@
       c.count = '0;
       c.limit = '0;
       c.threshold = '0;
+      c.head = '0;
       c.parity_bad = 0;
       c.held = 0;
       link_abort_trigger(c);
@@ -291,6 +348,11 @@
       end else begin
         c.count++;
       end
+    endfunction
+
+    function void obj_grant(tb_obj_cand c, count_t amount);
+      c.count -= amount;
+      if (c.ring()) c.head = c.ring_step(c.head, amount);
     endfunction
 
     function void obj_set_error(ref obj_outcome_t oc, input err_code_e code);
@@ -313,31 +375,31 @@
       end
       case (op.opcode)
         OP_OBJ_POST: begin
-          if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
+          if (!c.counting()) obj_set_error(oc, ERR_OBJ_MODE);
           else if (longint'(c.count) + longint'(amount) > longint'(c.limit)) begin
             obj_set_error(oc, ERR_OBJ_LIMIT);
             obj_failed_post(c, amount, oc);
           end else begin
-            oc.data = data_t'(c.count);
+            oc.data = c.slot_data(c.tail(), c.count);
             obj_raise(c, longint'(c.count), longint'(c.count) + longint'(amount));
             c.count += amount;
             obj_serve_takes(c, oc);
           end
         end
         OP_OBJ_TRY_TAKE: begin
-          if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
+          if (!c.counting()) obj_set_error(oc, ERR_OBJ_MODE);
           else begin
-            oc.data = data_t'(c.count);
+            oc.data = c.slot_data(c.head, c.count);
             if (c.waiters.size() != 0 || c.count < amount) oc.status = ST_FAIL;
-            else c.count -= amount;
+            else obj_grant(c, amount);
           end
         end
         OP_OBJ_TAKE: begin
-          if (c.mode != MODE_CREDIT) obj_set_error(oc, ERR_OBJ_MODE);
+          if (!c.counting()) obj_set_error(oc, ERR_OBJ_MODE);
           else if (amount == 0 || amount > c.limit) obj_set_error(oc, ERR_OBJ_AMOUNT);
           else if (c.waiters.size() == 0 && c.count >= amount) begin
-            oc.data = data_t'(c.count);
-            c.count -= amount;
+            oc.data = c.slot_data(c.head, c.count);
+            obj_grant(c, amount);
           end else return 1;
         end
         OP_OBJ_SET, OP_OBJ_CLEAR: begin
@@ -385,7 +447,7 @@
         return;
       end
       case (c.mode)
-        MODE_CREDIT: begin
+        MODE_CREDIT, MODE_RING: begin
           if (longint'(c.count) + longint'(op.amount) > longint'(c.limit)) begin
             oc.fail = 1;
             obj_failed_post(c, op.amount, oc);
@@ -434,6 +496,7 @@
         c.count = op.count;
         c.limit = op.limit;
         c.threshold = op.threshold;
+        c.head = op.mode == MODE_RING ? op.head : '0;
         c.parity_bad = 0;
         c.held = 0;
         link_abort_trigger(c);
@@ -592,15 +655,23 @@
     endfunction
 
     // Every earlier request of the core port on the object that is still unanswered must have
-    // parked, because an answer given at once would have left ahead of this one
+    // parked, because an answer given at once would have left ahead of this one. Answers and
+    // wakes wait in queues of their own, so a wake may pass such an answer once the response
+    // channel has been stalled since that request came.
     function bit obj_earlier_parked(tb_obj_cand c, obj_op_t op);
       int unsigned id;
+      bit wake = c.outcome.exists(op.id) && c.outcome[op.id].parked;
       foreach (obj_unanswered[op.index][i]) begin
         id = obj_unanswered[op.index][i];
         if (obj_ops[id].seq >= op.seq) break;
-        if (!c.outcome.exists(id) || !c.outcome[id].parked) return 0;
+        if (c.outcome.exists(id) && c.outcome[id].parked) continue;
+        if (!wake || !obj_stalled_since(obj_ops[id])) return 0;
       end
       return 1;
+    endfunction
+
+    function bit obj_stalled_since(obj_op_t op);
+      return now - op.cycle > ready_cycles - op.ready_at;
     endfunction
 
     // What the serialization expected of the answer, for the failure text
@@ -803,7 +874,7 @@
 
     // Keep the serializations in which the operation's result passes; 0 when none does
     function bit obj_keep(int unsigned handle, int rule, bit failed, data_t data,
-                          obj_state_t state = '0);
+                          obj_state_t state = '0, bit check_ring = 0);
       int unsigned o = obj_ops[handle].index;
       tb_obj_cand kept[$];
       obj_outcome_t oc;
@@ -814,8 +885,8 @@
         case (rule)
           0: pass = oc.fail == failed;
           1: pass = oc.fail == failed && (failed || oc.data == data);
-          2: pass = obj_state_fits(oc.state, state, 1);
-          default: pass = obj_state_fits(oc.state, state, 0);
+          2: pass = obj_state_fits(oc.state, state, 1, check_ring);
+          default: pass = obj_state_fits(oc.state, state, 0, check_ring);
         endcase
         if (pass) kept.push_back(obj_cands[o][i]);
       end
@@ -844,7 +915,8 @@
     function bit obj_seen_fits(obj_op_t op, obj_outcome_t oc);
       if (oc.fail != op.seen_fail) return 0;
       if (op.check_data && !oc.fail && oc.data != op.seen_data) return 0;
-      if (op.check_state && !obj_state_fits(oc.state, op.seen_state, op.check_held)) return 0;
+      if (op.check_state && !obj_state_fits(oc.state, op.seen_state, op.check_held, op.check_ring))
+        return 0;
       return 1;
     endfunction
 
@@ -1041,39 +1113,61 @@
     endfunction
 
     // OBJ_CMD WRITEs that the register block answers with PSLVERR and never passes on
-    function bit obj_cmd_refused(int unsigned index, obj_mode_e mode, count_t count, count_t limit);
+    function bit obj_cmd_refused(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
+                                 ring_idx_t head = '0);
       if (index >= NumObjects) return 1;
       case (mode)
+        MODE_OFF: return 0;
         MODE_CREDIT: return limit == 0 || count > limit;
         MODE_BARRIER: return count >= limit;
         MODE_FLAG: return count > 1;
-        default: return 0;
+        MODE_RING:
+          return limit == 0 || longint'(limit) > longint'(RingMaxSize) || count > limit ||
+              longint'(head) >= longint'(limit);
+        default: return 1;
       endcase
     endfunction
 
     // OBJ_CMD through APB: start before the write of OBJ_CMD, done after it completes
 
     function int unsigned obj_cmd_start(bit write, int unsigned index, obj_mode_e mode, count_t count,
-                                        count_t limit, count_t threshold, longint unsigned cycle);
+                                        count_t limit, count_t threshold, longint unsigned cycle,
+                                        ring_idx_t head = '0);
       obj_op_t op = obj_blank_op(OBJ_PORT_APB, index, cycle);
       op.write = write;
       op.mode = mode;
       op.count = count;
       op.limit = limit;
       op.threshold = threshold;
-      if (write && mode == MODE_CREDIT) obj_supply[index] += longint'(count);
+      op.head = head;
+      if (write && (mode == MODE_CREDIT || mode == MODE_RING)) obj_supply[index] += longint'(count);
+      if (write) ring_configured(index, mode, limit, head);
       return obj_push(op);
     endfunction
 
-    // The held bit is compared only when the caller read OBJ_MODE.HELD
-    function bit obj_state_fits(obj_state_t model_state, obj_state_t seen, bit check_held);
+    // The held bit is compared only when the caller read OBJ_MODE.HELD, and head and tail
+    // only when it read OBJ_RING
+    function bit obj_state_fits(obj_state_t model_state, obj_state_t seen, bit check_held,
+                                bit check_ring = 0);
       if (!check_held) seen.held = model_state.held;
+      if (!check_ring) begin
+        seen.head = model_state.head;
+        seen.tail = model_state.tail;
+      end
       return model_state == seen;
+    endfunction
+
+    function string obj_state_text(obj_state_t state, bit with_ring);
+      string s = $sformatf("%s/%0d/%0d/%0d/%0d/%0d", state.mode.name() == "" ? $sformatf("%0d", state.mode) :
+                           state.mode.name(), state.generation, state.waiters, state.count, state.limit,
+                           state.threshold);
+      if (with_ring) s = {s, $sformatf("/%0d/%0d", state.head, state.tail)};
+      return s;
     endfunction
 
     // Checks the state a READ loaded and logs what the command logged
     function void obj_cmd_done(int unsigned handle, bit check_state, obj_state_t state,
-                               bit check_held = 0);
+                               bit check_held = 0, bit check_ring = 0);
       int unsigned logging;
       int unsigned o;
       obj_outcome_t oc;
@@ -1090,27 +1184,31 @@
                        state.count, state.limit));
       if (check_state && state.mode == MODE_FLAG && state.count > 1)
         fail($sformatf("%s: flag count %0d", obj_op_text(obj_ops[handle]), state.count));
+      if (check_state && check_ring && state.mode == MODE_RING &&
+          (state.limit == 0 || state.count > state.limit || longint'(state.head) >= longint'(state.limit) ||
+           longint'(state.tail) != (longint'(state.head) + longint'(state.count)) % longint'(state.limit)))
+        fail($sformatf("%s: ring of %0d slots with count %0d, head %0d and tail %0d",
+                       obj_op_text(obj_ops[handle]), state.limit, state.count, state.head, state.tail));
+      if (check_state && check_ring && state.mode != MODE_RING && (state.head != '0 || state.tail != '0))
+        fail($sformatf("%s: OBJ_RING reads head %0d tail %0d for a %s object", obj_op_text(obj_ops[handle]),
+                       state.head, state.tail, state.mode.name()));
       if (!obj_try_force(handle)) begin
         obj_ops[handle].check_state = check_state;
         obj_ops[handle].check_held = check_held;
+        obj_ops[handle].check_ring = check_ring;
         obj_ops[handle].seen_state = state;
         obj_defer(handle);
         return;
       end
       obj_raise_floor(handle);
       obj_force(handle);
-      if (check_state && !obj_keep(handle, check_held ? 2 : 3, 0, '0, state)) begin
+      if (check_state && !obj_keep(handle, check_held ? 2 : 3, 0, '0, state, check_ring)) begin
         foreach (obj_cands[o][i])
           if (obj_cands[o][i].outcome.exists(handle) && i < 4)
-            allowed = {allowed, $sformatf(" %s/%0d/%0d/%0d/%0d/%0d", obj_cands[o][i].outcome[handle].state.mode.name(),
-                                          obj_cands[o][i].outcome[handle].state.generation,
-                                          obj_cands[o][i].outcome[handle].state.waiters,
-                                          obj_cands[o][i].outcome[handle].state.count,
-                                          obj_cands[o][i].outcome[handle].state.limit,
-                                          obj_cands[o][i].outcome[handle].state.threshold)};
-        fail($sformatf("%s: loaded %s/%0d/%0d/%0d/%0d/%0d (mode/generation/waiters/count/limit/threshold), model allows%s",
-                       obj_op_text(obj_ops[handle]), state.mode.name(), state.generation,
-                       state.waiters, state.count, state.limit, state.threshold, allowed));
+            allowed = {allowed, " ", obj_state_text(obj_cands[o][i].outcome[handle].state, check_ring)};
+        fail($sformatf("%s: loaded %s (mode/generation/waiters/count/limit/threshold%s), model allows%s",
+                       obj_op_text(obj_ops[handle]), obj_state_text(state, check_ring),
+                       check_ring ? "/head/tail" : "", allowed));
       end
 
       // Whether the command found waiters may depend on the order still open
@@ -1171,6 +1269,7 @@
         fail($sformatf("%s was never answered", obj_op_text(obj_ops[obj_key_op[k]])));
         break;
       end
+      ring_final_check();
       if (obj_deferred_checked != obj_deferred)
         fail($sformatf("%0d of %0d deferred doorbell and APB results were never checked",
                        obj_deferred - obj_deferred_checked, obj_deferred));

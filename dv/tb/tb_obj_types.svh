@@ -42,10 +42,12 @@
     count_t count;
     count_t limit;
     count_t threshold;
+    ring_idx_t head;
     bit sweep_retry;
     int unsigned pool_high;
     bit answered;
     longint unsigned cycle;
+    longint unsigned ready_at;
     status_e seen_status;
     data_t seen_data;
     tb_req_t req;
@@ -63,6 +65,7 @@
     bit check_data;
     bit check_state;
     bit check_held;
+    bit check_ring;
     obj_state_t seen_state;
     int unsigned floor[NumObjPorts];
   } obj_op_t;
@@ -108,6 +111,7 @@
     count_t count;
     count_t limit;
     count_t threshold;
+    ring_idx_t head;
     bit parity_bad;
     bit parity_arm;
     bit thresh_pend;
@@ -142,6 +146,7 @@
       count = '0;
       limit = '0;
       threshold = '0;
+      head = '0;
       parity_bad = 0;
       parity_arm = 0;
       thresh_pend = 0;
@@ -165,6 +170,7 @@
       c.count = count;
       c.limit = limit;
       c.threshold = threshold;
+      c.head = head;
       c.parity_bad = parity_bad;
       c.parity_arm = parity_arm;
       c.thresh_pend = thresh_pend;
@@ -195,17 +201,45 @@
       s.count = count;
       s.limit = limit;
       s.threshold = threshold;
+      s.head = ring() ? head : '0;
+      s.tail = tail();
       return s;
+    endfunction
+
+    function bit ring();
+      return mode == MODE_RING;
+    endfunction
+
+    // Credit and ring objects count, post and take alike
+    function bit counting();
+      return mode == MODE_CREDIT || mode == MODE_RING;
+    endfunction
+
+    // A ring's index moves by at most its size, so one wrap covers it
+    function ring_idx_t ring_step(ring_idx_t from, count_t amount);
+      longint unsigned next = longint'(from) + longint'(amount);
+      if (next >= longint'(limit)) next -= longint'(limit);
+      return ring_idx_t'(next);
+    endfunction
+
+    function ring_idx_t tail();
+      return ring() ? ring_step(head, count) : '0;
+    endfunction
+
+    // Slot index of a grant, a FAIL or a post on a ring, 0 in data[47:32]
+    function data_t slot_data(ring_idx_t slot, count_t value);
+      return ring() ? {slot, 16'h0, value} : data_t'(value);
     endfunction
 
     // READ data of OP_OBJ_READ and of a doorbell read
     function data_t read_data();
-      return {27'h0, held, waiters.size() != 0, mode, generation, count};
+      return {ring() ? head : ring_idx_t'(0), 10'h0, mode[2], held, waiters.size() != 0, mode[1:0],
+              generation, count};
     endfunction
 
     function string signature();
-      string s = $sformatf("%0d %0d %0h %0h %0h %0d%0d%0d|", mode, generation, count, limit,
-                           threshold, parity_bad, parity_arm, thresh_pend);
+      string s = $sformatf("%0d %0d %0h %0h %0h %0h %0d%0d%0d|", mode, generation, count, limit,
+                           threshold, head, parity_bad, parity_arm, thresh_pend);
       foreach (pos[p]) s = {s, $sformatf("%0d,", pos[p])};
       s = {s, "|"};
       foreach (waiters[i]) s = {s, $sformatf("%0d,", waiters[i].id)};
@@ -229,6 +263,7 @@
     function string text();
       string parity = parity_bad ? ", bad parity" : parity_arm ? ", parity armed" : "";
       string combined = "";
+      string position = ring() ? $sformatf(" head %0d", head) : "";
       if (held || kept != 0) combined = $sformatf(", held %0d, completer %0skept", held, kept != 0 ? "" : "not ");
       if (link_cfg.enable || link != '0 || handed)
         combined = {combined, $sformatf(", entry %0s root %0d mask %04b epoch %0d gen %0d arrived %04b owed %04b%s%s",
@@ -239,8 +274,72 @@
                                         $sformatf(", local RELEASE %0d owed", link.local_generation),
                                         !handed ? "" : handed_abort ? ", ABORT operation handed over" :
                                         $sformatf(", RELEASE %0d handed over", handed_generation))};
-      return $sformatf("mode %s gen %0d count %0d limit %0d threshold %0d, %0d parked, %0d wakes owed%s%s",
-                       mode.name(), generation, count, limit, threshold, waiters.size(), wakes.size(),
-                       parity, combined);
+      return $sformatf("mode %s gen %0d count %0d limit %0d%s threshold %0d, %0d parked, %0d wakes owed%s%s",
+                       mode.name(), generation, count, limit, position, threshold, waiters.size(),
+                       wakes.size(), parity, combined);
+    endfunction
+  endclass
+
+  // Slot hand-out of one ring configuration, from the grants seen at the response port. The
+  // engine grants in one sequence, but a wake can leave after a later grant, so a grant that
+  // does not start where the sequence stands waits here until the grants before it are seen.
+  typedef struct {
+    ring_idx_t start;
+    count_t amount;
+  } ring_grant_t;
+
+  class tb_ring_order;
+    count_t size;
+    ring_idx_t next;
+    longint unsigned slots;
+    ring_grant_t ahead[$];
+
+    function new(count_t size, ring_idx_t head);
+      this.size = size;
+      next = head;
+      slots = 0;
+    endfunction
+
+    function void advance(count_t amount);
+      longint unsigned index = longint'(next) + longint'(amount);
+      if (index >= longint'(size)) index -= longint'(size);
+      next = ring_idx_t'(index);
+      slots += longint'(amount);
+    endfunction
+
+    // 1 when the grant continues the sequence, which then takes up every waiting grant that
+    // follows on
+    function bit take(ring_idx_t start, count_t amount);
+      bit found = 1;
+      if (start != next) return 0;
+      advance(amount);
+      while (found) begin
+        found = 0;
+        foreach (ahead[i])
+          if (ahead[i].start == next) begin
+            advance(ahead[i].amount);
+            ahead.delete(i);
+            found = 1;
+            break;
+          end
+      end
+      return 1;
+    endfunction
+
+    function longint unsigned laps();
+      return slots / longint'(size);
+    endfunction
+
+    function string text();
+      string s = $sformatf("size %0d, next slot %0d after %0d slots", size, next, slots);
+      if (ahead.size() != 0) s = {s, ", grants without their predecessors:"};
+      foreach (ahead[i]) begin
+        if (i == 6) begin
+          s = {s, " ..."};
+          break;
+        end
+        s = {s, $sformatf(" %0d+%0d", ahead[i].start, ahead[i].amount)};
+      end
+      return s;
     endfunction
   endclass
