@@ -380,21 +380,23 @@ module asu_link
   // from its entry still goes to the object engine, so LOCAL_OWED shows it
   // until it is taken and software can wait for it before rewriting the
   // object.
+  // The index selects through a mux tree, because a LINK_CFG write merges
+  // the entry it reads here and comes back into the table in the same cycle.
+  link_state_t [NumEntries-1:0] entry_view;
+
   always_comb begin
-    reg_cfg_o   = '0;
-    reg_state_o = '0;
     for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      if (reg_index_i == combined_idx_t'(entry)) begin
-        reg_cfg_o   = entry_cfg[entry];
-        reg_state_o = entry_state[entry];
-        if (op_presented[entry] && !entry_state[entry].local_owed) begin
-          reg_state_o.local_owed       = 1'b1;
-          reg_state_o.local_abort      = op_q.kind == LINK_OP_ABORT;
-          reg_state_o.local_generation = op_q.generation;
-        end
+      entry_view[entry] = entry_state[entry];
+      if (op_presented[entry] && !entry_state[entry].local_owed) begin
+        entry_view[entry].local_owed       = 1'b1;
+        entry_view[entry].local_abort      = op_q.kind == LINK_OP_ABORT;
+        entry_view[entry].local_generation = op_q.generation;
       end
     end
   end
+
+  assign reg_cfg_o   = entry_cfg[reg_index_i];
+  assign reg_state_o = entry_view[reg_index_i];
 
   // Idle
   logic owed_any;
