@@ -267,3 +267,61 @@ follow the numbering of the plan's review.
      - top test ``link_walk_reconfigure``; group test ``walk_reconfigure``;
        object engine unit test ``combined_walk_flush``
      - passes
+
+Ring objects
+------------
+
+The plan of ring objects, the second feature after Release 1.0, was reviewed
+in the same way before its design began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-18
+     - Ring of 4, empty. A take of 3 parks, a post of 2 does not cover it,
+       and a fresh take of 1 is granted slot 0 past it. As long as one-slot
+       takes keep pace with the posts, the take of 3 never runs and slots go
+       out of order.
+     - high
+     - As for credit objects, a take is granted at once only when no waiter
+       is parked. Otherwise it parks at the tail, and a try-take answers FAIL
+       whenever a waiter is parked.
+     - top test ``ring_dr18``; object engine unit test ``ring_fresh_take``
+     - @DR18@
+   * - DR-19
+     - A post of 4 frees four one-slot takes. If each continuation pass
+       waited for the compute stage of the pass before it, the takes would be
+       answered four cycles apart.
+     - recorded
+     - None needed. A continuation pass goes into the next read slot, as for
+       credit objects, so the freed takes wake one every two cycles.
+     - top test ``ring_wake_latency``, which reports the first and the later
+       wakes of one post
+     - @DR19@
+   * - DR-20
+     - READ cannot carry count, head, tail and size in 64 bits with the
+       positions that the 1.0 modes use.
+     - medium
+     - READ and doorbell reads keep the 1.0 layout, add the third mode bit
+       in ``data[37]`` and a ring's head in ``data[63:48]``. OBJ_CMD READ
+       loads count, size, head and tail into registers.
+     - top test ``read_layout`` (every mode, core READ and doorbell read)
+     - @DR20@
+   * - DR-21
+     - Ring of 4, head 3 and count 1. Software rewrites the object to raise
+       its threshold, head returns to 0, and every later grant runs one slot
+       ahead of its data without an error.
+     - high
+     - OBJ_CMD WRITE takes head from OBJ_RING.HEAD, which OBJ_CMD READ loads,
+       and refuses a head that is not below the size. A read and write-back
+       keeps the ring's position.
+     - top test ``ring_dr21``; register bench tests of OBJ_RING
+     - @DR21@
+

@@ -108,7 +108,7 @@ dict set asu_budgets asu_ingress {
   {cfg_i[95]}                205.0
   {cfg_i[96]}                225.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                200.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
@@ -212,7 +212,7 @@ dict set asu_budgets asu_ingress {
   {err_o[54]}                  0.0
   err_valid_o                310.0
   idle_o                     455.0
-  init_busy_i                365.0
+  init_busy_i                370.0
   {rsp_o[0]}                1230.0
   {rsp_o[1]}                1230.0
   {rsp_o[2]}                1230.0
@@ -294,7 +294,7 @@ dict set asu_budgets asu_ingress {
   rsp_ready_i                275.0
   rsp_valid_o                440.0
   rst_ni                     187.6
-  sobj_ready_i              1160.0
+  sobj_ready_i              1090.0
   {sobj_req_o[0]}           1190.0
   {sobj_req_o[1]}           1190.0
   {sobj_req_o[2]}           1190.0
@@ -306,52 +306,52 @@ dict set asu_budgets asu_ingress {
   {sobj_req_o[8]}           1190.0
   {sobj_req_o[9]}           1170.0
   {sobj_req_o[10]}          1200.0
-  {sobj_req_o[11]}          1170.0
-  {sobj_req_o[12]}          1375.0
-  {sobj_req_o[13]}          1375.0
-  {sobj_req_o[14]}          1375.0
-  {sobj_req_o[15]}          1375.0
-  {sobj_req_o[16]}          1375.0
-  {sobj_req_o[17]}          1375.0
-  {sobj_req_o[18]}          1375.0
-  {sobj_req_o[19]}          1375.0
-  {sobj_req_o[20]}          1375.0
-  {sobj_req_o[21]}          1375.0
-  {sobj_req_o[22]}          1375.0
-  {sobj_req_o[23]}          1375.0
-  {sobj_req_o[24]}          1375.0
-  {sobj_req_o[25]}          1375.0
-  {sobj_req_o[26]}          1375.0
-  {sobj_req_o[27]}          1375.0
-  {sobj_req_o[28]}          1375.0
-  {sobj_req_o[29]}          1375.0
-  {sobj_req_o[30]}          1375.0
-  {sobj_req_o[31]}          1375.0
-  {sobj_req_o[32]}          1375.0
-  {sobj_req_o[33]}          1375.0
-  {sobj_req_o[34]}          1375.0
-  {sobj_req_o[35]}          1375.0
-  {sobj_req_o[36]}          1375.0
-  {sobj_req_o[37]}          1375.0
-  {sobj_req_o[38]}          1375.0
-  {sobj_req_o[39]}          1375.0
-  {sobj_req_o[40]}          1375.0
-  {sobj_req_o[41]}          1375.0
+  {sobj_req_o[11]}           945.0
+  {sobj_req_o[12]}          1115.0
+  {sobj_req_o[13]}          1115.0
+  {sobj_req_o[14]}          1115.0
+  {sobj_req_o[15]}          1115.0
+  {sobj_req_o[16]}          1115.0
+  {sobj_req_o[17]}          1115.0
+  {sobj_req_o[18]}          1115.0
+  {sobj_req_o[19]}          1115.0
+  {sobj_req_o[20]}          1115.0
+  {sobj_req_o[21]}          1115.0
+  {sobj_req_o[22]}          1115.0
+  {sobj_req_o[23]}          1115.0
+  {sobj_req_o[24]}          1115.0
+  {sobj_req_o[25]}          1115.0
+  {sobj_req_o[26]}          1115.0
+  {sobj_req_o[27]}          1115.0
+  {sobj_req_o[28]}          1115.0
+  {sobj_req_o[29]}          1115.0
+  {sobj_req_o[30]}          1115.0
+  {sobj_req_o[31]}          1115.0
+  {sobj_req_o[32]}          1115.0
+  {sobj_req_o[33]}          1115.0
+  {sobj_req_o[34]}          1115.0
+  {sobj_req_o[35]}          1115.0
+  {sobj_req_o[36]}          1115.0
+  {sobj_req_o[37]}          1115.0
+  {sobj_req_o[38]}          1115.0
+  {sobj_req_o[39]}          1115.0
+  {sobj_req_o[40]}          1115.0
+  {sobj_req_o[41]}          1115.0
   {sobj_req_o[42]}          1130.0
-  {sobj_req_o[43]}           340.0
-  {sobj_req_o[44]}           335.0
-  {sobj_req_o[45]}           335.0
-  {sobj_req_o[46]}           335.0
+  {sobj_req_o[43]}           335.0
+  {sobj_req_o[44]}           330.0
+  {sobj_req_o[45]}           330.0
+  {sobj_req_o[46]}           330.0
   {sobj_req_o[47]}           330.0
-  {sobj_req_o[48]}           335.0
+  {sobj_req_o[48]}           330.0
   {sobj_req_o[49]}           330.0
-  {sobj_req_o[50]}           340.0
-  {sobj_req_o[51]}           985.0
-  {sobj_req_o[52]}           955.0
-  {sobj_req_o[53]}           870.0
-  {sobj_req_o[54]}           840.0
-  {sobj_req_o[55]}           780.0
-  sobj_valid_o               905.0
+  {sobj_req_o[50]}           330.0
+  {sobj_req_o[51]}          1050.0
+  {sobj_req_o[52]}          1015.0
+  {sobj_req_o[53]}           925.0
+  {sobj_req_o[54]}           780.0
+  {sobj_req_o[55]}           820.0
+  sobj_valid_o               915.0
   {src_release_source_i[0]}   305.0
   {src_release_source_i[1]}   295.0
   {src_release_source_i[2]}   340.0
@@ -774,38 +774,38 @@ dict set asu_budgets asu_tracker {
   {issue_o[14]}             1630.0
   {issue_o[15]}             1630.0
   {issue_o[16]}             1630.0
-  {issue_o[17]}             1215.0
-  {issue_o[18]}             1240.0
-  {issue_o[19]}             1230.0
-  {issue_o[20]}             1400.0
-  {issue_o[21]}             1210.0
-  {issue_o[22]}             1370.0
-  {issue_o[23]}             1295.0
-  {issue_o[24]}             1420.0
-  {issue_o[25]}             1280.0
+  {issue_o[17]}             1255.0
+  {issue_o[18]}             1220.0
+  {issue_o[19]}             1345.0
+  {issue_o[20]}             1290.0
+  {issue_o[21]}             1285.0
+  {issue_o[22]}             1320.0
+  {issue_o[23]}             1255.0
+  {issue_o[24]}             1320.0
+  {issue_o[25]}             1325.0
   {issue_o[26]}             1210.0
-  {issue_o[27]}             1285.0
-  {issue_o[28]}             1215.0
-  {issue_o[29]}             1370.0
-  {issue_o[30]}             1295.0
-  {issue_o[31]}             1235.0
-  {issue_o[32]}             1370.0
-  {issue_o[33]}             1400.0
+  {issue_o[27]}             1395.0
+  {issue_o[28]}             1310.0
+  {issue_o[29]}             1295.0
+  {issue_o[30]}             1215.0
+  {issue_o[31]}             1250.0
+  {issue_o[32]}             1240.0
+  {issue_o[33]}             1320.0
   {issue_o[34]}             1285.0
-  {issue_o[35]}             1280.0
-  {issue_o[36]}             1365.0
-  {issue_o[37]}             1410.0
-  {issue_o[38]}             1420.0
-  {issue_o[39]}             1300.0
-  {issue_o[40]}             1290.0
-  {issue_o[41]}             1415.0
-  {issue_o[42]}             1375.0
-  {issue_o[43]}             1415.0
-  {issue_o[44]}             1415.0
-  {issue_o[45]}             1290.0
-  {issue_o[46]}             1380.0
-  {issue_o[47]}             1365.0
-  {issue_o[48]}             1300.0
+  {issue_o[35]}             1210.0
+  {issue_o[36]}             1285.0
+  {issue_o[37]}             1395.0
+  {issue_o[38]}             1415.0
+  {issue_o[39]}             1420.0
+  {issue_o[40]}             1295.0
+  {issue_o[41]}             1520.0
+  {issue_o[42]}             1275.0
+  {issue_o[43]}             1290.0
+  {issue_o[44]}             1360.0
+  {issue_o[45]}             1400.0
+  {issue_o[46]}             1385.0
+  {issue_o[47]}             1370.0
+  {issue_o[48]}             1370.0
   {issue_o[49]}             1705.0
   {issue_o[50]}             1705.0
   {issue_o[51]}             1705.0
@@ -838,71 +838,71 @@ dict set asu_budgets asu_tracker {
   {issue_o[78]}             1705.0
   {issue_o[79]}             1705.0
   {issue_o[80]}             1705.0
-  {issue_o[81]}              790.0
-  {issue_o[82]}              770.0
-  {issue_o[83]}              725.0
-  {issue_o[84]}              800.0
-  {issue_o[85]}              755.0
-  {issue_o[86]}              780.0
-  {issue_o[87]}              875.0
-  {issue_o[88]}              790.0
-  {issue_o[89]}              860.0
-  {issue_o[90]}              815.0
-  {issue_o[91]}              800.0
-  {issue_o[92]}              765.0
-  {issue_o[93]}              805.0
-  {issue_o[94]}              800.0
-  {issue_o[95]}              810.0
-  {issue_o[96]}              845.0
-  {issue_o[97]}              775.0
-  {issue_o[98]}              770.0
-  {issue_o[99]}              780.0
-  {issue_o[100]}             815.0
-  {issue_o[101]}             815.0
-  {issue_o[102]}             820.0
-  {issue_o[103]}             815.0
-  {issue_o[104]}             810.0
-  {issue_o[105]}             875.0
-  {issue_o[106]}             905.0
-  {issue_o[107]}             965.0
-  {issue_o[108]}             930.0
-  {issue_o[109]}            1010.0
-  {issue_o[110]}             930.0
-  {issue_o[111]}            1185.0
-  {issue_o[112]}            1115.0
-  {issue_o[113]}             795.0
-  {issue_o[114]}             790.0
-  {issue_o[115]}             800.0
-  {issue_o[116]}             860.0
-  {issue_o[117]}             835.0
-  {issue_o[118]}             815.0
-  {issue_o[119]}             940.0
-  {issue_o[120]}             830.0
-  {issue_o[121]}             855.0
-  {issue_o[122]}             830.0
-  {issue_o[123]}             860.0
-  {issue_o[124]}             840.0
-  {issue_o[125]}             855.0
-  {issue_o[126]}             860.0
-  {issue_o[127]}             840.0
-  {issue_o[128]}             855.0
-  {issue_o[129]}             855.0
-  {issue_o[130]}             845.0
-  {issue_o[131]}             860.0
-  {issue_o[132]}             865.0
-  {issue_o[133]}             835.0
-  {issue_o[134]}             840.0
-  {issue_o[135]}             830.0
-  {issue_o[136]}             865.0
-  {issue_o[137]}             890.0
-  {issue_o[138]}             950.0
-  {issue_o[139]}             975.0
-  {issue_o[140]}             945.0
-  {issue_o[141]}            1020.0
-  {issue_o[142]}             980.0
-  {issue_o[143]}            1150.0
-  {issue_o[144]}            1160.0
-  {issue_o[145]}             260.0
+  {issue_o[81]}              735.0
+  {issue_o[82]}              745.0
+  {issue_o[83]}              715.0
+  {issue_o[84]}              705.0
+  {issue_o[85]}              700.0
+  {issue_o[86]}              810.0
+  {issue_o[87]}              725.0
+  {issue_o[88]}              755.0
+  {issue_o[89]}              840.0
+  {issue_o[90]}              740.0
+  {issue_o[91]}              820.0
+  {issue_o[92]}              770.0
+  {issue_o[93]}              875.0
+  {issue_o[94]}              750.0
+  {issue_o[95]}              725.0
+  {issue_o[96]}              795.0
+  {issue_o[97]}              805.0
+  {issue_o[98]}              775.0
+  {issue_o[99]}              760.0
+  {issue_o[100]}             850.0
+  {issue_o[101]}             840.0
+  {issue_o[102]}             815.0
+  {issue_o[103]}             745.0
+  {issue_o[104]}             885.0
+  {issue_o[105]}             840.0
+  {issue_o[106]}             895.0
+  {issue_o[107]}             915.0
+  {issue_o[108]}             965.0
+  {issue_o[109]}            1055.0
+  {issue_o[110]}            1065.0
+  {issue_o[111]}            1040.0
+  {issue_o[112]}            1070.0
+  {issue_o[113]}             785.0
+  {issue_o[114]}             775.0
+  {issue_o[115]}             820.0
+  {issue_o[116]}             810.0
+  {issue_o[117]}             795.0
+  {issue_o[118]}             840.0
+  {issue_o[119]}             825.0
+  {issue_o[120]}             785.0
+  {issue_o[121]}             875.0
+  {issue_o[122]}             785.0
+  {issue_o[123]}             855.0
+  {issue_o[124]}             850.0
+  {issue_o[125]}             985.0
+  {issue_o[126]}             815.0
+  {issue_o[127]}             790.0
+  {issue_o[128]}             825.0
+  {issue_o[129]}             865.0
+  {issue_o[130]}             810.0
+  {issue_o[131]}             805.0
+  {issue_o[132]}             900.0
+  {issue_o[133]}             900.0
+  {issue_o[134]}             835.0
+  {issue_o[135]}             875.0
+  {issue_o[136]}             905.0
+  {issue_o[137]}             910.0
+  {issue_o[138]}             905.0
+  {issue_o[139]}             945.0
+  {issue_o[140]}            1015.0
+  {issue_o[141]}            1045.0
+  {issue_o[142]}            1100.0
+  {issue_o[143]}            1020.0
+  {issue_o[144]}            1050.0
+  {issue_o[145]}             270.0
   {issue_o[146]}             938.0
   {issue_o[147]}             938.0
   {issue_o[148]}             938.0
@@ -940,74 +940,74 @@ dict set asu_budgets asu_tracker {
   {issue_o[180]}            1630.0
   {issue_o[181]}            1630.0
   {issue_o[182]}            1630.0
-  {issue_o[183]}             255.0
+  {issue_o[183]}             270.0
   {issue_o[184]}             710.0
   {issue_o[185]}             710.0
-  {issue_o[186]}             730.0
-  {issue_o[187]}             695.0
-  {issue_o[188]}             295.0
-  {issue_o[189]}             295.0
+  {issue_o[186]}             725.0
+  {issue_o[187]}             690.0
+  {issue_o[188]}             265.0
+  {issue_o[189]}             265.0
   {issue_o[190]}            1640.0
   {issue_o[191]}             195.0
   {issue_o[192]}             190.0
-  {issue_o[193]}             210.0
+  {issue_o[193]}             190.0
   {issue_o[194]}            1640.0
   {issue_o[195]}            1640.0
   {issue_o[196]}            1650.0
   {issue_o[197]}            1645.0
   {issue_o[198]}            1650.0
   issue_valid_o             1400.0
-  lookup_ack_i              1415.0
-  lookup_arm_o               225.0
+  lookup_ack_i              1430.0
+  lookup_arm_o               190.0
   {lookup_entry_o[0]}        190.0
   {lookup_entry_o[1]}        190.0
   {lookup_entry_o[2]}        205.0
   {lookup_entry_o[3]}        205.0
   {lookup_entry_o[4]}        210.0
-  {lookup_line_o[0]}         165.0
-  {lookup_line_o[1]}         165.0
-  {lookup_line_o[2]}         165.0
-  {lookup_line_o[3]}         165.0
-  {lookup_line_o[4]}         165.0
-  {lookup_line_o[5]}         165.0
-  {lookup_line_o[6]}         165.0
-  {lookup_line_o[7]}         170.0
-  {lookup_line_o[8]}         165.0
-  {lookup_line_o[9]}         165.0
-  {lookup_line_o[10]}        165.0
-  {lookup_line_o[11]}        170.0
-  {lookup_line_o[12]}        165.0
-  {lookup_line_o[13]}        165.0
-  {lookup_line_o[14]}        165.0
-  {lookup_line_o[15]}        165.0
-  {lookup_line_o[16]}        170.0
-  {lookup_line_o[17]}        165.0
-  {lookup_line_o[18]}        165.0
-  {lookup_line_o[19]}        165.0
-  {lookup_line_o[20]}        165.0
-  {lookup_line_o[21]}        165.0
-  {lookup_line_o[22]}        165.0
-  {lookup_line_o[23]}        165.0
-  {lookup_line_o[24]}        165.0
-  {lookup_line_o[25]}        165.0
-  {lookup_line_o[26]}        165.0
-  {lookup_line_o[27]}        165.0
-  {lookup_line_o[28]}        160.0
-  {lookup_line_o[29]}        165.0
-  {lookup_line_o[30]}        165.0
-  {lookup_line_o[31]}        170.0
-  {lookup_line_o[32]}        170.0
-  {lookup_line_o[33]}        170.0
-  lookup_read_i             1450.0
-  {lookup_slot_i[0]}        1355.0
-  {lookup_slot_i[1]}        1340.0
-  {lookup_slot_i[2]}        1395.0
-  lookup_valid_o             270.0
-  lookup_word_o              180.0
-  {mon_alloc_handle_i[0]}   1175.0
-  {mon_alloc_handle_i[1]}   1145.0
-  {mon_alloc_handle_i[2]}   1100.0
-  {mon_alloc_handle_i[3]}   1100.0
+  {lookup_line_o[0]}         160.0
+  {lookup_line_o[1]}         160.0
+  {lookup_line_o[2]}         155.0
+  {lookup_line_o[3]}         160.0
+  {lookup_line_o[4]}         155.0
+  {lookup_line_o[5]}         155.0
+  {lookup_line_o[6]}         160.0
+  {lookup_line_o[7]}         160.0
+  {lookup_line_o[8]}         160.0
+  {lookup_line_o[9]}         160.0
+  {lookup_line_o[10]}        155.0
+  {lookup_line_o[11]}        155.0
+  {lookup_line_o[12]}        155.0
+  {lookup_line_o[13]}        160.0
+  {lookup_line_o[14]}        155.0
+  {lookup_line_o[15]}        155.0
+  {lookup_line_o[16]}        155.0
+  {lookup_line_o[17]}        155.0
+  {lookup_line_o[18]}        160.0
+  {lookup_line_o[19]}        155.0
+  {lookup_line_o[20]}        160.0
+  {lookup_line_o[21]}        160.0
+  {lookup_line_o[22]}        160.0
+  {lookup_line_o[23]}        160.0
+  {lookup_line_o[24]}        160.0
+  {lookup_line_o[25]}        155.0
+  {lookup_line_o[26]}        160.0
+  {lookup_line_o[27]}        160.0
+  {lookup_line_o[28]}        155.0
+  {lookup_line_o[29]}        155.0
+  {lookup_line_o[30]}        160.0
+  {lookup_line_o[31]}        160.0
+  {lookup_line_o[32]}        160.0
+  {lookup_line_o[33]}        160.0
+  lookup_read_i             1330.0
+  {lookup_slot_i[0]}        1370.0
+  {lookup_slot_i[1]}        1355.0
+  {lookup_slot_i[2]}        1400.0
+  lookup_valid_o             275.0
+  lookup_word_o              165.0
+  {mon_alloc_handle_i[0]}   1190.0
+  {mon_alloc_handle_i[1]}   1150.0
+  {mon_alloc_handle_i[2]}   1095.0
+  {mon_alloc_handle_i[3]}   1095.0
   {mon_alloc_handle_i[4]}   1100.0
   {mon_alloc_handle_i[5]}    260.0
   {mon_alloc_o[0]}           680.0
@@ -1015,112 +1015,112 @@ dict set asu_budgets asu_tracker {
   {mon_alloc_o[2]}           770.0
   {mon_alloc_o[3]}           770.0
   {mon_alloc_o[4]}           770.0
-  {mon_alloc_o[5]}           750.0
-  {mon_alloc_o[6]}           750.0
-  {mon_alloc_o[7]}           770.0
+  {mon_alloc_o[5]}           770.0
+  {mon_alloc_o[6]}           735.0
+  {mon_alloc_o[7]}           680.0
   {mon_alloc_o[8]}           675.0
   {mon_alloc_o[9]}           675.0
   {mon_alloc_o[10]}          675.0
   {mon_alloc_o[11]}          675.0
   {mon_alloc_o[12]}          675.0
   {mon_alloc_o[13]}          675.0
-  {mon_alloc_o[14]}          200.0
+  {mon_alloc_o[14]}          205.0
   {mon_alloc_o[15]}          215.0
-  {mon_alloc_o[16]}          260.0
-  {mon_alloc_o[17]}          270.0
+  {mon_alloc_o[16]}          265.0
+  {mon_alloc_o[17]}          290.0
   {mon_alloc_o[18]}          275.0
   {mon_alloc_o[19]}          545.0
   {mon_alloc_o[20]}          510.0
-  {mon_alloc_o[21]}          520.0
+  {mon_alloc_o[21]}          525.0
   {mon_alloc_o[22]}          525.0
   {mon_alloc_o[23]}          530.0
   {mon_alloc_o[24]}          495.0
-  {mon_alloc_o[25]}          515.0
-  {mon_alloc_o[26]}          505.0
-  {mon_alloc_o[27]}          490.0
+  {mon_alloc_o[25]}          510.0
+  {mon_alloc_o[26]}          515.0
+  {mon_alloc_o[27]}          510.0
   {mon_alloc_o[28]}          485.0
   {mon_alloc_o[29]}          545.0
-  {mon_alloc_o[30]}          515.0
+  {mon_alloc_o[30]}          510.0
   {mon_alloc_o[31]}          520.0
   {mon_alloc_o[32]}          510.0
   {mon_alloc_o[33]}          530.0
   {mon_alloc_o[34]}          495.0
-  {mon_alloc_o[35]}          515.0
-  {mon_alloc_o[36]}          505.0
-  {mon_alloc_o[37]}          490.0
-  {mon_alloc_o[38]}          480.0
+  {mon_alloc_o[35]}          510.0
+  {mon_alloc_o[36]}          515.0
+  {mon_alloc_o[37]}          510.0
+  {mon_alloc_o[38]}          485.0
   {mon_alloc_o[39]}          530.0
   {mon_alloc_o[40]}          510.0
   {mon_alloc_o[41]}          510.0
   {mon_alloc_o[42]}          510.0
-  {mon_alloc_o[43]}          605.0
+  {mon_alloc_o[43]}          525.0
   {mon_alloc_o[44]}          540.0
-  {mon_alloc_o[45]}          565.0
-  {mon_alloc_o[46]}          555.0
-  {mon_alloc_o[47]}          535.0
-  {mon_alloc_o[48]}          520.0
+  {mon_alloc_o[45]}          560.0
+  {mon_alloc_o[46]}          565.0
+  {mon_alloc_o[47]}          560.0
+  {mon_alloc_o[48]}          530.0
   {mon_alloc_o[49]}          530.0
   {mon_alloc_o[50]}          510.0
   {mon_alloc_o[51]}          510.0
   {mon_alloc_o[52]}          525.0
   mon_alloc_ok_i            1170.0
-  mon_alloc_valid_o          750.0
+  mon_alloc_valid_o          770.0
   rsp_credit_i               485.0
   rst_ni                     187.6
-  {slot_clear_i[0]}         1270.0
-  {slot_clear_i[1]}         1235.0
-  {slot_clear_i[2]}         1255.0
-  {slot_clear_i[3]}         1220.0
-  {slot_clear_i[4]}         1275.0
-  {slot_clear_i[5]}         1195.0
+  {slot_clear_i[0]}         1275.0
+  {slot_clear_i[1]}         1230.0
+  {slot_clear_i[2]}         1245.0
+  {slot_clear_i[3]}         1205.0
+  {slot_clear_i[4]}         1295.0
+  {slot_clear_i[5]}         1235.0
   {slot_clear_i[6]}         1280.0
-  {slot_clear_i[7]}         1210.0
-  {slot_held_o[0]}           555.0
-  {slot_held_o[1]}           550.0
-  {slot_held_o[2]}           550.0
-  {slot_held_o[3]}           540.0
-  {slot_held_o[4]}           540.0
+  {slot_clear_i[7]}         1265.0
+  {slot_held_o[0]}           550.0
+  {slot_held_o[1]}           565.0
+  {slot_held_o[2]}           555.0
+  {slot_held_o[3]}           550.0
+  {slot_held_o[4]}           545.0
   {slot_held_o[5]}           590.0
-  {slot_held_o[6]}           555.0
+  {slot_held_o[6]}           570.0
   {slot_held_o[7]}           560.0
-  slot_issue_valid_o         355.0
-  {slot_ready_i[0]}          475.0
-  {slot_ready_i[1]}          465.0
-  {slot_ready_i[2]}          480.0
-  {slot_ready_i[3]}          460.0
-  {slot_ready_i[4]}          465.0
-  {slot_ready_i[5]}          460.0
+  slot_issue_valid_o         345.0
+  {slot_ready_i[0]}          465.0
+  {slot_ready_i[1]}          420.0
+  {slot_ready_i[2]}          415.0
+  {slot_ready_i[3]}          420.0
+  {slot_ready_i[4]}          455.0
+  {slot_ready_i[5]}          395.0
   {slot_ready_i[6]}          430.0
-  {slot_ready_i[7]}          425.0
-  {slot_word_i[0]}           300.0
+  {slot_ready_i[7]}          440.0
+  {slot_word_i[0]}           305.0
   {slot_word_i[1]}           310.0
-  {slot_word_i[2]}           300.0
-  {slot_word_i[3]}           285.0
-  {slot_word_i[4]}           290.0
-  {slot_word_i[5]}           300.0
+  {slot_word_i[2]}           325.0
+  {slot_word_i[3]}           280.0
+  {slot_word_i[4]}           285.0
+  {slot_word_i[5]}           305.0
   {slot_word_i[6]}           295.0
   {slot_word_i[7]}           285.0
-  {slot_word_i[8]}           295.0
-  {slot_word_i[9]}           300.0
-  {slot_word_i[10]}          285.0
+  {slot_word_i[8]}           305.0
+  {slot_word_i[9]}           295.0
+  {slot_word_i[10]}          280.0
   {slot_word_i[11]}          300.0
   {slot_word_i[12]}          280.0
-  {slot_word_i[13]}          290.0
-  {slot_word_i[14]}          285.0
-  {slot_word_i[15]}          285.0
-  {slot_word_i[16]}          285.0
-  {slot_word_i[17]}          285.0
-  {slot_word_i[18]}          290.0
-  {slot_word_i[19]}          295.0
-  {slot_word_i[20]}          290.0
-  {slot_word_i[21]}          285.0
-  {slot_word_i[22]}          285.0
-  {slot_word_i[23]}          290.0
+  {slot_word_i[13]}          285.0
+  {slot_word_i[14]}          290.0
+  {slot_word_i[15]}          280.0
+  {slot_word_i[16]}          275.0
+  {slot_word_i[17]}          280.0
+  {slot_word_i[18]}          285.0
+  {slot_word_i[19]}          290.0
+  {slot_word_i[20]}          300.0
+  {slot_word_i[21]}          295.0
+  {slot_word_i[22]}          290.0
+  {slot_word_i[23]}          305.0
 }
 
 dict set asu_budgets asu_own {
-  flush_busy_o               275.0
-  flush_i                    170.0
+  flush_busy_o               515.0
+  flush_i                    190.0
   {home_rel_o[0]}           1500.0
   {home_rel_o[1]}           1500.0
   {home_rel_o[2]}           1500.0
@@ -1185,733 +1185,733 @@ dict set asu_budgets asu_own {
   {home_rel_o[61]}          1500.0
   {home_rel_o[62]}          1500.0
   {home_rel_o[63]}          1500.0
-  {home_rel_o[64]}          1315.0
+  {home_rel_o[64]}          1355.0
   {home_rel_o[65]}          1500.0
   {home_rel_o[66]}          1500.0
   {home_rel_o[67]}          1500.0
-  {home_rel_o[68]}          1220.0
-  {home_rel_o[69]}          1270.0
-  {home_rel_o[70]}          1250.0
-  {home_rel_o[71]}          1265.0
-  {home_rel_o[72]}          1250.0
-  {home_rel_o[73]}          1255.0
-  {home_rel_o[74]}          1250.0
-  {home_rel_o[75]}          1235.0
-  {home_rel_o[76]}          1255.0
-  {home_rel_o[77]}          1280.0
-  {home_rel_o[78]}          1270.0
-  {home_rel_o[79]}          1290.0
-  {home_rel_o[80]}          1270.0
-  {home_rel_o[81]}          1220.0
-  {home_rel_o[82]}          1260.0
-  {home_rel_o[83]}          1270.0
-  {home_rel_o[84]}          1270.0
+  {home_rel_o[68]}          1275.0
+  {home_rel_o[69]}          1280.0
+  {home_rel_o[70]}          1310.0
+  {home_rel_o[71]}          1295.0
+  {home_rel_o[72]}          1275.0
+  {home_rel_o[73]}          1320.0
+  {home_rel_o[74]}          1360.0
+  {home_rel_o[75]}          1325.0
+  {home_rel_o[76]}          1345.0
+  {home_rel_o[77]}          1340.0
+  {home_rel_o[78]}          1310.0
+  {home_rel_o[79]}          1365.0
+  {home_rel_o[80]}          1325.0
+  {home_rel_o[81]}          1335.0
+  {home_rel_o[82]}          1330.0
+  {home_rel_o[83]}          1325.0
+  {home_rel_o[84]}          1290.0
   {home_rel_o[85]}          1280.0
-  {home_rel_o[86]}          1245.0
-  {home_rel_o[87]}          1260.0
-  {home_rel_o[88]}          1260.0
-  {home_rel_o[89]}          1280.0
-  {home_rel_o[90]}          1250.0
-  {home_rel_o[91]}          1270.0
-  {home_rel_o[92]}          1265.0
-  {home_rel_o[93]}          1270.0
-  {home_rel_o[94]}          1265.0
-  {home_rel_o[95]}          1200.0
-  {home_rel_o[96]}          1270.0
-  {home_rel_o[97]}          1285.0
-  {home_rel_o[98]}          1245.0
-  {home_rel_o[99]}          1270.0
-  {home_rel_o[100]}         1245.0
-  {home_rel_o[101]}         1270.0
+  {home_rel_o[86]}          1300.0
+  {home_rel_o[87]}          1300.0
+  {home_rel_o[88]}          1335.0
+  {home_rel_o[89]}          1320.0
+  {home_rel_o[90]}          1275.0
+  {home_rel_o[91]}          1275.0
+  {home_rel_o[92]}          1320.0
+  {home_rel_o[93]}          1325.0
+  {home_rel_o[94]}          1325.0
+  {home_rel_o[95]}          1335.0
+  {home_rel_o[96]}          1350.0
+  {home_rel_o[97]}          1290.0
+  {home_rel_o[98]}          1280.0
+  {home_rel_o[99]}          1310.0
+  {home_rel_o[100]}         1275.0
+  {home_rel_o[101]}         1285.0
   {home_rel_o[102]}         1500.0
   home_rel_ready_i           380.0
-  home_rel_valid_o          1500.0
+  home_rel_valid_o          1280.0
   home_req_o                1500.0
   home_req_ready_i           380.0
-  home_req_valid_o          1470.0
+  home_req_valid_o          1290.0
   home_rsp_i                 380.0
-  home_rsp_ready_o           885.0
+  home_rsp_ready_o           845.0
   home_rsp_valid_i           380.0
-  idle_o                     755.0
+  idle_o                     690.0
   {issue_slot_i[0]}          195.0
   {issue_slot_i[1]}          190.0
-  {issue_slot_i[2]}          210.0
-  issue_valid_i              355.0
-  lookup_ack_o              1415.0
-  lookup_arm_i               225.0
+  {issue_slot_i[2]}          190.0
+  issue_valid_i              345.0
+  lookup_ack_o              1430.0
+  lookup_arm_i               190.0
   {lookup_entry_i[0]}        190.0
   {lookup_entry_i[1]}        190.0
   {lookup_entry_i[2]}        205.0
   {lookup_entry_i[3]}        205.0
   {lookup_entry_i[4]}        210.0
-  {lookup_line_i[0]}         165.0
-  {lookup_line_i[1]}         165.0
-  {lookup_line_i[2]}         165.0
-  {lookup_line_i[3]}         165.0
-  {lookup_line_i[4]}         165.0
-  {lookup_line_i[5]}         165.0
-  {lookup_line_i[6]}         165.0
-  {lookup_line_i[7]}         170.0
-  {lookup_line_i[8]}         165.0
-  {lookup_line_i[9]}         165.0
-  {lookup_line_i[10]}        165.0
-  {lookup_line_i[11]}        170.0
-  {lookup_line_i[12]}        165.0
-  {lookup_line_i[13]}        165.0
-  {lookup_line_i[14]}        165.0
-  {lookup_line_i[15]}        165.0
-  {lookup_line_i[16]}        170.0
-  {lookup_line_i[17]}        165.0
-  {lookup_line_i[18]}        165.0
-  {lookup_line_i[19]}        165.0
-  {lookup_line_i[20]}        165.0
-  {lookup_line_i[21]}        165.0
-  {lookup_line_i[22]}        165.0
-  {lookup_line_i[23]}        165.0
-  {lookup_line_i[24]}        165.0
-  {lookup_line_i[25]}        165.0
-  {lookup_line_i[26]}        165.0
-  {lookup_line_i[27]}        165.0
-  {lookup_line_i[28]}        160.0
-  {lookup_line_i[29]}        165.0
-  {lookup_line_i[30]}        165.0
-  {lookup_line_i[31]}        170.0
-  {lookup_line_i[32]}        170.0
-  {lookup_line_i[33]}        170.0
-  lookup_read_o             1450.0
-  {lookup_slot_o[0]}        1355.0
-  {lookup_slot_o[1]}        1340.0
-  {lookup_slot_o[2]}        1395.0
-  lookup_valid_i             270.0
-  lookup_word_i              180.0
+  {lookup_line_i[0]}         160.0
+  {lookup_line_i[1]}         160.0
+  {lookup_line_i[2]}         155.0
+  {lookup_line_i[3]}         160.0
+  {lookup_line_i[4]}         155.0
+  {lookup_line_i[5]}         155.0
+  {lookup_line_i[6]}         160.0
+  {lookup_line_i[7]}         160.0
+  {lookup_line_i[8]}         160.0
+  {lookup_line_i[9]}         160.0
+  {lookup_line_i[10]}        155.0
+  {lookup_line_i[11]}        155.0
+  {lookup_line_i[12]}        155.0
+  {lookup_line_i[13]}        160.0
+  {lookup_line_i[14]}        155.0
+  {lookup_line_i[15]}        155.0
+  {lookup_line_i[16]}        155.0
+  {lookup_line_i[17]}        155.0
+  {lookup_line_i[18]}        160.0
+  {lookup_line_i[19]}        155.0
+  {lookup_line_i[20]}        160.0
+  {lookup_line_i[21]}        160.0
+  {lookup_line_i[22]}        160.0
+  {lookup_line_i[23]}        160.0
+  {lookup_line_i[24]}        160.0
+  {lookup_line_i[25]}        155.0
+  {lookup_line_i[26]}        160.0
+  {lookup_line_i[27]}        160.0
+  {lookup_line_i[28]}        155.0
+  {lookup_line_i[29]}        155.0
+  {lookup_line_i[30]}        160.0
+  {lookup_line_i[31]}        160.0
+  {lookup_line_i[32]}        160.0
+  {lookup_line_i[33]}        160.0
+  lookup_read_o             1330.0
+  {lookup_slot_o[0]}        1370.0
+  {lookup_slot_o[1]}        1355.0
+  {lookup_slot_o[2]}        1400.0
+  lookup_valid_i             275.0
+  lookup_word_i              165.0
   rst_ni                     187.6
-  {slot_clear_o[0]}         1270.0
-  {slot_clear_o[1]}         1235.0
-  {slot_clear_o[2]}         1255.0
-  {slot_clear_o[3]}         1220.0
-  {slot_clear_o[4]}         1275.0
-  {slot_clear_o[5]}         1195.0
+  {slot_clear_o[0]}         1275.0
+  {slot_clear_o[1]}         1230.0
+  {slot_clear_o[2]}         1245.0
+  {slot_clear_o[3]}         1205.0
+  {slot_clear_o[4]}         1295.0
+  {slot_clear_o[5]}         1235.0
   {slot_clear_o[6]}         1280.0
-  {slot_clear_o[7]}         1210.0
-  {slot_data_o[0]}           255.0
-  {slot_data_o[1]}           260.0
+  {slot_clear_o[7]}         1265.0
+  {slot_data_o[0]}           250.0
+  {slot_data_o[1]}           245.0
   {slot_data_o[2]}           245.0
-  {slot_data_o[3]}           265.0
-  {slot_data_o[4]}           240.0
-  {slot_data_o[5]}           235.0
-  {slot_data_o[6]}           265.0
-  {slot_data_o[7]}           250.0
-  {slot_data_o[8]}           275.0
-  {slot_data_o[9]}           265.0
-  {slot_data_o[10]}          235.0
-  {slot_data_o[11]}          250.0
-  {slot_data_o[12]}          255.0
-  {slot_data_o[13]}          250.0
+  {slot_data_o[3]}           240.0
+  {slot_data_o[4]}           235.0
+  {slot_data_o[5]}           245.0
+  {slot_data_o[6]}           260.0
+  {slot_data_o[7]}           245.0
+  {slot_data_o[8]}           265.0
+  {slot_data_o[9]}           245.0
+  {slot_data_o[10]}          265.0
+  {slot_data_o[11]}          260.0
+  {slot_data_o[12]}          280.0
+  {slot_data_o[13]}          270.0
   {slot_data_o[14]}          255.0
   {slot_data_o[15]}          250.0
-  {slot_data_o[16]}          260.0
-  {slot_data_o[17]}          255.0
+  {slot_data_o[16]}          265.0
+  {slot_data_o[17]}          250.0
   {slot_data_o[18]}          255.0
-  {slot_data_o[19]}          250.0
-  {slot_data_o[20]}          265.0
-  {slot_data_o[21]}          265.0
-  {slot_data_o[22]}          265.0
-  {slot_data_o[23]}          255.0
-  {slot_data_o[24]}          290.0
-  {slot_data_o[25]}          280.0
-  {slot_data_o[26]}          315.0
-  {slot_data_o[27]}          300.0
-  {slot_data_o[28]}          295.0
-  {slot_data_o[29]}          305.0
-  {slot_data_o[30]}          375.0
-  {slot_data_o[31]}          345.0
-  {slot_data_o[32]}          250.0
+  {slot_data_o[19]}          275.0
+  {slot_data_o[20]}          280.0
+  {slot_data_o[21]}          255.0
+  {slot_data_o[22]}          250.0
+  {slot_data_o[23]}          265.0
+  {slot_data_o[24]}          270.0
+  {slot_data_o[25]}          295.0
+  {slot_data_o[26]}          295.0
+  {slot_data_o[27]}          280.0
+  {slot_data_o[28]}          315.0
+  {slot_data_o[29]}          320.0
+  {slot_data_o[30]}          310.0
+  {slot_data_o[31]}          320.0
+  {slot_data_o[32]}          255.0
   {slot_data_o[33]}          245.0
-  {slot_data_o[34]}          260.0
-  {slot_data_o[35]}          265.0
-  {slot_data_o[36]}          240.0
-  {slot_data_o[37]}          235.0
-  {slot_data_o[38]}          265.0
-  {slot_data_o[39]}          250.0
-  {slot_data_o[40]}          250.0
-  {slot_data_o[41]}          270.0
-  {slot_data_o[42]}          240.0
-  {slot_data_o[43]}          250.0
-  {slot_data_o[44]}          255.0
-  {slot_data_o[45]}          245.0
-  {slot_data_o[46]}          255.0
+  {slot_data_o[34]}          240.0
+  {slot_data_o[35]}          245.0
+  {slot_data_o[36]}          235.0
+  {slot_data_o[37]}          245.0
+  {slot_data_o[38]}          250.0
+  {slot_data_o[39]}          240.0
+  {slot_data_o[40]}          270.0
+  {slot_data_o[41]}          240.0
+  {slot_data_o[42]}          260.0
+  {slot_data_o[43]}          260.0
+  {slot_data_o[44]}          275.0
+  {slot_data_o[45]}          260.0
+  {slot_data_o[46]}          250.0
   {slot_data_o[47]}          250.0
   {slot_data_o[48]}          255.0
-  {slot_data_o[49]}          250.0
-  {slot_data_o[50]}          255.0
-  {slot_data_o[51]}          245.0
-  {slot_data_o[52]}          265.0
-  {slot_data_o[53]}          270.0
-  {slot_data_o[54]}          265.0
-  {slot_data_o[55]}          260.0
-  {slot_data_o[56]}          290.0
-  {slot_data_o[57]}          280.0
-  {slot_data_o[58]}          285.0
-  {slot_data_o[59]}          270.0
-  {slot_data_o[60]}          285.0
-  {slot_data_o[61]}          280.0
-  {slot_data_o[62]}          345.0
-  {slot_data_o[63]}          340.0
-  {slot_data_o[64]}          255.0
-  {slot_data_o[65]}          250.0
-  {slot_data_o[66]}          245.0
-  {slot_data_o[67]}          265.0
-  {slot_data_o[68]}          240.0
-  {slot_data_o[69]}          235.0
+  {slot_data_o[49]}          260.0
+  {slot_data_o[50]}          275.0
+  {slot_data_o[51]}          265.0
+  {slot_data_o[52]}          280.0
+  {slot_data_o[53]}          255.0
+  {slot_data_o[54]}          255.0
+  {slot_data_o[55]}          265.0
+  {slot_data_o[56]}          270.0
+  {slot_data_o[57]}          290.0
+  {slot_data_o[58]}          275.0
+  {slot_data_o[59]}          290.0
+  {slot_data_o[60]}          295.0
+  {slot_data_o[61]}          320.0
+  {slot_data_o[62]}          290.0
+  {slot_data_o[63]}          295.0
+  {slot_data_o[64]}          245.0
+  {slot_data_o[65]}          245.0
+  {slot_data_o[66]}          240.0
+  {slot_data_o[67]}          245.0
+  {slot_data_o[68]}          235.0
+  {slot_data_o[69]}          245.0
   {slot_data_o[70]}          265.0
-  {slot_data_o[71]}          250.0
-  {slot_data_o[72]}          275.0
-  {slot_data_o[73]}          255.0
-  {slot_data_o[74]}          235.0
-  {slot_data_o[75]}          250.0
-  {slot_data_o[76]}          255.0
-  {slot_data_o[77]}          240.0
-  {slot_data_o[78]}          255.0
-  {slot_data_o[79]}          250.0
-  {slot_data_o[80]}          260.0
-  {slot_data_o[81]}          255.0
-  {slot_data_o[82]}          255.0
-  {slot_data_o[83]}          250.0
-  {slot_data_o[84]}          265.0
-  {slot_data_o[85]}          265.0
-  {slot_data_o[86]}          260.0
-  {slot_data_o[87]}          245.0
-  {slot_data_o[88]}          290.0
-  {slot_data_o[89]}          280.0
-  {slot_data_o[90]}          315.0
-  {slot_data_o[91]}          300.0
-  {slot_data_o[92]}          295.0
-  {slot_data_o[93]}          305.0
-  {slot_data_o[94]}          375.0
-  {slot_data_o[95]}          340.0
+  {slot_data_o[71]}          245.0
+  {slot_data_o[72]}          255.0
+  {slot_data_o[73]}          245.0
+  {slot_data_o[74]}          265.0
+  {slot_data_o[75]}          260.0
+  {slot_data_o[76]}          285.0
+  {slot_data_o[77]}          270.0
+  {slot_data_o[78]}          260.0
+  {slot_data_o[79]}          255.0
+  {slot_data_o[80]}          265.0
+  {slot_data_o[81]}          250.0
+  {slot_data_o[82]}          260.0
+  {slot_data_o[83]}          275.0
+  {slot_data_o[84]}          270.0
+  {slot_data_o[85]}          240.0
+  {slot_data_o[86]}          255.0
+  {slot_data_o[87]}          265.0
+  {slot_data_o[88]}          270.0
+  {slot_data_o[89]}          295.0
+  {slot_data_o[90]}          300.0
+  {slot_data_o[91]}          285.0
+  {slot_data_o[92]}          320.0
+  {slot_data_o[93]}          320.0
+  {slot_data_o[94]}          310.0
+  {slot_data_o[95]}          320.0
   {slot_data_o[96]}          250.0
-  {slot_data_o[97]}          235.0
+  {slot_data_o[97]}          245.0
   {slot_data_o[98]}          245.0
-  {slot_data_o[99]}          265.0
+  {slot_data_o[99]}          245.0
   {slot_data_o[100]}         240.0
-  {slot_data_o[101]}         235.0
-  {slot_data_o[102]}         265.0
-  {slot_data_o[103]}         250.0
-  {slot_data_o[104]}         250.0
-  {slot_data_o[105]}         270.0
-  {slot_data_o[106]}         240.0
-  {slot_data_o[107]}         250.0
-  {slot_data_o[108]}         255.0
-  {slot_data_o[109]}         245.0
+  {slot_data_o[101]}         245.0
+  {slot_data_o[102]}         255.0
+  {slot_data_o[103]}         245.0
+  {slot_data_o[104]}         260.0
+  {slot_data_o[105]}         240.0
+  {slot_data_o[106]}         260.0
+  {slot_data_o[107]}         260.0
+  {slot_data_o[108]}         275.0
+  {slot_data_o[109]}         265.0
   {slot_data_o[110]}         255.0
-  {slot_data_o[111]}         250.0
-  {slot_data_o[112]}         255.0
-  {slot_data_o[113]}         250.0
-  {slot_data_o[114]}         255.0
-  {slot_data_o[115]}         245.0
-  {slot_data_o[116]}         265.0
-  {slot_data_o[117]}         265.0
-  {slot_data_o[118]}         265.0
-  {slot_data_o[119]}         250.0
-  {slot_data_o[120]}         290.0
-  {slot_data_o[121]}         280.0
-  {slot_data_o[122]}         285.0
-  {slot_data_o[123]}         270.0
-  {slot_data_o[124]}         285.0
-  {slot_data_o[125]}         280.0
-  {slot_data_o[126]}         340.0
-  {slot_data_o[127]}         340.0
+  {slot_data_o[111]}         255.0
+  {slot_data_o[112]}         260.0
+  {slot_data_o[113]}         265.0
+  {slot_data_o[114]}         260.0
+  {slot_data_o[115]}         270.0
+  {slot_data_o[116]}         270.0
+  {slot_data_o[117]}         245.0
+  {slot_data_o[118]}         255.0
+  {slot_data_o[119]}         270.0
+  {slot_data_o[120]}         275.0
+  {slot_data_o[121]}         295.0
+  {slot_data_o[122]}         280.0
+  {slot_data_o[123]}         290.0
+  {slot_data_o[124]}         295.0
+  {slot_data_o[125]}         325.0
+  {slot_data_o[126]}         290.0
+  {slot_data_o[127]}         300.0
   {slot_data_o[128]}         255.0
-  {slot_data_o[129]}         265.0
+  {slot_data_o[129]}         260.0
   {slot_data_o[130]}         245.0
-  {slot_data_o[131]}         265.0
-  {slot_data_o[132]}         240.0
-  {slot_data_o[133]}         235.0
-  {slot_data_o[134]}         265.0
+  {slot_data_o[131]}         245.0
+  {slot_data_o[132]}         235.0
+  {slot_data_o[133]}         250.0
+  {slot_data_o[134]}         270.0
   {slot_data_o[135]}         250.0
-  {slot_data_o[136]}         270.0
-  {slot_data_o[137]}         255.0
-  {slot_data_o[138]}         235.0
-  {slot_data_o[139]}         250.0
-  {slot_data_o[140]}         255.0
-  {slot_data_o[141]}         245.0
+  {slot_data_o[136]}         265.0
+  {slot_data_o[137]}         240.0
+  {slot_data_o[138]}         280.0
+  {slot_data_o[139]}         260.0
+  {slot_data_o[140]}         285.0
+  {slot_data_o[141]}         265.0
   {slot_data_o[142]}         255.0
   {slot_data_o[143]}         250.0
-  {slot_data_o[144]}         260.0
-  {slot_data_o[145]}         255.0
+  {slot_data_o[144]}         265.0
+  {slot_data_o[145]}         250.0
   {slot_data_o[146]}         255.0
-  {slot_data_o[147]}         255.0
-  {slot_data_o[148]}         265.0
-  {slot_data_o[149]}         265.0
-  {slot_data_o[150]}         260.0
-  {slot_data_o[151]}         255.0
-  {slot_data_o[152]}         290.0
-  {slot_data_o[153]}         280.0
-  {slot_data_o[154]}         315.0
-  {slot_data_o[155]}         300.0
-  {slot_data_o[156]}         280.0
-  {slot_data_o[157]}         305.0
-  {slot_data_o[158]}         355.0
-  {slot_data_o[159]}         320.0
-  {slot_data_o[160]}         265.0
+  {slot_data_o[147]}         275.0
+  {slot_data_o[148]}         290.0
+  {slot_data_o[149]}         255.0
+  {slot_data_o[150]}         250.0
+  {slot_data_o[151]}         265.0
+  {slot_data_o[152]}         270.0
+  {slot_data_o[153]}         290.0
+  {slot_data_o[154]}         295.0
+  {slot_data_o[155]}         280.0
+  {slot_data_o[156]}         300.0
+  {slot_data_o[157]}         300.0
+  {slot_data_o[158]}         290.0
+  {slot_data_o[159]}         300.0
+  {slot_data_o[160]}         255.0
   {slot_data_o[161]}         245.0
-  {slot_data_o[162]}         255.0
-  {slot_data_o[163]}         265.0
-  {slot_data_o[164]}         240.0
-  {slot_data_o[165]}         235.0
-  {slot_data_o[166]}         265.0
-  {slot_data_o[167]}         250.0
-  {slot_data_o[168]}         250.0
-  {slot_data_o[169]}         265.0
-  {slot_data_o[170]}         245.0
-  {slot_data_o[171]}         250.0
-  {slot_data_o[172]}         265.0
-  {slot_data_o[173]}         245.0
-  {slot_data_o[174]}         255.0
-  {slot_data_o[175]}         245.0
+  {slot_data_o[162]}         240.0
+  {slot_data_o[163]}         240.0
+  {slot_data_o[164]}         235.0
+  {slot_data_o[165]}         245.0
+  {slot_data_o[166]}         250.0
+  {slot_data_o[167]}         245.0
+  {slot_data_o[168]}         275.0
+  {slot_data_o[169]}         240.0
+  {slot_data_o[170]}         275.0
+  {slot_data_o[171]}         255.0
+  {slot_data_o[172]}         275.0
+  {slot_data_o[173]}         260.0
+  {slot_data_o[174]}         250.0
+  {slot_data_o[175]}         250.0
   {slot_data_o[176]}         255.0
-  {slot_data_o[177]}         250.0
-  {slot_data_o[178]}         255.0
-  {slot_data_o[179]}         245.0
-  {slot_data_o[180]}         265.0
-  {slot_data_o[181]}         265.0
-  {slot_data_o[182]}         265.0
-  {slot_data_o[183]}         260.0
-  {slot_data_o[184]}         290.0
-  {slot_data_o[185]}         280.0
-  {slot_data_o[186]}         285.0
-  {slot_data_o[187]}         270.0
-  {slot_data_o[188]}         270.0
-  {slot_data_o[189]}         280.0
-  {slot_data_o[190]}         325.0
-  {slot_data_o[191]}         320.0
-  {slot_data_o[192]}         255.0
-  {slot_data_o[193]}         265.0
-  {slot_data_o[194]}         245.0
-  {slot_data_o[195]}         265.0
-  {slot_data_o[196]}         240.0
-  {slot_data_o[197]}         235.0
-  {slot_data_o[198]}         265.0
-  {slot_data_o[199]}         250.0
-  {slot_data_o[200]}         270.0
+  {slot_data_o[177]}         260.0
+  {slot_data_o[178]}         275.0
+  {slot_data_o[179]}         265.0
+  {slot_data_o[180]}         290.0
+  {slot_data_o[181]}         255.0
+  {slot_data_o[182]}         255.0
+  {slot_data_o[183]}         265.0
+  {slot_data_o[184]}         270.0
+  {slot_data_o[185]}         290.0
+  {slot_data_o[186]}         280.0
+  {slot_data_o[187]}         290.0
+  {slot_data_o[188]}         280.0
+  {slot_data_o[189]}         320.0
+  {slot_data_o[190]}         275.0
+  {slot_data_o[191]}         280.0
+  {slot_data_o[192]}         245.0
+  {slot_data_o[193]}         250.0
+  {slot_data_o[194]}         235.0
+  {slot_data_o[195]}         245.0
+  {slot_data_o[196]}         235.0
+  {slot_data_o[197]}         260.0
+  {slot_data_o[198]}         285.0
+  {slot_data_o[199]}         260.0
+  {slot_data_o[200]}         255.0
   {slot_data_o[201]}         245.0
-  {slot_data_o[202]}         250.0
-  {slot_data_o[203]}         250.0
-  {slot_data_o[204]}         255.0
-  {slot_data_o[205]}         235.0
+  {slot_data_o[202]}         270.0
+  {slot_data_o[203]}         260.0
+  {slot_data_o[204]}         300.0
+  {slot_data_o[205]}         270.0
   {slot_data_o[206]}         255.0
   {slot_data_o[207]}         250.0
-  {slot_data_o[208]}         260.0
-  {slot_data_o[209]}         255.0
+  {slot_data_o[208]}         265.0
+  {slot_data_o[209]}         250.0
   {slot_data_o[210]}         255.0
-  {slot_data_o[211]}         265.0
-  {slot_data_o[212]}         265.0
-  {slot_data_o[213]}         265.0
-  {slot_data_o[214]}         260.0
-  {slot_data_o[215]}         245.0
-  {slot_data_o[216]}         290.0
-  {slot_data_o[217]}         280.0
-  {slot_data_o[218]}         315.0
-  {slot_data_o[219]}         300.0
-  {slot_data_o[220]}         270.0
-  {slot_data_o[221]}         305.0
-  {slot_data_o[222]}         335.0
-  {slot_data_o[223]}         305.0
+  {slot_data_o[211]}         275.0
+  {slot_data_o[212]}         275.0
+  {slot_data_o[213]}         240.0
+  {slot_data_o[214]}         250.0
+  {slot_data_o[215]}         265.0
+  {slot_data_o[216]}         270.0
+  {slot_data_o[217]}         290.0
+  {slot_data_o[218]}         295.0
+  {slot_data_o[219]}         280.0
+  {slot_data_o[220]}         285.0
+  {slot_data_o[221]}         290.0
+  {slot_data_o[222]}         280.0
+  {slot_data_o[223]}         285.0
   {slot_data_o[224]}         250.0
-  {slot_data_o[225]}         235.0
-  {slot_data_o[226]}         245.0
-  {slot_data_o[227]}         265.0
-  {slot_data_o[228]}         240.0
-  {slot_data_o[229]}         235.0
-  {slot_data_o[230]}         265.0
-  {slot_data_o[231]}         250.0
-  {slot_data_o[232]}         250.0
-  {slot_data_o[233]}         270.0
-  {slot_data_o[234]}         255.0
-  {slot_data_o[235]}         250.0
-  {slot_data_o[236]}         255.0
-  {slot_data_o[237]}         245.0
-  {slot_data_o[238]}         255.0
-  {slot_data_o[239]}         245.0
+  {slot_data_o[225]}         245.0
+  {slot_data_o[226]}         240.0
+  {slot_data_o[227]}         240.0
+  {slot_data_o[228]}         235.0
+  {slot_data_o[229]}         245.0
+  {slot_data_o[230]}         250.0
+  {slot_data_o[231]}         260.0
+  {slot_data_o[232]}         260.0
+  {slot_data_o[233]}         240.0
+  {slot_data_o[234]}         260.0
+  {slot_data_o[235]}         260.0
+  {slot_data_o[236]}         275.0
+  {slot_data_o[237]}         260.0
+  {slot_data_o[238]}         250.0
+  {slot_data_o[239]}         250.0
   {slot_data_o[240]}         255.0
-  {slot_data_o[241]}         250.0
-  {slot_data_o[242]}         255.0
-  {slot_data_o[243]}         245.0
-  {slot_data_o[244]}         265.0
-  {slot_data_o[245]}         265.0
-  {slot_data_o[246]}         265.0
-  {slot_data_o[247]}         250.0
-  {slot_data_o[248]}         290.0
-  {slot_data_o[249]}         280.0
-  {slot_data_o[250]}         285.0
-  {slot_data_o[251]}         270.0
-  {slot_data_o[252]}         260.0
-  {slot_data_o[253]}         280.0
-  {slot_data_o[254]}         310.0
-  {slot_data_o[255]}         305.0
-  {slot_data_o[256]}         255.0
-  {slot_data_o[257]}         260.0
+  {slot_data_o[241]}         260.0
+  {slot_data_o[242]}         260.0
+  {slot_data_o[243]}         265.0
+  {slot_data_o[244]}         275.0
+  {slot_data_o[245]}         245.0
+  {slot_data_o[246]}         255.0
+  {slot_data_o[247]}         265.0
+  {slot_data_o[248]}         270.0
+  {slot_data_o[249]}         290.0
+  {slot_data_o[250]}         280.0
+  {slot_data_o[251]}         290.0
+  {slot_data_o[252]}         265.0
+  {slot_data_o[253]}         320.0
+  {slot_data_o[254]}         260.0
+  {slot_data_o[255]}         270.0
+  {slot_data_o[256]}         250.0
+  {slot_data_o[257]}         240.0
   {slot_data_o[258]}         245.0
-  {slot_data_o[259]}         265.0
-  {slot_data_o[260]}         240.0
-  {slot_data_o[261]}         240.0
-  {slot_data_o[262]}         265.0
-  {slot_data_o[263]}         250.0
-  {slot_data_o[264]}         275.0
-  {slot_data_o[265]}         265.0
-  {slot_data_o[266]}         235.0
-  {slot_data_o[267]}         250.0
-  {slot_data_o[268]}         250.0
-  {slot_data_o[269]}         250.0
+  {slot_data_o[259]}         240.0
+  {slot_data_o[260]}         235.0
+  {slot_data_o[261]}         245.0
+  {slot_data_o[262]}         260.0
+  {slot_data_o[263]}         240.0
+  {slot_data_o[264]}         250.0
+  {slot_data_o[265]}         245.0
+  {slot_data_o[266]}         260.0
+  {slot_data_o[267]}         255.0
+  {slot_data_o[268]}         285.0
+  {slot_data_o[269]}         270.0
   {slot_data_o[270]}         255.0
   {slot_data_o[271]}         250.0
   {slot_data_o[272]}         260.0
-  {slot_data_o[273]}         255.0
+  {slot_data_o[273]}         250.0
   {slot_data_o[274]}         255.0
-  {slot_data_o[275]}         250.0
-  {slot_data_o[276]}         265.0
-  {slot_data_o[277]}         265.0
-  {slot_data_o[278]}         265.0
-  {slot_data_o[279]}         255.0
-  {slot_data_o[280]}         290.0
-  {slot_data_o[281]}         280.0
-  {slot_data_o[282]}         315.0
-  {slot_data_o[283]}         300.0
-  {slot_data_o[284]}         295.0
-  {slot_data_o[285]}         305.0
-  {slot_data_o[286]}         375.0
-  {slot_data_o[287]}         345.0
-  {slot_data_o[288]}         265.0
-  {slot_data_o[289]}         245.0
-  {slot_data_o[290]}         255.0
-  {slot_data_o[291]}         280.0
-  {slot_data_o[292]}         240.0
-  {slot_data_o[293]}         240.0
-  {slot_data_o[294]}         265.0
-  {slot_data_o[295]}         250.0
+  {slot_data_o[275]}         275.0
+  {slot_data_o[276]}         280.0
+  {slot_data_o[277]}         255.0
+  {slot_data_o[278]}         255.0
+  {slot_data_o[279]}         265.0
+  {slot_data_o[280]}         270.0
+  {slot_data_o[281]}         300.0
+  {slot_data_o[282]}         295.0
+  {slot_data_o[283]}         280.0
+  {slot_data_o[284]}         315.0
+  {slot_data_o[285]}         320.0
+  {slot_data_o[286]}         310.0
+  {slot_data_o[287]}         315.0
+  {slot_data_o[288]}         255.0
+  {slot_data_o[289]}         260.0
+  {slot_data_o[290]}         240.0
+  {slot_data_o[291]}         240.0
+  {slot_data_o[292]}         235.0
+  {slot_data_o[293]}         245.0
+  {slot_data_o[294]}         250.0
+  {slot_data_o[295]}         240.0
   {slot_data_o[296]}         250.0
-  {slot_data_o[297]}         270.0
-  {slot_data_o[298]}         235.0
-  {slot_data_o[299]}         250.0
-  {slot_data_o[300]}         265.0
-  {slot_data_o[301]}         245.0
-  {slot_data_o[302]}         255.0
-  {slot_data_o[303]}         245.0
+  {slot_data_o[297]}         240.0
+  {slot_data_o[298]}         255.0
+  {slot_data_o[299]}         255.0
+  {slot_data_o[300]}         290.0
+  {slot_data_o[301]}         260.0
+  {slot_data_o[302]}         250.0
+  {slot_data_o[303]}         250.0
   {slot_data_o[304]}         255.0
-  {slot_data_o[305]}         250.0
-  {slot_data_o[306]}         255.0
-  {slot_data_o[307]}         245.0
-  {slot_data_o[308]}         265.0
-  {slot_data_o[309]}         270.0
-  {slot_data_o[310]}         265.0
-  {slot_data_o[311]}         260.0
-  {slot_data_o[312]}         290.0
-  {slot_data_o[313]}         280.0
-  {slot_data_o[314]}         285.0
-  {slot_data_o[315]}         270.0
-  {slot_data_o[316]}         285.0
-  {slot_data_o[317]}         280.0
-  {slot_data_o[318]}         345.0
-  {slot_data_o[319]}         340.0
-  {slot_data_o[320]}         255.0
-  {slot_data_o[321]}         250.0
-  {slot_data_o[322]}         245.0
-  {slot_data_o[323]}         265.0
-  {slot_data_o[324]}         240.0
-  {slot_data_o[325]}         240.0
-  {slot_data_o[326]}         265.0
-  {slot_data_o[327]}         250.0
-  {slot_data_o[328]}         275.0
-  {slot_data_o[329]}         255.0
-  {slot_data_o[330]}         240.0
-  {slot_data_o[331]}         250.0
-  {slot_data_o[332]}         240.0
-  {slot_data_o[333]}         240.0
+  {slot_data_o[305]}         260.0
+  {slot_data_o[306]}         260.0
+  {slot_data_o[307]}         265.0
+  {slot_data_o[308]}         275.0
+  {slot_data_o[309]}         255.0
+  {slot_data_o[310]}         255.0
+  {slot_data_o[311]}         270.0
+  {slot_data_o[312]}         275.0
+  {slot_data_o[313]}         300.0
+  {slot_data_o[314]}         275.0
+  {slot_data_o[315]}         290.0
+  {slot_data_o[316]}         295.0
+  {slot_data_o[317]}         320.0
+  {slot_data_o[318]}         285.0
+  {slot_data_o[319]}         295.0
+  {slot_data_o[320]}         240.0
+  {slot_data_o[321]}         245.0
+  {slot_data_o[322]}         240.0
+  {slot_data_o[323]}         240.0
+  {slot_data_o[324]}         235.0
+  {slot_data_o[325]}         245.0
+  {slot_data_o[326]}         260.0
+  {slot_data_o[327]}         245.0
+  {slot_data_o[328]}         250.0
+  {slot_data_o[329]}         245.0
+  {slot_data_o[330]}         260.0
+  {slot_data_o[331]}         260.0
+  {slot_data_o[332]}         275.0
+  {slot_data_o[333]}         270.0
   {slot_data_o[334]}         255.0
   {slot_data_o[335]}         250.0
-  {slot_data_o[336]}         260.0
-  {slot_data_o[337]}         255.0
+  {slot_data_o[336]}         265.0
+  {slot_data_o[337]}         250.0
   {slot_data_o[338]}         255.0
-  {slot_data_o[339]}         250.0
-  {slot_data_o[340]}         265.0
-  {slot_data_o[341]}         265.0
-  {slot_data_o[342]}         260.0
-  {slot_data_o[343]}         240.0
-  {slot_data_o[344]}         290.0
-  {slot_data_o[345]}         280.0
-  {slot_data_o[346]}         315.0
-  {slot_data_o[347]}         300.0
-  {slot_data_o[348]}         295.0
-  {slot_data_o[349]}         305.0
-  {slot_data_o[350]}         375.0
-  {slot_data_o[351]}         340.0
-  {slot_data_o[352]}         250.0
-  {slot_data_o[353]}         235.0
-  {slot_data_o[354]}         245.0
-  {slot_data_o[355]}         265.0
-  {slot_data_o[356]}         240.0
-  {slot_data_o[357]}         240.0
-  {slot_data_o[358]}         265.0
-  {slot_data_o[359]}         250.0
+  {slot_data_o[339]}         275.0
+  {slot_data_o[340]}         270.0
+  {slot_data_o[341]}         240.0
+  {slot_data_o[342]}         270.0
+  {slot_data_o[343]}         265.0
+  {slot_data_o[344]}         270.0
+  {slot_data_o[345]}         315.0
+  {slot_data_o[346]}         295.0
+  {slot_data_o[347]}         280.0
+  {slot_data_o[348]}         315.0
+  {slot_data_o[349]}         320.0
+  {slot_data_o[350]}         310.0
+  {slot_data_o[351]}         315.0
+  {slot_data_o[352]}         245.0
+  {slot_data_o[353]}         250.0
+  {slot_data_o[354]}         240.0
+  {slot_data_o[355]}         240.0
+  {slot_data_o[356]}         235.0
+  {slot_data_o[357]}         245.0
+  {slot_data_o[358]}         250.0
+  {slot_data_o[359]}         240.0
   {slot_data_o[360]}         250.0
-  {slot_data_o[361]}         270.0
-  {slot_data_o[362]}         235.0
-  {slot_data_o[363]}         250.0
-  {slot_data_o[364]}         255.0
-  {slot_data_o[365]}         245.0
-  {slot_data_o[366]}         255.0
-  {slot_data_o[367]}         245.0
+  {slot_data_o[361]}         240.0
+  {slot_data_o[362]}         255.0
+  {slot_data_o[363]}         255.0
+  {slot_data_o[364]}         280.0
+  {slot_data_o[365]}         260.0
+  {slot_data_o[366]}         250.0
+  {slot_data_o[367]}         250.0
   {slot_data_o[368]}         255.0
-  {slot_data_o[369]}         250.0
-  {slot_data_o[370]}         255.0
-  {slot_data_o[371]}         245.0
-  {slot_data_o[372]}         265.0
-  {slot_data_o[373]}         265.0
-  {slot_data_o[374]}         265.0
-  {slot_data_o[375]}         245.0
+  {slot_data_o[369]}         260.0
+  {slot_data_o[370]}         260.0
+  {slot_data_o[371]}         265.0
+  {slot_data_o[372]}         270.0
+  {slot_data_o[373]}         245.0
+  {slot_data_o[374]}         255.0
+  {slot_data_o[375]}         285.0
   {slot_data_o[376]}         290.0
-  {slot_data_o[377]}         280.0
-  {slot_data_o[378]}         285.0
-  {slot_data_o[379]}         270.0
-  {slot_data_o[380]}         285.0
-  {slot_data_o[381]}         280.0
-  {slot_data_o[382]}         340.0
-  {slot_data_o[383]}         340.0
+  {slot_data_o[377]}         315.0
+  {slot_data_o[378]}         275.0
+  {slot_data_o[379]}         290.0
+  {slot_data_o[380]}         295.0
+  {slot_data_o[381]}         320.0
+  {slot_data_o[382]}         285.0
+  {slot_data_o[383]}         295.0
   {slot_data_o[384]}         255.0
-  {slot_data_o[385]}         265.0
+  {slot_data_o[385]}         240.0
   {slot_data_o[386]}         245.0
-  {slot_data_o[387]}         265.0
-  {slot_data_o[388]}         240.0
+  {slot_data_o[387]}         245.0
+  {slot_data_o[388]}         235.0
   {slot_data_o[389]}         245.0
   {slot_data_o[390]}         265.0
-  {slot_data_o[391]}         250.0
-  {slot_data_o[392]}         270.0
-  {slot_data_o[393]}         270.0
-  {slot_data_o[394]}         240.0
-  {slot_data_o[395]}         250.0
-  {slot_data_o[396]}         250.0
-  {slot_data_o[397]}         250.0
+  {slot_data_o[391]}         245.0
+  {slot_data_o[392]}         250.0
+  {slot_data_o[393]}         240.0
+  {slot_data_o[394]}         260.0
+  {slot_data_o[395]}         260.0
+  {slot_data_o[396]}         285.0
+  {slot_data_o[397]}         270.0
   {slot_data_o[398]}         255.0
   {slot_data_o[399]}         250.0
-  {slot_data_o[400]}         260.0
-  {slot_data_o[401]}         255.0
+  {slot_data_o[400]}         265.0
+  {slot_data_o[401]}         250.0
   {slot_data_o[402]}         255.0
-  {slot_data_o[403]}         255.0
-  {slot_data_o[404]}         265.0
-  {slot_data_o[405]}         265.0
-  {slot_data_o[406]}         265.0
-  {slot_data_o[407]}         255.0
-  {slot_data_o[408]}         290.0
-  {slot_data_o[409]}         280.0
-  {slot_data_o[410]}         315.0
-  {slot_data_o[411]}         300.0
-  {slot_data_o[412]}         295.0
-  {slot_data_o[413]}         305.0
-  {slot_data_o[414]}         380.0
-  {slot_data_o[415]}         345.0
-  {slot_data_o[416]}         255.0
-  {slot_data_o[417]}         245.0
-  {slot_data_o[418]}         260.0
-  {slot_data_o[419]}         280.0
-  {slot_data_o[420]}         240.0
+  {slot_data_o[403]}         275.0
+  {slot_data_o[404]}         280.0
+  {slot_data_o[405]}         255.0
+  {slot_data_o[406]}         250.0
+  {slot_data_o[407]}         265.0
+  {slot_data_o[408]}         270.0
+  {slot_data_o[409]}         290.0
+  {slot_data_o[410]}         295.0
+  {slot_data_o[411]}         280.0
+  {slot_data_o[412]}         315.0
+  {slot_data_o[413]}         320.0
+  {slot_data_o[414]}         310.0
+  {slot_data_o[415]}         320.0
+  {slot_data_o[416]}         260.0
+  {slot_data_o[417]}         240.0
+  {slot_data_o[418]}         240.0
+  {slot_data_o[419]}         240.0
+  {slot_data_o[420]}         235.0
   {slot_data_o[421]}         245.0
-  {slot_data_o[422]}         265.0
-  {slot_data_o[423]}         250.0
+  {slot_data_o[422]}         250.0
+  {slot_data_o[423]}         240.0
   {slot_data_o[424]}         250.0
-  {slot_data_o[425]}         270.0
-  {slot_data_o[426]}         235.0
-  {slot_data_o[427]}         250.0
-  {slot_data_o[428]}         255.0
-  {slot_data_o[429]}         245.0
-  {slot_data_o[430]}         255.0
-  {slot_data_o[431]}         245.0
-  {slot_data_o[432]}         255.0
-  {slot_data_o[433]}         250.0
-  {slot_data_o[434]}         255.0
-  {slot_data_o[435]}         245.0
-  {slot_data_o[436]}         265.0
-  {slot_data_o[437]}         265.0
-  {slot_data_o[438]}         265.0
-  {slot_data_o[439]}         260.0
-  {slot_data_o[440]}         290.0
-  {slot_data_o[441]}         280.0
-  {slot_data_o[442]}         285.0
-  {slot_data_o[443]}         270.0
-  {slot_data_o[444]}         290.0
-  {slot_data_o[445]}         280.0
-  {slot_data_o[446]}         350.0
-  {slot_data_o[447]}         340.0
-  {slot_data_o[448]}         255.0
-  {slot_data_o[449]}         260.0
-  {slot_data_o[450]}         245.0
-  {slot_data_o[451]}         265.0
-  {slot_data_o[452]}         240.0
-  {slot_data_o[453]}         255.0
+  {slot_data_o[425]}         240.0
+  {slot_data_o[426]}         255.0
+  {slot_data_o[427]}         255.0
+  {slot_data_o[428]}         290.0
+  {slot_data_o[429]}         260.0
+  {slot_data_o[430]}         250.0
+  {slot_data_o[431]}         250.0
+  {slot_data_o[432]}         260.0
+  {slot_data_o[433]}         260.0
+  {slot_data_o[434]}         260.0
+  {slot_data_o[435]}         265.0
+  {slot_data_o[436]}         280.0
+  {slot_data_o[437]}         255.0
+  {slot_data_o[438]}         255.0
+  {slot_data_o[439]}         265.0
+  {slot_data_o[440]}         270.0
+  {slot_data_o[441]}         290.0
+  {slot_data_o[442]}         280.0
+  {slot_data_o[443]}         290.0
+  {slot_data_o[444]}         295.0
+  {slot_data_o[445]}         320.0
+  {slot_data_o[446]}         290.0
+  {slot_data_o[447]}         295.0
+  {slot_data_o[448]}         245.0
+  {slot_data_o[449]}         240.0
+  {slot_data_o[450]}         235.0
+  {slot_data_o[451]}         240.0
+  {slot_data_o[452]}         235.0
+  {slot_data_o[453]}         245.0
   {slot_data_o[454]}         265.0
-  {slot_data_o[455]}         250.0
-  {slot_data_o[456]}         270.0
-  {slot_data_o[457]}         255.0
-  {slot_data_o[458]}         255.0
-  {slot_data_o[459]}         250.0
-  {slot_data_o[460]}         240.0
-  {slot_data_o[461]}         240.0
+  {slot_data_o[455]}         240.0
+  {slot_data_o[456]}         250.0
+  {slot_data_o[457]}         245.0
+  {slot_data_o[458]}         260.0
+  {slot_data_o[459]}         255.0
+  {slot_data_o[460]}         275.0
+  {slot_data_o[461]}         270.0
   {slot_data_o[462]}         255.0
   {slot_data_o[463]}         250.0
-  {slot_data_o[464]}         260.0
-  {slot_data_o[465]}         255.0
+  {slot_data_o[464]}         265.0
+  {slot_data_o[465]}         250.0
   {slot_data_o[466]}         255.0
-  {slot_data_o[467]}         265.0
-  {slot_data_o[468]}         265.0
-  {slot_data_o[469]}         265.0
-  {slot_data_o[470]}         260.0
-  {slot_data_o[471]}         240.0
-  {slot_data_o[472]}         290.0
-  {slot_data_o[473]}         280.0
-  {slot_data_o[474]}         315.0
-  {slot_data_o[475]}         300.0
-  {slot_data_o[476]}         285.0
+  {slot_data_o[467]}         275.0
+  {slot_data_o[468]}         270.0
+  {slot_data_o[469]}         240.0
+  {slot_data_o[470]}         250.0
+  {slot_data_o[471]}         265.0
+  {slot_data_o[472]}         270.0
+  {slot_data_o[473]}         290.0
+  {slot_data_o[474]}         295.0
+  {slot_data_o[475]}         280.0
+  {slot_data_o[476]}         300.0
   {slot_data_o[477]}         305.0
-  {slot_data_o[478]}         360.0
-  {slot_data_o[479]}         325.0
-  {slot_data_o[480]}         255.0
-  {slot_data_o[481]}         235.0
-  {slot_data_o[482]}         245.0
-  {slot_data_o[483]}         265.0
-  {slot_data_o[484]}         240.0
-  {slot_data_o[485]}         255.0
-  {slot_data_o[486]}         265.0
-  {slot_data_o[487]}         250.0
+  {slot_data_o[478]}         295.0
+  {slot_data_o[479]}         305.0
+  {slot_data_o[480]}         250.0
+  {slot_data_o[481]}         240.0
+  {slot_data_o[482]}         240.0
+  {slot_data_o[483]}         240.0
+  {slot_data_o[484]}         235.0
+  {slot_data_o[485]}         245.0
+  {slot_data_o[486]}         250.0
+  {slot_data_o[487]}         240.0
   {slot_data_o[488]}         250.0
-  {slot_data_o[489]}         270.0
-  {slot_data_o[490]}         235.0
-  {slot_data_o[491]}         250.0
-  {slot_data_o[492]}         255.0
-  {slot_data_o[493]}         245.0
-  {slot_data_o[494]}         255.0
-  {slot_data_o[495]}         245.0
-  {slot_data_o[496]}         255.0
-  {slot_data_o[497]}         250.0
-  {slot_data_o[498]}         255.0
-  {slot_data_o[499]}         245.0
-  {slot_data_o[500]}         265.0
-  {slot_data_o[501]}         265.0
-  {slot_data_o[502]}         265.0
-  {slot_data_o[503]}         245.0
-  {slot_data_o[504]}         290.0
-  {slot_data_o[505]}         280.0
-  {slot_data_o[506]}         285.0
-  {slot_data_o[507]}         270.0
-  {slot_data_o[508]}         275.0
-  {slot_data_o[509]}         280.0
-  {slot_data_o[510]}         330.0
-  {slot_data_o[511]}         320.0
-  {slot_held_i[0]}           555.0
-  {slot_held_i[1]}           550.0
-  {slot_held_i[2]}           550.0
-  {slot_held_i[3]}           540.0
-  {slot_held_i[4]}           540.0
+  {slot_data_o[489]}         240.0
+  {slot_data_o[490]}         255.0
+  {slot_data_o[491]}         255.0
+  {slot_data_o[492]}         280.0
+  {slot_data_o[493]}         260.0
+  {slot_data_o[494]}         250.0
+  {slot_data_o[495]}         250.0
+  {slot_data_o[496]}         260.0
+  {slot_data_o[497]}         260.0
+  {slot_data_o[498]}         260.0
+  {slot_data_o[499]}         265.0
+  {slot_data_o[500]}         270.0
+  {slot_data_o[501]}         245.0
+  {slot_data_o[502]}         255.0
+  {slot_data_o[503]}         265.0
+  {slot_data_o[504]}         270.0
+  {slot_data_o[505]}         290.0
+  {slot_data_o[506]}         275.0
+  {slot_data_o[507]}         290.0
+  {slot_data_o[508]}         280.0
+  {slot_data_o[509]}         320.0
+  {slot_data_o[510]}         275.0
+  {slot_data_o[511]}         280.0
+  {slot_held_i[0]}           550.0
+  {slot_held_i[1]}           565.0
+  {slot_held_i[2]}           555.0
+  {slot_held_i[3]}           550.0
+  {slot_held_i[4]}           545.0
   {slot_held_i[5]}           590.0
-  {slot_held_i[6]}           555.0
+  {slot_held_i[6]}           570.0
   {slot_held_i[7]}           560.0
-  {slot_ready_o[0]}          475.0
-  {slot_ready_o[1]}          465.0
-  {slot_ready_o[2]}          480.0
-  {slot_ready_o[3]}          460.0
-  {slot_ready_o[4]}          465.0
-  {slot_ready_o[5]}          460.0
+  {slot_ready_o[0]}          465.0
+  {slot_ready_o[1]}          420.0
+  {slot_ready_o[2]}          415.0
+  {slot_ready_o[3]}          420.0
+  {slot_ready_o[4]}          455.0
+  {slot_ready_o[5]}          395.0
   {slot_ready_o[6]}          430.0
-  {slot_ready_o[7]}          425.0
-  {slot_word_o[0]}           300.0
+  {slot_ready_o[7]}          440.0
+  {slot_word_o[0]}           305.0
   {slot_word_o[1]}           310.0
-  {slot_word_o[2]}           300.0
-  {slot_word_o[3]}           285.0
-  {slot_word_o[4]}           290.0
-  {slot_word_o[5]}           300.0
+  {slot_word_o[2]}           325.0
+  {slot_word_o[3]}           280.0
+  {slot_word_o[4]}           285.0
+  {slot_word_o[5]}           305.0
   {slot_word_o[6]}           295.0
   {slot_word_o[7]}           285.0
-  {slot_word_o[8]}           295.0
-  {slot_word_o[9]}           300.0
-  {slot_word_o[10]}          285.0
+  {slot_word_o[8]}           305.0
+  {slot_word_o[9]}           295.0
+  {slot_word_o[10]}          280.0
   {slot_word_o[11]}          300.0
   {slot_word_o[12]}          280.0
-  {slot_word_o[13]}          290.0
-  {slot_word_o[14]}          285.0
-  {slot_word_o[15]}          285.0
-  {slot_word_o[16]}          285.0
-  {slot_word_o[17]}          285.0
-  {slot_word_o[18]}          290.0
-  {slot_word_o[19]}          295.0
-  {slot_word_o[20]}          290.0
-  {slot_word_o[21]}          285.0
-  {slot_word_o[22]}          285.0
-  {slot_word_o[23]}          290.0
-  {wb_data_i[0]}             280.0
-  {wb_data_i[1]}             260.0
+  {slot_word_o[13]}          285.0
+  {slot_word_o[14]}          290.0
+  {slot_word_o[15]}          280.0
+  {slot_word_o[16]}          275.0
+  {slot_word_o[17]}          280.0
+  {slot_word_o[18]}          285.0
+  {slot_word_o[19]}          290.0
+  {slot_word_o[20]}          300.0
+  {slot_word_o[21]}          295.0
+  {slot_word_o[22]}          290.0
+  {slot_word_o[23]}          305.0
+  {wb_data_i[0]}             265.0
+  {wb_data_i[1]}             270.0
   {wb_data_i[2]}             265.0
-  {wb_data_i[3]}             290.0
-  {wb_data_i[4]}             275.0
-  {wb_data_i[5]}             275.0
-  {wb_data_i[6]}             295.0
-  {wb_data_i[7]}             290.0
-  {wb_data_i[8]}             305.0
-  {wb_data_i[9]}             310.0
-  {wb_data_i[10]}            295.0
+  {wb_data_i[3]}             275.0
+  {wb_data_i[4]}             265.0
+  {wb_data_i[5]}             295.0
+  {wb_data_i[6]}             285.0
+  {wb_data_i[7]}             280.0
+  {wb_data_i[8]}             285.0
+  {wb_data_i[9]}             285.0
+  {wb_data_i[10]}            290.0
   {wb_data_i[11]}            275.0
-  {wb_data_i[12]}            290.0
+  {wb_data_i[12]}            335.0
   {wb_data_i[13]}            290.0
   {wb_data_i[14]}            280.0
-  {wb_data_i[15]}            305.0
-  {wb_data_i[16]}            315.0
+  {wb_data_i[15]}            300.0
+  {wb_data_i[16]}            300.0
   {wb_data_i[17]}            310.0
-  {wb_data_i[18]}            320.0
-  {wb_data_i[19]}            295.0
-  {wb_data_i[20]}            295.0
-  {wb_data_i[21]}            300.0
-  {wb_data_i[22]}            295.0
-  {wb_data_i[23]}            280.0
-  {wb_data_i[24]}            330.0
-  {wb_data_i[25]}            335.0
-  {wb_data_i[26]}            375.0
-  {wb_data_i[27]}            355.0
-  {wb_data_i[28]}            380.0
-  {wb_data_i[29]}            360.0
-  {wb_data_i[30]}            520.0
-  {wb_data_i[31]}            455.0
-  {wb_data_i[32]}            260.0
-  {wb_data_i[33]}            250.0
-  {wb_data_i[34]}            265.0
-  {wb_data_i[35]}            290.0
-  {wb_data_i[36]}            275.0
-  {wb_data_i[37]}            280.0
-  {wb_data_i[38]}            295.0
-  {wb_data_i[39]}            290.0
-  {wb_data_i[40]}            280.0
-  {wb_data_i[41]}            290.0
-  {wb_data_i[42]}            275.0
-  {wb_data_i[43]}            285.0
-  {wb_data_i[44]}            275.0
+  {wb_data_i[18]}            310.0
+  {wb_data_i[19]}            340.0
+  {wb_data_i[20]}            305.0
+  {wb_data_i[21]}            285.0
+  {wb_data_i[22]}            290.0
+  {wb_data_i[23]}            325.0
+  {wb_data_i[24]}            315.0
+  {wb_data_i[25]}            345.0
+  {wb_data_i[26]}            370.0
+  {wb_data_i[27]}            360.0
+  {wb_data_i[28]}            415.0
+  {wb_data_i[29]}            420.0
+  {wb_data_i[30]}            405.0
+  {wb_data_i[31]}            415.0
+  {wb_data_i[32]}            265.0
+  {wb_data_i[33]}            260.0
+  {wb_data_i[34]}            285.0
+  {wb_data_i[35]}            260.0
+  {wb_data_i[36]}            255.0
+  {wb_data_i[37]}            285.0
+  {wb_data_i[38]}            285.0
+  {wb_data_i[39]}            280.0
+  {wb_data_i[40]}            285.0
+  {wb_data_i[41]}            275.0
+  {wb_data_i[42]}            280.0
+  {wb_data_i[43]}            275.0
+  {wb_data_i[44]}            345.0
   {wb_data_i[45]}            295.0
-  {wb_data_i[46]}            285.0
-  {wb_data_i[47]}            295.0
-  {wb_data_i[48]}            295.0
+  {wb_data_i[46]}            280.0
+  {wb_data_i[47]}            285.0
+  {wb_data_i[48]}            300.0
   {wb_data_i[49]}            290.0
-  {wb_data_i[50]}            295.0
-  {wb_data_i[51]}            305.0
+  {wb_data_i[50]}            280.0
+  {wb_data_i[51]}            330.0
   {wb_data_i[52]}            295.0
-  {wb_data_i[53]}            300.0
-  {wb_data_i[54]}            295.0
-  {wb_data_i[55]}            285.0
-  {wb_data_i[56]}            330.0
-  {wb_data_i[57]}            315.0
-  {wb_data_i[58]}            340.0
-  {wb_data_i[59]}            325.0
-  {wb_data_i[60]}            365.0
-  {wb_data_i[61]}            345.0
-  {wb_data_i[62]}            465.0
-  {wb_data_i[63]}            450.0
-  {wb_slot_i[0]}             225.0
-  {wb_slot_i[1]}             215.0
-  {wb_slot_i[2]}             215.0
+  {wb_data_i[53]}            290.0
+  {wb_data_i[54]}            305.0
+  {wb_data_i[55]}            315.0
+  {wb_data_i[56]}            310.0
+  {wb_data_i[57]}            330.0
+  {wb_data_i[58]}            335.0
+  {wb_data_i[59]}            360.0
+  {wb_data_i[60]}            380.0
+  {wb_data_i[61]}            415.0
+  {wb_data_i[62]}            370.0
+  {wb_data_i[63]}            380.0
+  {wb_slot_i[0]}             220.0
+  {wb_slot_i[1]}             210.0
+  {wb_slot_i[2]}             210.0
   wb_valid_i                 240.0
 }
 
@@ -1947,38 +1947,38 @@ dict set asu_budgets asu_alu {
   {issue_i[14]}             1630.0
   {issue_i[15]}             1630.0
   {issue_i[16]}             1630.0
-  {issue_i[17]}             1215.0
-  {issue_i[18]}             1240.0
-  {issue_i[19]}             1230.0
-  {issue_i[20]}             1400.0
-  {issue_i[21]}             1210.0
-  {issue_i[22]}             1370.0
-  {issue_i[23]}             1295.0
-  {issue_i[24]}             1420.0
-  {issue_i[25]}             1280.0
+  {issue_i[17]}             1255.0
+  {issue_i[18]}             1220.0
+  {issue_i[19]}             1345.0
+  {issue_i[20]}             1290.0
+  {issue_i[21]}             1285.0
+  {issue_i[22]}             1320.0
+  {issue_i[23]}             1255.0
+  {issue_i[24]}             1320.0
+  {issue_i[25]}             1325.0
   {issue_i[26]}             1210.0
-  {issue_i[27]}             1285.0
-  {issue_i[28]}             1215.0
-  {issue_i[29]}             1370.0
-  {issue_i[30]}             1295.0
-  {issue_i[31]}             1235.0
-  {issue_i[32]}             1370.0
-  {issue_i[33]}             1400.0
+  {issue_i[27]}             1395.0
+  {issue_i[28]}             1310.0
+  {issue_i[29]}             1295.0
+  {issue_i[30]}             1215.0
+  {issue_i[31]}             1250.0
+  {issue_i[32]}             1240.0
+  {issue_i[33]}             1320.0
   {issue_i[34]}             1285.0
-  {issue_i[35]}             1280.0
-  {issue_i[36]}             1365.0
-  {issue_i[37]}             1410.0
-  {issue_i[38]}             1420.0
-  {issue_i[39]}             1300.0
-  {issue_i[40]}             1290.0
-  {issue_i[41]}             1415.0
-  {issue_i[42]}             1375.0
-  {issue_i[43]}             1415.0
-  {issue_i[44]}             1415.0
-  {issue_i[45]}             1290.0
-  {issue_i[46]}             1380.0
-  {issue_i[47]}             1365.0
-  {issue_i[48]}             1300.0
+  {issue_i[35]}             1210.0
+  {issue_i[36]}             1285.0
+  {issue_i[37]}             1395.0
+  {issue_i[38]}             1415.0
+  {issue_i[39]}             1420.0
+  {issue_i[40]}             1295.0
+  {issue_i[41]}             1520.0
+  {issue_i[42]}             1275.0
+  {issue_i[43]}             1290.0
+  {issue_i[44]}             1360.0
+  {issue_i[45]}             1400.0
+  {issue_i[46]}             1385.0
+  {issue_i[47]}             1370.0
+  {issue_i[48]}             1370.0
   {issue_i[49]}             1705.0
   {issue_i[50]}             1705.0
   {issue_i[51]}             1705.0
@@ -2011,71 +2011,71 @@ dict set asu_budgets asu_alu {
   {issue_i[78]}             1705.0
   {issue_i[79]}             1705.0
   {issue_i[80]}             1705.0
-  {issue_i[81]}              790.0
-  {issue_i[82]}              770.0
-  {issue_i[83]}              725.0
-  {issue_i[84]}              800.0
-  {issue_i[85]}              755.0
-  {issue_i[86]}              780.0
-  {issue_i[87]}              875.0
-  {issue_i[88]}              790.0
-  {issue_i[89]}              860.0
-  {issue_i[90]}              815.0
-  {issue_i[91]}              800.0
-  {issue_i[92]}              765.0
-  {issue_i[93]}              805.0
-  {issue_i[94]}              800.0
-  {issue_i[95]}              810.0
-  {issue_i[96]}              845.0
-  {issue_i[97]}              775.0
-  {issue_i[98]}              770.0
-  {issue_i[99]}              780.0
-  {issue_i[100]}             815.0
-  {issue_i[101]}             815.0
-  {issue_i[102]}             820.0
-  {issue_i[103]}             815.0
-  {issue_i[104]}             810.0
-  {issue_i[105]}             875.0
-  {issue_i[106]}             905.0
-  {issue_i[107]}             965.0
-  {issue_i[108]}             930.0
-  {issue_i[109]}            1010.0
-  {issue_i[110]}             930.0
-  {issue_i[111]}            1185.0
-  {issue_i[112]}            1115.0
-  {issue_i[113]}             795.0
-  {issue_i[114]}             790.0
-  {issue_i[115]}             800.0
-  {issue_i[116]}             860.0
-  {issue_i[117]}             835.0
-  {issue_i[118]}             815.0
-  {issue_i[119]}             940.0
-  {issue_i[120]}             830.0
-  {issue_i[121]}             855.0
-  {issue_i[122]}             830.0
-  {issue_i[123]}             860.0
-  {issue_i[124]}             840.0
-  {issue_i[125]}             855.0
-  {issue_i[126]}             860.0
-  {issue_i[127]}             840.0
-  {issue_i[128]}             855.0
-  {issue_i[129]}             855.0
-  {issue_i[130]}             845.0
-  {issue_i[131]}             860.0
-  {issue_i[132]}             865.0
-  {issue_i[133]}             835.0
-  {issue_i[134]}             840.0
-  {issue_i[135]}             830.0
-  {issue_i[136]}             865.0
-  {issue_i[137]}             890.0
-  {issue_i[138]}             950.0
-  {issue_i[139]}             975.0
-  {issue_i[140]}             945.0
-  {issue_i[141]}            1020.0
-  {issue_i[142]}             980.0
-  {issue_i[143]}            1150.0
-  {issue_i[144]}            1160.0
-  {issue_i[145]}             260.0
+  {issue_i[81]}              735.0
+  {issue_i[82]}              745.0
+  {issue_i[83]}              715.0
+  {issue_i[84]}              705.0
+  {issue_i[85]}              700.0
+  {issue_i[86]}              810.0
+  {issue_i[87]}              725.0
+  {issue_i[88]}              755.0
+  {issue_i[89]}              840.0
+  {issue_i[90]}              740.0
+  {issue_i[91]}              820.0
+  {issue_i[92]}              770.0
+  {issue_i[93]}              875.0
+  {issue_i[94]}              750.0
+  {issue_i[95]}              725.0
+  {issue_i[96]}              795.0
+  {issue_i[97]}              805.0
+  {issue_i[98]}              775.0
+  {issue_i[99]}              760.0
+  {issue_i[100]}             850.0
+  {issue_i[101]}             840.0
+  {issue_i[102]}             815.0
+  {issue_i[103]}             745.0
+  {issue_i[104]}             885.0
+  {issue_i[105]}             840.0
+  {issue_i[106]}             895.0
+  {issue_i[107]}             915.0
+  {issue_i[108]}             965.0
+  {issue_i[109]}            1055.0
+  {issue_i[110]}            1065.0
+  {issue_i[111]}            1040.0
+  {issue_i[112]}            1070.0
+  {issue_i[113]}             785.0
+  {issue_i[114]}             775.0
+  {issue_i[115]}             820.0
+  {issue_i[116]}             810.0
+  {issue_i[117]}             795.0
+  {issue_i[118]}             840.0
+  {issue_i[119]}             825.0
+  {issue_i[120]}             785.0
+  {issue_i[121]}             875.0
+  {issue_i[122]}             785.0
+  {issue_i[123]}             855.0
+  {issue_i[124]}             850.0
+  {issue_i[125]}             985.0
+  {issue_i[126]}             815.0
+  {issue_i[127]}             790.0
+  {issue_i[128]}             825.0
+  {issue_i[129]}             865.0
+  {issue_i[130]}             810.0
+  {issue_i[131]}             805.0
+  {issue_i[132]}             900.0
+  {issue_i[133]}             900.0
+  {issue_i[134]}             835.0
+  {issue_i[135]}             875.0
+  {issue_i[136]}             905.0
+  {issue_i[137]}             910.0
+  {issue_i[138]}             905.0
+  {issue_i[139]}             945.0
+  {issue_i[140]}            1015.0
+  {issue_i[141]}            1045.0
+  {issue_i[142]}            1100.0
+  {issue_i[143]}            1020.0
+  {issue_i[144]}            1050.0
+  {issue_i[145]}             270.0
   {issue_i[146]}             938.0
   {issue_i[147]}             938.0
   {issue_i[148]}             938.0
@@ -2113,32 +2113,32 @@ dict set asu_budgets asu_alu {
   {issue_i[180]}            1630.0
   {issue_i[181]}            1630.0
   {issue_i[182]}            1630.0
-  {issue_i[183]}             255.0
+  {issue_i[183]}             270.0
   {issue_i[184]}             710.0
   {issue_i[185]}             710.0
-  {issue_i[186]}             730.0
-  {issue_i[187]}             695.0
-  {issue_i[188]}             295.0
-  {issue_i[189]}             295.0
+  {issue_i[186]}             725.0
+  {issue_i[187]}             690.0
+  {issue_i[188]}             265.0
+  {issue_i[189]}             265.0
   {issue_i[190]}            1640.0
   {issue_i[191]}             195.0
   {issue_i[192]}             190.0
-  {issue_i[193]}             210.0
+  {issue_i[193]}             190.0
   {issue_i[194]}            1640.0
   {issue_i[195]}            1640.0
   {issue_i[196]}            1650.0
   {issue_i[197]}            1645.0
   {issue_i[198]}            1650.0
   issue_valid_i             1400.0
-  mon_resolve_equal_o       1190.0
-  {mon_resolve_handle_o[0]}   230.0
-  {mon_resolve_handle_o[1]}   225.0
-  {mon_resolve_handle_o[2]}   250.0
-  {mon_resolve_handle_o[3]}   225.0
-  {mon_resolve_handle_o[4]}   250.0
-  {mon_resolve_handle_o[5]}   230.0
-  mon_resolve_hit_i         1625.0
-  mon_resolve_valid_o        360.0
+  mon_resolve_equal_o       1150.0
+  {mon_resolve_handle_o[0]}   250.0
+  {mon_resolve_handle_o[1]}   265.0
+  {mon_resolve_handle_o[2]}   240.0
+  {mon_resolve_handle_o[3]}   265.0
+  {mon_resolve_handle_o[4]}   270.0
+  {mon_resolve_handle_o[5]}   245.0
+  mon_resolve_hit_i         1640.0
+  mon_resolve_valid_o        335.0
   notice_line_o             1570.0
   notice_valid_o            1355.0
   {rsp_o[0]}                 835.0
@@ -2221,585 +2221,585 @@ dict set asu_budgets asu_alu {
   {rsp_o[77]}                835.0
   rsp_valid_o                415.0
   rst_ni                     187.6
-  {slot_data_i[0]}           255.0
-  {slot_data_i[1]}           260.0
+  {slot_data_i[0]}           250.0
+  {slot_data_i[1]}           245.0
   {slot_data_i[2]}           245.0
-  {slot_data_i[3]}           265.0
-  {slot_data_i[4]}           240.0
-  {slot_data_i[5]}           235.0
-  {slot_data_i[6]}           265.0
-  {slot_data_i[7]}           250.0
-  {slot_data_i[8]}           275.0
-  {slot_data_i[9]}           265.0
-  {slot_data_i[10]}          235.0
-  {slot_data_i[11]}          250.0
-  {slot_data_i[12]}          255.0
-  {slot_data_i[13]}          250.0
+  {slot_data_i[3]}           240.0
+  {slot_data_i[4]}           235.0
+  {slot_data_i[5]}           245.0
+  {slot_data_i[6]}           260.0
+  {slot_data_i[7]}           245.0
+  {slot_data_i[8]}           265.0
+  {slot_data_i[9]}           245.0
+  {slot_data_i[10]}          265.0
+  {slot_data_i[11]}          260.0
+  {slot_data_i[12]}          280.0
+  {slot_data_i[13]}          270.0
   {slot_data_i[14]}          255.0
   {slot_data_i[15]}          250.0
-  {slot_data_i[16]}          260.0
-  {slot_data_i[17]}          255.0
+  {slot_data_i[16]}          265.0
+  {slot_data_i[17]}          250.0
   {slot_data_i[18]}          255.0
-  {slot_data_i[19]}          250.0
-  {slot_data_i[20]}          265.0
-  {slot_data_i[21]}          265.0
-  {slot_data_i[22]}          265.0
-  {slot_data_i[23]}          255.0
-  {slot_data_i[24]}          290.0
-  {slot_data_i[25]}          280.0
-  {slot_data_i[26]}          315.0
-  {slot_data_i[27]}          300.0
-  {slot_data_i[28]}          295.0
-  {slot_data_i[29]}          305.0
-  {slot_data_i[30]}          375.0
-  {slot_data_i[31]}          345.0
-  {slot_data_i[32]}          250.0
+  {slot_data_i[19]}          275.0
+  {slot_data_i[20]}          280.0
+  {slot_data_i[21]}          255.0
+  {slot_data_i[22]}          250.0
+  {slot_data_i[23]}          265.0
+  {slot_data_i[24]}          270.0
+  {slot_data_i[25]}          295.0
+  {slot_data_i[26]}          295.0
+  {slot_data_i[27]}          280.0
+  {slot_data_i[28]}          315.0
+  {slot_data_i[29]}          320.0
+  {slot_data_i[30]}          310.0
+  {slot_data_i[31]}          320.0
+  {slot_data_i[32]}          255.0
   {slot_data_i[33]}          245.0
-  {slot_data_i[34]}          260.0
-  {slot_data_i[35]}          265.0
-  {slot_data_i[36]}          240.0
-  {slot_data_i[37]}          235.0
-  {slot_data_i[38]}          265.0
-  {slot_data_i[39]}          250.0
-  {slot_data_i[40]}          250.0
-  {slot_data_i[41]}          270.0
-  {slot_data_i[42]}          240.0
-  {slot_data_i[43]}          250.0
-  {slot_data_i[44]}          255.0
-  {slot_data_i[45]}          245.0
-  {slot_data_i[46]}          255.0
+  {slot_data_i[34]}          240.0
+  {slot_data_i[35]}          245.0
+  {slot_data_i[36]}          235.0
+  {slot_data_i[37]}          245.0
+  {slot_data_i[38]}          250.0
+  {slot_data_i[39]}          240.0
+  {slot_data_i[40]}          270.0
+  {slot_data_i[41]}          240.0
+  {slot_data_i[42]}          260.0
+  {slot_data_i[43]}          260.0
+  {slot_data_i[44]}          275.0
+  {slot_data_i[45]}          260.0
+  {slot_data_i[46]}          250.0
   {slot_data_i[47]}          250.0
   {slot_data_i[48]}          255.0
-  {slot_data_i[49]}          250.0
-  {slot_data_i[50]}          255.0
-  {slot_data_i[51]}          245.0
-  {slot_data_i[52]}          265.0
-  {slot_data_i[53]}          270.0
-  {slot_data_i[54]}          265.0
-  {slot_data_i[55]}          260.0
-  {slot_data_i[56]}          290.0
-  {slot_data_i[57]}          280.0
-  {slot_data_i[58]}          285.0
-  {slot_data_i[59]}          270.0
-  {slot_data_i[60]}          285.0
-  {slot_data_i[61]}          280.0
-  {slot_data_i[62]}          345.0
-  {slot_data_i[63]}          340.0
-  {slot_data_i[64]}          255.0
-  {slot_data_i[65]}          250.0
-  {slot_data_i[66]}          245.0
-  {slot_data_i[67]}          265.0
-  {slot_data_i[68]}          240.0
-  {slot_data_i[69]}          235.0
+  {slot_data_i[49]}          260.0
+  {slot_data_i[50]}          275.0
+  {slot_data_i[51]}          265.0
+  {slot_data_i[52]}          280.0
+  {slot_data_i[53]}          255.0
+  {slot_data_i[54]}          255.0
+  {slot_data_i[55]}          265.0
+  {slot_data_i[56]}          270.0
+  {slot_data_i[57]}          290.0
+  {slot_data_i[58]}          275.0
+  {slot_data_i[59]}          290.0
+  {slot_data_i[60]}          295.0
+  {slot_data_i[61]}          320.0
+  {slot_data_i[62]}          290.0
+  {slot_data_i[63]}          295.0
+  {slot_data_i[64]}          245.0
+  {slot_data_i[65]}          245.0
+  {slot_data_i[66]}          240.0
+  {slot_data_i[67]}          245.0
+  {slot_data_i[68]}          235.0
+  {slot_data_i[69]}          245.0
   {slot_data_i[70]}          265.0
-  {slot_data_i[71]}          250.0
-  {slot_data_i[72]}          275.0
-  {slot_data_i[73]}          255.0
-  {slot_data_i[74]}          235.0
-  {slot_data_i[75]}          250.0
-  {slot_data_i[76]}          255.0
-  {slot_data_i[77]}          240.0
-  {slot_data_i[78]}          255.0
-  {slot_data_i[79]}          250.0
-  {slot_data_i[80]}          260.0
-  {slot_data_i[81]}          255.0
-  {slot_data_i[82]}          255.0
-  {slot_data_i[83]}          250.0
-  {slot_data_i[84]}          265.0
-  {slot_data_i[85]}          265.0
-  {slot_data_i[86]}          260.0
-  {slot_data_i[87]}          245.0
-  {slot_data_i[88]}          290.0
-  {slot_data_i[89]}          280.0
-  {slot_data_i[90]}          315.0
-  {slot_data_i[91]}          300.0
-  {slot_data_i[92]}          295.0
-  {slot_data_i[93]}          305.0
-  {slot_data_i[94]}          375.0
-  {slot_data_i[95]}          340.0
+  {slot_data_i[71]}          245.0
+  {slot_data_i[72]}          255.0
+  {slot_data_i[73]}          245.0
+  {slot_data_i[74]}          265.0
+  {slot_data_i[75]}          260.0
+  {slot_data_i[76]}          285.0
+  {slot_data_i[77]}          270.0
+  {slot_data_i[78]}          260.0
+  {slot_data_i[79]}          255.0
+  {slot_data_i[80]}          265.0
+  {slot_data_i[81]}          250.0
+  {slot_data_i[82]}          260.0
+  {slot_data_i[83]}          275.0
+  {slot_data_i[84]}          270.0
+  {slot_data_i[85]}          240.0
+  {slot_data_i[86]}          255.0
+  {slot_data_i[87]}          265.0
+  {slot_data_i[88]}          270.0
+  {slot_data_i[89]}          295.0
+  {slot_data_i[90]}          300.0
+  {slot_data_i[91]}          285.0
+  {slot_data_i[92]}          320.0
+  {slot_data_i[93]}          320.0
+  {slot_data_i[94]}          310.0
+  {slot_data_i[95]}          320.0
   {slot_data_i[96]}          250.0
-  {slot_data_i[97]}          235.0
+  {slot_data_i[97]}          245.0
   {slot_data_i[98]}          245.0
-  {slot_data_i[99]}          265.0
+  {slot_data_i[99]}          245.0
   {slot_data_i[100]}         240.0
-  {slot_data_i[101]}         235.0
-  {slot_data_i[102]}         265.0
-  {slot_data_i[103]}         250.0
-  {slot_data_i[104]}         250.0
-  {slot_data_i[105]}         270.0
-  {slot_data_i[106]}         240.0
-  {slot_data_i[107]}         250.0
-  {slot_data_i[108]}         255.0
-  {slot_data_i[109]}         245.0
+  {slot_data_i[101]}         245.0
+  {slot_data_i[102]}         255.0
+  {slot_data_i[103]}         245.0
+  {slot_data_i[104]}         260.0
+  {slot_data_i[105]}         240.0
+  {slot_data_i[106]}         260.0
+  {slot_data_i[107]}         260.0
+  {slot_data_i[108]}         275.0
+  {slot_data_i[109]}         265.0
   {slot_data_i[110]}         255.0
-  {slot_data_i[111]}         250.0
-  {slot_data_i[112]}         255.0
-  {slot_data_i[113]}         250.0
-  {slot_data_i[114]}         255.0
-  {slot_data_i[115]}         245.0
-  {slot_data_i[116]}         265.0
-  {slot_data_i[117]}         265.0
-  {slot_data_i[118]}         265.0
-  {slot_data_i[119]}         250.0
-  {slot_data_i[120]}         290.0
-  {slot_data_i[121]}         280.0
-  {slot_data_i[122]}         285.0
-  {slot_data_i[123]}         270.0
-  {slot_data_i[124]}         285.0
-  {slot_data_i[125]}         280.0
-  {slot_data_i[126]}         340.0
-  {slot_data_i[127]}         340.0
+  {slot_data_i[111]}         255.0
+  {slot_data_i[112]}         260.0
+  {slot_data_i[113]}         265.0
+  {slot_data_i[114]}         260.0
+  {slot_data_i[115]}         270.0
+  {slot_data_i[116]}         270.0
+  {slot_data_i[117]}         245.0
+  {slot_data_i[118]}         255.0
+  {slot_data_i[119]}         270.0
+  {slot_data_i[120]}         275.0
+  {slot_data_i[121]}         295.0
+  {slot_data_i[122]}         280.0
+  {slot_data_i[123]}         290.0
+  {slot_data_i[124]}         295.0
+  {slot_data_i[125]}         325.0
+  {slot_data_i[126]}         290.0
+  {slot_data_i[127]}         300.0
   {slot_data_i[128]}         255.0
-  {slot_data_i[129]}         265.0
+  {slot_data_i[129]}         260.0
   {slot_data_i[130]}         245.0
-  {slot_data_i[131]}         265.0
-  {slot_data_i[132]}         240.0
-  {slot_data_i[133]}         235.0
-  {slot_data_i[134]}         265.0
+  {slot_data_i[131]}         245.0
+  {slot_data_i[132]}         235.0
+  {slot_data_i[133]}         250.0
+  {slot_data_i[134]}         270.0
   {slot_data_i[135]}         250.0
-  {slot_data_i[136]}         270.0
-  {slot_data_i[137]}         255.0
-  {slot_data_i[138]}         235.0
-  {slot_data_i[139]}         250.0
-  {slot_data_i[140]}         255.0
-  {slot_data_i[141]}         245.0
+  {slot_data_i[136]}         265.0
+  {slot_data_i[137]}         240.0
+  {slot_data_i[138]}         280.0
+  {slot_data_i[139]}         260.0
+  {slot_data_i[140]}         285.0
+  {slot_data_i[141]}         265.0
   {slot_data_i[142]}         255.0
   {slot_data_i[143]}         250.0
-  {slot_data_i[144]}         260.0
-  {slot_data_i[145]}         255.0
+  {slot_data_i[144]}         265.0
+  {slot_data_i[145]}         250.0
   {slot_data_i[146]}         255.0
-  {slot_data_i[147]}         255.0
-  {slot_data_i[148]}         265.0
-  {slot_data_i[149]}         265.0
-  {slot_data_i[150]}         260.0
-  {slot_data_i[151]}         255.0
-  {slot_data_i[152]}         290.0
-  {slot_data_i[153]}         280.0
-  {slot_data_i[154]}         315.0
-  {slot_data_i[155]}         300.0
-  {slot_data_i[156]}         280.0
-  {slot_data_i[157]}         305.0
-  {slot_data_i[158]}         355.0
-  {slot_data_i[159]}         320.0
-  {slot_data_i[160]}         265.0
+  {slot_data_i[147]}         275.0
+  {slot_data_i[148]}         290.0
+  {slot_data_i[149]}         255.0
+  {slot_data_i[150]}         250.0
+  {slot_data_i[151]}         265.0
+  {slot_data_i[152]}         270.0
+  {slot_data_i[153]}         290.0
+  {slot_data_i[154]}         295.0
+  {slot_data_i[155]}         280.0
+  {slot_data_i[156]}         300.0
+  {slot_data_i[157]}         300.0
+  {slot_data_i[158]}         290.0
+  {slot_data_i[159]}         300.0
+  {slot_data_i[160]}         255.0
   {slot_data_i[161]}         245.0
-  {slot_data_i[162]}         255.0
-  {slot_data_i[163]}         265.0
-  {slot_data_i[164]}         240.0
-  {slot_data_i[165]}         235.0
-  {slot_data_i[166]}         265.0
-  {slot_data_i[167]}         250.0
-  {slot_data_i[168]}         250.0
-  {slot_data_i[169]}         265.0
-  {slot_data_i[170]}         245.0
-  {slot_data_i[171]}         250.0
-  {slot_data_i[172]}         265.0
-  {slot_data_i[173]}         245.0
-  {slot_data_i[174]}         255.0
-  {slot_data_i[175]}         245.0
+  {slot_data_i[162]}         240.0
+  {slot_data_i[163]}         240.0
+  {slot_data_i[164]}         235.0
+  {slot_data_i[165]}         245.0
+  {slot_data_i[166]}         250.0
+  {slot_data_i[167]}         245.0
+  {slot_data_i[168]}         275.0
+  {slot_data_i[169]}         240.0
+  {slot_data_i[170]}         275.0
+  {slot_data_i[171]}         255.0
+  {slot_data_i[172]}         275.0
+  {slot_data_i[173]}         260.0
+  {slot_data_i[174]}         250.0
+  {slot_data_i[175]}         250.0
   {slot_data_i[176]}         255.0
-  {slot_data_i[177]}         250.0
-  {slot_data_i[178]}         255.0
-  {slot_data_i[179]}         245.0
-  {slot_data_i[180]}         265.0
-  {slot_data_i[181]}         265.0
-  {slot_data_i[182]}         265.0
-  {slot_data_i[183]}         260.0
-  {slot_data_i[184]}         290.0
-  {slot_data_i[185]}         280.0
-  {slot_data_i[186]}         285.0
-  {slot_data_i[187]}         270.0
-  {slot_data_i[188]}         270.0
-  {slot_data_i[189]}         280.0
-  {slot_data_i[190]}         325.0
-  {slot_data_i[191]}         320.0
-  {slot_data_i[192]}         255.0
-  {slot_data_i[193]}         265.0
-  {slot_data_i[194]}         245.0
-  {slot_data_i[195]}         265.0
-  {slot_data_i[196]}         240.0
-  {slot_data_i[197]}         235.0
-  {slot_data_i[198]}         265.0
-  {slot_data_i[199]}         250.0
-  {slot_data_i[200]}         270.0
+  {slot_data_i[177]}         260.0
+  {slot_data_i[178]}         275.0
+  {slot_data_i[179]}         265.0
+  {slot_data_i[180]}         290.0
+  {slot_data_i[181]}         255.0
+  {slot_data_i[182]}         255.0
+  {slot_data_i[183]}         265.0
+  {slot_data_i[184]}         270.0
+  {slot_data_i[185]}         290.0
+  {slot_data_i[186]}         280.0
+  {slot_data_i[187]}         290.0
+  {slot_data_i[188]}         280.0
+  {slot_data_i[189]}         320.0
+  {slot_data_i[190]}         275.0
+  {slot_data_i[191]}         280.0
+  {slot_data_i[192]}         245.0
+  {slot_data_i[193]}         250.0
+  {slot_data_i[194]}         235.0
+  {slot_data_i[195]}         245.0
+  {slot_data_i[196]}         235.0
+  {slot_data_i[197]}         260.0
+  {slot_data_i[198]}         285.0
+  {slot_data_i[199]}         260.0
+  {slot_data_i[200]}         255.0
   {slot_data_i[201]}         245.0
-  {slot_data_i[202]}         250.0
-  {slot_data_i[203]}         250.0
-  {slot_data_i[204]}         255.0
-  {slot_data_i[205]}         235.0
+  {slot_data_i[202]}         270.0
+  {slot_data_i[203]}         260.0
+  {slot_data_i[204]}         300.0
+  {slot_data_i[205]}         270.0
   {slot_data_i[206]}         255.0
   {slot_data_i[207]}         250.0
-  {slot_data_i[208]}         260.0
-  {slot_data_i[209]}         255.0
+  {slot_data_i[208]}         265.0
+  {slot_data_i[209]}         250.0
   {slot_data_i[210]}         255.0
-  {slot_data_i[211]}         265.0
-  {slot_data_i[212]}         265.0
-  {slot_data_i[213]}         265.0
-  {slot_data_i[214]}         260.0
-  {slot_data_i[215]}         245.0
-  {slot_data_i[216]}         290.0
-  {slot_data_i[217]}         280.0
-  {slot_data_i[218]}         315.0
-  {slot_data_i[219]}         300.0
-  {slot_data_i[220]}         270.0
-  {slot_data_i[221]}         305.0
-  {slot_data_i[222]}         335.0
-  {slot_data_i[223]}         305.0
+  {slot_data_i[211]}         275.0
+  {slot_data_i[212]}         275.0
+  {slot_data_i[213]}         240.0
+  {slot_data_i[214]}         250.0
+  {slot_data_i[215]}         265.0
+  {slot_data_i[216]}         270.0
+  {slot_data_i[217]}         290.0
+  {slot_data_i[218]}         295.0
+  {slot_data_i[219]}         280.0
+  {slot_data_i[220]}         285.0
+  {slot_data_i[221]}         290.0
+  {slot_data_i[222]}         280.0
+  {slot_data_i[223]}         285.0
   {slot_data_i[224]}         250.0
-  {slot_data_i[225]}         235.0
-  {slot_data_i[226]}         245.0
-  {slot_data_i[227]}         265.0
-  {slot_data_i[228]}         240.0
-  {slot_data_i[229]}         235.0
-  {slot_data_i[230]}         265.0
-  {slot_data_i[231]}         250.0
-  {slot_data_i[232]}         250.0
-  {slot_data_i[233]}         270.0
-  {slot_data_i[234]}         255.0
-  {slot_data_i[235]}         250.0
-  {slot_data_i[236]}         255.0
-  {slot_data_i[237]}         245.0
-  {slot_data_i[238]}         255.0
-  {slot_data_i[239]}         245.0
+  {slot_data_i[225]}         245.0
+  {slot_data_i[226]}         240.0
+  {slot_data_i[227]}         240.0
+  {slot_data_i[228]}         235.0
+  {slot_data_i[229]}         245.0
+  {slot_data_i[230]}         250.0
+  {slot_data_i[231]}         260.0
+  {slot_data_i[232]}         260.0
+  {slot_data_i[233]}         240.0
+  {slot_data_i[234]}         260.0
+  {slot_data_i[235]}         260.0
+  {slot_data_i[236]}         275.0
+  {slot_data_i[237]}         260.0
+  {slot_data_i[238]}         250.0
+  {slot_data_i[239]}         250.0
   {slot_data_i[240]}         255.0
-  {slot_data_i[241]}         250.0
-  {slot_data_i[242]}         255.0
-  {slot_data_i[243]}         245.0
-  {slot_data_i[244]}         265.0
-  {slot_data_i[245]}         265.0
-  {slot_data_i[246]}         265.0
-  {slot_data_i[247]}         250.0
-  {slot_data_i[248]}         290.0
-  {slot_data_i[249]}         280.0
-  {slot_data_i[250]}         285.0
-  {slot_data_i[251]}         270.0
-  {slot_data_i[252]}         260.0
-  {slot_data_i[253]}         280.0
-  {slot_data_i[254]}         310.0
-  {slot_data_i[255]}         305.0
-  {slot_data_i[256]}         255.0
-  {slot_data_i[257]}         260.0
+  {slot_data_i[241]}         260.0
+  {slot_data_i[242]}         260.0
+  {slot_data_i[243]}         265.0
+  {slot_data_i[244]}         275.0
+  {slot_data_i[245]}         245.0
+  {slot_data_i[246]}         255.0
+  {slot_data_i[247]}         265.0
+  {slot_data_i[248]}         270.0
+  {slot_data_i[249]}         290.0
+  {slot_data_i[250]}         280.0
+  {slot_data_i[251]}         290.0
+  {slot_data_i[252]}         265.0
+  {slot_data_i[253]}         320.0
+  {slot_data_i[254]}         260.0
+  {slot_data_i[255]}         270.0
+  {slot_data_i[256]}         250.0
+  {slot_data_i[257]}         240.0
   {slot_data_i[258]}         245.0
-  {slot_data_i[259]}         265.0
-  {slot_data_i[260]}         240.0
-  {slot_data_i[261]}         240.0
-  {slot_data_i[262]}         265.0
-  {slot_data_i[263]}         250.0
-  {slot_data_i[264]}         275.0
-  {slot_data_i[265]}         265.0
-  {slot_data_i[266]}         235.0
-  {slot_data_i[267]}         250.0
-  {slot_data_i[268]}         250.0
-  {slot_data_i[269]}         250.0
+  {slot_data_i[259]}         240.0
+  {slot_data_i[260]}         235.0
+  {slot_data_i[261]}         245.0
+  {slot_data_i[262]}         260.0
+  {slot_data_i[263]}         240.0
+  {slot_data_i[264]}         250.0
+  {slot_data_i[265]}         245.0
+  {slot_data_i[266]}         260.0
+  {slot_data_i[267]}         255.0
+  {slot_data_i[268]}         285.0
+  {slot_data_i[269]}         270.0
   {slot_data_i[270]}         255.0
   {slot_data_i[271]}         250.0
   {slot_data_i[272]}         260.0
-  {slot_data_i[273]}         255.0
+  {slot_data_i[273]}         250.0
   {slot_data_i[274]}         255.0
-  {slot_data_i[275]}         250.0
-  {slot_data_i[276]}         265.0
-  {slot_data_i[277]}         265.0
-  {slot_data_i[278]}         265.0
-  {slot_data_i[279]}         255.0
-  {slot_data_i[280]}         290.0
-  {slot_data_i[281]}         280.0
-  {slot_data_i[282]}         315.0
-  {slot_data_i[283]}         300.0
-  {slot_data_i[284]}         295.0
-  {slot_data_i[285]}         305.0
-  {slot_data_i[286]}         375.0
-  {slot_data_i[287]}         345.0
-  {slot_data_i[288]}         265.0
-  {slot_data_i[289]}         245.0
-  {slot_data_i[290]}         255.0
-  {slot_data_i[291]}         280.0
-  {slot_data_i[292]}         240.0
-  {slot_data_i[293]}         240.0
-  {slot_data_i[294]}         265.0
-  {slot_data_i[295]}         250.0
+  {slot_data_i[275]}         275.0
+  {slot_data_i[276]}         280.0
+  {slot_data_i[277]}         255.0
+  {slot_data_i[278]}         255.0
+  {slot_data_i[279]}         265.0
+  {slot_data_i[280]}         270.0
+  {slot_data_i[281]}         300.0
+  {slot_data_i[282]}         295.0
+  {slot_data_i[283]}         280.0
+  {slot_data_i[284]}         315.0
+  {slot_data_i[285]}         320.0
+  {slot_data_i[286]}         310.0
+  {slot_data_i[287]}         315.0
+  {slot_data_i[288]}         255.0
+  {slot_data_i[289]}         260.0
+  {slot_data_i[290]}         240.0
+  {slot_data_i[291]}         240.0
+  {slot_data_i[292]}         235.0
+  {slot_data_i[293]}         245.0
+  {slot_data_i[294]}         250.0
+  {slot_data_i[295]}         240.0
   {slot_data_i[296]}         250.0
-  {slot_data_i[297]}         270.0
-  {slot_data_i[298]}         235.0
-  {slot_data_i[299]}         250.0
-  {slot_data_i[300]}         265.0
-  {slot_data_i[301]}         245.0
-  {slot_data_i[302]}         255.0
-  {slot_data_i[303]}         245.0
+  {slot_data_i[297]}         240.0
+  {slot_data_i[298]}         255.0
+  {slot_data_i[299]}         255.0
+  {slot_data_i[300]}         290.0
+  {slot_data_i[301]}         260.0
+  {slot_data_i[302]}         250.0
+  {slot_data_i[303]}         250.0
   {slot_data_i[304]}         255.0
-  {slot_data_i[305]}         250.0
-  {slot_data_i[306]}         255.0
-  {slot_data_i[307]}         245.0
-  {slot_data_i[308]}         265.0
-  {slot_data_i[309]}         270.0
-  {slot_data_i[310]}         265.0
-  {slot_data_i[311]}         260.0
-  {slot_data_i[312]}         290.0
-  {slot_data_i[313]}         280.0
-  {slot_data_i[314]}         285.0
-  {slot_data_i[315]}         270.0
-  {slot_data_i[316]}         285.0
-  {slot_data_i[317]}         280.0
-  {slot_data_i[318]}         345.0
-  {slot_data_i[319]}         340.0
-  {slot_data_i[320]}         255.0
-  {slot_data_i[321]}         250.0
-  {slot_data_i[322]}         245.0
-  {slot_data_i[323]}         265.0
-  {slot_data_i[324]}         240.0
-  {slot_data_i[325]}         240.0
-  {slot_data_i[326]}         265.0
-  {slot_data_i[327]}         250.0
-  {slot_data_i[328]}         275.0
-  {slot_data_i[329]}         255.0
-  {slot_data_i[330]}         240.0
-  {slot_data_i[331]}         250.0
-  {slot_data_i[332]}         240.0
-  {slot_data_i[333]}         240.0
+  {slot_data_i[305]}         260.0
+  {slot_data_i[306]}         260.0
+  {slot_data_i[307]}         265.0
+  {slot_data_i[308]}         275.0
+  {slot_data_i[309]}         255.0
+  {slot_data_i[310]}         255.0
+  {slot_data_i[311]}         270.0
+  {slot_data_i[312]}         275.0
+  {slot_data_i[313]}         300.0
+  {slot_data_i[314]}         275.0
+  {slot_data_i[315]}         290.0
+  {slot_data_i[316]}         295.0
+  {slot_data_i[317]}         320.0
+  {slot_data_i[318]}         285.0
+  {slot_data_i[319]}         295.0
+  {slot_data_i[320]}         240.0
+  {slot_data_i[321]}         245.0
+  {slot_data_i[322]}         240.0
+  {slot_data_i[323]}         240.0
+  {slot_data_i[324]}         235.0
+  {slot_data_i[325]}         245.0
+  {slot_data_i[326]}         260.0
+  {slot_data_i[327]}         245.0
+  {slot_data_i[328]}         250.0
+  {slot_data_i[329]}         245.0
+  {slot_data_i[330]}         260.0
+  {slot_data_i[331]}         260.0
+  {slot_data_i[332]}         275.0
+  {slot_data_i[333]}         270.0
   {slot_data_i[334]}         255.0
   {slot_data_i[335]}         250.0
-  {slot_data_i[336]}         260.0
-  {slot_data_i[337]}         255.0
+  {slot_data_i[336]}         265.0
+  {slot_data_i[337]}         250.0
   {slot_data_i[338]}         255.0
-  {slot_data_i[339]}         250.0
-  {slot_data_i[340]}         265.0
-  {slot_data_i[341]}         265.0
-  {slot_data_i[342]}         260.0
-  {slot_data_i[343]}         240.0
-  {slot_data_i[344]}         290.0
-  {slot_data_i[345]}         280.0
-  {slot_data_i[346]}         315.0
-  {slot_data_i[347]}         300.0
-  {slot_data_i[348]}         295.0
-  {slot_data_i[349]}         305.0
-  {slot_data_i[350]}         375.0
-  {slot_data_i[351]}         340.0
-  {slot_data_i[352]}         250.0
-  {slot_data_i[353]}         235.0
-  {slot_data_i[354]}         245.0
-  {slot_data_i[355]}         265.0
-  {slot_data_i[356]}         240.0
-  {slot_data_i[357]}         240.0
-  {slot_data_i[358]}         265.0
-  {slot_data_i[359]}         250.0
+  {slot_data_i[339]}         275.0
+  {slot_data_i[340]}         270.0
+  {slot_data_i[341]}         240.0
+  {slot_data_i[342]}         270.0
+  {slot_data_i[343]}         265.0
+  {slot_data_i[344]}         270.0
+  {slot_data_i[345]}         315.0
+  {slot_data_i[346]}         295.0
+  {slot_data_i[347]}         280.0
+  {slot_data_i[348]}         315.0
+  {slot_data_i[349]}         320.0
+  {slot_data_i[350]}         310.0
+  {slot_data_i[351]}         315.0
+  {slot_data_i[352]}         245.0
+  {slot_data_i[353]}         250.0
+  {slot_data_i[354]}         240.0
+  {slot_data_i[355]}         240.0
+  {slot_data_i[356]}         235.0
+  {slot_data_i[357]}         245.0
+  {slot_data_i[358]}         250.0
+  {slot_data_i[359]}         240.0
   {slot_data_i[360]}         250.0
-  {slot_data_i[361]}         270.0
-  {slot_data_i[362]}         235.0
-  {slot_data_i[363]}         250.0
-  {slot_data_i[364]}         255.0
-  {slot_data_i[365]}         245.0
-  {slot_data_i[366]}         255.0
-  {slot_data_i[367]}         245.0
+  {slot_data_i[361]}         240.0
+  {slot_data_i[362]}         255.0
+  {slot_data_i[363]}         255.0
+  {slot_data_i[364]}         280.0
+  {slot_data_i[365]}         260.0
+  {slot_data_i[366]}         250.0
+  {slot_data_i[367]}         250.0
   {slot_data_i[368]}         255.0
-  {slot_data_i[369]}         250.0
-  {slot_data_i[370]}         255.0
-  {slot_data_i[371]}         245.0
-  {slot_data_i[372]}         265.0
-  {slot_data_i[373]}         265.0
-  {slot_data_i[374]}         265.0
-  {slot_data_i[375]}         245.0
+  {slot_data_i[369]}         260.0
+  {slot_data_i[370]}         260.0
+  {slot_data_i[371]}         265.0
+  {slot_data_i[372]}         270.0
+  {slot_data_i[373]}         245.0
+  {slot_data_i[374]}         255.0
+  {slot_data_i[375]}         285.0
   {slot_data_i[376]}         290.0
-  {slot_data_i[377]}         280.0
-  {slot_data_i[378]}         285.0
-  {slot_data_i[379]}         270.0
-  {slot_data_i[380]}         285.0
-  {slot_data_i[381]}         280.0
-  {slot_data_i[382]}         340.0
-  {slot_data_i[383]}         340.0
+  {slot_data_i[377]}         315.0
+  {slot_data_i[378]}         275.0
+  {slot_data_i[379]}         290.0
+  {slot_data_i[380]}         295.0
+  {slot_data_i[381]}         320.0
+  {slot_data_i[382]}         285.0
+  {slot_data_i[383]}         295.0
   {slot_data_i[384]}         255.0
-  {slot_data_i[385]}         265.0
+  {slot_data_i[385]}         240.0
   {slot_data_i[386]}         245.0
-  {slot_data_i[387]}         265.0
-  {slot_data_i[388]}         240.0
+  {slot_data_i[387]}         245.0
+  {slot_data_i[388]}         235.0
   {slot_data_i[389]}         245.0
   {slot_data_i[390]}         265.0
-  {slot_data_i[391]}         250.0
-  {slot_data_i[392]}         270.0
-  {slot_data_i[393]}         270.0
-  {slot_data_i[394]}         240.0
-  {slot_data_i[395]}         250.0
-  {slot_data_i[396]}         250.0
-  {slot_data_i[397]}         250.0
+  {slot_data_i[391]}         245.0
+  {slot_data_i[392]}         250.0
+  {slot_data_i[393]}         240.0
+  {slot_data_i[394]}         260.0
+  {slot_data_i[395]}         260.0
+  {slot_data_i[396]}         285.0
+  {slot_data_i[397]}         270.0
   {slot_data_i[398]}         255.0
   {slot_data_i[399]}         250.0
-  {slot_data_i[400]}         260.0
-  {slot_data_i[401]}         255.0
+  {slot_data_i[400]}         265.0
+  {slot_data_i[401]}         250.0
   {slot_data_i[402]}         255.0
-  {slot_data_i[403]}         255.0
-  {slot_data_i[404]}         265.0
-  {slot_data_i[405]}         265.0
-  {slot_data_i[406]}         265.0
-  {slot_data_i[407]}         255.0
-  {slot_data_i[408]}         290.0
-  {slot_data_i[409]}         280.0
-  {slot_data_i[410]}         315.0
-  {slot_data_i[411]}         300.0
-  {slot_data_i[412]}         295.0
-  {slot_data_i[413]}         305.0
-  {slot_data_i[414]}         380.0
-  {slot_data_i[415]}         345.0
-  {slot_data_i[416]}         255.0
-  {slot_data_i[417]}         245.0
-  {slot_data_i[418]}         260.0
-  {slot_data_i[419]}         280.0
-  {slot_data_i[420]}         240.0
+  {slot_data_i[403]}         275.0
+  {slot_data_i[404]}         280.0
+  {slot_data_i[405]}         255.0
+  {slot_data_i[406]}         250.0
+  {slot_data_i[407]}         265.0
+  {slot_data_i[408]}         270.0
+  {slot_data_i[409]}         290.0
+  {slot_data_i[410]}         295.0
+  {slot_data_i[411]}         280.0
+  {slot_data_i[412]}         315.0
+  {slot_data_i[413]}         320.0
+  {slot_data_i[414]}         310.0
+  {slot_data_i[415]}         320.0
+  {slot_data_i[416]}         260.0
+  {slot_data_i[417]}         240.0
+  {slot_data_i[418]}         240.0
+  {slot_data_i[419]}         240.0
+  {slot_data_i[420]}         235.0
   {slot_data_i[421]}         245.0
-  {slot_data_i[422]}         265.0
-  {slot_data_i[423]}         250.0
+  {slot_data_i[422]}         250.0
+  {slot_data_i[423]}         240.0
   {slot_data_i[424]}         250.0
-  {slot_data_i[425]}         270.0
-  {slot_data_i[426]}         235.0
-  {slot_data_i[427]}         250.0
-  {slot_data_i[428]}         255.0
-  {slot_data_i[429]}         245.0
-  {slot_data_i[430]}         255.0
-  {slot_data_i[431]}         245.0
-  {slot_data_i[432]}         255.0
-  {slot_data_i[433]}         250.0
-  {slot_data_i[434]}         255.0
-  {slot_data_i[435]}         245.0
-  {slot_data_i[436]}         265.0
-  {slot_data_i[437]}         265.0
-  {slot_data_i[438]}         265.0
-  {slot_data_i[439]}         260.0
-  {slot_data_i[440]}         290.0
-  {slot_data_i[441]}         280.0
-  {slot_data_i[442]}         285.0
-  {slot_data_i[443]}         270.0
-  {slot_data_i[444]}         290.0
-  {slot_data_i[445]}         280.0
-  {slot_data_i[446]}         350.0
-  {slot_data_i[447]}         340.0
-  {slot_data_i[448]}         255.0
-  {slot_data_i[449]}         260.0
-  {slot_data_i[450]}         245.0
-  {slot_data_i[451]}         265.0
-  {slot_data_i[452]}         240.0
-  {slot_data_i[453]}         255.0
+  {slot_data_i[425]}         240.0
+  {slot_data_i[426]}         255.0
+  {slot_data_i[427]}         255.0
+  {slot_data_i[428]}         290.0
+  {slot_data_i[429]}         260.0
+  {slot_data_i[430]}         250.0
+  {slot_data_i[431]}         250.0
+  {slot_data_i[432]}         260.0
+  {slot_data_i[433]}         260.0
+  {slot_data_i[434]}         260.0
+  {slot_data_i[435]}         265.0
+  {slot_data_i[436]}         280.0
+  {slot_data_i[437]}         255.0
+  {slot_data_i[438]}         255.0
+  {slot_data_i[439]}         265.0
+  {slot_data_i[440]}         270.0
+  {slot_data_i[441]}         290.0
+  {slot_data_i[442]}         280.0
+  {slot_data_i[443]}         290.0
+  {slot_data_i[444]}         295.0
+  {slot_data_i[445]}         320.0
+  {slot_data_i[446]}         290.0
+  {slot_data_i[447]}         295.0
+  {slot_data_i[448]}         245.0
+  {slot_data_i[449]}         240.0
+  {slot_data_i[450]}         235.0
+  {slot_data_i[451]}         240.0
+  {slot_data_i[452]}         235.0
+  {slot_data_i[453]}         245.0
   {slot_data_i[454]}         265.0
-  {slot_data_i[455]}         250.0
-  {slot_data_i[456]}         270.0
-  {slot_data_i[457]}         255.0
-  {slot_data_i[458]}         255.0
-  {slot_data_i[459]}         250.0
-  {slot_data_i[460]}         240.0
-  {slot_data_i[461]}         240.0
+  {slot_data_i[455]}         240.0
+  {slot_data_i[456]}         250.0
+  {slot_data_i[457]}         245.0
+  {slot_data_i[458]}         260.0
+  {slot_data_i[459]}         255.0
+  {slot_data_i[460]}         275.0
+  {slot_data_i[461]}         270.0
   {slot_data_i[462]}         255.0
   {slot_data_i[463]}         250.0
-  {slot_data_i[464]}         260.0
-  {slot_data_i[465]}         255.0
+  {slot_data_i[464]}         265.0
+  {slot_data_i[465]}         250.0
   {slot_data_i[466]}         255.0
-  {slot_data_i[467]}         265.0
-  {slot_data_i[468]}         265.0
-  {slot_data_i[469]}         265.0
-  {slot_data_i[470]}         260.0
-  {slot_data_i[471]}         240.0
-  {slot_data_i[472]}         290.0
-  {slot_data_i[473]}         280.0
-  {slot_data_i[474]}         315.0
-  {slot_data_i[475]}         300.0
-  {slot_data_i[476]}         285.0
+  {slot_data_i[467]}         275.0
+  {slot_data_i[468]}         270.0
+  {slot_data_i[469]}         240.0
+  {slot_data_i[470]}         250.0
+  {slot_data_i[471]}         265.0
+  {slot_data_i[472]}         270.0
+  {slot_data_i[473]}         290.0
+  {slot_data_i[474]}         295.0
+  {slot_data_i[475]}         280.0
+  {slot_data_i[476]}         300.0
   {slot_data_i[477]}         305.0
-  {slot_data_i[478]}         360.0
-  {slot_data_i[479]}         325.0
-  {slot_data_i[480]}         255.0
-  {slot_data_i[481]}         235.0
-  {slot_data_i[482]}         245.0
-  {slot_data_i[483]}         265.0
-  {slot_data_i[484]}         240.0
-  {slot_data_i[485]}         255.0
-  {slot_data_i[486]}         265.0
-  {slot_data_i[487]}         250.0
+  {slot_data_i[478]}         295.0
+  {slot_data_i[479]}         305.0
+  {slot_data_i[480]}         250.0
+  {slot_data_i[481]}         240.0
+  {slot_data_i[482]}         240.0
+  {slot_data_i[483]}         240.0
+  {slot_data_i[484]}         235.0
+  {slot_data_i[485]}         245.0
+  {slot_data_i[486]}         250.0
+  {slot_data_i[487]}         240.0
   {slot_data_i[488]}         250.0
-  {slot_data_i[489]}         270.0
-  {slot_data_i[490]}         235.0
-  {slot_data_i[491]}         250.0
-  {slot_data_i[492]}         255.0
-  {slot_data_i[493]}         245.0
-  {slot_data_i[494]}         255.0
-  {slot_data_i[495]}         245.0
-  {slot_data_i[496]}         255.0
-  {slot_data_i[497]}         250.0
-  {slot_data_i[498]}         255.0
-  {slot_data_i[499]}         245.0
-  {slot_data_i[500]}         265.0
-  {slot_data_i[501]}         265.0
-  {slot_data_i[502]}         265.0
-  {slot_data_i[503]}         245.0
-  {slot_data_i[504]}         290.0
-  {slot_data_i[505]}         280.0
-  {slot_data_i[506]}         285.0
-  {slot_data_i[507]}         270.0
-  {slot_data_i[508]}         275.0
-  {slot_data_i[509]}         280.0
-  {slot_data_i[510]}         330.0
-  {slot_data_i[511]}         320.0
-  {wb_data_o[0]}             280.0
-  {wb_data_o[1]}             260.0
+  {slot_data_i[489]}         240.0
+  {slot_data_i[490]}         255.0
+  {slot_data_i[491]}         255.0
+  {slot_data_i[492]}         280.0
+  {slot_data_i[493]}         260.0
+  {slot_data_i[494]}         250.0
+  {slot_data_i[495]}         250.0
+  {slot_data_i[496]}         260.0
+  {slot_data_i[497]}         260.0
+  {slot_data_i[498]}         260.0
+  {slot_data_i[499]}         265.0
+  {slot_data_i[500]}         270.0
+  {slot_data_i[501]}         245.0
+  {slot_data_i[502]}         255.0
+  {slot_data_i[503]}         265.0
+  {slot_data_i[504]}         270.0
+  {slot_data_i[505]}         290.0
+  {slot_data_i[506]}         275.0
+  {slot_data_i[507]}         290.0
+  {slot_data_i[508]}         280.0
+  {slot_data_i[509]}         320.0
+  {slot_data_i[510]}         275.0
+  {slot_data_i[511]}         280.0
+  {wb_data_o[0]}             265.0
+  {wb_data_o[1]}             270.0
   {wb_data_o[2]}             265.0
-  {wb_data_o[3]}             290.0
-  {wb_data_o[4]}             275.0
-  {wb_data_o[5]}             275.0
-  {wb_data_o[6]}             295.0
-  {wb_data_o[7]}             290.0
-  {wb_data_o[8]}             305.0
-  {wb_data_o[9]}             310.0
-  {wb_data_o[10]}            295.0
+  {wb_data_o[3]}             275.0
+  {wb_data_o[4]}             265.0
+  {wb_data_o[5]}             295.0
+  {wb_data_o[6]}             285.0
+  {wb_data_o[7]}             280.0
+  {wb_data_o[8]}             285.0
+  {wb_data_o[9]}             285.0
+  {wb_data_o[10]}            290.0
   {wb_data_o[11]}            275.0
-  {wb_data_o[12]}            290.0
+  {wb_data_o[12]}            335.0
   {wb_data_o[13]}            290.0
   {wb_data_o[14]}            280.0
-  {wb_data_o[15]}            305.0
-  {wb_data_o[16]}            315.0
+  {wb_data_o[15]}            300.0
+  {wb_data_o[16]}            300.0
   {wb_data_o[17]}            310.0
-  {wb_data_o[18]}            320.0
-  {wb_data_o[19]}            295.0
-  {wb_data_o[20]}            295.0
-  {wb_data_o[21]}            300.0
-  {wb_data_o[22]}            295.0
-  {wb_data_o[23]}            280.0
-  {wb_data_o[24]}            330.0
-  {wb_data_o[25]}            335.0
-  {wb_data_o[26]}            375.0
-  {wb_data_o[27]}            355.0
-  {wb_data_o[28]}            380.0
-  {wb_data_o[29]}            360.0
-  {wb_data_o[30]}            520.0
-  {wb_data_o[31]}            455.0
-  {wb_data_o[32]}            260.0
-  {wb_data_o[33]}            250.0
-  {wb_data_o[34]}            265.0
-  {wb_data_o[35]}            290.0
-  {wb_data_o[36]}            275.0
-  {wb_data_o[37]}            280.0
-  {wb_data_o[38]}            295.0
-  {wb_data_o[39]}            290.0
-  {wb_data_o[40]}            280.0
-  {wb_data_o[41]}            290.0
-  {wb_data_o[42]}            275.0
-  {wb_data_o[43]}            285.0
-  {wb_data_o[44]}            275.0
+  {wb_data_o[18]}            310.0
+  {wb_data_o[19]}            340.0
+  {wb_data_o[20]}            305.0
+  {wb_data_o[21]}            285.0
+  {wb_data_o[22]}            290.0
+  {wb_data_o[23]}            325.0
+  {wb_data_o[24]}            315.0
+  {wb_data_o[25]}            345.0
+  {wb_data_o[26]}            370.0
+  {wb_data_o[27]}            360.0
+  {wb_data_o[28]}            415.0
+  {wb_data_o[29]}            420.0
+  {wb_data_o[30]}            405.0
+  {wb_data_o[31]}            415.0
+  {wb_data_o[32]}            265.0
+  {wb_data_o[33]}            260.0
+  {wb_data_o[34]}            285.0
+  {wb_data_o[35]}            260.0
+  {wb_data_o[36]}            255.0
+  {wb_data_o[37]}            285.0
+  {wb_data_o[38]}            285.0
+  {wb_data_o[39]}            280.0
+  {wb_data_o[40]}            285.0
+  {wb_data_o[41]}            275.0
+  {wb_data_o[42]}            280.0
+  {wb_data_o[43]}            275.0
+  {wb_data_o[44]}            345.0
   {wb_data_o[45]}            295.0
-  {wb_data_o[46]}            285.0
-  {wb_data_o[47]}            295.0
-  {wb_data_o[48]}            295.0
+  {wb_data_o[46]}            280.0
+  {wb_data_o[47]}            285.0
+  {wb_data_o[48]}            300.0
   {wb_data_o[49]}            290.0
-  {wb_data_o[50]}            295.0
-  {wb_data_o[51]}            305.0
+  {wb_data_o[50]}            280.0
+  {wb_data_o[51]}            330.0
   {wb_data_o[52]}            295.0
-  {wb_data_o[53]}            300.0
-  {wb_data_o[54]}            295.0
-  {wb_data_o[55]}            285.0
-  {wb_data_o[56]}            330.0
-  {wb_data_o[57]}            315.0
-  {wb_data_o[58]}            340.0
-  {wb_data_o[59]}            325.0
-  {wb_data_o[60]}            365.0
-  {wb_data_o[61]}            345.0
-  {wb_data_o[62]}            465.0
-  {wb_data_o[63]}            450.0
-  {wb_slot_o[0]}             225.0
-  {wb_slot_o[1]}             215.0
-  {wb_slot_o[2]}             215.0
+  {wb_data_o[53]}            290.0
+  {wb_data_o[54]}            305.0
+  {wb_data_o[55]}            315.0
+  {wb_data_o[56]}            310.0
+  {wb_data_o[57]}            330.0
+  {wb_data_o[58]}            335.0
+  {wb_data_o[59]}            360.0
+  {wb_data_o[60]}            380.0
+  {wb_data_o[61]}            415.0
+  {wb_data_o[62]}            370.0
+  {wb_data_o[63]}            380.0
+  {wb_slot_o[0]}             220.0
+  {wb_slot_o[1]}             210.0
+  {wb_slot_o[2]}             210.0
   wb_valid_o                 240.0
 }
 
@@ -2974,7 +2974,7 @@ dict set asu_budgets asu_resp {
   {ing_rsp_i[76]}              0.0
   {ing_rsp_i[77]}              0.0
   ing_valid_i                440.0
-  mon_ready_o                195.0
+  mon_ready_o                230.0
   {mon_rsp_i[0]}            1110.0
   {mon_rsp_i[1]}            1110.0
   {mon_rsp_i[2]}            1110.0
@@ -2984,7 +2984,7 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[6]}            1110.0
   {mon_rsp_i[7]}            1110.0
   {mon_rsp_i[8]}            1110.0
-  {mon_rsp_i[9]}             515.0
+  {mon_rsp_i[9]}            1110.0
   {mon_rsp_i[10]}           1110.0
   {mon_rsp_i[11]}            955.0
   {mon_rsp_i[12]}           1225.0
@@ -3053,9 +3053,9 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[75]}              0.0
   {mon_rsp_i[76]}              0.0
   {mon_rsp_i[77]}              0.0
-  mon_valid_i                350.0
+  mon_valid_i                360.0
   rst_ni                     187.6
-  sobj_ready_o               385.0
+  sobj_ready_o               410.0
   {sobj_rsp_i[0]}           1445.0
   {sobj_rsp_i[1]}           1445.0
   {sobj_rsp_i[2]}           1445.0
@@ -3134,23 +3134,23 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[75]}          1505.0
   {sobj_rsp_i[76]}          1505.0
   {sobj_rsp_i[77]}          1445.0
-  sobj_valid_i               275.0
-  wake_ready_o               245.0
-  {wake_rsp_i[0]}           1045.0
-  {wake_rsp_i[1]}           1045.0
-  {wake_rsp_i[2]}           1045.0
-  {wake_rsp_i[3]}           1045.0
-  {wake_rsp_i[4]}           1045.0
-  {wake_rsp_i[5]}           1045.0
-  {wake_rsp_i[6]}           1045.0
+  sobj_valid_i               300.0
+  wake_ready_o               295.0
+  {wake_rsp_i[0]}           1020.0
+  {wake_rsp_i[1]}           1020.0
+  {wake_rsp_i[2]}           1110.0
+  {wake_rsp_i[3]}           1110.0
+  {wake_rsp_i[4]}           1020.0
+  {wake_rsp_i[5]}           1020.0
+  {wake_rsp_i[6]}           1020.0
   {wake_rsp_i[7]}           1110.0
   {wake_rsp_i[8]}           1110.0
-  {wake_rsp_i[9]}           1110.0
-  {wake_rsp_i[10]}          1045.0
+  {wake_rsp_i[9]}           1020.0
+  {wake_rsp_i[10]}          1020.0
   {wake_rsp_i[11]}             0.0
   {wake_rsp_i[12]}             0.0
   {wake_rsp_i[13]}          1110.0
-  {wake_rsp_i[14]}          1045.0
+  {wake_rsp_i[14]}          1110.0
   {wake_rsp_i[15]}             0.0
   {wake_rsp_i[16]}             0.0
   {wake_rsp_i[17]}             0.0
@@ -3214,7 +3214,7 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[75]}          1110.0
   {wake_rsp_i[76]}          1110.0
   {wake_rsp_i[77]}          1110.0
-  wake_valid_i               315.0
+  wake_valid_i               495.0
 }
 
 dict set asu_budgets asu_csr {
@@ -3371,7 +3371,7 @@ dict set asu_budgets asu_csr {
   {cfg_o[95]}                205.0
   {cfg_o[96]}                225.0
   {cfg_o[97]}                205.0
-  {cfg_o[98]}                200.0
+  {cfg_o[98]}                205.0
   {cfg_o[99]}                205.0
   {cfg_o[100]}               205.0
   {cfg_o[101]}               205.0
@@ -3474,7 +3474,7 @@ dict set asu_budgets asu_csr {
   {err_i[55]}                  0.0
   {err_i[56]}                  0.0
   {err_i[57]}                  0.0
-  {err_i[58]}                205.0
+  {err_i[58]}                210.0
   {err_i[59]}                205.0
   {err_i[60]}                200.0
   {err_i[61]}                195.0
@@ -3696,56 +3696,56 @@ dict set asu_budgets asu_csr {
   {err_valid_i[2]}           330.0
   {err_valid_i[3]}           325.0
   {err_valid_i[4]}           320.0
-  flush_busy_i               275.0
-  flush_o                    170.0
-  idle_i                    1060.0
-  init_busy_i                365.0
+  flush_busy_i               515.0
+  flush_o                    190.0
+  idle_i                    1070.0
+  init_busy_i                370.0
   irq_error_o               1500.0
   irq_threshold_o           1500.0
-  {link_cfg_write_data_o[0]}   885.0
-  {link_cfg_write_data_o[1]}   880.0
-  {link_cfg_write_data_o[2]}   880.0
-  {link_cfg_write_data_o[3]}   895.0
-  {link_cfg_write_data_o[4]}   785.0
-  {link_cfg_write_data_o[5]}   800.0
-  {link_cfg_write_data_o[6]}   785.0
-  {link_cfg_write_data_o[7]}   785.0
-  {link_cfg_write_data_o[8]}   790.0
-  {link_cfg_write_data_o[9]}   800.0
-  {link_cfg_write_data_o[10]}   905.0
-  {link_cfg_write_index_o[0]}   105.0
-  {link_cfg_write_index_o[1]}   110.0
-  {link_cfg_write_index_o[2]}   110.0
-  {link_cfg_write_index_o[3]}   105.0
-  link_cfg_write_o           960.0
-  {link_reg_cfg_i[0]}        840.0
-  {link_reg_cfg_i[1]}        830.0
-  {link_reg_cfg_i[2]}        835.0
-  {link_reg_cfg_i[3]}        840.0
-  {link_reg_cfg_i[4]}        720.0
-  {link_reg_cfg_i[5]}        735.0
-  {link_reg_cfg_i[6]}        720.0
-  {link_reg_cfg_i[7]}        720.0
-  {link_reg_cfg_i[8]}        725.0
-  {link_reg_cfg_i[9]}        720.0
-  {link_reg_cfg_i[10]}       780.0
-  {link_reg_index_o[0]}      145.0
-  {link_reg_index_o[1]}      150.0
-  {link_reg_index_o[2]}      140.0
-  {link_reg_index_o[3]}      130.0
-  {link_reg_state_i[0]}     1280.0
-  {link_reg_state_i[1]}      670.0
-  {link_reg_state_i[2]}      675.0
-  {link_reg_state_i[3]}      765.0
-  {link_reg_state_i[4]}      735.0
-  {link_reg_state_i[5]}      735.0
-  {link_reg_state_i[6]}      735.0
-  {link_reg_state_i[7]}      740.0
-  {link_reg_state_i[8]}     1225.0
-  {link_reg_state_i[9]}     1175.0
-  {link_reg_state_i[10]}    1280.0
-  {link_reg_state_i[11]}    1280.0
-  {link_reg_state_i[12]}    1255.0
+  {link_cfg_write_data_o[0]}   775.0
+  {link_cfg_write_data_o[1]}   775.0
+  {link_cfg_write_data_o[2]}   780.0
+  {link_cfg_write_data_o[3]}   765.0
+  {link_cfg_write_data_o[4]}   675.0
+  {link_cfg_write_data_o[5]}   695.0
+  {link_cfg_write_data_o[6]}   680.0
+  {link_cfg_write_data_o[7]}   680.0
+  {link_cfg_write_data_o[8]}   670.0
+  {link_cfg_write_data_o[9]}   675.0
+  {link_cfg_write_data_o[10]}   805.0
+  {link_cfg_write_index_o[0]}   125.0
+  {link_cfg_write_index_o[1]}   130.0
+  {link_cfg_write_index_o[2]}   135.0
+  {link_cfg_write_index_o[3]}   150.0
+  link_cfg_write_o           870.0
+  {link_reg_cfg_i[0]}        675.0
+  {link_reg_cfg_i[1]}        680.0
+  {link_reg_cfg_i[2]}        705.0
+  {link_reg_cfg_i[3]}        685.0
+  {link_reg_cfg_i[4]}        590.0
+  {link_reg_cfg_i[5]}        600.0
+  {link_reg_cfg_i[6]}        585.0
+  {link_reg_cfg_i[7]}        560.0
+  {link_reg_cfg_i[8]}        570.0
+  {link_reg_cfg_i[9]}        560.0
+  {link_reg_cfg_i[10]}       630.0
+  {link_reg_index_o[0]}      155.0
+  {link_reg_index_o[1]}      165.0
+  {link_reg_index_o[2]}      180.0
+  {link_reg_index_o[3]}      205.0
+  {link_reg_state_i[0]}     1190.0
+  {link_reg_state_i[1]}      660.0
+  {link_reg_state_i[2]}      645.0
+  {link_reg_state_i[3]}      635.0
+  {link_reg_state_i[4]}      595.0
+  {link_reg_state_i[5]}      605.0
+  {link_reg_state_i[6]}      580.0
+  {link_reg_state_i[7]}      585.0
+  {link_reg_state_i[8]}     1080.0
+  {link_reg_state_i[9]}     1025.0
+  {link_reg_state_i[10]}    1105.0
+  {link_reg_state_i[11]}    1110.0
+  {link_reg_state_i[12]}    1095.0
   obj_cmd_done_i             390.0
   {obj_cmd_o[0]}            1050.0
   {obj_cmd_o[1]}            1050.0
@@ -3827,67 +3827,67 @@ dict set asu_budgets asu_csr {
   {obj_cmd_o[77]}           1050.0
   {obj_cmd_o[78]}           1050.0
   {obj_cmd_o[79]}           1050.0
-  {obj_cmd_o[80]}            705.0
-  {obj_cmd_o[81]}            775.0
-  {obj_cmd_o[82]}            775.0
-  {obj_cmd_o[83]}            775.0
-  {obj_cmd_o[84]}            775.0
-  {obj_cmd_o[85]}            775.0
-  {obj_cmd_o[86]}            775.0
-  {obj_cmd_o[87]}            775.0
-  {obj_cmd_o[88]}            775.0
-  {obj_cmd_o[89]}            775.0
-  {obj_cmd_o[90]}            775.0
-  {obj_cmd_o[91]}            775.0
-  {obj_cmd_o[92]}            775.0
-  {obj_cmd_o[93]}            775.0
-  {obj_cmd_o[94]}            775.0
-  {obj_cmd_o[95]}            775.0
-  {obj_cmd_o[96]}            775.0
-  {obj_cmd_o[97]}            775.0
-  {obj_cmd_o[98]}            775.0
-  {obj_cmd_o[99]}            775.0
-  {obj_cmd_o[100]}           775.0
-  {obj_cmd_o[101]}           775.0
-  {obj_cmd_o[102]}           775.0
-  {obj_cmd_o[103]}           775.0
-  {obj_cmd_o[104]}           775.0
-  {obj_cmd_o[105]}           775.0
-  {obj_cmd_o[106]}           775.0
-  {obj_cmd_o[107]}           775.0
-  {obj_cmd_o[108]}           775.0
-  {obj_cmd_o[109]}           775.0
-  {obj_cmd_o[110]}           775.0
+  {obj_cmd_o[80]}            615.0
+  {obj_cmd_o[81]}            725.0
+  {obj_cmd_o[82]}            725.0
+  {obj_cmd_o[83]}            725.0
+  {obj_cmd_o[84]}            725.0
+  {obj_cmd_o[85]}            725.0
+  {obj_cmd_o[86]}            725.0
+  {obj_cmd_o[87]}            725.0
+  {obj_cmd_o[88]}            725.0
+  {obj_cmd_o[89]}            725.0
+  {obj_cmd_o[90]}            725.0
+  {obj_cmd_o[91]}            725.0
+  {obj_cmd_o[92]}            725.0
+  {obj_cmd_o[93]}            725.0
+  {obj_cmd_o[94]}            725.0
+  {obj_cmd_o[95]}            725.0
+  {obj_cmd_o[96]}            725.0
+  {obj_cmd_o[97]}            725.0
+  {obj_cmd_o[98]}            725.0
+  {obj_cmd_o[99]}            725.0
+  {obj_cmd_o[100]}           725.0
+  {obj_cmd_o[101]}           725.0
+  {obj_cmd_o[102]}           725.0
+  {obj_cmd_o[103]}           725.0
+  {obj_cmd_o[104]}           725.0
+  {obj_cmd_o[105]}           725.0
+  {obj_cmd_o[106]}           725.0
+  {obj_cmd_o[107]}           725.0
+  {obj_cmd_o[108]}           725.0
+  {obj_cmd_o[109]}           725.0
+  {obj_cmd_o[110]}           725.0
   {obj_cmd_o[111]}           725.0
   {obj_cmd_o[112]}          1050.0
   {obj_cmd_o[113]}          1050.0
   {obj_cmd_o[114]}          1050.0
-  {obj_cmd_o[115]}           255.0
-  {obj_cmd_o[116]}           250.0
-  {obj_cmd_o[117]}           250.0
-  {obj_cmd_o[118]}           250.0
-  {obj_cmd_o[119]}           250.0
-  {obj_cmd_o[120]}           250.0
-  {obj_cmd_o[121]}           250.0
-  {obj_cmd_o[122]}           255.0
+  {obj_cmd_o[115]}           260.0
+  {obj_cmd_o[116]}           260.0
+  {obj_cmd_o[117]}           260.0
+  {obj_cmd_o[118]}           260.0
+  {obj_cmd_o[119]}           260.0
+  {obj_cmd_o[120]}           260.0
+  {obj_cmd_o[121]}           280.0
+  {obj_cmd_o[122]}           265.0
   {obj_cmd_o[123]}           435.0
-  obj_cmd_ready_i           1260.0
-  {obj_cmd_state_i[0]}      1045.0
-  {obj_cmd_state_i[1]}      1045.0
-  {obj_cmd_state_i[2]}      1045.0
-  {obj_cmd_state_i[3]}      1045.0
-  {obj_cmd_state_i[4]}      1045.0
-  {obj_cmd_state_i[5]}      1045.0
-  {obj_cmd_state_i[6]}      1045.0
-  {obj_cmd_state_i[7]}      1045.0
-  {obj_cmd_state_i[8]}      1045.0
-  {obj_cmd_state_i[9]}      1045.0
-  {obj_cmd_state_i[10]}     1045.0
-  {obj_cmd_state_i[11]}     1045.0
-  {obj_cmd_state_i[12]}     1045.0
-  {obj_cmd_state_i[13]}     1045.0
-  {obj_cmd_state_i[14]}     1045.0
-  {obj_cmd_state_i[15]}     1045.0
+  obj_cmd_ready_i           1220.0
+  {obj_cmd_state_i[0]}      1120.0
+  {obj_cmd_state_i[1]}      1120.0
+  {obj_cmd_state_i[2]}      1120.0
+  {obj_cmd_state_i[3]}      1120.0
+  {obj_cmd_state_i[4]}      1120.0
+  {obj_cmd_state_i[5]}      1120.0
+  {obj_cmd_state_i[6]}      1120.0
+  {obj_cmd_state_i[7]}      1120.0
+  {obj_cmd_state_i[8]}      1120.0
+  {obj_cmd_state_i[9]}      1120.0
+  {obj_cmd_state_i[10]}     1120.0
+  {obj_cmd_state_i[11]}     1120.0
+  {obj_cmd_state_i[12]}     1120.0
+  {obj_cmd_state_i[13]}     1120.0
+  {obj_cmd_state_i[14]}     1120.0
+  {obj_cmd_state_i[15]}     1120.0
   {obj_cmd_state_i[16]}     1050.0
   {obj_cmd_state_i[17]}     1050.0
   {obj_cmd_state_i[18]}      830.0
@@ -4006,8 +4006,8 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[131]}     525.0
   {obj_cmd_state_i[132]}     545.0
   {obj_cmd_state_i[133]}    1170.0
-  obj_cmd_valid_o            360.0
-  parity_inject_done_i       715.0
+  obj_cmd_valid_o            330.0
+  parity_inject_done_i       680.0
   parity_inject_o            380.0
   rst_ni                     187.6
   {thresh_obj_i[0]}          365.0
@@ -4121,7 +4121,7 @@ dict set asu_budgets asu_sobj {
   {cfg_i[95]}                205.0
   {cfg_i[96]}                225.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                200.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
@@ -4246,67 +4246,67 @@ dict set asu_budgets asu_sobj {
   {cmd_i[77]}               1050.0
   {cmd_i[78]}               1050.0
   {cmd_i[79]}               1050.0
-  {cmd_i[80]}                705.0
-  {cmd_i[81]}                775.0
-  {cmd_i[82]}                775.0
-  {cmd_i[83]}                775.0
-  {cmd_i[84]}                775.0
-  {cmd_i[85]}                775.0
-  {cmd_i[86]}                775.0
-  {cmd_i[87]}                775.0
-  {cmd_i[88]}                775.0
-  {cmd_i[89]}                775.0
-  {cmd_i[90]}                775.0
-  {cmd_i[91]}                775.0
-  {cmd_i[92]}                775.0
-  {cmd_i[93]}                775.0
-  {cmd_i[94]}                775.0
-  {cmd_i[95]}                775.0
-  {cmd_i[96]}                775.0
-  {cmd_i[97]}                775.0
-  {cmd_i[98]}                775.0
-  {cmd_i[99]}                775.0
-  {cmd_i[100]}               775.0
-  {cmd_i[101]}               775.0
-  {cmd_i[102]}               775.0
-  {cmd_i[103]}               775.0
-  {cmd_i[104]}               775.0
-  {cmd_i[105]}               775.0
-  {cmd_i[106]}               775.0
-  {cmd_i[107]}               775.0
-  {cmd_i[108]}               775.0
-  {cmd_i[109]}               775.0
-  {cmd_i[110]}               775.0
+  {cmd_i[80]}                615.0
+  {cmd_i[81]}                725.0
+  {cmd_i[82]}                725.0
+  {cmd_i[83]}                725.0
+  {cmd_i[84]}                725.0
+  {cmd_i[85]}                725.0
+  {cmd_i[86]}                725.0
+  {cmd_i[87]}                725.0
+  {cmd_i[88]}                725.0
+  {cmd_i[89]}                725.0
+  {cmd_i[90]}                725.0
+  {cmd_i[91]}                725.0
+  {cmd_i[92]}                725.0
+  {cmd_i[93]}                725.0
+  {cmd_i[94]}                725.0
+  {cmd_i[95]}                725.0
+  {cmd_i[96]}                725.0
+  {cmd_i[97]}                725.0
+  {cmd_i[98]}                725.0
+  {cmd_i[99]}                725.0
+  {cmd_i[100]}               725.0
+  {cmd_i[101]}               725.0
+  {cmd_i[102]}               725.0
+  {cmd_i[103]}               725.0
+  {cmd_i[104]}               725.0
+  {cmd_i[105]}               725.0
+  {cmd_i[106]}               725.0
+  {cmd_i[107]}               725.0
+  {cmd_i[108]}               725.0
+  {cmd_i[109]}               725.0
+  {cmd_i[110]}               725.0
   {cmd_i[111]}               725.0
   {cmd_i[112]}              1050.0
   {cmd_i[113]}              1050.0
   {cmd_i[114]}              1050.0
-  {cmd_i[115]}               255.0
-  {cmd_i[116]}               250.0
-  {cmd_i[117]}               250.0
-  {cmd_i[118]}               250.0
-  {cmd_i[119]}               250.0
-  {cmd_i[120]}               250.0
-  {cmd_i[121]}               250.0
-  {cmd_i[122]}               255.0
+  {cmd_i[115]}               260.0
+  {cmd_i[116]}               260.0
+  {cmd_i[117]}               260.0
+  {cmd_i[118]}               260.0
+  {cmd_i[119]}               260.0
+  {cmd_i[120]}               260.0
+  {cmd_i[121]}               280.0
+  {cmd_i[122]}               265.0
   {cmd_i[123]}               435.0
-  cmd_ready_o               1260.0
-  {cmd_state_o[0]}          1045.0
-  {cmd_state_o[1]}          1045.0
-  {cmd_state_o[2]}          1045.0
-  {cmd_state_o[3]}          1045.0
-  {cmd_state_o[4]}          1045.0
-  {cmd_state_o[5]}          1045.0
-  {cmd_state_o[6]}          1045.0
-  {cmd_state_o[7]}          1045.0
-  {cmd_state_o[8]}          1045.0
-  {cmd_state_o[9]}          1045.0
-  {cmd_state_o[10]}         1045.0
-  {cmd_state_o[11]}         1045.0
-  {cmd_state_o[12]}         1045.0
-  {cmd_state_o[13]}         1045.0
-  {cmd_state_o[14]}         1045.0
-  {cmd_state_o[15]}         1045.0
+  cmd_ready_o               1220.0
+  {cmd_state_o[0]}          1120.0
+  {cmd_state_o[1]}          1120.0
+  {cmd_state_o[2]}          1120.0
+  {cmd_state_o[3]}          1120.0
+  {cmd_state_o[4]}          1120.0
+  {cmd_state_o[5]}          1120.0
+  {cmd_state_o[6]}          1120.0
+  {cmd_state_o[7]}          1120.0
+  {cmd_state_o[8]}          1120.0
+  {cmd_state_o[9]}          1120.0
+  {cmd_state_o[10]}         1120.0
+  {cmd_state_o[11]}         1120.0
+  {cmd_state_o[12]}         1120.0
+  {cmd_state_o[13]}         1120.0
+  {cmd_state_o[14]}         1120.0
+  {cmd_state_o[15]}         1120.0
   {cmd_state_o[16]}         1050.0
   {cmd_state_o[17]}         1050.0
   {cmd_state_o[18]}          830.0
@@ -4425,24 +4425,24 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[131]}         525.0
   {cmd_state_o[132]}         545.0
   {cmd_state_o[133]}        1170.0
-  cmd_valid_i                360.0
-  {combined_i[0]}           1025.0
-  {combined_i[1]}           1080.0
-  {combined_i[2]}           1170.0
-  {combined_i[3]}           1115.0
-  {combined_i[4]}           1135.0
-  {combined_i[5]}           1040.0
-  {combined_i[6]}           1185.0
-  {combined_i[7]}           1180.0
-  {combined_i[8]}           1165.0
-  {combined_i[9]}           1045.0
-  {combined_i[10]}          1185.0
-  {combined_i[11]}          1105.0
-  {combined_i[12]}          1105.0
-  {combined_i[13]}          1110.0
-  {combined_i[14]}          1155.0
-  {combined_i[15]}          1060.0
-  core_ready_o              1160.0
+  cmd_valid_i                330.0
+  {combined_i[0]}           1070.0
+  {combined_i[1]}           1030.0
+  {combined_i[2]}           1105.0
+  {combined_i[3]}           1060.0
+  {combined_i[4]}           1070.0
+  {combined_i[5]}           1045.0
+  {combined_i[6]}           1100.0
+  {combined_i[7]}           1100.0
+  {combined_i[8]}           1070.0
+  {combined_i[9]}           1035.0
+  {combined_i[10]}          1110.0
+  {combined_i[11]}          1090.0
+  {combined_i[12]}          1085.0
+  {combined_i[13]}          1060.0
+  {combined_i[14]}          1035.0
+  {combined_i[15]}          1065.0
+  core_ready_o              1090.0
   {core_req_i[0]}           1190.0
   {core_req_i[1]}           1190.0
   {core_req_i[2]}           1190.0
@@ -4454,94 +4454,94 @@ dict set asu_budgets asu_sobj {
   {core_req_i[8]}           1190.0
   {core_req_i[9]}           1170.0
   {core_req_i[10]}          1200.0
-  {core_req_i[11]}          1170.0
-  {core_req_i[12]}          1375.0
-  {core_req_i[13]}          1375.0
-  {core_req_i[14]}          1375.0
-  {core_req_i[15]}          1375.0
-  {core_req_i[16]}          1375.0
-  {core_req_i[17]}          1375.0
-  {core_req_i[18]}          1375.0
-  {core_req_i[19]}          1375.0
-  {core_req_i[20]}          1375.0
-  {core_req_i[21]}          1375.0
-  {core_req_i[22]}          1375.0
-  {core_req_i[23]}          1375.0
-  {core_req_i[24]}          1375.0
-  {core_req_i[25]}          1375.0
-  {core_req_i[26]}          1375.0
-  {core_req_i[27]}          1375.0
-  {core_req_i[28]}          1375.0
-  {core_req_i[29]}          1375.0
-  {core_req_i[30]}          1375.0
-  {core_req_i[31]}          1375.0
-  {core_req_i[32]}          1375.0
-  {core_req_i[33]}          1375.0
-  {core_req_i[34]}          1375.0
-  {core_req_i[35]}          1375.0
-  {core_req_i[36]}          1375.0
-  {core_req_i[37]}          1375.0
-  {core_req_i[38]}          1375.0
-  {core_req_i[39]}          1375.0
-  {core_req_i[40]}          1375.0
-  {core_req_i[41]}          1375.0
+  {core_req_i[11]}           945.0
+  {core_req_i[12]}          1115.0
+  {core_req_i[13]}          1115.0
+  {core_req_i[14]}          1115.0
+  {core_req_i[15]}          1115.0
+  {core_req_i[16]}          1115.0
+  {core_req_i[17]}          1115.0
+  {core_req_i[18]}          1115.0
+  {core_req_i[19]}          1115.0
+  {core_req_i[20]}          1115.0
+  {core_req_i[21]}          1115.0
+  {core_req_i[22]}          1115.0
+  {core_req_i[23]}          1115.0
+  {core_req_i[24]}          1115.0
+  {core_req_i[25]}          1115.0
+  {core_req_i[26]}          1115.0
+  {core_req_i[27]}          1115.0
+  {core_req_i[28]}          1115.0
+  {core_req_i[29]}          1115.0
+  {core_req_i[30]}          1115.0
+  {core_req_i[31]}          1115.0
+  {core_req_i[32]}          1115.0
+  {core_req_i[33]}          1115.0
+  {core_req_i[34]}          1115.0
+  {core_req_i[35]}          1115.0
+  {core_req_i[36]}          1115.0
+  {core_req_i[37]}          1115.0
+  {core_req_i[38]}          1115.0
+  {core_req_i[39]}          1115.0
+  {core_req_i[40]}          1115.0
+  {core_req_i[41]}          1115.0
   {core_req_i[42]}          1130.0
-  {core_req_i[43]}           340.0
-  {core_req_i[44]}           335.0
-  {core_req_i[45]}           335.0
-  {core_req_i[46]}           335.0
+  {core_req_i[43]}           335.0
+  {core_req_i[44]}           330.0
+  {core_req_i[45]}           330.0
+  {core_req_i[46]}           330.0
   {core_req_i[47]}           330.0
-  {core_req_i[48]}           335.0
+  {core_req_i[48]}           330.0
   {core_req_i[49]}           330.0
-  {core_req_i[50]}           340.0
-  {core_req_i[51]}           985.0
-  {core_req_i[52]}           955.0
-  {core_req_i[53]}           870.0
-  {core_req_i[54]}           840.0
-  {core_req_i[55]}           780.0
-  core_valid_i               905.0
-  dbl_ready_o               1310.0
-  {dbl_req_i[0]}            1255.0
-  {dbl_req_i[1]}            1235.0
-  {dbl_req_i[2]}            1235.0
-  {dbl_req_i[3]}            1235.0
-  {dbl_req_i[4]}            1240.0
-  {dbl_req_i[5]}            1235.0
-  {dbl_req_i[6]}            1235.0
-  {dbl_req_i[7]}            1235.0
-  {dbl_req_i[8]}            1235.0
-  {dbl_req_i[9]}            1140.0
-  {dbl_req_i[10]}           1235.0
-  {dbl_req_i[11]}           1235.0
-  {dbl_req_i[12]}           1235.0
-  {dbl_req_i[13]}           1235.0
-  {dbl_req_i[14]}           1235.0
-  {dbl_req_i[15]}           1235.0
-  {dbl_req_i[16]}           1235.0
-  {dbl_req_i[17]}           1235.0
-  {dbl_req_i[18]}           1235.0
-  {dbl_req_i[19]}           1235.0
-  {dbl_req_i[20]}           1235.0
-  {dbl_req_i[21]}           1235.0
-  {dbl_req_i[22]}           1235.0
-  {dbl_req_i[23]}           1235.0
-  {dbl_req_i[24]}           1235.0
-  {dbl_req_i[25]}           1235.0
-  {dbl_req_i[26]}           1235.0
-  {dbl_req_i[27]}           1235.0
-  {dbl_req_i[28]}           1235.0
-  {dbl_req_i[29]}           1235.0
-  {dbl_req_i[30]}           1235.0
+  {core_req_i[50]}           330.0
+  {core_req_i[51]}          1050.0
+  {core_req_i[52]}          1015.0
+  {core_req_i[53]}           925.0
+  {core_req_i[54]}           780.0
+  {core_req_i[55]}           820.0
+  core_valid_i               915.0
+  dbl_ready_o               1260.0
+  {dbl_req_i[0]}            1125.0
+  {dbl_req_i[1]}            1225.0
+  {dbl_req_i[2]}            1225.0
+  {dbl_req_i[3]}            1225.0
+  {dbl_req_i[4]}            1225.0
+  {dbl_req_i[5]}            1225.0
+  {dbl_req_i[6]}            1225.0
+  {dbl_req_i[7]}            1225.0
+  {dbl_req_i[8]}            1225.0
+  {dbl_req_i[9]}            1125.0
+  {dbl_req_i[10]}           1225.0
+  {dbl_req_i[11]}           1225.0
+  {dbl_req_i[12]}           1225.0
+  {dbl_req_i[13]}           1225.0
+  {dbl_req_i[14]}           1225.0
+  {dbl_req_i[15]}           1225.0
+  {dbl_req_i[16]}           1225.0
+  {dbl_req_i[17]}           1225.0
+  {dbl_req_i[18]}           1225.0
+  {dbl_req_i[19]}           1225.0
+  {dbl_req_i[20]}           1225.0
+  {dbl_req_i[21]}           1225.0
+  {dbl_req_i[22]}           1225.0
+  {dbl_req_i[23]}           1225.0
+  {dbl_req_i[24]}           1225.0
+  {dbl_req_i[25]}           1225.0
+  {dbl_req_i[26]}           1225.0
+  {dbl_req_i[27]}           1225.0
+  {dbl_req_i[28]}           1225.0
+  {dbl_req_i[29]}           1225.0
+  {dbl_req_i[30]}           1225.0
   {dbl_req_i[31]}           1225.0
-  {dbl_req_i[32]}            535.0
-  {dbl_req_i[33]}            525.0
-  {dbl_req_i[34]}            530.0
-  {dbl_req_i[35]}            525.0
-  {dbl_req_i[36]}            525.0
-  {dbl_req_i[37]}            525.0
-  {dbl_req_i[38]}            525.0
-  {dbl_req_i[39]}            535.0
-  {dbl_req_i[40]}           1175.0
+  {dbl_req_i[32]}            520.0
+  {dbl_req_i[33]}            515.0
+  {dbl_req_i[34]}            515.0
+  {dbl_req_i[35]}            515.0
+  {dbl_req_i[36]}            515.0
+  {dbl_req_i[37]}            520.0
+  {dbl_req_i[38]}            520.0
+  {dbl_req_i[39]}            525.0
+  {dbl_req_i[40]}           1170.0
   {dbl_rsp_o[0]}            1065.0
   {dbl_rsp_o[1]}            1065.0
   {dbl_rsp_o[2]}            1065.0
@@ -4612,7 +4612,7 @@ dict set asu_budgets asu_sobj {
   {err_o[0]}                   0.0
   {err_o[1]}                   0.0
   {err_o[2]}                   0.0
-  {err_o[3]}                 205.0
+  {err_o[3]}                 210.0
   {err_o[4]}                 205.0
   {err_o[5]}                 200.0
   {err_o[6]}                 195.0
@@ -4665,24 +4665,24 @@ dict set asu_budgets asu_sobj {
   {err_o[53]}                760.0
   {err_o[54]}                760.0
   err_valid_o                310.0
-  idle_o                     945.0
-  init_busy_o                365.0
-  {link_event_o[0]}          200.0
-  {link_event_o[1]}          280.0
-  {link_event_o[2]}          285.0
+  idle_o                     950.0
+  init_busy_o                370.0
+  {link_event_o[0]}          205.0
+  {link_event_o[1]}          290.0
+  {link_event_o[2]}          260.0
   {link_event_o[3]}          255.0
-  {link_event_o[4]}          245.0
-  {link_event_o[5]}          215.0
-  link_event_valid_o         235.0
-  {link_op_i[0]}             290.0
-  {link_op_i[1]}             125.0
+  {link_event_o[4]}          250.0
+  {link_event_o[5]}          200.0
+  link_event_valid_o         190.0
+  {link_op_i[0]}             375.0
+  {link_op_i[1]}             135.0
   {link_op_i[2]}             130.0
-  {link_op_i[3]}             130.0
-  {link_op_i[4]}             125.0
-  {link_op_i[5]}             145.0
-  link_ready_o              1020.0
-  link_valid_i               325.0
-  parity_inject_done_o       715.0
+  {link_op_i[3]}             135.0
+  {link_op_i[4]}             140.0
+  {link_op_i[5]}             160.0
+  link_ready_o               985.0
+  link_valid_i               200.0
+  parity_inject_done_o       680.0
   parity_inject_i            380.0
   {rsp_o[0]}                1445.0
   {rsp_o[1]}                1445.0
@@ -4762,8 +4762,8 @@ dict set asu_budgets asu_sobj {
   {rsp_o[75]}               1505.0
   {rsp_o[76]}               1505.0
   {rsp_o[77]}               1445.0
-  rsp_ready_i                385.0
-  rsp_valid_o                275.0
+  rsp_ready_i                410.0
+  rsp_valid_o                300.0
   rst_ni                     187.6
   {thresh_obj_o[0]}          365.0
   {thresh_obj_o[1]}          360.0
@@ -4774,21 +4774,21 @@ dict set asu_budgets asu_sobj {
   {thresh_obj_o[6]}          355.0
   {thresh_obj_o[7]}          415.0
   thresh_valid_o             340.0
-  {wake_o[0]}               1045.0
-  {wake_o[1]}               1045.0
-  {wake_o[2]}               1045.0
-  {wake_o[3]}               1045.0
-  {wake_o[4]}               1045.0
-  {wake_o[5]}               1045.0
-  {wake_o[6]}               1045.0
+  {wake_o[0]}               1020.0
+  {wake_o[1]}               1020.0
+  {wake_o[2]}               1110.0
+  {wake_o[3]}               1110.0
+  {wake_o[4]}               1020.0
+  {wake_o[5]}               1020.0
+  {wake_o[6]}               1020.0
   {wake_o[7]}               1110.0
   {wake_o[8]}               1110.0
-  {wake_o[9]}               1110.0
-  {wake_o[10]}              1045.0
+  {wake_o[9]}               1020.0
+  {wake_o[10]}              1020.0
   {wake_o[11]}                 0.0
   {wake_o[12]}                 0.0
   {wake_o[13]}              1110.0
-  {wake_o[14]}              1045.0
+  {wake_o[14]}              1110.0
   {wake_o[15]}                 0.0
   {wake_o[16]}                 0.0
   {wake_o[17]}                 0.0
@@ -4852,8 +4852,8 @@ dict set asu_budgets asu_sobj {
   {wake_o[75]}              1110.0
   {wake_o[76]}              1110.0
   {wake_o[77]}              1110.0
-  wake_ready_i               245.0
-  wake_valid_o               315.0
+  wake_ready_i               295.0
+  wake_valid_o               495.0
 }
 
 dict set asu_budgets asu_dma {
@@ -5178,7 +5178,7 @@ dict set asu_budgets asu_dma {
   {cfg_i[95]}                205.0
   {cfg_i[96]}                225.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                200.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
@@ -5222,48 +5222,48 @@ dict set asu_budgets asu_dma {
   {cfg_i[139]}               190.0
   {cfg_i[140]}               195.0
   {cfg_i[141]}               180.0
-  dbl_ready_i               1310.0
-  {dbl_req_o[0]}            1255.0
-  {dbl_req_o[1]}            1235.0
-  {dbl_req_o[2]}            1235.0
-  {dbl_req_o[3]}            1235.0
-  {dbl_req_o[4]}            1240.0
-  {dbl_req_o[5]}            1235.0
-  {dbl_req_o[6]}            1235.0
-  {dbl_req_o[7]}            1235.0
-  {dbl_req_o[8]}            1235.0
-  {dbl_req_o[9]}            1140.0
-  {dbl_req_o[10]}           1235.0
-  {dbl_req_o[11]}           1235.0
-  {dbl_req_o[12]}           1235.0
-  {dbl_req_o[13]}           1235.0
-  {dbl_req_o[14]}           1235.0
-  {dbl_req_o[15]}           1235.0
-  {dbl_req_o[16]}           1235.0
-  {dbl_req_o[17]}           1235.0
-  {dbl_req_o[18]}           1235.0
-  {dbl_req_o[19]}           1235.0
-  {dbl_req_o[20]}           1235.0
-  {dbl_req_o[21]}           1235.0
-  {dbl_req_o[22]}           1235.0
-  {dbl_req_o[23]}           1235.0
-  {dbl_req_o[24]}           1235.0
-  {dbl_req_o[25]}           1235.0
-  {dbl_req_o[26]}           1235.0
-  {dbl_req_o[27]}           1235.0
-  {dbl_req_o[28]}           1235.0
-  {dbl_req_o[29]}           1235.0
-  {dbl_req_o[30]}           1235.0
+  dbl_ready_i               1260.0
+  {dbl_req_o[0]}            1125.0
+  {dbl_req_o[1]}            1225.0
+  {dbl_req_o[2]}            1225.0
+  {dbl_req_o[3]}            1225.0
+  {dbl_req_o[4]}            1225.0
+  {dbl_req_o[5]}            1225.0
+  {dbl_req_o[6]}            1225.0
+  {dbl_req_o[7]}            1225.0
+  {dbl_req_o[8]}            1225.0
+  {dbl_req_o[9]}            1125.0
+  {dbl_req_o[10]}           1225.0
+  {dbl_req_o[11]}           1225.0
+  {dbl_req_o[12]}           1225.0
+  {dbl_req_o[13]}           1225.0
+  {dbl_req_o[14]}           1225.0
+  {dbl_req_o[15]}           1225.0
+  {dbl_req_o[16]}           1225.0
+  {dbl_req_o[17]}           1225.0
+  {dbl_req_o[18]}           1225.0
+  {dbl_req_o[19]}           1225.0
+  {dbl_req_o[20]}           1225.0
+  {dbl_req_o[21]}           1225.0
+  {dbl_req_o[22]}           1225.0
+  {dbl_req_o[23]}           1225.0
+  {dbl_req_o[24]}           1225.0
+  {dbl_req_o[25]}           1225.0
+  {dbl_req_o[26]}           1225.0
+  {dbl_req_o[27]}           1225.0
+  {dbl_req_o[28]}           1225.0
+  {dbl_req_o[29]}           1225.0
+  {dbl_req_o[30]}           1225.0
   {dbl_req_o[31]}           1225.0
-  {dbl_req_o[32]}            535.0
-  {dbl_req_o[33]}            525.0
-  {dbl_req_o[34]}            530.0
-  {dbl_req_o[35]}            525.0
-  {dbl_req_o[36]}            525.0
-  {dbl_req_o[37]}            525.0
-  {dbl_req_o[38]}            525.0
-  {dbl_req_o[39]}            535.0
-  {dbl_req_o[40]}           1175.0
+  {dbl_req_o[32]}            520.0
+  {dbl_req_o[33]}            515.0
+  {dbl_req_o[34]}            515.0
+  {dbl_req_o[35]}            515.0
+  {dbl_req_o[36]}            515.0
+  {dbl_req_o[37]}            520.0
+  {dbl_req_o[38]}            520.0
+  {dbl_req_o[39]}            525.0
+  {dbl_req_o[40]}           1170.0
   {dbl_rsp_i[0]}            1065.0
   {dbl_rsp_i[1]}            1065.0
   {dbl_rsp_i[2]}            1065.0
@@ -5388,15 +5388,15 @@ dict set asu_budgets asu_dma {
   {err_o[54]}                  0.0
   err_valid_o                330.0
   idle_o                     555.0
-  init_busy_i                365.0
+  init_busy_i                370.0
   rst_ni                     187.6
 }
 
 dict set asu_budgets asu_mon {
-  {alloc_handle_o[0]}       1175.0
-  {alloc_handle_o[1]}       1145.0
-  {alloc_handle_o[2]}       1100.0
-  {alloc_handle_o[3]}       1100.0
+  {alloc_handle_o[0]}       1190.0
+  {alloc_handle_o[1]}       1150.0
+  {alloc_handle_o[2]}       1095.0
+  {alloc_handle_o[3]}       1095.0
   {alloc_handle_o[4]}       1100.0
   {alloc_handle_o[5]}        260.0
   {alloc_i[0]}               680.0
@@ -5404,71 +5404,71 @@ dict set asu_budgets asu_mon {
   {alloc_i[2]}               770.0
   {alloc_i[3]}               770.0
   {alloc_i[4]}               770.0
-  {alloc_i[5]}               750.0
-  {alloc_i[6]}               750.0
-  {alloc_i[7]}               770.0
+  {alloc_i[5]}               770.0
+  {alloc_i[6]}               735.0
+  {alloc_i[7]}               680.0
   {alloc_i[8]}               675.0
   {alloc_i[9]}               675.0
   {alloc_i[10]}              675.0
   {alloc_i[11]}              675.0
   {alloc_i[12]}              675.0
   {alloc_i[13]}              675.0
-  {alloc_i[14]}              200.0
+  {alloc_i[14]}              205.0
   {alloc_i[15]}              215.0
-  {alloc_i[16]}              260.0
-  {alloc_i[17]}              270.0
+  {alloc_i[16]}              265.0
+  {alloc_i[17]}              290.0
   {alloc_i[18]}              275.0
   {alloc_i[19]}              545.0
   {alloc_i[20]}              510.0
-  {alloc_i[21]}              520.0
+  {alloc_i[21]}              525.0
   {alloc_i[22]}              525.0
   {alloc_i[23]}              530.0
   {alloc_i[24]}              495.0
-  {alloc_i[25]}              515.0
-  {alloc_i[26]}              505.0
-  {alloc_i[27]}              490.0
+  {alloc_i[25]}              510.0
+  {alloc_i[26]}              515.0
+  {alloc_i[27]}              510.0
   {alloc_i[28]}              485.0
   {alloc_i[29]}              545.0
-  {alloc_i[30]}              515.0
+  {alloc_i[30]}              510.0
   {alloc_i[31]}              520.0
   {alloc_i[32]}              510.0
   {alloc_i[33]}              530.0
   {alloc_i[34]}              495.0
-  {alloc_i[35]}              515.0
-  {alloc_i[36]}              505.0
-  {alloc_i[37]}              490.0
-  {alloc_i[38]}              480.0
+  {alloc_i[35]}              510.0
+  {alloc_i[36]}              515.0
+  {alloc_i[37]}              510.0
+  {alloc_i[38]}              485.0
   {alloc_i[39]}              530.0
   {alloc_i[40]}              510.0
   {alloc_i[41]}              510.0
   {alloc_i[42]}              510.0
-  {alloc_i[43]}              605.0
+  {alloc_i[43]}              525.0
   {alloc_i[44]}              540.0
-  {alloc_i[45]}              565.0
-  {alloc_i[46]}              555.0
-  {alloc_i[47]}              535.0
-  {alloc_i[48]}              520.0
+  {alloc_i[45]}              560.0
+  {alloc_i[46]}              565.0
+  {alloc_i[47]}              560.0
+  {alloc_i[48]}              530.0
   {alloc_i[49]}              530.0
   {alloc_i[50]}              510.0
   {alloc_i[51]}              510.0
   {alloc_i[52]}              525.0
   alloc_ok_o                1170.0
-  alloc_valid_i              750.0
+  alloc_valid_i              770.0
   home_notice_i              380.0
   home_notice_ready_o       1500.0
   home_notice_valid_i        380.0
-  idle_o                     885.0
+  idle_o                     940.0
   int_notice_line_i         1570.0
   int_notice_valid_i        1355.0
-  resolve_equal_i           1190.0
-  {resolve_handle_i[0]}      230.0
-  {resolve_handle_i[1]}      225.0
-  {resolve_handle_i[2]}      250.0
-  {resolve_handle_i[3]}      225.0
-  {resolve_handle_i[4]}      250.0
-  {resolve_handle_i[5]}      230.0
-  resolve_hit_o             1625.0
-  resolve_valid_i            360.0
+  resolve_equal_i           1150.0
+  {resolve_handle_i[0]}      250.0
+  {resolve_handle_i[1]}      265.0
+  {resolve_handle_i[2]}      240.0
+  {resolve_handle_i[3]}      265.0
+  {resolve_handle_i[4]}      270.0
+  {resolve_handle_i[5]}      245.0
+  resolve_hit_o             1640.0
+  resolve_valid_i            335.0
   {rsp_o[0]}                1110.0
   {rsp_o[1]}                1110.0
   {rsp_o[2]}                1110.0
@@ -5478,7 +5478,7 @@ dict set asu_budgets asu_mon {
   {rsp_o[6]}                1110.0
   {rsp_o[7]}                1110.0
   {rsp_o[8]}                1110.0
-  {rsp_o[9]}                 515.0
+  {rsp_o[9]}                1110.0
   {rsp_o[10]}               1110.0
   {rsp_o[11]}                955.0
   {rsp_o[12]}               1225.0
@@ -5547,8 +5547,8 @@ dict set asu_budgets asu_mon {
   {rsp_o[75]}                  0.0
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
-  rsp_ready_i                195.0
-  rsp_valid_o                350.0
+  rsp_ready_i                230.0
+  rsp_valid_o                360.0
   rst_ni                     187.6
   tick_i                     265.0
 }
@@ -5652,7 +5652,7 @@ dict set asu_budgets asu_link {
   {cfg_i[95]}                205.0
   {cfg_i[96]}                225.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                200.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
   {cfg_i[100]}               205.0
   {cfg_i[101]}               205.0
@@ -5696,39 +5696,39 @@ dict set asu_budgets asu_link {
   {cfg_i[139]}               190.0
   {cfg_i[140]}               195.0
   {cfg_i[141]}               180.0
-  {cfg_write_data_i[0]}      885.0
-  {cfg_write_data_i[1]}      880.0
-  {cfg_write_data_i[2]}      880.0
-  {cfg_write_data_i[3]}      895.0
-  {cfg_write_data_i[4]}      785.0
-  {cfg_write_data_i[5]}      800.0
-  {cfg_write_data_i[6]}      785.0
-  {cfg_write_data_i[7]}      785.0
-  {cfg_write_data_i[8]}      790.0
-  {cfg_write_data_i[9]}      800.0
-  {cfg_write_data_i[10]}     905.0
-  cfg_write_i                960.0
-  {cfg_write_index_i[0]}     105.0
-  {cfg_write_index_i[1]}     110.0
-  {cfg_write_index_i[2]}     110.0
-  {cfg_write_index_i[3]}     105.0
+  {cfg_write_data_i[0]}      775.0
+  {cfg_write_data_i[1]}      775.0
+  {cfg_write_data_i[2]}      780.0
+  {cfg_write_data_i[3]}      765.0
+  {cfg_write_data_i[4]}      675.0
+  {cfg_write_data_i[5]}      695.0
+  {cfg_write_data_i[6]}      680.0
+  {cfg_write_data_i[7]}      680.0
+  {cfg_write_data_i[8]}      670.0
+  {cfg_write_data_i[9]}      675.0
+  {cfg_write_data_i[10]}     805.0
+  cfg_write_i                870.0
+  {cfg_write_index_i[0]}     125.0
+  {cfg_write_index_i[1]}     130.0
+  {cfg_write_index_i[2]}     135.0
+  {cfg_write_index_i[3]}     150.0
   cluster_id_i               380.0
-  {combined_o[0]}           1025.0
-  {combined_o[1]}           1080.0
-  {combined_o[2]}           1170.0
-  {combined_o[3]}           1115.0
-  {combined_o[4]}           1135.0
-  {combined_o[5]}           1040.0
-  {combined_o[6]}           1185.0
-  {combined_o[7]}           1180.0
-  {combined_o[8]}           1165.0
-  {combined_o[9]}           1045.0
-  {combined_o[10]}          1185.0
-  {combined_o[11]}          1105.0
-  {combined_o[12]}          1105.0
-  {combined_o[13]}          1110.0
-  {combined_o[14]}          1155.0
-  {combined_o[15]}          1060.0
+  {combined_o[0]}           1070.0
+  {combined_o[1]}           1030.0
+  {combined_o[2]}           1105.0
+  {combined_o[3]}           1060.0
+  {combined_o[4]}           1070.0
+  {combined_o[5]}           1045.0
+  {combined_o[6]}           1100.0
+  {combined_o[7]}           1100.0
+  {combined_o[8]}           1070.0
+  {combined_o[9]}           1035.0
+  {combined_o[10]}          1110.0
+  {combined_o[11]}          1090.0
+  {combined_o[12]}          1085.0
+  {combined_o[13]}          1060.0
+  {combined_o[14]}          1035.0
+  {combined_o[15]}          1065.0
   {err_o[0]}                 940.0
   {err_o[1]}                 945.0
   {err_o[2]}                 945.0
@@ -5841,55 +5841,55 @@ dict set asu_budgets asu_link {
   {err_o[109]}               855.0
   {err_valid_o[0]}           325.0
   {err_valid_o[1]}           320.0
-  {event_i[0]}               200.0
-  {event_i[1]}               280.0
-  {event_i[2]}               285.0
+  {event_i[0]}               205.0
+  {event_i[1]}               290.0
+  {event_i[2]}               260.0
   {event_i[3]}               255.0
-  {event_i[4]}               245.0
-  {event_i[5]}               215.0
-  event_valid_i              235.0
-  idle_o                     845.0
+  {event_i[4]}               250.0
+  {event_i[5]}               200.0
+  event_valid_i              190.0
+  idle_o                     825.0
   link_in_i                  380.0
   link_in_ready_o           1500.0
   link_in_valid_i            380.0
   link_out_o                1500.0
   link_out_ready_i           380.0
   link_out_valid_o          1500.0
-  {op_o[0]}                  290.0
-  {op_o[1]}                  125.0
+  {op_o[0]}                  375.0
+  {op_o[1]}                  135.0
   {op_o[2]}                  130.0
-  {op_o[3]}                  130.0
-  {op_o[4]}                  125.0
-  {op_o[5]}                  145.0
-  op_ready_i                1020.0
-  op_valid_o                 325.0
-  {reg_cfg_o[0]}             840.0
-  {reg_cfg_o[1]}             830.0
-  {reg_cfg_o[2]}             835.0
-  {reg_cfg_o[3]}             840.0
-  {reg_cfg_o[4]}             720.0
-  {reg_cfg_o[5]}             735.0
-  {reg_cfg_o[6]}             720.0
-  {reg_cfg_o[7]}             720.0
-  {reg_cfg_o[8]}             725.0
-  {reg_cfg_o[9]}             720.0
-  {reg_cfg_o[10]}            780.0
-  {reg_index_i[0]}           145.0
-  {reg_index_i[1]}           150.0
-  {reg_index_i[2]}           140.0
-  {reg_index_i[3]}           130.0
-  {reg_state_o[0]}          1280.0
-  {reg_state_o[1]}           670.0
-  {reg_state_o[2]}           675.0
-  {reg_state_o[3]}           765.0
-  {reg_state_o[4]}           735.0
-  {reg_state_o[5]}           735.0
-  {reg_state_o[6]}           735.0
-  {reg_state_o[7]}           740.0
-  {reg_state_o[8]}          1225.0
-  {reg_state_o[9]}          1175.0
-  {reg_state_o[10]}         1280.0
-  {reg_state_o[11]}         1280.0
-  {reg_state_o[12]}         1255.0
+  {op_o[3]}                  135.0
+  {op_o[4]}                  140.0
+  {op_o[5]}                  160.0
+  op_ready_i                 985.0
+  op_valid_o                 200.0
+  {reg_cfg_o[0]}             675.0
+  {reg_cfg_o[1]}             680.0
+  {reg_cfg_o[2]}             705.0
+  {reg_cfg_o[3]}             685.0
+  {reg_cfg_o[4]}             590.0
+  {reg_cfg_o[5]}             600.0
+  {reg_cfg_o[6]}             585.0
+  {reg_cfg_o[7]}             560.0
+  {reg_cfg_o[8]}             570.0
+  {reg_cfg_o[9]}             560.0
+  {reg_cfg_o[10]}            630.0
+  {reg_index_i[0]}           155.0
+  {reg_index_i[1]}           165.0
+  {reg_index_i[2]}           180.0
+  {reg_index_i[3]}           205.0
+  {reg_state_o[0]}          1190.0
+  {reg_state_o[1]}           660.0
+  {reg_state_o[2]}           645.0
+  {reg_state_o[3]}           635.0
+  {reg_state_o[4]}           595.0
+  {reg_state_o[5]}           605.0
+  {reg_state_o[6]}           580.0
+  {reg_state_o[7]}           585.0
+  {reg_state_o[8]}          1080.0
+  {reg_state_o[9]}          1025.0
+  {reg_state_o[10]}         1105.0
+  {reg_state_o[11]}         1110.0
+  {reg_state_o[12]}         1095.0
   rst_ni                     187.6
 }

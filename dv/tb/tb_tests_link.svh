@@ -57,6 +57,12 @@
   longint unsigned link_watch_read = 0;
   longint unsigned link_cfg_completed = 0;
 
+  // The casts keep this working on the gate-level netlist, whose ports are plain vectors
+  sobj_core_req_t link_engine_req;
+  sobj_dbl_req_t  link_engine_dbl;
+  assign link_engine_req = sobj_core_req_t'(u_dut.u_sobj.core_req_i);
+  assign link_engine_dbl = sobj_dbl_req_t'(u_dut.u_sobj.dbl_req_i);
+
   always @(posedge clk) begin
     link_engine_cycle++;
     if (apb_req.psel && apb_req.pwrite && apb_req.paddr == link_watch_addr) begin
@@ -68,14 +74,14 @@
     if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready && apb_req.paddr >= RegLinkCfg0 &&
         apb_req.paddr < RegLinkCfg0 + 12'(4 * NumCombined))
       link_cfg_completed = link_engine_cycle;
-    if (u_dut.u_sobj.core_valid_i && u_dut.u_sobj.core_ready_o && u_dut.u_sobj.core_req_i.op == OP_OBJ_READ &&
-        int'(u_dut.u_sobj.core_req_i.obj) == link_watch_object)
+    if (u_dut.u_sobj.core_valid_i && u_dut.u_sobj.core_ready_o && link_engine_req.op == OP_OBJ_READ &&
+        int'(link_engine_req.obj) == link_watch_object)
       link_watch_read = link_engine_cycle;
     if (u_dut.u_sobj.core_valid_i && u_dut.u_sobj.core_ready_o &&
-        u_dut.u_sobj.core_req_i.op == OP_OBJ_ARRIVE)
-      link_engine_core[{u_dut.u_sobj.core_req_i.source, u_dut.u_sobj.core_req_i.tag}] = link_engine_cycle;
-    if (u_dut.u_sobj.dbl_valid_i && u_dut.u_sobj.dbl_ready_o && !u_dut.u_sobj.dbl_req_i.read)
-      link_engine_doorbell[int'(u_dut.u_sobj.dbl_req_i.obj)] = link_engine_cycle;
+        link_engine_req.op == OP_OBJ_ARRIVE)
+      link_engine_core[{link_engine_req.source, link_engine_req.tag}] = link_engine_cycle;
+    if (u_dut.u_sobj.dbl_valid_i && u_dut.u_sobj.dbl_ready_o && !link_engine_dbl.read)
+      link_engine_doorbell[int'(link_engine_dbl.obj)] = link_engine_cycle;
   end
 
   // Clusters relative to this one
