@@ -271,6 +271,52 @@ in issue order, and a small ticket queue steers each one to its burst or to
 the read half. The engine result has no ready, so a read beat is issued only
 while the two-entry R queue has room for it, counting the reads in flight.
 
+Ring objects
+------------
+
+A DMA ring used to need two objects' worth of work from a consumer: a TAKE
+on a credit object, and then an AMOADD on a head counter to learn which slot
+it got. That is two round trips, and two consumers can get their slots in the
+opposite order to their credits. A ring object is a fifth mode (``MODE_RING``,
+4) of an ordinary object that does both in one operation. It needs no unit of
+its own, only wider fields in the object engine, the register block and the
+package.
+
+A ring of size S keeps count (filled slots) and head (the oldest filled slot)
+and derives tail as (head + count) mod S. S is at most 65,535, so the limit
+word only needs its low half for the size, and we keep head in its high half.
+The third mode bit came from the record's reserved bits, which leaves 114
+data bits. That still fits the 120 bits that an 8-bit SECDED code over a
+128-bit word allows, which ECC in place of parity will need.
+
+A ring behaves as a credit object whose grants also carry slot indices. The
+decode in the registered read stage treats it as credit for POST, TAKE,
+TRY_TAKE, continuation passes and doorbell writes, with the size as the bound
+of the limit and amount checks. It also forms tail and head - S there, from
+the record it already holds. The compute stage then adds the granted amount
+to head and to head - S beside the count's sums and picks the one that is in
+range. Head is below S and a granted amount is at most S, so one conditional
+subtract is always enough, and the stage keeps the depth of one 32-bit add
+and compare.
+
+Every pop on a ring carries the head of that moment into the waiter pool,
+where the single-entry segment holds it until the walker turns it into the
+wake, with the slot index in ``data[63:48]``. Parked takes are granted one per
+pass in list order, as for credit, and each pass moves head on by the
+waiter's amount, so one post hands out a contiguous run of slots.
+
+As an example, take a ring of 4 slots served by one DMA channel and two
+cores. Software writes object 9 with OBJ_MODE = 4, OBJ_LIMIT = 4, OBJ_COUNT =
+0 and OBJ_RING.HEAD = 0. Core A sends TAKE 1 and core B TAKE 2, and both park
+because the ring is empty. The DMA channel fills slot 0 and rings the
+doorbell with 1. The post's pass wakes A with slot 0 and moves head to 1.
+B's take of 2 does not fit, so B waits. The channel fills slots 1 and 2 and
+posts 2, which wakes B with slot 1 (it owns slots 1 and 2), and head moves to
+3. Next lap, a TAKE 2 after a post of 2 gets slot 3 and owns slots 3 and 0.
+Software that wants to change the threshold mid-lap reads the object with
+OBJ_CMD READ, which loads head and tail into OBJ_RING, changes OBJ_THRESHOLD
+and writes it back, and the ring carries on at slot 3.
+
 Combined barriers
 -----------------
 

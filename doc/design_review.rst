@@ -294,7 +294,7 @@ in the same way before its design began.
        is parked. Otherwise it parks at the tail, and a try-take answers FAIL
        whenever a waiter is parked.
      - top test ``ring_dr18``; object engine unit test ``ring_fresh_take``
-     - @DR18@
+     - passes
    * - DR-19
      - A post of 4 frees four one-slot takes. If each continuation pass
        waited for the compute stage of the pass before it, the takes would be
@@ -304,7 +304,7 @@ in the same way before its design began.
        credit objects, so the freed takes wake one every two cycles.
      - top test ``ring_wake_latency``, which reports the first and the later
        wakes of one post
-     - @DR19@
+     - passes
    * - DR-20
      - READ cannot carry count, head, tail and size in 64 bits with the
        positions that the 1.0 modes use.
@@ -313,7 +313,7 @@ in the same way before its design began.
        in ``data[37]`` and a ring's head in ``data[63:48]``. OBJ_CMD READ
        loads count, size, head and tail into registers.
      - top test ``read_layout`` (every mode, core READ and doorbell read)
-     - @DR20@
+     - passes
    * - DR-21
      - Ring of 4, head 3 and count 1. Software rewrites the object to raise
        its threshold, head returns to 0, and every later grant runs one slot
@@ -323,5 +323,5 @@ in the same way before its design began.
        and refuses a head that is not below the size. A read and write-back
        keeps the ring's position.
      - top test ``ring_dr21``; register bench tests of OBJ_RING
-     - @DR21@
+     - passes
 
