@@ -3,7 +3,7 @@
 // registered in the setup phase, so PREADY, PRDATA and PSLVERR all come from
 // flops and a transfer ends in its first access cycle. An OBJ_CMD write holds
 // PREADY low until the object engine reports it done, and a LINK_CFG write
-// holds it for one cycle while asu_csr_link writes the link table.
+// until asu_link reports it done.
 
 `include "asu_assert.svh"
 
@@ -49,6 +49,9 @@ module asu_csr
     output logic          link_cfg_write_o,
     output combined_idx_t link_cfg_write_index_o,
     output link_cfg_t     link_cfg_write_data_o,
+    output link_cfg_t     link_cfg_write_keep_o,
+    input  logic          link_cfg_write_done_i,
+    input  logic          link_cfg_write_refused_i,
 
     // Monitor tick
     output logic tick_o,
@@ -426,7 +429,7 @@ module asu_csr
   // fell in our reset is decided in its first access cycle instead and ends
   // one cycle later, so a reset of this block alone never hangs the bus.
   // An object command keeps PREADY low until the engine is done with it, and
-  // a LINK_CFG write learns its PSLVERR in the cycle that writes the entry.
+  // a LINK_CFG write until asu_link reports it written or refused.
   assign apb_decide = apb_setup |
       (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE) & ~link_write_pending & ~link_read_cycle);
   assign cmd_start = apb_decide & apb_i.pwrite & (reg_sel == SEL_OBJ_CMD) & ~apb_error;
@@ -526,26 +529,29 @@ module asu_csr
 
   // Link registers
   asu_csr_link u_link (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .apb_i                 (apb_i),
-      .decide_i              (apb_decide),
-      .hit_o                 (link_hit),
-      .read_only_o           (link_read_only),
-      .read_data_o           (link_read_data),
-      .read_start_o          (link_read_start),
-      .read_cycle_o          (link_read_cycle),
-      .write_start_o         (link_write_start),
-      .write_pending_o       (link_write_pending),
-      .write_cycle_o         (link_write_cycle),
-      .write_refused_o       (link_write_refused),
-      .cluster_id_i          (cluster_id_i),
-      .link_reg_index_o      (link_reg_index_o),
-      .link_reg_cfg_i        (link_reg_cfg_i),
-      .link_reg_state_i      (link_reg_state_i),
-      .link_cfg_write_o      (link_cfg_write_o),
-      .link_cfg_write_index_o(link_cfg_write_index_o),
-      .link_cfg_write_data_o (link_cfg_write_data_o)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .apb_i                   (apb_i),
+      .decide_i                (apb_decide),
+      .hit_o                   (link_hit),
+      .read_only_o             (link_read_only),
+      .read_data_o             (link_read_data),
+      .read_start_o            (link_read_start),
+      .read_cycle_o            (link_read_cycle),
+      .write_start_o           (link_write_start),
+      .write_pending_o         (link_write_pending),
+      .write_cycle_o           (link_write_cycle),
+      .write_refused_o         (link_write_refused),
+      .cluster_id_i            (cluster_id_i),
+      .link_reg_index_o        (link_reg_index_o),
+      .link_reg_cfg_i          (link_reg_cfg_i),
+      .link_reg_state_i        (link_reg_state_i),
+      .link_cfg_write_o        (link_cfg_write_o),
+      .link_cfg_write_index_o  (link_cfg_write_index_o),
+      .link_cfg_write_data_o   (link_cfg_write_data_o),
+      .link_cfg_write_keep_o   (link_cfg_write_keep_o),
+      .link_cfg_write_done_i   (link_cfg_write_done_i),
+      .link_cfg_write_refused_i(link_cfg_write_refused_i)
   );
 
   // Object command
@@ -778,8 +784,8 @@ module asu_csr
   // Link write: wait states, then the end of the transfer
   `ASU_ASSERT(LinkWriteWaits_A, link_write_pending |-> apb_access && !apb_o.pready)
   `ASU_ASSERT(LinkWriteEnds_A, link_write_cycle |=> apb_o.pready)
-  `ASU_ASSERT(LinkWriteRefused_A, link_write_cycle && !link_cfg_write_o |=> apb_o.pslverr)
-  `ASU_ASSERT(LinkWriteTaken_A, link_cfg_write_o |=> !apb_o.pslverr)
+  `ASU_ASSERT(LinkWriteRefused_A, link_write_cycle && link_write_refused |=> apb_o.pslverr)
+  `ASU_ASSERT(LinkWriteTaken_A, link_write_cycle && !link_write_refused |=> !apb_o.pslverr)
   `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_pending && cmd_state_q != CMD_IDLE)
 
   logic ring_write;

@@ -1,12 +1,10 @@
-// Link registers of the APB block: CLUSTER_ID, LINK_CFG and LINK_STATE, read
-// from the entry that asu_link shows for the addressed barrier. The entry is
-// addressed through a flop, so an access to LINK_CFG or LINK_STATE holds
-// PREADY low for at least one cycle and reads in its first access cycle. In the cycle that writes we
-// merge the bytes whose strobe is clear from the entry as it stands, check the
-// merged value and hand it to asu_link, so an abort that disabled the entry
-// after the setup phase is kept rather than written back. A write also clears
-// the entry's state, so it waits while the entry still owes any part of an
-// abort.
+// Link registers of the APB block: CLUSTER_ID, LINK_CFG and LINK_STATE. The
+// entry is addressed through a flop, so a LINK_CFG or LINK_STATE access holds
+// PREADY low for at least one cycle, and a read takes the entry as it stands
+// in its first access cycle. A LINK_CFG write goes to asu_link from flops as
+// the written fields and a mask of the fields whose bytes are not strobed.
+// asu_link merges, checks and waits out an owed abort, and we hold the
+// request until it reports the write done.
 
 `include "asu_assert.svh"
 
@@ -36,14 +34,16 @@ module asu_csr_link
     input  link_state_t   link_reg_state_i,
     output logic          link_cfg_write_o,
     output combined_idx_t link_cfg_write_index_o,
-    output link_cfg_t     link_cfg_write_data_o
+    output link_cfg_t     link_cfg_write_data_o,
+    output link_cfg_t     link_cfg_write_keep_o,
+    input  logic          link_cfg_write_done_i,
+    input  logic          link_cfg_write_refused_i
 );
 
   localparam int unsigned StrobeWidth = ApbDataWidth / 8;
   localparam int unsigned WordOffsetWidth = $clog2(StrobeWidth);
 
   typedef logic [ApbAddrWidth-1:0] reg_addr_t;
-  typedef logic [ApbDataWidth-1:0] word_t;
 
   typedef struct packed {
     logic [11:0]   unused_31_20;
@@ -78,15 +78,12 @@ module asu_csr_link
   logic            sel_link_state;
   link_cfg_reg_t   entry_word;
   link_state_reg_t state_word;
-  word_t           write_mask;
-  link_cfg_reg_t   merged_word;
-  link_cfg_t       merged;
-  logic            merged_members;
+  link_cfg_reg_t   write_word;
   logic            read_q;
   logic            write_q;
   combined_idx_t   index_q;
-  logic            abort_owed;
-  logic            write_go;
+  link_cfg_t       write_data_q;
+  link_cfg_t       write_keep_q;
 
   // Address decode
   assign link_base      = apb_i.paddr & ~LinkIndexMask;
@@ -98,9 +95,9 @@ module asu_csr_link
   assign hit_o          = sel_cluster_id | sel_link_cfg | sel_link_state;
   assign read_only_o    = sel_cluster_id | sel_link_state;
 
-  // The entry is read through the flopped index. paddr holds the same value in
-  // the access phase, but the flop keeps the APB input delay off the path that
-  // runs from the entry through the merge back into asu_link.
+  // The entry is read and written through the flopped index. paddr holds the
+  // same value in the access phase, but the flop keeps the APB input delay off
+  // the link table.
   always_ff @(posedge clk_i) begin
     if (decide_i) begin
       index_q <= addr_index;
@@ -138,41 +135,33 @@ module asu_csr_link
     end
   end
 
-  // Merge over the entry of the write cycle
-  always_comb begin
-    for (int unsigned b = 0; b < StrobeWidth; b++) begin
-      write_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
+  // Write request, captured in the setup phase
+  assign write_start_o = decide_i & apb_i.pwrite & sel_link_cfg;
+  assign write_word    = link_cfg_reg_t'(apb_i.pwdata);
+
+  always_ff @(posedge clk_i) begin
+    if (write_start_o) begin
+      write_data_q <= '{
+          enable: write_word.enable,
+          root: write_word.root,
+          mask: write_word.mask,
+          epoch: write_word.epoch
+      };
+      write_keep_q <= '{
+          enable: !apb_i.pstrb[0],
+          root: {ClusterIdWidth{!apb_i.pstrb[0]}},
+          mask: {NumClusters{!apb_i.pstrb[1]}},
+          epoch: {EpochWidth{!apb_i.pstrb[2]}}
+      };
     end
   end
-
-  assign merged_word = link_cfg_reg_t'((word_t'(entry_word) & ~write_mask) |
-                                       (apb_i.pwdata & write_mask));
-  assign merged = '{
-          enable: merged_word.enable,
-          root: merged_word.root,
-          mask: merged_word.mask,
-          epoch: merged_word.epoch
-      };
-
-  // An enabled entry must keep the root and this cluster in its mask
-  assign merged_members = merged.mask[merged.root] && merged.mask[cluster_id_i];
-  assign write_refused_o = merged.enable && !merged_members;
-
-  // Write, one cycle after the transfer is decided or once the entry's ABORT
-  // messages have entered the link output register and the object engine has
-  // taken its abort operation. Writing earlier would clear them, and arrivals
-  // parked here or in the other clusters would never be answered.
-  assign write_start_o = decide_i & apb_i.pwrite & sel_link_cfg;
-  assign abort_owed = (link_reg_state_i.owed_abort && (link_reg_state_i.owed != '0)) ||
-      (link_reg_state_i.local_owed && link_reg_state_i.local_abort);
-  assign write_go = write_q && !abort_owed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
     end else if (write_start_o) begin
       write_q <= 1'b1;
-    end else if (write_go) begin
+    end else if (link_cfg_write_done_i) begin
       write_q <= 1'b0;
     end
   end
@@ -191,79 +180,52 @@ module asu_csr_link
   assign read_cycle_o           = read_q;
 
   assign write_pending_o        = write_q;
-  assign write_cycle_o          = write_go;
-  assign link_cfg_write_o       = write_go & ~write_refused_o;
+  assign write_cycle_o          = link_cfg_write_done_i;
+  assign write_refused_o        = link_cfg_write_refused_i;
+  assign link_cfg_write_o       = write_q;
   assign link_cfg_write_index_o = index_q;
-  assign link_cfg_write_data_o  = merged;
+  assign link_cfg_write_data_o  = write_data_q;
+  assign link_cfg_write_keep_o  = write_keep_q;
 
-  // PPROT and the reserved bits of LINK_CFG are ignored
+  // PPROT, PSTRB[3] and the reserved bits of LINK_CFG are ignored
   logic unused_bits;
   assign unused_bits = ^{
       apb_i.pprot,
-      merged_word.unused_31_20,
-      merged_word.unused_15_12,
-      merged_word.unused_7_6,
-      merged_word.unused_3_1
+      apb_i.pstrb[3],
+      write_word.unused_31_20,
+      write_word.unused_15_12,
+      write_word.unused_7_6,
+      write_word.unused_3_1
   };
 
 `ifndef SYNTHESIS
   // The disable iff of every assertion samples the reset as data
   /* verilator lint_off SYNCASYNCNET */
-  logic apb_setup;
   logic apb_access;
-  assign apb_setup  = apb_i.psel & ~apb_i.penable;
   assign apb_access = apb_i.psel & apb_i.penable;
 
-  // One write per transfer, counted from its setup phase
-  logic written_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= 1'b0;
-    end else if (apb_setup) begin
-      written_q <= 1'b0;
-    end else if (link_cfg_write_o) begin
-      written_q <= 1'b1;
-    end
-  end
-
-  logic written_members;
-  assign written_members = link_cfg_write_data_o.mask[link_cfg_write_data_o.root] &&
-      link_cfg_write_data_o.mask[cluster_id_i];
-
-  // Fields of the entry that the strobes leave out
-  link_cfg_t kept_mask;
-  assign kept_mask = '{
-          enable: !apb_i.pstrb[0],
-          root: {ClusterIdWidth{!apb_i.pstrb[0]}},
-          mask: {NumClusters{!apb_i.pstrb[1]}},
-          epoch: {EpochWidth{!apb_i.pstrb[2]}}
-      };
-
-  logic [$bits(combined_idx_t)+$bits(link_cfg_t)-1:0] write_payload;
-  assign write_payload = {link_cfg_write_index_o, link_cfg_write_data_o};
+  logic [$bits(combined_idx_t)+2*$bits(link_cfg_t)-1:0] write_payload;
+  assign write_payload = {link_cfg_write_index_o, link_cfg_write_data_o, link_cfg_write_keep_o};
 
   `ASU_ASSERT(ClusterIdStable_A, $stable(cluster_id_i))
   `ASU_ASSERT_KNOWN(WriteCycleKnown_A, write_q)
-  `ASU_ASSERT_KNOWN(LinkWriteKnown_A, link_cfg_write_o)
+  `ASU_ASSERT_KNOWN(LinkWriteDoneKnown_A, link_cfg_write_done_i)
   `ASU_ASSERT(LinkWritePayloadKnown_A, link_cfg_write_o |-> !$isunknown(write_payload))
+  `ASU_ASSERT(RefusedKnown_A, link_cfg_write_done_i |-> !$isunknown(link_cfg_write_refused_i))
+  `ASU_ASSERT_HANDSHAKE(LinkWriteHeld_A, link_cfg_write_o, link_cfg_write_done_i, write_payload)
+  `ASU_ASSERT_NEVER(LinkWriteDoneAlone_A, link_cfg_write_done_i && !link_cfg_write_o)
   `ASU_ASSERT(WriteCycleInAccess_A, write_q |-> apb_access && apb_i.pwrite && sel_link_cfg)
   `ASU_ASSERT(WriteIndex_A, write_q |-> index_q == addr_index)
   `ASU_ASSERT(ReadIndex_A, read_q |-> index_q == addr_index)
   `ASU_ASSERT(ReadCycleInAccess_A, read_q |-> apb_access && !apb_i.pwrite && !sel_cluster_id)
   `ASU_ASSERT(ReadPulse_A, read_q |=> !read_q)
   `ASU_ASSERT_NEVER(ReadAndWrite_A, read_q && write_q)
-  `ASU_ASSERT(WritePulse_A, write_go |=> !write_q)
-  `ASU_ASSERT_NEVER(WriteOverOwedAbort_A, link_cfg_write_o && abort_owed)
-  `ASU_ASSERT_NEVER(WriteTwice_A, link_cfg_write_o && written_q)
-  `ASU_ASSERT(WriteMembers_A, link_cfg_write_o && link_cfg_write_data_o.enable |-> written_members)
-  `ASU_ASSERT(RefusedMembers_A, write_go && !link_cfg_write_o |-> !written_members)
-  `ASU_ASSERT(WriteKeepsEntry_A,
-              link_cfg_write_o |-> ((link_cfg_write_data_o ^ link_reg_cfg_i) & kept_mask) == '0)
+  `ASU_ASSERT(WritePulse_A, link_cfg_write_done_i |=> !write_q)
 
-  `ASU_COVER(LinkWriteRefused_C, write_q && write_refused_o)
-  `ASU_COVER(LinkWritePartial_C, link_cfg_write_o && apb_i.pstrb != '1 && apb_i.pstrb != '0)
+  `ASU_COVER(LinkWriteRefused_C, link_cfg_write_done_i && link_cfg_write_refused_i)
+  `ASU_COVER(LinkWritePartial_C, link_cfg_write_done_i && apb_i.pstrb != '1 && apb_i.pstrb != '0)
   `ASU_COVER(LinkWriteOverAbort_C, write_q && !apb_i.pstrb[0] && $fell(link_reg_cfg_i.enable))
-  `ASU_COVER(LinkWriteWaitsForAbort_C, write_q && abort_owed)
+  `ASU_COVER(LinkWriteWaitsForAbort_C, write_q && !link_cfg_write_done_i)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

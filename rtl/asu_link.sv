@@ -3,7 +3,9 @@
 // messages to other clusters and a release or abort operation on the local
 // object. A received message is registered and then only sets table bits, so
 // the link input never waits, and owed messages and operations leave round
-// robin through one output register and one operation register.
+// robin through one output register and one operation register. A register
+// write is merged over its entry, checked and held off here while the entry
+// owes part of an abort, so the register block only holds the request.
 
 `include "asu_assert.svh"
 
@@ -32,6 +34,9 @@ module asu_link
     input  logic          cfg_write_i,
     input  combined_idx_t cfg_write_index_i,
     input  link_cfg_t     cfg_write_data_i,
+    input  link_cfg_t     cfg_write_keep_i,
+    output logic          cfg_write_done_o,
+    output logic          cfg_write_refused_o,
 
     // Object engine
     output logic        [NumEntries-1:0] combined_o,
@@ -97,13 +102,13 @@ module asu_link
       (message_q.destination == cluster_id_i);
 
   // Entry decodes
-  entry_mask_t write_hit;
+  entry_mask_t write_select;
   entry_mask_t event_hit;
   entry_mask_t message_hit;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      write_hit[entry] = cfg_write_i && (cfg_write_index_i == combined_idx_t'(entry));
+      write_select[entry] = cfg_write_i && (cfg_write_index_i == combined_idx_t'(entry));
       event_hit[entry] = event_valid_i && (event_i.barrier == combined_idx_t'(entry));
       message_hit[entry] = message_valid_q && message_format_ok &&
           (message_q.barrier == combined_idx_t'(entry));
@@ -111,6 +116,8 @@ module asu_link
   end
 
   // Table
+  entry_mask_t                  write_hit;
+  link_cfg_t   [NumEntries-1:0] write_cfg;
   entry_mask_t                  op_presented;
   link_cfg_t   [NumEntries-1:0] entry_cfg;
   link_state_t [NumEntries-1:0] entry_state;
@@ -140,7 +147,7 @@ module asu_link
         .rst_ni               (rst_ni),
         .cluster_id_i         (cluster_id_i),
         .write_i              (write_hit[entry]),
-        .write_cfg_i          (cfg_write_data_i),
+        .write_cfg_i          (write_cfg[entry]),
         .load_i               (load[entry]),
         .accept_i             (accept[entry]),
         .event_valid_i        (event_hit[entry]),
@@ -291,6 +298,37 @@ module asu_link
   assign op_valid_o = op_valid_q;
   assign op_o       = op_q;
 
+  // Register write. The entry's own view, with an operation already handed
+  // over, decides whether it still owes part of an abort. Writing then would
+  // clear it, and arrivals parked here or in the other clusters would never be
+  // answered, so the request waits.
+  link_state_t [NumEntries-1:0] entry_view;
+  entry_mask_t                  owes_abort;
+  entry_mask_t                  write_refused;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      entry_view[entry] = entry_state[entry];
+      if (op_presented[entry] && !entry_state[entry].local_owed) begin
+        entry_view[entry].local_owed       = 1'b1;
+        entry_view[entry].local_abort      = op_q.kind == LINK_OP_ABORT;
+        entry_view[entry].local_generation = op_q.generation;
+      end
+
+      owes_abort[entry] = (entry_view[entry].owed_abort && (entry_view[entry].owed != '0)) ||
+          (entry_view[entry].local_owed && entry_view[entry].local_abort);
+
+      write_cfg[entry] = (cfg_write_data_i & ~cfg_write_keep_i) |
+          (entry_cfg[entry] & cfg_write_keep_i);
+      write_refused[entry] = write_cfg[entry].enable &&
+          !(write_cfg[entry].mask[write_cfg[entry].root] && write_cfg[entry].mask[cluster_id_i]);
+    end
+  end
+
+  assign write_hit           = write_select & ~owes_abort & ~write_refused;
+  assign cfg_write_done_o    = (write_select & ~owes_abort) != '0;
+  assign cfg_write_refused_o = (write_select & write_refused) != '0;
+
   // Error logs. Port 0 takes what a received message caused and port 1 what
   // a local event caused, so each port has at most one log per cycle.
   logic       [NumLogPorts-1:0] log_valid;
@@ -380,22 +418,7 @@ module asu_link
   // from its entry still goes to the object engine, so LOCAL_OWED shows it
   // until it is taken and software can wait for it before rewriting the
   // object.
-  // The index selects through a mux tree, because a LINK_CFG write merges
-  // the entry it reads here and comes back into the table in the same cycle.
-  link_state_t [NumEntries-1:0] entry_view;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      entry_view[entry] = entry_state[entry];
-      if (op_presented[entry] && !entry_state[entry].local_owed) begin
-        entry_view[entry].local_owed       = 1'b1;
-        entry_view[entry].local_abort      = op_q.kind == LINK_OP_ABORT;
-        entry_view[entry].local_generation = op_q.generation;
-      end
-    end
-  end
-
-  assign reg_cfg_o   = entry_cfg[reg_index_i];
+  assign reg_cfg_o = entry_cfg[reg_index_i];
   assign reg_state_o = entry_view[reg_index_i];
 
   // Idle
@@ -426,14 +449,39 @@ module asu_link
 
   // Inputs that name an entry. Every index names one at the shipped size.
   `ASU_ASSERT_NEVER(EventOutOfRange_A, event_valid_i && (event_hit == '0))
-  `ASU_ASSERT_NEVER(WriteOutOfRange_A, cfg_write_i && (write_hit == '0))
+  `ASU_ASSERT_NEVER(WriteOutOfRange_A, cfg_write_i && (write_select == '0))
   `ASU_ASSERT_NEVER(MessageOutOfRange_A,
                     message_valid_q && message_format_ok && (message_hit == '0))
 
-  // The register block refuses an enabled entry without the root or this cluster
-  `ASU_ASSERT_NEVER(
-      WriteUnsound_A,
-      cfg_write_i && cfg_write_data_i.enable && !(cfg_write_data_i.mask[cfg_write_data_i.root] && cfg_write_data_i.mask[cluster_id_i]))
+  // Register write: held until done, never over an owed abort, and an enabled
+  // entry keeps the root and this cluster
+  link_cfg_t                                                   written_cfg;
+  logic                                                        written_members;
+  entry_mask_t                                                 written_over_abort;
+  logic        [$bits(combined_idx_t)+2*$bits(link_cfg_t)-1:0] write_request;
+
+  assign write_request   = {cfg_write_index_i, cfg_write_data_i, cfg_write_keep_i};
+  assign written_members = written_cfg.mask[written_cfg.root] && written_cfg.mask[cluster_id_i];
+
+  always_comb begin
+    written_cfg = '0;
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      if (write_hit[entry]) begin
+        written_cfg = write_cfg[entry];
+      end
+      written_over_abort[entry] = write_hit[entry] &&
+          ((entry_state[entry].owed_abort && (entry_state[entry].owed != '0)) ||
+           (entry_state[entry].local_owed ? entry_state[entry].local_abort :
+                                            (op_presented[entry] && (op_q.kind == LINK_OP_ABORT))));
+    end
+  end
+
+  `ASU_ASSERT_HANDSHAKE(CfgWriteStable_A, cfg_write_i, cfg_write_done_o, write_request)
+  `ASU_ASSERT_KNOWN(CfgWriteKnown_A, {cfg_write_i, cfg_write_done_o})
+  `ASU_ASSERT_NEVER(CfgWriteDoneAlone_A, cfg_write_done_o && !cfg_write_i)
+  `ASU_ASSERT_NEVER(WriteOverAbort_A, written_over_abort != '0)
+  `ASU_ASSERT_NEVER(WriteUnsound_A, (write_hit != '0) && written_cfg.enable && !written_members)
+  `ASU_ASSERT(WriteRefused_A, cfg_write_done_o && (write_hit == '0) |-> cfg_write_refused_o)
 
   // One log per port and cycle
   entry_mask_t message_logged;
@@ -479,6 +527,10 @@ module asu_link
   `ASU_COVER(CompleteDropped_C, event_drop != '0)
   `ASU_COVER(WriteMeetsMessage_C, (write_hit & message_hit) != '0)
   `ASU_COVER(WriteMeetsEvent_C, (write_hit & event_hit) != '0)
+  `ASU_COVER(WriteWaitsForAbort_C, (write_select & owes_abort) != '0)
+  `ASU_COVER(WriteRefused_C, cfg_write_done_o && cfg_write_refused_o)
+  `ASU_COVER(WriteMerged_C,
+             (write_hit != '0) && (cfg_write_keep_i != '0) && (cfg_write_keep_i != '1))
   `ASU_COVER(EventMeetsMessage_C, (event_hit & message_hit) != '0)
 
 `ifndef SYNTHESIS
@@ -499,7 +551,7 @@ module asu_link
       .op_ready_i        (op_ready_i),
       .op_i              (op_o),
       .write_hit_i       (write_hit),
-      .write_cfg_i       (cfg_write_data_i),
+      .write_cfg_i       (written_cfg),
       .entry_cfg_i       (entry_cfg),
       .entry_state_i     (entry_state),
       .offer_valid_i     (offer_valid),

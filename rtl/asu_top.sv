@@ -172,6 +172,9 @@ module asu_top
   logic                               link_cfg_write;
   combined_idx_t                      link_cfg_write_index;
   link_cfg_t                          link_cfg_write_data;
+  link_cfg_t                          link_cfg_write_keep;
+  logic                               link_cfg_write_done;
+  logic                               link_cfg_write_refused;
 
   // Ingress responses
   logic                               ing_rsp_valid;
@@ -389,36 +392,39 @@ module asu_top
   asu_csr #(
       .NumErrSources(NumErrSources)
   ) u_csr (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_n),
-      .apb_i                 (apb_i),
-      .apb_o                 (apb_o),
-      .cfg_o                 (cfg),
-      .flush_o               (flush_req),
-      .flush_busy_i          (flush_busy),
-      .idle_i                (block_idle),
-      .err_valid_i           (err_valid),
-      .err_i                 (err_event),
-      .obj_cmd_valid_o       (obj_cmd_valid),
-      .obj_cmd_ready_i       (obj_cmd_ready),
-      .obj_cmd_o             (obj_cmd),
-      .obj_cmd_done_i        (obj_cmd_done),
-      .obj_cmd_state_i       (obj_cmd_state),
-      .init_busy_i           (init_busy),
-      .thresh_valid_i        (thresh_valid),
-      .thresh_obj_i          (thresh_obj),
-      .parity_inject_o       (parity_inject),
-      .parity_inject_done_i  (parity_inject_done),
-      .cluster_id_i          (cluster_id_i),
-      .link_reg_index_o      (link_reg_index),
-      .link_reg_cfg_i        (link_reg_cfg),
-      .link_reg_state_i      (link_reg_state),
-      .link_cfg_write_o      (link_cfg_write),
-      .link_cfg_write_index_o(link_cfg_write_index),
-      .link_cfg_write_data_o (link_cfg_write_data),
-      .tick_o                (tick),
-      .irq_error_o           (irq_error_o),
-      .irq_threshold_o       (irq_threshold_o)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .apb_i                   (apb_i),
+      .apb_o                   (apb_o),
+      .cfg_o                   (cfg),
+      .flush_o                 (flush_req),
+      .flush_busy_i            (flush_busy),
+      .idle_i                  (block_idle),
+      .err_valid_i             (err_valid),
+      .err_i                   (err_event),
+      .obj_cmd_valid_o         (obj_cmd_valid),
+      .obj_cmd_ready_i         (obj_cmd_ready),
+      .obj_cmd_o               (obj_cmd),
+      .obj_cmd_done_i          (obj_cmd_done),
+      .obj_cmd_state_i         (obj_cmd_state),
+      .init_busy_i             (init_busy),
+      .thresh_valid_i          (thresh_valid),
+      .thresh_obj_i            (thresh_obj),
+      .parity_inject_o         (parity_inject),
+      .parity_inject_done_i    (parity_inject_done),
+      .cluster_id_i            (cluster_id_i),
+      .link_reg_index_o        (link_reg_index),
+      .link_reg_cfg_i          (link_reg_cfg),
+      .link_reg_state_i        (link_reg_state),
+      .link_cfg_write_o        (link_cfg_write),
+      .link_cfg_write_index_o  (link_cfg_write_index),
+      .link_cfg_write_data_o   (link_cfg_write_data),
+      .link_cfg_write_keep_o   (link_cfg_write_keep),
+      .link_cfg_write_done_i   (link_cfg_write_done),
+      .link_cfg_write_refused_i(link_cfg_write_refused),
+      .tick_o                  (tick),
+      .irq_error_o             (irq_error_o),
+      .irq_threshold_o         (irq_threshold_o)
   );
 
   asu_sobj u_sobj (
@@ -491,31 +497,34 @@ module asu_top
   );
 
   asu_link u_link (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .cluster_id_i     (cluster_id_i),
-      .cfg_i            (cfg),
-      .link_out_valid_o (link_out_valid_o),
-      .link_out_ready_i (link_out_ready_i),
-      .link_out_o       (link_out_o),
-      .link_in_valid_i  (link_in_valid_i),
-      .link_in_ready_o  (link_in_ready_o),
-      .link_in_i        (link_in_i),
-      .reg_index_i      (link_reg_index),
-      .reg_cfg_o        (link_reg_cfg),
-      .reg_state_o      (link_reg_state),
-      .cfg_write_i      (link_cfg_write),
-      .cfg_write_index_i(link_cfg_write_index),
-      .cfg_write_data_i (link_cfg_write_data),
-      .combined_o       (combined),
-      .event_valid_i    (link_event_valid),
-      .event_i          (link_event),
-      .op_valid_o       (link_op_valid),
-      .op_ready_i       (link_op_ready),
-      .op_o             (link_op),
-      .err_valid_o      (err_valid[ErrLinkLocal:ErrLinkMessage]),
-      .err_o            (err_event[ErrLinkLocal:ErrLinkMessage]),
-      .idle_o           (link_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cluster_id_i       (cluster_id_i),
+      .cfg_i              (cfg),
+      .link_out_valid_o   (link_out_valid_o),
+      .link_out_ready_i   (link_out_ready_i),
+      .link_out_o         (link_out_o),
+      .link_in_valid_i    (link_in_valid_i),
+      .link_in_ready_o    (link_in_ready_o),
+      .link_in_i          (link_in_i),
+      .reg_index_i        (link_reg_index),
+      .reg_cfg_o          (link_reg_cfg),
+      .reg_state_o        (link_reg_state),
+      .cfg_write_i        (link_cfg_write),
+      .cfg_write_index_i  (link_cfg_write_index),
+      .cfg_write_data_i   (link_cfg_write_data),
+      .cfg_write_keep_i   (link_cfg_write_keep),
+      .cfg_write_done_o   (link_cfg_write_done),
+      .cfg_write_refused_o(link_cfg_write_refused),
+      .combined_o         (combined),
+      .event_valid_i      (link_event_valid),
+      .event_i            (link_event),
+      .op_valid_o         (link_op_valid),
+      .op_ready_i         (link_op_ready),
+      .op_o               (link_op),
+      .err_valid_o        (err_valid[ErrLinkLocal:ErrLinkMessage]),
+      .err_o              (err_event[ErrLinkLocal:ErrLinkMessage]),
+      .idle_o             (link_idle)
   );
 
   asu_mon u_mon (

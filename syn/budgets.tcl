@@ -10,26 +10,26 @@ dict set asu_budgets asu_ingress {
   {arm_release_source_i[3]}   350.0
   {arm_release_source_i[4]}   315.0
   arm_release_valid_i        435.0
-  {cfg_i[0]}                 395.0
-  {cfg_i[1]}                 500.0
-  {cfg_i[2]}                 430.0
-  {cfg_i[3]}                 805.0
-  {cfg_i[4]}                 938.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 510.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                830.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                410.0
-  {cfg_i[13]}                938.0
-  {cfg_i[14]}                915.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                275.0
+  {cfg_i[0]}                 430.0
+  {cfg_i[1]}                1020.0
+  {cfg_i[2]}                1060.0
+  {cfg_i[3]}                 990.0
+  {cfg_i[4]}                1040.0
+  {cfg_i[5]}                 990.0
+  {cfg_i[6]}                 415.0
+  {cfg_i[7]}                 990.0
+  {cfg_i[8]}                1010.0
+  {cfg_i[9]}                 875.0
+  {cfg_i[10]}                450.0
+  {cfg_i[11]}               1025.0
+  {cfg_i[12]}               1065.0
+  {cfg_i[13]}                470.0
+  {cfg_i[14]}                875.0
+  {cfg_i[15]}                990.0
+  {cfg_i[16]}                265.0
   {cfg_i[17]}                255.0
-  {cfg_i[18]}                260.0
-  {cfg_i[19]}                250.0
+  {cfg_i[18]}                255.0
+  {cfg_i[19]}                260.0
   {cfg_i[20]}                255.0
   {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
@@ -43,115 +43,115 @@ dict set asu_budgets asu_ingress {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
-  {cfg_i[34]}                235.0
+  {cfg_i[33]}                230.0
+  {cfg_i[34]}                240.0
   {cfg_i[35]}                245.0
   {cfg_i[36]}                265.0
   {cfg_i[37]}                245.0
-  {cfg_i[38]}                255.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                250.0
-  {cfg_i[41]}                250.0
+  {cfg_i[38]}                265.0
+  {cfg_i[39]}                255.0
+  {cfg_i[40]}                245.0
+  {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
   {cfg_i[44]}                255.0
   {cfg_i[45]}                240.0
-  {cfg_i[46]}                255.0
+  {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
   {cfg_i[49]}                245.0
-  {cfg_i[50]}                245.0
-  {cfg_i[51]}                235.0
-  {cfg_i[52]}                265.0
+  {cfg_i[50]}                250.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                255.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                245.0
+  {cfg_i[54]}                255.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                265.0
+  {cfg_i[56]}                255.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                260.0
-  {cfg_i[61]}                255.0
+  {cfg_i[60]}                275.0
+  {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                225.0
-  {cfg_i[69]}                215.0
-  {cfg_i[70]}                205.0
-  {cfg_i[71]}                205.0
-  {cfg_i[72]}                200.0
-  {cfg_i[73]}                205.0
-  {cfg_i[74]}                215.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                215.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                215.0
-  {cfg_i[79]}                205.0
-  {cfg_i[80]}                215.0
-  {cfg_i[81]}                205.0
-  {cfg_i[82]}                200.0
-  {cfg_i[83]}                205.0
-  {cfg_i[84]}                205.0
-  {cfg_i[85]}                215.0
-  {cfg_i[86]}                215.0
-  {cfg_i[87]}                200.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                205.0
-  {cfg_i[90]}                205.0
-  {cfg_i[91]}                215.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                220.0
+  {cfg_i[68]}                200.0
+  {cfg_i[69]}                210.0
+  {cfg_i[70]}                210.0
+  {cfg_i[71]}                180.0
+  {cfg_i[72]}                195.0
+  {cfg_i[73]}                210.0
+  {cfg_i[74]}                185.0
+  {cfg_i[75]}                185.0
+  {cfg_i[76]}                195.0
+  {cfg_i[77]}                190.0
+  {cfg_i[78]}                195.0
+  {cfg_i[79]}                185.0
+  {cfg_i[80]}                195.0
+  {cfg_i[81]}                185.0
+  {cfg_i[82]}                180.0
+  {cfg_i[83]}                185.0
+  {cfg_i[84]}                190.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                190.0
+  {cfg_i[87]}                190.0
+  {cfg_i[88]}                190.0
+  {cfg_i[89]}                190.0
+  {cfg_i[90]}                190.0
+  {cfg_i[91]}                190.0
+  {cfg_i[92]}                190.0
+  {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                205.0
-  {cfg_i[96]}                225.0
+  {cfg_i[95]}                200.0
+  {cfg_i[96]}                215.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                205.0
+  {cfg_i[98]}                210.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               205.0
-  {cfg_i[101]}               205.0
+  {cfg_i[100]}               200.0
+  {cfg_i[101]}               210.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               225.0
-  {cfg_i[109]}               215.0
+  {cfg_i[108]}               190.0
+  {cfg_i[109]}               200.0
   {cfg_i[110]}               205.0
-  {cfg_i[111]}               205.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               210.0
-  {cfg_i[114]}               215.0
-  {cfg_i[115]}               205.0
-  {cfg_i[116]}               215.0
-  {cfg_i[117]}               205.0
+  {cfg_i[111]}               190.0
+  {cfg_i[112]}               185.0
+  {cfg_i[113]}               200.0
+  {cfg_i[114]}               185.0
+  {cfg_i[115]}               190.0
+  {cfg_i[116]}               205.0
+  {cfg_i[117]}               190.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               215.0
-  {cfg_i[121]}               205.0
-  {cfg_i[122]}               205.0
-  {cfg_i[123]}               205.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               215.0
-  {cfg_i[126]}               215.0
-  {cfg_i[127]}               205.0
-  {cfg_i[128]}               205.0
-  {cfg_i[129]}               205.0
-  {cfg_i[130]}               205.0
-  {cfg_i[131]}               215.0
-  {cfg_i[132]}               215.0
-  {cfg_i[133]}               215.0
+  {cfg_i[120]}               205.0
+  {cfg_i[121]}               190.0
+  {cfg_i[122]}               190.0
+  {cfg_i[123]}               190.0
+  {cfg_i[124]}               190.0
+  {cfg_i[125]}               205.0
+  {cfg_i[126]}               190.0
+  {cfg_i[127]}               190.0
+  {cfg_i[128]}               190.0
+  {cfg_i[129]}               190.0
+  {cfg_i[130]}               190.0
+  {cfg_i[131]}               195.0
+  {cfg_i[132]}               190.0
+  {cfg_i[133]}               205.0
   {cfg_i[134]}               185.0
-  {cfg_i[135]}               180.0
-  {cfg_i[136]}               195.0
-  {cfg_i[137]}               190.0
+  {cfg_i[135]}               200.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               200.0
   {cfg_i[138]}               180.0
   {cfg_i[139]}               190.0
-  {cfg_i[140]}               195.0
-  {cfg_i[141]}               180.0
+  {cfg_i[140]}               185.0
+  {cfg_i[141]}               190.0
   core_req_i                 380.0
   core_req_ready_o          1500.0
   core_req_valid_i           380.0
@@ -210,8 +210,8 @@ dict set asu_budgets asu_ingress {
   {err_o[52]}                550.0
   {err_o[53]}                550.0
   {err_o[54]}                  0.0
-  err_valid_o                310.0
-  idle_o                     455.0
+  err_valid_o                265.0
+  idle_o                     570.0
   init_busy_i                370.0
   {rsp_o[0]}                1230.0
   {rsp_o[1]}                1230.0
@@ -756,7 +756,7 @@ dict set asu_budgets asu_tracker {
   done_valid_i               260.0
   home_rsp_i                 380.0
   home_rsp_valid_i           380.0
-  idle_o                     740.0
+  idle_o                     880.0
   {issue_o[0]}              1630.0
   {issue_o[1]}              1630.0
   {issue_o[2]}              1630.0
@@ -774,38 +774,38 @@ dict set asu_budgets asu_tracker {
   {issue_o[14]}             1630.0
   {issue_o[15]}             1630.0
   {issue_o[16]}             1630.0
-  {issue_o[17]}             1255.0
-  {issue_o[18]}             1220.0
-  {issue_o[19]}             1345.0
-  {issue_o[20]}             1290.0
-  {issue_o[21]}             1285.0
-  {issue_o[22]}             1320.0
-  {issue_o[23]}             1255.0
-  {issue_o[24]}             1320.0
-  {issue_o[25]}             1325.0
+  {issue_o[17]}             1215.0
+  {issue_o[18]}             1240.0
+  {issue_o[19]}             1230.0
+  {issue_o[20]}             1400.0
+  {issue_o[21]}             1210.0
+  {issue_o[22]}             1370.0
+  {issue_o[23]}             1295.0
+  {issue_o[24]}             1420.0
+  {issue_o[25]}             1280.0
   {issue_o[26]}             1210.0
-  {issue_o[27]}             1395.0
-  {issue_o[28]}             1310.0
-  {issue_o[29]}             1295.0
-  {issue_o[30]}             1215.0
-  {issue_o[31]}             1250.0
-  {issue_o[32]}             1240.0
-  {issue_o[33]}             1320.0
+  {issue_o[27]}             1285.0
+  {issue_o[28]}             1215.0
+  {issue_o[29]}             1370.0
+  {issue_o[30]}             1295.0
+  {issue_o[31]}             1235.0
+  {issue_o[32]}             1370.0
+  {issue_o[33]}             1400.0
   {issue_o[34]}             1285.0
-  {issue_o[35]}             1210.0
-  {issue_o[36]}             1285.0
-  {issue_o[37]}             1395.0
-  {issue_o[38]}             1415.0
-  {issue_o[39]}             1420.0
-  {issue_o[40]}             1295.0
-  {issue_o[41]}             1520.0
-  {issue_o[42]}             1275.0
-  {issue_o[43]}             1290.0
-  {issue_o[44]}             1360.0
-  {issue_o[45]}             1400.0
-  {issue_o[46]}             1385.0
-  {issue_o[47]}             1370.0
-  {issue_o[48]}             1370.0
+  {issue_o[35]}             1280.0
+  {issue_o[36]}             1365.0
+  {issue_o[37]}             1410.0
+  {issue_o[38]}             1420.0
+  {issue_o[39]}             1300.0
+  {issue_o[40]}             1290.0
+  {issue_o[41]}             1415.0
+  {issue_o[42]}             1375.0
+  {issue_o[43]}             1415.0
+  {issue_o[44]}             1415.0
+  {issue_o[45]}             1290.0
+  {issue_o[46]}             1380.0
+  {issue_o[47]}             1365.0
+  {issue_o[48]}             1300.0
   {issue_o[49]}             1705.0
   {issue_o[50]}             1705.0
   {issue_o[51]}             1705.0
@@ -838,71 +838,71 @@ dict set asu_budgets asu_tracker {
   {issue_o[78]}             1705.0
   {issue_o[79]}             1705.0
   {issue_o[80]}             1705.0
-  {issue_o[81]}              735.0
-  {issue_o[82]}              745.0
-  {issue_o[83]}              715.0
-  {issue_o[84]}              705.0
-  {issue_o[85]}              700.0
-  {issue_o[86]}              810.0
-  {issue_o[87]}              725.0
-  {issue_o[88]}              755.0
-  {issue_o[89]}              840.0
-  {issue_o[90]}              740.0
-  {issue_o[91]}              820.0
-  {issue_o[92]}              770.0
-  {issue_o[93]}              875.0
-  {issue_o[94]}              750.0
-  {issue_o[95]}              725.0
-  {issue_o[96]}              795.0
-  {issue_o[97]}              805.0
-  {issue_o[98]}              775.0
-  {issue_o[99]}              760.0
-  {issue_o[100]}             850.0
-  {issue_o[101]}             840.0
-  {issue_o[102]}             815.0
-  {issue_o[103]}             745.0
-  {issue_o[104]}             885.0
-  {issue_o[105]}             840.0
-  {issue_o[106]}             895.0
-  {issue_o[107]}             915.0
-  {issue_o[108]}             965.0
-  {issue_o[109]}            1055.0
-  {issue_o[110]}            1065.0
-  {issue_o[111]}            1040.0
-  {issue_o[112]}            1070.0
-  {issue_o[113]}             785.0
-  {issue_o[114]}             775.0
-  {issue_o[115]}             820.0
-  {issue_o[116]}             810.0
-  {issue_o[117]}             795.0
-  {issue_o[118]}             840.0
-  {issue_o[119]}             825.0
-  {issue_o[120]}             785.0
-  {issue_o[121]}             875.0
-  {issue_o[122]}             785.0
-  {issue_o[123]}             855.0
-  {issue_o[124]}             850.0
-  {issue_o[125]}             985.0
-  {issue_o[126]}             815.0
-  {issue_o[127]}             790.0
-  {issue_o[128]}             825.0
-  {issue_o[129]}             865.0
-  {issue_o[130]}             810.0
-  {issue_o[131]}             805.0
-  {issue_o[132]}             900.0
-  {issue_o[133]}             900.0
-  {issue_o[134]}             835.0
-  {issue_o[135]}             875.0
-  {issue_o[136]}             905.0
-  {issue_o[137]}             910.0
-  {issue_o[138]}             905.0
-  {issue_o[139]}             945.0
-  {issue_o[140]}            1015.0
-  {issue_o[141]}            1045.0
-  {issue_o[142]}            1100.0
-  {issue_o[143]}            1020.0
-  {issue_o[144]}            1050.0
-  {issue_o[145]}             270.0
+  {issue_o[81]}              790.0
+  {issue_o[82]}              770.0
+  {issue_o[83]}              725.0
+  {issue_o[84]}              800.0
+  {issue_o[85]}              755.0
+  {issue_o[86]}              780.0
+  {issue_o[87]}              875.0
+  {issue_o[88]}              790.0
+  {issue_o[89]}              860.0
+  {issue_o[90]}              815.0
+  {issue_o[91]}              800.0
+  {issue_o[92]}              765.0
+  {issue_o[93]}              805.0
+  {issue_o[94]}              800.0
+  {issue_o[95]}              810.0
+  {issue_o[96]}              845.0
+  {issue_o[97]}              775.0
+  {issue_o[98]}              770.0
+  {issue_o[99]}              780.0
+  {issue_o[100]}             815.0
+  {issue_o[101]}             815.0
+  {issue_o[102]}             820.0
+  {issue_o[103]}             815.0
+  {issue_o[104]}             810.0
+  {issue_o[105]}             875.0
+  {issue_o[106]}             905.0
+  {issue_o[107]}             965.0
+  {issue_o[108]}             930.0
+  {issue_o[109]}            1010.0
+  {issue_o[110]}             930.0
+  {issue_o[111]}            1185.0
+  {issue_o[112]}            1115.0
+  {issue_o[113]}             795.0
+  {issue_o[114]}             790.0
+  {issue_o[115]}             800.0
+  {issue_o[116]}             860.0
+  {issue_o[117]}             835.0
+  {issue_o[118]}             815.0
+  {issue_o[119]}             940.0
+  {issue_o[120]}             830.0
+  {issue_o[121]}             855.0
+  {issue_o[122]}             830.0
+  {issue_o[123]}             860.0
+  {issue_o[124]}             840.0
+  {issue_o[125]}             855.0
+  {issue_o[126]}             860.0
+  {issue_o[127]}             840.0
+  {issue_o[128]}             855.0
+  {issue_o[129]}             855.0
+  {issue_o[130]}             845.0
+  {issue_o[131]}             860.0
+  {issue_o[132]}             865.0
+  {issue_o[133]}             835.0
+  {issue_o[134]}             840.0
+  {issue_o[135]}             830.0
+  {issue_o[136]}             865.0
+  {issue_o[137]}             890.0
+  {issue_o[138]}             950.0
+  {issue_o[139]}             975.0
+  {issue_o[140]}             945.0
+  {issue_o[141]}            1020.0
+  {issue_o[142]}             980.0
+  {issue_o[143]}            1150.0
+  {issue_o[144]}            1160.0
+  {issue_o[145]}             260.0
   {issue_o[146]}             938.0
   {issue_o[147]}             938.0
   {issue_o[148]}             938.0
@@ -940,16 +940,16 @@ dict set asu_budgets asu_tracker {
   {issue_o[180]}            1630.0
   {issue_o[181]}            1630.0
   {issue_o[182]}            1630.0
-  {issue_o[183]}             270.0
+  {issue_o[183]}             255.0
   {issue_o[184]}             710.0
   {issue_o[185]}             710.0
-  {issue_o[186]}             725.0
-  {issue_o[187]}             690.0
-  {issue_o[188]}             265.0
-  {issue_o[189]}             265.0
+  {issue_o[186]}             730.0
+  {issue_o[187]}             695.0
+  {issue_o[188]}             295.0
+  {issue_o[189]}             295.0
   {issue_o[190]}            1640.0
-  {issue_o[191]}             195.0
-  {issue_o[192]}             190.0
+  {issue_o[191]}             200.0
+  {issue_o[192]}             195.0
   {issue_o[193]}             190.0
   {issue_o[194]}            1640.0
   {issue_o[195]}            1640.0
@@ -957,170 +957,172 @@ dict set asu_budgets asu_tracker {
   {issue_o[197]}            1645.0
   {issue_o[198]}            1650.0
   issue_valid_o             1400.0
-  lookup_ack_i              1430.0
-  lookup_arm_o               190.0
-  {lookup_entry_o[0]}        190.0
+  lookup_ack_i              1405.0
+  lookup_arm_o               220.0
+  {lookup_entry_o[0]}        195.0
   {lookup_entry_o[1]}        190.0
   {lookup_entry_o[2]}        205.0
   {lookup_entry_o[3]}        205.0
   {lookup_entry_o[4]}        210.0
-  {lookup_line_o[0]}         160.0
-  {lookup_line_o[1]}         160.0
-  {lookup_line_o[2]}         155.0
-  {lookup_line_o[3]}         160.0
-  {lookup_line_o[4]}         155.0
-  {lookup_line_o[5]}         155.0
-  {lookup_line_o[6]}         160.0
-  {lookup_line_o[7]}         160.0
-  {lookup_line_o[8]}         160.0
-  {lookup_line_o[9]}         160.0
-  {lookup_line_o[10]}        155.0
-  {lookup_line_o[11]}        155.0
-  {lookup_line_o[12]}        155.0
-  {lookup_line_o[13]}        160.0
-  {lookup_line_o[14]}        155.0
-  {lookup_line_o[15]}        155.0
-  {lookup_line_o[16]}        155.0
-  {lookup_line_o[17]}        155.0
-  {lookup_line_o[18]}        160.0
-  {lookup_line_o[19]}        155.0
-  {lookup_line_o[20]}        160.0
-  {lookup_line_o[21]}        160.0
-  {lookup_line_o[22]}        160.0
-  {lookup_line_o[23]}        160.0
-  {lookup_line_o[24]}        160.0
-  {lookup_line_o[25]}        155.0
-  {lookup_line_o[26]}        160.0
-  {lookup_line_o[27]}        160.0
-  {lookup_line_o[28]}        155.0
-  {lookup_line_o[29]}        155.0
-  {lookup_line_o[30]}        160.0
-  {lookup_line_o[31]}        160.0
-  {lookup_line_o[32]}        160.0
-  {lookup_line_o[33]}        160.0
-  lookup_read_i             1330.0
-  {lookup_slot_i[0]}        1370.0
-  {lookup_slot_i[1]}        1355.0
-  {lookup_slot_i[2]}        1400.0
-  lookup_valid_o             275.0
-  lookup_word_o              165.0
-  {mon_alloc_handle_i[0]}   1190.0
-  {mon_alloc_handle_i[1]}   1150.0
-  {mon_alloc_handle_i[2]}   1095.0
-  {mon_alloc_handle_i[3]}   1095.0
+  {lookup_line_o[0]}         175.0
+  {lookup_line_o[1]}         170.0
+  {lookup_line_o[2]}         170.0
+  {lookup_line_o[3]}         165.0
+  {lookup_line_o[4]}         165.0
+  {lookup_line_o[5]}         165.0
+  {lookup_line_o[6]}         175.0
+  {lookup_line_o[7]}         165.0
+  {lookup_line_o[8]}         170.0
+  {lookup_line_o[9]}         170.0
+  {lookup_line_o[10]}        165.0
+  {lookup_line_o[11]}        165.0
+  {lookup_line_o[12]}        165.0
+  {lookup_line_o[13]}        165.0
+  {lookup_line_o[14]}        165.0
+  {lookup_line_o[15]}        180.0
+  {lookup_line_o[16]}        165.0
+  {lookup_line_o[17]}        170.0
+  {lookup_line_o[18]}        170.0
+  {lookup_line_o[19]}        165.0
+  {lookup_line_o[20]}        170.0
+  {lookup_line_o[21]}        165.0
+  {lookup_line_o[22]}        165.0
+  {lookup_line_o[23]}        170.0
+  {lookup_line_o[24]}        165.0
+  {lookup_line_o[25]}        170.0
+  {lookup_line_o[26]}        165.0
+  {lookup_line_o[27]}        175.0
+  {lookup_line_o[28]}        170.0
+  {lookup_line_o[29]}        170.0
+  {lookup_line_o[30]}        165.0
+  {lookup_line_o[31]}        175.0
+  {lookup_line_o[32]}        170.0
+  {lookup_line_o[33]}        165.0
+  lookup_read_i             1385.0
+  {lookup_slot_i[0]}        1345.0
+  {lookup_slot_i[1]}        1340.0
+  {lookup_slot_i[2]}        1395.0
+  lookup_valid_o             295.0
+  {lookup_word_o[0]}         185.0
+  {lookup_word_o[1]}         180.0
+  {lookup_word_o[2]}         180.0
+  {mon_alloc_handle_i[0]}   1200.0
+  {mon_alloc_handle_i[1]}   1155.0
+  {mon_alloc_handle_i[2]}   1105.0
+  {mon_alloc_handle_i[3]}   1110.0
   {mon_alloc_handle_i[4]}   1100.0
-  {mon_alloc_handle_i[5]}    260.0
-  {mon_alloc_o[0]}           680.0
+  {mon_alloc_handle_i[5]}    255.0
+  {mon_alloc_o[0]}           675.0
   {mon_alloc_o[1]}           770.0
   {mon_alloc_o[2]}           770.0
-  {mon_alloc_o[3]}           770.0
+  {mon_alloc_o[3]}           750.0
   {mon_alloc_o[4]}           770.0
   {mon_alloc_o[5]}           770.0
-  {mon_alloc_o[6]}           735.0
-  {mon_alloc_o[7]}           680.0
+  {mon_alloc_o[6]}           750.0
+  {mon_alloc_o[7]}           750.0
   {mon_alloc_o[8]}           675.0
   {mon_alloc_o[9]}           675.0
   {mon_alloc_o[10]}          675.0
   {mon_alloc_o[11]}          675.0
   {mon_alloc_o[12]}          675.0
   {mon_alloc_o[13]}          675.0
-  {mon_alloc_o[14]}          205.0
-  {mon_alloc_o[15]}          215.0
+  {mon_alloc_o[14]}          200.0
+  {mon_alloc_o[15]}          210.0
   {mon_alloc_o[16]}          265.0
-  {mon_alloc_o[17]}          290.0
-  {mon_alloc_o[18]}          275.0
-  {mon_alloc_o[19]}          545.0
-  {mon_alloc_o[20]}          510.0
-  {mon_alloc_o[21]}          525.0
+  {mon_alloc_o[17]}          280.0
+  {mon_alloc_o[18]}          270.0
+  {mon_alloc_o[19]}          555.0
+  {mon_alloc_o[20]}          520.0
+  {mon_alloc_o[21]}          520.0
   {mon_alloc_o[22]}          525.0
-  {mon_alloc_o[23]}          530.0
-  {mon_alloc_o[24]}          495.0
-  {mon_alloc_o[25]}          510.0
-  {mon_alloc_o[26]}          515.0
-  {mon_alloc_o[27]}          510.0
-  {mon_alloc_o[28]}          485.0
+  {mon_alloc_o[23]}          535.0
+  {mon_alloc_o[24]}          490.0
+  {mon_alloc_o[25]}          500.0
+  {mon_alloc_o[26]}          490.0
+  {mon_alloc_o[27]}          495.0
+  {mon_alloc_o[28]}          470.0
   {mon_alloc_o[29]}          545.0
-  {mon_alloc_o[30]}          510.0
+  {mon_alloc_o[30]}          515.0
   {mon_alloc_o[31]}          520.0
   {mon_alloc_o[32]}          510.0
   {mon_alloc_o[33]}          530.0
   {mon_alloc_o[34]}          495.0
-  {mon_alloc_o[35]}          510.0
-  {mon_alloc_o[36]}          515.0
-  {mon_alloc_o[37]}          510.0
-  {mon_alloc_o[38]}          485.0
-  {mon_alloc_o[39]}          530.0
-  {mon_alloc_o[40]}          510.0
-  {mon_alloc_o[41]}          510.0
+  {mon_alloc_o[35]}          495.0
+  {mon_alloc_o[36]}          490.0
+  {mon_alloc_o[37]}          490.0
+  {mon_alloc_o[38]}          470.0
+  {mon_alloc_o[39]}          540.0
+  {mon_alloc_o[40]}          515.0
+  {mon_alloc_o[41]}          515.0
   {mon_alloc_o[42]}          510.0
-  {mon_alloc_o[43]}          525.0
-  {mon_alloc_o[44]}          540.0
-  {mon_alloc_o[45]}          560.0
-  {mon_alloc_o[46]}          565.0
-  {mon_alloc_o[47]}          560.0
-  {mon_alloc_o[48]}          530.0
-  {mon_alloc_o[49]}          530.0
-  {mon_alloc_o[50]}          510.0
+  {mon_alloc_o[43]}          605.0
+  {mon_alloc_o[44]}          535.0
+  {mon_alloc_o[45]}          540.0
+  {mon_alloc_o[46]}          545.0
+  {mon_alloc_o[47]}          535.0
+  {mon_alloc_o[48]}          515.0
+  {mon_alloc_o[49]}          535.0
+  {mon_alloc_o[50]}          520.0
   {mon_alloc_o[51]}          510.0
   {mon_alloc_o[52]}          525.0
-  mon_alloc_ok_i            1170.0
-  mon_alloc_valid_o          770.0
+  mon_alloc_ok_i            1190.0
+  mon_alloc_valid_o          755.0
   rsp_credit_i               485.0
   rst_ni                     187.6
-  {slot_clear_i[0]}         1275.0
-  {slot_clear_i[1]}         1230.0
-  {slot_clear_i[2]}         1245.0
-  {slot_clear_i[3]}         1205.0
-  {slot_clear_i[4]}         1295.0
-  {slot_clear_i[5]}         1235.0
-  {slot_clear_i[6]}         1280.0
-  {slot_clear_i[7]}         1265.0
-  {slot_held_o[0]}           550.0
+  {slot_clear_i[0]}         1255.0
+  {slot_clear_i[1]}         1240.0
+  {slot_clear_i[2]}         1265.0
+  {slot_clear_i[3]}         1215.0
+  {slot_clear_i[4]}         1285.0
+  {slot_clear_i[5]}         1220.0
+  {slot_clear_i[6]}         1270.0
+  {slot_clear_i[7]}         1200.0
+  {slot_held_o[0]}           570.0
   {slot_held_o[1]}           565.0
-  {slot_held_o[2]}           555.0
-  {slot_held_o[3]}           550.0
-  {slot_held_o[4]}           545.0
-  {slot_held_o[5]}           590.0
-  {slot_held_o[6]}           570.0
-  {slot_held_o[7]}           560.0
+  {slot_held_o[2]}           570.0
+  {slot_held_o[3]}           555.0
+  {slot_held_o[4]}           560.0
+  {slot_held_o[5]}           610.0
+  {slot_held_o[6]}           575.0
+  {slot_held_o[7]}           570.0
   slot_issue_valid_o         345.0
-  {slot_ready_i[0]}          465.0
-  {slot_ready_i[1]}          420.0
-  {slot_ready_i[2]}          415.0
-  {slot_ready_i[3]}          420.0
-  {slot_ready_i[4]}          455.0
-  {slot_ready_i[5]}          395.0
-  {slot_ready_i[6]}          430.0
-  {slot_ready_i[7]}          440.0
-  {slot_word_i[0]}           305.0
-  {slot_word_i[1]}           310.0
-  {slot_word_i[2]}           325.0
-  {slot_word_i[3]}           280.0
-  {slot_word_i[4]}           285.0
+  {slot_ready_i[0]}          455.0
+  {slot_ready_i[1]}          475.0
+  {slot_ready_i[2]}          490.0
+  {slot_ready_i[3]}          475.0
+  {slot_ready_i[4]}          430.0
+  {slot_ready_i[5]}          470.0
+  {slot_ready_i[6]}          410.0
+  {slot_ready_i[7]}          465.0
+  {slot_word_i[0]}           310.0
+  {slot_word_i[1]}           315.0
+  {slot_word_i[2]}           315.0
+  {slot_word_i[3]}           285.0
+  {slot_word_i[4]}           290.0
   {slot_word_i[5]}           305.0
-  {slot_word_i[6]}           295.0
+  {slot_word_i[6]}           300.0
   {slot_word_i[7]}           285.0
   {slot_word_i[8]}           305.0
-  {slot_word_i[9]}           295.0
-  {slot_word_i[10]}          280.0
-  {slot_word_i[11]}          300.0
-  {slot_word_i[12]}          280.0
-  {slot_word_i[13]}          285.0
-  {slot_word_i[14]}          290.0
-  {slot_word_i[15]}          280.0
-  {slot_word_i[16]}          275.0
-  {slot_word_i[17]}          280.0
-  {slot_word_i[18]}          285.0
-  {slot_word_i[19]}          290.0
+  {slot_word_i[9]}           305.0
+  {slot_word_i[10]}          285.0
+  {slot_word_i[11]}          305.0
+  {slot_word_i[12]}          300.0
+  {slot_word_i[13]}          300.0
+  {slot_word_i[14]}          295.0
+  {slot_word_i[15]}          290.0
+  {slot_word_i[16]}          290.0
+  {slot_word_i[17]}          290.0
+  {slot_word_i[18]}          290.0
+  {slot_word_i[19]}          295.0
   {slot_word_i[20]}          300.0
-  {slot_word_i[21]}          295.0
+  {slot_word_i[21]}          290.0
   {slot_word_i[22]}          290.0
-  {slot_word_i[23]}          305.0
+  {slot_word_i[23]}          290.0
 }
 
 dict set asu_budgets asu_own {
-  flush_busy_o               515.0
-  flush_i                    190.0
+  flush_busy_o               315.0
+  flush_i                    185.0
   {home_rel_o[0]}           1500.0
   {home_rel_o[1]}           1500.0
   {home_rel_o[2]}           1500.0
@@ -1185,733 +1187,735 @@ dict set asu_budgets asu_own {
   {home_rel_o[61]}          1500.0
   {home_rel_o[62]}          1500.0
   {home_rel_o[63]}          1500.0
-  {home_rel_o[64]}          1355.0
+  {home_rel_o[64]}          1270.0
   {home_rel_o[65]}          1500.0
   {home_rel_o[66]}          1500.0
   {home_rel_o[67]}          1500.0
-  {home_rel_o[68]}          1275.0
-  {home_rel_o[69]}          1280.0
-  {home_rel_o[70]}          1310.0
-  {home_rel_o[71]}          1295.0
-  {home_rel_o[72]}          1275.0
-  {home_rel_o[73]}          1320.0
-  {home_rel_o[74]}          1360.0
-  {home_rel_o[75]}          1325.0
-  {home_rel_o[76]}          1345.0
-  {home_rel_o[77]}          1340.0
-  {home_rel_o[78]}          1310.0
-  {home_rel_o[79]}          1365.0
-  {home_rel_o[80]}          1325.0
-  {home_rel_o[81]}          1335.0
-  {home_rel_o[82]}          1330.0
-  {home_rel_o[83]}          1325.0
-  {home_rel_o[84]}          1290.0
-  {home_rel_o[85]}          1280.0
-  {home_rel_o[86]}          1300.0
-  {home_rel_o[87]}          1300.0
-  {home_rel_o[88]}          1335.0
-  {home_rel_o[89]}          1320.0
-  {home_rel_o[90]}          1275.0
-  {home_rel_o[91]}          1275.0
-  {home_rel_o[92]}          1320.0
-  {home_rel_o[93]}          1325.0
-  {home_rel_o[94]}          1325.0
-  {home_rel_o[95]}          1335.0
-  {home_rel_o[96]}          1350.0
-  {home_rel_o[97]}          1290.0
-  {home_rel_o[98]}          1280.0
+  {home_rel_o[68]}          1280.0
+  {home_rel_o[69]}          1310.0
+  {home_rel_o[70]}          1265.0
+  {home_rel_o[71]}          1270.0
+  {home_rel_o[72]}          1235.0
+  {home_rel_o[73]}          1235.0
+  {home_rel_o[74]}          1240.0
+  {home_rel_o[75]}          1265.0
+  {home_rel_o[76]}          1320.0
+  {home_rel_o[77]}          1270.0
+  {home_rel_o[78]}          1275.0
+  {home_rel_o[79]}          1310.0
+  {home_rel_o[80]}          1310.0
+  {home_rel_o[81]}          1280.0
+  {home_rel_o[82]}          1310.0
+  {home_rel_o[83]}          1270.0
+  {home_rel_o[84]}          1275.0
+  {home_rel_o[85]}          1310.0
+  {home_rel_o[86]}          1270.0
+  {home_rel_o[87]}          1275.0
+  {home_rel_o[88]}          1270.0
+  {home_rel_o[89]}          1310.0
+  {home_rel_o[90]}          1320.0
+  {home_rel_o[91]}          1310.0
+  {home_rel_o[92]}          1315.0
+  {home_rel_o[93]}          1310.0
+  {home_rel_o[94]}          1310.0
+  {home_rel_o[95]}          1270.0
+  {home_rel_o[96]}          1310.0
+  {home_rel_o[97]}          1275.0
+  {home_rel_o[98]}          1235.0
   {home_rel_o[99]}          1310.0
-  {home_rel_o[100]}         1275.0
-  {home_rel_o[101]}         1285.0
+  {home_rel_o[100]}         1225.0
+  {home_rel_o[101]}         1315.0
   {home_rel_o[102]}         1500.0
   home_rel_ready_i           380.0
-  home_rel_valid_o          1280.0
+  home_rel_valid_o          1265.0
   home_req_o                1500.0
   home_req_ready_i           380.0
-  home_req_valid_o          1290.0
+  home_req_valid_o          1485.0
   home_rsp_i                 380.0
-  home_rsp_ready_o           845.0
+  home_rsp_ready_o           805.0
   home_rsp_valid_i           380.0
-  idle_o                     690.0
-  {issue_slot_i[0]}          195.0
-  {issue_slot_i[1]}          190.0
+  idle_o                     800.0
+  {issue_slot_i[0]}          200.0
+  {issue_slot_i[1]}          195.0
   {issue_slot_i[2]}          190.0
   issue_valid_i              345.0
-  lookup_ack_o              1430.0
-  lookup_arm_i               190.0
-  {lookup_entry_i[0]}        190.0
+  lookup_ack_o              1405.0
+  lookup_arm_i               220.0
+  {lookup_entry_i[0]}        195.0
   {lookup_entry_i[1]}        190.0
   {lookup_entry_i[2]}        205.0
   {lookup_entry_i[3]}        205.0
   {lookup_entry_i[4]}        210.0
-  {lookup_line_i[0]}         160.0
-  {lookup_line_i[1]}         160.0
-  {lookup_line_i[2]}         155.0
-  {lookup_line_i[3]}         160.0
-  {lookup_line_i[4]}         155.0
-  {lookup_line_i[5]}         155.0
-  {lookup_line_i[6]}         160.0
-  {lookup_line_i[7]}         160.0
-  {lookup_line_i[8]}         160.0
-  {lookup_line_i[9]}         160.0
-  {lookup_line_i[10]}        155.0
-  {lookup_line_i[11]}        155.0
-  {lookup_line_i[12]}        155.0
-  {lookup_line_i[13]}        160.0
-  {lookup_line_i[14]}        155.0
-  {lookup_line_i[15]}        155.0
-  {lookup_line_i[16]}        155.0
-  {lookup_line_i[17]}        155.0
-  {lookup_line_i[18]}        160.0
-  {lookup_line_i[19]}        155.0
-  {lookup_line_i[20]}        160.0
-  {lookup_line_i[21]}        160.0
-  {lookup_line_i[22]}        160.0
-  {lookup_line_i[23]}        160.0
-  {lookup_line_i[24]}        160.0
-  {lookup_line_i[25]}        155.0
-  {lookup_line_i[26]}        160.0
-  {lookup_line_i[27]}        160.0
-  {lookup_line_i[28]}        155.0
-  {lookup_line_i[29]}        155.0
-  {lookup_line_i[30]}        160.0
-  {lookup_line_i[31]}        160.0
-  {lookup_line_i[32]}        160.0
-  {lookup_line_i[33]}        160.0
-  lookup_read_o             1330.0
-  {lookup_slot_o[0]}        1370.0
-  {lookup_slot_o[1]}        1355.0
-  {lookup_slot_o[2]}        1400.0
-  lookup_valid_i             275.0
-  lookup_word_i              165.0
+  {lookup_line_i[0]}         175.0
+  {lookup_line_i[1]}         170.0
+  {lookup_line_i[2]}         170.0
+  {lookup_line_i[3]}         165.0
+  {lookup_line_i[4]}         165.0
+  {lookup_line_i[5]}         165.0
+  {lookup_line_i[6]}         175.0
+  {lookup_line_i[7]}         165.0
+  {lookup_line_i[8]}         170.0
+  {lookup_line_i[9]}         170.0
+  {lookup_line_i[10]}        165.0
+  {lookup_line_i[11]}        165.0
+  {lookup_line_i[12]}        165.0
+  {lookup_line_i[13]}        165.0
+  {lookup_line_i[14]}        165.0
+  {lookup_line_i[15]}        180.0
+  {lookup_line_i[16]}        165.0
+  {lookup_line_i[17]}        170.0
+  {lookup_line_i[18]}        170.0
+  {lookup_line_i[19]}        165.0
+  {lookup_line_i[20]}        170.0
+  {lookup_line_i[21]}        165.0
+  {lookup_line_i[22]}        165.0
+  {lookup_line_i[23]}        170.0
+  {lookup_line_i[24]}        165.0
+  {lookup_line_i[25]}        170.0
+  {lookup_line_i[26]}        165.0
+  {lookup_line_i[27]}        175.0
+  {lookup_line_i[28]}        170.0
+  {lookup_line_i[29]}        170.0
+  {lookup_line_i[30]}        165.0
+  {lookup_line_i[31]}        175.0
+  {lookup_line_i[32]}        170.0
+  {lookup_line_i[33]}        165.0
+  lookup_read_o             1385.0
+  {lookup_slot_o[0]}        1345.0
+  {lookup_slot_o[1]}        1340.0
+  {lookup_slot_o[2]}        1395.0
+  lookup_valid_i             295.0
+  {lookup_word_i[0]}         185.0
+  {lookup_word_i[1]}         180.0
+  {lookup_word_i[2]}         180.0
   rst_ni                     187.6
-  {slot_clear_o[0]}         1275.0
-  {slot_clear_o[1]}         1230.0
-  {slot_clear_o[2]}         1245.0
-  {slot_clear_o[3]}         1205.0
-  {slot_clear_o[4]}         1295.0
-  {slot_clear_o[5]}         1235.0
-  {slot_clear_o[6]}         1280.0
-  {slot_clear_o[7]}         1265.0
-  {slot_data_o[0]}           250.0
-  {slot_data_o[1]}           245.0
-  {slot_data_o[2]}           245.0
-  {slot_data_o[3]}           240.0
-  {slot_data_o[4]}           235.0
-  {slot_data_o[5]}           245.0
-  {slot_data_o[6]}           260.0
-  {slot_data_o[7]}           245.0
-  {slot_data_o[8]}           265.0
-  {slot_data_o[9]}           245.0
-  {slot_data_o[10]}          265.0
-  {slot_data_o[11]}          260.0
-  {slot_data_o[12]}          280.0
-  {slot_data_o[13]}          270.0
-  {slot_data_o[14]}          255.0
-  {slot_data_o[15]}          250.0
+  {slot_clear_o[0]}         1255.0
+  {slot_clear_o[1]}         1240.0
+  {slot_clear_o[2]}         1265.0
+  {slot_clear_o[3]}         1215.0
+  {slot_clear_o[4]}         1285.0
+  {slot_clear_o[5]}         1220.0
+  {slot_clear_o[6]}         1270.0
+  {slot_clear_o[7]}         1200.0
+  {slot_data_o[0]}           260.0
+  {slot_data_o[1]}           265.0
+  {slot_data_o[2]}           250.0
+  {slot_data_o[3]}           270.0
+  {slot_data_o[4]}           245.0
+  {slot_data_o[5]}           240.0
+  {slot_data_o[6]}           270.0
+  {slot_data_o[7]}           255.0
+  {slot_data_o[8]}           280.0
+  {slot_data_o[9]}           270.0
+  {slot_data_o[10]}          240.0
+  {slot_data_o[11]}          255.0
+  {slot_data_o[12]}          260.0
+  {slot_data_o[13]}          255.0
+  {slot_data_o[14]}          260.0
+  {slot_data_o[15]}          255.0
   {slot_data_o[16]}          265.0
-  {slot_data_o[17]}          250.0
-  {slot_data_o[18]}          255.0
-  {slot_data_o[19]}          275.0
-  {slot_data_o[20]}          280.0
-  {slot_data_o[21]}          255.0
-  {slot_data_o[22]}          250.0
-  {slot_data_o[23]}          265.0
-  {slot_data_o[24]}          270.0
-  {slot_data_o[25]}          295.0
-  {slot_data_o[26]}          295.0
-  {slot_data_o[27]}          280.0
-  {slot_data_o[28]}          315.0
-  {slot_data_o[29]}          320.0
-  {slot_data_o[30]}          310.0
-  {slot_data_o[31]}          320.0
+  {slot_data_o[17]}          260.0
+  {slot_data_o[18]}          260.0
+  {slot_data_o[19]}          255.0
+  {slot_data_o[20]}          270.0
+  {slot_data_o[21]}          270.0
+  {slot_data_o[22]}          265.0
+  {slot_data_o[23]}          260.0
+  {slot_data_o[24]}          295.0
+  {slot_data_o[25]}          285.0
+  {slot_data_o[26]}          320.0
+  {slot_data_o[27]}          305.0
+  {slot_data_o[28]}          300.0
+  {slot_data_o[29]}          310.0
+  {slot_data_o[30]}          380.0
+  {slot_data_o[31]}          350.0
   {slot_data_o[32]}          255.0
-  {slot_data_o[33]}          245.0
-  {slot_data_o[34]}          240.0
-  {slot_data_o[35]}          245.0
-  {slot_data_o[36]}          235.0
-  {slot_data_o[37]}          245.0
-  {slot_data_o[38]}          250.0
-  {slot_data_o[39]}          240.0
-  {slot_data_o[40]}          270.0
-  {slot_data_o[41]}          240.0
-  {slot_data_o[42]}          260.0
-  {slot_data_o[43]}          260.0
-  {slot_data_o[44]}          275.0
-  {slot_data_o[45]}          260.0
-  {slot_data_o[46]}          250.0
+  {slot_data_o[33]}          250.0
+  {slot_data_o[34]}          260.0
+  {slot_data_o[35]}          270.0
+  {slot_data_o[36]}          245.0
+  {slot_data_o[37]}          240.0
+  {slot_data_o[38]}          270.0
+  {slot_data_o[39]}          255.0
+  {slot_data_o[40]}          255.0
+  {slot_data_o[41]}          275.0
+  {slot_data_o[42]}          245.0
+  {slot_data_o[43]}          255.0
+  {slot_data_o[44]}          260.0
+  {slot_data_o[45]}          250.0
+  {slot_data_o[46]}          260.0
   {slot_data_o[47]}          250.0
-  {slot_data_o[48]}          255.0
-  {slot_data_o[49]}          260.0
-  {slot_data_o[50]}          275.0
-  {slot_data_o[51]}          265.0
-  {slot_data_o[52]}          280.0
-  {slot_data_o[53]}          255.0
-  {slot_data_o[54]}          255.0
+  {slot_data_o[48]}          260.0
+  {slot_data_o[49]}          255.0
+  {slot_data_o[50]}          260.0
+  {slot_data_o[51]}          250.0
+  {slot_data_o[52]}          270.0
+  {slot_data_o[53]}          270.0
+  {slot_data_o[54]}          270.0
   {slot_data_o[55]}          265.0
-  {slot_data_o[56]}          270.0
-  {slot_data_o[57]}          290.0
-  {slot_data_o[58]}          275.0
-  {slot_data_o[59]}          290.0
-  {slot_data_o[60]}          295.0
-  {slot_data_o[61]}          320.0
-  {slot_data_o[62]}          290.0
-  {slot_data_o[63]}          295.0
-  {slot_data_o[64]}          245.0
-  {slot_data_o[65]}          245.0
-  {slot_data_o[66]}          240.0
-  {slot_data_o[67]}          245.0
-  {slot_data_o[68]}          235.0
-  {slot_data_o[69]}          245.0
+  {slot_data_o[56]}          295.0
+  {slot_data_o[57]}          285.0
+  {slot_data_o[58]}          290.0
+  {slot_data_o[59]}          275.0
+  {slot_data_o[60]}          290.0
+  {slot_data_o[61]}          285.0
+  {slot_data_o[62]}          350.0
+  {slot_data_o[63]}          345.0
+  {slot_data_o[64]}          255.0
+  {slot_data_o[65]}          250.0
+  {slot_data_o[66]}          245.0
+  {slot_data_o[67]}          265.0
+  {slot_data_o[68]}          240.0
+  {slot_data_o[69]}          235.0
   {slot_data_o[70]}          265.0
-  {slot_data_o[71]}          245.0
-  {slot_data_o[72]}          255.0
-  {slot_data_o[73]}          245.0
-  {slot_data_o[74]}          265.0
-  {slot_data_o[75]}          260.0
-  {slot_data_o[76]}          285.0
-  {slot_data_o[77]}          270.0
-  {slot_data_o[78]}          260.0
-  {slot_data_o[79]}          255.0
-  {slot_data_o[80]}          265.0
-  {slot_data_o[81]}          250.0
-  {slot_data_o[82]}          260.0
-  {slot_data_o[83]}          275.0
-  {slot_data_o[84]}          270.0
-  {slot_data_o[85]}          240.0
-  {slot_data_o[86]}          255.0
-  {slot_data_o[87]}          265.0
-  {slot_data_o[88]}          270.0
-  {slot_data_o[89]}          295.0
-  {slot_data_o[90]}          300.0
-  {slot_data_o[91]}          285.0
-  {slot_data_o[92]}          320.0
-  {slot_data_o[93]}          320.0
-  {slot_data_o[94]}          310.0
-  {slot_data_o[95]}          320.0
+  {slot_data_o[71]}          250.0
+  {slot_data_o[72]}          275.0
+  {slot_data_o[73]}          255.0
+  {slot_data_o[74]}          235.0
+  {slot_data_o[75]}          250.0
+  {slot_data_o[76]}          255.0
+  {slot_data_o[77]}          240.0
+  {slot_data_o[78]}          255.0
+  {slot_data_o[79]}          250.0
+  {slot_data_o[80]}          260.0
+  {slot_data_o[81]}          255.0
+  {slot_data_o[82]}          255.0
+  {slot_data_o[83]}          250.0
+  {slot_data_o[84]}          265.0
+  {slot_data_o[85]}          265.0
+  {slot_data_o[86]}          260.0
+  {slot_data_o[87]}          245.0
+  {slot_data_o[88]}          290.0
+  {slot_data_o[89]}          280.0
+  {slot_data_o[90]}          315.0
+  {slot_data_o[91]}          300.0
+  {slot_data_o[92]}          295.0
+  {slot_data_o[93]}          305.0
+  {slot_data_o[94]}          375.0
+  {slot_data_o[95]}          340.0
   {slot_data_o[96]}          250.0
-  {slot_data_o[97]}          245.0
+  {slot_data_o[97]}          230.0
   {slot_data_o[98]}          245.0
-  {slot_data_o[99]}          245.0
+  {slot_data_o[99]}          265.0
   {slot_data_o[100]}         240.0
-  {slot_data_o[101]}         245.0
-  {slot_data_o[102]}         255.0
-  {slot_data_o[103]}         245.0
-  {slot_data_o[104]}         260.0
-  {slot_data_o[105]}         240.0
-  {slot_data_o[106]}         260.0
-  {slot_data_o[107]}         260.0
-  {slot_data_o[108]}         275.0
-  {slot_data_o[109]}         265.0
+  {slot_data_o[101]}         235.0
+  {slot_data_o[102]}         265.0
+  {slot_data_o[103]}         250.0
+  {slot_data_o[104]}         250.0
+  {slot_data_o[105]}         270.0
+  {slot_data_o[106]}         240.0
+  {slot_data_o[107]}         250.0
+  {slot_data_o[108]}         255.0
+  {slot_data_o[109]}         245.0
   {slot_data_o[110]}         255.0
-  {slot_data_o[111]}         255.0
-  {slot_data_o[112]}         260.0
-  {slot_data_o[113]}         265.0
-  {slot_data_o[114]}         260.0
-  {slot_data_o[115]}         270.0
-  {slot_data_o[116]}         270.0
-  {slot_data_o[117]}         245.0
-  {slot_data_o[118]}         255.0
-  {slot_data_o[119]}         270.0
-  {slot_data_o[120]}         275.0
-  {slot_data_o[121]}         295.0
+  {slot_data_o[111]}         245.0
+  {slot_data_o[112]}         255.0
+  {slot_data_o[113]}         250.0
+  {slot_data_o[114]}         255.0
+  {slot_data_o[115]}         245.0
+  {slot_data_o[116]}         265.0
+  {slot_data_o[117]}         265.0
+  {slot_data_o[118]}         265.0
+  {slot_data_o[119]}         250.0
+  {slot_data_o[120]}         290.0
+  {slot_data_o[121]}         280.0
   {slot_data_o[122]}         280.0
-  {slot_data_o[123]}         290.0
-  {slot_data_o[124]}         295.0
-  {slot_data_o[125]}         325.0
-  {slot_data_o[126]}         290.0
-  {slot_data_o[127]}         300.0
+  {slot_data_o[123]}         270.0
+  {slot_data_o[124]}         285.0
+  {slot_data_o[125]}         275.0
+  {slot_data_o[126]}         340.0
+  {slot_data_o[127]}         335.0
   {slot_data_o[128]}         255.0
-  {slot_data_o[129]}         260.0
+  {slot_data_o[129]}         265.0
   {slot_data_o[130]}         245.0
-  {slot_data_o[131]}         245.0
-  {slot_data_o[132]}         235.0
-  {slot_data_o[133]}         250.0
-  {slot_data_o[134]}         270.0
+  {slot_data_o[131]}         265.0
+  {slot_data_o[132]}         240.0
+  {slot_data_o[133]}         235.0
+  {slot_data_o[134]}         265.0
   {slot_data_o[135]}         250.0
-  {slot_data_o[136]}         265.0
-  {slot_data_o[137]}         240.0
-  {slot_data_o[138]}         280.0
-  {slot_data_o[139]}         260.0
-  {slot_data_o[140]}         285.0
-  {slot_data_o[141]}         265.0
+  {slot_data_o[136]}         270.0
+  {slot_data_o[137]}         255.0
+  {slot_data_o[138]}         235.0
+  {slot_data_o[139]}         250.0
+  {slot_data_o[140]}         255.0
+  {slot_data_o[141]}         245.0
   {slot_data_o[142]}         255.0
   {slot_data_o[143]}         250.0
-  {slot_data_o[144]}         265.0
-  {slot_data_o[145]}         250.0
+  {slot_data_o[144]}         260.0
+  {slot_data_o[145]}         255.0
   {slot_data_o[146]}         255.0
-  {slot_data_o[147]}         275.0
-  {slot_data_o[148]}         290.0
-  {slot_data_o[149]}         255.0
-  {slot_data_o[150]}         250.0
-  {slot_data_o[151]}         265.0
-  {slot_data_o[152]}         270.0
-  {slot_data_o[153]}         290.0
-  {slot_data_o[154]}         295.0
-  {slot_data_o[155]}         280.0
-  {slot_data_o[156]}         300.0
-  {slot_data_o[157]}         300.0
-  {slot_data_o[158]}         290.0
-  {slot_data_o[159]}         300.0
-  {slot_data_o[160]}         255.0
+  {slot_data_o[147]}         255.0
+  {slot_data_o[148]}         265.0
+  {slot_data_o[149]}         265.0
+  {slot_data_o[150]}         260.0
+  {slot_data_o[151]}         255.0
+  {slot_data_o[152]}         290.0
+  {slot_data_o[153]}         280.0
+  {slot_data_o[154]}         315.0
+  {slot_data_o[155]}         300.0
+  {slot_data_o[156]}         280.0
+  {slot_data_o[157]}         305.0
+  {slot_data_o[158]}         355.0
+  {slot_data_o[159]}         320.0
+  {slot_data_o[160]}         265.0
   {slot_data_o[161]}         245.0
-  {slot_data_o[162]}         240.0
-  {slot_data_o[163]}         240.0
-  {slot_data_o[164]}         235.0
-  {slot_data_o[165]}         245.0
-  {slot_data_o[166]}         250.0
-  {slot_data_o[167]}         245.0
-  {slot_data_o[168]}         275.0
-  {slot_data_o[169]}         240.0
-  {slot_data_o[170]}         275.0
-  {slot_data_o[171]}         255.0
-  {slot_data_o[172]}         275.0
-  {slot_data_o[173]}         260.0
-  {slot_data_o[174]}         250.0
-  {slot_data_o[175]}         250.0
+  {slot_data_o[162]}         260.0
+  {slot_data_o[163]}         265.0
+  {slot_data_o[164]}         240.0
+  {slot_data_o[165]}         235.0
+  {slot_data_o[166]}         265.0
+  {slot_data_o[167]}         250.0
+  {slot_data_o[168]}         250.0
+  {slot_data_o[169]}         265.0
+  {slot_data_o[170]}         245.0
+  {slot_data_o[171]}         250.0
+  {slot_data_o[172]}         265.0
+  {slot_data_o[173]}         245.0
+  {slot_data_o[174]}         255.0
+  {slot_data_o[175]}         245.0
   {slot_data_o[176]}         255.0
-  {slot_data_o[177]}         260.0
-  {slot_data_o[178]}         275.0
-  {slot_data_o[179]}         265.0
-  {slot_data_o[180]}         290.0
-  {slot_data_o[181]}         255.0
-  {slot_data_o[182]}         255.0
-  {slot_data_o[183]}         265.0
-  {slot_data_o[184]}         270.0
-  {slot_data_o[185]}         290.0
-  {slot_data_o[186]}         280.0
-  {slot_data_o[187]}         290.0
-  {slot_data_o[188]}         280.0
-  {slot_data_o[189]}         320.0
-  {slot_data_o[190]}         275.0
-  {slot_data_o[191]}         280.0
-  {slot_data_o[192]}         245.0
-  {slot_data_o[193]}         250.0
-  {slot_data_o[194]}         235.0
-  {slot_data_o[195]}         245.0
-  {slot_data_o[196]}         235.0
-  {slot_data_o[197]}         260.0
-  {slot_data_o[198]}         285.0
-  {slot_data_o[199]}         260.0
-  {slot_data_o[200]}         255.0
+  {slot_data_o[177]}         250.0
+  {slot_data_o[178]}         255.0
+  {slot_data_o[179]}         245.0
+  {slot_data_o[180]}         265.0
+  {slot_data_o[181]}         265.0
+  {slot_data_o[182]}         265.0
+  {slot_data_o[183]}         260.0
+  {slot_data_o[184]}         290.0
+  {slot_data_o[185]}         280.0
+  {slot_data_o[186]}         285.0
+  {slot_data_o[187]}         270.0
+  {slot_data_o[188]}         270.0
+  {slot_data_o[189]}         280.0
+  {slot_data_o[190]}         325.0
+  {slot_data_o[191]}         320.0
+  {slot_data_o[192]}         255.0
+  {slot_data_o[193]}         265.0
+  {slot_data_o[194]}         245.0
+  {slot_data_o[195]}         265.0
+  {slot_data_o[196]}         240.0
+  {slot_data_o[197]}         235.0
+  {slot_data_o[198]}         265.0
+  {slot_data_o[199]}         250.0
+  {slot_data_o[200]}         270.0
   {slot_data_o[201]}         245.0
-  {slot_data_o[202]}         270.0
-  {slot_data_o[203]}         260.0
-  {slot_data_o[204]}         300.0
-  {slot_data_o[205]}         270.0
+  {slot_data_o[202]}         250.0
+  {slot_data_o[203]}         250.0
+  {slot_data_o[204]}         255.0
+  {slot_data_o[205]}         235.0
   {slot_data_o[206]}         255.0
   {slot_data_o[207]}         250.0
-  {slot_data_o[208]}         265.0
-  {slot_data_o[209]}         250.0
+  {slot_data_o[208]}         260.0
+  {slot_data_o[209]}         255.0
   {slot_data_o[210]}         255.0
-  {slot_data_o[211]}         275.0
-  {slot_data_o[212]}         275.0
-  {slot_data_o[213]}         240.0
-  {slot_data_o[214]}         250.0
-  {slot_data_o[215]}         265.0
-  {slot_data_o[216]}         270.0
-  {slot_data_o[217]}         290.0
-  {slot_data_o[218]}         295.0
-  {slot_data_o[219]}         280.0
-  {slot_data_o[220]}         285.0
-  {slot_data_o[221]}         290.0
-  {slot_data_o[222]}         280.0
-  {slot_data_o[223]}         285.0
+  {slot_data_o[211]}         265.0
+  {slot_data_o[212]}         265.0
+  {slot_data_o[213]}         265.0
+  {slot_data_o[214]}         260.0
+  {slot_data_o[215]}         245.0
+  {slot_data_o[216]}         290.0
+  {slot_data_o[217]}         280.0
+  {slot_data_o[218]}         315.0
+  {slot_data_o[219]}         300.0
+  {slot_data_o[220]}         270.0
+  {slot_data_o[221]}         305.0
+  {slot_data_o[222]}         335.0
+  {slot_data_o[223]}         305.0
   {slot_data_o[224]}         250.0
-  {slot_data_o[225]}         245.0
-  {slot_data_o[226]}         240.0
-  {slot_data_o[227]}         240.0
-  {slot_data_o[228]}         235.0
-  {slot_data_o[229]}         245.0
-  {slot_data_o[230]}         250.0
-  {slot_data_o[231]}         260.0
-  {slot_data_o[232]}         260.0
-  {slot_data_o[233]}         240.0
-  {slot_data_o[234]}         260.0
-  {slot_data_o[235]}         260.0
-  {slot_data_o[236]}         275.0
-  {slot_data_o[237]}         260.0
-  {slot_data_o[238]}         250.0
+  {slot_data_o[225]}         235.0
+  {slot_data_o[226]}         245.0
+  {slot_data_o[227]}         265.0
+  {slot_data_o[228]}         240.0
+  {slot_data_o[229]}         235.0
+  {slot_data_o[230]}         265.0
+  {slot_data_o[231]}         250.0
+  {slot_data_o[232]}         250.0
+  {slot_data_o[233]}         270.0
+  {slot_data_o[234]}         255.0
+  {slot_data_o[235]}         250.0
+  {slot_data_o[236]}         255.0
+  {slot_data_o[237]}         245.0
+  {slot_data_o[238]}         255.0
   {slot_data_o[239]}         250.0
   {slot_data_o[240]}         255.0
-  {slot_data_o[241]}         260.0
-  {slot_data_o[242]}         260.0
-  {slot_data_o[243]}         265.0
-  {slot_data_o[244]}         275.0
-  {slot_data_o[245]}         245.0
-  {slot_data_o[246]}         255.0
-  {slot_data_o[247]}         265.0
-  {slot_data_o[248]}         270.0
-  {slot_data_o[249]}         290.0
-  {slot_data_o[250]}         280.0
-  {slot_data_o[251]}         290.0
-  {slot_data_o[252]}         265.0
-  {slot_data_o[253]}         320.0
-  {slot_data_o[254]}         260.0
-  {slot_data_o[255]}         270.0
-  {slot_data_o[256]}         250.0
-  {slot_data_o[257]}         240.0
+  {slot_data_o[241]}         255.0
+  {slot_data_o[242]}         255.0
+  {slot_data_o[243]}         245.0
+  {slot_data_o[244]}         265.0
+  {slot_data_o[245]}         265.0
+  {slot_data_o[246]}         265.0
+  {slot_data_o[247]}         250.0
+  {slot_data_o[248]}         290.0
+  {slot_data_o[249]}         280.0
+  {slot_data_o[250]}         285.0
+  {slot_data_o[251]}         270.0
+  {slot_data_o[252]}         260.0
+  {slot_data_o[253]}         280.0
+  {slot_data_o[254]}         310.0
+  {slot_data_o[255]}         305.0
+  {slot_data_o[256]}         255.0
+  {slot_data_o[257]}         260.0
   {slot_data_o[258]}         245.0
-  {slot_data_o[259]}         240.0
-  {slot_data_o[260]}         235.0
-  {slot_data_o[261]}         245.0
-  {slot_data_o[262]}         260.0
-  {slot_data_o[263]}         240.0
-  {slot_data_o[264]}         250.0
-  {slot_data_o[265]}         245.0
-  {slot_data_o[266]}         260.0
-  {slot_data_o[267]}         255.0
-  {slot_data_o[268]}         285.0
-  {slot_data_o[269]}         270.0
+  {slot_data_o[259]}         265.0
+  {slot_data_o[260]}         240.0
+  {slot_data_o[261]}         235.0
+  {slot_data_o[262]}         265.0
+  {slot_data_o[263]}         250.0
+  {slot_data_o[264]}         270.0
+  {slot_data_o[265]}         265.0
+  {slot_data_o[266]}         235.0
+  {slot_data_o[267]}         250.0
+  {slot_data_o[268]}         250.0
+  {slot_data_o[269]}         250.0
   {slot_data_o[270]}         255.0
   {slot_data_o[271]}         250.0
   {slot_data_o[272]}         260.0
-  {slot_data_o[273]}         250.0
+  {slot_data_o[273]}         255.0
   {slot_data_o[274]}         255.0
-  {slot_data_o[275]}         275.0
-  {slot_data_o[276]}         280.0
-  {slot_data_o[277]}         255.0
-  {slot_data_o[278]}         255.0
-  {slot_data_o[279]}         265.0
-  {slot_data_o[280]}         270.0
-  {slot_data_o[281]}         300.0
-  {slot_data_o[282]}         295.0
-  {slot_data_o[283]}         280.0
-  {slot_data_o[284]}         315.0
-  {slot_data_o[285]}         320.0
-  {slot_data_o[286]}         310.0
-  {slot_data_o[287]}         315.0
-  {slot_data_o[288]}         255.0
-  {slot_data_o[289]}         260.0
-  {slot_data_o[290]}         240.0
-  {slot_data_o[291]}         240.0
+  {slot_data_o[275]}         250.0
+  {slot_data_o[276]}         265.0
+  {slot_data_o[277]}         265.0
+  {slot_data_o[278]}         260.0
+  {slot_data_o[279]}         250.0
+  {slot_data_o[280]}         290.0
+  {slot_data_o[281]}         280.0
+  {slot_data_o[282]}         315.0
+  {slot_data_o[283]}         300.0
+  {slot_data_o[284]}         295.0
+  {slot_data_o[285]}         305.0
+  {slot_data_o[286]}         375.0
+  {slot_data_o[287]}         340.0
+  {slot_data_o[288]}         265.0
+  {slot_data_o[289]}         245.0
+  {slot_data_o[290]}         255.0
+  {slot_data_o[291]}         280.0
   {slot_data_o[292]}         235.0
-  {slot_data_o[293]}         245.0
-  {slot_data_o[294]}         250.0
-  {slot_data_o[295]}         240.0
+  {slot_data_o[293]}         240.0
+  {slot_data_o[294]}         265.0
+  {slot_data_o[295]}         250.0
   {slot_data_o[296]}         250.0
-  {slot_data_o[297]}         240.0
-  {slot_data_o[298]}         255.0
-  {slot_data_o[299]}         255.0
-  {slot_data_o[300]}         290.0
-  {slot_data_o[301]}         260.0
-  {slot_data_o[302]}         250.0
-  {slot_data_o[303]}         250.0
+  {slot_data_o[297]}         270.0
+  {slot_data_o[298]}         235.0
+  {slot_data_o[299]}         250.0
+  {slot_data_o[300]}         265.0
+  {slot_data_o[301]}         245.0
+  {slot_data_o[302]}         255.0
+  {slot_data_o[303]}         245.0
   {slot_data_o[304]}         255.0
-  {slot_data_o[305]}         260.0
-  {slot_data_o[306]}         260.0
-  {slot_data_o[307]}         265.0
-  {slot_data_o[308]}         275.0
-  {slot_data_o[309]}         255.0
-  {slot_data_o[310]}         255.0
-  {slot_data_o[311]}         270.0
-  {slot_data_o[312]}         275.0
-  {slot_data_o[313]}         300.0
-  {slot_data_o[314]}         275.0
-  {slot_data_o[315]}         290.0
-  {slot_data_o[316]}         295.0
-  {slot_data_o[317]}         320.0
-  {slot_data_o[318]}         285.0
-  {slot_data_o[319]}         295.0
-  {slot_data_o[320]}         240.0
-  {slot_data_o[321]}         245.0
-  {slot_data_o[322]}         240.0
-  {slot_data_o[323]}         240.0
-  {slot_data_o[324]}         235.0
-  {slot_data_o[325]}         245.0
-  {slot_data_o[326]}         260.0
-  {slot_data_o[327]}         245.0
-  {slot_data_o[328]}         250.0
-  {slot_data_o[329]}         245.0
-  {slot_data_o[330]}         260.0
-  {slot_data_o[331]}         260.0
-  {slot_data_o[332]}         275.0
-  {slot_data_o[333]}         270.0
+  {slot_data_o[305]}         250.0
+  {slot_data_o[306]}         255.0
+  {slot_data_o[307]}         245.0
+  {slot_data_o[308]}         265.0
+  {slot_data_o[309]}         265.0
+  {slot_data_o[310]}         265.0
+  {slot_data_o[311]}         260.0
+  {slot_data_o[312]}         290.0
+  {slot_data_o[313]}         280.0
+  {slot_data_o[314]}         285.0
+  {slot_data_o[315]}         270.0
+  {slot_data_o[316]}         285.0
+  {slot_data_o[317]}         280.0
+  {slot_data_o[318]}         340.0
+  {slot_data_o[319]}         340.0
+  {slot_data_o[320]}         255.0
+  {slot_data_o[321]}         250.0
+  {slot_data_o[322]}         245.0
+  {slot_data_o[323]}         265.0
+  {slot_data_o[324]}         240.0
+  {slot_data_o[325]}         235.0
+  {slot_data_o[326]}         265.0
+  {slot_data_o[327]}         250.0
+  {slot_data_o[328]}         270.0
+  {slot_data_o[329]}         255.0
+  {slot_data_o[330]}         235.0
+  {slot_data_o[331]}         250.0
+  {slot_data_o[332]}         240.0
+  {slot_data_o[333]}         240.0
   {slot_data_o[334]}         255.0
   {slot_data_o[335]}         250.0
-  {slot_data_o[336]}         265.0
-  {slot_data_o[337]}         250.0
+  {slot_data_o[336]}         260.0
+  {slot_data_o[337]}         255.0
   {slot_data_o[338]}         255.0
-  {slot_data_o[339]}         275.0
-  {slot_data_o[340]}         270.0
-  {slot_data_o[341]}         240.0
-  {slot_data_o[342]}         270.0
-  {slot_data_o[343]}         265.0
-  {slot_data_o[344]}         270.0
-  {slot_data_o[345]}         315.0
-  {slot_data_o[346]}         295.0
-  {slot_data_o[347]}         280.0
-  {slot_data_o[348]}         315.0
-  {slot_data_o[349]}         320.0
-  {slot_data_o[350]}         310.0
-  {slot_data_o[351]}         315.0
-  {slot_data_o[352]}         245.0
-  {slot_data_o[353]}         250.0
-  {slot_data_o[354]}         240.0
-  {slot_data_o[355]}         240.0
-  {slot_data_o[356]}         235.0
-  {slot_data_o[357]}         245.0
-  {slot_data_o[358]}         250.0
-  {slot_data_o[359]}         240.0
+  {slot_data_o[339]}         250.0
+  {slot_data_o[340]}         265.0
+  {slot_data_o[341]}         265.0
+  {slot_data_o[342]}         260.0
+  {slot_data_o[343]}         240.0
+  {slot_data_o[344]}         290.0
+  {slot_data_o[345]}         280.0
+  {slot_data_o[346]}         315.0
+  {slot_data_o[347]}         300.0
+  {slot_data_o[348]}         295.0
+  {slot_data_o[349]}         305.0
+  {slot_data_o[350]}         375.0
+  {slot_data_o[351]}         340.0
+  {slot_data_o[352]}         250.0
+  {slot_data_o[353]}         235.0
+  {slot_data_o[354]}         245.0
+  {slot_data_o[355]}         265.0
+  {slot_data_o[356]}         240.0
+  {slot_data_o[357]}         240.0
+  {slot_data_o[358]}         265.0
+  {slot_data_o[359]}         250.0
   {slot_data_o[360]}         250.0
-  {slot_data_o[361]}         240.0
-  {slot_data_o[362]}         255.0
-  {slot_data_o[363]}         255.0
-  {slot_data_o[364]}         280.0
-  {slot_data_o[365]}         260.0
-  {slot_data_o[366]}         250.0
-  {slot_data_o[367]}         250.0
+  {slot_data_o[361]}         270.0
+  {slot_data_o[362]}         235.0
+  {slot_data_o[363]}         250.0
+  {slot_data_o[364]}         255.0
+  {slot_data_o[365]}         245.0
+  {slot_data_o[366]}         255.0
+  {slot_data_o[367]}         245.0
   {slot_data_o[368]}         255.0
-  {slot_data_o[369]}         260.0
-  {slot_data_o[370]}         260.0
-  {slot_data_o[371]}         265.0
-  {slot_data_o[372]}         270.0
-  {slot_data_o[373]}         245.0
-  {slot_data_o[374]}         255.0
-  {slot_data_o[375]}         285.0
+  {slot_data_o[369]}         250.0
+  {slot_data_o[370]}         255.0
+  {slot_data_o[371]}         245.0
+  {slot_data_o[372]}         265.0
+  {slot_data_o[373]}         265.0
+  {slot_data_o[374]}         265.0
+  {slot_data_o[375]}         245.0
   {slot_data_o[376]}         290.0
-  {slot_data_o[377]}         315.0
-  {slot_data_o[378]}         275.0
-  {slot_data_o[379]}         290.0
-  {slot_data_o[380]}         295.0
-  {slot_data_o[381]}         320.0
-  {slot_data_o[382]}         285.0
-  {slot_data_o[383]}         295.0
-  {slot_data_o[384]}         255.0
-  {slot_data_o[385]}         240.0
-  {slot_data_o[386]}         245.0
-  {slot_data_o[387]}         245.0
-  {slot_data_o[388]}         235.0
+  {slot_data_o[377]}         280.0
+  {slot_data_o[378]}         280.0
+  {slot_data_o[379]}         270.0
+  {slot_data_o[380]}         285.0
+  {slot_data_o[381]}         275.0
+  {slot_data_o[382]}         340.0
+  {slot_data_o[383]}         340.0
+  {slot_data_o[384]}         260.0
+  {slot_data_o[385]}         265.0
+  {slot_data_o[386]}         250.0
+  {slot_data_o[387]}         270.0
+  {slot_data_o[388]}         245.0
   {slot_data_o[389]}         245.0
-  {slot_data_o[390]}         265.0
-  {slot_data_o[391]}         245.0
-  {slot_data_o[392]}         250.0
-  {slot_data_o[393]}         240.0
-  {slot_data_o[394]}         260.0
-  {slot_data_o[395]}         260.0
-  {slot_data_o[396]}         285.0
-  {slot_data_o[397]}         270.0
-  {slot_data_o[398]}         255.0
-  {slot_data_o[399]}         250.0
+  {slot_data_o[390]}         270.0
+  {slot_data_o[391]}         255.0
+  {slot_data_o[392]}         275.0
+  {slot_data_o[393]}         275.0
+  {slot_data_o[394]}         245.0
+  {slot_data_o[395]}         255.0
+  {slot_data_o[396]}         255.0
+  {slot_data_o[397]}         255.0
+  {slot_data_o[398]}         260.0
+  {slot_data_o[399]}         255.0
   {slot_data_o[400]}         265.0
-  {slot_data_o[401]}         250.0
-  {slot_data_o[402]}         255.0
-  {slot_data_o[403]}         275.0
-  {slot_data_o[404]}         280.0
-  {slot_data_o[405]}         255.0
-  {slot_data_o[406]}         250.0
-  {slot_data_o[407]}         265.0
-  {slot_data_o[408]}         270.0
-  {slot_data_o[409]}         290.0
-  {slot_data_o[410]}         295.0
-  {slot_data_o[411]}         280.0
-  {slot_data_o[412]}         315.0
-  {slot_data_o[413]}         320.0
-  {slot_data_o[414]}         310.0
-  {slot_data_o[415]}         320.0
-  {slot_data_o[416]}         260.0
-  {slot_data_o[417]}         240.0
-  {slot_data_o[418]}         240.0
-  {slot_data_o[419]}         240.0
-  {slot_data_o[420]}         235.0
-  {slot_data_o[421]}         245.0
-  {slot_data_o[422]}         250.0
-  {slot_data_o[423]}         240.0
-  {slot_data_o[424]}         250.0
-  {slot_data_o[425]}         240.0
-  {slot_data_o[426]}         255.0
+  {slot_data_o[401]}         260.0
+  {slot_data_o[402]}         260.0
+  {slot_data_o[403]}         260.0
+  {slot_data_o[404]}         270.0
+  {slot_data_o[405]}         270.0
+  {slot_data_o[406]}         265.0
+  {slot_data_o[407]}         255.0
+  {slot_data_o[408]}         295.0
+  {slot_data_o[409]}         285.0
+  {slot_data_o[410]}         320.0
+  {slot_data_o[411]}         305.0
+  {slot_data_o[412]}         300.0
+  {slot_data_o[413]}         310.0
+  {slot_data_o[414]}         390.0
+  {slot_data_o[415]}         350.0
+  {slot_data_o[416]}         255.0
+  {slot_data_o[417]}         250.0
+  {slot_data_o[418]}         260.0
+  {slot_data_o[419]}         285.0
+  {slot_data_o[420]}         245.0
+  {slot_data_o[421]}         250.0
+  {slot_data_o[422]}         270.0
+  {slot_data_o[423]}         255.0
+  {slot_data_o[424]}         255.0
+  {slot_data_o[425]}         270.0
+  {slot_data_o[426]}         240.0
   {slot_data_o[427]}         255.0
-  {slot_data_o[428]}         290.0
-  {slot_data_o[429]}         260.0
-  {slot_data_o[430]}         250.0
+  {slot_data_o[428]}         260.0
+  {slot_data_o[429]}         250.0
+  {slot_data_o[430]}         260.0
   {slot_data_o[431]}         250.0
   {slot_data_o[432]}         260.0
-  {slot_data_o[433]}         260.0
+  {slot_data_o[433]}         255.0
   {slot_data_o[434]}         260.0
-  {slot_data_o[435]}         265.0
-  {slot_data_o[436]}         280.0
-  {slot_data_o[437]}         255.0
-  {slot_data_o[438]}         255.0
+  {slot_data_o[435]}         250.0
+  {slot_data_o[436]}         270.0
+  {slot_data_o[437]}         270.0
+  {slot_data_o[438]}         270.0
   {slot_data_o[439]}         265.0
-  {slot_data_o[440]}         270.0
-  {slot_data_o[441]}         290.0
-  {slot_data_o[442]}         280.0
-  {slot_data_o[443]}         290.0
+  {slot_data_o[440]}         295.0
+  {slot_data_o[441]}         285.0
+  {slot_data_o[442]}         290.0
+  {slot_data_o[443]}         275.0
   {slot_data_o[444]}         295.0
-  {slot_data_o[445]}         320.0
-  {slot_data_o[446]}         290.0
-  {slot_data_o[447]}         295.0
-  {slot_data_o[448]}         245.0
-  {slot_data_o[449]}         240.0
-  {slot_data_o[450]}         235.0
-  {slot_data_o[451]}         240.0
-  {slot_data_o[452]}         235.0
-  {slot_data_o[453]}         245.0
+  {slot_data_o[445]}         285.0
+  {slot_data_o[446]}         355.0
+  {slot_data_o[447]}         345.0
+  {slot_data_o[448]}         255.0
+  {slot_data_o[449]}         260.0
+  {slot_data_o[450]}         245.0
+  {slot_data_o[451]}         265.0
+  {slot_data_o[452]}         240.0
+  {slot_data_o[453]}         255.0
   {slot_data_o[454]}         265.0
-  {slot_data_o[455]}         240.0
-  {slot_data_o[456]}         250.0
-  {slot_data_o[457]}         245.0
-  {slot_data_o[458]}         260.0
-  {slot_data_o[459]}         255.0
-  {slot_data_o[460]}         275.0
-  {slot_data_o[461]}         270.0
+  {slot_data_o[455]}         250.0
+  {slot_data_o[456]}         270.0
+  {slot_data_o[457]}         255.0
+  {slot_data_o[458]}         255.0
+  {slot_data_o[459]}         250.0
+  {slot_data_o[460]}         240.0
+  {slot_data_o[461]}         235.0
   {slot_data_o[462]}         255.0
   {slot_data_o[463]}         250.0
-  {slot_data_o[464]}         265.0
-  {slot_data_o[465]}         250.0
+  {slot_data_o[464]}         260.0
+  {slot_data_o[465]}         255.0
   {slot_data_o[466]}         255.0
-  {slot_data_o[467]}         275.0
-  {slot_data_o[468]}         270.0
-  {slot_data_o[469]}         240.0
-  {slot_data_o[470]}         250.0
-  {slot_data_o[471]}         265.0
-  {slot_data_o[472]}         270.0
-  {slot_data_o[473]}         290.0
-  {slot_data_o[474]}         295.0
-  {slot_data_o[475]}         280.0
-  {slot_data_o[476]}         300.0
+  {slot_data_o[467]}         265.0
+  {slot_data_o[468]}         265.0
+  {slot_data_o[469]}         265.0
+  {slot_data_o[470]}         260.0
+  {slot_data_o[471]}         240.0
+  {slot_data_o[472]}         290.0
+  {slot_data_o[473]}         280.0
+  {slot_data_o[474]}         315.0
+  {slot_data_o[475]}         300.0
+  {slot_data_o[476]}         280.0
   {slot_data_o[477]}         305.0
-  {slot_data_o[478]}         295.0
-  {slot_data_o[479]}         305.0
+  {slot_data_o[478]}         360.0
+  {slot_data_o[479]}         325.0
   {slot_data_o[480]}         250.0
-  {slot_data_o[481]}         240.0
-  {slot_data_o[482]}         240.0
-  {slot_data_o[483]}         240.0
-  {slot_data_o[484]}         235.0
-  {slot_data_o[485]}         245.0
-  {slot_data_o[486]}         250.0
-  {slot_data_o[487]}         240.0
+  {slot_data_o[481]}         235.0
+  {slot_data_o[482]}         245.0
+  {slot_data_o[483]}         265.0
+  {slot_data_o[484]}         240.0
+  {slot_data_o[485]}         255.0
+  {slot_data_o[486]}         265.0
+  {slot_data_o[487]}         250.0
   {slot_data_o[488]}         250.0
-  {slot_data_o[489]}         240.0
-  {slot_data_o[490]}         255.0
-  {slot_data_o[491]}         255.0
-  {slot_data_o[492]}         280.0
-  {slot_data_o[493]}         260.0
-  {slot_data_o[494]}         250.0
-  {slot_data_o[495]}         250.0
-  {slot_data_o[496]}         260.0
-  {slot_data_o[497]}         260.0
-  {slot_data_o[498]}         260.0
-  {slot_data_o[499]}         265.0
-  {slot_data_o[500]}         270.0
-  {slot_data_o[501]}         245.0
-  {slot_data_o[502]}         255.0
-  {slot_data_o[503]}         265.0
-  {slot_data_o[504]}         270.0
-  {slot_data_o[505]}         290.0
-  {slot_data_o[506]}         275.0
-  {slot_data_o[507]}         290.0
-  {slot_data_o[508]}         280.0
-  {slot_data_o[509]}         320.0
-  {slot_data_o[510]}         275.0
-  {slot_data_o[511]}         280.0
-  {slot_held_i[0]}           550.0
+  {slot_data_o[489]}         270.0
+  {slot_data_o[490]}         235.0
+  {slot_data_o[491]}         250.0
+  {slot_data_o[492]}         255.0
+  {slot_data_o[493]}         245.0
+  {slot_data_o[494]}         255.0
+  {slot_data_o[495]}         245.0
+  {slot_data_o[496]}         255.0
+  {slot_data_o[497]}         250.0
+  {slot_data_o[498]}         255.0
+  {slot_data_o[499]}         245.0
+  {slot_data_o[500]}         265.0
+  {slot_data_o[501]}         265.0
+  {slot_data_o[502]}         260.0
+  {slot_data_o[503]}         245.0
+  {slot_data_o[504]}         290.0
+  {slot_data_o[505]}         280.0
+  {slot_data_o[506]}         285.0
+  {slot_data_o[507]}         270.0
+  {slot_data_o[508]}         275.0
+  {slot_data_o[509]}         275.0
+  {slot_data_o[510]}         330.0
+  {slot_data_o[511]}         320.0
+  {slot_held_i[0]}           570.0
   {slot_held_i[1]}           565.0
-  {slot_held_i[2]}           555.0
-  {slot_held_i[3]}           550.0
-  {slot_held_i[4]}           545.0
-  {slot_held_i[5]}           590.0
-  {slot_held_i[6]}           570.0
-  {slot_held_i[7]}           560.0
-  {slot_ready_o[0]}          465.0
-  {slot_ready_o[1]}          420.0
-  {slot_ready_o[2]}          415.0
-  {slot_ready_o[3]}          420.0
-  {slot_ready_o[4]}          455.0
-  {slot_ready_o[5]}          395.0
-  {slot_ready_o[6]}          430.0
-  {slot_ready_o[7]}          440.0
-  {slot_word_o[0]}           305.0
-  {slot_word_o[1]}           310.0
-  {slot_word_o[2]}           325.0
-  {slot_word_o[3]}           280.0
-  {slot_word_o[4]}           285.0
+  {slot_held_i[2]}           570.0
+  {slot_held_i[3]}           555.0
+  {slot_held_i[4]}           560.0
+  {slot_held_i[5]}           610.0
+  {slot_held_i[6]}           575.0
+  {slot_held_i[7]}           570.0
+  {slot_ready_o[0]}          455.0
+  {slot_ready_o[1]}          475.0
+  {slot_ready_o[2]}          490.0
+  {slot_ready_o[3]}          475.0
+  {slot_ready_o[4]}          430.0
+  {slot_ready_o[5]}          470.0
+  {slot_ready_o[6]}          410.0
+  {slot_ready_o[7]}          465.0
+  {slot_word_o[0]}           310.0
+  {slot_word_o[1]}           315.0
+  {slot_word_o[2]}           315.0
+  {slot_word_o[3]}           285.0
+  {slot_word_o[4]}           290.0
   {slot_word_o[5]}           305.0
-  {slot_word_o[6]}           295.0
+  {slot_word_o[6]}           300.0
   {slot_word_o[7]}           285.0
   {slot_word_o[8]}           305.0
-  {slot_word_o[9]}           295.0
-  {slot_word_o[10]}          280.0
-  {slot_word_o[11]}          300.0
-  {slot_word_o[12]}          280.0
-  {slot_word_o[13]}          285.0
-  {slot_word_o[14]}          290.0
-  {slot_word_o[15]}          280.0
-  {slot_word_o[16]}          275.0
-  {slot_word_o[17]}          280.0
-  {slot_word_o[18]}          285.0
-  {slot_word_o[19]}          290.0
+  {slot_word_o[9]}           305.0
+  {slot_word_o[10]}          285.0
+  {slot_word_o[11]}          305.0
+  {slot_word_o[12]}          300.0
+  {slot_word_o[13]}          300.0
+  {slot_word_o[14]}          295.0
+  {slot_word_o[15]}          290.0
+  {slot_word_o[16]}          290.0
+  {slot_word_o[17]}          290.0
+  {slot_word_o[18]}          290.0
+  {slot_word_o[19]}          295.0
   {slot_word_o[20]}          300.0
-  {slot_word_o[21]}          295.0
+  {slot_word_o[21]}          290.0
   {slot_word_o[22]}          290.0
-  {slot_word_o[23]}          305.0
-  {wb_data_i[0]}             265.0
-  {wb_data_i[1]}             270.0
+  {slot_word_o[23]}          290.0
+  {wb_data_i[0]}             280.0
+  {wb_data_i[1]}             260.0
   {wb_data_i[2]}             265.0
-  {wb_data_i[3]}             275.0
-  {wb_data_i[4]}             265.0
-  {wb_data_i[5]}             295.0
-  {wb_data_i[6]}             285.0
-  {wb_data_i[7]}             280.0
-  {wb_data_i[8]}             285.0
-  {wb_data_i[9]}             285.0
-  {wb_data_i[10]}            290.0
+  {wb_data_i[3]}             290.0
+  {wb_data_i[4]}             275.0
+  {wb_data_i[5]}             275.0
+  {wb_data_i[6]}             295.0
+  {wb_data_i[7]}             290.0
+  {wb_data_i[8]}             305.0
+  {wb_data_i[9]}             310.0
+  {wb_data_i[10]}            295.0
   {wb_data_i[11]}            275.0
-  {wb_data_i[12]}            335.0
+  {wb_data_i[12]}            290.0
   {wb_data_i[13]}            290.0
   {wb_data_i[14]}            280.0
-  {wb_data_i[15]}            300.0
-  {wb_data_i[16]}            300.0
+  {wb_data_i[15]}            305.0
+  {wb_data_i[16]}            315.0
   {wb_data_i[17]}            310.0
-  {wb_data_i[18]}            310.0
-  {wb_data_i[19]}            340.0
-  {wb_data_i[20]}            305.0
-  {wb_data_i[21]}            285.0
-  {wb_data_i[22]}            290.0
-  {wb_data_i[23]}            325.0
-  {wb_data_i[24]}            315.0
-  {wb_data_i[25]}            345.0
-  {wb_data_i[26]}            370.0
-  {wb_data_i[27]}            360.0
-  {wb_data_i[28]}            415.0
-  {wb_data_i[29]}            420.0
-  {wb_data_i[30]}            405.0
-  {wb_data_i[31]}            415.0
-  {wb_data_i[32]}            265.0
-  {wb_data_i[33]}            260.0
-  {wb_data_i[34]}            285.0
-  {wb_data_i[35]}            260.0
-  {wb_data_i[36]}            255.0
-  {wb_data_i[37]}            285.0
-  {wb_data_i[38]}            285.0
-  {wb_data_i[39]}            280.0
-  {wb_data_i[40]}            285.0
-  {wb_data_i[41]}            275.0
-  {wb_data_i[42]}            280.0
-  {wb_data_i[43]}            275.0
-  {wb_data_i[44]}            345.0
+  {wb_data_i[18]}            320.0
+  {wb_data_i[19]}            295.0
+  {wb_data_i[20]}            295.0
+  {wb_data_i[21]}            300.0
+  {wb_data_i[22]}            295.0
+  {wb_data_i[23]}            280.0
+  {wb_data_i[24]}            330.0
+  {wb_data_i[25]}            335.0
+  {wb_data_i[26]}            375.0
+  {wb_data_i[27]}            355.0
+  {wb_data_i[28]}            380.0
+  {wb_data_i[29]}            360.0
+  {wb_data_i[30]}            520.0
+  {wb_data_i[31]}            455.0
+  {wb_data_i[32]}            260.0
+  {wb_data_i[33]}            250.0
+  {wb_data_i[34]}            265.0
+  {wb_data_i[35]}            290.0
+  {wb_data_i[36]}            275.0
+  {wb_data_i[37]}            280.0
+  {wb_data_i[38]}            295.0
+  {wb_data_i[39]}            290.0
+  {wb_data_i[40]}            280.0
+  {wb_data_i[41]}            290.0
+  {wb_data_i[42]}            275.0
+  {wb_data_i[43]}            285.0
+  {wb_data_i[44]}            275.0
   {wb_data_i[45]}            295.0
-  {wb_data_i[46]}            280.0
-  {wb_data_i[47]}            285.0
-  {wb_data_i[48]}            300.0
+  {wb_data_i[46]}            285.0
+  {wb_data_i[47]}            295.0
+  {wb_data_i[48]}            295.0
   {wb_data_i[49]}            290.0
-  {wb_data_i[50]}            280.0
-  {wb_data_i[51]}            330.0
+  {wb_data_i[50]}            295.0
+  {wb_data_i[51]}            305.0
   {wb_data_i[52]}            295.0
-  {wb_data_i[53]}            290.0
-  {wb_data_i[54]}            305.0
-  {wb_data_i[55]}            315.0
-  {wb_data_i[56]}            310.0
-  {wb_data_i[57]}            330.0
-  {wb_data_i[58]}            335.0
-  {wb_data_i[59]}            360.0
-  {wb_data_i[60]}            380.0
-  {wb_data_i[61]}            415.0
-  {wb_data_i[62]}            370.0
-  {wb_data_i[63]}            380.0
-  {wb_slot_i[0]}             220.0
-  {wb_slot_i[1]}             210.0
-  {wb_slot_i[2]}             210.0
+  {wb_data_i[53]}            300.0
+  {wb_data_i[54]}            295.0
+  {wb_data_i[55]}            285.0
+  {wb_data_i[56]}            330.0
+  {wb_data_i[57]}            315.0
+  {wb_data_i[58]}            340.0
+  {wb_data_i[59]}            325.0
+  {wb_data_i[60]}            365.0
+  {wb_data_i[61]}            345.0
+  {wb_data_i[62]}            465.0
+  {wb_data_i[63]}            450.0
+  {wb_slot_i[0]}             225.0
+  {wb_slot_i[1]}             215.0
+  {wb_slot_i[2]}             215.0
   wb_valid_i                 240.0
 }
 
@@ -1929,7 +1933,7 @@ dict set asu_budgets asu_alu {
   {done_entry_o[3]}          225.0
   {done_entry_o[4]}          245.0
   done_valid_o               260.0
-  idle_o                     430.0
+  idle_o                     525.0
   {issue_i[0]}              1630.0
   {issue_i[1]}              1630.0
   {issue_i[2]}              1630.0
@@ -1947,38 +1951,38 @@ dict set asu_budgets asu_alu {
   {issue_i[14]}             1630.0
   {issue_i[15]}             1630.0
   {issue_i[16]}             1630.0
-  {issue_i[17]}             1255.0
-  {issue_i[18]}             1220.0
-  {issue_i[19]}             1345.0
-  {issue_i[20]}             1290.0
-  {issue_i[21]}             1285.0
-  {issue_i[22]}             1320.0
-  {issue_i[23]}             1255.0
-  {issue_i[24]}             1320.0
-  {issue_i[25]}             1325.0
+  {issue_i[17]}             1215.0
+  {issue_i[18]}             1240.0
+  {issue_i[19]}             1230.0
+  {issue_i[20]}             1400.0
+  {issue_i[21]}             1210.0
+  {issue_i[22]}             1370.0
+  {issue_i[23]}             1295.0
+  {issue_i[24]}             1420.0
+  {issue_i[25]}             1280.0
   {issue_i[26]}             1210.0
-  {issue_i[27]}             1395.0
-  {issue_i[28]}             1310.0
-  {issue_i[29]}             1295.0
-  {issue_i[30]}             1215.0
-  {issue_i[31]}             1250.0
-  {issue_i[32]}             1240.0
-  {issue_i[33]}             1320.0
+  {issue_i[27]}             1285.0
+  {issue_i[28]}             1215.0
+  {issue_i[29]}             1370.0
+  {issue_i[30]}             1295.0
+  {issue_i[31]}             1235.0
+  {issue_i[32]}             1370.0
+  {issue_i[33]}             1400.0
   {issue_i[34]}             1285.0
-  {issue_i[35]}             1210.0
-  {issue_i[36]}             1285.0
-  {issue_i[37]}             1395.0
-  {issue_i[38]}             1415.0
-  {issue_i[39]}             1420.0
-  {issue_i[40]}             1295.0
-  {issue_i[41]}             1520.0
-  {issue_i[42]}             1275.0
-  {issue_i[43]}             1290.0
-  {issue_i[44]}             1360.0
-  {issue_i[45]}             1400.0
-  {issue_i[46]}             1385.0
-  {issue_i[47]}             1370.0
-  {issue_i[48]}             1370.0
+  {issue_i[35]}             1280.0
+  {issue_i[36]}             1365.0
+  {issue_i[37]}             1410.0
+  {issue_i[38]}             1420.0
+  {issue_i[39]}             1300.0
+  {issue_i[40]}             1290.0
+  {issue_i[41]}             1415.0
+  {issue_i[42]}             1375.0
+  {issue_i[43]}             1415.0
+  {issue_i[44]}             1415.0
+  {issue_i[45]}             1290.0
+  {issue_i[46]}             1380.0
+  {issue_i[47]}             1365.0
+  {issue_i[48]}             1300.0
   {issue_i[49]}             1705.0
   {issue_i[50]}             1705.0
   {issue_i[51]}             1705.0
@@ -2011,71 +2015,71 @@ dict set asu_budgets asu_alu {
   {issue_i[78]}             1705.0
   {issue_i[79]}             1705.0
   {issue_i[80]}             1705.0
-  {issue_i[81]}              735.0
-  {issue_i[82]}              745.0
-  {issue_i[83]}              715.0
-  {issue_i[84]}              705.0
-  {issue_i[85]}              700.0
-  {issue_i[86]}              810.0
-  {issue_i[87]}              725.0
-  {issue_i[88]}              755.0
-  {issue_i[89]}              840.0
-  {issue_i[90]}              740.0
-  {issue_i[91]}              820.0
-  {issue_i[92]}              770.0
-  {issue_i[93]}              875.0
-  {issue_i[94]}              750.0
-  {issue_i[95]}              725.0
-  {issue_i[96]}              795.0
-  {issue_i[97]}              805.0
-  {issue_i[98]}              775.0
-  {issue_i[99]}              760.0
-  {issue_i[100]}             850.0
-  {issue_i[101]}             840.0
-  {issue_i[102]}             815.0
-  {issue_i[103]}             745.0
-  {issue_i[104]}             885.0
-  {issue_i[105]}             840.0
-  {issue_i[106]}             895.0
-  {issue_i[107]}             915.0
-  {issue_i[108]}             965.0
-  {issue_i[109]}            1055.0
-  {issue_i[110]}            1065.0
-  {issue_i[111]}            1040.0
-  {issue_i[112]}            1070.0
-  {issue_i[113]}             785.0
-  {issue_i[114]}             775.0
-  {issue_i[115]}             820.0
-  {issue_i[116]}             810.0
-  {issue_i[117]}             795.0
-  {issue_i[118]}             840.0
-  {issue_i[119]}             825.0
-  {issue_i[120]}             785.0
-  {issue_i[121]}             875.0
-  {issue_i[122]}             785.0
-  {issue_i[123]}             855.0
-  {issue_i[124]}             850.0
-  {issue_i[125]}             985.0
-  {issue_i[126]}             815.0
-  {issue_i[127]}             790.0
-  {issue_i[128]}             825.0
-  {issue_i[129]}             865.0
-  {issue_i[130]}             810.0
-  {issue_i[131]}             805.0
-  {issue_i[132]}             900.0
-  {issue_i[133]}             900.0
-  {issue_i[134]}             835.0
-  {issue_i[135]}             875.0
-  {issue_i[136]}             905.0
-  {issue_i[137]}             910.0
-  {issue_i[138]}             905.0
-  {issue_i[139]}             945.0
-  {issue_i[140]}            1015.0
-  {issue_i[141]}            1045.0
-  {issue_i[142]}            1100.0
-  {issue_i[143]}            1020.0
-  {issue_i[144]}            1050.0
-  {issue_i[145]}             270.0
+  {issue_i[81]}              790.0
+  {issue_i[82]}              770.0
+  {issue_i[83]}              725.0
+  {issue_i[84]}              800.0
+  {issue_i[85]}              755.0
+  {issue_i[86]}              780.0
+  {issue_i[87]}              875.0
+  {issue_i[88]}              790.0
+  {issue_i[89]}              860.0
+  {issue_i[90]}              815.0
+  {issue_i[91]}              800.0
+  {issue_i[92]}              765.0
+  {issue_i[93]}              805.0
+  {issue_i[94]}              800.0
+  {issue_i[95]}              810.0
+  {issue_i[96]}              845.0
+  {issue_i[97]}              775.0
+  {issue_i[98]}              770.0
+  {issue_i[99]}              780.0
+  {issue_i[100]}             815.0
+  {issue_i[101]}             815.0
+  {issue_i[102]}             820.0
+  {issue_i[103]}             815.0
+  {issue_i[104]}             810.0
+  {issue_i[105]}             875.0
+  {issue_i[106]}             905.0
+  {issue_i[107]}             965.0
+  {issue_i[108]}             930.0
+  {issue_i[109]}            1010.0
+  {issue_i[110]}             930.0
+  {issue_i[111]}            1185.0
+  {issue_i[112]}            1115.0
+  {issue_i[113]}             795.0
+  {issue_i[114]}             790.0
+  {issue_i[115]}             800.0
+  {issue_i[116]}             860.0
+  {issue_i[117]}             835.0
+  {issue_i[118]}             815.0
+  {issue_i[119]}             940.0
+  {issue_i[120]}             830.0
+  {issue_i[121]}             855.0
+  {issue_i[122]}             830.0
+  {issue_i[123]}             860.0
+  {issue_i[124]}             840.0
+  {issue_i[125]}             855.0
+  {issue_i[126]}             860.0
+  {issue_i[127]}             840.0
+  {issue_i[128]}             855.0
+  {issue_i[129]}             855.0
+  {issue_i[130]}             845.0
+  {issue_i[131]}             860.0
+  {issue_i[132]}             865.0
+  {issue_i[133]}             835.0
+  {issue_i[134]}             840.0
+  {issue_i[135]}             830.0
+  {issue_i[136]}             865.0
+  {issue_i[137]}             890.0
+  {issue_i[138]}             950.0
+  {issue_i[139]}             975.0
+  {issue_i[140]}             945.0
+  {issue_i[141]}            1020.0
+  {issue_i[142]}             980.0
+  {issue_i[143]}            1150.0
+  {issue_i[144]}            1160.0
+  {issue_i[145]}             260.0
   {issue_i[146]}             938.0
   {issue_i[147]}             938.0
   {issue_i[148]}             938.0
@@ -2113,16 +2117,16 @@ dict set asu_budgets asu_alu {
   {issue_i[180]}            1630.0
   {issue_i[181]}            1630.0
   {issue_i[182]}            1630.0
-  {issue_i[183]}             270.0
+  {issue_i[183]}             255.0
   {issue_i[184]}             710.0
   {issue_i[185]}             710.0
-  {issue_i[186]}             725.0
-  {issue_i[187]}             690.0
-  {issue_i[188]}             265.0
-  {issue_i[189]}             265.0
+  {issue_i[186]}             730.0
+  {issue_i[187]}             695.0
+  {issue_i[188]}             295.0
+  {issue_i[189]}             295.0
   {issue_i[190]}            1640.0
-  {issue_i[191]}             195.0
-  {issue_i[192]}             190.0
+  {issue_i[191]}             200.0
+  {issue_i[192]}             195.0
   {issue_i[193]}             190.0
   {issue_i[194]}            1640.0
   {issue_i[195]}            1640.0
@@ -2130,15 +2134,15 @@ dict set asu_budgets asu_alu {
   {issue_i[197]}            1645.0
   {issue_i[198]}            1650.0
   issue_valid_i             1400.0
-  mon_resolve_equal_o       1150.0
-  {mon_resolve_handle_o[0]}   250.0
-  {mon_resolve_handle_o[1]}   265.0
+  mon_resolve_equal_o       1190.0
+  {mon_resolve_handle_o[0]}   260.0
+  {mon_resolve_handle_o[1]}   240.0
   {mon_resolve_handle_o[2]}   240.0
   {mon_resolve_handle_o[3]}   265.0
-  {mon_resolve_handle_o[4]}   270.0
+  {mon_resolve_handle_o[4]}   245.0
   {mon_resolve_handle_o[5]}   245.0
-  mon_resolve_hit_i         1640.0
-  mon_resolve_valid_o        335.0
+  mon_resolve_hit_i         1645.0
+  mon_resolve_valid_o        340.0
   notice_line_o             1570.0
   notice_valid_o            1355.0
   {rsp_o[0]}                 835.0
@@ -2221,585 +2225,585 @@ dict set asu_budgets asu_alu {
   {rsp_o[77]}                835.0
   rsp_valid_o                415.0
   rst_ni                     187.6
-  {slot_data_i[0]}           250.0
-  {slot_data_i[1]}           245.0
-  {slot_data_i[2]}           245.0
-  {slot_data_i[3]}           240.0
-  {slot_data_i[4]}           235.0
-  {slot_data_i[5]}           245.0
-  {slot_data_i[6]}           260.0
-  {slot_data_i[7]}           245.0
-  {slot_data_i[8]}           265.0
-  {slot_data_i[9]}           245.0
-  {slot_data_i[10]}          265.0
-  {slot_data_i[11]}          260.0
-  {slot_data_i[12]}          280.0
-  {slot_data_i[13]}          270.0
-  {slot_data_i[14]}          255.0
-  {slot_data_i[15]}          250.0
+  {slot_data_i[0]}           260.0
+  {slot_data_i[1]}           265.0
+  {slot_data_i[2]}           250.0
+  {slot_data_i[3]}           270.0
+  {slot_data_i[4]}           245.0
+  {slot_data_i[5]}           240.0
+  {slot_data_i[6]}           270.0
+  {slot_data_i[7]}           255.0
+  {slot_data_i[8]}           280.0
+  {slot_data_i[9]}           270.0
+  {slot_data_i[10]}          240.0
+  {slot_data_i[11]}          255.0
+  {slot_data_i[12]}          260.0
+  {slot_data_i[13]}          255.0
+  {slot_data_i[14]}          260.0
+  {slot_data_i[15]}          255.0
   {slot_data_i[16]}          265.0
-  {slot_data_i[17]}          250.0
-  {slot_data_i[18]}          255.0
-  {slot_data_i[19]}          275.0
-  {slot_data_i[20]}          280.0
-  {slot_data_i[21]}          255.0
-  {slot_data_i[22]}          250.0
-  {slot_data_i[23]}          265.0
-  {slot_data_i[24]}          270.0
-  {slot_data_i[25]}          295.0
-  {slot_data_i[26]}          295.0
-  {slot_data_i[27]}          280.0
-  {slot_data_i[28]}          315.0
-  {slot_data_i[29]}          320.0
-  {slot_data_i[30]}          310.0
-  {slot_data_i[31]}          320.0
+  {slot_data_i[17]}          260.0
+  {slot_data_i[18]}          260.0
+  {slot_data_i[19]}          255.0
+  {slot_data_i[20]}          270.0
+  {slot_data_i[21]}          270.0
+  {slot_data_i[22]}          265.0
+  {slot_data_i[23]}          260.0
+  {slot_data_i[24]}          295.0
+  {slot_data_i[25]}          285.0
+  {slot_data_i[26]}          320.0
+  {slot_data_i[27]}          305.0
+  {slot_data_i[28]}          300.0
+  {slot_data_i[29]}          310.0
+  {slot_data_i[30]}          380.0
+  {slot_data_i[31]}          350.0
   {slot_data_i[32]}          255.0
-  {slot_data_i[33]}          245.0
-  {slot_data_i[34]}          240.0
-  {slot_data_i[35]}          245.0
-  {slot_data_i[36]}          235.0
-  {slot_data_i[37]}          245.0
-  {slot_data_i[38]}          250.0
-  {slot_data_i[39]}          240.0
-  {slot_data_i[40]}          270.0
-  {slot_data_i[41]}          240.0
-  {slot_data_i[42]}          260.0
-  {slot_data_i[43]}          260.0
-  {slot_data_i[44]}          275.0
-  {slot_data_i[45]}          260.0
-  {slot_data_i[46]}          250.0
+  {slot_data_i[33]}          250.0
+  {slot_data_i[34]}          260.0
+  {slot_data_i[35]}          270.0
+  {slot_data_i[36]}          245.0
+  {slot_data_i[37]}          240.0
+  {slot_data_i[38]}          270.0
+  {slot_data_i[39]}          255.0
+  {slot_data_i[40]}          255.0
+  {slot_data_i[41]}          275.0
+  {slot_data_i[42]}          245.0
+  {slot_data_i[43]}          255.0
+  {slot_data_i[44]}          260.0
+  {slot_data_i[45]}          250.0
+  {slot_data_i[46]}          260.0
   {slot_data_i[47]}          250.0
-  {slot_data_i[48]}          255.0
-  {slot_data_i[49]}          260.0
-  {slot_data_i[50]}          275.0
-  {slot_data_i[51]}          265.0
-  {slot_data_i[52]}          280.0
-  {slot_data_i[53]}          255.0
-  {slot_data_i[54]}          255.0
+  {slot_data_i[48]}          260.0
+  {slot_data_i[49]}          255.0
+  {slot_data_i[50]}          260.0
+  {slot_data_i[51]}          250.0
+  {slot_data_i[52]}          270.0
+  {slot_data_i[53]}          270.0
+  {slot_data_i[54]}          270.0
   {slot_data_i[55]}          265.0
-  {slot_data_i[56]}          270.0
-  {slot_data_i[57]}          290.0
-  {slot_data_i[58]}          275.0
-  {slot_data_i[59]}          290.0
-  {slot_data_i[60]}          295.0
-  {slot_data_i[61]}          320.0
-  {slot_data_i[62]}          290.0
-  {slot_data_i[63]}          295.0
-  {slot_data_i[64]}          245.0
-  {slot_data_i[65]}          245.0
-  {slot_data_i[66]}          240.0
-  {slot_data_i[67]}          245.0
-  {slot_data_i[68]}          235.0
-  {slot_data_i[69]}          245.0
+  {slot_data_i[56]}          295.0
+  {slot_data_i[57]}          285.0
+  {slot_data_i[58]}          290.0
+  {slot_data_i[59]}          275.0
+  {slot_data_i[60]}          290.0
+  {slot_data_i[61]}          285.0
+  {slot_data_i[62]}          350.0
+  {slot_data_i[63]}          345.0
+  {slot_data_i[64]}          255.0
+  {slot_data_i[65]}          250.0
+  {slot_data_i[66]}          245.0
+  {slot_data_i[67]}          265.0
+  {slot_data_i[68]}          240.0
+  {slot_data_i[69]}          235.0
   {slot_data_i[70]}          265.0
-  {slot_data_i[71]}          245.0
-  {slot_data_i[72]}          255.0
-  {slot_data_i[73]}          245.0
-  {slot_data_i[74]}          265.0
-  {slot_data_i[75]}          260.0
-  {slot_data_i[76]}          285.0
-  {slot_data_i[77]}          270.0
-  {slot_data_i[78]}          260.0
-  {slot_data_i[79]}          255.0
-  {slot_data_i[80]}          265.0
-  {slot_data_i[81]}          250.0
-  {slot_data_i[82]}          260.0
-  {slot_data_i[83]}          275.0
-  {slot_data_i[84]}          270.0
-  {slot_data_i[85]}          240.0
-  {slot_data_i[86]}          255.0
-  {slot_data_i[87]}          265.0
-  {slot_data_i[88]}          270.0
-  {slot_data_i[89]}          295.0
-  {slot_data_i[90]}          300.0
-  {slot_data_i[91]}          285.0
-  {slot_data_i[92]}          320.0
-  {slot_data_i[93]}          320.0
-  {slot_data_i[94]}          310.0
-  {slot_data_i[95]}          320.0
+  {slot_data_i[71]}          250.0
+  {slot_data_i[72]}          275.0
+  {slot_data_i[73]}          255.0
+  {slot_data_i[74]}          235.0
+  {slot_data_i[75]}          250.0
+  {slot_data_i[76]}          255.0
+  {slot_data_i[77]}          240.0
+  {slot_data_i[78]}          255.0
+  {slot_data_i[79]}          250.0
+  {slot_data_i[80]}          260.0
+  {slot_data_i[81]}          255.0
+  {slot_data_i[82]}          255.0
+  {slot_data_i[83]}          250.0
+  {slot_data_i[84]}          265.0
+  {slot_data_i[85]}          265.0
+  {slot_data_i[86]}          260.0
+  {slot_data_i[87]}          245.0
+  {slot_data_i[88]}          290.0
+  {slot_data_i[89]}          280.0
+  {slot_data_i[90]}          315.0
+  {slot_data_i[91]}          300.0
+  {slot_data_i[92]}          295.0
+  {slot_data_i[93]}          305.0
+  {slot_data_i[94]}          375.0
+  {slot_data_i[95]}          340.0
   {slot_data_i[96]}          250.0
-  {slot_data_i[97]}          245.0
+  {slot_data_i[97]}          230.0
   {slot_data_i[98]}          245.0
-  {slot_data_i[99]}          245.0
+  {slot_data_i[99]}          265.0
   {slot_data_i[100]}         240.0
-  {slot_data_i[101]}         245.0
-  {slot_data_i[102]}         255.0
-  {slot_data_i[103]}         245.0
-  {slot_data_i[104]}         260.0
-  {slot_data_i[105]}         240.0
-  {slot_data_i[106]}         260.0
-  {slot_data_i[107]}         260.0
-  {slot_data_i[108]}         275.0
-  {slot_data_i[109]}         265.0
+  {slot_data_i[101]}         235.0
+  {slot_data_i[102]}         265.0
+  {slot_data_i[103]}         250.0
+  {slot_data_i[104]}         250.0
+  {slot_data_i[105]}         270.0
+  {slot_data_i[106]}         240.0
+  {slot_data_i[107]}         250.0
+  {slot_data_i[108]}         255.0
+  {slot_data_i[109]}         245.0
   {slot_data_i[110]}         255.0
-  {slot_data_i[111]}         255.0
-  {slot_data_i[112]}         260.0
-  {slot_data_i[113]}         265.0
-  {slot_data_i[114]}         260.0
-  {slot_data_i[115]}         270.0
-  {slot_data_i[116]}         270.0
-  {slot_data_i[117]}         245.0
-  {slot_data_i[118]}         255.0
-  {slot_data_i[119]}         270.0
-  {slot_data_i[120]}         275.0
-  {slot_data_i[121]}         295.0
+  {slot_data_i[111]}         245.0
+  {slot_data_i[112]}         255.0
+  {slot_data_i[113]}         250.0
+  {slot_data_i[114]}         255.0
+  {slot_data_i[115]}         245.0
+  {slot_data_i[116]}         265.0
+  {slot_data_i[117]}         265.0
+  {slot_data_i[118]}         265.0
+  {slot_data_i[119]}         250.0
+  {slot_data_i[120]}         290.0
+  {slot_data_i[121]}         280.0
   {slot_data_i[122]}         280.0
-  {slot_data_i[123]}         290.0
-  {slot_data_i[124]}         295.0
-  {slot_data_i[125]}         325.0
-  {slot_data_i[126]}         290.0
-  {slot_data_i[127]}         300.0
+  {slot_data_i[123]}         270.0
+  {slot_data_i[124]}         285.0
+  {slot_data_i[125]}         275.0
+  {slot_data_i[126]}         340.0
+  {slot_data_i[127]}         335.0
   {slot_data_i[128]}         255.0
-  {slot_data_i[129]}         260.0
+  {slot_data_i[129]}         265.0
   {slot_data_i[130]}         245.0
-  {slot_data_i[131]}         245.0
-  {slot_data_i[132]}         235.0
-  {slot_data_i[133]}         250.0
-  {slot_data_i[134]}         270.0
+  {slot_data_i[131]}         265.0
+  {slot_data_i[132]}         240.0
+  {slot_data_i[133]}         235.0
+  {slot_data_i[134]}         265.0
   {slot_data_i[135]}         250.0
-  {slot_data_i[136]}         265.0
-  {slot_data_i[137]}         240.0
-  {slot_data_i[138]}         280.0
-  {slot_data_i[139]}         260.0
-  {slot_data_i[140]}         285.0
-  {slot_data_i[141]}         265.0
+  {slot_data_i[136]}         270.0
+  {slot_data_i[137]}         255.0
+  {slot_data_i[138]}         235.0
+  {slot_data_i[139]}         250.0
+  {slot_data_i[140]}         255.0
+  {slot_data_i[141]}         245.0
   {slot_data_i[142]}         255.0
   {slot_data_i[143]}         250.0
-  {slot_data_i[144]}         265.0
-  {slot_data_i[145]}         250.0
+  {slot_data_i[144]}         260.0
+  {slot_data_i[145]}         255.0
   {slot_data_i[146]}         255.0
-  {slot_data_i[147]}         275.0
-  {slot_data_i[148]}         290.0
-  {slot_data_i[149]}         255.0
-  {slot_data_i[150]}         250.0
-  {slot_data_i[151]}         265.0
-  {slot_data_i[152]}         270.0
-  {slot_data_i[153]}         290.0
-  {slot_data_i[154]}         295.0
-  {slot_data_i[155]}         280.0
-  {slot_data_i[156]}         300.0
-  {slot_data_i[157]}         300.0
-  {slot_data_i[158]}         290.0
-  {slot_data_i[159]}         300.0
-  {slot_data_i[160]}         255.0
+  {slot_data_i[147]}         255.0
+  {slot_data_i[148]}         265.0
+  {slot_data_i[149]}         265.0
+  {slot_data_i[150]}         260.0
+  {slot_data_i[151]}         255.0
+  {slot_data_i[152]}         290.0
+  {slot_data_i[153]}         280.0
+  {slot_data_i[154]}         315.0
+  {slot_data_i[155]}         300.0
+  {slot_data_i[156]}         280.0
+  {slot_data_i[157]}         305.0
+  {slot_data_i[158]}         355.0
+  {slot_data_i[159]}         320.0
+  {slot_data_i[160]}         265.0
   {slot_data_i[161]}         245.0
-  {slot_data_i[162]}         240.0
-  {slot_data_i[163]}         240.0
-  {slot_data_i[164]}         235.0
-  {slot_data_i[165]}         245.0
-  {slot_data_i[166]}         250.0
-  {slot_data_i[167]}         245.0
-  {slot_data_i[168]}         275.0
-  {slot_data_i[169]}         240.0
-  {slot_data_i[170]}         275.0
-  {slot_data_i[171]}         255.0
-  {slot_data_i[172]}         275.0
-  {slot_data_i[173]}         260.0
-  {slot_data_i[174]}         250.0
-  {slot_data_i[175]}         250.0
+  {slot_data_i[162]}         260.0
+  {slot_data_i[163]}         265.0
+  {slot_data_i[164]}         240.0
+  {slot_data_i[165]}         235.0
+  {slot_data_i[166]}         265.0
+  {slot_data_i[167]}         250.0
+  {slot_data_i[168]}         250.0
+  {slot_data_i[169]}         265.0
+  {slot_data_i[170]}         245.0
+  {slot_data_i[171]}         250.0
+  {slot_data_i[172]}         265.0
+  {slot_data_i[173]}         245.0
+  {slot_data_i[174]}         255.0
+  {slot_data_i[175]}         245.0
   {slot_data_i[176]}         255.0
-  {slot_data_i[177]}         260.0
-  {slot_data_i[178]}         275.0
-  {slot_data_i[179]}         265.0
-  {slot_data_i[180]}         290.0
-  {slot_data_i[181]}         255.0
-  {slot_data_i[182]}         255.0
-  {slot_data_i[183]}         265.0
-  {slot_data_i[184]}         270.0
-  {slot_data_i[185]}         290.0
-  {slot_data_i[186]}         280.0
-  {slot_data_i[187]}         290.0
-  {slot_data_i[188]}         280.0
-  {slot_data_i[189]}         320.0
-  {slot_data_i[190]}         275.0
-  {slot_data_i[191]}         280.0
-  {slot_data_i[192]}         245.0
-  {slot_data_i[193]}         250.0
-  {slot_data_i[194]}         235.0
-  {slot_data_i[195]}         245.0
-  {slot_data_i[196]}         235.0
-  {slot_data_i[197]}         260.0
-  {slot_data_i[198]}         285.0
-  {slot_data_i[199]}         260.0
-  {slot_data_i[200]}         255.0
+  {slot_data_i[177]}         250.0
+  {slot_data_i[178]}         255.0
+  {slot_data_i[179]}         245.0
+  {slot_data_i[180]}         265.0
+  {slot_data_i[181]}         265.0
+  {slot_data_i[182]}         265.0
+  {slot_data_i[183]}         260.0
+  {slot_data_i[184]}         290.0
+  {slot_data_i[185]}         280.0
+  {slot_data_i[186]}         285.0
+  {slot_data_i[187]}         270.0
+  {slot_data_i[188]}         270.0
+  {slot_data_i[189]}         280.0
+  {slot_data_i[190]}         325.0
+  {slot_data_i[191]}         320.0
+  {slot_data_i[192]}         255.0
+  {slot_data_i[193]}         265.0
+  {slot_data_i[194]}         245.0
+  {slot_data_i[195]}         265.0
+  {slot_data_i[196]}         240.0
+  {slot_data_i[197]}         235.0
+  {slot_data_i[198]}         265.0
+  {slot_data_i[199]}         250.0
+  {slot_data_i[200]}         270.0
   {slot_data_i[201]}         245.0
-  {slot_data_i[202]}         270.0
-  {slot_data_i[203]}         260.0
-  {slot_data_i[204]}         300.0
-  {slot_data_i[205]}         270.0
+  {slot_data_i[202]}         250.0
+  {slot_data_i[203]}         250.0
+  {slot_data_i[204]}         255.0
+  {slot_data_i[205]}         235.0
   {slot_data_i[206]}         255.0
   {slot_data_i[207]}         250.0
-  {slot_data_i[208]}         265.0
-  {slot_data_i[209]}         250.0
+  {slot_data_i[208]}         260.0
+  {slot_data_i[209]}         255.0
   {slot_data_i[210]}         255.0
-  {slot_data_i[211]}         275.0
-  {slot_data_i[212]}         275.0
-  {slot_data_i[213]}         240.0
-  {slot_data_i[214]}         250.0
-  {slot_data_i[215]}         265.0
-  {slot_data_i[216]}         270.0
-  {slot_data_i[217]}         290.0
-  {slot_data_i[218]}         295.0
-  {slot_data_i[219]}         280.0
-  {slot_data_i[220]}         285.0
-  {slot_data_i[221]}         290.0
-  {slot_data_i[222]}         280.0
-  {slot_data_i[223]}         285.0
+  {slot_data_i[211]}         265.0
+  {slot_data_i[212]}         265.0
+  {slot_data_i[213]}         265.0
+  {slot_data_i[214]}         260.0
+  {slot_data_i[215]}         245.0
+  {slot_data_i[216]}         290.0
+  {slot_data_i[217]}         280.0
+  {slot_data_i[218]}         315.0
+  {slot_data_i[219]}         300.0
+  {slot_data_i[220]}         270.0
+  {slot_data_i[221]}         305.0
+  {slot_data_i[222]}         335.0
+  {slot_data_i[223]}         305.0
   {slot_data_i[224]}         250.0
-  {slot_data_i[225]}         245.0
-  {slot_data_i[226]}         240.0
-  {slot_data_i[227]}         240.0
-  {slot_data_i[228]}         235.0
-  {slot_data_i[229]}         245.0
-  {slot_data_i[230]}         250.0
-  {slot_data_i[231]}         260.0
-  {slot_data_i[232]}         260.0
-  {slot_data_i[233]}         240.0
-  {slot_data_i[234]}         260.0
-  {slot_data_i[235]}         260.0
-  {slot_data_i[236]}         275.0
-  {slot_data_i[237]}         260.0
-  {slot_data_i[238]}         250.0
+  {slot_data_i[225]}         235.0
+  {slot_data_i[226]}         245.0
+  {slot_data_i[227]}         265.0
+  {slot_data_i[228]}         240.0
+  {slot_data_i[229]}         235.0
+  {slot_data_i[230]}         265.0
+  {slot_data_i[231]}         250.0
+  {slot_data_i[232]}         250.0
+  {slot_data_i[233]}         270.0
+  {slot_data_i[234]}         255.0
+  {slot_data_i[235]}         250.0
+  {slot_data_i[236]}         255.0
+  {slot_data_i[237]}         245.0
+  {slot_data_i[238]}         255.0
   {slot_data_i[239]}         250.0
   {slot_data_i[240]}         255.0
-  {slot_data_i[241]}         260.0
-  {slot_data_i[242]}         260.0
-  {slot_data_i[243]}         265.0
-  {slot_data_i[244]}         275.0
-  {slot_data_i[245]}         245.0
-  {slot_data_i[246]}         255.0
-  {slot_data_i[247]}         265.0
-  {slot_data_i[248]}         270.0
-  {slot_data_i[249]}         290.0
-  {slot_data_i[250]}         280.0
-  {slot_data_i[251]}         290.0
-  {slot_data_i[252]}         265.0
-  {slot_data_i[253]}         320.0
-  {slot_data_i[254]}         260.0
-  {slot_data_i[255]}         270.0
-  {slot_data_i[256]}         250.0
-  {slot_data_i[257]}         240.0
+  {slot_data_i[241]}         255.0
+  {slot_data_i[242]}         255.0
+  {slot_data_i[243]}         245.0
+  {slot_data_i[244]}         265.0
+  {slot_data_i[245]}         265.0
+  {slot_data_i[246]}         265.0
+  {slot_data_i[247]}         250.0
+  {slot_data_i[248]}         290.0
+  {slot_data_i[249]}         280.0
+  {slot_data_i[250]}         285.0
+  {slot_data_i[251]}         270.0
+  {slot_data_i[252]}         260.0
+  {slot_data_i[253]}         280.0
+  {slot_data_i[254]}         310.0
+  {slot_data_i[255]}         305.0
+  {slot_data_i[256]}         255.0
+  {slot_data_i[257]}         260.0
   {slot_data_i[258]}         245.0
-  {slot_data_i[259]}         240.0
-  {slot_data_i[260]}         235.0
-  {slot_data_i[261]}         245.0
-  {slot_data_i[262]}         260.0
-  {slot_data_i[263]}         240.0
-  {slot_data_i[264]}         250.0
-  {slot_data_i[265]}         245.0
-  {slot_data_i[266]}         260.0
-  {slot_data_i[267]}         255.0
-  {slot_data_i[268]}         285.0
-  {slot_data_i[269]}         270.0
+  {slot_data_i[259]}         265.0
+  {slot_data_i[260]}         240.0
+  {slot_data_i[261]}         235.0
+  {slot_data_i[262]}         265.0
+  {slot_data_i[263]}         250.0
+  {slot_data_i[264]}         270.0
+  {slot_data_i[265]}         265.0
+  {slot_data_i[266]}         235.0
+  {slot_data_i[267]}         250.0
+  {slot_data_i[268]}         250.0
+  {slot_data_i[269]}         250.0
   {slot_data_i[270]}         255.0
   {slot_data_i[271]}         250.0
   {slot_data_i[272]}         260.0
-  {slot_data_i[273]}         250.0
+  {slot_data_i[273]}         255.0
   {slot_data_i[274]}         255.0
-  {slot_data_i[275]}         275.0
-  {slot_data_i[276]}         280.0
-  {slot_data_i[277]}         255.0
-  {slot_data_i[278]}         255.0
-  {slot_data_i[279]}         265.0
-  {slot_data_i[280]}         270.0
-  {slot_data_i[281]}         300.0
-  {slot_data_i[282]}         295.0
-  {slot_data_i[283]}         280.0
-  {slot_data_i[284]}         315.0
-  {slot_data_i[285]}         320.0
-  {slot_data_i[286]}         310.0
-  {slot_data_i[287]}         315.0
-  {slot_data_i[288]}         255.0
-  {slot_data_i[289]}         260.0
-  {slot_data_i[290]}         240.0
-  {slot_data_i[291]}         240.0
+  {slot_data_i[275]}         250.0
+  {slot_data_i[276]}         265.0
+  {slot_data_i[277]}         265.0
+  {slot_data_i[278]}         260.0
+  {slot_data_i[279]}         250.0
+  {slot_data_i[280]}         290.0
+  {slot_data_i[281]}         280.0
+  {slot_data_i[282]}         315.0
+  {slot_data_i[283]}         300.0
+  {slot_data_i[284]}         295.0
+  {slot_data_i[285]}         305.0
+  {slot_data_i[286]}         375.0
+  {slot_data_i[287]}         340.0
+  {slot_data_i[288]}         265.0
+  {slot_data_i[289]}         245.0
+  {slot_data_i[290]}         255.0
+  {slot_data_i[291]}         280.0
   {slot_data_i[292]}         235.0
-  {slot_data_i[293]}         245.0
-  {slot_data_i[294]}         250.0
-  {slot_data_i[295]}         240.0
+  {slot_data_i[293]}         240.0
+  {slot_data_i[294]}         265.0
+  {slot_data_i[295]}         250.0
   {slot_data_i[296]}         250.0
-  {slot_data_i[297]}         240.0
-  {slot_data_i[298]}         255.0
-  {slot_data_i[299]}         255.0
-  {slot_data_i[300]}         290.0
-  {slot_data_i[301]}         260.0
-  {slot_data_i[302]}         250.0
-  {slot_data_i[303]}         250.0
+  {slot_data_i[297]}         270.0
+  {slot_data_i[298]}         235.0
+  {slot_data_i[299]}         250.0
+  {slot_data_i[300]}         265.0
+  {slot_data_i[301]}         245.0
+  {slot_data_i[302]}         255.0
+  {slot_data_i[303]}         245.0
   {slot_data_i[304]}         255.0
-  {slot_data_i[305]}         260.0
-  {slot_data_i[306]}         260.0
-  {slot_data_i[307]}         265.0
-  {slot_data_i[308]}         275.0
-  {slot_data_i[309]}         255.0
-  {slot_data_i[310]}         255.0
-  {slot_data_i[311]}         270.0
-  {slot_data_i[312]}         275.0
-  {slot_data_i[313]}         300.0
-  {slot_data_i[314]}         275.0
-  {slot_data_i[315]}         290.0
-  {slot_data_i[316]}         295.0
-  {slot_data_i[317]}         320.0
-  {slot_data_i[318]}         285.0
-  {slot_data_i[319]}         295.0
-  {slot_data_i[320]}         240.0
-  {slot_data_i[321]}         245.0
-  {slot_data_i[322]}         240.0
-  {slot_data_i[323]}         240.0
-  {slot_data_i[324]}         235.0
-  {slot_data_i[325]}         245.0
-  {slot_data_i[326]}         260.0
-  {slot_data_i[327]}         245.0
-  {slot_data_i[328]}         250.0
-  {slot_data_i[329]}         245.0
-  {slot_data_i[330]}         260.0
-  {slot_data_i[331]}         260.0
-  {slot_data_i[332]}         275.0
-  {slot_data_i[333]}         270.0
+  {slot_data_i[305]}         250.0
+  {slot_data_i[306]}         255.0
+  {slot_data_i[307]}         245.0
+  {slot_data_i[308]}         265.0
+  {slot_data_i[309]}         265.0
+  {slot_data_i[310]}         265.0
+  {slot_data_i[311]}         260.0
+  {slot_data_i[312]}         290.0
+  {slot_data_i[313]}         280.0
+  {slot_data_i[314]}         285.0
+  {slot_data_i[315]}         270.0
+  {slot_data_i[316]}         285.0
+  {slot_data_i[317]}         280.0
+  {slot_data_i[318]}         340.0
+  {slot_data_i[319]}         340.0
+  {slot_data_i[320]}         255.0
+  {slot_data_i[321]}         250.0
+  {slot_data_i[322]}         245.0
+  {slot_data_i[323]}         265.0
+  {slot_data_i[324]}         240.0
+  {slot_data_i[325]}         235.0
+  {slot_data_i[326]}         265.0
+  {slot_data_i[327]}         250.0
+  {slot_data_i[328]}         270.0
+  {slot_data_i[329]}         255.0
+  {slot_data_i[330]}         235.0
+  {slot_data_i[331]}         250.0
+  {slot_data_i[332]}         240.0
+  {slot_data_i[333]}         240.0
   {slot_data_i[334]}         255.0
   {slot_data_i[335]}         250.0
-  {slot_data_i[336]}         265.0
-  {slot_data_i[337]}         250.0
+  {slot_data_i[336]}         260.0
+  {slot_data_i[337]}         255.0
   {slot_data_i[338]}         255.0
-  {slot_data_i[339]}         275.0
-  {slot_data_i[340]}         270.0
-  {slot_data_i[341]}         240.0
-  {slot_data_i[342]}         270.0
-  {slot_data_i[343]}         265.0
-  {slot_data_i[344]}         270.0
-  {slot_data_i[345]}         315.0
-  {slot_data_i[346]}         295.0
-  {slot_data_i[347]}         280.0
-  {slot_data_i[348]}         315.0
-  {slot_data_i[349]}         320.0
-  {slot_data_i[350]}         310.0
-  {slot_data_i[351]}         315.0
-  {slot_data_i[352]}         245.0
-  {slot_data_i[353]}         250.0
-  {slot_data_i[354]}         240.0
-  {slot_data_i[355]}         240.0
-  {slot_data_i[356]}         235.0
-  {slot_data_i[357]}         245.0
-  {slot_data_i[358]}         250.0
-  {slot_data_i[359]}         240.0
+  {slot_data_i[339]}         250.0
+  {slot_data_i[340]}         265.0
+  {slot_data_i[341]}         265.0
+  {slot_data_i[342]}         260.0
+  {slot_data_i[343]}         240.0
+  {slot_data_i[344]}         290.0
+  {slot_data_i[345]}         280.0
+  {slot_data_i[346]}         315.0
+  {slot_data_i[347]}         300.0
+  {slot_data_i[348]}         295.0
+  {slot_data_i[349]}         305.0
+  {slot_data_i[350]}         375.0
+  {slot_data_i[351]}         340.0
+  {slot_data_i[352]}         250.0
+  {slot_data_i[353]}         235.0
+  {slot_data_i[354]}         245.0
+  {slot_data_i[355]}         265.0
+  {slot_data_i[356]}         240.0
+  {slot_data_i[357]}         240.0
+  {slot_data_i[358]}         265.0
+  {slot_data_i[359]}         250.0
   {slot_data_i[360]}         250.0
-  {slot_data_i[361]}         240.0
-  {slot_data_i[362]}         255.0
-  {slot_data_i[363]}         255.0
-  {slot_data_i[364]}         280.0
-  {slot_data_i[365]}         260.0
-  {slot_data_i[366]}         250.0
-  {slot_data_i[367]}         250.0
+  {slot_data_i[361]}         270.0
+  {slot_data_i[362]}         235.0
+  {slot_data_i[363]}         250.0
+  {slot_data_i[364]}         255.0
+  {slot_data_i[365]}         245.0
+  {slot_data_i[366]}         255.0
+  {slot_data_i[367]}         245.0
   {slot_data_i[368]}         255.0
-  {slot_data_i[369]}         260.0
-  {slot_data_i[370]}         260.0
-  {slot_data_i[371]}         265.0
-  {slot_data_i[372]}         270.0
-  {slot_data_i[373]}         245.0
-  {slot_data_i[374]}         255.0
-  {slot_data_i[375]}         285.0
+  {slot_data_i[369]}         250.0
+  {slot_data_i[370]}         255.0
+  {slot_data_i[371]}         245.0
+  {slot_data_i[372]}         265.0
+  {slot_data_i[373]}         265.0
+  {slot_data_i[374]}         265.0
+  {slot_data_i[375]}         245.0
   {slot_data_i[376]}         290.0
-  {slot_data_i[377]}         315.0
-  {slot_data_i[378]}         275.0
-  {slot_data_i[379]}         290.0
-  {slot_data_i[380]}         295.0
-  {slot_data_i[381]}         320.0
-  {slot_data_i[382]}         285.0
-  {slot_data_i[383]}         295.0
-  {slot_data_i[384]}         255.0
-  {slot_data_i[385]}         240.0
-  {slot_data_i[386]}         245.0
-  {slot_data_i[387]}         245.0
-  {slot_data_i[388]}         235.0
+  {slot_data_i[377]}         280.0
+  {slot_data_i[378]}         280.0
+  {slot_data_i[379]}         270.0
+  {slot_data_i[380]}         285.0
+  {slot_data_i[381]}         275.0
+  {slot_data_i[382]}         340.0
+  {slot_data_i[383]}         340.0
+  {slot_data_i[384]}         260.0
+  {slot_data_i[385]}         265.0
+  {slot_data_i[386]}         250.0
+  {slot_data_i[387]}         270.0
+  {slot_data_i[388]}         245.0
   {slot_data_i[389]}         245.0
-  {slot_data_i[390]}         265.0
-  {slot_data_i[391]}         245.0
-  {slot_data_i[392]}         250.0
-  {slot_data_i[393]}         240.0
-  {slot_data_i[394]}         260.0
-  {slot_data_i[395]}         260.0
-  {slot_data_i[396]}         285.0
-  {slot_data_i[397]}         270.0
-  {slot_data_i[398]}         255.0
-  {slot_data_i[399]}         250.0
+  {slot_data_i[390]}         270.0
+  {slot_data_i[391]}         255.0
+  {slot_data_i[392]}         275.0
+  {slot_data_i[393]}         275.0
+  {slot_data_i[394]}         245.0
+  {slot_data_i[395]}         255.0
+  {slot_data_i[396]}         255.0
+  {slot_data_i[397]}         255.0
+  {slot_data_i[398]}         260.0
+  {slot_data_i[399]}         255.0
   {slot_data_i[400]}         265.0
-  {slot_data_i[401]}         250.0
-  {slot_data_i[402]}         255.0
-  {slot_data_i[403]}         275.0
-  {slot_data_i[404]}         280.0
-  {slot_data_i[405]}         255.0
-  {slot_data_i[406]}         250.0
-  {slot_data_i[407]}         265.0
-  {slot_data_i[408]}         270.0
-  {slot_data_i[409]}         290.0
-  {slot_data_i[410]}         295.0
-  {slot_data_i[411]}         280.0
-  {slot_data_i[412]}         315.0
-  {slot_data_i[413]}         320.0
-  {slot_data_i[414]}         310.0
-  {slot_data_i[415]}         320.0
-  {slot_data_i[416]}         260.0
-  {slot_data_i[417]}         240.0
-  {slot_data_i[418]}         240.0
-  {slot_data_i[419]}         240.0
-  {slot_data_i[420]}         235.0
-  {slot_data_i[421]}         245.0
-  {slot_data_i[422]}         250.0
-  {slot_data_i[423]}         240.0
-  {slot_data_i[424]}         250.0
-  {slot_data_i[425]}         240.0
-  {slot_data_i[426]}         255.0
+  {slot_data_i[401]}         260.0
+  {slot_data_i[402]}         260.0
+  {slot_data_i[403]}         260.0
+  {slot_data_i[404]}         270.0
+  {slot_data_i[405]}         270.0
+  {slot_data_i[406]}         265.0
+  {slot_data_i[407]}         255.0
+  {slot_data_i[408]}         295.0
+  {slot_data_i[409]}         285.0
+  {slot_data_i[410]}         320.0
+  {slot_data_i[411]}         305.0
+  {slot_data_i[412]}         300.0
+  {slot_data_i[413]}         310.0
+  {slot_data_i[414]}         390.0
+  {slot_data_i[415]}         350.0
+  {slot_data_i[416]}         255.0
+  {slot_data_i[417]}         250.0
+  {slot_data_i[418]}         260.0
+  {slot_data_i[419]}         285.0
+  {slot_data_i[420]}         245.0
+  {slot_data_i[421]}         250.0
+  {slot_data_i[422]}         270.0
+  {slot_data_i[423]}         255.0
+  {slot_data_i[424]}         255.0
+  {slot_data_i[425]}         270.0
+  {slot_data_i[426]}         240.0
   {slot_data_i[427]}         255.0
-  {slot_data_i[428]}         290.0
-  {slot_data_i[429]}         260.0
-  {slot_data_i[430]}         250.0
+  {slot_data_i[428]}         260.0
+  {slot_data_i[429]}         250.0
+  {slot_data_i[430]}         260.0
   {slot_data_i[431]}         250.0
   {slot_data_i[432]}         260.0
-  {slot_data_i[433]}         260.0
+  {slot_data_i[433]}         255.0
   {slot_data_i[434]}         260.0
-  {slot_data_i[435]}         265.0
-  {slot_data_i[436]}         280.0
-  {slot_data_i[437]}         255.0
-  {slot_data_i[438]}         255.0
+  {slot_data_i[435]}         250.0
+  {slot_data_i[436]}         270.0
+  {slot_data_i[437]}         270.0
+  {slot_data_i[438]}         270.0
   {slot_data_i[439]}         265.0
-  {slot_data_i[440]}         270.0
-  {slot_data_i[441]}         290.0
-  {slot_data_i[442]}         280.0
-  {slot_data_i[443]}         290.0
+  {slot_data_i[440]}         295.0
+  {slot_data_i[441]}         285.0
+  {slot_data_i[442]}         290.0
+  {slot_data_i[443]}         275.0
   {slot_data_i[444]}         295.0
-  {slot_data_i[445]}         320.0
-  {slot_data_i[446]}         290.0
-  {slot_data_i[447]}         295.0
-  {slot_data_i[448]}         245.0
-  {slot_data_i[449]}         240.0
-  {slot_data_i[450]}         235.0
-  {slot_data_i[451]}         240.0
-  {slot_data_i[452]}         235.0
-  {slot_data_i[453]}         245.0
+  {slot_data_i[445]}         285.0
+  {slot_data_i[446]}         355.0
+  {slot_data_i[447]}         345.0
+  {slot_data_i[448]}         255.0
+  {slot_data_i[449]}         260.0
+  {slot_data_i[450]}         245.0
+  {slot_data_i[451]}         265.0
+  {slot_data_i[452]}         240.0
+  {slot_data_i[453]}         255.0
   {slot_data_i[454]}         265.0
-  {slot_data_i[455]}         240.0
-  {slot_data_i[456]}         250.0
-  {slot_data_i[457]}         245.0
-  {slot_data_i[458]}         260.0
-  {slot_data_i[459]}         255.0
-  {slot_data_i[460]}         275.0
-  {slot_data_i[461]}         270.0
+  {slot_data_i[455]}         250.0
+  {slot_data_i[456]}         270.0
+  {slot_data_i[457]}         255.0
+  {slot_data_i[458]}         255.0
+  {slot_data_i[459]}         250.0
+  {slot_data_i[460]}         240.0
+  {slot_data_i[461]}         235.0
   {slot_data_i[462]}         255.0
   {slot_data_i[463]}         250.0
-  {slot_data_i[464]}         265.0
-  {slot_data_i[465]}         250.0
+  {slot_data_i[464]}         260.0
+  {slot_data_i[465]}         255.0
   {slot_data_i[466]}         255.0
-  {slot_data_i[467]}         275.0
-  {slot_data_i[468]}         270.0
-  {slot_data_i[469]}         240.0
-  {slot_data_i[470]}         250.0
-  {slot_data_i[471]}         265.0
-  {slot_data_i[472]}         270.0
-  {slot_data_i[473]}         290.0
-  {slot_data_i[474]}         295.0
-  {slot_data_i[475]}         280.0
-  {slot_data_i[476]}         300.0
+  {slot_data_i[467]}         265.0
+  {slot_data_i[468]}         265.0
+  {slot_data_i[469]}         265.0
+  {slot_data_i[470]}         260.0
+  {slot_data_i[471]}         240.0
+  {slot_data_i[472]}         290.0
+  {slot_data_i[473]}         280.0
+  {slot_data_i[474]}         315.0
+  {slot_data_i[475]}         300.0
+  {slot_data_i[476]}         280.0
   {slot_data_i[477]}         305.0
-  {slot_data_i[478]}         295.0
-  {slot_data_i[479]}         305.0
+  {slot_data_i[478]}         360.0
+  {slot_data_i[479]}         325.0
   {slot_data_i[480]}         250.0
-  {slot_data_i[481]}         240.0
-  {slot_data_i[482]}         240.0
-  {slot_data_i[483]}         240.0
-  {slot_data_i[484]}         235.0
-  {slot_data_i[485]}         245.0
-  {slot_data_i[486]}         250.0
-  {slot_data_i[487]}         240.0
+  {slot_data_i[481]}         235.0
+  {slot_data_i[482]}         245.0
+  {slot_data_i[483]}         265.0
+  {slot_data_i[484]}         240.0
+  {slot_data_i[485]}         255.0
+  {slot_data_i[486]}         265.0
+  {slot_data_i[487]}         250.0
   {slot_data_i[488]}         250.0
-  {slot_data_i[489]}         240.0
-  {slot_data_i[490]}         255.0
-  {slot_data_i[491]}         255.0
-  {slot_data_i[492]}         280.0
-  {slot_data_i[493]}         260.0
-  {slot_data_i[494]}         250.0
-  {slot_data_i[495]}         250.0
-  {slot_data_i[496]}         260.0
-  {slot_data_i[497]}         260.0
-  {slot_data_i[498]}         260.0
-  {slot_data_i[499]}         265.0
-  {slot_data_i[500]}         270.0
-  {slot_data_i[501]}         245.0
-  {slot_data_i[502]}         255.0
-  {slot_data_i[503]}         265.0
-  {slot_data_i[504]}         270.0
-  {slot_data_i[505]}         290.0
-  {slot_data_i[506]}         275.0
-  {slot_data_i[507]}         290.0
-  {slot_data_i[508]}         280.0
-  {slot_data_i[509]}         320.0
-  {slot_data_i[510]}         275.0
-  {slot_data_i[511]}         280.0
-  {wb_data_o[0]}             265.0
-  {wb_data_o[1]}             270.0
+  {slot_data_i[489]}         270.0
+  {slot_data_i[490]}         235.0
+  {slot_data_i[491]}         250.0
+  {slot_data_i[492]}         255.0
+  {slot_data_i[493]}         245.0
+  {slot_data_i[494]}         255.0
+  {slot_data_i[495]}         245.0
+  {slot_data_i[496]}         255.0
+  {slot_data_i[497]}         250.0
+  {slot_data_i[498]}         255.0
+  {slot_data_i[499]}         245.0
+  {slot_data_i[500]}         265.0
+  {slot_data_i[501]}         265.0
+  {slot_data_i[502]}         260.0
+  {slot_data_i[503]}         245.0
+  {slot_data_i[504]}         290.0
+  {slot_data_i[505]}         280.0
+  {slot_data_i[506]}         285.0
+  {slot_data_i[507]}         270.0
+  {slot_data_i[508]}         275.0
+  {slot_data_i[509]}         275.0
+  {slot_data_i[510]}         330.0
+  {slot_data_i[511]}         320.0
+  {wb_data_o[0]}             280.0
+  {wb_data_o[1]}             260.0
   {wb_data_o[2]}             265.0
-  {wb_data_o[3]}             275.0
-  {wb_data_o[4]}             265.0
-  {wb_data_o[5]}             295.0
-  {wb_data_o[6]}             285.0
-  {wb_data_o[7]}             280.0
-  {wb_data_o[8]}             285.0
-  {wb_data_o[9]}             285.0
-  {wb_data_o[10]}            290.0
+  {wb_data_o[3]}             290.0
+  {wb_data_o[4]}             275.0
+  {wb_data_o[5]}             275.0
+  {wb_data_o[6]}             295.0
+  {wb_data_o[7]}             290.0
+  {wb_data_o[8]}             305.0
+  {wb_data_o[9]}             310.0
+  {wb_data_o[10]}            295.0
   {wb_data_o[11]}            275.0
-  {wb_data_o[12]}            335.0
+  {wb_data_o[12]}            290.0
   {wb_data_o[13]}            290.0
   {wb_data_o[14]}            280.0
-  {wb_data_o[15]}            300.0
-  {wb_data_o[16]}            300.0
+  {wb_data_o[15]}            305.0
+  {wb_data_o[16]}            315.0
   {wb_data_o[17]}            310.0
-  {wb_data_o[18]}            310.0
-  {wb_data_o[19]}            340.0
-  {wb_data_o[20]}            305.0
-  {wb_data_o[21]}            285.0
-  {wb_data_o[22]}            290.0
-  {wb_data_o[23]}            325.0
-  {wb_data_o[24]}            315.0
-  {wb_data_o[25]}            345.0
-  {wb_data_o[26]}            370.0
-  {wb_data_o[27]}            360.0
-  {wb_data_o[28]}            415.0
-  {wb_data_o[29]}            420.0
-  {wb_data_o[30]}            405.0
-  {wb_data_o[31]}            415.0
-  {wb_data_o[32]}            265.0
-  {wb_data_o[33]}            260.0
-  {wb_data_o[34]}            285.0
-  {wb_data_o[35]}            260.0
-  {wb_data_o[36]}            255.0
-  {wb_data_o[37]}            285.0
-  {wb_data_o[38]}            285.0
-  {wb_data_o[39]}            280.0
-  {wb_data_o[40]}            285.0
-  {wb_data_o[41]}            275.0
-  {wb_data_o[42]}            280.0
-  {wb_data_o[43]}            275.0
-  {wb_data_o[44]}            345.0
+  {wb_data_o[18]}            320.0
+  {wb_data_o[19]}            295.0
+  {wb_data_o[20]}            295.0
+  {wb_data_o[21]}            300.0
+  {wb_data_o[22]}            295.0
+  {wb_data_o[23]}            280.0
+  {wb_data_o[24]}            330.0
+  {wb_data_o[25]}            335.0
+  {wb_data_o[26]}            375.0
+  {wb_data_o[27]}            355.0
+  {wb_data_o[28]}            380.0
+  {wb_data_o[29]}            360.0
+  {wb_data_o[30]}            520.0
+  {wb_data_o[31]}            455.0
+  {wb_data_o[32]}            260.0
+  {wb_data_o[33]}            250.0
+  {wb_data_o[34]}            265.0
+  {wb_data_o[35]}            290.0
+  {wb_data_o[36]}            275.0
+  {wb_data_o[37]}            280.0
+  {wb_data_o[38]}            295.0
+  {wb_data_o[39]}            290.0
+  {wb_data_o[40]}            280.0
+  {wb_data_o[41]}            290.0
+  {wb_data_o[42]}            275.0
+  {wb_data_o[43]}            285.0
+  {wb_data_o[44]}            275.0
   {wb_data_o[45]}            295.0
-  {wb_data_o[46]}            280.0
-  {wb_data_o[47]}            285.0
-  {wb_data_o[48]}            300.0
+  {wb_data_o[46]}            285.0
+  {wb_data_o[47]}            295.0
+  {wb_data_o[48]}            295.0
   {wb_data_o[49]}            290.0
-  {wb_data_o[50]}            280.0
-  {wb_data_o[51]}            330.0
+  {wb_data_o[50]}            295.0
+  {wb_data_o[51]}            305.0
   {wb_data_o[52]}            295.0
-  {wb_data_o[53]}            290.0
-  {wb_data_o[54]}            305.0
-  {wb_data_o[55]}            315.0
-  {wb_data_o[56]}            310.0
-  {wb_data_o[57]}            330.0
-  {wb_data_o[58]}            335.0
-  {wb_data_o[59]}            360.0
-  {wb_data_o[60]}            380.0
-  {wb_data_o[61]}            415.0
-  {wb_data_o[62]}            370.0
-  {wb_data_o[63]}            380.0
-  {wb_slot_o[0]}             220.0
-  {wb_slot_o[1]}             210.0
-  {wb_slot_o[2]}             210.0
+  {wb_data_o[53]}            300.0
+  {wb_data_o[54]}            295.0
+  {wb_data_o[55]}            285.0
+  {wb_data_o[56]}            330.0
+  {wb_data_o[57]}            315.0
+  {wb_data_o[58]}            340.0
+  {wb_data_o[59]}            325.0
+  {wb_data_o[60]}            365.0
+  {wb_data_o[61]}            345.0
+  {wb_data_o[62]}            465.0
+  {wb_data_o[63]}            450.0
+  {wb_slot_o[0]}             225.0
+  {wb_slot_o[1]}             215.0
+  {wb_slot_o[2]}             215.0
   wb_valid_o                 240.0
 }
 
@@ -2893,7 +2897,7 @@ dict set asu_budgets asu_resp {
   core_rsp_o                1500.0
   core_rsp_ready_i           380.0
   core_rsp_valid_o          1320.0
-  idle_o                     515.0
+  idle_o                     620.0
   ing_ready_o                275.0
   {ing_rsp_i[0]}            1230.0
   {ing_rsp_i[1]}            1230.0
@@ -2974,10 +2978,10 @@ dict set asu_budgets asu_resp {
   {ing_rsp_i[76]}              0.0
   {ing_rsp_i[77]}              0.0
   ing_valid_i                440.0
-  mon_ready_o                230.0
+  mon_ready_o                225.0
   {mon_rsp_i[0]}            1110.0
   {mon_rsp_i[1]}            1110.0
-  {mon_rsp_i[2]}            1110.0
+  {mon_rsp_i[2]}            1020.0
   {mon_rsp_i[3]}            1110.0
   {mon_rsp_i[4]}            1110.0
   {mon_rsp_i[5]}            1110.0
@@ -3053,7 +3057,7 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[75]}              0.0
   {mon_rsp_i[76]}              0.0
   {mon_rsp_i[77]}              0.0
-  mon_valid_i                360.0
+  mon_valid_i                370.0
   rst_ni                     187.6
   sobj_ready_o               410.0
   {sobj_rsp_i[0]}           1445.0
@@ -3134,23 +3138,23 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[75]}          1505.0
   {sobj_rsp_i[76]}          1505.0
   {sobj_rsp_i[77]}          1445.0
-  sobj_valid_i               300.0
-  wake_ready_o               295.0
-  {wake_rsp_i[0]}           1020.0
-  {wake_rsp_i[1]}           1020.0
-  {wake_rsp_i[2]}           1110.0
-  {wake_rsp_i[3]}           1110.0
-  {wake_rsp_i[4]}           1020.0
-  {wake_rsp_i[5]}           1020.0
-  {wake_rsp_i[6]}           1020.0
+  sobj_valid_i               350.0
+  wake_ready_o               255.0
+  {wake_rsp_i[0]}           1045.0
+  {wake_rsp_i[1]}           1045.0
+  {wake_rsp_i[2]}           1045.0
+  {wake_rsp_i[3]}           1045.0
+  {wake_rsp_i[4]}           1110.0
+  {wake_rsp_i[5]}           1110.0
+  {wake_rsp_i[6]}           1045.0
   {wake_rsp_i[7]}           1110.0
-  {wake_rsp_i[8]}           1110.0
-  {wake_rsp_i[9]}           1020.0
-  {wake_rsp_i[10]}          1020.0
+  {wake_rsp_i[8]}           1045.0
+  {wake_rsp_i[9]}           1045.0
+  {wake_rsp_i[10]}          1110.0
   {wake_rsp_i[11]}             0.0
   {wake_rsp_i[12]}             0.0
   {wake_rsp_i[13]}          1110.0
-  {wake_rsp_i[14]}          1110.0
+  {wake_rsp_i[14]}          1045.0
   {wake_rsp_i[15]}             0.0
   {wake_rsp_i[16]}             0.0
   {wake_rsp_i[17]}             0.0
@@ -3214,7 +3218,7 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[75]}          1110.0
   {wake_rsp_i[76]}          1110.0
   {wake_rsp_i[77]}          1110.0
-  wake_valid_i               495.0
+  wake_valid_i               370.0
 }
 
 dict set asu_budgets asu_csr {
@@ -3273,26 +3277,26 @@ dict set asu_budgets asu_csr {
   {apb_i[52]}                380.0
   {apb_i[53]}                380.0
   apb_o                     1500.0
-  {cfg_o[0]}                 395.0
-  {cfg_o[1]}                 500.0
-  {cfg_o[2]}                 430.0
-  {cfg_o[3]}                 805.0
-  {cfg_o[4]}                 938.0
-  {cfg_o[5]}                 938.0
-  {cfg_o[6]}                 510.0
-  {cfg_o[7]}                 938.0
-  {cfg_o[8]}                 938.0
-  {cfg_o[9]}                 938.0
-  {cfg_o[10]}                830.0
-  {cfg_o[11]}                938.0
-  {cfg_o[12]}                410.0
-  {cfg_o[13]}                938.0
-  {cfg_o[14]}                915.0
-  {cfg_o[15]}                938.0
-  {cfg_o[16]}                275.0
+  {cfg_o[0]}                 430.0
+  {cfg_o[1]}                1020.0
+  {cfg_o[2]}                1060.0
+  {cfg_o[3]}                 990.0
+  {cfg_o[4]}                1040.0
+  {cfg_o[5]}                 990.0
+  {cfg_o[6]}                 415.0
+  {cfg_o[7]}                 990.0
+  {cfg_o[8]}                1010.0
+  {cfg_o[9]}                 875.0
+  {cfg_o[10]}                450.0
+  {cfg_o[11]}               1025.0
+  {cfg_o[12]}               1065.0
+  {cfg_o[13]}                470.0
+  {cfg_o[14]}                875.0
+  {cfg_o[15]}                990.0
+  {cfg_o[16]}                265.0
   {cfg_o[17]}                255.0
-  {cfg_o[18]}                260.0
-  {cfg_o[19]}                250.0
+  {cfg_o[18]}                255.0
+  {cfg_o[19]}                260.0
   {cfg_o[20]}                255.0
   {cfg_o[21]}                275.0
   {cfg_o[22]}                  0.0
@@ -3306,115 +3310,115 @@ dict set asu_budgets asu_csr {
   {cfg_o[30]}                  0.0
   {cfg_o[31]}                  0.0
   {cfg_o[32]}                  0.0
-  {cfg_o[33]}                255.0
-  {cfg_o[34]}                235.0
+  {cfg_o[33]}                230.0
+  {cfg_o[34]}                240.0
   {cfg_o[35]}                245.0
   {cfg_o[36]}                265.0
   {cfg_o[37]}                245.0
-  {cfg_o[38]}                255.0
-  {cfg_o[39]}                245.0
-  {cfg_o[40]}                250.0
-  {cfg_o[41]}                250.0
+  {cfg_o[38]}                265.0
+  {cfg_o[39]}                255.0
+  {cfg_o[40]}                245.0
+  {cfg_o[41]}                245.0
   {cfg_o[42]}                245.0
   {cfg_o[43]}                245.0
   {cfg_o[44]}                255.0
   {cfg_o[45]}                240.0
-  {cfg_o[46]}                255.0
+  {cfg_o[46]}                245.0
   {cfg_o[47]}                245.0
   {cfg_o[48]}                245.0
   {cfg_o[49]}                245.0
-  {cfg_o[50]}                245.0
-  {cfg_o[51]}                235.0
-  {cfg_o[52]}                265.0
+  {cfg_o[50]}                250.0
+  {cfg_o[51]}                240.0
+  {cfg_o[52]}                255.0
   {cfg_o[53]}                255.0
-  {cfg_o[54]}                245.0
+  {cfg_o[54]}                255.0
   {cfg_o[55]}                245.0
-  {cfg_o[56]}                265.0
+  {cfg_o[56]}                255.0
   {cfg_o[57]}                245.0
   {cfg_o[58]}                255.0
   {cfg_o[59]}                245.0
-  {cfg_o[60]}                260.0
-  {cfg_o[61]}                255.0
+  {cfg_o[60]}                275.0
+  {cfg_o[61]}                250.0
   {cfg_o[62]}                  0.0
   {cfg_o[63]}                  0.0
   {cfg_o[64]}                  0.0
   {cfg_o[65]}                  0.0
   {cfg_o[66]}                  0.0
   {cfg_o[67]}                  0.0
-  {cfg_o[68]}                225.0
-  {cfg_o[69]}                215.0
-  {cfg_o[70]}                205.0
-  {cfg_o[71]}                205.0
-  {cfg_o[72]}                200.0
-  {cfg_o[73]}                205.0
-  {cfg_o[74]}                215.0
-  {cfg_o[75]}                205.0
-  {cfg_o[76]}                215.0
-  {cfg_o[77]}                205.0
-  {cfg_o[78]}                215.0
-  {cfg_o[79]}                205.0
-  {cfg_o[80]}                215.0
-  {cfg_o[81]}                205.0
-  {cfg_o[82]}                200.0
-  {cfg_o[83]}                205.0
-  {cfg_o[84]}                205.0
-  {cfg_o[85]}                215.0
-  {cfg_o[86]}                215.0
-  {cfg_o[87]}                200.0
-  {cfg_o[88]}                205.0
-  {cfg_o[89]}                205.0
-  {cfg_o[90]}                205.0
-  {cfg_o[91]}                215.0
-  {cfg_o[92]}                215.0
-  {cfg_o[93]}                220.0
+  {cfg_o[68]}                200.0
+  {cfg_o[69]}                210.0
+  {cfg_o[70]}                210.0
+  {cfg_o[71]}                180.0
+  {cfg_o[72]}                195.0
+  {cfg_o[73]}                210.0
+  {cfg_o[74]}                185.0
+  {cfg_o[75]}                185.0
+  {cfg_o[76]}                195.0
+  {cfg_o[77]}                190.0
+  {cfg_o[78]}                195.0
+  {cfg_o[79]}                185.0
+  {cfg_o[80]}                195.0
+  {cfg_o[81]}                185.0
+  {cfg_o[82]}                180.0
+  {cfg_o[83]}                185.0
+  {cfg_o[84]}                190.0
+  {cfg_o[85]}                200.0
+  {cfg_o[86]}                190.0
+  {cfg_o[87]}                190.0
+  {cfg_o[88]}                190.0
+  {cfg_o[89]}                190.0
+  {cfg_o[90]}                190.0
+  {cfg_o[91]}                190.0
+  {cfg_o[92]}                190.0
+  {cfg_o[93]}                200.0
   {cfg_o[94]}                205.0
-  {cfg_o[95]}                205.0
-  {cfg_o[96]}                225.0
+  {cfg_o[95]}                200.0
+  {cfg_o[96]}                215.0
   {cfg_o[97]}                205.0
-  {cfg_o[98]}                205.0
+  {cfg_o[98]}                210.0
   {cfg_o[99]}                205.0
-  {cfg_o[100]}               205.0
-  {cfg_o[101]}               205.0
+  {cfg_o[100]}               200.0
+  {cfg_o[101]}               210.0
   {cfg_o[102]}                 0.0
   {cfg_o[103]}                 0.0
   {cfg_o[104]}                 0.0
   {cfg_o[105]}                 0.0
   {cfg_o[106]}                 0.0
   {cfg_o[107]}                 0.0
-  {cfg_o[108]}               225.0
-  {cfg_o[109]}               215.0
+  {cfg_o[108]}               190.0
+  {cfg_o[109]}               200.0
   {cfg_o[110]}               205.0
-  {cfg_o[111]}               205.0
-  {cfg_o[112]}               205.0
-  {cfg_o[113]}               210.0
-  {cfg_o[114]}               215.0
-  {cfg_o[115]}               205.0
-  {cfg_o[116]}               215.0
-  {cfg_o[117]}               205.0
+  {cfg_o[111]}               190.0
+  {cfg_o[112]}               185.0
+  {cfg_o[113]}               200.0
+  {cfg_o[114]}               185.0
+  {cfg_o[115]}               190.0
+  {cfg_o[116]}               205.0
+  {cfg_o[117]}               190.0
   {cfg_o[118]}               215.0
   {cfg_o[119]}               205.0
-  {cfg_o[120]}               215.0
-  {cfg_o[121]}               205.0
-  {cfg_o[122]}               205.0
-  {cfg_o[123]}               205.0
-  {cfg_o[124]}               205.0
-  {cfg_o[125]}               215.0
-  {cfg_o[126]}               215.0
-  {cfg_o[127]}               205.0
-  {cfg_o[128]}               205.0
-  {cfg_o[129]}               205.0
-  {cfg_o[130]}               205.0
-  {cfg_o[131]}               215.0
-  {cfg_o[132]}               215.0
-  {cfg_o[133]}               215.0
+  {cfg_o[120]}               205.0
+  {cfg_o[121]}               190.0
+  {cfg_o[122]}               190.0
+  {cfg_o[123]}               190.0
+  {cfg_o[124]}               190.0
+  {cfg_o[125]}               205.0
+  {cfg_o[126]}               190.0
+  {cfg_o[127]}               190.0
+  {cfg_o[128]}               190.0
+  {cfg_o[129]}               190.0
+  {cfg_o[130]}               190.0
+  {cfg_o[131]}               195.0
+  {cfg_o[132]}               190.0
+  {cfg_o[133]}               205.0
   {cfg_o[134]}               185.0
-  {cfg_o[135]}               180.0
-  {cfg_o[136]}               195.0
-  {cfg_o[137]}               190.0
+  {cfg_o[135]}               200.0
+  {cfg_o[136]}               215.0
+  {cfg_o[137]}               200.0
   {cfg_o[138]}               180.0
   {cfg_o[139]}               190.0
-  {cfg_o[140]}               195.0
-  {cfg_o[141]}               180.0
+  {cfg_o[140]}               185.0
+  {cfg_o[141]}               190.0
   cluster_id_i               380.0
   {err_i[0]}                 550.0
   {err_i[1]}                 550.0
@@ -3475,13 +3479,13 @@ dict set asu_budgets asu_csr {
   {err_i[56]}                  0.0
   {err_i[57]}                  0.0
   {err_i[58]}                210.0
-  {err_i[59]}                205.0
-  {err_i[60]}                200.0
-  {err_i[61]}                195.0
-  {err_i[62]}                295.0
-  {err_i[63]}                280.0
-  {err_i[64]}                285.0
-  {err_i[65]}                300.0
+  {err_i[59]}                215.0
+  {err_i[60]}                215.0
+  {err_i[61]}                220.0
+  {err_i[62]}                275.0
+  {err_i[63]}                265.0
+  {err_i[64]}                260.0
+  {err_i[65]}                285.0
   {err_i[66]}                765.0
   {err_i[67]}                765.0
   {err_i[68]}                765.0
@@ -3592,35 +3596,35 @@ dict set asu_budgets asu_csr {
   {err_i[173]}               945.0
   {err_i[174]}               945.0
   {err_i[175]}               945.0
-  {err_i[176]}               965.0
-  {err_i[177]}               950.0
-  {err_i[178]}               950.0
-  {err_i[179]}               950.0
-  {err_i[180]}               900.0
-  {err_i[181]}               900.0
-  {err_i[182]}               900.0
-  {err_i[183]}               900.0
-  {err_i[184]}               900.0
-  {err_i[185]}               900.0
-  {err_i[186]}               900.0
-  {err_i[187]}               900.0
-  {err_i[188]}               895.0
-  {err_i[189]}               915.0
-  {err_i[190]}               895.0
-  {err_i[191]}               895.0
-  {err_i[192]}               895.0
-  {err_i[193]}               895.0
-  {err_i[194]}               895.0
-  {err_i[195]}               915.0
-  {err_i[196]}               900.0
-  {err_i[197]}               895.0
-  {err_i[198]}               900.0
-  {err_i[199]}               915.0
-  {err_i[200]}               900.0
-  {err_i[201]}               895.0
-  {err_i[202]}               900.0
-  {err_i[203]}               895.0
-  {err_i[204]}               895.0
+  {err_i[176]}               960.0
+  {err_i[177]}               960.0
+  {err_i[178]}               960.0
+  {err_i[179]}               960.0
+  {err_i[180]}               910.0
+  {err_i[181]}               910.0
+  {err_i[182]}               910.0
+  {err_i[183]}               910.0
+  {err_i[184]}               910.0
+  {err_i[185]}               910.0
+  {err_i[186]}               910.0
+  {err_i[187]}               910.0
+  {err_i[188]}               910.0
+  {err_i[189]}               910.0
+  {err_i[190]}               910.0
+  {err_i[191]}               910.0
+  {err_i[192]}               910.0
+  {err_i[193]}               910.0
+  {err_i[194]}               910.0
+  {err_i[195]}               910.0
+  {err_i[196]}               910.0
+  {err_i[197]}               910.0
+  {err_i[198]}               910.0
+  {err_i[199]}               910.0
+  {err_i[200]}               905.0
+  {err_i[201]}               910.0
+  {err_i[202]}               910.0
+  {err_i[203]}               910.0
+  {err_i[204]}               905.0
   {err_i[205]}               945.0
   {err_i[206]}               945.0
   {err_i[207]}               945.0
@@ -3649,33 +3653,33 @@ dict set asu_budgets asu_csr {
   {err_i[230]}               685.0
   {err_i[231]}               815.0
   {err_i[232]}               815.0
-  {err_i[233]}               800.0
-  {err_i[234]}               800.0
-  {err_i[235]}               800.0
-  {err_i[236]}               800.0
-  {err_i[237]}               800.0
-  {err_i[238]}               800.0
-  {err_i[239]}               800.0
-  {err_i[240]}               800.0
-  {err_i[241]}               800.0
-  {err_i[242]}               800.0
-  {err_i[243]}               800.0
-  {err_i[244]}               800.0
-  {err_i[245]}               800.0
-  {err_i[246]}               800.0
-  {err_i[247]}               800.0
-  {err_i[248]}               800.0
-  {err_i[249]}               800.0
-  {err_i[250]}               800.0
-  {err_i[251]}               800.0
-  {err_i[252]}               800.0
-  {err_i[253]}               800.0
-  {err_i[254]}               800.0
-  {err_i[255]}               800.0
-  {err_i[256]}               800.0
-  {err_i[257]}               800.0
-  {err_i[258]}               800.0
-  {err_i[259]}               800.0
+  {err_i[233]}               795.0
+  {err_i[234]}               790.0
+  {err_i[235]}               790.0
+  {err_i[236]}               810.0
+  {err_i[237]}               810.0
+  {err_i[238]}               790.0
+  {err_i[239]}               790.0
+  {err_i[240]}               790.0
+  {err_i[241]}               790.0
+  {err_i[242]}               790.0
+  {err_i[243]}               790.0
+  {err_i[244]}               790.0
+  {err_i[245]}               790.0
+  {err_i[246]}               790.0
+  {err_i[247]}               790.0
+  {err_i[248]}               790.0
+  {err_i[249]}               790.0
+  {err_i[250]}               790.0
+  {err_i[251]}               790.0
+  {err_i[252]}               790.0
+  {err_i[253]}               790.0
+  {err_i[254]}               790.0
+  {err_i[255]}               795.0
+  {err_i[256]}               790.0
+  {err_i[257]}               790.0
+  {err_i[258]}               805.0
+  {err_i[259]}               795.0
   {err_i[260]}                 0.0
   {err_i[261]}               700.0
   {err_i[262]}               855.0
@@ -3691,62 +3695,75 @@ dict set asu_budgets asu_csr {
   {err_i[272]}                 0.0
   {err_i[273]}                 0.0
   {err_i[274]}               855.0
-  {err_valid_i[0]}           310.0
-  {err_valid_i[1]}           310.0
-  {err_valid_i[2]}           330.0
-  {err_valid_i[3]}           325.0
-  {err_valid_i[4]}           320.0
-  flush_busy_i               515.0
-  flush_o                    190.0
-  idle_i                    1070.0
+  {err_valid_i[0]}           265.0
+  {err_valid_i[1]}           260.0
+  {err_valid_i[2]}           315.0
+  {err_valid_i[3]}           265.0
+  {err_valid_i[4]}           340.0
+  flush_busy_i               315.0
+  flush_o                    185.0
+  idle_i                    1260.0
   init_busy_i                370.0
   irq_error_o               1500.0
   irq_threshold_o           1500.0
-  {link_cfg_write_data_o[0]}   775.0
-  {link_cfg_write_data_o[1]}   775.0
-  {link_cfg_write_data_o[2]}   780.0
-  {link_cfg_write_data_o[3]}   765.0
-  {link_cfg_write_data_o[4]}   675.0
-  {link_cfg_write_data_o[5]}   695.0
-  {link_cfg_write_data_o[6]}   680.0
-  {link_cfg_write_data_o[7]}   680.0
-  {link_cfg_write_data_o[8]}   670.0
-  {link_cfg_write_data_o[9]}   675.0
-  {link_cfg_write_data_o[10]}   805.0
-  {link_cfg_write_index_o[0]}   125.0
-  {link_cfg_write_index_o[1]}   130.0
-  {link_cfg_write_index_o[2]}   135.0
-  {link_cfg_write_index_o[3]}   150.0
-  link_cfg_write_o           870.0
-  {link_reg_cfg_i[0]}        675.0
-  {link_reg_cfg_i[1]}        680.0
-  {link_reg_cfg_i[2]}        705.0
-  {link_reg_cfg_i[3]}        685.0
-  {link_reg_cfg_i[4]}        590.0
-  {link_reg_cfg_i[5]}        600.0
-  {link_reg_cfg_i[6]}        585.0
-  {link_reg_cfg_i[7]}        560.0
-  {link_reg_cfg_i[8]}        570.0
-  {link_reg_cfg_i[9]}        560.0
-  {link_reg_cfg_i[10]}       630.0
-  {link_reg_index_o[0]}      155.0
-  {link_reg_index_o[1]}      165.0
-  {link_reg_index_o[2]}      180.0
-  {link_reg_index_o[3]}      205.0
-  {link_reg_state_i[0]}     1190.0
-  {link_reg_state_i[1]}      660.0
-  {link_reg_state_i[2]}      645.0
-  {link_reg_state_i[3]}      635.0
-  {link_reg_state_i[4]}      595.0
-  {link_reg_state_i[5]}      605.0
-  {link_reg_state_i[6]}      580.0
-  {link_reg_state_i[7]}      585.0
-  {link_reg_state_i[8]}     1080.0
-  {link_reg_state_i[9]}     1025.0
-  {link_reg_state_i[10]}    1105.0
-  {link_reg_state_i[11]}    1110.0
-  {link_reg_state_i[12]}    1095.0
-  obj_cmd_done_i             390.0
+  {link_cfg_write_data_o[0]}   225.0
+  {link_cfg_write_data_o[1]}   225.0
+  {link_cfg_write_data_o[2]}   230.0
+  {link_cfg_write_data_o[3]}   240.0
+  {link_cfg_write_data_o[4]}   170.0
+  {link_cfg_write_data_o[5]}   175.0
+  {link_cfg_write_data_o[6]}   170.0
+  {link_cfg_write_data_o[7]}   190.0
+  {link_cfg_write_data_o[8]}   195.0
+  {link_cfg_write_data_o[9]}   180.0
+  {link_cfg_write_data_o[10]}   185.0
+  link_cfg_write_done_i     1685.0
+  {link_cfg_write_index_o[0]}   185.0
+  {link_cfg_write_index_o[1]}   180.0
+  {link_cfg_write_index_o[2]}   180.0
+  {link_cfg_write_index_o[3]}   175.0
+  {link_cfg_write_keep_o[0]}   225.0
+  {link_cfg_write_keep_o[1]}   300.0
+  {link_cfg_write_keep_o[2]}   295.0
+  {link_cfg_write_keep_o[3]}   295.0
+  {link_cfg_write_keep_o[4]}   175.0
+  {link_cfg_write_keep_o[5]}   225.0
+  {link_cfg_write_keep_o[6]}   225.0
+  {link_cfg_write_keep_o[7]}   250.0
+  {link_cfg_write_keep_o[8]}   175.0
+  {link_cfg_write_keep_o[9]}   235.0
+  {link_cfg_write_keep_o[10]}   245.0
+  link_cfg_write_o           240.0
+  link_cfg_write_refused_i  1755.0
+  {link_reg_cfg_i[0]}       1160.0
+  {link_reg_cfg_i[1]}       1125.0
+  {link_reg_cfg_i[2]}       1170.0
+  {link_reg_cfg_i[3]}       1170.0
+  {link_reg_cfg_i[4]}       1010.0
+  {link_reg_cfg_i[5]}       1130.0
+  {link_reg_cfg_i[6]}       1095.0
+  {link_reg_cfg_i[7]}       1080.0
+  {link_reg_cfg_i[8]}       1040.0
+  {link_reg_cfg_i[9]}       1125.0
+  {link_reg_cfg_i[10]}      1170.0
+  {link_reg_index_o[0]}      295.0
+  {link_reg_index_o[1]}      310.0
+  {link_reg_index_o[2]}      350.0
+  {link_reg_index_o[3]}      375.0
+  {link_reg_state_i[0]}     1165.0
+  {link_reg_state_i[1]}     1265.0
+  {link_reg_state_i[2]}     1160.0
+  {link_reg_state_i[3]}     1185.0
+  {link_reg_state_i[4]}      975.0
+  {link_reg_state_i[5]}     1085.0
+  {link_reg_state_i[6]}     1150.0
+  {link_reg_state_i[7]}     1040.0
+  {link_reg_state_i[8]}     1035.0
+  {link_reg_state_i[9]}     1125.0
+  {link_reg_state_i[10]}    1090.0
+  {link_reg_state_i[11]}    1075.0
+  {link_reg_state_i[12]}    1170.0
+  obj_cmd_done_i             415.0
   {obj_cmd_o[0]}            1050.0
   {obj_cmd_o[1]}            1050.0
   {obj_cmd_o[2]}            1050.0
@@ -3870,8 +3887,8 @@ dict set asu_budgets asu_csr {
   {obj_cmd_o[120]}           260.0
   {obj_cmd_o[121]}           280.0
   {obj_cmd_o[122]}           265.0
-  {obj_cmd_o[123]}           435.0
-  obj_cmd_ready_i           1220.0
+  {obj_cmd_o[123]}           475.0
+  obj_cmd_ready_i           1245.0
   {obj_cmd_state_i[0]}      1120.0
   {obj_cmd_state_i[1]}      1120.0
   {obj_cmd_state_i[2]}      1120.0
@@ -3888,38 +3905,38 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[13]}     1120.0
   {obj_cmd_state_i[14]}     1120.0
   {obj_cmd_state_i[15]}     1120.0
-  {obj_cmd_state_i[16]}     1050.0
-  {obj_cmd_state_i[17]}     1050.0
-  {obj_cmd_state_i[18]}      830.0
-  {obj_cmd_state_i[19]}     1065.0
-  {obj_cmd_state_i[20]}      930.0
-  {obj_cmd_state_i[21]}      835.0
-  {obj_cmd_state_i[22]}      990.0
-  {obj_cmd_state_i[23]}      670.0
-  {obj_cmd_state_i[24]}      930.0
-  {obj_cmd_state_i[25]}      705.0
-  {obj_cmd_state_i[26]}      980.0
-  {obj_cmd_state_i[27]}     1070.0
-  {obj_cmd_state_i[28]}      705.0
-  {obj_cmd_state_i[29]}     1065.0
-  {obj_cmd_state_i[30]}      925.0
-  {obj_cmd_state_i[31]}     1060.0
-  {obj_cmd_state_i[32]}     1070.0
-  {obj_cmd_state_i[33]}      990.0
-  {obj_cmd_state_i[34]}      990.0
-  {obj_cmd_state_i[35]}     1070.0
-  {obj_cmd_state_i[36]}      965.0
-  {obj_cmd_state_i[37]}      985.0
-  {obj_cmd_state_i[38]}      985.0
-  {obj_cmd_state_i[39]}      990.0
-  {obj_cmd_state_i[40]}     1025.0
+  {obj_cmd_state_i[16]}      975.0
+  {obj_cmd_state_i[17]}      935.0
+  {obj_cmd_state_i[18]}      940.0
+  {obj_cmd_state_i[19]}      975.0
+  {obj_cmd_state_i[20]}      850.0
+  {obj_cmd_state_i[21]}      935.0
+  {obj_cmd_state_i[22]}      935.0
+  {obj_cmd_state_i[23]}      935.0
+  {obj_cmd_state_i[24]}      905.0
+  {obj_cmd_state_i[25]}      985.0
+  {obj_cmd_state_i[26]}      780.0
+  {obj_cmd_state_i[27]}      860.0
+  {obj_cmd_state_i[28]}      985.0
+  {obj_cmd_state_i[29]}      985.0
+  {obj_cmd_state_i[30]}      985.0
+  {obj_cmd_state_i[31]}     1065.0
+  {obj_cmd_state_i[32]}     1010.0
+  {obj_cmd_state_i[33]}     1010.0
+  {obj_cmd_state_i[34]}      985.0
+  {obj_cmd_state_i[35]}      985.0
+  {obj_cmd_state_i[36]}      985.0
+  {obj_cmd_state_i[37]}     1010.0
+  {obj_cmd_state_i[38]}     1010.0
+  {obj_cmd_state_i[39]}     1010.0
+  {obj_cmd_state_i[40]}     1080.0
   {obj_cmd_state_i[41]}      990.0
   {obj_cmd_state_i[42]}      990.0
-  {obj_cmd_state_i[43]}      965.0
+  {obj_cmd_state_i[43]}     1020.0
   {obj_cmd_state_i[44]}      990.0
   {obj_cmd_state_i[45]}      990.0
-  {obj_cmd_state_i[46]}      965.0
-  {obj_cmd_state_i[47]}      990.0
+  {obj_cmd_state_i[46]}      990.0
+  {obj_cmd_state_i[47]}     1010.0
   {obj_cmd_state_i[48]}      990.0
   {obj_cmd_state_i[49]}      990.0
   {obj_cmd_state_i[50]}      990.0
@@ -3933,25 +3950,25 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[58]}      990.0
   {obj_cmd_state_i[59]}      990.0
   {obj_cmd_state_i[60]}      990.0
-  {obj_cmd_state_i[61]}     1140.0
+  {obj_cmd_state_i[61]}      990.0
   {obj_cmd_state_i[62]}      990.0
-  {obj_cmd_state_i[63]}      990.0
-  {obj_cmd_state_i[64]}     1070.0
-  {obj_cmd_state_i[65]}      960.0
+  {obj_cmd_state_i[63]}      985.0
+  {obj_cmd_state_i[64]}      990.0
+  {obj_cmd_state_i[65]}     1010.0
   {obj_cmd_state_i[66]}      985.0
-  {obj_cmd_state_i[67]}     1070.0
-  {obj_cmd_state_i[68]}      965.0
-  {obj_cmd_state_i[69]}     1140.0
+  {obj_cmd_state_i[67]}      990.0
+  {obj_cmd_state_i[68]}      990.0
+  {obj_cmd_state_i[69]}     1010.0
   {obj_cmd_state_i[70]}     1010.0
-  {obj_cmd_state_i[71]}      965.0
-  {obj_cmd_state_i[72]}      965.0
+  {obj_cmd_state_i[71]}     1010.0
+  {obj_cmd_state_i[72]}     1135.0
   {obj_cmd_state_i[73]}      990.0
-  {obj_cmd_state_i[74]}      990.0
-  {obj_cmd_state_i[75]}     1140.0
+  {obj_cmd_state_i[74]}      985.0
+  {obj_cmd_state_i[75]}     1020.0
   {obj_cmd_state_i[76]}      990.0
-  {obj_cmd_state_i[77]}      985.0
-  {obj_cmd_state_i[78]}      965.0
-  {obj_cmd_state_i[79]}      990.0
+  {obj_cmd_state_i[77]}      990.0
+  {obj_cmd_state_i[78]}      990.0
+  {obj_cmd_state_i[79]}     1010.0
   {obj_cmd_state_i[80]}      990.0
   {obj_cmd_state_i[81]}      990.0
   {obj_cmd_state_i[82]}      990.0
@@ -3965,84 +3982,84 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[90]}      990.0
   {obj_cmd_state_i[91]}      990.0
   {obj_cmd_state_i[92]}      990.0
-  {obj_cmd_state_i[93]}     1140.0
+  {obj_cmd_state_i[93]}      990.0
   {obj_cmd_state_i[94]}      990.0
   {obj_cmd_state_i[95]}      990.0
-  {obj_cmd_state_i[96]}     1070.0
-  {obj_cmd_state_i[97]}      990.0
-  {obj_cmd_state_i[98]}      990.0
-  {obj_cmd_state_i[99]}     1070.0
-  {obj_cmd_state_i[100]}     965.0
-  {obj_cmd_state_i[101]}     985.0
-  {obj_cmd_state_i[102]}     990.0
-  {obj_cmd_state_i[103]}     990.0
-  {obj_cmd_state_i[104]}     965.0
+  {obj_cmd_state_i[96]}      990.0
+  {obj_cmd_state_i[97]}     1010.0
+  {obj_cmd_state_i[98]}      985.0
+  {obj_cmd_state_i[99]}      990.0
+  {obj_cmd_state_i[100]}     990.0
+  {obj_cmd_state_i[101]}    1010.0
+  {obj_cmd_state_i[102]}    1010.0
+  {obj_cmd_state_i[103]}    1010.0
+  {obj_cmd_state_i[104]}    1135.0
   {obj_cmd_state_i[105]}     990.0
   {obj_cmd_state_i[106]}     990.0
-  {obj_cmd_state_i[107]}     965.0
+  {obj_cmd_state_i[107]}    1020.0
   {obj_cmd_state_i[108]}     990.0
   {obj_cmd_state_i[109]}     990.0
-  {obj_cmd_state_i[110]}     960.0
-  {obj_cmd_state_i[111]}     990.0
+  {obj_cmd_state_i[110]}     985.0
+  {obj_cmd_state_i[111]}    1010.0
   {obj_cmd_state_i[112]}     990.0
   {obj_cmd_state_i[113]}     990.0
-  {obj_cmd_state_i[114]}     990.0
+  {obj_cmd_state_i[114]}     985.0
   {obj_cmd_state_i[115]}     990.0
   {obj_cmd_state_i[116]}     990.0
   {obj_cmd_state_i[117]}     990.0
   {obj_cmd_state_i[118]}     990.0
-  {obj_cmd_state_i[119]}     985.0
+  {obj_cmd_state_i[119]}     990.0
   {obj_cmd_state_i[120]}     990.0
   {obj_cmd_state_i[121]}     990.0
-  {obj_cmd_state_i[122]}     985.0
-  {obj_cmd_state_i[123]}     985.0
-  {obj_cmd_state_i[124]}     985.0
-  {obj_cmd_state_i[125]}    1140.0
+  {obj_cmd_state_i[122]}     990.0
+  {obj_cmd_state_i[123]}     990.0
+  {obj_cmd_state_i[124]}     990.0
+  {obj_cmd_state_i[125]}     985.0
   {obj_cmd_state_i[126]}     985.0
   {obj_cmd_state_i[127]}     990.0
-  {obj_cmd_state_i[128]}    1170.0
-  {obj_cmd_state_i[129]}    1170.0
-  {obj_cmd_state_i[130]}     530.0
-  {obj_cmd_state_i[131]}     525.0
-  {obj_cmd_state_i[132]}     545.0
-  {obj_cmd_state_i[133]}    1170.0
-  obj_cmd_valid_o            330.0
-  parity_inject_done_i       680.0
-  parity_inject_o            380.0
+  {obj_cmd_state_i[128]}    1165.0
+  {obj_cmd_state_i[129]}    1165.0
+  {obj_cmd_state_i[130]}     565.0
+  {obj_cmd_state_i[131]}     570.0
+  {obj_cmd_state_i[132]}     585.0
+  {obj_cmd_state_i[133]}    1165.0
+  obj_cmd_valid_o            320.0
+  parity_inject_done_i       690.0
+  parity_inject_o           1195.0
   rst_ni                     187.6
-  {thresh_obj_i[0]}          365.0
-  {thresh_obj_i[1]}          360.0
-  {thresh_obj_i[2]}          405.0
-  {thresh_obj_i[3]}          360.0
-  {thresh_obj_i[4]}          390.0
-  {thresh_obj_i[5]}          355.0
-  {thresh_obj_i[6]}          355.0
-  {thresh_obj_i[7]}          415.0
-  thresh_valid_i             340.0
-  tick_o                     265.0
+  {thresh_obj_i[0]}          340.0
+  {thresh_obj_i[1]}          385.0
+  {thresh_obj_i[2]}          390.0
+  {thresh_obj_i[3]}          385.0
+  {thresh_obj_i[4]}          375.0
+  {thresh_obj_i[5]}          330.0
+  {thresh_obj_i[6]}          340.0
+  {thresh_obj_i[7]}          385.0
+  thresh_valid_i             270.0
+  tick_o                     320.0
 }
 
 dict set asu_budgets asu_sobj {
-  {cfg_i[0]}                 395.0
-  {cfg_i[1]}                 500.0
-  {cfg_i[2]}                 430.0
-  {cfg_i[3]}                 805.0
-  {cfg_i[4]}                 938.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 510.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                830.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                410.0
-  {cfg_i[13]}                938.0
-  {cfg_i[14]}                915.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                275.0
+  {cfg_i[0]}                 430.0
+  {cfg_i[1]}                1020.0
+  {cfg_i[2]}                1060.0
+  {cfg_i[3]}                 990.0
+  {cfg_i[4]}                1040.0
+  {cfg_i[5]}                 990.0
+  {cfg_i[6]}                 415.0
+  {cfg_i[7]}                 990.0
+  {cfg_i[8]}                1010.0
+  {cfg_i[9]}                 875.0
+  {cfg_i[10]}                450.0
+  {cfg_i[11]}               1025.0
+  {cfg_i[12]}               1065.0
+  {cfg_i[13]}                470.0
+  {cfg_i[14]}                875.0
+  {cfg_i[15]}                990.0
+  {cfg_i[16]}                265.0
   {cfg_i[17]}                255.0
-  {cfg_i[18]}                260.0
-  {cfg_i[19]}                250.0
+  {cfg_i[18]}                255.0
+  {cfg_i[19]}                260.0
   {cfg_i[20]}                255.0
   {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
@@ -4056,116 +4073,116 @@ dict set asu_budgets asu_sobj {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
-  {cfg_i[34]}                235.0
+  {cfg_i[33]}                230.0
+  {cfg_i[34]}                240.0
   {cfg_i[35]}                245.0
   {cfg_i[36]}                265.0
   {cfg_i[37]}                245.0
-  {cfg_i[38]}                255.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                250.0
-  {cfg_i[41]}                250.0
+  {cfg_i[38]}                265.0
+  {cfg_i[39]}                255.0
+  {cfg_i[40]}                245.0
+  {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
   {cfg_i[44]}                255.0
   {cfg_i[45]}                240.0
-  {cfg_i[46]}                255.0
+  {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
   {cfg_i[49]}                245.0
-  {cfg_i[50]}                245.0
-  {cfg_i[51]}                235.0
-  {cfg_i[52]}                265.0
+  {cfg_i[50]}                250.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                255.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                245.0
+  {cfg_i[54]}                255.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                265.0
+  {cfg_i[56]}                255.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                260.0
-  {cfg_i[61]}                255.0
+  {cfg_i[60]}                275.0
+  {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                225.0
-  {cfg_i[69]}                215.0
-  {cfg_i[70]}                205.0
-  {cfg_i[71]}                205.0
-  {cfg_i[72]}                200.0
-  {cfg_i[73]}                205.0
-  {cfg_i[74]}                215.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                215.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                215.0
-  {cfg_i[79]}                205.0
-  {cfg_i[80]}                215.0
-  {cfg_i[81]}                205.0
-  {cfg_i[82]}                200.0
-  {cfg_i[83]}                205.0
-  {cfg_i[84]}                205.0
-  {cfg_i[85]}                215.0
-  {cfg_i[86]}                215.0
-  {cfg_i[87]}                200.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                205.0
-  {cfg_i[90]}                205.0
-  {cfg_i[91]}                215.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                220.0
+  {cfg_i[68]}                200.0
+  {cfg_i[69]}                210.0
+  {cfg_i[70]}                210.0
+  {cfg_i[71]}                180.0
+  {cfg_i[72]}                195.0
+  {cfg_i[73]}                210.0
+  {cfg_i[74]}                185.0
+  {cfg_i[75]}                185.0
+  {cfg_i[76]}                195.0
+  {cfg_i[77]}                190.0
+  {cfg_i[78]}                195.0
+  {cfg_i[79]}                185.0
+  {cfg_i[80]}                195.0
+  {cfg_i[81]}                185.0
+  {cfg_i[82]}                180.0
+  {cfg_i[83]}                185.0
+  {cfg_i[84]}                190.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                190.0
+  {cfg_i[87]}                190.0
+  {cfg_i[88]}                190.0
+  {cfg_i[89]}                190.0
+  {cfg_i[90]}                190.0
+  {cfg_i[91]}                190.0
+  {cfg_i[92]}                190.0
+  {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                205.0
-  {cfg_i[96]}                225.0
+  {cfg_i[95]}                200.0
+  {cfg_i[96]}                215.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                205.0
+  {cfg_i[98]}                210.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               205.0
-  {cfg_i[101]}               205.0
+  {cfg_i[100]}               200.0
+  {cfg_i[101]}               210.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               225.0
-  {cfg_i[109]}               215.0
+  {cfg_i[108]}               190.0
+  {cfg_i[109]}               200.0
   {cfg_i[110]}               205.0
-  {cfg_i[111]}               205.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               210.0
-  {cfg_i[114]}               215.0
-  {cfg_i[115]}               205.0
-  {cfg_i[116]}               215.0
-  {cfg_i[117]}               205.0
+  {cfg_i[111]}               190.0
+  {cfg_i[112]}               185.0
+  {cfg_i[113]}               200.0
+  {cfg_i[114]}               185.0
+  {cfg_i[115]}               190.0
+  {cfg_i[116]}               205.0
+  {cfg_i[117]}               190.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               215.0
-  {cfg_i[121]}               205.0
-  {cfg_i[122]}               205.0
-  {cfg_i[123]}               205.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               215.0
-  {cfg_i[126]}               215.0
-  {cfg_i[127]}               205.0
-  {cfg_i[128]}               205.0
-  {cfg_i[129]}               205.0
-  {cfg_i[130]}               205.0
-  {cfg_i[131]}               215.0
-  {cfg_i[132]}               215.0
-  {cfg_i[133]}               215.0
+  {cfg_i[120]}               205.0
+  {cfg_i[121]}               190.0
+  {cfg_i[122]}               190.0
+  {cfg_i[123]}               190.0
+  {cfg_i[124]}               190.0
+  {cfg_i[125]}               205.0
+  {cfg_i[126]}               190.0
+  {cfg_i[127]}               190.0
+  {cfg_i[128]}               190.0
+  {cfg_i[129]}               190.0
+  {cfg_i[130]}               190.0
+  {cfg_i[131]}               195.0
+  {cfg_i[132]}               190.0
+  {cfg_i[133]}               205.0
   {cfg_i[134]}               185.0
-  {cfg_i[135]}               180.0
-  {cfg_i[136]}               195.0
-  {cfg_i[137]}               190.0
+  {cfg_i[135]}               200.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               200.0
   {cfg_i[138]}               180.0
   {cfg_i[139]}               190.0
-  {cfg_i[140]}               195.0
-  {cfg_i[141]}               180.0
-  cmd_done_o                 390.0
+  {cfg_i[140]}               185.0
+  {cfg_i[141]}               190.0
+  cmd_done_o                 415.0
   {cmd_i[0]}                1050.0
   {cmd_i[1]}                1050.0
   {cmd_i[2]}                1050.0
@@ -4289,8 +4306,8 @@ dict set asu_budgets asu_sobj {
   {cmd_i[120]}               260.0
   {cmd_i[121]}               280.0
   {cmd_i[122]}               265.0
-  {cmd_i[123]}               435.0
-  cmd_ready_o               1220.0
+  {cmd_i[123]}               475.0
+  cmd_ready_o               1245.0
   {cmd_state_o[0]}          1120.0
   {cmd_state_o[1]}          1120.0
   {cmd_state_o[2]}          1120.0
@@ -4307,38 +4324,38 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[13]}         1120.0
   {cmd_state_o[14]}         1120.0
   {cmd_state_o[15]}         1120.0
-  {cmd_state_o[16]}         1050.0
-  {cmd_state_o[17]}         1050.0
-  {cmd_state_o[18]}          830.0
-  {cmd_state_o[19]}         1065.0
-  {cmd_state_o[20]}          930.0
-  {cmd_state_o[21]}          835.0
-  {cmd_state_o[22]}          990.0
-  {cmd_state_o[23]}          670.0
-  {cmd_state_o[24]}          930.0
-  {cmd_state_o[25]}          705.0
-  {cmd_state_o[26]}          980.0
-  {cmd_state_o[27]}         1070.0
-  {cmd_state_o[28]}          705.0
-  {cmd_state_o[29]}         1065.0
-  {cmd_state_o[30]}          925.0
-  {cmd_state_o[31]}         1060.0
-  {cmd_state_o[32]}         1070.0
-  {cmd_state_o[33]}          990.0
-  {cmd_state_o[34]}          990.0
-  {cmd_state_o[35]}         1070.0
-  {cmd_state_o[36]}          965.0
-  {cmd_state_o[37]}          985.0
-  {cmd_state_o[38]}          985.0
-  {cmd_state_o[39]}          990.0
-  {cmd_state_o[40]}         1025.0
+  {cmd_state_o[16]}          975.0
+  {cmd_state_o[17]}          935.0
+  {cmd_state_o[18]}          940.0
+  {cmd_state_o[19]}          975.0
+  {cmd_state_o[20]}          850.0
+  {cmd_state_o[21]}          935.0
+  {cmd_state_o[22]}          935.0
+  {cmd_state_o[23]}          935.0
+  {cmd_state_o[24]}          905.0
+  {cmd_state_o[25]}          985.0
+  {cmd_state_o[26]}          780.0
+  {cmd_state_o[27]}          860.0
+  {cmd_state_o[28]}          985.0
+  {cmd_state_o[29]}          985.0
+  {cmd_state_o[30]}          985.0
+  {cmd_state_o[31]}         1065.0
+  {cmd_state_o[32]}         1010.0
+  {cmd_state_o[33]}         1010.0
+  {cmd_state_o[34]}          985.0
+  {cmd_state_o[35]}          985.0
+  {cmd_state_o[36]}          985.0
+  {cmd_state_o[37]}         1010.0
+  {cmd_state_o[38]}         1010.0
+  {cmd_state_o[39]}         1010.0
+  {cmd_state_o[40]}         1080.0
   {cmd_state_o[41]}          990.0
   {cmd_state_o[42]}          990.0
-  {cmd_state_o[43]}          965.0
+  {cmd_state_o[43]}         1020.0
   {cmd_state_o[44]}          990.0
   {cmd_state_o[45]}          990.0
-  {cmd_state_o[46]}          965.0
-  {cmd_state_o[47]}          990.0
+  {cmd_state_o[46]}          990.0
+  {cmd_state_o[47]}         1010.0
   {cmd_state_o[48]}          990.0
   {cmd_state_o[49]}          990.0
   {cmd_state_o[50]}          990.0
@@ -4352,25 +4369,25 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[58]}          990.0
   {cmd_state_o[59]}          990.0
   {cmd_state_o[60]}          990.0
-  {cmd_state_o[61]}         1140.0
+  {cmd_state_o[61]}          990.0
   {cmd_state_o[62]}          990.0
-  {cmd_state_o[63]}          990.0
-  {cmd_state_o[64]}         1070.0
-  {cmd_state_o[65]}          960.0
+  {cmd_state_o[63]}          985.0
+  {cmd_state_o[64]}          990.0
+  {cmd_state_o[65]}         1010.0
   {cmd_state_o[66]}          985.0
-  {cmd_state_o[67]}         1070.0
-  {cmd_state_o[68]}          965.0
-  {cmd_state_o[69]}         1140.0
+  {cmd_state_o[67]}          990.0
+  {cmd_state_o[68]}          990.0
+  {cmd_state_o[69]}         1010.0
   {cmd_state_o[70]}         1010.0
-  {cmd_state_o[71]}          965.0
-  {cmd_state_o[72]}          965.0
+  {cmd_state_o[71]}         1010.0
+  {cmd_state_o[72]}         1135.0
   {cmd_state_o[73]}          990.0
-  {cmd_state_o[74]}          990.0
-  {cmd_state_o[75]}         1140.0
+  {cmd_state_o[74]}          985.0
+  {cmd_state_o[75]}         1020.0
   {cmd_state_o[76]}          990.0
-  {cmd_state_o[77]}          985.0
-  {cmd_state_o[78]}          965.0
-  {cmd_state_o[79]}          990.0
+  {cmd_state_o[77]}          990.0
+  {cmd_state_o[78]}          990.0
+  {cmd_state_o[79]}         1010.0
   {cmd_state_o[80]}          990.0
   {cmd_state_o[81]}          990.0
   {cmd_state_o[82]}          990.0
@@ -4384,64 +4401,64 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[90]}          990.0
   {cmd_state_o[91]}          990.0
   {cmd_state_o[92]}          990.0
-  {cmd_state_o[93]}         1140.0
+  {cmd_state_o[93]}          990.0
   {cmd_state_o[94]}          990.0
   {cmd_state_o[95]}          990.0
-  {cmd_state_o[96]}         1070.0
-  {cmd_state_o[97]}          990.0
-  {cmd_state_o[98]}          990.0
-  {cmd_state_o[99]}         1070.0
-  {cmd_state_o[100]}         965.0
-  {cmd_state_o[101]}         985.0
-  {cmd_state_o[102]}         990.0
-  {cmd_state_o[103]}         990.0
-  {cmd_state_o[104]}         965.0
+  {cmd_state_o[96]}          990.0
+  {cmd_state_o[97]}         1010.0
+  {cmd_state_o[98]}          985.0
+  {cmd_state_o[99]}          990.0
+  {cmd_state_o[100]}         990.0
+  {cmd_state_o[101]}        1010.0
+  {cmd_state_o[102]}        1010.0
+  {cmd_state_o[103]}        1010.0
+  {cmd_state_o[104]}        1135.0
   {cmd_state_o[105]}         990.0
   {cmd_state_o[106]}         990.0
-  {cmd_state_o[107]}         965.0
+  {cmd_state_o[107]}        1020.0
   {cmd_state_o[108]}         990.0
   {cmd_state_o[109]}         990.0
-  {cmd_state_o[110]}         960.0
-  {cmd_state_o[111]}         990.0
+  {cmd_state_o[110]}         985.0
+  {cmd_state_o[111]}        1010.0
   {cmd_state_o[112]}         990.0
   {cmd_state_o[113]}         990.0
-  {cmd_state_o[114]}         990.0
+  {cmd_state_o[114]}         985.0
   {cmd_state_o[115]}         990.0
   {cmd_state_o[116]}         990.0
   {cmd_state_o[117]}         990.0
   {cmd_state_o[118]}         990.0
-  {cmd_state_o[119]}         985.0
+  {cmd_state_o[119]}         990.0
   {cmd_state_o[120]}         990.0
   {cmd_state_o[121]}         990.0
-  {cmd_state_o[122]}         985.0
-  {cmd_state_o[123]}         985.0
-  {cmd_state_o[124]}         985.0
-  {cmd_state_o[125]}        1140.0
+  {cmd_state_o[122]}         990.0
+  {cmd_state_o[123]}         990.0
+  {cmd_state_o[124]}         990.0
+  {cmd_state_o[125]}         985.0
   {cmd_state_o[126]}         985.0
   {cmd_state_o[127]}         990.0
-  {cmd_state_o[128]}        1170.0
-  {cmd_state_o[129]}        1170.0
-  {cmd_state_o[130]}         530.0
-  {cmd_state_o[131]}         525.0
-  {cmd_state_o[132]}         545.0
-  {cmd_state_o[133]}        1170.0
-  cmd_valid_i                330.0
-  {combined_i[0]}           1070.0
-  {combined_i[1]}           1030.0
-  {combined_i[2]}           1105.0
-  {combined_i[3]}           1060.0
-  {combined_i[4]}           1070.0
-  {combined_i[5]}           1045.0
-  {combined_i[6]}           1100.0
-  {combined_i[7]}           1100.0
-  {combined_i[8]}           1070.0
-  {combined_i[9]}           1035.0
-  {combined_i[10]}          1110.0
-  {combined_i[11]}          1090.0
-  {combined_i[12]}          1085.0
-  {combined_i[13]}          1060.0
-  {combined_i[14]}          1035.0
-  {combined_i[15]}          1065.0
+  {cmd_state_o[128]}        1165.0
+  {cmd_state_o[129]}        1165.0
+  {cmd_state_o[130]}         565.0
+  {cmd_state_o[131]}         570.0
+  {cmd_state_o[132]}         585.0
+  {cmd_state_o[133]}        1165.0
+  cmd_valid_i                320.0
+  {combined_i[0]}           1030.0
+  {combined_i[1]}           1070.0
+  {combined_i[2]}           1095.0
+  {combined_i[3]}           1065.0
+  {combined_i[4]}           1085.0
+  {combined_i[5]}           1110.0
+  {combined_i[6]}           1075.0
+  {combined_i[7]}           1110.0
+  {combined_i[8]}            995.0
+  {combined_i[9]}           1045.0
+  {combined_i[10]}          1125.0
+  {combined_i[11]}          1100.0
+  {combined_i[12]}          1070.0
+  {combined_i[13]}          1140.0
+  {combined_i[14]}          1065.0
+  {combined_i[15]}          1110.0
   core_ready_o              1090.0
   {core_req_i[0]}           1190.0
   {core_req_i[1]}           1190.0
@@ -4608,18 +4625,18 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[63]}           1050.0
   {dbl_rsp_o[64]}            540.0
   dbl_rsp_valid_o            325.0
-  dbl_valid_i                255.0
+  dbl_valid_i                295.0
   {err_o[0]}                   0.0
   {err_o[1]}                   0.0
   {err_o[2]}                   0.0
   {err_o[3]}                 210.0
-  {err_o[4]}                 205.0
-  {err_o[5]}                 200.0
-  {err_o[6]}                 195.0
-  {err_o[7]}                 295.0
-  {err_o[8]}                 280.0
-  {err_o[9]}                 285.0
-  {err_o[10]}                300.0
+  {err_o[4]}                 215.0
+  {err_o[5]}                 215.0
+  {err_o[6]}                 220.0
+  {err_o[7]}                 275.0
+  {err_o[8]}                 265.0
+  {err_o[9]}                 260.0
+  {err_o[10]}                285.0
   {err_o[11]}                765.0
   {err_o[12]}                765.0
   {err_o[13]}                765.0
@@ -4664,26 +4681,26 @@ dict set asu_budgets asu_sobj {
   {err_o[52]}                765.0
   {err_o[53]}                760.0
   {err_o[54]}                760.0
-  err_valid_o                310.0
-  idle_o                     950.0
+  err_valid_o                260.0
+  idle_o                    1070.0
   init_busy_o                370.0
-  {link_event_o[0]}          205.0
-  {link_event_o[1]}          290.0
-  {link_event_o[2]}          260.0
-  {link_event_o[3]}          255.0
-  {link_event_o[4]}          250.0
-  {link_event_o[5]}          200.0
-  link_event_valid_o         190.0
-  {link_op_i[0]}             375.0
-  {link_op_i[1]}             135.0
-  {link_op_i[2]}             130.0
-  {link_op_i[3]}             135.0
-  {link_op_i[4]}             140.0
-  {link_op_i[5]}             160.0
-  link_ready_o               985.0
-  link_valid_i               200.0
-  parity_inject_done_o       680.0
-  parity_inject_i            380.0
+  {link_event_o[0]}          210.0
+  {link_event_o[1]}          280.0
+  {link_event_o[2]}          290.0
+  {link_event_o[3]}          290.0
+  {link_event_o[4]}          295.0
+  {link_event_o[5]}          225.0
+  link_event_valid_o         235.0
+  {link_op_i[0]}             330.0
+  {link_op_i[1]}             185.0
+  {link_op_i[2]}             185.0
+  {link_op_i[3]}             200.0
+  {link_op_i[4]}             195.0
+  {link_op_i[5]}             180.0
+  link_ready_o              1020.0
+  link_valid_i               290.0
+  parity_inject_done_o       690.0
+  parity_inject_i           1195.0
   {rsp_o[0]}                1445.0
   {rsp_o[1]}                1445.0
   {rsp_o[2]}                1445.0
@@ -4763,32 +4780,32 @@ dict set asu_budgets asu_sobj {
   {rsp_o[76]}               1505.0
   {rsp_o[77]}               1445.0
   rsp_ready_i                410.0
-  rsp_valid_o                300.0
+  rsp_valid_o                350.0
   rst_ni                     187.6
-  {thresh_obj_o[0]}          365.0
-  {thresh_obj_o[1]}          360.0
-  {thresh_obj_o[2]}          405.0
-  {thresh_obj_o[3]}          360.0
-  {thresh_obj_o[4]}          390.0
-  {thresh_obj_o[5]}          355.0
-  {thresh_obj_o[6]}          355.0
-  {thresh_obj_o[7]}          415.0
-  thresh_valid_o             340.0
-  {wake_o[0]}               1020.0
-  {wake_o[1]}               1020.0
-  {wake_o[2]}               1110.0
-  {wake_o[3]}               1110.0
-  {wake_o[4]}               1020.0
-  {wake_o[5]}               1020.0
-  {wake_o[6]}               1020.0
+  {thresh_obj_o[0]}          340.0
+  {thresh_obj_o[1]}          385.0
+  {thresh_obj_o[2]}          390.0
+  {thresh_obj_o[3]}          385.0
+  {thresh_obj_o[4]}          375.0
+  {thresh_obj_o[5]}          330.0
+  {thresh_obj_o[6]}          340.0
+  {thresh_obj_o[7]}          385.0
+  thresh_valid_o             270.0
+  {wake_o[0]}               1045.0
+  {wake_o[1]}               1045.0
+  {wake_o[2]}               1045.0
+  {wake_o[3]}               1045.0
+  {wake_o[4]}               1110.0
+  {wake_o[5]}               1110.0
+  {wake_o[6]}               1045.0
   {wake_o[7]}               1110.0
-  {wake_o[8]}               1110.0
-  {wake_o[9]}               1020.0
-  {wake_o[10]}              1020.0
+  {wake_o[8]}               1045.0
+  {wake_o[9]}               1045.0
+  {wake_o[10]}              1110.0
   {wake_o[11]}                 0.0
   {wake_o[12]}                 0.0
   {wake_o[13]}              1110.0
-  {wake_o[14]}              1110.0
+  {wake_o[14]}              1045.0
   {wake_o[15]}                 0.0
   {wake_o[16]}                 0.0
   {wake_o[17]}                 0.0
@@ -4852,8 +4869,8 @@ dict set asu_budgets asu_sobj {
   {wake_o[75]}              1110.0
   {wake_o[76]}              1110.0
   {wake_o[77]}              1110.0
-  wake_ready_i               295.0
-  wake_valid_o               495.0
+  wake_ready_i               255.0
+  wake_valid_o               370.0
 }
 
 dict set asu_budgets asu_dma {
@@ -5080,26 +5097,26 @@ dict set asu_budgets asu_dma {
   {axi_w_i[72]}              938.0
   axi_w_ready_o             1400.0
   axi_w_valid_i              380.0
-  {cfg_i[0]}                 395.0
-  {cfg_i[1]}                 500.0
-  {cfg_i[2]}                 430.0
-  {cfg_i[3]}                 805.0
-  {cfg_i[4]}                 938.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 510.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                830.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                410.0
-  {cfg_i[13]}                938.0
-  {cfg_i[14]}                915.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                275.0
+  {cfg_i[0]}                 430.0
+  {cfg_i[1]}                1020.0
+  {cfg_i[2]}                1060.0
+  {cfg_i[3]}                 990.0
+  {cfg_i[4]}                1040.0
+  {cfg_i[5]}                 990.0
+  {cfg_i[6]}                 415.0
+  {cfg_i[7]}                 990.0
+  {cfg_i[8]}                1010.0
+  {cfg_i[9]}                 875.0
+  {cfg_i[10]}                450.0
+  {cfg_i[11]}               1025.0
+  {cfg_i[12]}               1065.0
+  {cfg_i[13]}                470.0
+  {cfg_i[14]}                875.0
+  {cfg_i[15]}                990.0
+  {cfg_i[16]}                265.0
   {cfg_i[17]}                255.0
-  {cfg_i[18]}                260.0
-  {cfg_i[19]}                250.0
+  {cfg_i[18]}                255.0
+  {cfg_i[19]}                260.0
   {cfg_i[20]}                255.0
   {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
@@ -5113,115 +5130,115 @@ dict set asu_budgets asu_dma {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
-  {cfg_i[34]}                235.0
+  {cfg_i[33]}                230.0
+  {cfg_i[34]}                240.0
   {cfg_i[35]}                245.0
   {cfg_i[36]}                265.0
   {cfg_i[37]}                245.0
-  {cfg_i[38]}                255.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                250.0
-  {cfg_i[41]}                250.0
+  {cfg_i[38]}                265.0
+  {cfg_i[39]}                255.0
+  {cfg_i[40]}                245.0
+  {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
   {cfg_i[44]}                255.0
   {cfg_i[45]}                240.0
-  {cfg_i[46]}                255.0
+  {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
   {cfg_i[49]}                245.0
-  {cfg_i[50]}                245.0
-  {cfg_i[51]}                235.0
-  {cfg_i[52]}                265.0
+  {cfg_i[50]}                250.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                255.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                245.0
+  {cfg_i[54]}                255.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                265.0
+  {cfg_i[56]}                255.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                260.0
-  {cfg_i[61]}                255.0
+  {cfg_i[60]}                275.0
+  {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                225.0
-  {cfg_i[69]}                215.0
-  {cfg_i[70]}                205.0
-  {cfg_i[71]}                205.0
-  {cfg_i[72]}                200.0
-  {cfg_i[73]}                205.0
-  {cfg_i[74]}                215.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                215.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                215.0
-  {cfg_i[79]}                205.0
-  {cfg_i[80]}                215.0
-  {cfg_i[81]}                205.0
-  {cfg_i[82]}                200.0
-  {cfg_i[83]}                205.0
-  {cfg_i[84]}                205.0
-  {cfg_i[85]}                215.0
-  {cfg_i[86]}                215.0
-  {cfg_i[87]}                200.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                205.0
-  {cfg_i[90]}                205.0
-  {cfg_i[91]}                215.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                220.0
+  {cfg_i[68]}                200.0
+  {cfg_i[69]}                210.0
+  {cfg_i[70]}                210.0
+  {cfg_i[71]}                180.0
+  {cfg_i[72]}                195.0
+  {cfg_i[73]}                210.0
+  {cfg_i[74]}                185.0
+  {cfg_i[75]}                185.0
+  {cfg_i[76]}                195.0
+  {cfg_i[77]}                190.0
+  {cfg_i[78]}                195.0
+  {cfg_i[79]}                185.0
+  {cfg_i[80]}                195.0
+  {cfg_i[81]}                185.0
+  {cfg_i[82]}                180.0
+  {cfg_i[83]}                185.0
+  {cfg_i[84]}                190.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                190.0
+  {cfg_i[87]}                190.0
+  {cfg_i[88]}                190.0
+  {cfg_i[89]}                190.0
+  {cfg_i[90]}                190.0
+  {cfg_i[91]}                190.0
+  {cfg_i[92]}                190.0
+  {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                205.0
-  {cfg_i[96]}                225.0
+  {cfg_i[95]}                200.0
+  {cfg_i[96]}                215.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                205.0
+  {cfg_i[98]}                210.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               205.0
-  {cfg_i[101]}               205.0
+  {cfg_i[100]}               200.0
+  {cfg_i[101]}               210.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               225.0
-  {cfg_i[109]}               215.0
+  {cfg_i[108]}               190.0
+  {cfg_i[109]}               200.0
   {cfg_i[110]}               205.0
-  {cfg_i[111]}               205.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               210.0
-  {cfg_i[114]}               215.0
-  {cfg_i[115]}               205.0
-  {cfg_i[116]}               215.0
-  {cfg_i[117]}               205.0
+  {cfg_i[111]}               190.0
+  {cfg_i[112]}               185.0
+  {cfg_i[113]}               200.0
+  {cfg_i[114]}               185.0
+  {cfg_i[115]}               190.0
+  {cfg_i[116]}               205.0
+  {cfg_i[117]}               190.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               215.0
-  {cfg_i[121]}               205.0
-  {cfg_i[122]}               205.0
-  {cfg_i[123]}               205.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               215.0
-  {cfg_i[126]}               215.0
-  {cfg_i[127]}               205.0
-  {cfg_i[128]}               205.0
-  {cfg_i[129]}               205.0
-  {cfg_i[130]}               205.0
-  {cfg_i[131]}               215.0
-  {cfg_i[132]}               215.0
-  {cfg_i[133]}               215.0
+  {cfg_i[120]}               205.0
+  {cfg_i[121]}               190.0
+  {cfg_i[122]}               190.0
+  {cfg_i[123]}               190.0
+  {cfg_i[124]}               190.0
+  {cfg_i[125]}               205.0
+  {cfg_i[126]}               190.0
+  {cfg_i[127]}               190.0
+  {cfg_i[128]}               190.0
+  {cfg_i[129]}               190.0
+  {cfg_i[130]}               190.0
+  {cfg_i[131]}               195.0
+  {cfg_i[132]}               190.0
+  {cfg_i[133]}               205.0
   {cfg_i[134]}               185.0
-  {cfg_i[135]}               180.0
-  {cfg_i[136]}               195.0
-  {cfg_i[137]}               190.0
+  {cfg_i[135]}               200.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               200.0
   {cfg_i[138]}               180.0
   {cfg_i[139]}               190.0
-  {cfg_i[140]}               195.0
-  {cfg_i[141]}               180.0
+  {cfg_i[140]}               185.0
+  {cfg_i[141]}               190.0
   dbl_ready_i               1260.0
   {dbl_req_o[0]}            1125.0
   {dbl_req_o[1]}            1225.0
@@ -5330,7 +5347,7 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[63]}           1050.0
   {dbl_rsp_i[64]}            540.0
   dbl_rsp_valid_i            325.0
-  dbl_valid_o                255.0
+  dbl_valid_o                295.0
   {err_o[0]}                 705.0
   {err_o[1]}                 710.0
   {err_o[2]}                 710.0
@@ -5386,92 +5403,92 @@ dict set asu_budgets asu_dma {
   {err_o[52]}                  0.0
   {err_o[53]}                  0.0
   {err_o[54]}                  0.0
-  err_valid_o                330.0
-  idle_o                     555.0
+  err_valid_o                315.0
+  idle_o                     655.0
   init_busy_i                370.0
   rst_ni                     187.6
 }
 
 dict set asu_budgets asu_mon {
-  {alloc_handle_o[0]}       1190.0
-  {alloc_handle_o[1]}       1150.0
-  {alloc_handle_o[2]}       1095.0
-  {alloc_handle_o[3]}       1095.0
+  {alloc_handle_o[0]}       1200.0
+  {alloc_handle_o[1]}       1155.0
+  {alloc_handle_o[2]}       1105.0
+  {alloc_handle_o[3]}       1110.0
   {alloc_handle_o[4]}       1100.0
-  {alloc_handle_o[5]}        260.0
-  {alloc_i[0]}               680.0
+  {alloc_handle_o[5]}        255.0
+  {alloc_i[0]}               675.0
   {alloc_i[1]}               770.0
   {alloc_i[2]}               770.0
-  {alloc_i[3]}               770.0
+  {alloc_i[3]}               750.0
   {alloc_i[4]}               770.0
   {alloc_i[5]}               770.0
-  {alloc_i[6]}               735.0
-  {alloc_i[7]}               680.0
+  {alloc_i[6]}               750.0
+  {alloc_i[7]}               750.0
   {alloc_i[8]}               675.0
   {alloc_i[9]}               675.0
   {alloc_i[10]}              675.0
   {alloc_i[11]}              675.0
   {alloc_i[12]}              675.0
   {alloc_i[13]}              675.0
-  {alloc_i[14]}              205.0
-  {alloc_i[15]}              215.0
+  {alloc_i[14]}              200.0
+  {alloc_i[15]}              210.0
   {alloc_i[16]}              265.0
-  {alloc_i[17]}              290.0
-  {alloc_i[18]}              275.0
-  {alloc_i[19]}              545.0
-  {alloc_i[20]}              510.0
-  {alloc_i[21]}              525.0
+  {alloc_i[17]}              280.0
+  {alloc_i[18]}              270.0
+  {alloc_i[19]}              555.0
+  {alloc_i[20]}              520.0
+  {alloc_i[21]}              520.0
   {alloc_i[22]}              525.0
-  {alloc_i[23]}              530.0
-  {alloc_i[24]}              495.0
-  {alloc_i[25]}              510.0
-  {alloc_i[26]}              515.0
-  {alloc_i[27]}              510.0
-  {alloc_i[28]}              485.0
+  {alloc_i[23]}              535.0
+  {alloc_i[24]}              490.0
+  {alloc_i[25]}              500.0
+  {alloc_i[26]}              490.0
+  {alloc_i[27]}              495.0
+  {alloc_i[28]}              470.0
   {alloc_i[29]}              545.0
-  {alloc_i[30]}              510.0
+  {alloc_i[30]}              515.0
   {alloc_i[31]}              520.0
   {alloc_i[32]}              510.0
   {alloc_i[33]}              530.0
   {alloc_i[34]}              495.0
-  {alloc_i[35]}              510.0
-  {alloc_i[36]}              515.0
-  {alloc_i[37]}              510.0
-  {alloc_i[38]}              485.0
-  {alloc_i[39]}              530.0
-  {alloc_i[40]}              510.0
-  {alloc_i[41]}              510.0
+  {alloc_i[35]}              495.0
+  {alloc_i[36]}              490.0
+  {alloc_i[37]}              490.0
+  {alloc_i[38]}              470.0
+  {alloc_i[39]}              540.0
+  {alloc_i[40]}              515.0
+  {alloc_i[41]}              515.0
   {alloc_i[42]}              510.0
-  {alloc_i[43]}              525.0
-  {alloc_i[44]}              540.0
-  {alloc_i[45]}              560.0
-  {alloc_i[46]}              565.0
-  {alloc_i[47]}              560.0
-  {alloc_i[48]}              530.0
-  {alloc_i[49]}              530.0
-  {alloc_i[50]}              510.0
+  {alloc_i[43]}              605.0
+  {alloc_i[44]}              535.0
+  {alloc_i[45]}              540.0
+  {alloc_i[46]}              545.0
+  {alloc_i[47]}              535.0
+  {alloc_i[48]}              515.0
+  {alloc_i[49]}              535.0
+  {alloc_i[50]}              520.0
   {alloc_i[51]}              510.0
   {alloc_i[52]}              525.0
-  alloc_ok_o                1170.0
-  alloc_valid_i              770.0
+  alloc_ok_o                1190.0
+  alloc_valid_i              755.0
   home_notice_i              380.0
   home_notice_ready_o       1500.0
   home_notice_valid_i        380.0
-  idle_o                     940.0
+  idle_o                    1075.0
   int_notice_line_i         1570.0
   int_notice_valid_i        1355.0
-  resolve_equal_i           1150.0
-  {resolve_handle_i[0]}      250.0
-  {resolve_handle_i[1]}      265.0
+  resolve_equal_i           1190.0
+  {resolve_handle_i[0]}      260.0
+  {resolve_handle_i[1]}      240.0
   {resolve_handle_i[2]}      240.0
   {resolve_handle_i[3]}      265.0
-  {resolve_handle_i[4]}      270.0
+  {resolve_handle_i[4]}      245.0
   {resolve_handle_i[5]}      245.0
-  resolve_hit_o             1640.0
-  resolve_valid_i            335.0
+  resolve_hit_o             1645.0
+  resolve_valid_i            340.0
   {rsp_o[0]}                1110.0
   {rsp_o[1]}                1110.0
-  {rsp_o[2]}                1110.0
+  {rsp_o[2]}                1020.0
   {rsp_o[3]}                1110.0
   {rsp_o[4]}                1110.0
   {rsp_o[5]}                1110.0
@@ -5547,33 +5564,33 @@ dict set asu_budgets asu_mon {
   {rsp_o[75]}                  0.0
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
-  rsp_ready_i                230.0
-  rsp_valid_o                360.0
+  rsp_ready_i                225.0
+  rsp_valid_o                370.0
   rst_ni                     187.6
-  tick_i                     265.0
+  tick_i                     320.0
 }
 
 dict set asu_budgets asu_link {
-  {cfg_i[0]}                 395.0
-  {cfg_i[1]}                 500.0
-  {cfg_i[2]}                 430.0
-  {cfg_i[3]}                 805.0
-  {cfg_i[4]}                 938.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 510.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                830.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                410.0
-  {cfg_i[13]}                938.0
-  {cfg_i[14]}                915.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                275.0
+  {cfg_i[0]}                 430.0
+  {cfg_i[1]}                1020.0
+  {cfg_i[2]}                1060.0
+  {cfg_i[3]}                 990.0
+  {cfg_i[4]}                1040.0
+  {cfg_i[5]}                 990.0
+  {cfg_i[6]}                 415.0
+  {cfg_i[7]}                 990.0
+  {cfg_i[8]}                1010.0
+  {cfg_i[9]}                 875.0
+  {cfg_i[10]}                450.0
+  {cfg_i[11]}               1025.0
+  {cfg_i[12]}               1065.0
+  {cfg_i[13]}                470.0
+  {cfg_i[14]}                875.0
+  {cfg_i[15]}                990.0
+  {cfg_i[16]}                265.0
   {cfg_i[17]}                255.0
-  {cfg_i[18]}                260.0
-  {cfg_i[19]}                250.0
+  {cfg_i[18]}                255.0
+  {cfg_i[19]}                260.0
   {cfg_i[20]}                255.0
   {cfg_i[21]}                275.0
   {cfg_i[22]}                  0.0
@@ -5587,148 +5604,161 @@ dict set asu_budgets asu_link {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                255.0
-  {cfg_i[34]}                235.0
+  {cfg_i[33]}                230.0
+  {cfg_i[34]}                240.0
   {cfg_i[35]}                245.0
   {cfg_i[36]}                265.0
   {cfg_i[37]}                245.0
-  {cfg_i[38]}                255.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                250.0
-  {cfg_i[41]}                250.0
+  {cfg_i[38]}                265.0
+  {cfg_i[39]}                255.0
+  {cfg_i[40]}                245.0
+  {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
   {cfg_i[44]}                255.0
   {cfg_i[45]}                240.0
-  {cfg_i[46]}                255.0
+  {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
   {cfg_i[49]}                245.0
-  {cfg_i[50]}                245.0
-  {cfg_i[51]}                235.0
-  {cfg_i[52]}                265.0
+  {cfg_i[50]}                250.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                255.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                245.0
+  {cfg_i[54]}                255.0
   {cfg_i[55]}                245.0
-  {cfg_i[56]}                265.0
+  {cfg_i[56]}                255.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                260.0
-  {cfg_i[61]}                255.0
+  {cfg_i[60]}                275.0
+  {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                225.0
-  {cfg_i[69]}                215.0
-  {cfg_i[70]}                205.0
-  {cfg_i[71]}                205.0
-  {cfg_i[72]}                200.0
-  {cfg_i[73]}                205.0
-  {cfg_i[74]}                215.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                215.0
-  {cfg_i[77]}                205.0
-  {cfg_i[78]}                215.0
-  {cfg_i[79]}                205.0
-  {cfg_i[80]}                215.0
-  {cfg_i[81]}                205.0
-  {cfg_i[82]}                200.0
-  {cfg_i[83]}                205.0
-  {cfg_i[84]}                205.0
-  {cfg_i[85]}                215.0
-  {cfg_i[86]}                215.0
-  {cfg_i[87]}                200.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                205.0
-  {cfg_i[90]}                205.0
-  {cfg_i[91]}                215.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                220.0
+  {cfg_i[68]}                200.0
+  {cfg_i[69]}                210.0
+  {cfg_i[70]}                210.0
+  {cfg_i[71]}                180.0
+  {cfg_i[72]}                195.0
+  {cfg_i[73]}                210.0
+  {cfg_i[74]}                185.0
+  {cfg_i[75]}                185.0
+  {cfg_i[76]}                195.0
+  {cfg_i[77]}                190.0
+  {cfg_i[78]}                195.0
+  {cfg_i[79]}                185.0
+  {cfg_i[80]}                195.0
+  {cfg_i[81]}                185.0
+  {cfg_i[82]}                180.0
+  {cfg_i[83]}                185.0
+  {cfg_i[84]}                190.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                190.0
+  {cfg_i[87]}                190.0
+  {cfg_i[88]}                190.0
+  {cfg_i[89]}                190.0
+  {cfg_i[90]}                190.0
+  {cfg_i[91]}                190.0
+  {cfg_i[92]}                190.0
+  {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                205.0
-  {cfg_i[96]}                225.0
+  {cfg_i[95]}                200.0
+  {cfg_i[96]}                215.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                205.0
+  {cfg_i[98]}                210.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               205.0
-  {cfg_i[101]}               205.0
+  {cfg_i[100]}               200.0
+  {cfg_i[101]}               210.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               225.0
-  {cfg_i[109]}               215.0
+  {cfg_i[108]}               190.0
+  {cfg_i[109]}               200.0
   {cfg_i[110]}               205.0
-  {cfg_i[111]}               205.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               210.0
-  {cfg_i[114]}               215.0
-  {cfg_i[115]}               205.0
-  {cfg_i[116]}               215.0
-  {cfg_i[117]}               205.0
+  {cfg_i[111]}               190.0
+  {cfg_i[112]}               185.0
+  {cfg_i[113]}               200.0
+  {cfg_i[114]}               185.0
+  {cfg_i[115]}               190.0
+  {cfg_i[116]}               205.0
+  {cfg_i[117]}               190.0
   {cfg_i[118]}               215.0
   {cfg_i[119]}               205.0
-  {cfg_i[120]}               215.0
-  {cfg_i[121]}               205.0
-  {cfg_i[122]}               205.0
-  {cfg_i[123]}               205.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               215.0
-  {cfg_i[126]}               215.0
-  {cfg_i[127]}               205.0
-  {cfg_i[128]}               205.0
-  {cfg_i[129]}               205.0
-  {cfg_i[130]}               205.0
-  {cfg_i[131]}               215.0
-  {cfg_i[132]}               215.0
-  {cfg_i[133]}               215.0
+  {cfg_i[120]}               205.0
+  {cfg_i[121]}               190.0
+  {cfg_i[122]}               190.0
+  {cfg_i[123]}               190.0
+  {cfg_i[124]}               190.0
+  {cfg_i[125]}               205.0
+  {cfg_i[126]}               190.0
+  {cfg_i[127]}               190.0
+  {cfg_i[128]}               190.0
+  {cfg_i[129]}               190.0
+  {cfg_i[130]}               190.0
+  {cfg_i[131]}               195.0
+  {cfg_i[132]}               190.0
+  {cfg_i[133]}               205.0
   {cfg_i[134]}               185.0
-  {cfg_i[135]}               180.0
-  {cfg_i[136]}               195.0
-  {cfg_i[137]}               190.0
+  {cfg_i[135]}               200.0
+  {cfg_i[136]}               215.0
+  {cfg_i[137]}               200.0
   {cfg_i[138]}               180.0
   {cfg_i[139]}               190.0
-  {cfg_i[140]}               195.0
-  {cfg_i[141]}               180.0
-  {cfg_write_data_i[0]}      775.0
-  {cfg_write_data_i[1]}      775.0
-  {cfg_write_data_i[2]}      780.0
-  {cfg_write_data_i[3]}      765.0
-  {cfg_write_data_i[4]}      675.0
-  {cfg_write_data_i[5]}      695.0
-  {cfg_write_data_i[6]}      680.0
-  {cfg_write_data_i[7]}      680.0
-  {cfg_write_data_i[8]}      670.0
-  {cfg_write_data_i[9]}      675.0
-  {cfg_write_data_i[10]}     805.0
-  cfg_write_i                870.0
-  {cfg_write_index_i[0]}     125.0
-  {cfg_write_index_i[1]}     130.0
-  {cfg_write_index_i[2]}     135.0
-  {cfg_write_index_i[3]}     150.0
+  {cfg_i[140]}               185.0
+  {cfg_i[141]}               190.0
+  {cfg_write_data_i[0]}      225.0
+  {cfg_write_data_i[1]}      225.0
+  {cfg_write_data_i[2]}      230.0
+  {cfg_write_data_i[3]}      240.0
+  {cfg_write_data_i[4]}      170.0
+  {cfg_write_data_i[5]}      175.0
+  {cfg_write_data_i[6]}      170.0
+  {cfg_write_data_i[7]}      190.0
+  {cfg_write_data_i[8]}      195.0
+  {cfg_write_data_i[9]}      180.0
+  {cfg_write_data_i[10]}     185.0
+  cfg_write_done_o          1685.0
+  cfg_write_i                240.0
+  {cfg_write_index_i[0]}     185.0
+  {cfg_write_index_i[1]}     180.0
+  {cfg_write_index_i[2]}     180.0
+  {cfg_write_index_i[3]}     175.0
+  {cfg_write_keep_i[0]}      225.0
+  {cfg_write_keep_i[1]}      300.0
+  {cfg_write_keep_i[2]}      295.0
+  {cfg_write_keep_i[3]}      295.0
+  {cfg_write_keep_i[4]}      175.0
+  {cfg_write_keep_i[5]}      225.0
+  {cfg_write_keep_i[6]}      225.0
+  {cfg_write_keep_i[7]}      250.0
+  {cfg_write_keep_i[8]}      175.0
+  {cfg_write_keep_i[9]}      235.0
+  {cfg_write_keep_i[10]}     245.0
+  cfg_write_refused_o       1755.0
   cluster_id_i               380.0
-  {combined_o[0]}           1070.0
-  {combined_o[1]}           1030.0
-  {combined_o[2]}           1105.0
-  {combined_o[3]}           1060.0
-  {combined_o[4]}           1070.0
-  {combined_o[5]}           1045.0
-  {combined_o[6]}           1100.0
-  {combined_o[7]}           1100.0
-  {combined_o[8]}           1070.0
-  {combined_o[9]}           1035.0
-  {combined_o[10]}          1110.0
-  {combined_o[11]}          1090.0
-  {combined_o[12]}          1085.0
-  {combined_o[13]}          1060.0
-  {combined_o[14]}          1035.0
-  {combined_o[15]}          1065.0
+  {combined_o[0]}           1030.0
+  {combined_o[1]}           1070.0
+  {combined_o[2]}           1095.0
+  {combined_o[3]}           1065.0
+  {combined_o[4]}           1085.0
+  {combined_o[5]}           1110.0
+  {combined_o[6]}           1075.0
+  {combined_o[7]}           1110.0
+  {combined_o[8]}            995.0
+  {combined_o[9]}           1045.0
+  {combined_o[10]}          1125.0
+  {combined_o[11]}          1100.0
+  {combined_o[12]}          1070.0
+  {combined_o[13]}          1140.0
+  {combined_o[14]}          1065.0
+  {combined_o[15]}          1110.0
   {err_o[0]}                 940.0
   {err_o[1]}                 945.0
   {err_o[2]}                 945.0
@@ -5740,35 +5770,35 @@ dict set asu_budgets asu_link {
   {err_o[8]}                 945.0
   {err_o[9]}                 945.0
   {err_o[10]}                945.0
-  {err_o[11]}                965.0
-  {err_o[12]}                950.0
-  {err_o[13]}                950.0
-  {err_o[14]}                950.0
-  {err_o[15]}                900.0
-  {err_o[16]}                900.0
-  {err_o[17]}                900.0
-  {err_o[18]}                900.0
-  {err_o[19]}                900.0
-  {err_o[20]}                900.0
-  {err_o[21]}                900.0
-  {err_o[22]}                900.0
-  {err_o[23]}                895.0
-  {err_o[24]}                915.0
-  {err_o[25]}                895.0
-  {err_o[26]}                895.0
-  {err_o[27]}                895.0
-  {err_o[28]}                895.0
-  {err_o[29]}                895.0
-  {err_o[30]}                915.0
-  {err_o[31]}                900.0
-  {err_o[32]}                895.0
-  {err_o[33]}                900.0
-  {err_o[34]}                915.0
-  {err_o[35]}                900.0
-  {err_o[36]}                895.0
-  {err_o[37]}                900.0
-  {err_o[38]}                895.0
-  {err_o[39]}                895.0
+  {err_o[11]}                960.0
+  {err_o[12]}                960.0
+  {err_o[13]}                960.0
+  {err_o[14]}                960.0
+  {err_o[15]}                910.0
+  {err_o[16]}                910.0
+  {err_o[17]}                910.0
+  {err_o[18]}                910.0
+  {err_o[19]}                910.0
+  {err_o[20]}                910.0
+  {err_o[21]}                910.0
+  {err_o[22]}                910.0
+  {err_o[23]}                910.0
+  {err_o[24]}                910.0
+  {err_o[25]}                910.0
+  {err_o[26]}                910.0
+  {err_o[27]}                910.0
+  {err_o[28]}                910.0
+  {err_o[29]}                910.0
+  {err_o[30]}                910.0
+  {err_o[31]}                910.0
+  {err_o[32]}                910.0
+  {err_o[33]}                910.0
+  {err_o[34]}                910.0
+  {err_o[35]}                905.0
+  {err_o[36]}                910.0
+  {err_o[37]}                910.0
+  {err_o[38]}                910.0
+  {err_o[39]}                905.0
   {err_o[40]}                945.0
   {err_o[41]}                945.0
   {err_o[42]}                945.0
@@ -5797,33 +5827,33 @@ dict set asu_budgets asu_link {
   {err_o[65]}                685.0
   {err_o[66]}                815.0
   {err_o[67]}                815.0
-  {err_o[68]}                800.0
-  {err_o[69]}                800.0
-  {err_o[70]}                800.0
-  {err_o[71]}                800.0
-  {err_o[72]}                800.0
-  {err_o[73]}                800.0
-  {err_o[74]}                800.0
-  {err_o[75]}                800.0
-  {err_o[76]}                800.0
-  {err_o[77]}                800.0
-  {err_o[78]}                800.0
-  {err_o[79]}                800.0
-  {err_o[80]}                800.0
-  {err_o[81]}                800.0
-  {err_o[82]}                800.0
-  {err_o[83]}                800.0
-  {err_o[84]}                800.0
-  {err_o[85]}                800.0
-  {err_o[86]}                800.0
-  {err_o[87]}                800.0
-  {err_o[88]}                800.0
-  {err_o[89]}                800.0
-  {err_o[90]}                800.0
-  {err_o[91]}                800.0
-  {err_o[92]}                800.0
-  {err_o[93]}                800.0
-  {err_o[94]}                800.0
+  {err_o[68]}                795.0
+  {err_o[69]}                790.0
+  {err_o[70]}                790.0
+  {err_o[71]}                810.0
+  {err_o[72]}                810.0
+  {err_o[73]}                790.0
+  {err_o[74]}                790.0
+  {err_o[75]}                790.0
+  {err_o[76]}                790.0
+  {err_o[77]}                790.0
+  {err_o[78]}                790.0
+  {err_o[79]}                790.0
+  {err_o[80]}                790.0
+  {err_o[81]}                790.0
+  {err_o[82]}                790.0
+  {err_o[83]}                790.0
+  {err_o[84]}                790.0
+  {err_o[85]}                790.0
+  {err_o[86]}                790.0
+  {err_o[87]}                790.0
+  {err_o[88]}                790.0
+  {err_o[89]}                790.0
+  {err_o[90]}                795.0
+  {err_o[91]}                790.0
+  {err_o[92]}                790.0
+  {err_o[93]}                805.0
+  {err_o[94]}                795.0
   {err_o[95]}                  0.0
   {err_o[96]}                700.0
   {err_o[97]}                855.0
@@ -5839,57 +5869,57 @@ dict set asu_budgets asu_link {
   {err_o[107]}                 0.0
   {err_o[108]}                 0.0
   {err_o[109]}               855.0
-  {err_valid_o[0]}           325.0
-  {err_valid_o[1]}           320.0
-  {event_i[0]}               205.0
-  {event_i[1]}               290.0
-  {event_i[2]}               260.0
-  {event_i[3]}               255.0
-  {event_i[4]}               250.0
-  {event_i[5]}               200.0
-  event_valid_i              190.0
-  idle_o                     825.0
+  {err_valid_o[0]}           265.0
+  {err_valid_o[1]}           340.0
+  {event_i[0]}               210.0
+  {event_i[1]}               280.0
+  {event_i[2]}               290.0
+  {event_i[3]}               290.0
+  {event_i[4]}               295.0
+  {event_i[5]}               225.0
+  event_valid_i              235.0
+  idle_o                     925.0
   link_in_i                  380.0
   link_in_ready_o           1500.0
   link_in_valid_i            380.0
   link_out_o                1500.0
   link_out_ready_i           380.0
   link_out_valid_o          1500.0
-  {op_o[0]}                  375.0
-  {op_o[1]}                  135.0
-  {op_o[2]}                  130.0
-  {op_o[3]}                  135.0
-  {op_o[4]}                  140.0
-  {op_o[5]}                  160.0
-  op_ready_i                 985.0
-  op_valid_o                 200.0
-  {reg_cfg_o[0]}             675.0
-  {reg_cfg_o[1]}             680.0
-  {reg_cfg_o[2]}             705.0
-  {reg_cfg_o[3]}             685.0
-  {reg_cfg_o[4]}             590.0
-  {reg_cfg_o[5]}             600.0
-  {reg_cfg_o[6]}             585.0
-  {reg_cfg_o[7]}             560.0
-  {reg_cfg_o[8]}             570.0
-  {reg_cfg_o[9]}             560.0
-  {reg_cfg_o[10]}            630.0
-  {reg_index_i[0]}           155.0
-  {reg_index_i[1]}           165.0
-  {reg_index_i[2]}           180.0
-  {reg_index_i[3]}           205.0
-  {reg_state_o[0]}          1190.0
-  {reg_state_o[1]}           660.0
-  {reg_state_o[2]}           645.0
-  {reg_state_o[3]}           635.0
-  {reg_state_o[4]}           595.0
-  {reg_state_o[5]}           605.0
-  {reg_state_o[6]}           580.0
-  {reg_state_o[7]}           585.0
-  {reg_state_o[8]}          1080.0
-  {reg_state_o[9]}          1025.0
-  {reg_state_o[10]}         1105.0
-  {reg_state_o[11]}         1110.0
-  {reg_state_o[12]}         1095.0
+  {op_o[0]}                  330.0
+  {op_o[1]}                  185.0
+  {op_o[2]}                  185.0
+  {op_o[3]}                  200.0
+  {op_o[4]}                  195.0
+  {op_o[5]}                  180.0
+  op_ready_i                1020.0
+  op_valid_o                 290.0
+  {reg_cfg_o[0]}            1160.0
+  {reg_cfg_o[1]}            1125.0
+  {reg_cfg_o[2]}            1170.0
+  {reg_cfg_o[3]}            1170.0
+  {reg_cfg_o[4]}            1010.0
+  {reg_cfg_o[5]}            1130.0
+  {reg_cfg_o[6]}            1095.0
+  {reg_cfg_o[7]}            1080.0
+  {reg_cfg_o[8]}            1040.0
+  {reg_cfg_o[9]}            1125.0
+  {reg_cfg_o[10]}           1170.0
+  {reg_index_i[0]}           295.0
+  {reg_index_i[1]}           310.0
+  {reg_index_i[2]}           350.0
+  {reg_index_i[3]}           375.0
+  {reg_state_o[0]}          1165.0
+  {reg_state_o[1]}          1265.0
+  {reg_state_o[2]}          1160.0
+  {reg_state_o[3]}          1185.0
+  {reg_state_o[4]}           975.0
+  {reg_state_o[5]}          1085.0
+  {reg_state_o[6]}          1150.0
+  {reg_state_o[7]}          1040.0
+  {reg_state_o[8]}          1035.0
+  {reg_state_o[9]}          1125.0
+  {reg_state_o[10]}         1090.0
+  {reg_state_o[11]}         1075.0
+  {reg_state_o[12]}         1170.0
   rst_ni                     187.6
 }

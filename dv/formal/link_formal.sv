@@ -51,35 +51,40 @@ module link_formal
   logic        [           1:0] err_valid;
   err_event_t  [           1:0] err;
   logic                         idle;
+  logic                         cfg_write_done;
+  logic                         cfg_write_refused;
 
   asu_link #(
       .NumEntries(NumEntries)
   ) dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cluster_id_i     (cluster_id_q),
-      .cfg_i            (cfg),
-      .link_out_valid_o (link_out_valid),
-      .link_out_ready_i (link_out_ready_i),
-      .link_out_o       (link_out),
-      .link_in_valid_i  (link_in_valid_i),
-      .link_in_ready_o  (link_in_ready),
-      .link_in_i        (link_in_i),
-      .reg_index_i      (reg_index_i),
-      .reg_cfg_o        (reg_cfg),
-      .reg_state_o      (reg_state),
-      .cfg_write_i      (cfg_write_i),
-      .cfg_write_index_i(cfg_write_index_i),
-      .cfg_write_data_i (cfg_write_data_i),
-      .combined_o       (combined),
-      .event_valid_i    (event_valid_i),
-      .event_i          (event_i),
-      .op_valid_o       (op_valid),
-      .op_ready_i       (op_ready_i),
-      .op_o             (op),
-      .err_valid_o      (err_valid),
-      .err_o            (err),
-      .idle_o           (idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cluster_id_i       (cluster_id_q),
+      .cfg_i              (cfg),
+      .link_out_valid_o   (link_out_valid),
+      .link_out_ready_i   (link_out_ready_i),
+      .link_out_o         (link_out),
+      .link_in_valid_i    (link_in_valid_i),
+      .link_in_ready_o    (link_in_ready),
+      .link_in_i          (link_in_i),
+      .reg_index_i        (reg_index_i),
+      .reg_cfg_o          (reg_cfg),
+      .reg_state_o        (reg_state),
+      .cfg_write_i        (cfg_write_i),
+      .cfg_write_index_i  (cfg_write_index_i),
+      .cfg_write_data_i   (cfg_write_data_i),
+      .cfg_write_keep_i   ('0),
+      .cfg_write_done_o   (cfg_write_done),
+      .cfg_write_refused_o(cfg_write_refused),
+      .combined_o         (combined),
+      .event_valid_i      (event_valid_i),
+      .event_i            (event_i),
+      .op_valid_o         (op_valid),
+      .op_ready_i         (op_ready_i),
+      .op_o               (op),
+      .err_valid_o        (err_valid),
+      .err_o              (err),
+      .idle_o             (idle)
   );
 
   // Reset in the first cycle only
@@ -89,8 +94,26 @@ module link_formal
     first_q <= 1'b0;
   end
 
-  // Indices name one of the two entries, and the register block refuses an
-  // enabled entry without the root or this cluster in its mask
+  // A register write request is held with its index and data until the link
+  // reports it done. Every write is a full one (no field kept from the entry).
+  logic          write_held_q;
+  combined_idx_t write_index_q;
+  link_cfg_t     write_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_held_q <= 1'b0;
+    end else begin
+      write_held_q <= cfg_write_i && !cfg_write_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_index_q <= cfg_write_index_i;
+    write_data_q  <= cfg_write_data_i;
+  end
+
+  // Indices name one of the two entries
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
@@ -98,9 +121,9 @@ module link_formal
       assume (rst_ni);
     end
     assume (!cfg_write_i || (32'(cfg_write_index_i) < NumEntries));
-    assume (!cfg_write_i || !cfg_write_data_i.enable ||
-            (cfg_write_data_i.mask[cfg_write_data_i.root] &&
-             cfg_write_data_i.mask[cluster_id_q]));
+    assume (!write_held_q ||
+            (cfg_write_i && (cfg_write_index_i == write_index_q) &&
+             (cfg_write_data_i == write_data_q)));
     assume (!event_valid_i || (32'(event_i.barrier) < NumEntries));
     assume (!link_in_valid_i || (32'(link_in_i.barrier) < NumEntries));
   end
@@ -218,6 +241,19 @@ module link_formal
   end
 `endif
 
+`ifdef CHECK_EPOCH
+  // CfgWriteDoneAlone_A, and a write is refused exactly when it would enable
+  // the entry without the root or this cluster
+  always_comb begin
+    if (rst_ni) begin
+      assert (!cfg_write_done || cfg_write_i);
+      assert (!cfg_write_done || (cfg_write_refused == (cfg_write_data_i.enable &&
+              !(cfg_write_data_i.mask[cfg_write_data_i.root] &&
+                cfg_write_data_i.mask[cluster_id_q]))));
+    end
+  end
+`endif
+
   for (genvar entry = 0; entry < NumEntries; entry++) begin : g_entry
     // Configuration as software wrote it
     link_cfg_t     cfg_q;
@@ -228,7 +264,8 @@ module link_formal
     cluster_mask_t root_bit;
     link_state_t   state;
 
-    assign write = cfg_write_i && (cfg_write_index_i == combined_idx_t'(entry));
+    assign write = cfg_write_done && !cfg_write_refused &&
+        (cfg_write_index_i == combined_idx_t'(entry));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -470,6 +507,13 @@ module link_formal
                 (release_heard_q && (state.local_generation == release_heard_generation_q)));
         assert (!aborted || abort_allowed_q);
 
+        // WriteOverAbort_A and WriteUnsound_A
+        assert (!write || !((state.owed_abort && (state.owed != '0)) ||
+                            (state.local_owed ? state.local_abort :
+                                                (presented && (op.kind == LINK_OP_ABORT)))));
+        assert (!table_cfg.enable ||
+                (table_cfg.mask[table_cfg.root] && table_cfg.mask[cluster_id_q]));
+
         // Invariant for the induction
         assert (!release_heard_q || state.local_owed || !table_cfg.enable);
 `endif
@@ -521,6 +565,8 @@ module link_formal
       cover (link_out_valid && !link_out_ready_i && dut.out_any);
       cover (op_valid && !dut.op_attached_q && (op.kind == LINK_OP_RELEASE));
       cover (err_valid == 2'b11);
+      cover (cfg_write_i && !cfg_write_done);
+      cover (cfg_write_done && cfg_write_refused);
     end
   end
 `endif

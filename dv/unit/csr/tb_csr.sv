@@ -128,40 +128,46 @@ module tb_csr;
   logic                              link_write;
   combined_idx_t                     link_write_index;
   link_cfg_t                         link_write_data;
+  link_cfg_t                         link_write_keep;
+  logic                              link_write_done;
+  logic                              link_write_refused;
 
   asu_csr #(
       .NumErrSources(NumErrSources)
   ) dut (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .apb_i                 (apb),
-      .apb_o                 (apb_rsp),
-      .cfg_o                 (cfg),
-      .flush_o               (flush),
-      .flush_busy_i          (flush_busy),
-      .idle_i                (idle),
-      .err_valid_i           (err_valid),
-      .err_i                 (err_events),
-      .obj_cmd_valid_o       (cmd_valid),
-      .obj_cmd_ready_i       (cmd_ready),
-      .obj_cmd_o             (cmd),
-      .obj_cmd_done_i        (cmd_done),
-      .obj_cmd_state_i       (cmd_state),
-      .init_busy_i           (init_busy),
-      .thresh_valid_i        (thresh_valid),
-      .thresh_obj_i          (thresh_obj),
-      .parity_inject_o       (parity_inject),
-      .parity_inject_done_i  (parity_done),
-      .cluster_id_i          (cluster_id),
-      .link_reg_index_o      (link_reg_index),
-      .link_reg_cfg_i        (link_reg_cfg),
-      .link_reg_state_i      (link_reg_state),
-      .link_cfg_write_o      (link_write),
-      .link_cfg_write_index_o(link_write_index),
-      .link_cfg_write_data_o (link_write_data),
-      .tick_o                (tick),
-      .irq_error_o           (irq_error),
-      .irq_threshold_o       (irq_threshold)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .apb_i                   (apb),
+      .apb_o                   (apb_rsp),
+      .cfg_o                   (cfg),
+      .flush_o                 (flush),
+      .flush_busy_i            (flush_busy),
+      .idle_i                  (idle),
+      .err_valid_i             (err_valid),
+      .err_i                   (err_events),
+      .obj_cmd_valid_o         (cmd_valid),
+      .obj_cmd_ready_i         (cmd_ready),
+      .obj_cmd_o               (cmd),
+      .obj_cmd_done_i          (cmd_done),
+      .obj_cmd_state_i         (cmd_state),
+      .init_busy_i             (init_busy),
+      .thresh_valid_i          (thresh_valid),
+      .thresh_obj_i            (thresh_obj),
+      .parity_inject_o         (parity_inject),
+      .parity_inject_done_i    (parity_done),
+      .cluster_id_i            (cluster_id),
+      .link_reg_index_o        (link_reg_index),
+      .link_reg_cfg_i          (link_reg_cfg),
+      .link_reg_state_i        (link_reg_state),
+      .link_cfg_write_o        (link_write),
+      .link_cfg_write_index_o  (link_write_index),
+      .link_cfg_write_data_o   (link_write_data),
+      .link_cfg_write_keep_o   (link_write_keep),
+      .link_cfg_write_done_i   (link_write_done),
+      .link_cfg_write_refused_i(link_write_refused),
+      .tick_o                  (tick),
+      .irq_error_o             (irq_error),
+      .irq_threshold_o         (irq_threshold)
   );
 
   initial clk = 1'b0;
@@ -219,7 +225,6 @@ module tb_csr;
   // cycle, which holds PREADY low, then 2 until the transfer ends
   int                   m_link_phase;
   combined_idx_t        m_link_index;
-  link_cfg_t            m_link_cfg;
 
   // Object engine stub: its own record per object and the command in service
   obj_state_t           stub_objects        [BuiltObjects];
@@ -337,6 +342,16 @@ module tb_csr;
 
   function automatic bit link_refused(link_cfg_t entry);
     return entry.enable && (!entry.mask[entry.root] || !entry.mask[cluster_id]);
+  endfunction
+
+  // Fields a LINK_CFG write leaves to the entry, by the strobes of their bytes
+  function automatic link_cfg_t link_keep(logic [3:0] strb);
+    link_cfg_t keep;
+    keep.enable = !strb[0];
+    keep.root   = {2{!strb[0]}};
+    keep.mask   = {4{!strb[1]}};
+    keep.epoch  = {4{!strb[2]}};
+    return keep;
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] offset);
@@ -541,17 +556,32 @@ module tb_csr;
       wrote_tick   = 1'b0;
       thresh_clear = '0;
       thresh_word  = -1;
-      link_write_expected = 1'b0;
 
-      // A LINK_CFG write merges over the entry as it stands in its write cycle
-      // and is checked on that value. The write cycle is the first access
-      // cycle in which the entry owes no ABORT. A link register read takes the
-      // entry as it is in its first access cycle.
-      if (m_link_phase == 1 && apb.psel && apb.penable && !link_owes_abort(m_link_index)) begin
-        m_link_cfg          = link_merge(apb.paddr, apb.pwdata, apb.pstrb);
-        m_slverr_expect     = link_refused(m_link_cfg);
-        link_write_expected = !m_slverr_expect;
-        m_link_phase        = 2;
+      // A LINK_CFG write asks asu_link from its first access cycle on, with
+      // the written fields and the fields the strobes leave out, until the
+      // write cycle. That is the first access cycle in which the entry owes
+      // no ABORT, and the write is checked on the value it leaves merged over
+      // the entry as it stands then. A link register read takes the entry as
+      // it is in its first access cycle.
+      link_write_expected = m_link_phase == 1 && apb.psel && apb.penable;
+      if (link_write != link_write_expected) begin
+        fail($sformatf("link_cfg_write_o %0d, expected %0d", link_write, link_write_expected));
+      end else if (link_write && (link_write_index != m_link_index ||
+                                  link_write_data != link_cfg_value(apb.pwdata) ||
+                                  link_write_keep != link_keep(apb.pstrb))) begin
+        fail($sformatf(
+             "link write of entry %0d with %p keeping %p, expected entry %0d with %p keeping %p",
+             link_write_index,
+             link_write_data,
+             link_write_keep,
+             m_link_index,
+             link_cfg_value(apb.pwdata),
+             link_keep(apb.pstrb)
+             ));
+      end
+      if (link_write_expected && !link_owes_abort(m_link_index)) begin
+        m_slverr_expect = link_refused(link_merge(apb.paddr, apb.pwdata, apb.pstrb));
+        m_link_phase    = 2;
       end else if (m_link_phase == 3 && apb.psel && apb.penable) begin
         m_read_expect = model_read(apb.paddr);
         m_link_phase  = 4;
@@ -614,20 +644,6 @@ module tb_csr;
         m_link_phase = 0;
         m_setup_seen = 1'b0;
         m_cmd_phase  = 0;
-      end
-
-      // Link table write in the write cycle of an accepted LINK_CFG write
-      if (link_write != link_write_expected) begin
-        fail($sformatf("link_cfg_write_o %0d, expected %0d", link_write, link_write_expected));
-      end else if (link_write && (link_write_index != m_link_index ||
-                                  link_write_data != m_link_cfg)) begin
-        fail($sformatf(
-             "link write of entry %0d with %p, expected entry %0d with %p",
-             link_write_index,
-             link_write_data,
-             m_link_index,
-             m_link_cfg
-             ));
       end
 
       // Object command handshake and completion
@@ -806,7 +822,10 @@ module tb_csr;
     end
   end
 
-  // Link table stub. A write sets the entry and clears its state, and an
+  // Link table stub. As asu_link does, it answers a write request in the
+  // first cycle in which the entry owes no part of an abort, merges the
+  // fields left out from the entry, and refuses an enabled value without the
+  // root or this cluster. A write sets the entry and clears its state, and an
   // abort of the same entry in the same cycle then disables what it wrote,
   // as asu_link applies the write first.
   link_state_t state_random;
@@ -818,8 +837,22 @@ module tb_csr;
         (link_states[index].local_owed && link_states[index].local_abort);
   endfunction
 
+  link_cfg_t   stub_entry;
+  link_state_t stub_state;
+  link_cfg_t   stub_merged;
+
   assign link_reg_cfg   = link_table[link_reg_index];
   assign link_reg_state = link_states[link_reg_index];
+
+  assign stub_entry = link_table[link_write_index];
+  assign stub_state = link_states[link_write_index];
+  assign stub_merged = link_cfg_t'((link_write_data & ~link_write_keep) |
+                                   (stub_entry & link_write_keep));
+  assign link_write_done = link_write &&
+      !((stub_state.owed_abort && stub_state.owed != '0) ||
+        (stub_state.local_owed && stub_state.local_abort));
+  assign link_write_refused = stub_merged.enable &&
+      !(stub_merged.mask[stub_merged.root] && stub_merged.mask[cluster_id]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -844,14 +877,12 @@ module tb_csr;
         if (state_random.local_abort) state_random.local_owed = 1'b0;
         link_states[$urandom_range(LinkEntries-1)] <= state_random;
       end
-      if (link_write) begin
-        if (link_owes_abort(link_write_index))
-          fail($sformatf("LINK_CFG write of entry %0d cleared an owed abort", link_write_index));
-        link_table[link_write_index]  <= link_write_data;
+      if (link_write_done && !link_write_refused) begin
+        link_table[link_write_index]  <= stub_merged;
         link_states[link_write_index] <= '0;
         link_writes                   <= link_writes + 1;
         last_write_index              <= link_write_index;
-        last_write_cfg                <= link_write_data;
+        last_write_cfg                <= stub_merged;
       end
       if (abort_request) begin
         link_table[abort_index].enable <= 1'b0;

@@ -38,6 +38,9 @@ module tb_link;
   logic                            cfg_write;
   combined_idx_t                   cfg_write_index;
   link_cfg_t                       cfg_write_data;
+  link_cfg_t                       cfg_write_keep;
+  logic                            cfg_write_done;
+  logic                            cfg_write_refused;
   logic          [ NumEntries-1:0] combined;
   logic                            event_valid;
   link_event_t                     event_in;
@@ -51,31 +54,34 @@ module tb_link;
   asu_link #(
       .NumEntries(NumEntries)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .cluster_id_i     (cluster_id),
-      .cfg_i            (csr_cfg),
-      .link_out_valid_o (link_out_valid),
-      .link_out_ready_i (link_out_ready),
-      .link_out_o       (link_out),
-      .link_in_valid_i  (link_in_valid),
-      .link_in_ready_o  (link_in_ready),
-      .link_in_i        (link_in),
-      .reg_index_i      (reg_index),
-      .reg_cfg_o        (reg_cfg),
-      .reg_state_o      (reg_state),
-      .cfg_write_i      (cfg_write),
-      .cfg_write_index_i(cfg_write_index),
-      .cfg_write_data_i (cfg_write_data),
-      .combined_o       (combined),
-      .event_valid_i    (event_valid),
-      .event_i          (event_in),
-      .op_valid_o       (op_valid),
-      .op_ready_i       (op_ready),
-      .op_o             (op),
-      .err_valid_o      (err_valid),
-      .err_o            (err),
-      .idle_o           (idle)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cluster_id_i       (cluster_id),
+      .cfg_i              (csr_cfg),
+      .link_out_valid_o   (link_out_valid),
+      .link_out_ready_i   (link_out_ready),
+      .link_out_o         (link_out),
+      .link_in_valid_i    (link_in_valid),
+      .link_in_ready_o    (link_in_ready),
+      .link_in_i          (link_in),
+      .reg_index_i        (reg_index),
+      .reg_cfg_o          (reg_cfg),
+      .reg_state_o        (reg_state),
+      .cfg_write_i        (cfg_write),
+      .cfg_write_index_i  (cfg_write_index),
+      .cfg_write_data_i   (cfg_write_data),
+      .cfg_write_keep_i   (cfg_write_keep),
+      .cfg_write_done_o   (cfg_write_done),
+      .cfg_write_refused_o(cfg_write_refused),
+      .combined_o         (combined),
+      .event_valid_i      (event_valid),
+      .event_i            (event_in),
+      .op_valid_o         (op_valid),
+      .op_ready_i         (op_ready),
+      .op_o               (op),
+      .err_valid_o        (err_valid),
+      .err_o              (err),
+      .idle_o             (idle)
   );
 
   // Random numbers, xorshift64
@@ -128,6 +134,9 @@ module tb_link;
   err_event_t   m_log                  [NumLogPorts];
   bit           m_log_next_valid       [NumLogPorts];
   err_event_t   m_log_next             [NumLogPorts];
+  bit           m_write_done;
+  bit           m_write_refused;
+  link_cfg_t    m_write_cfg;
 
   // Scenario counts, from the model
   int unsigned  count_drop             [         16];
@@ -141,6 +150,9 @@ module tb_link;
   int unsigned  count_fast_arrive;
   int unsigned  count_sent;
   int unsigned  count_ops;
+  int unsigned  count_write_waits;
+  int unsigned  count_write_refused;
+  int unsigned  count_write_merged;
 
   function automatic cluster_mask_t cluster_bit(int unsigned cluster);
     return cluster_mask_t'(1) << cluster;
@@ -379,9 +391,9 @@ module tb_link;
       m_changed[i] = 1'b0;
     end
 
-    // Register write
-    if (cfg_write) begin
-      m_cfg[cfg_write_index] = cfg_write_data;
+    // Register write, decided before the edge
+    if (cfg_write && m_write_done && !m_write_refused) begin
+      m_cfg[cfg_write_index] = m_write_cfg;
       m_state[cfg_write_index] = '{default: 0};
       m_changed[cfg_write_index] = 1'b1;
     end
@@ -452,6 +464,51 @@ module tb_link;
     end
   endtask
 
+  // LINK_STATE as the register port shows it, with an operation presented
+  // for the entry standing in for a local operation it no longer owes
+  function automatic link_state_t model_view(int unsigned entry);
+    link_state_t view;
+    view.generation       = m_state[entry].generation;
+    view.arrived          = m_state[entry].arrived;
+    view.owed             = m_state[entry].owed;
+    view.owed_abort       = m_state[entry].owed_abort;
+    view.local_owed       = m_state[entry].local_owed;
+    view.local_abort      = m_state[entry].local_abort;
+    view.local_generation = m_state[entry].local_generation;
+    if (m_presented(entry) && !m_state[entry].local_owed) begin
+      view.local_owed       = 1'b1;
+      view.local_abort      = m_op.kind == LINK_OP_ABORT;
+      view.local_generation = m_op.generation;
+    end
+    return view;
+  endfunction
+
+  // A register write waits while its entry owes ABORT messages or an abort
+  // operation, and is refused when the value it leaves is enabled without
+  // the root or this cluster in the mask. Fields under the keep mask come
+  // from the entry as it stands.
+  task automatic model_write_decision();
+    link_state_t view;
+    int unsigned entry;
+    m_write_done    = 1'b0;
+    m_write_refused = 1'b0;
+    if (!cfg_write) begin
+      return;
+    end
+    entry = cfg_write_index;
+    view = model_view(entry);
+    m_write_done = !((view.owed_abort && view.owed != '0) || (view.local_owed && view.local_abort));
+    m_write_cfg.enable = cfg_write_keep.enable ? m_cfg[entry].enable : cfg_write_data.enable;
+    m_write_cfg.root = (cfg_write_data.root & ~cfg_write_keep.root) |
+        (m_cfg[entry].root & cfg_write_keep.root);
+    m_write_cfg.mask = (cfg_write_data.mask & ~cfg_write_keep.mask) |
+        (m_cfg[entry].mask & cfg_write_keep.mask);
+    m_write_cfg.epoch = (cfg_write_data.epoch & ~cfg_write_keep.epoch) |
+        (m_cfg[entry].epoch & cfg_write_keep.epoch);
+    m_write_refused = m_write_cfg.enable &&
+        !(m_write_cfg.mask[m_write_cfg.root] && m_write_cfg.mask[cluster_id]);
+  endtask
+
   function automatic bit model_idle();
     for (int entry = 0; entry < NumEntries; entry++) begin
       if (m_state[entry].owed != '0 || m_state[entry].local_owed) begin
@@ -477,10 +534,13 @@ module tb_link;
   link_msg_t   in_message;
   longint      in_taken_cycle;
 
+  // Register write, held until done
+  bit          write_pending;
+  int unsigned write_index;
+  link_cfg_t   write_data;
+  link_cfg_t   write_keep;
+
   // One-shot inputs of the next step
-  bit          next_write;
-  int unsigned next_write_index;
-  link_cfg_t   next_write_data;
   bit          next_event;
   link_event_t next_event_data;
 
@@ -502,6 +562,8 @@ module tb_link;
     $display("drops: generation %0d owed %0d format %0d", count_drop[6], count_drop[7],
              count_drop[9]);
     $display("messages sent %0d, operations taken %0d", count_sent, count_ops);
+    $display("write cycles waiting %0d, writes refused %0d, writes merged %0d", count_write_waits,
+             count_write_refused, count_write_merged);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -570,24 +632,33 @@ module tb_link;
   task automatic check_read_port();
     link_state_t expected;
     int unsigned entry;
-    entry                     = reg_index;
-    expected.generation       = m_state[entry].generation;
-    expected.arrived          = m_state[entry].arrived;
-    expected.owed             = m_state[entry].owed;
-    expected.owed_abort       = m_state[entry].owed_abort;
-    expected.local_owed       = m_state[entry].local_owed;
-    expected.local_abort      = m_state[entry].local_abort;
-    expected.local_generation = m_state[entry].local_generation;
-    if (m_presented(entry) && !m_state[entry].local_owed) begin
-      expected.local_owed       = 1'b1;
-      expected.local_abort      = m_op.kind == LINK_OP_ABORT;
-      expected.local_generation = m_op.generation;
-    end
+    entry    = reg_index;
+    expected = model_view(entry);
     if (reg_cfg !== m_cfg[entry]) begin
       fail($sformatf("LINK_CFG[%0d] %h, expected %h", entry, reg_cfg, m_cfg[entry]));
     end
     if (reg_state !== expected) begin
       fail($sformatf("LINK_STATE[%0d] %h, expected %h", entry, reg_state, expected));
+    end
+  endtask
+
+  // The write port answers done, and refused with it, in the cycle the model
+  // writes or refuses
+  task automatic check_write_port();
+    model_write_decision();
+    if (cfg_write_done !== m_write_done) begin
+      fail($sformatf("write done %b, expected %b", cfg_write_done, m_write_done));
+    end else if (m_write_done && cfg_write_refused !== m_write_refused) begin
+      fail($sformatf("write refused %b, expected %b", cfg_write_refused, m_write_refused));
+    end
+    if (cfg_write && !m_write_done) begin
+      count_write_waits++;
+    end
+    if (m_write_done && m_write_refused) begin
+      count_write_refused++;
+    end
+    if (m_write_done && !m_write_refused && cfg_write_keep != '0) begin
+      count_write_merged++;
     end
   endtask
 
@@ -626,14 +697,23 @@ module tb_link;
     drive_readies();
     link_in_valid   = in_pending;
     link_in         = in_message;
-    cfg_write       = next_write;
-    cfg_write_index = combined_idx_t'(next_write_index);
-    cfg_write_data  = next_write_data;
+    cfg_write       = write_pending;
+    cfg_write_index = combined_idx_t'(write_index);
+    cfg_write_data  = write_data;
+    cfg_write_keep  = write_keep;
+    // Without a request the write inputs carry noise. It comes from $urandom
+    // to leave the test's own random sequence as it was.
+    if (!write_pending) begin
+      cfg_write_index = combined_idx_t'($urandom);
+      cfg_write_data  = link_cfg_t'($urandom);
+      cfg_write_keep  = link_cfg_t'($urandom);
+    end
     event_valid     = next_event;
     event_in        = next_event_data;
     reg_index       = combined_idx_t'((watch_entry >= 0) ? watch_entry : rand_below(NumEntries));
     #1;
     check_read_port();
+    check_write_port();
 
     // Hand-offs seen at this edge
     if (link_out_valid && link_out_ready) begin
@@ -655,13 +735,15 @@ module tb_link;
     end
 
     model_step();
+    if (m_write_done) begin
+      write_pending = 1'b0;
+    end
     @(negedge clk);
     cycle++;
     if (cycle > WatchdogCycles) begin
       fail("watchdog expired");
       finish_test();
     end
-    next_write = 1'b0;
     next_event = 1'b0;
   endtask
 
@@ -694,14 +776,42 @@ module tb_link;
     in_message = message;
   endtask
 
+  // A register write is driven from the next step on and held until the
+  // link reports it done. A write still held is waited for first.
+  task automatic write_request(int unsigned entry, link_cfg_t data, link_cfg_t keep);
+    while (write_pending) begin
+      step();
+    end
+    write_pending = 1'b1;
+    write_index   = entry;
+    write_data    = data;
+    write_keep    = keep;
+  endtask
+
+  function automatic link_cfg_t make_cfg(bit enable, int unsigned root, cluster_mask_t mask,
+                                         int unsigned epoch);
+    link_cfg_t cfg;
+    cfg.enable = enable;
+    cfg.root   = cluster_id_t'(root);
+    cfg.mask   = mask;
+    cfg.epoch  = epoch_t'(epoch);
+    return cfg;
+  endfunction
+
+  // Fields kept from the entry for the LINK_CFG bytes whose strobe is clear:
+  // ENABLE and ROOT in byte 0, MASK in byte 1 and EPOCH in byte 2
+  function automatic link_cfg_t keep_of(bit [2:0] strobe);
+    link_cfg_t keep;
+    keep.enable = !strobe[0];
+    keep.root   = {ClusterIdWidth{!strobe[0]}};
+    keep.mask   = {NumClusters{!strobe[1]}};
+    keep.epoch  = {EpochWidth{!strobe[2]}};
+    return keep;
+  endfunction
+
   task automatic write_entry(int unsigned entry, bit enable, int unsigned root, cluster_mask_t mask,
                              int unsigned epoch);
-    next_write             = 1'b1;
-    next_write_index       = entry;
-    next_write_data.enable = enable;
-    next_write_data.root   = cluster_id_t'(root);
-    next_write_data.mask   = mask;
-    next_write_data.epoch  = epoch_t'(epoch);
+    write_request(entry, make_cfg(enable, root, mask, epoch), '0);
   endtask
 
   task automatic complete(int unsigned entry, bit generation);
@@ -721,7 +831,7 @@ module tb_link;
   task automatic drain();
     int unsigned waited;
     waited = 0;
-    while (in_pending || !model_idle() || m_message_valid) begin
+    while (in_pending || write_pending || !model_idle() || m_message_valid) begin
       step();
       if (++waited > 5000) begin
         fail("link did not drain");
@@ -737,7 +847,7 @@ module tb_link;
     link_in_valid = 1'b0;
     cfg_write     = 1'b0;
     event_valid   = 1'b0;
-    next_write    = 1'b0;
+    write_pending = 1'b0;
     next_event    = 1'b0;
     model_reset();
     repeat (cycles) begin
@@ -870,9 +980,10 @@ module tb_link;
     in_pending        = 1'b0;
     in_message        = '0;
     watch_entry       = -1;
-    next_write        = 1'b0;
-    next_write_index  = 0;
-    next_write_data   = '0;
+    write_pending     = 1'b0;
+    write_index       = 0;
+    write_data        = '0;
+    write_keep        = '0;
     next_event        = 1'b0;
     next_event_data   = '0;
     link_in_valid     = 1'b0;
@@ -882,6 +993,7 @@ module tb_link;
     cfg_write         = 1'b0;
     cfg_write_index   = '0;
     cfg_write_data    = '0;
+    cfg_write_keep    = '0;
     event_valid       = 1'b0;
     event_in          = '0;
     reg_index         = '0;
@@ -901,6 +1013,9 @@ module tb_link;
     count_complete_dropped = 0;
     count_detached         = 0;
     count_fast_arrive      = 0;
+    count_write_waits      = 0;
+    count_write_refused    = 0;
+    count_write_merged     = 0;
 
     apply_reset(4);
     run_test();

@@ -763,8 +763,8 @@ task automatic test_state_kept();
   sent.delete();
   expect_state(4, '0, "after the presented release ran");
 
-  // The same with an ABORT operation, which names generation 0 once the write
-  // has cleared the entry
+  // An ABORT operation presented to the engine holds a write off until the
+  // engine takes it
   write_entry(5, 1'b1, a, pair, 9);
   step();
   for (int unsigned generation = 0; generation < 2; generation++) begin
@@ -779,14 +779,17 @@ task automatic test_state_kept();
   steps(4);
   expect_state(5, state_value(1, '0, '0, 0, 1, 1, 1), "ABORT operation presented");
   write_entry(5, 1'b0, a, pair, 9);
-  step();
-  expect_state(5, state_value(0, '0, '0, 0, 1, 1, 0), "ABORT operation presented before a write");
+  steps(4);
+  if (!write_pending) begin
+    fail("write done while an ABORT operation was presented");
+  end
+  expect_state(5, state_value(1, '0, '0, 0, 1, 1, 1), "write held off by an ABORT operation");
   op_ready_percent = 100;
   settle();
   expect_op(LINK_OP_ABORT, 5, 1'b0);
   expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(5));
   sent.delete();
-  expect_state(5, '0, "after the presented ABORT operation ran");
+  expect_state(5, '0, "written once the ABORT operation ran");
 
   expect_nothing_sent();
   expect_no_logs();
@@ -848,6 +851,146 @@ task automatic test_budgets();
   $display("RELEASE taken to operation valid: %0d cycles", operation_cycles);
 endtask
 
+// Register writes with strobes left out, refused values, and the wait for an
+// owed abort: ABORTs behind a held link output and an abort operation behind
+// a busy engine
+task automatic test_write_merge();
+  int unsigned   self_id;
+  int unsigned   a;
+  int unsigned   b;
+  int unsigned   waited;
+  cluster_mask_t pair;
+  cluster_mask_t three;
+  link_cfg_t     expected;
+  self_id = cluster_id;
+  a       = cluster_after(1);
+  b       = cluster_after(2);
+  pair    = cluster_bit(self_id) | cluster_bit(a);
+  three   = pair | cluster_bit(b);
+
+  // Only EPOCH written, then only MASK, then ENABLE and ROOT
+  watch_entry = 6;
+  write_entry(6, 1'b1, self_id, three, 3);
+  step();
+  write_request(6, make_cfg(1'b0, a, 4'h0, 11), keep_of(3'b100));
+  step();
+  expected = make_cfg(1'b1, self_id, three, 3);
+  expected.epoch = 4'd11;
+  if (m_cfg[6] !== expected || reg_cfg !== expected) begin
+    fail($sformatf("EPOCH alone: entry %h, expected %h", reg_cfg, expected));
+  end
+  write_request(6, make_cfg(1'b0, a, pair, 0), keep_of(3'b010));
+  step();
+  expected.mask = pair;
+  if (m_cfg[6] !== expected) begin
+    fail($sformatf("MASK alone: entry %h, expected %h", m_cfg[6], expected));
+  end
+  write_request(6, make_cfg(1'b0, a, 4'h0, 0), keep_of(3'b001));
+  step();
+  expected.enable = 1'b0;
+  expected.root   = cluster_id_t'(a);
+  if (m_cfg[6] !== expected) begin
+    fail($sformatf("ENABLE and ROOT alone: entry %h, expected %h", m_cfg[6], expected));
+  end
+
+  // Refused: the value left is enabled without this cluster or the root
+  waited = count_write_refused;
+  write_entry(6, 1'b1, a, cluster_bit(a), 5);
+  step();
+  write_request(6, make_cfg(1'b1, b, 4'h0, 0), keep_of(3'b001));
+  step();
+  write_request(6, make_cfg(1'b1, a, cluster_bit(a), 0), keep_of(3'b011));
+  step();
+  if (count_write_refused != waited + 3 || m_cfg[6] !== expected) begin
+    fail($sformatf("refused writes: %0d refused, entry %h", count_write_refused - waited,
+                   m_cfg[6]));
+  end
+
+  // ENABLE over a mask that lacks the root is refused, while the same
+  // write over a full mask is taken
+  write_request(6, make_cfg(1'b0, 0, cluster_bit(self_id), 0), keep_of(3'b010));
+  step();
+  write_request(6, make_cfg(1'b1, a, 4'h0, 0), keep_of(3'b001));
+  step();
+  if (m_cfg[6].enable) begin
+    fail("ENABLE taken over a mask without the root");
+  end
+  write_request(6, make_cfg(1'b0, 0, three, 0), keep_of(3'b010));
+  step();
+  write_request(6, make_cfg(1'b1, self_id, 4'h0, 0), keep_of(3'b001));
+  step();
+  expected = make_cfg(1'b1, self_id, three, 11);
+  if (m_cfg[6] !== expected) begin
+    fail($sformatf("ENABLE over a full mask: entry %h, expected %h", m_cfg[6], expected));
+  end
+
+  // An abort at the root with the link output held: the write waits until
+  // the last ABORT has entered the output register
+  out_ready_percent = 0;
+  trigger(6);
+  steps(2);
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(6));
+  write_request(6, make_cfg(1'b1, self_id, three, 12), keep_of(3'b100));
+  waited = count_write_waits;
+  steps(10);
+  if (!write_pending || m_state[6].owed == '0 || count_write_waits != waited + 10) begin
+    fail($sformatf("write not held off by owed ABORTs: state %h", state_of(6)));
+  end
+  out_ready_percent = 100;
+  drain();
+  expect_sent(make_message(LINK_ABORT, a, self_id, 6, 11, 1'b0));
+  expect_sent(make_message(LINK_ABORT, b, self_id, 6, 11, 1'b0));
+  expected = make_cfg(1'b0, self_id, three, 12);
+  if (m_cfg[6] !== expected) begin
+    fail($sformatf("write after the ABORTs: entry %h, expected %h", m_cfg[6], expected));
+  end
+
+  // A received ABORT at a member with the engine busy: the write waits for
+  // the abort operation, and EPOCH alone keeps the entry disabled
+  write_entry(7, 1'b1, a, pair, 4);
+  step();
+  watch_entry      = 7;
+  op_ready_percent = 0;
+  send(make_message(LINK_ABORT, self_id, a, 7, 4, 1'b0));
+  steps(3);
+  write_request(7, make_cfg(1'b1, 0, 4'h0, 5), keep_of(3'b100));
+  waited = count_write_waits;
+  steps(6);
+  if (!write_pending || count_write_waits != waited + 6) begin
+    fail("write not held off by the abort operation");
+  end
+  op_ready_percent = 100;
+  drain();
+  expect_op(LINK_OP_ABORT, 7, 1'b0);
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(7));
+  expected = make_cfg(1'b0, a, pair, 5);
+  if (m_cfg[7] !== expected) begin
+    fail($sformatf("EPOCH after the abort: entry %h, expected %h", m_cfg[7], expected));
+  end
+
+  // A trigger in the cycle of a write that keeps ENABLE acts on the written
+  // value
+  write_entry(8, 1'b1, a, pair, 2);
+  step();
+  write_request(8, make_cfg(1'b0, 0, 4'h0, 3), keep_of(3'b100));
+  trigger(8);
+  settle();
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(8));
+  expect_sent(make_message(LINK_ABORT, a, self_id, 8, 3, 1'b0));
+  if (m_cfg[8] !== make_cfg(1'b0, a, pair, 3)) begin
+    fail($sformatf("trigger in the cycle of a write: entry %h", m_cfg[8]));
+  end
+
+  if (count_write_merged == 0) begin
+    fail("no merged write seen");
+  end
+  expect_nothing_sent();
+  expect_no_logs();
+  if (ops_taken.size() != 0) begin
+    fail($sformatf("extra operation %h", ops_taken[0]));
+  end
+endtask
+
 // An entry for random traffic, most often an enabled one
 function automatic int unsigned pick_entry();
   int unsigned enabled[$];
@@ -869,11 +1012,13 @@ task automatic random_stimulus();
   int unsigned root;
   bit          is_root;
 
-  if (chance(5)) begin
+  if (!write_pending && chance(5)) begin
+    link_cfg_t data;
     entry = rand_below(NumEntries);
     root  = rand_below(NumClusters);
-    write_entry(entry, chance(90), root, random_mask(root), chance(70
-                ) ? (m_cfg[entry].epoch + 1) % 16 : rand_below(16));
+    data = make_cfg(chance(90), root, chance(90) ? random_mask(root) : cluster_mask_t'(rand64()),
+                    chance(70) ? (m_cfg[entry].epoch + 1) % 16 : rand_below(16));
+    write_request(entry, data, chance(75) ? link_cfg_t'(0) : keep_of(3'(rand64())));
   end
 
   if (chance(30)) begin
@@ -958,6 +1103,9 @@ task automatic test_random();
       count_detached == 0) begin
     fail("random traffic missed completions, aborts or detached operations");
   end
+  if (count_write_waits == 0 || count_write_refused == 0 || count_write_merged == 0) begin
+    fail("random traffic missed writes that wait, are refused or merge");
+  end
 endtask
 
 task automatic test_reset_traffic();
@@ -978,6 +1126,7 @@ task automatic run_test();
     "root_abort_owed": test_root_abort_owed();
     "write_clears":   test_write_clears();
     "state_kept":     test_state_kept();
+    "write_merge":    test_write_merge();
     "budgets":        test_budgets();
     "random":         test_random();
     "reset_traffic":  test_reset_traffic();
