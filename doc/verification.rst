@@ -3191,10 +3191,17 @@ the link, once each. The model expects one wait state on every LINK_CFG and
 LINK_STATE read, with the entry taken in the first access cycle. A LINK_CFG
 write takes at least one wait state and more while its entry owes ABORTs or
 an abort operation, and its unstrobed bytes come from the entry of the cycle
-in which it is written. The stub lets owed ABORTs and abort operations drain
-at random, can disable an entry as an abort does in a chosen cycle of a
-write, and fails any write that reaches the link while its entry still owes
-part of an abort.
+in which it is written. The register block only holds the write request,
+with the written fields and a keep mask from flops, until the link answers
+done or refused. The stub stands in for ``asu_link`` there: it merges the
+kept fields from its entry, refuses a value without the root or this
+cluster, and holds the request while the entry owes part of an abort. It
+lets owed ABORTs and abort operations drain at random and can disable an
+entry as an abort does in a chosen cycle of a write. The model checks the
+request payload in every access cycle until the write cycle, and PREADY and
+PSLVERR as before. The merge, the refusal and the wait inside the entries are
+checked by the link unit bench (``write_merge``, ``state_kept``) and the
+``link`` proofs.
 
 .. list-table::
    :header-rows: 1

@@ -455,6 +455,7 @@ module asu_link
 
   // Register write: held until done, never over an owed abort, and an enabled
   // entry keeps the root and this cluster
+`ifndef SYNTHESIS
   link_cfg_t                                                   written_cfg;
   logic                                                        written_members;
   entry_mask_t                                                 written_over_abort;
@@ -475,6 +476,7 @@ module asu_link
                                             (op_presented[entry] && (op_q.kind == LINK_OP_ABORT))));
     end
   end
+`endif
 
   `ASU_ASSERT_HANDSHAKE(CfgWriteStable_A, cfg_write_i, cfg_write_done_o, write_request)
   `ASU_ASSERT_KNOWN(CfgWriteKnown_A, {cfg_write_i, cfg_write_done_o})
