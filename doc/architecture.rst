@@ -358,6 +358,14 @@ local_abort       1     the owed operation is an abort, otherwise a release
 local_generation  1     the generation the owed release names
 ================  ====  ==============================================================
 
+A LINK_CFG write reaches the table as a request from flops in the register
+block, with the written fields and a keep mask for the bytes whose strobe was
+clear. The addressed entry merges the kept fields from its own configuration,
+refuses a value without the root or this cluster, and holds the request while
+it still owes ABORTs or an abort operation, because the write clears its
+state. It answers done, with refused where that applies, and the register
+block ends the APB transfer in the next cycle.
+
 An entry applies the updates of one cycle in a fixed order: the register
 write, the hand-offs to the output and operation registers, the engine's
 event and then the received message. Each is judged against the state that
@@ -496,20 +504,20 @@ cycles with a 24-cycle home    24-cycle home, ACQUIRE the cycle after the miss
 wake within 10 cycles          six cycles from a core post and seven from a
                                doorbell beat to the wake at the port, six
                                from a notice (``make test``)
-area under 40,000 um2          19,789 um2 of standard cells and one
+area under 40,000 um2          20,384 um2 of standard cells and one
                                fakeram_256x128 of 1,376 um2 in the full
                                instance (``make synth``)
 533 MHz                        one 32-bit add per stage, registered SRAM
-                               output, registered CAM compares, +362 ps of
-                               setup slack in the full instance and +178 ps
+                               output, registered CAM compares, +350 ps of
+                               setup slack in the full instance and +213 ps
                                in the reduced build (``make synth``)
 =============================  ===============================================
 
 Layout
 ------
 
-The full instance synthesizes to 146,498 cells and the reduced build of 64
-objects and 8 monitors to 134,598 cells and 18,072 um2 (``make synth`` and
+The full instance synthesizes to 151,340 cells and the reduced build of 64
+objects and 8 monitors to 139,422 cells and 18,694 um2 (``make synth`` and
 ``make synth SYNTH_BUILD=reduced``). The two are close because the tracker,
 the waiter pool and the filter keep their sizes in both. Both are far above
 the 40,000 cells up to which the specification has ``make pnr`` take a whole
@@ -554,6 +562,20 @@ ignores, are an example). The reset gets a
 tenth of the period in every piece, because it comes from one flop and each
 piece buffers its own reset tree. The times are written to
 ``syn/budgets.tcl``, which is generated and committed.
+
+The rule stretches the synthesized delay of each segment, but it reserves
+nothing for the input and output buffers that the flow places at the ports of
+a piece, about 60 ps at WC for one crossing. A unit that passes a signal
+through a few gates between two ports, or closes a path a few gates after its
+input, can therefore miss in layout although the whole path has slack. We met
+this on the LINK_CFG write. With the merge of the unstrobed bytes and the wait
+for an owed abort in the register block, the write ran from the link table's
+read port through ``asu_csr`` back into the table. The register block now
+sends the written fields, a keep mask and the request from flops, and each
+link entry merges, checks and holds its own write, so no part of the path
+crosses a piece twice. ``asu_csr`` still closes the refusal answer from
+``asu_link`` into its PSLVERR register a few gates after its input, and its
+layout misses there by 14 ps (README, Layout).
 
 For hold, every unit assumes that its inputs may change right at the clock
 edge and promises nothing more of its outputs, so the minimum input and
