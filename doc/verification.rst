@@ -3584,9 +3584,9 @@ On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches and
 95 of 95 cover points over every unit. Combined barriers added the cover
 points listed under Combined barriers, and ring objects those listed under
 Ring checks in the RTL. On this tree ``make coverage`` in ``.ci/run`` gives
-99.8 % of lines, 99.7 % of branches and 146 of 146 cover points. Data of the
-four-cluster bench from an earlier run on the same RTL, merged in, left every
-figure of the report the same. The reduced bench was not run with coverage.
+99.8 % of lines, 99.7 % of branches and 160 of 160 cover points, with
+``asu_tracker`` lowest at 98.8 % of lines and 98.1 % of branches. The reduced
+and four-cluster benches were not run with coverage on this tree.
 The link unit test ``root_abort_owed`` was added for ``AbortReplacesOwed_C``,
 which the other unit, link and top-level tests left unhit.
 

@@ -175,20 +175,27 @@ Standard cells per unit, full instance (`make synth`):
 ### Tests and sign-off checks
 
 The tests, proofs, coverage, mutants, lint and elaboration below passed in one
-`.ci/run` on a clean clone of this tree with an empty HOME, in 2,508 s on
-eight cores (lint 58 s, elab 23 s, formal 578 s, test 598 s, coverage 574 s,
-mutants 677 s). The test step ran on an otherwise idle machine. The global
-route of the second `asu_sobj` layout (Layout) ran beside the formal step, and
-its detailed route beside the coverage and mutant steps, so those three steps
-took longer than they would alone. In that run `make coverage` ran the 330
-tests and 1 known issue of the top testbench and the unit benches.
+`.ci/run` on a clean clone of this tree with an empty HOME, on an otherwise
+idle machine with eight cores, in 1,312 s:
+
+| Step | Seconds |
+|---|---|
+| `make lint` | 28 |
+| `make elab` | 9 |
+| `make formal` | 200 |
+| `make test` | 431 |
+| `make coverage` | 307 |
+| `make mutants` | 337 |
+
+In that run `make coverage` ran the 377 tests and 1 known issue of the top
+testbench and the unit benches.
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 149 runs on the full build and 36 on the reduced build, four-cluster bench 14, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 25, object engine 50 and cluster link 25) | 380 pass and 1 known issue (below) | `make test` |
-| formal proofs | 51 of 51 pass, depths in `dv/formal/README.rst` | `make formal` |
-| mutants, one-line faults in the table of `dv/mutants/` | 42 rows, none surviving and none waived: 38 killed, and M04, M26, M38 and M42 proved equivalent by eqy | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file: 99.8 % of lines, 99.7 % of branches, 146 of 146 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches. Data of the four-cluster bench from an earlier run on the same RTL, merged in, left the report the same. The reduced bench was not run with coverage | `make coverage` |
+| unit and top-level tests (top bench 173 runs on the full build and 37 on the reduced build, four-cluster bench 16, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 32, object engine 64 and cluster link 27) | 430 pass and 1 known issue (below) | `make test` |
+| formal proofs | 53 of 53 pass, depths in `dv/formal/README.rst` | `make formal` |
+| mutants, one-line faults in the table of `dv/mutants/` | 53 rows, none surviving and none waived: 49 killed, and M04, M26, M38 and M42 proved equivalent by eqy | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.8 % of lines and 98.1 % of branches): 99.8 % of lines, 99.7 % of branches, 160 of 160 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches. The reduced and four-cluster benches were not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 | protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states | `make model` |
 | gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
@@ -213,9 +220,13 @@ against this tree's SDC and budget file. The RTL of `asu_sobj`, `asu_csr` and
 `asu_link` after the last change of the LINK_CFG write. Those three were laid
 out from the RTL of this tree, `asu_sobj` from scratch. The other pieces have
 the RTL of the tree before it. `asu_dma` was laid out on this tree with an
-earlier budget file, and `asu_ingress`, `asu_resp`, `asu_alu` and `asu_own`
-from the tree before it with its budget file, and each was then checked by
-`make pnr-report` against this tree's budget file.
+earlier budget file, and `asu_ingress`, `asu_resp` and `asu_alu` from the
+tree before it with its budget file, and each was then checked by
+`make pnr-report` against this tree's budget file. `asu_own`, laid out in the
+same way, missed setup at WC by 41.2 ps against this tree's file on the
+feedthrough from `flush_i` to `flush_busy_o`, whose window the new budgets
+narrowed to 130 ps, and was laid out again with this tree's budget file,
+which is the row below.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -226,7 +237,7 @@ from the tree before it with its budget file, and each was then checked by
 | asu_ingress | 4,232 | 540 | 56 % | 4,469 / 0 | 0 | +102.5 / 0.0 | +37.1 / 0.0 | +191.9 / 0.0 | +18.8 / 0.0 | 6 | met |
 | asu_resp | 9,354 | 1,359 | 53 % | 9,658 / 0 | 0 | +62.2 / 0.0 | +44.2 / 0.0 | +150.4 / 0.0 | +19.7 / 0.0 | 24 | met |
 | asu_alu | 5,399 | 629 | 58 % | 6,087 / 0 | 0 | +39.0 / 0.0 | +30.4 / 0.0 | +117.1 / 0.0 | +16.6 / 0.0 | 10 | met |
-@OWNROW@
+| asu_own | 16,088 | 2,195 | 51 % | 16,219 / 0 | 0 | +25.9 / 0.0 | +43.7 / 0.0 | +80.3 / 0.0 | +19.7 / 0.0 | 32 | met |
 
 `asu_tracker` and `asu_mon` were not laid out on this tree, and their routed
 results of the tree before it are not kept on this machine, so
@@ -322,7 +333,7 @@ a signal half the period, and the budgets were generated again.
   overflow slot, so random traffic accepts a wake by another line of the
   same hash for every arm. Only `mon_hash_collision` checks that an exact
   monitor ignores a colliding line.
-- The full instance has 146,498 cells after synthesis, more than twice the
+- The full instance has 151,340 cells after synthesis, more than twice the
   plan's estimate of about 60,000. The tracker, the monitor unit and the
   waiter pool are the largest units. The area is still below half of the
   target.
@@ -338,15 +349,6 @@ a signal half the period, and the budgets were generated again.
   reason beside it and an assertion that they agree: `used_q` in
   `asu_dma_read` (R queue plus reads in flight) and `queue_count_q` in
   `asu_own_release` (its valid bits).
-- `.ci/run` takes longer than the half hour aimed at. Its one run on this
-  tree took 2,508 s, with a layout run beside its formal, coverage and mutant
-  steps (Tests and sign-off checks). The test step alone took 598 s on an
-  idle machine, most of it the build of the four-cluster bench (304 s) and
-  its `frame` test, which runs over 1,000 generations. CI of the previous
-  tree took 2,162 s. This tree leaves the reduced and four-cluster benches
-  out of `make coverage`, runs the tests and proofs longest first and builds
-  the link unit bench in about a minute instead of ten, but a whole run of it
-  on an idle machine has not been timed.
 - The four-cluster bench carries atomics and monitor arms in `mixed` only,
   without caching-core stores on its atomic lines, full monitors, quota
   pressure or a reset under that traffic, which are tested on one instance.
@@ -355,6 +357,25 @@ a signal half the period, and the budgets were generated again.
   (`link_drops`, `link_epoch`).
 - `sobj-kept` checks that an answer comes at most once and before idle, not
   its value.
+- `make pnr` of this tree misses setup at WC in two pieces. `asu_sobj`,
+  laid out once from scratch, misses by 1.6 ps (TNS -3.3 ps) on an inner path
+  from the compute stage's record register to the amount registers of the
+  waiter pool. `asu_csr` misses by 14.1 ps on the path from the link's refusal
+  answer to its PSLVERR register, in its second layout on this tree (the first
+  missed by 93.9 ps on the LINK_CFG write path that the RTL then moved into
+  the link entries). Every other check of both pieces is met. A third try was
+  not run in this work.
+- The port budget rule (`syn/budget.tcl`) reserves nothing for the input and
+  output buffers that the flow places at the ports of a piece, so a piece
+  that closes a path a few gates after an input, or passes a signal through a
+  few gates, gets a window that layout can miss. This caused the `asu_csr`
+  miss above and the 41.2 ps miss of the earlier `asu_own` layout against this
+  tree's budgets (`flush_i` to `flush_busy_o`). A floor per crossing in the
+  rule would need every piece checked again.
+- `asu_tracker` and `asu_mon` were not laid out on this tree, and their
+  routed results from the tree before it are not kept on this machine, so
+  `make pnr-report` did not check them against this tree's budget file. Their
+  RTL has not changed since they met every check of that tree.
 - A LINK_CFG write waits while its entry owes part of an abort, so that a
   write cannot clear ABORTs or an abort operation still owed. That wait lasts
   as long as the fabric holds the link output or the core response channel
