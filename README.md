@@ -39,8 +39,10 @@ register block and the package. It also fixes the findings of a read-through
 of the combined-barrier work: a LINK_CFG write with partial strobes now merges
 the entry as it is when written and waits until an abort it meets has been
 passed on, and the link registers are a module of their own (`asu_csr_link`).
-What was run on this tree, and what was not, is listed under Measured results
-and Known issues.
+Every test, proof, coverage and mutant check passes on this tree, and so do
+`make synth` and `make gls`. `make pnr` is not closed: two pieces miss setup
+at the slow corner by a few ps and two were not laid out (Layout, Known
+issues).
 
 ## Features
 
@@ -141,8 +143,8 @@ keeps the same macro.
 | cells, full instance | none set | 151,340 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 139,422, 18,694 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +350 ps full, +213 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | all 10 pieces met every check (Layout), `asu_sobj` in its second run | `make pnr` |
-| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` and `link_member` pass, all 20 control outputs known | `make gls` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 6 of 8 pieces checked met every check. `asu_sobj` misses WC setup by 1.6 ps and `asu_csr` by 14.1 ps, and `asu_tracker` and `asu_mon` were not checked (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, ring post, take and READ included) and `link_member` pass, all 20 control outputs known | `make gls` |
 
 The latencies are counted as for the 1.0 wake figures, from the cycle of the
 accepting handshake to the cycle before the response is seen valid. The
