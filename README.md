@@ -266,6 +266,12 @@ The ASAP7 slow corner is WC and the fast one BC. Cells and area count
 standard cells without fill and tap cells. The flow times were taken with two
 to four layouts and the simulations of this work side by side on eight cores.
 
+`make gls` on the netlist of this tree's `make synth` passed `gls_smoke` (491
+responses, 242 grants and releases, a ring post of 3, a take of 2 granted at
+its slot and a ring READ among them) and `link_member` with cluster id 2 (35
+responses through the link ports), and all 20 control outputs of the netlist
+were known in reset and for 200 idle cycles after it.
+
 ### Layout of Release 1.0
 
 The layout below was made on the Release 1.0 tree and is kept as that
