@@ -86,8 +86,12 @@ export PLACE_DENSITY    ?= 0.60
 # corner the extracted route took about 20 ps off the hold slack of the macro's
 # write-data pins in asu_sobj, whose 50 ps hold time leaves little room, so that
 # piece asks the repair for twice the margin.
+# With ring objects the extracted route of asu_sobj also took about 17 ps off
+# the setup slack of its compute stage, so that piece asks for 30 ps of setup
+# margin as well.
 ifeq ($(ASU_DESIGN),asu_sobj)
   export HOLD_SLACK_MARGIN ?= 40
+  export SETUP_SLACK_MARGIN ?= 30
 endif
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 15

@@ -40,9 +40,9 @@ of the combined-barrier work: a LINK_CFG write with partial strobes now merges
 the entry as it is when written and waits until an abort it meets has been
 passed on, and the link registers are a module of their own (`asu_csr_link`).
 Every test, proof, coverage and mutant check passes on this tree, and so do
-`make synth` and `make gls`. `make pnr` is not closed: two pieces miss setup
-at the slow corner by a few ps and two were not laid out (Layout, Known
-issues).
+`make synth` and `make gls`. `make pnr` is not closed: `asu_csr` misses
+setup at the slow corner by 14.1 ps, and `asu_tracker` and `asu_mon` were not
+laid out (Layout, Known issues).
 
 ## Features
 
@@ -143,7 +143,7 @@ keeps the same macro.
 | cells, full instance | none set | 151,340 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 139,422, 18,694 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +350 ps full, +213 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 6 of 8 pieces checked met every check. `asu_sobj` misses WC setup by 1.6 ps and `asu_csr` by 14.1 ps, and `asu_tracker` and `asu_mon` were not checked (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 7 of 8 pieces checked met every check (`asu_sobj` in its second run). `asu_csr` misses WC setup by 14.1 ps, and `asu_tracker` and `asu_mon` were not checked (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, ring post, take and READ included) and `link_member` pass, all 20 control outputs known | `make gls` |
 
 The latencies are counted as for the 1.0 wake figures, from the cycle of the
@@ -232,7 +232,7 @@ which is the row below.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| asu_sobj | 31,700 | 4,580 | 52 % | 31,840 / 0 | 0 | -1.6 / -3.3 | +80.5 / 0.0 | +134.5 / 0.0 | +40.5 / 0.0 | 82 | setup missed at WC |
+| asu_sobj | 31,705 | 4,581 | 52 % | 31,845 / 0 | 0 | +51.0 / 0.0 | +80.3 / 0.0 | +135.3 / 0.0 | +42.1 / 0.0 | 20 | met |
 | asu_csr | 6,819 | 846 | 57 % | 7,287 / 0 | 0 | -14.1 / -14.1 | +48.0 / 0.0 | +55.8 / 0.0 | +21.3 / 0.0 | 18 | setup missed at WC |
 | asu_link | 9,431 | 1,057 | 52 % | 9,490 / 0 | 0 | +1.5 / 0.0 | +43.4 / 0.0 | +113.7 / 0.0 | +19.2 / 0.0 | 25 | met |
 | asu_dma | 3,782 | 522 | 54 % | 4,006 / 0 | 0 | +127.1 / 0.0 | +37.9 / 0.0 | +219.6 / 0.0 | +18.9 / 0.0 | 7 | met |
@@ -246,13 +246,18 @@ results of the tree before it are not kept on this machine, so
 `make pnr-report` could not check them against this tree's budget file (Known
 issues).
 
-`asu_sobj` misses setup at WC by 1.6 ps on an inner path, from the compute
-stage's record register to the amount registers of the waiter pool, and meets
-every other check. Its detailed route was ended once by the kernel's
-out-of-memory killer while other layouts and simulations shared the machine,
-and was started again from its global route, so its flow time is the sum of
-both starts. It was laid out with the budget file of an earlier synthesis of
-this tree. Against this tree's file its worst endpoints are all inside the piece.
+`asu_sobj` was laid out twice. The first run, from scratch (82 min, with one
+restart of its detailed route from its global route after the kernel's
+out-of-memory killer ended it beside other layouts), missed setup at WC by
+1.6 ps (TNS -3.3 ps) on an inner path from the compute stage's record
+register to the amount registers of the waiter pool, where the extracted
+route took about 17 ps off the slack that the repair had left. `syn/config.mk`
+now asks the repair of `asu_sobj` for 30 ps of setup margin. The second run,
+in the row above, took the first run's clock tree and ran global routing with
+that margin, detailed routing and the rest of the flow, so its flow time
+counts only those steps. A whole `make pnr UNIT=sobj` from scratch with the
+30 ps margin has not been run. Both runs used the budget file of an earlier
+synthesis of this tree and were checked against this tree's file.
 
 `asu_csr` misses setup at WC by 14.1 ps on the path from
 `link_cfg_write_refused_i` to its PSLVERR register, a few gates inside the
@@ -365,14 +370,13 @@ a signal half the period, and the budgets were generated again.
   (`link_drops`, `link_epoch`).
 - `sobj-kept` checks that an answer comes at most once and before idle, not
   its value.
-- `make pnr` of this tree misses setup at WC in two pieces. `asu_sobj`,
-  laid out once from scratch, misses by 1.6 ps (TNS -3.3 ps) on an inner path
-  from the compute stage's record register to the amount registers of the
-  waiter pool. `asu_csr` misses by 14.1 ps on the path from the link's refusal
-  answer to its PSLVERR register, in its second layout on this tree (the first
-  missed by 93.9 ps on the LINK_CFG write path that the RTL then moved into
-  the link entries). Every other check of both pieces is met. A third try was
-  not run in this work.
+- `make pnr` of `asu_csr` misses setup at WC by 14.1 ps on the path from
+  the link's refusal answer to its PSLVERR register, in its second layout on
+  this tree (the first missed by 93.9 ps on the LINK_CFG write path that the
+  RTL then moved into the link entries). Every other check is met. The second
+  `asu_sobj` layout met every check after resuming from the first run's clock
+  tree with a larger setup margin, and a whole run from scratch with that
+  margin has not been done.
 - The port budget rule (`syn/budget.tcl`) reserves nothing for the input and
   output buffers that the flow places at the ports of a piece, so a piece
   that closes a path a few gates after an input, or passes a signal through a
