@@ -595,7 +595,9 @@ piece.
 The flow repairs setup and hold on its estimate of the wires after global
 routing, which the extracted wires of the routed piece miss by a few ps. We
 ask the repair for 15 ps of setup margin and 20 ps of hold margin
-(``syn/config.mk``), so that the routed piece still meets both. The sign-off
+(``syn/config.mk``), so that the routed piece still meets both. ``asu_sobj``
+asks for 30 ps and 40 ps, because its route took about 17 ps of setup slack
+off the compute stage and 20 ps of hold slack off the macro's write-data pins. The sign-off
 run of ``make pnr-report`` times the routed piece against the SDC and the
 budget file of the tree it runs from, not the copy that the flow kept, so a
 piece laid out before the budgets were generated again is checked against
