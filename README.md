@@ -41,8 +41,8 @@ the entry as it is when written and waits until an abort it meets has been
 passed on, and the link registers are a module of their own (`asu_csr_link`).
 Every test, proof, coverage and mutant check passes on this tree, and so do
 `make synth` and `make gls`. `make pnr` is not closed: `asu_csr` misses
-setup at the slow corner by 14.1 ps, and `asu_tracker` and `asu_mon` were not
-laid out (Layout, Known issues).
+setup at the slow corner by 14.1 ps, and `asu_tracker` was not laid out
+(Layout, Known issues).
 
 ## Features
 
@@ -143,7 +143,7 @@ keeps the same macro.
 | cells, full instance | none set | 151,340 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 139,422, 18,694 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +350 ps full, +213 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 7 of 8 pieces checked met every check (`asu_sobj` in its second run). `asu_csr` misses WC setup by 14.1 ps, and `asu_tracker` and `asu_mon` were not checked (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 9 pieces checked met every check (`asu_sobj` in its second run). `asu_csr` misses WC setup by 14.1 ps, and `asu_tracker` was not checked (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, ring post, take and READ included) and `link_member` pass, all 20 control outputs known | `make gls` |
 
 The latencies are counted as for the 1.0 wake figures, from the cycle of the
@@ -240,10 +240,12 @@ which is the row below.
 | asu_resp | 9,354 | 1,359 | 53 % | 9,658 / 0 | 0 | +62.2 / 0.0 | +44.2 / 0.0 | +150.4 / 0.0 | +19.7 / 0.0 | 24 | met |
 | asu_alu | 5,399 | 629 | 58 % | 6,087 / 0 | 0 | +39.0 / 0.0 | +30.4 / 0.0 | +117.1 / 0.0 | +16.6 / 0.0 | 10 | met |
 | asu_own | 16,088 | 2,195 | 51 % | 16,219 / 0 | 0 | +25.9 / 0.0 | +43.7 / 0.0 | +80.3 / 0.0 | +19.7 / 0.0 | 32 | met |
+| asu_mon | 29,593 | 4,109 | 52 % | 29,517 / 0 | 0 | +103.1 / 0.0 | +30.0 / 0.0 | +194.7 / 0.0 | +21.7 / 0.0 | 30 | met |
 
-`asu_tracker` and `asu_mon` were not laid out on this tree, and their routed
-results of the tree before it are not kept on this machine, so
-`make pnr-report` could not check them against this tree's budget file (Known
+`asu_mon`, whose RTL has not changed, was laid out from the tree before this
+one with this tree's budget file. `asu_tracker` was not laid out on this tree,
+and its routed result of the tree before it is not kept on this machine, so
+`make pnr-report` could not check it against this tree's budget file (Known
 issues).
 
 `asu_sobj` was laid out twice. The first run, from scratch (82 min, with one
@@ -384,10 +386,10 @@ a signal half the period, and the budgets were generated again.
   miss above and the 41.2 ps miss of the earlier `asu_own` layout against this
   tree's budgets (`flush_i` to `flush_busy_o`). A floor per crossing in the
   rule would need every piece checked again.
-- `asu_tracker` and `asu_mon` were not laid out on this tree, and their
-  routed results from the tree before it are not kept on this machine, so
-  `make pnr-report` did not check them against this tree's budget file. Their
-  RTL has not changed since they met every check of that tree.
+- `asu_tracker` was not laid out on this tree, and its routed result from
+  the tree before it is not kept on this machine, so `make pnr-report` did not
+  check it against this tree's budget file. Its RTL has not changed since it
+  met every check of that tree.
 - A LINK_CFG write waits while its entry owes part of an abort, so that a
   write cannot clear ABORTs or an abort operation still owed. That wait lasts
   as long as the fabric holds the link output or the core response channel
