@@ -62,7 +62,7 @@ home_notice_*          in     home_notice_t    NOTICE, one per grant and write i
 axi_aw/w/b/ar/r_*      mixed  axi_*_t          AXI4 doorbell subordinate, 64-bit data, 4-bit ID
 apb_i, apb_o           mixed  apb_req_t/rsp_t  APB4 configuration, 12-bit address
 irq_error_o            out    logic            error interrupt, level
-irq_threshold_o        out    logic            threshold interrupt, level
+irq_threshold_o        out    logic [3:0]      threshold interrupts, one level per domain
 cluster_id_i           in     cluster_id_t     this instance's cluster number, a static strap
 link_out_*             out    link_msg_t       combined-barrier messages to the cluster link
 link_in_*              in     link_msg_t       combined-barrier messages from the cluster link
@@ -344,7 +344,7 @@ operation of its own. A post to a credit object, or a continuation pass, is
 followed by a further pass whenever two or more waiters were parked and the
 count plus the amount posted covered the head's amount, even when the post
 failed past the limit. The sum is exact and does not wrap at 32 bits. A post
-refused for the object's mode runs no pass.
+refused for the object's mode or for its domain runs no pass.
 Such a pass finds nothing to do when the count is short by then. This is seen
 only through PARITY_INJECT, whose bad record the pass reads first. A post and
 the wakes it causes are one operation for the object: no other operation on
@@ -373,11 +373,21 @@ OBJ_CMD write waits until the sweep ends. A decode error, such as an index of
 The object engine serves the doorbell port and continuation passes ahead of
 core and APB operations, but never for more than four operations in a row
 while a core or APB operation waits. It then serves one core or APB
-operation, alternating between the two. A waiting core object operation is
-therefore served within a bounded number of cycles, whatever the doorbell
-traffic. Operations owed by the cluster link (see Combined barriers) are
-served ahead of all of these. There is at most one per combined barrier and
-generation, so they cannot hold the others off.
+operation, alternating between the two. Operations owed by the cluster link
+(see Combined barriers) are served ahead of all of these. There is at most
+one per combined barrier and generation, so they cannot hold the others off.
+
+A core object operation or an OBJ_CMD that waits at the engine while the
+engine can take it therefore has at most four doorbell or continuation
+operations granted ahead of it, or nine (four, the other kind and four more)
+when a core operation and an OBJ_CMD wait together. The engine grants one
+operation every two cycles, so the waiting operation is taken at most 9
+cycles later than on an idle engine, or 19 cycles later when both kinds
+wait, plus two cycles for each operation owed to the cluster link. A doorbell
+flood therefore slows the core operations of every domain but never stops
+them. The engine can take an operation when its object owes no continuation
+pass and the engine has room for its answer, and the bound does not count
+cycles spent waiting for those.
 
 Reconfiguring an object (OBJ_CMD WRITE) replaces its record with the
 written mode, count, limit and threshold, generation 0 and an empty list, and
@@ -392,7 +402,8 @@ waiters a post has freed, so when it meets a parity error the post has been
 answered already and only the waiters not yet granted get ERROR. A doorbell
 beat that meets it fails as any failed beat, so its burst answers SLVERR, but
 it is logged once with ``ERR_PARITY`` and not with ``ERR_DOORBELL``. An OBJ_CMD
-READ loads the off state (every field 0). An OBJ_CMD WRITE does not depend on
+READ loads the off state (every field 0 except OBJ_MODE.DOMAIN, which keeps
+the domain as read). An OBJ_CMD WRITE does not depend on
 the old record and replaces it without an error. Outside a parity error an
 OBJ_CMD READ loads the record as it stands, so an off object written with a
 count or threshold reads them back, and after the sweep every field is 0.
@@ -894,7 +905,8 @@ abort operation. When any other member accepts one, it disables the entry,
 drops the messages it owes and owes its object an abort operation. In both
 cases the abort operation takes the place of an owed release.
 
-The abort operation writes the object off (every field 0, not held). It
+The abort operation writes the object off (every field 0 and not held, with
+its domain kept). It
 answers the parked arrivals with ERROR, in list order when the list is sound,
 and the kept completer with ERROR. Until the engine takes the abort
 operation, the object still acts as a combined barrier, so an arrival in the
@@ -1066,6 +1078,171 @@ object engine.
   which the RELEASE is accepted, with that channel otherwise idle. Later
   wakes of the list follow one per cycle.
 
+Software domains
+----------------
+
+The ASU can be shared by software of several safety levels, for example a
+safety partition beside quality-managed tasks under a hypervisor. A manager,
+the software that owns APB, puts every request source, every AXI ID and every
+object into one of four domains (0 to 3) and caps what each domain may hold of
+the tracker, the waiter pool and the exact monitors. A core or doorbell
+operation may then only touch objects of its own domain, and a domain that
+floods the block gets RETRY from its own caps instead of taking the entries
+that another domain was given. The block does not decide which domain may use
+which memory address. That protection stays in the cores and the fabric, and
+far atomics and monitor arms are not checked against any object.
+
+After reset every source, AXI ID and object is in domain 0 and every cap is
+the whole resource, so software that never writes the domain registers sees
+the block exactly as it was before domains were added.
+
+Maps
+~~~~
+
+SRC_DOMAIN0 and SRC_DOMAIN1 give the domain of each of the 32 request sources,
+and DMA_DOMAIN that of each of the 16 AXI IDs (see Configuration registers). A
+core request takes the domain of its source in its decode cycle, the same
+cycle in which its quota is checked (see Source quota). A burst takes the
+domain of its ID in the cycle its AW or AR is accepted, and every beat of the
+burst keeps it. From then on the domain travels with the request, into the
+object engine, into its tracker entry and into its monitor. A remap therefore
+changes only requests decoded or bursts accepted after the write, and every
+charge below is returned to the domain it was taken from.
+
+Objects
+~~~~~~~
+
+Every object record holds a domain. OBJ_CMD WRITE sets it from
+OBJ_MODE.DOMAIN, and OBJ_CMD READ loads it there, so a read and write-back
+keeps it. The sweep after reset writes domain 0.
+
+A core object operation or a doorbell beat on an object of another domain
+fails with ``ERR_DOMAIN`` and changes nothing:
+
+====================================  ==================================================
+Operation of another domain           Outcome
+====================================  ==================================================
+core object operation (any object     ERROR, data 0
+opcode, READ included)
+doorbell write beat                   not applied, its burst answers SLVERR. The other
+                                      beats of the burst still take effect.
+doorbell read beat                    SLVERR, data 0. The other beats are not affected.
+====================================  ==================================================
+
+The engine checks an operation in this order, and the first failing check
+decides: parity error, then domain, then an off object, then the checks of
+the object's mode. An operation of another domain on an off object therefore
+gets ``ERR_DOMAIN``, and an object index of ``NumObjects`` or more is refused
+before the engine as before (``ERR_OBJ_OFF``, or a failed beat). OBJ_CMD from
+APB, the release and abort operations of the cluster link and the
+continuation passes of a post are not checked, because they belong to the
+manager or to an operation that was checked already. READ and doorbell read
+data carry no domain, because only the object's own domain can read it.
+
+An OBJ_CMD WRITE whose domain differs from the object's moves the object to
+that domain. It is a reconfiguration like any other write: parked waiters get
+ERROR (logged once with ``ERR_RECONFIG``), and the object's THRESH_PEND bit is
+cleared, so no threshold line stays high for an object its domain no longer
+owns. A write that keeps the domain leaves THRESH_PEND as it is.
+
+A parity error rewrites the record as off and keeps its domain bits as they
+were read. The owner's later operations then get ``ERR_OBJ_OFF`` and those of
+other domains ``ERR_DOMAIN``, and the error log names the object, so the
+manager can write it again. If the bit in error was a domain bit, the object
+keeps the wrong domain until it is written.
+
+A domain error is not logged in ERR_INFO, ERR_ADDR and ERR_COUNT, and it does
+not set IRQ_STATUS.ERROR, so that an aggressor cannot hide a victim's error
+behind its own. It adds one to DOMAIN_VIOLATION of the domain that made the
+operation (not the object's), which saturates at 0xFFFF, and sets
+IRQ_STATUS.DOMAIN, which drives ``irq_error_o`` while IRQ_ENABLE.DOMAIN is
+set. A doorbell beat that fails a domain check is not logged with
+``ERR_DOORBELL`` either.
+
+Caps
+~~~~
+
+DOMAIN_LIMIT of each domain holds three caps, and DOMAIN_USE shows what the
+domain holds now. Each charge is counted where the entry is allocated, and
+each count is exact at that point, also for back-to-back requests of one
+domain, so a domain never holds more than its cap.
+
+=============  ==============================  ================================  ==============================
+Resource       Charged when                    Returned when                     At the cap
+=============  ==============================  ================================  ==============================
+tracker entry  a memory request (atomic, CAS   the entry retires, when its       RETRY, not logged. The channel
+               pair or arm) that passed the    operation has been executed       does not stall for it.
+               decode checks, the quota and    (its response may still wait in
+               the cap is handed to the        the block)
+               tracker
+pool entry     a TAKE, WAIT or core ARRIVE     the entry is free again: the      RETRY, not counted, as for a
+               parks                           walker has turned it into its     full pool
+                                               wake, OK or ERROR, which then
+                                               waits outside the pool
+exact monitor  an arm takes an exact monitor   the monitor is free again: its    the arm takes its source's
+               (at the head of its line,       arm was answered at once, or its  overflow slot, and RETRY if
+               before its value is read)       wake or TIMEOUT has been handed   that is busy
+                                               to the response queue
+=============  ==============================  ================================  ==============================
+
+A charge returns only when its entry is free, never when a barrier release or
+a flush marks a whole list for waking. Entries still draining behind a held
+response channel count against their domain, so DOMAIN_USE always equals what
+the domain occupies. The kept completer of a combined barrier takes no pool
+entry and no charge.
+
+Caps above the size of their resource (64 pool entries, ``NumMonitors``
+monitors, 32 tracker entries) are read back as written and act as the size.
+A tracker cap of 32 or more is no cap: the request is handed to the tracker
+when an entry is free, and a full tracker stalls the request channel as it did
+before domains existed. With a tracker cap below 32, a request of a domain at
+its cap is answered RETRY whether or not the tracker is full, and a request
+below its cap waits for a free entry. A request is checked against the cap
+in its decode cycle, as against the quota, and a request that then waits for a
+free entry is not checked again. An entry that retires in that decode cycle
+makes room from the next cycle. The tracker cap applies beside the source
+QUOTA, and a request must pass both.
+
+A cap lowered below what the domain holds takes nothing back. The domain gets
+no new charge of that kind until its use has fallen below the new cap, except
+a request that already waits for a tracker entry after its decode check.
+
+The manager gives each domain its cap by keeping the caps of all four domains
+at or below the size of each resource in sum. Caps that add up to more let one
+domain take entries that another expected, which then gets RETRY from the full
+pool, the overflow slot or a stalled channel below its own cap.
+
+A barrier needs a pool cap of at least its limit less one, plus the arrivals
+of the next generation that can park while the old list is still being woken.
+With less, its domain gets RETRY until the list has drained, and a cap below
+the limit less one leaves the barrier unable to release.
+
+The overflow filter is shared by all domains, so a write to a line whose hash
+collides with an overflow arm of another domain wakes that arm spuriously.
+Spurious wakes are allowed. A domain that must not see them keeps its arms in
+exact monitors, with a monitor cap that covers them.
+
+Example
+~~~~~~~
+
+A safety domain (1) owns sources 0 to 3, AXI ID 0 and objects 0 to 7. Domain
+0 keeps everything else. The manager gives domain 1 a quarter of each
+resource and domain 0 the rest:
+
+==================  ===========  ===============================================
+Register            Value        Meaning
+==================  ===========  ===============================================
+SRC_DOMAIN0         0x0000_0055  sources 0 to 3 in domain 1
+DMA_DOMAIN          0x0000_0001  AXI ID 0 in domain 1
+DOMAIN_LIMIT[0]     0x0018_1830  48 pool entries, 24 monitors, 24 tracker entries
+DOMAIN_LIMIT[1]     0x0008_0810  16 pool entries, 8 monitors, 8 tracker entries
+DOMAIN_LIMIT[2, 3]  0            nothing
+==================  ===========  ===============================================
+
+Objects 0 to 7 are written with OBJ_MODE.DOMAIN = 1. A core of domain 0 that
+posts to object 3 then gets ERROR, DOMAIN_VIOLATION[0] reads 1, and object 3
+is unchanged.
+
 Configuration registers
 -----------------------
 
@@ -1105,11 +1282,15 @@ Offset  Register        Access   Reset        Fields
 0x048   ERR_ADDR_HI     RO       0            [7:0] address bits 39:32
 0x04C   ERR_COUNT       RW       0            [15:0] errors logged, saturating; a write with any
                                               byte enabled clears it
-0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO)
-0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD
+0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO),
+                                              [2] DOMAIN (RW1C), [7:4] THRESHOLD of
+                                              domains 0 to 3 (RO)
+0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD of domain 0,
+                                              [2] DOMAIN, [5:3] THRESHOLD of domains 1 to 3
 0x060   OBJ_INDEX       RW       0            [7:0] object selected for OBJ_CMD
 0x064   OBJ_MODE        RW       0            [2:0] mode; [4] generation, [5] waiters
-                                              parked and [6] HELD (RO, loaded by READ)
+                                              parked and [6] HELD (RO, loaded by READ);
+                                              [9:8] DOMAIN
 0x068   OBJ_COUNT       RW       0            count
 0x06C   OBJ_LIMIT       RW       0            limit
 0x070   OBJ_THRESHOLD   RW       0            threshold
@@ -1118,6 +1299,20 @@ Offset  Register        Access   Reset        Fields
                                               them; reads 0 without PSLVERR
 0x078   OBJ_RING        RW       0            [15:0] HEAD of a ring; [31:16] TAIL (RO,
                                               loaded by READ)
+0x080   SRC_DOMAIN0     RW       0            bits 2s + 1 and 2s: domain of source s,
+                                              s = 0 to 15
+0x084   SRC_DOMAIN1     RW       0            bits 2s - 31 and 2s - 32: domain of source s,
+                                              s = 16 to 31
+0x088   DMA_DOMAIN      RW       0            bits 2i + 1 and 2i: domain of AXI ID i,
+                                              i = 0 to 15
+0x090   DOMAIN_LIMIT[d] RW       see below    [6:0] POOL, [13:8] MONITOR, [21:16] TRACKER:
++ 4d                                          caps of domain d, d = 0 to 3
+0x0A0   DOMAIN_USE[d]   RO       0            [6:0] POOL, [13:8] MONITOR, [21:16] TRACKER:
++ 4d                                          pool entries, exact monitors and tracker
+                                              entries held by domain d
+0x0B0   DOMAIN_         RW       0            [15:0] domain errors made by domain d,
++ 4d    VIOLATION[d]                          saturating; a write with any byte enabled
+                                              clears it
 0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
 + 4k                                          k = 0 to NumObjects / 32 - 1 (7, or 1 in
                                               the reduced build, whose k = 2 to 7 are
@@ -1167,6 +1362,15 @@ OBJ_RING from the record. For a ring OBJ_LIMIT is its size and OBJ_RING holds
 its head and tail. For every other mode OBJ_RING reads 0 after the READ.
 Writes to OBJ_RING[31:16] are ignored without PSLVERR, as are the read-only
 bits of OBJ_MODE.
+
+OBJ_CMD READ also loads OBJ_MODE.DOMAIN from the record, and OBJ_CMD WRITE
+gives the record that domain (see Software domains). The domain registers
+can be written at any time. SRC_DOMAIN, DMA_DOMAIN and DOMAIN_LIMIT read back
+as written. DOMAIN_LIMIT resets to the whole of each resource: POOL 64,
+MONITOR ``NumMonitors`` and TRACKER 32, which is 0x0020_2040 in the full
+build and 0x0020_0840 in the reduced build. DOMAIN_USE is read-only, and a
+write to it answers PSLVERR. DOMAIN_VIOLATION counts as ERR_COUNT does: a
+domain error in the cycle of a clearing write is counted after the clear.
 
 The monitor tick is a pulse every TICK_DIV cycles. The first comes TICK_DIV
 cycles after reset or after a write to TICK_DIV, so a write restarts the
@@ -1270,11 +1474,30 @@ Code   Name            Logged for
                        effect
 =====  ==============  ===================================================================
 
+A domain error is called ``ERR_DOMAIN`` (0x10 in ``err_code_e``) inside the
+block. It is never logged (see Software domains), so CODE keeps four bits.
+
 Interrupts
 ~~~~~~~~~~
 
-``irq_error_o`` is IRQ_STATUS.ERROR and IRQ_ENABLE.ERROR. ``irq_threshold_o``
-is IRQ_STATUS.THRESHOLD and IRQ_ENABLE.THRESHOLD. Both are registered levels.
+``irq_error_o`` is high while IRQ_STATUS.ERROR and IRQ_ENABLE.ERROR are both
+set, or IRQ_STATUS.DOMAIN and IRQ_ENABLE.DOMAIN are both set. The error line
+belongs to the manager.
+
+``irq_threshold_o`` has one line per domain, so that each domain's software
+handles the thresholds of its own objects. The block keeps, beside every
+THRESH_PEND bit, the domain of the object when its threshold was crossed.
+IRQ_STATUS.THRESHOLD_d (bit 4 + d) is set while any pending bit kept with
+domain d is set, and line d is high while that bit and the threshold enable
+of domain d (IRQ_ENABLE[1] for domain 0, IRQ_ENABLE[2 + d] for domains 1 to
+3) are both set. IRQ_STATUS.THRESHOLD stays the OR of every pending bit. With
+every object in domain 0, line 0 is the threshold interrupt as it was before
+domains existed and lines 1 to 3 stay low. An OBJ_CMD WRITE that moves an
+object to another domain clears its pending bit. A crossing by an operation
+that the engine ran before that write is cleared with it, and one after it is
+kept with the new domain.
+
+Every interrupt output is a registered level.
 
 Reset
 -----
@@ -1299,7 +1522,8 @@ A reset loses every request in flight, every parked request, every armed
 monitor and every owned word without an answer. The home must therefore be
 reset with the ASU, or software sets CTRL.FLUSH and waits for STATUS.IDLE
 before it resets the ASU alone. After reset every object is off with an empty
-waiter list (see the sweep above), and the registers hold their reset values.
+waiter list in domain 0 (see the sweep above), and the registers hold their
+reset values, which put every source and AXI ID in domain 0.
 
 A reset also loses the cluster's part of every combined barrier. Every link
 entry comes back disabled with epoch 0 and nothing owed, and the messages and
@@ -1379,5 +1603,16 @@ a message and a LINK_CFG write of its entry        a message accepted in the cyc
                                                    state is cleared by the write, except ABORT
                                                    messages that it made owed, which the write
                                                    waits for.
+a remap of a source or AXI ID and its requests     a request keeps the domain of its decode cycle,
+in flight                                          a burst that of its AW or AR; charges return to
+                                                   that domain
+an OBJ_CMD WRITE that moves an object and          object engine order: an operation before the
+operations on it                                   write is checked against the old domain, one
+                                                   after it against the new
+a cap written while its domain holds entries       applies to every later check at a park or a
+                                                   monitor allocation, and to every request decoded
+                                                   after the write; nothing is taken back
+a domain error and a clearing write of its         the clear comes first and the error is counted
+DOMAIN_VIOLATION in one cycle                      after it
 two APB masters                                    not supported; APB has one master
 =================================================  ===============================================

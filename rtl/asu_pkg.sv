@@ -114,6 +114,7 @@ package asu_pkg;
 
   // AXI4 doorbell port
   parameter int unsigned AxiIdWidth = 4;
+  parameter int unsigned NumAxiIds = 1 << AxiIdWidth;
   parameter int unsigned AxiAddrWidth = AddrWidth;
   parameter int unsigned AxiDataWidth = 64;
   parameter int unsigned AxiStrbWidth = AxiDataWidth / 8;
@@ -139,6 +140,20 @@ package asu_pkg;
   // Register reset values
   parameter int unsigned QuotaReset = 4;
   parameter int unsigned TickDivReset = 64;
+
+  // Software domains. Every source, AXI ID and object belongs to one domain,
+  // and each domain has caps on the waiter pool, the exact monitors and the
+  // tracker. The caps are wide enough to be written past the size, which then
+  // acts as the size. A tracker cap of NumTrackers or more is no cap.
+  parameter int unsigned NumDomains = 4;
+  parameter int unsigned DomainWidth = $clog2(NumDomains);
+  parameter int unsigned PoolCapWidth = 7;
+  parameter int unsigned MonCapWidth = 6;
+  parameter int unsigned TrkCapWidth = 6;
+  parameter int unsigned ViolationWidth = 16;
+  parameter int unsigned PoolCapReset = NumWaiters;
+  parameter int unsigned MonCapReset = NumMonitors;
+  parameter int unsigned TrkCapReset = NumTrackers;
 
   // Register offsets of the APB4 configuration port
   parameter logic [ApbAddrWidth-1:0] RegId = 12'h000;
@@ -168,6 +183,12 @@ package asu_pkg;
   parameter logic [ApbAddrWidth-1:0] RegObjThreshold = 12'h070;
   parameter logic [ApbAddrWidth-1:0] RegObjCmd = 12'h074;
   parameter logic [ApbAddrWidth-1:0] RegObjRing = 12'h078;
+  parameter logic [ApbAddrWidth-1:0] RegSrcDomain0 = 12'h080;
+  parameter int unsigned NumSrcDomainRegs = 2;
+  parameter logic [ApbAddrWidth-1:0] RegDmaDomain = 12'h088;
+  parameter logic [ApbAddrWidth-1:0] RegDomainLimit0 = 12'h090;
+  parameter logic [ApbAddrWidth-1:0] RegDomainUse0 = 12'h0a0;
+  parameter logic [ApbAddrWidth-1:0] RegDomainViolation0 = 12'h0b0;
   parameter logic [ApbAddrWidth-1:0] RegThreshPend0 = 12'h100;
   parameter int unsigned NumThreshPendRegs = NumObjects / 32;
   parameter logic [ApbAddrWidth-1:0] RegLinkCfg0 = 12'h200;
@@ -194,6 +215,11 @@ package asu_pkg;
   typedef logic [NumClusters-1:0] cluster_mask_t;
   typedef logic [CombinedIdxWidth-1:0] combined_idx_t;
   typedef logic [EpochWidth-1:0] epoch_t;
+  typedef logic [DomainWidth-1:0] domain_t;
+  typedef logic [PoolCapWidth-1:0] pool_cap_t;
+  typedef logic [MonCapWidth-1:0] mon_cap_t;
+  typedef logic [TrkCapWidth-1:0] trk_cap_t;
+  typedef logic [ViolationWidth-1:0] violation_t;
 
   // Request opcodes
   typedef enum logic [4:0] {
@@ -264,6 +290,7 @@ package asu_pkg;
     source_t source;
     tag_t tag;
     arg_t timeout;
+    domain_t domain;
   } mon_alloc_t;
 
   // Operations carried by the tracker and the ALU
@@ -301,6 +328,7 @@ package asu_pkg;
     arg_t arg;
     source_t source;
     tag_t tag;
+    domain_t domain;
   } trk_req_t;
 
   // Where the ALU takes the old value from. An arm that read its word from
@@ -395,7 +423,8 @@ package asu_pkg;
   // One object record as stored in a 128-bit word of the SRAM macro
   typedef struct packed {
     logic [1:0] parity;
-    logic [3:0] reserved;
+    logic [1:0] reserved;
+    domain_t domain;
     logic held;
     obj_mode_e mode;
     logic generation;
@@ -410,6 +439,7 @@ package asu_pkg;
   // Object state as OP_OBJ_READ, a doorbell read and OBJ_CMD READ report it.
   // For a ring the limit is its size, and head and tail are 0 in other modes.
   typedef struct packed {
+    domain_t domain;
     logic held;
     obj_mode_e mode;
     logic generation;
@@ -429,6 +459,7 @@ package asu_pkg;
     count_t amount;
     source_t source;
     tag_t tag;
+    domain_t domain;
   } sobj_core_req_t;
 
   // Doorbell beat from the AXI port: a write acts by mode with data as the
@@ -437,6 +468,7 @@ package asu_pkg;
     logic read;
     obj_idx_t obj;
     count_t data;
+    domain_t domain;
   } sobj_dbl_req_t;
 
   typedef struct packed {
@@ -450,6 +482,7 @@ package asu_pkg;
   typedef struct packed {
     logic write;
     obj_idx_t obj;
+    domain_t domain;
     obj_mode_e mode;
     count_t count;
     count_t limit;
@@ -457,24 +490,28 @@ package asu_pkg;
     ring_idx_t head;
   } obj_cmd_t;
 
-  // Error log codes
-  typedef enum logic [3:0] {
-    ERR_NONE = 4'h0,
-    ERR_ADDR = 4'h1,
-    ERR_ALIGN = 4'h2,
-    ERR_OPCODE = 4'h3,
-    ERR_WINDOW = 4'h4,
-    ERR_CAS_BEAT = 4'h5,
-    ERR_ABORT = 4'h6,
-    ERR_OBJ_OFF = 4'h7,
-    ERR_OBJ_MODE = 4'h8,
-    ERR_OBJ_LIMIT = 4'h9,
-    ERR_OBJ_AMOUNT = 4'ha,
-    ERR_PARITY = 4'hb,
-    ERR_RECONFIG = 4'hc,
-    ERR_DOORBELL = 4'hd,
-    ERR_HELD = 4'he,
-    ERR_LINK = 4'hf
+  // Error codes. ERR_DOMAIN never enters the error log, which keeps four
+  // bits of code: a domain error is counted per domain instead.
+  parameter int unsigned ErrLogCodeWidth = 4;
+
+  typedef enum logic [4:0] {
+    ERR_NONE = 5'h00,
+    ERR_ADDR = 5'h01,
+    ERR_ALIGN = 5'h02,
+    ERR_OPCODE = 5'h03,
+    ERR_WINDOW = 5'h04,
+    ERR_CAS_BEAT = 5'h05,
+    ERR_ABORT = 5'h06,
+    ERR_OBJ_OFF = 5'h07,
+    ERR_OBJ_MODE = 5'h08,
+    ERR_OBJ_LIMIT = 5'h09,
+    ERR_OBJ_AMOUNT = 5'h0a,
+    ERR_PARITY = 5'h0b,
+    ERR_RECONFIG = 5'h0c,
+    ERR_DOORBELL = 5'h0d,
+    ERR_HELD = 5'h0e,
+    ERR_LINK = 5'h0f,
+    ERR_DOMAIN = 5'h10
   } err_code_e;
 
   typedef struct packed {
@@ -522,6 +559,7 @@ package asu_pkg;
     count_t amount;
     source_t source;
     tag_t tag;
+    domain_t domain;
     obj_mode_e mode;
     count_t limit;
     count_t threshold;
@@ -595,6 +633,7 @@ package asu_pkg;
     wait_cmd_e cmd;
     source_t source;
     tag_t tag;
+    domain_t domain;
     count_t amount;
     logic linked;
     waiter_idx_t head;
@@ -623,6 +662,20 @@ package asu_pkg;
     quota_t quota;
     logic [TickDivWidth-1:0] tick_div;
   } csr_cfg_t;
+
+  // Caps of one domain, as DOMAIN_LIMIT holds them and DOMAIN_USE shows use
+  typedef struct packed {
+    trk_cap_t tracker;
+    mon_cap_t monitor;
+    pool_cap_t pool;
+  } domain_caps_t;
+
+  // Domain maps and caps from the register block
+  typedef struct packed {
+    domain_t [NumSources-1:0] src_domain;
+    domain_t [NumAxiIds-1:0] dma_domain;
+    domain_caps_t [NumDomains-1:0] limit;
+  } domain_cfg_t;
 
   // Cluster link messages of combined barriers. Every message carries the
   // sender's epoch, and the generation is 0 in an ABORT.
