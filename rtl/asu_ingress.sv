@@ -1,10 +1,11 @@
 // Front end of the core request channel. Every beat is registered first and
 // decoded in the next cycle against the opcode, the object and memory windows,
-// the size and alignment rules and its source's quota. Memory atomics and arms
-// go to the tracker, object operations to the object engine, and everything
-// answered here (ERROR, RETRY) goes through a one-entry response register
-// together with its error-log event. We park the first beat of a 64-bit CAS
-// until its OP_CAS_NEW partner arrives and send the pair as one tracker request.
+// the size and alignment rules, its source's quota and its domain's tracker cap.
+// Memory atomics and arms go to the tracker, object operations to the object
+// engine, and everything answered here (ERROR, RETRY) goes through a one-entry
+// response register together with its error-log event. We park the first beat
+// of a 64-bit CAS until its OP_CAS_NEW partner arrives and send the pair as one
+// tracker request.
 
 `include "asu_assert.svh"
 
@@ -20,7 +21,8 @@ module asu_ingress
     input  core_req_t core_req_i,
 
     // Configuration
-    input csr_cfg_t cfg_i,
+    input csr_cfg_t    cfg_i,
+    input domain_cfg_t dom_cfg_i,
 
     // Tracker allocation and release
     output logic     trk_valid_o,
@@ -30,6 +32,11 @@ module asu_ingress
     input  source_t  src_release_source_i,
     input  logic     arm_release_valid_i,
     input  source_t  arm_release_source_i,
+
+    // Tracker entries per domain
+    input  logic                      trk_free_valid_i,
+    input  domain_t                   trk_free_domain_i,
+    output trk_cap_t [NumDomains-1:0] trk_use_o,
 
     // Object operations
     output logic           sobj_valid_o,
@@ -53,6 +60,8 @@ module asu_ingress
   localparam int unsigned HalfWidth = DataWidth / 2;
 
   typedef quota_t [NumSources-1:0] count_array_t;
+  typedef trk_cap_t [NumDomains-1:0] use_array_t;
+  typedef logic [NumDomains-1:0] domain_vec_t;
 
   // Input register
   logic         accept_ready_q;
@@ -91,6 +100,15 @@ module asu_ingress
   quota_t       quota_limit;
   logic         over_quota;
   logic         trk_alloc;
+
+  // Per-domain tracker entry counts
+  use_array_t   use_d;
+  use_array_t   use_q;
+  domain_vec_t  room;
+  domain_t      beat_domain;
+  domain_t      held_domain_q;
+  domain_t      req_domain;
+  logic         at_cap;
 
   // Decode results
   logic         opcode_known;
@@ -227,6 +245,25 @@ module asu_ingress
   assign quota_limit = (cfg_i.quota > quota_t'(NumTrackers)) ? quota_t'(NumTrackers) : cfg_i.quota;
   assign over_quota = count_q[beat_q.source] >= quota_limit;
 
+  // Domain of the source, looked up beside the quota. A request that waits for
+  // the tracker or the object engine keeps the domain of its first decode
+  // cycle, because its payload must not change before the handshake.
+  assign beat_domain = dom_cfg_i.src_domain[beat_q.source];
+  assign req_domain = (trk_stall_q | sobj_stall_q) ? held_domain_q : beat_domain;
+
+  always_ff @(posedge clk_i) begin
+    held_domain_q <= req_domain;
+  end
+
+  // Tracker cap, from flops only. A cap of NumTrackers or more is no cap, so a
+  // full tracker stalls the channel instead.
+  for (genvar d = 0; d < NumDomains; d++) begin : g_room
+    assign room[d] = (dom_cfg_i.limit[d].tracker >= trk_cap_t'(NumTrackers)) ||
+        (use_q[d] < dom_cfg_i.limit[d].tracker);
+  end
+
+  assign at_cap = ~room[beat_domain];
+
   // A stalled request stays up even if software rewrites the windows
   // meanwhile, because its valid must not drop before the handshake.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,12 +276,13 @@ module asu_ingress
     end
   end
 
-  // Destination of the beat under decode. Object operations skip the quota,
-  // and during the reset sweep they are answered RETRY here.
-  assign to_tracker = trk_stall_q | (~sobj_stall_q & (single_mem | pair_good) & ~over_quota);
+  // Destination of the beat under decode. Object operations skip the quota and
+  // the cap, and during the reset sweep they are answered RETRY here.
+  assign to_tracker = trk_stall_q |
+      (~sobj_stall_q & (single_mem | pair_good) & ~over_quota & ~at_cap);
   assign to_sobj = sobj_stall_q | (~trk_stall_q & single_obj & ~init_busy_i);
   assign to_retry = ~trk_stall_q & ~sobj_stall_q &
-      (((single_mem | pair_good) & over_quota) | (single_obj & init_busy_i));
+      (((single_mem | pair_good) & (over_quota | at_cap)) | (single_obj & init_busy_i));
   assign to_error = ~trk_stall_q & ~sobj_stall_q & (single_error | pair_break | pair_bad);
 
   assign rsp_free = ~rsp_valid_q | rsp_ready_i;
@@ -306,6 +344,7 @@ module asu_ingress
     trk_req_o.arg    = beat_q.arg;
     trk_req_o.source = beat_q.source;
     trk_req_o.tag    = beat_q.tag;
+    trk_req_o.domain = req_domain;
 
     // A 32-bit CAS carries compare and new value in one beat
     if (hold_valid_q) begin
@@ -331,6 +370,7 @@ module asu_ingress
     sobj_req_o.amount = beat_q.data[CountWidth-1:0];
     sobj_req_o.source = beat_q.source;
     sobj_req_o.tag    = beat_q.tag;
+    sobj_req_o.domain = req_domain;
   end
 
   assign sobj_valid_o = to_sobj;
@@ -356,6 +396,28 @@ module asu_ingress
       count_q <= '0;
     end else begin
       count_q <= count_d;
+    end
+  end
+
+  // Per-domain tracker entries. A charge and a return of one domain in one
+  // cycle leave its count as it was.
+  always_comb begin
+    use_d = use_q;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (trk_alloc && trk_req_o.domain == domain_t'(d)) begin
+        use_d[d] = use_d[d] + trk_cap_t'(1);
+      end
+      if (trk_free_valid_i && trk_free_domain_i == domain_t'(d)) begin
+        use_d[d] = use_d[d] - trk_cap_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else begin
+      use_q <= use_d;
     end
   end
 
@@ -401,11 +463,21 @@ module asu_ingress
   assign err_o.tag    = rsp_tag_q;
   assign err_o.addr   = err_addr_q;
 
+  assign trk_use_o    = use_q;
+
   assign idle_o       = ~beat_valid_q & ~hold_valid_q & ~rsp_valid_q;
 
-  // Object base offset bits and the tick divider are not used here
+  // Object base offset bits, the tick divider, the AXI ID map and the pool and
+  // monitor caps are not used here
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.obj_base[ObjWindowOffsetWidth-1:0], cfg_i.tick_div};
+  logic [NumDomains-1:0] unused_caps;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_unused_caps
+    assign unused_caps[d] = ^{dom_cfg_i.limit[d].monitor, dom_cfg_i.limit[d].pool};
+  end
+
+  assign unused_cfg = ^{cfg_i.obj_base[ObjWindowOffsetWidth-1:0], cfg_i.tick_div,
+                        dom_cfg_i.dma_domain, unused_caps};
 
 `ifndef SYNTHESIS
   // The disable iff of every assertion samples the reset as data
@@ -478,6 +550,78 @@ module asu_ingress
   `ASU_ASSERT(AtQuotaRetry_A,
               mem_at_quota |-> to_retry && !to_tracker && !to_sobj && !to_error && !trk_valid_o)
   `ASU_ASSERT(RetryNotLogged_A, rsp_load && to_retry |=> rsp_o.status == ST_RETRY && !err_valid_o)
+
+  // Domain tracker caps. A request that waits for the tracker was checked in
+  // its first decode cycle, and during the wait its domain only gets entries
+  // back. Only a cap lowered meanwhile can let it go in at or over the cap.
+  logic        [NumDomains-1:0] capped;
+  trk_cap_t    [NumDomains-1:0] acting_cap;
+  trk_cap_t    [NumDomains-1:0] cap_past_q;
+  logic                         cap_lowered_q;
+  logic                         cap_lowered;
+  logic                         alloc_last_q;
+  domain_t                      alloc_domain_last_q;
+  int unsigned                  use_total;
+  logic                         cap_below_use;
+  logic                         mem_at_cap;
+
+  always_comb begin
+    use_total     = 0;
+    cap_below_use = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      capped[d]     = dom_cfg_i.limit[d].tracker < trk_cap_t'(NumTrackers);
+      acting_cap[d] = capped[d] ? dom_cfg_i.limit[d].tracker : trk_cap_t'(NumTrackers);
+      use_total += int'(use_q[d]);
+      cap_below_use |= capped[d] && use_q[d] > dom_cfg_i.limit[d].tracker;
+    end
+  end
+
+  assign cap_lowered = trk_stall_q &&
+      (cap_lowered_q || acting_cap[trk_req_o.domain] < cap_past_q[trk_req_o.domain]);
+  assign mem_at_cap = (single_mem | pair_good) & at_cap & ~trk_stall_q & ~sobj_stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_lowered_q       <= 1'b0;
+      cap_past_q          <= '0;
+      alloc_last_q        <= 1'b0;
+      alloc_domain_last_q <= '0;
+    end else begin
+      cap_lowered_q       <= trk_valid_o && !trk_ready_i && cap_lowered;
+      cap_past_q          <= acting_cap;
+      alloc_last_q        <= trk_alloc;
+      alloc_domain_last_q <= trk_req_o.domain;
+    end
+  end
+
+  `ASU_ASSERT_KNOWN(DomainCapsKnown_A, dom_cfg_i.limit)
+  `ASU_ASSERT_KNOWN(UseKnown_A, use_q)
+  `ASU_ASSERT(
+      AllocUnderCap_A,
+      trk_alloc && capped[trk_req_o.domain] && !cap_lowered |-> use_q[trk_req_o.domain] < dom_cfg_i.limit[trk_req_o.domain].tracker)
+  `ASU_ASSERT(AtCapRetry_A,
+              mem_at_cap |-> to_retry && !to_tracker && !to_sobj && !to_error && !trk_valid_o)
+  `ASU_ASSERT_NEVER(UseUnderflow_A, trk_free_valid_i && use_q[trk_free_domain_i] == '0)
+  `ASU_ASSERT_NEVER(UseOverSize_A, use_total > NumTrackers)
+  `ASU_ASSERT(
+      TrkDomainMapped_A,
+      trk_valid_o && !trk_stall_q |-> trk_req_o.domain == dom_cfg_i.src_domain[trk_req_o.source])
+  `ASU_ASSERT(
+      SobjDomainMapped_A,
+      sobj_valid_o && !sobj_stall_q |-> sobj_req_o.domain == dom_cfg_i.src_domain[sobj_req_o.source])
+
+  `ASU_COVER(RetryAtCap_C, rsp_load && mem_at_cap && !over_quota)
+  `ASU_COVER(
+      CapFilledBackToBack_C,
+      trk_alloc && alloc_last_q && alloc_domain_last_q == trk_req_o.domain && capped[trk_req_o.domain] && use_q[trk_req_o.domain] + trk_cap_t'(1) == dom_cfg_i.limit[trk_req_o.domain].tracker)
+  `ASU_COVER(
+      RetryAfterCapFilled_C,
+      rsp_load && mem_at_cap && !over_quota && alloc_last_q && alloc_domain_last_q == beat_domain)
+  `ASU_COVER(FullTrackerNoCap_C,
+             trk_valid_o && !trk_ready_i && !capped[trk_req_o.domain] && use_total == NumTrackers)
+  `ASU_COVER(CapBelowUse_C, cap_below_use)
+  `ASU_COVER(RemapInFlight_C, trk_valid_o && trk_stall_q && trk_req_o.domain != beat_domain)
+  `ASU_COVER(AllocAndFree_C, trk_alloc && trk_free_valid_i && trk_free_domain_i == trk_req_o.domain)
 
   `ASU_COVER(CasJoined_C, pair_join && trk_alloc)
   `ASU_COVER(CasBroken_C, pair_break && rsp_free)

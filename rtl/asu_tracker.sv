@@ -52,6 +52,10 @@ module asu_tracker
     input  logic       rsp_credit_i,
     input  logic       arm_credit_i,
 
+    // Retired entry and its domain
+    output logic    free_valid_o,
+    output domain_t free_domain_o,
+
     output logic idle_o
 );
 
@@ -78,6 +82,7 @@ module asu_tracker
     arg_t      arg;
     source_t   source;
     tag_t      tag;
+    domain_t   domain;
   } entry_t;
 
   function automatic logic needs_operand(input trk_kind_e kind, input alu_op_e op,
@@ -171,6 +176,7 @@ module asu_tracker
     alloc_stored.arg    = alloc_req_i.arg;
     alloc_stored.source = alloc_req_i.source;
     alloc_stored.tag    = alloc_req_i.tag;
+    alloc_stored.domain = alloc_req_i.domain;
     if (alloc_req_i.op == ALU_CAS && alloc_req_i.size == SIZE_32) begin
       alloc_stored.data = {alloc_req_i.compare[DataWidth/2-1:0], alloc_req_i.data[DataWidth/2-1:0]};
     end
@@ -345,6 +351,7 @@ module asu_tracker
   source_t    [NumTrackers-1:0] entry_source;
   tag_t       [NumTrackers-1:0] entry_tag;
   arg_t       [NumTrackers-1:0] entry_arg;
+  domain_t    [NumTrackers-1:0] entry_domain;
 
   assign monitor_request = arm_vec & ~mon_ok_q & ~refused_q;
   assign lookup_request  = ~slot_valid_q & ~(arm_vec & ~(mon_ok_q & ~reading_q & ~value_q));
@@ -356,6 +363,7 @@ module asu_tracker
       entry_source[i] = req_q[i].source;
       entry_tag[i]    = req_q[i].tag;
       entry_arg[i]    = req_q[i].arg;
+      entry_domain[i] = req_q[i].domain;
     end
   end
 
@@ -372,6 +380,7 @@ module asu_tracker
       .source_i         (entry_source),
       .tag_i            (entry_tag),
       .timeout_i        (entry_arg),
+      .domain_i         (entry_domain),
       .grant_o          (lookup_grant),
       .busy_o           (lookup_vec),
       .issue_fresh_i    (issue_fresh),
@@ -612,6 +621,11 @@ module asu_tracker
     end
   end
 
+  // An entry retires at its done, which comes at most once a cycle, and its
+  // domain gets the entry back in ingress
+  assign free_valid_o       = done_valid_i;
+  assign free_domain_o      = req_q[done_entry_i].domain;
+
   assign alloc_ready_o      = alloc_ready;
   assign issue_valid_o      = issue_valid_q;
   assign slot_issue_valid_o = slot_issue;
@@ -732,6 +746,30 @@ module asu_tracker
 
   // Allocation and done
   `ASU_ASSERT(DoneIssued_A, done_valid_i |-> valid_q[done_entry_i] && issued_q[done_entry_i])
+
+  // Domains. We keep a copy of each entry's domain from the request port,
+  // apart from the entry payload, and check every free and every monitor
+  // allocation against it.
+  domain_t [NumTrackers-1:0] alloc_domain_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (alloc_vec[i]) begin
+        alloc_domain_q[i] <= alloc_req_i.domain;
+      end
+    end
+  end
+
+  `ASU_ASSERT(FreeOfValidEntry_A, free_valid_o |-> valid_q[done_entry_i])
+  `ASU_ASSERT(FreeDomain_A, free_valid_o |-> free_domain_o == alloc_domain_q[done_entry_i])
+  `ASU_ASSERT(MonAllocDomain_A,
+              mon_alloc_valid_o |-> mon_alloc_o.domain == alloc_domain_q[lookup_entry_o])
+  `ASU_ASSERT_KNOWN(FreeValidKnown_A, free_valid_o)
+  `ASU_ASSERT(FreeDomainKnown_A, free_valid_o |-> !$isunknown(free_domain_o))
+
+  `ASU_COVER(FreeOtherDomain_C, free_valid_o && free_domain_o != '0)
+  `ASU_COVER(FreeAndAllocOtherDomain_C,
+             free_valid_o && alloc_fire && free_domain_o != alloc_req_i.domain)
 
   `ASU_COVER(HandoffSeen_C, handoff && slot_valid_d[successor])
   `ASU_COVER(AllocBehindIssued_C, alloc_fire && pred_found && pred_issued)

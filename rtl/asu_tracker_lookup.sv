@@ -22,6 +22,7 @@ module asu_tracker_lookup
     input source_t   [NumTrackers-1:0] source_i,
     input tag_t      [NumTrackers-1:0] tag_i,
     input arg_t      [NumTrackers-1:0] timeout_i,
+    input domain_t   [NumTrackers-1:0] domain_i,
 
     output logic [NumTrackers-1:0] grant_o,
     output logic [NumTrackers-1:0] busy_o,
@@ -61,6 +62,7 @@ module asu_tracker_lookup
     source_t   source;
     tag_t      tag;
     arg_t      timeout;
+    domain_t   domain;
   } lookup_t;
 
   credit_t                      credits_q;
@@ -75,6 +77,7 @@ module asu_tracker_lookup
   source_t                      lookup_source_q;
   tag_t                         lookup_tag_q;
   arg_t                         lookup_timeout_q;
+  domain_t                      lookup_domain_q;
 
   // Lookup select
   entry_vec_t                   lookup_busy;
@@ -123,6 +126,7 @@ module asu_tracker_lookup
       lookup_rows[i].source   = source_i[i];
       lookup_rows[i].tag      = tag_i[i];
       lookup_rows[i].timeout  = timeout_i[i];
+      lookup_rows[i].domain   = domain_i[i];
     end
   end
 
@@ -175,6 +179,7 @@ module asu_tracker_lookup
     lookup_source_q   <= lookup_pick.source;
     lookup_tag_q      <= lookup_pick.tag;
     lookup_timeout_q  <= lookup_pick.timeout;
+    lookup_domain_q   <= lookup_pick.domain;
   end
 
   // Outputs
@@ -196,6 +201,7 @@ module asu_tracker_lookup
     mon_alloc_o.source  = lookup_source_q;
     mon_alloc_o.tag     = lookup_tag_q;
     mon_alloc_o.timeout = lookup_timeout_q;
+    mon_alloc_o.domain  = lookup_domain_q;
   end
 
   // Credits

@@ -26,7 +26,13 @@ module ingress_formal
     input source_t arm_release_source_i,
     input logic    sobj_ready_i,
     input logic    init_busy_i,
-    input logic    rsp_ready_i
+    input logic    rsp_ready_i,
+
+    // Domains of the two sources, rewritten at will, and retiring entries
+    input domain_t map_a_i,
+    input domain_t map_b_i,
+    input logic    free_valid_i,
+    input domain_t free_domain_i
 );
 
   localparam int unsigned WordOffsetWidth = $clog2(WordBytes);
@@ -35,6 +41,7 @@ module ingress_formal
   // 2 KiB, as after reset
   localparam addr_t ObjBase = addr_t'(-ObjWindowBytes);
 
+  typedef trk_cap_t [NumDomains-1:0] use_vec_t;
 
   // Design under test
   logic           core_ready;
@@ -49,6 +56,9 @@ module ingress_formal
   logic           err_valid;
   err_event_t     err;
   logic           idle;
+  domain_cfg_t    dom_cfg;
+  logic           free_valid;
+  use_vec_t       trk_use;
 
   asu_ingress dut (
       .clk_i               (clk_i),
@@ -57,6 +67,7 @@ module ingress_formal
       .core_req_ready_o    (core_ready),
       .core_req_i          (core_req),
       .cfg_i               (cfg),
+      .dom_cfg_i           (dom_cfg),
       .trk_valid_o         (trk_valid),
       .trk_ready_i         (trk_ready_i),
       .trk_req_o           (trk_req),
@@ -64,6 +75,9 @@ module ingress_formal
       .src_release_source_i(release_source_i),
       .arm_release_valid_i (arm_release_valid_i),
       .arm_release_source_i(arm_release_source_i),
+      .trk_free_valid_i    (free_valid),
+      .trk_free_domain_i   (free_domain_i),
+      .trk_use_o           (trk_use),
       .sobj_valid_o        (sobj_valid),
       .sobj_ready_i        (sobj_ready_i),
       .sobj_req_o          (sobj_req),
@@ -97,6 +111,38 @@ module ingress_formal
   end
 
   assign quota_limit = (32'(quota_q) > NumTrackers) ? quota_t'(NumTrackers) : quota_q;
+
+  // Tracker caps are free constants, from 0 to 63. Without DOMAIN every
+  // source stays in domain 0 with the reset caps, and no entry retires.
+  trk_cap_t [NumDomains-1:0] cap_q;
+  logic     [NumDomains-1:0] capped;
+
+  always_ff @(posedge clk_i) begin
+    cap_q <= cap_q;
+  end
+
+  always_comb begin
+    dom_cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      dom_cfg.limit[d].pool    = pool_cap_t'(NumWaiters);
+      dom_cfg.limit[d].monitor = mon_cap_t'(NumMonitors);
+      dom_cfg.limit[d].tracker = trk_cap_t'(NumTrackers);
+      capped[d]                = cap_q[d] < trk_cap_t'(NumTrackers);
+    end
+`ifdef DOMAIN
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      dom_cfg.limit[d].tracker = cap_q[d];
+    end
+    dom_cfg.src_domain[source_a_q] = map_a_i;
+    dom_cfg.src_domain[source_b_q] = map_b_i;
+`endif
+  end
+
+`ifdef DOMAIN
+  assign free_valid = free_valid_i;
+`else
+  assign free_valid = 1'b0;
+`endif
 
   always_comb begin
     cfg          = '0;
@@ -201,6 +247,47 @@ module ingress_formal
     end
   end
 
+  // Tracker entries held per domain, from the allocation to the retirement,
+  // and the request that waits at the tracker port
+  use_vec_t       dom_held_q;
+  use_vec_t       dom_held_d;
+  int unsigned    dom_held_total;
+  logic           trk_wait_q;
+  trk_req_t       trk_req_q;
+  logic           sobj_wait_q;
+  sobj_core_req_t sobj_req_q;
+  logic           fire_last_q;
+  domain_t        fire_domain_q;
+
+  always_comb begin
+    dom_held_total = 0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      dom_held_d[d] = dom_held_q[d] + trk_cap_t'(trk_fire && trk_req.domain == domain_t'(d)) -
+          trk_cap_t'(free_valid && free_domain_i == domain_t'(d));
+      dom_held_total += int'(dom_held_q[d]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dom_held_q  <= '0;
+      trk_wait_q  <= 1'b0;
+      sobj_wait_q <= 1'b0;
+      fire_last_q <= 1'b0;
+    end else begin
+      dom_held_q  <= dom_held_d;
+      trk_wait_q  <= trk_valid && !trk_ready_i;
+      sobj_wait_q <= sobj_valid && !sobj_ready_i;
+      fire_last_q <= trk_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trk_req_q     <= trk_req;
+    sobj_req_q    <= sobj_req;
+    fire_domain_q <= trk_req.domain;
+  end
+
   // Followed request: its source's count in the cycle before a response
   // appears, which is the count its decode saw, and each way it can leave
   logic    watch_valid_q;
@@ -292,6 +379,14 @@ module ingress_formal
       assume (32'(release_valid_i && release_source_i == source_of[k]) +
               32'(arm_release_valid_i && arm_release_source_i == source_of[k]) <= 32'(held_q[k]));
     end
+
+    // The tracker has NumTrackers entries, and only a held entry retires
+    if (dom_held_total >= NumTrackers) begin
+      assume (!trk_ready_i);
+    end
+    if (free_valid) begin
+      assume (dom_held_q[free_domain_i] != '0);
+    end
   end
 
   // Properties
@@ -319,6 +414,49 @@ module ingress_formal
       if (dut.trk_stall_q) begin
         assert (!dut.sobj_stall_q && (dut.single_mem || dut.pair_good));
         assert (dut.count_q[trk_req.source] < quota_limit);
+      end
+`elsif DOMAIN
+      // The count of each domain follows ours and never passes a cap below
+      // NumTrackers, and no entry is given at the cap. The domain is the
+      // source's in the first decode cycle and holds while the request waits.
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        assert (dut.use_q[d] == dom_held_q[d]);
+        assert (trk_use[d] == dom_held_q[d]);
+        if (capped[d]) begin
+          assert (dom_held_q[d] <= cap_q[d]);
+          if (trk_fire && trk_req.domain == domain_t'(d)) begin
+            assert (dom_held_q[d] < cap_q[d]);
+          end
+        end
+      end
+      assert (dom_held_total <= NumTrackers);
+      if (free_valid) begin
+        assert (dut.use_q[free_domain_i] != '0);
+      end
+      if (trk_valid && !trk_wait_q) begin
+        assert (trk_req.domain == dom_cfg.src_domain[trk_req.source]);
+      end
+      if (sobj_valid && !sobj_wait_q) begin
+        assert (sobj_req.domain == dom_cfg.src_domain[sobj_req.source]);
+      end
+      if (trk_wait_q) begin
+        assert (trk_valid && trk_req == trk_req_q);
+      end
+      if (sobj_wait_q) begin
+        assert (sobj_valid && sobj_req == sobj_req_q);
+      end
+      if (dut.beat_valid_q) begin
+        assert (dut.beat_q.source == source_a_q || dut.beat_q.source == source_b_q);
+      end
+      assert (dut.trk_stall_q == trk_wait_q && dut.sobj_stall_q == sobj_wait_q);
+      if (dut.sobj_stall_q) begin
+        assert (!dut.trk_stall_q && dut.single_obj);
+      end
+      if (dut.trk_stall_q) begin
+        assert (!dut.sobj_stall_q && (dut.single_mem || dut.pair_good));
+        if (capped[trk_req.domain]) begin
+          assert (dom_held_q[trk_req.domain] < cap_q[trk_req.domain]);
+        end
       end
 `else
       // The followed request leaves once. A memory request goes to the tracker
@@ -349,12 +487,24 @@ module ingress_formal
   // Reachable within the bounded depth
   always_comb begin
     if (rst_ni) begin
+`ifdef DOMAIN
+      // Two requests of one domain on consecutive cycles that fill its cap of
+      // 2, RETRY at the cap below QUOTA, a remap under a request that waits
+      // for the tracker, and a charge and a retirement of one domain in one
+      // cycle
+      cover (trk_fire && fire_last_q && fire_domain_q == trk_req.domain &&
+             cap_q[trk_req.domain] == 2 && dom_held_q[trk_req.domain] == 1);
+      cover (watch_rsp && rsp.status == ST_RETRY && watch_mem_q && watch_held_past_q < quota_limit);
+      cover (trk_wait_q && trk_req.domain != dom_cfg.src_domain[trk_req.source]);
+      cover (trk_fire && free_valid && free_domain_i == trk_req.domain);
+`else
       cover (watch_rsp && rsp.status == ST_RETRY && watch_mem_q && quota_limit == 2);
       cover (trk_fire && held_q[0] == quota_limit - 1'b1 && quota_limit == 2);
       cover (watch_rsp && rsp.status == ST_RETRY && watch_pair_q && watch_mem_q);
       cover (trk_fire && release_valid_i && arm_release_valid_i &&
              release_source_i == trk_req.source && arm_release_source_i == trk_req.source);
       cover (held_q[0] == quota_limit && held_q[1] == quota_limit && quota_limit == 2);
+`endif
     end
   end
 

@@ -5,6 +5,7 @@ bound
 select
 wait
 cover
+domain
 
 [options]
 order: mode bmc
@@ -17,6 +18,8 @@ wait: mode cover
 wait: depth 34
 cover: mode cover
 cover: depth 14
+domain: mode prove
+domain: depth 10
 
 [engines]
 order: smtbmc bitwuzla
@@ -25,6 +28,7 @@ bound: abc pdr
 select: abc pdr
 wait: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+domain: smtbmc bitwuzla
 
 [script]
 order: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DORDER --top tracker_formal -f files.f
@@ -33,6 +37,7 @@ bound: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES -DBOUND
 select: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
 wait: read_slang -DSYNTHESIS -DFORMAL -DSELECT --top tracker_formal -f files.f
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DMANY_LINES --top tracker_formal -f files.f
+domain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_TRACKER -DDOMAIN --top tracker_formal -f files.f
 prep -top tracker_formal
 
 [files]

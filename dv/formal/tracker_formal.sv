@@ -18,6 +18,7 @@ module tracker_formal
     input data_t           alloc_compare_i,
     input arg_t            alloc_arg_i,
     input source_t         alloc_source_i,
+    input domain_t         alloc_domain_i,
 
     // The request to follow is picked by a free choice when it is accepted
     input logic watch_i,
@@ -150,6 +151,8 @@ module tracker_formal
   trk_idx_t                        done_entry;
   logic                            rsp_credit;
   logic                            arm_credit;
+  logic                            free_valid;
+  domain_t                         free_domain;
   logic                            idle;
 
   mon_handle_t                     mon_handle;
@@ -185,6 +188,8 @@ module tracker_formal
       .done_entry_i      (done_entry),
       .rsp_credit_i      (rsp_credit),
       .arm_credit_i      (arm_credit),
+      .free_valid_o      (free_valid),
+      .free_domain_o     (free_domain),
       .idle_o            (idle)
   );
 
@@ -217,6 +222,7 @@ module tracker_formal
     alloc_req.arg     = alloc_arg_i;
     alloc_req.source  = alloc_source_i;
     alloc_req.tag     = accepted_q;
+    alloc_req.domain  = alloc_domain_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,8 +235,14 @@ module tracker_formal
     end
   end
 
+  // Domain of every accepted request, by its tag
+  domain_t [(1 << TagWidth)-1:0] tag_domain_q;
+
   always_ff @(posedge clk_i) begin
     alloc_req_q <= alloc_req;
+    if (alloc_fire) begin
+      tag_domain_q[accepted_q] <= alloc_domain_i;
+    end
   end
 
   // Home agent. Each slot holds one line and one word. A word switch keeps the
@@ -549,6 +561,10 @@ module tracker_formal
       end
       if (done_valid) begin
         assert (dut.valid_q[done_entry] && dut.req_q[done_entry].tag == stage_tag_q[1]);
+        assert (free_valid && free_domain == tag_domain_q[stage_tag_q[1]]);
+      end
+      if (watch_mon_answer) begin
+        assert (mon_alloc.domain == watch_q.domain);
       end
       if (watch_issue) begin
         assert (!watch_issued_q);
@@ -648,6 +664,28 @@ module tracker_formal
       if (alloc_fire && dut.new_slot_valid) begin
         assert (dut.pred_found && in_use_q[dut.pred.slot]);
         assert (slot_line_q[dut.pred.slot] == alloc_line_i);
+      end
+`endif
+`ifdef DOMAIN
+      // An entry keeps the domain of the request it was allocated for, and is
+      // freed with it in the cycle of its done. The lookup register holds the
+      // domain of the entry it names, so a monitor allocation carries it too.
+      for (int unsigned e = 0; e < NumTrackers; e++) begin
+        if (dut.valid_q[e]) begin
+          assert (dut.req_q[e].tag < accepted_q);
+          assert (dut.req_q[e].domain == tag_domain_q[dut.req_q[e].tag]);
+        end
+      end
+      assert (free_valid == done_valid);
+      if (free_valid && dut.valid_q[done_entry]) begin
+        assert (free_domain == tag_domain_q[dut.req_q[done_entry].tag]);
+      end
+      if (dut.u_lookup.lookup_valid_q) begin
+        assert (dut.u_lookup.lookup_tag_q < accepted_q);
+        assert (dut.u_lookup.lookup_domain_q == tag_domain_q[dut.u_lookup.lookup_tag_q]);
+      end
+      if (mon_alloc_valid) begin
+        assert (mon_alloc.domain == tag_domain_q[mon_alloc.tag]);
       end
 `endif
 `ifdef BOUND

@@ -29,6 +29,7 @@ module tb_ingress;
     core_req_t beat;
     core_req_t first;
     bit        joined;
+    domain_t   domain;
   } expect_t;
 
   typedef struct {
@@ -36,9 +37,12 @@ module tb_ingress;
     int sobj;
     int retry;
     int err[16];
+    int trk_domain[NumDomains];
   } tally_t;
 
   typedef int count_array_t[NumSources];
+  typedef int use_array_t[NumDomains];
+  typedef trk_cap_t [NumDomains-1:0] trk_use_t;
   typedef err_code_e code_list_t[$];
 
   // DUT ports
@@ -65,6 +69,10 @@ module tb_ingress;
   logic           err_valid;
   err_event_t     err;
   logic           idle;
+  domain_cfg_t    dom_cfg;
+  logic           trk_free_valid;
+  domain_t        trk_free_domain;
+  trk_use_t       trk_use;
 
   asu_ingress dut (
       .clk_i               (clk),
@@ -73,6 +81,7 @@ module tb_ingress;
       .core_req_ready_o    (core_req_ready),
       .core_req_i          (core_req),
       .cfg_i               (cfg),
+      .dom_cfg_i           (dom_cfg),
       .trk_valid_o         (trk_valid),
       .trk_ready_i         (trk_ready),
       .trk_req_o           (trk_req),
@@ -80,6 +89,9 @@ module tb_ingress;
       .src_release_source_i(release_source),
       .arm_release_valid_i (arm_release_valid),
       .arm_release_source_i(arm_release_source),
+      .trk_free_valid_i    (trk_free_valid),
+      .trk_free_domain_i   (trk_free_domain),
+      .trk_use_o           (trk_use),
       .sobj_valid_o        (sobj_valid),
       .sobj_ready_i        (sobj_ready),
       .sobj_req_o          (sobj_req),
@@ -109,6 +121,7 @@ module tb_ingress;
   int unsigned  arm_release_pct;
   int unsigned  sobj_ready_pct;
   int unsigned  init_busy_pct;
+  int unsigned  free_pct;
   bit           trk_auto;
   bit           rsp_auto;
   bit           sobj_auto;
@@ -130,6 +143,8 @@ module tb_ingress;
   core_req_t    stim_q                  [$                         ];
   core_req_t    beat_log                [$                         ];
   source_t      held_entries            [$                         ];
+  domain_t      trk_entries             [$                         ];
+  domain_t      free_requests           [$                         ];
 
   // Reference model state
   bit           ref_hold_valid;
@@ -138,6 +153,10 @@ module tb_ingress;
   count_array_t count_now;
   count_array_t count_prev;
   csr_cfg_t     cfg_prev;
+  use_array_t   use_now;
+  use_array_t   use_prev;
+  domain_cfg_t  dom_prev;
+  domain_t      trk_domain_expected;
   bit           trk_stalled_prev;
   bit           sobj_stalled_prev;
   bit           rsp_stalled_prev;
@@ -213,29 +232,38 @@ module tb_ingress;
     return (c.quota > 32) ? 32 : int'(c.quota);
   endfunction
 
+  // A tracker cap of 32 or more is no cap
+  function automatic bit at_tracker_cap(domain_cfg_t dc, use_array_t uses, domain_t d);
+    return dc.limit[d].tracker < 32 && uses[d] >= int'(dc.limit[d].tracker);
+  endfunction
+
   function automatic expect_t ref_memory(core_req_t b, core_req_t first, bit joined, csr_cfg_t c,
-                                         count_array_t counts);
+                                         count_array_t counts, domain_cfg_t dc, use_array_t uses);
     expect_t e;
     e.beat = b;
     e.first = first;
     e.joined = joined;
     e.code = ERR_NONE;
-    e.outcome = (counts[b.source] >= quota_of(c)) ? OUT_RETRY : OUT_TRACKER;
+    e.domain = dc.src_domain[b.source];
+    e.outcome = (counts[b.source] >= quota_of(c) || at_tracker_cap(dc, uses, e.domain)) ?
+        OUT_RETRY : OUT_TRACKER;
     return e;
   endfunction
 
-  function automatic expect_t ref_object(core_req_t b, bit busy);
+  function automatic expect_t ref_object(core_req_t b, bit busy, domain_cfg_t dc);
     expect_t e;
     e.beat    = b;
     e.first   = b;
     e.joined  = 1'b0;
     e.code    = ERR_NONE;
+    e.domain  = dc.src_domain[b.source];
     e.outcome = busy ? OUT_RETRY : OUT_SOBJ;
     return e;
   endfunction
 
   // Next decision of the model, in channel order
-  function automatic expect_t ref_next(csr_cfg_t c, count_array_t counts, bit busy);
+  function automatic expect_t ref_next(csr_cfg_t c, count_array_t counts, bit busy, domain_cfg_t dc,
+                                       use_array_t uses);
     expect_t   e;
     core_req_t b;
     err_code_e code;
@@ -254,7 +282,7 @@ module tb_ingress;
             e.beat    = ref_hold;
             return e;
           end
-          return ref_memory(b, ref_hold, 1'b1, c, counts);
+          return ref_memory(b, ref_hold, 1'b1, c, counts, dc, uses);
         end
         e.outcome = OUT_ERROR;
         e.code    = (ref_hold_code != ERR_NONE) ? ref_hold_code : ERR_CAS_BEAT;
@@ -275,8 +303,8 @@ module tb_ingress;
         e.beat    = b;
         return e;
       end
-      if (is_object_opcode(b.opcode)) return ref_object(b, busy);
-      return ref_memory(b, b, 1'b0, c, counts);
+      if (is_object_opcode(b.opcode)) return ref_object(b, busy, dc);
+      return ref_memory(b, b, 1'b0, c, counts, dc, uses);
     end
     return e;
   endfunction
@@ -323,11 +351,15 @@ module tb_ingress;
         ) || got.size != b.size || got.line != line_t'(b.addr >> 6) ||
             got.word != word_idx_t'(b.addr >> 3) || got.upper != b.addr[2] || got.arg != b.arg ||
             got.source != b.source || got.tag != b.tag || ((got.data ^ want_data) & data_mask) !=
-            0 || (check_compare && got.compare != want_compare)) begin
-      fail(
-          $sformatf(
-          "tracker request %p, expected from beat %p joined %0d first %p", got, b, e.joined, e.first
-          ));
+            0 || (check_compare && got.compare != want_compare) || got.domain != e.domain) begin
+      fail($sformatf(
+           "tracker request %p, expected from beat %p joined %0d first %p domain %0d",
+           got,
+           b,
+           e.joined,
+           e.first,
+           e.domain
+           ));
     end
   endfunction
 
@@ -336,8 +368,9 @@ module tb_ingress;
     b = e.beat;
     if (got.op != b.opcode || 32'(got.obj) != object_index(
             b.addr
-        ) || got.amount != b.data[31:0] || got.source != b.source || got.tag != b.tag) begin
-      fail($sformatf("object request %p, expected from beat %p", got, b));
+        ) || got.amount != b.data[31:0] || got.source != b.source || got.tag != b.tag ||
+            got.domain != e.domain) begin
+      fail($sformatf("object request %p, expected from beat %p domain %0d", got, b, e.domain));
     end
   endfunction
 
@@ -360,15 +393,26 @@ module tb_ingress;
         count_now[s]  = 0;
         count_prev[s] = 0;
       end
+      for (int d = 0; d < NumDomains; d++) begin
+        use_now[d]  = 0;
+        use_prev[d] = 0;
+      end
+      if (cycle != 0 && trk_use != '0) fail("tracker entries counted in reset");
       if (cycle != 0 && (core_req_ready || trk_valid || sobj_valid || rsp_valid || err_valid)) begin
         fail("handshake output asserted in reset");
       end
     end else begin
       bit rsp_new;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (int'(trk_use[d]) != use_now[d]) begin
+          fail($sformatf(
+               "domain %0d holds %0d tracker entries, expected %0d", d, trk_use[d], use_now[d]));
+        end
+      end
       rsp_new = rsp_valid && !rsp_stalled_prev;
       if (rsp_new) begin
         expect_t e;
-        e = ref_next(cfg_prev, count_prev, init_busy_prev);
+        e = ref_next(cfg_prev, count_prev, init_busy_prev, dom_prev, use_prev);
         if (e.outcome == OUT_ERROR && rsp.status == ST_ERROR) begin
           tally.err[e.code]++;
           if (!err_valid || err.code != e.code || err.source != e.beat.source ||
@@ -392,19 +436,21 @@ module tb_ingress;
 
       if (trk_valid && !trk_stalled_prev) begin
         expect_t e;
-        e = ref_next(cfg, count_now, init_busy);
+        e = ref_next(cfg, count_now, init_busy, dom_cfg, use_now);
+        trk_domain_expected = e.domain;
         if (e.outcome != OUT_TRACKER) begin
           fail($sformatf("tracker request %p, expected %s for %p", trk_req, outcome_name(e), e.beat
                ));
         end else begin
           tally.trk++;
+          tally.trk_domain[e.domain]++;
           check_tracker(trk_req, e);
         end
       end
 
       if (sobj_valid && !sobj_stalled_prev) begin
         expect_t e;
-        e = ref_next(cfg, count_now, init_busy);
+        e = ref_next(cfg, count_now, init_busy, dom_cfg, use_now);
         if (e.outcome != OUT_SOBJ) begin
           fail($sformatf("object request %p, expected %s for %p", sobj_req, outcome_name(e), e.beat
                ));
@@ -425,7 +471,11 @@ module tb_ingress;
       if (trk_valid && trk_ready) count_now[trk_req.source]++;
       if (release_valid) count_now[release_source]--;
       if (arm_release_valid) count_now[arm_release_source]--;
+      use_prev = use_now;
+      if (trk_valid && trk_ready) use_now[trk_domain_expected]++;
+      if (trk_free_valid) use_now[trk_free_domain]--;
       cfg_prev          = cfg;
+      dom_prev          = dom_cfg;
       init_busy_prev    = init_busy;
       trk_stalled_prev  = trk_valid && !trk_ready;
       sobj_stalled_prev = sobj_valid && !sobj_ready;
@@ -455,22 +505,53 @@ module tb_ingress;
 
   // Tracker, object engine and response sink models. Releases asked for by a
   // test go first. The arm path releases through its own port, so two
-  // releases of one source can land in one cycle.
+  // releases of one source can land in one cycle. The tracker has NumTrackers
+  // entries, each keeping the domain it was given, and an entry retires
+  // independently of its source's release. Ready comes from the entries held
+  // in the next cycle, one that retires then included.
   always @(posedge clk) begin
     if (!rst_n) begin
       held_entries.delete();
+      trk_entries.delete();
       release_valid     <= 1'b0;
       arm_release_valid <= 1'b0;
+      trk_free_valid    <= 1'b0;
       trk_ready         <= 1'b0;
       sobj_ready        <= 1'b0;
       rsp_ready         <= 1'b0;
     end else begin
       int index;
       int arm_index;
-      if (trk_valid && trk_ready) held_entries.push_back(trk_req.source);
-      trk_ready  <= trk_auto ? $urandom_range(99) < trk_ready_pct : trk_open;
+      int free_index;
+      if (trk_valid && trk_ready) begin
+        held_entries.push_back(trk_req.source);
+        trk_entries.push_back(trk_req.domain);
+      end
+
+      free_index = -1;
+      if (free_requests.size() != 0) begin
+        domain_t domain;
+        domain = free_requests.pop_front();
+        foreach (trk_entries[i]) if (trk_entries[i] == domain && free_index < 0) free_index = i;
+        if (free_index < 0) fail($sformatf("no tracker entry of domain %0d to free", domain));
+      end else if (trk_entries.size() != 0 && (drain_releases || $urandom_range(
+              99
+          ) < free_pct)) begin
+        free_index = drain_releases ? 0 : $urandom_range(trk_entries.size() - 1);
+      end
+      if (free_index >= 0) begin
+        trk_free_valid  <= 1'b1;
+        trk_free_domain <= trk_entries[free_index];
+        trk_entries.delete(free_index);
+      end else begin
+        trk_free_valid <= 1'b0;
+      end
+
+      trk_ready <= (trk_auto ? $urandom_range(
+          99
+      ) < trk_ready_pct : trk_open) && trk_entries.size() + int'(free_index >= 0) < NumTrackers;
       sobj_ready <= sobj_auto ? $urandom_range(99) < sobj_ready_pct : sobj_open;
-      rsp_ready  <= rsp_auto ? $urandom_range(99) < rsp_ready_pct : rsp_open;
+      rsp_ready <= rsp_auto ? $urandom_range(99) < rsp_ready_pct : rsp_open;
 
       arm_index = -1;
       if (arm_release_requests.size() != 0) begin
@@ -596,7 +677,7 @@ module tb_ingress;
 
   task automatic release_all();
     drain_releases = 1'b1;
-    while (held_entries.size() != 0 || trk_valid) @(posedge clk);
+    while (held_entries.size() != 0 || trk_entries.size() != 0 || trk_valid) @(posedge clk);
     @(posedge clk);
     drain_releases = 1'b0;
   endtask
@@ -619,6 +700,7 @@ module tb_ingress;
     d.sobj  = tally.sobj - snap.sobj;
     d.retry = tally.retry - snap.retry;
     for (int i = 0; i < 16; i++) d.err[i] = tally.err[i] - snap.err[i];
+    for (int i = 0; i < NumDomains; i++) d.trk_domain[i] = tally.trk_domain[i] - snap.trk_domain[i];
     return d;
   endfunction
 
@@ -698,6 +780,7 @@ module tb_ingress;
     rsp_ready_pct   = rsp_pct;
     release_pct     = rel_pct;
     arm_release_pct = rel_pct / 2;
+    free_pct        = rel_pct;
   endtask
 
   // The configuration changes at a clock edge like a register would
@@ -1397,6 +1480,358 @@ module tb_ingress;
     release_all();
   endtask
 
+  // Software domains
+
+  // Reset values of the domain registers: every source in domain 0 and every
+  // cap the whole resource
+  function automatic domain_cfg_t reset_domains();
+    domain_cfg_t dc;
+    dc.src_domain = '0;
+    dc.dma_domain = '0;
+    for (int d = 0; d < NumDomains; d++) begin
+      dc.limit[d].tracker = trk_cap_t'(32);
+      dc.limit[d].monitor = mon_cap_t'(NumMonitors);
+      dc.limit[d].pool    = pool_cap_t'(64);
+    end
+    return dc;
+  endfunction
+
+  // Register writes land at a clock edge
+  task automatic map_sources(int first, int count, int domain);
+    domain_cfg_t dc;
+    dc = dom_cfg;
+    for (int s = first; s < first + count; s++) dc.src_domain[s] = domain_t'(domain);
+    dom_cfg <= dc;
+    @(posedge clk);
+  endtask
+
+  task automatic set_tracker_cap(int domain, int cap);
+    domain_cfg_t dc;
+    dc = dom_cfg;
+    dc.limit[domain].tracker = trk_cap_t'(cap);
+    dom_cfg <= dc;
+    @(posedge clk);
+  endtask
+
+  task automatic free_entries(int domain, int count);
+    @(negedge clk);
+    repeat (count) free_requests.push_back(domain_t'(domain));
+    while (free_requests.size() != 0) @(posedge clk);
+    cycles(2);
+  endtask
+
+  task automatic expect_use(string what, int domain, int count);
+    @(negedge clk);
+    if (int'(trk_use[domain]) != count) begin
+      fail($sformatf(
+           "%s: domain %0d holds %0d tracker entries, expected %0d",
+           what,
+           domain,
+           trk_use[domain],
+           count
+           ));
+    end
+  endtask
+
+  task automatic expect_charges(string what, tally_t snap, int domain, int count);
+    tally_t d;
+    d = tally_diff(snap);
+    if (d.trk_domain[domain] != count) begin
+      fail($sformatf(
+           "%s: %0d requests of domain %0d sent to the tracker, expected %0d",
+           what,
+           d.trk_domain[domain],
+           domain,
+           count
+           ));
+    end
+  endtask
+
+  function automatic core_req_t domain_amo(int source, int index);
+    return make_beat(OP_AMO_ADD, SIZE_64, MemBase + addr_t'(8 * index), source_t'(source),
+                     tag_t'(index));
+  endfunction
+
+  // Sends atomics round robin over a group of sources while no entry retires.
+  // The tracker fills at NumTrackers entries and the rest wait at the port,
+  // with no RETRY, until entries are freed.
+  task automatic expect_stall_when_full(string what, int first_source, int sources, int count);
+    tally_t snap;
+    snap = tally;
+    for (int i = 0; i < count; i++) send(domain_amo(first_source + i % sources, i));
+    while (tally.trk - snap.trk <= NumTrackers) @(posedge clk);
+    cycles(20);
+    @(negedge clk);
+    if (!trk_valid || trk_ready) fail($sformatf("%s: no request waits at the full tracker", what));
+    if (tally.trk - snap.trk != NumTrackers + 1 || tally.retry != snap.retry || rsp_valid) begin
+      fail($sformatf(
+           "%s: %0d sent to the tracker and %0d RETRY at the full tracker",
+           what,
+           tally.trk - snap.trk,
+           tally.retry - snap.retry
+           ));
+    end
+    if (int'(trk_use[0]) + int'(trk_use[1]) + int'(trk_use[2]) + int'(trk_use[3]) != NumTrackers)
+    begin
+      fail($sformatf("%s: %p tracker entries held by the domains at the full tracker", what, trk_use
+           ));
+    end
+    release_all();
+    expect_outcomes(what, snap, count, 0);
+    release_all();
+  endtask
+
+  // Caps at their edge, with requests of one domain back to back
+  task automatic test_domain_cap();
+    tally_t    snap;
+    core_req_t first;
+    core_req_t second;
+    set_windows(MemBase, MemMask, ObjBase, 32);
+    set_flow(0, 100, 100, 0);
+    map_sources(0, 4, 1);
+    map_sources(4, 4, 2);
+    map_sources(8, 8, 3);
+    set_tracker_cap(1, 3);
+    set_tracker_cap(2, 0);
+
+    snap = tally;
+    accept_log.delete();
+    for (int i = 0; i < 6; i++) send(domain_amo(i % 4, i));
+    expect_outcomes("cap 3, six back to back", snap, 3, 3);
+    expect_charges("cap 3", snap, 1, 3);
+    if (!accepted_back_to_back(6)) fail("requests at the cap stalled the channel");
+    expect_use("cap 3", 1, 3);
+
+    // Cap 0 takes nothing, and other domains and objects are not limited
+    first  = make_beat(OP_CAS, SIZE_64, MemBase + 40'h200, 5'd6, 6'd9);
+    second = make_beat(OP_CAS_NEW, SIZE_64, MemBase + 40'h200, 5'd6, 6'd9);
+    snap   = tally;
+    accept_log.delete();
+    send(domain_amo(4, 1));
+    send(make_beat(OP_ARM, SIZE_64, MemBase + 40'h100, 5'd5, 6'd2));
+    send(first);
+    send(second);
+    send(make_beat(OP_OBJ_POST, SIZE_64, ObjBase + 40'h8, 5'd1, 6'd3));
+    send(make_beat(OP_OBJ_TAKE, SIZE_64, ObjBase + 40'h10, 5'd4, 6'd4));
+    send(domain_amo(20, 5));
+    send(domain_amo(2, 6));
+    expect_outcomes("cap 0 beside other domains", snap, 1, 4, no_codes, 2);
+    expect_charges("cap 0", snap, 0, 1);
+    if (!accepted_back_to_back(8)) fail("requests at a cap stalled the channel");
+    expect_use("cap 0", 2, 0);
+    expect_use("objects at the cap", 1, 3);
+
+    // One entry back gives room for exactly one more
+    free_entries(1, 1);
+    expect_use("after a free", 1, 2);
+    snap = tally;
+    send(domain_amo(3, 7));
+    send(domain_amo(0, 8));
+    expect_outcomes("one free, two back to back", snap, 1, 1);
+    release_all();
+    for (int d = 0; d < NumDomains; d++) expect_use("after the drain", d, 0);
+
+    // Cap 31 is still a cap, and the per-source quota applies beside it
+    set_windows(MemBase, MemMask, ObjBase, 4);
+    set_tracker_cap(3, 31);
+    snap = tally;
+    accept_log.delete();
+    for (int i = 0; i < 33; i++) send(domain_amo(8 + i % 8, i));
+    expect_outcomes("cap 31, quota 4 over eight sources", snap, 31, 2);
+    if (!accepted_back_to_back(33)) fail("requests at cap 31 stalled the channel");
+    expect_use("cap 31", 3, 31);
+    release_all();
+
+    // Caps of 32 and above are no cap, so a full tracker stalls the channel
+    set_windows(MemBase, MemMask, ObjBase, 8);
+    set_tracker_cap(3, 32);
+    expect_stall_when_full("cap 32", 8, 8, 36);
+    set_tracker_cap(3, 33);
+    expect_stall_when_full("cap 33", 8, 8, 36);
+    set_tracker_cap(3, 63);
+    expect_stall_when_full("cap 63", 8, 8, 36);
+  endtask
+
+  // A cap lowered below use takes nothing back
+  task automatic test_domain_lower();
+    tally_t snap;
+    set_windows(MemBase, MemMask, ObjBase, 32);
+    set_flow(0, 100, 100, 0);
+    map_sources(0, 4, 2);
+    set_tracker_cap(2, 6);
+
+    snap = tally;
+    for (int i = 0; i < 6; i++) send(domain_amo(i % 4, i));
+    expect_outcomes("six under cap 6", snap, 6, 0);
+    set_tracker_cap(2, 2);
+    snap = tally;
+    send(domain_amo(1, 6));
+    expect_outcomes("cap lowered to 2 with 6 held", snap, 0, 1);
+    expect_use("cap lowered", 2, 6);
+
+    free_entries(2, 3);
+    snap = tally;
+    send(domain_amo(2, 7));
+    expect_outcomes("3 held, cap 2", snap, 0, 1);
+    free_entries(2, 1);
+    snap = tally;
+    send(domain_amo(3, 8));
+    expect_outcomes("2 held, cap 2", snap, 0, 1);
+    free_entries(2, 1);
+    snap = tally;
+    send(domain_amo(0, 9));
+    send(domain_amo(1, 10));
+    send(domain_amo(2, 11));
+    expect_outcomes("1 held, cap 2", snap, 1, 2);
+    expect_use("back at the cap", 2, 2);
+
+    // Raised to no cap, the domain takes entries again
+    set_tracker_cap(2, 40);
+    snap = tally;
+    repeat (3) send(domain_amo(3, 12));
+    expect_outcomes("no cap", snap, 3, 0);
+    expect_use("no cap", 2, 5);
+    release_all();
+
+    // A request that waits for the tracker was checked in its decode cycle, so
+    // a cap lowered during the wait does not turn it away
+    set_tracker_cap(2, 4);
+    close_tracker();
+    snap = tally;
+    send(domain_amo(0, 13));
+    while (!trk_valid) @(posedge clk);
+    set_tracker_cap(2, 0);
+    cycles(4);
+    @(negedge clk);
+    trk_open = 1'b1;
+    send(domain_amo(1, 14));
+    expect_outcomes("cap lowered under a waiting request", snap, 1, 1);
+    expect_use("cap lowered under a waiting request", 2, 1);
+    trk_auto = 1'b1;
+    release_all();
+  endtask
+
+  // A remap changes only later requests, and charges return to the domain
+  // they were taken from
+  task automatic test_domain_remap();
+    tally_t snap;
+    set_windows(MemBase, MemMask, ObjBase, 32);
+    set_flow(0, 100, 100, 0);
+    map_sources(4, 1, 1);
+    set_tracker_cap(1, 8);
+    set_tracker_cap(2, 8);
+
+    snap = tally;
+    repeat (3) send(domain_amo(4, 1));
+    expect_outcomes("three in domain 1", snap, 3, 0);
+    expect_charges("three in domain 1", snap, 1, 3);
+    map_sources(4, 1, 2);
+    snap = tally;
+    repeat (2) send(domain_amo(4, 2));
+    expect_outcomes("two after the remap", snap, 2, 0);
+    expect_charges("two after the remap", snap, 2, 2);
+    expect_use("old domain", 1, 3);
+    expect_use("new domain", 2, 2);
+
+    free_entries(1, 3);
+    expect_use("old domain freed", 1, 0);
+    expect_use("new domain kept", 2, 2);
+
+    // Remapped while the request waits for the tracker
+    close_tracker();
+    snap = tally;
+    send(domain_amo(4, 3));
+    while (!trk_valid) @(posedge clk);
+    map_sources(4, 1, 3);
+    cycles(4);
+    @(negedge clk);
+    trk_open = 1'b1;
+    expect_outcomes("remap under a waiting request", snap, 1, 0);
+    expect_charges("remap under a waiting request", snap, 2, 1);
+    expect_use("remap under a waiting request", 2, 3);
+    expect_use("remap under a waiting request", 3, 0);
+    trk_auto = 1'b1;
+
+    // Remapped while an object request waits for the engine
+    close_sobj();
+    snap = tally;
+    send(make_beat(OP_OBJ_POST, SIZE_64, ObjBase + 40'h18, 5'd4, 6'd4));
+    while (!sobj_valid) @(posedge clk);
+    map_sources(4, 1, 0);
+    cycles(4);
+    @(negedge clk);
+    sobj_open = 1'b1;
+    expect_outcomes("remap under a waiting object request", snap, 0, 0, no_codes, 1);
+    sobj_auto = 1'b1;
+
+    // Entries of domain 2 freed while source 4 sends for domain 0
+    snap = tally;
+    fork
+      repeat (6) send(domain_amo(4, 5));
+      free_entries(2, 3);
+    join
+    expect_outcomes("frees beside new charges", snap, 6, 0);
+    expect_use("domain 2 freed", 2, 0);
+    expect_use("domain 0 charged", 0, 6);
+    release_all();
+    for (int d = 0; d < NumDomains; d++) expect_use("after the drain", d, 0);
+  endtask
+
+  // Reset values: a full tracker stalls the channel as it did without domains
+  task automatic test_domain_reset_caps();
+    set_windows(MemBase, MemMask, ObjBase, 4);
+    set_flow(0, 100, 100, 0);
+    if (dom_cfg != reset_domains()) fail("domain registers not at their reset values");
+    expect_stall_when_full("reset caps, sixteen sources at quota 4", 0, 16, 40);
+    for (int d = 0; d < NumDomains; d++) expect_use("after the drain", d, 0);
+  endtask
+
+  // Random maps and caps, rewritten while traffic runs
+  function automatic trk_cap_t random_cap();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 50) return trk_cap_t'($urandom_range(6));
+    if (pick < 80) return trk_cap_t'($urandom_range(31, 7));
+    if (pick < 90) return trk_cap_t'(32);
+    return trk_cap_t'($urandom_range(63, 33));
+  endfunction
+
+  task automatic random_domains();
+    domain_cfg_t dc;
+    dc = dom_cfg;
+    for (int s = 0; s < NumSources; s++) dc.src_domain[s] = domain_t'($urandom);
+    for (int d = 0; d < NumDomains; d++) dc.limit[d].tracker = random_cap();
+    dom_cfg <= dc;
+    @(posedge clk);
+  endtask
+
+  task automatic test_domain_random();
+    busy_auto = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      random_config();
+      random_domains();
+      set_flow($urandom_range(40), $urandom_range(100, 30), $urandom_range(100, 30), $urandom_range(
+               40, 5));
+      sobj_ready_pct = $urandom_range(100, 30);
+      init_busy_pct  = (round % 2 == 0) ? 0 : $urandom_range(5, 1);
+      for (int step = 0; step < 20; step++) begin
+        send_random(60);
+        cycles($urandom_range(80, 5));
+        case ($urandom_range(
+            3
+        ))
+          0: map_sources($urandom_range(NumSources - 1), 1, $urandom_range(NumDomains - 1));
+          1: set_tracker_cap($urandom_range(NumDomains - 1), int'(random_cap()));
+          2: random_domains();
+          default: ;
+        endcase
+      end
+      settle();
+    end
+    busy_auto = 1'b0;
+    release_all();
+  endtask
+
   task automatic finish_test();
     settle();
     release_all();
@@ -1408,7 +1843,7 @@ module tb_ingress;
     end
     if (beat_log.size() != 0) begin
       expect_t e;
-      e = ref_next(cfg, count_now, init_busy);
+      e = ref_next(cfg, count_now, init_busy, dom_cfg, use_now);
       if (e.outcome != OUT_NONE || beat_log.size() != 0) begin
         fail($sformatf("beats without an outcome, next %s", outcome_name(e)));
       end
@@ -1454,13 +1889,18 @@ module tb_ingress;
     release_source     = '0;
     tally.trk          = 0;
     tally.retry        = 0;
+    trk_free_valid     = 1'b0;
+    trk_free_domain    = '0;
+    dom_cfg            = reset_domains();
     foreach (tally.err[i]) tally.err[i] = 0;
+    foreach (tally.trk_domain[i]) tally.trk_domain[i] = 0;
     drain_releases = 1'b0;
     cfg_next.tick_div = 16'd64;
     set_windows(MemBase, MemMask, ObjBase, 4);
     set_flow(0, 100, 100, 50);
     cycles(5);
     cfg_prev = cfg;
+    dom_prev = dom_cfg;
     rst_n <= 1'b1;
     @(posedge clk);
 
@@ -1473,6 +1913,11 @@ module tb_ingress;
       "backpressure": test_backpressure();
       "random": test_random();
       "reset_traffic": test_reset_traffic();
+      "domain_cap": test_domain_cap();
+      "domain_lower": test_domain_lower();
+      "domain_remap": test_domain_remap();
+      "domain_reset_caps": test_domain_reset_caps();
+      "domain_random": test_domain_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

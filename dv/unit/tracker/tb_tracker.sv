@@ -43,6 +43,8 @@ module tb_tracker;
   logic                           done_valid;
   trk_idx_t                       done_entry;
   logic                           rsp_credit;
+  logic                           free_valid;
+  domain_t                        free_domain;
   logic                           idle;
   logic                           wb_valid;
   slot_idx_t                      wb_slot;
@@ -78,6 +80,8 @@ module tb_tracker;
       .done_entry_i        (done_entry),
       .rsp_credit_i        (rsp_credit),
       .arm_credit_i        (arm_credit),
+      .free_valid_o        (free_valid),
+      .free_domain_o       (free_domain),
       .idle_o              (idle)
   );
 
@@ -265,6 +269,8 @@ module tb_tracker;
       .done_entry_i        (done_entry),
       .rsp_credit_i        (rsp_credit),
       .arm_credit_i        (arm_credit),
+      .free_valid_i        (free_valid),
+      .free_domain_i       (free_domain),
       .error_count_o       (sb_errors),
       .alloc_count_o       (sb_allocs),
       .issue_count_o       (sb_issues),
@@ -330,6 +336,7 @@ module tb_tracker;
     req.arg     = arg_t'($urandom);
     req.source  = source_t'($urandom);
     req.tag     = tag_t'($urandom);
+    req.domain  = domain_t'($urandom);
     next_seq++;
     return req;
   endfunction
@@ -404,10 +411,30 @@ module tb_tracker;
     end
   end
 
+  // Entries held per domain, counted up at allocation and down at each free,
+  // as ingress counts them
+  int domain_held[NumDomains];
+  int domain_peak[NumDomains];
+  int domain_frees[NumDomains];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (domain_held[d]) domain_held[d] = 0;
+    end else begin
+      if (alloc_valid && alloc_ready) domain_held[alloc_req.domain]++;
+      if (free_valid) begin
+        domain_held[free_domain]--;
+        domain_frees[free_domain]++;
+        if (domain_held[free_domain] < 0) fail($sformatf("domain %0d freed below 0", free_domain));
+      end
+      foreach (domain_held[d]) if (domain_held[d] > domain_peak[d]) domain_peak[d] = domain_held[d];
+    end
+  end
+
   // Outputs while reset is asserted
   always @(posedge clk) begin
     if (!rst_n && (alloc_ready || lookup_valid || issue_valid || src_release_valid ||
-                   mon_alloc_valid)) begin
+                   mon_alloc_valid || free_valid)) begin
       fail("handshake output high in reset");
     end
   end
@@ -694,6 +721,27 @@ module tb_tracker;
     if (table_full_cycles == 0) fail("the operand table never filled");
   endtask
 
+  // Every domain fills part of the tracker with atomics and arms, and each
+  // entry that retires gives its own domain's charge back
+  task automatic test_domains();
+    arm_permille    = 300;
+    mon_ok_permille = 800;
+    recall_permille = 3;
+    nack_permille   = 20;
+    pop_permille    = 300;
+    grant_min       = 10;
+    grant_max       = 40;
+    queue_random(1200, 12, 2);
+    drain();
+    foreach (domain_held[d]) begin
+      $display("INFO domain %0d: %0d entries freed, at most %0d held at once", d, domain_frees[d],
+               domain_peak[d]);
+      if (domain_held[d] != 0) fail($sformatf("domain %0d still holds %0d entries", d,
+                                              domain_held[d]));
+      if (domain_peak[d] < 4) fail($sformatf("domain %0d never held four entries", d));
+    end
+  endtask
+
   string       test_name;
   int unsigned seed;
 
@@ -726,6 +774,7 @@ module tb_tracker;
       "arm_reads":            test_arm_reads();
       "arm_reset":            test_arm_reset();
       "operand_table_full":   test_operand_table_full();
+      "domains":              test_domains();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -34,6 +34,8 @@ module tb_tracker_scoreboard
     input trk_idx_t                       done_entry_i,
     input logic                           rsp_credit_i,
     input logic                           arm_credit_i,
+    input logic                           free_valid_i,
+    input domain_t                        free_domain_i,
 
     output int unsigned error_count_o,
     output int unsigned alloc_count_o,
@@ -173,6 +175,8 @@ module tb_tracker_scoreboard
     peak     = 0;
   endtask
 
+  // The entry retires in the cycle of its done and gives its request's
+  // domain back
   task automatic on_done(input trk_idx_t entry);
     int unsigned seq;
     trk_req_t req;
@@ -183,6 +187,10 @@ module tb_tracker_scoreboard
     entry_busy[entry] = 1'b0;
     seq = entry_seq[entry];
     req = requests[seq];
+    if (!free_valid_i || free_domain_i != req.domain) begin
+      fail($sformatf("request %0d of domain %0d retired with free %0d of domain %0d", seq,
+                     req.domain, free_valid_i, free_domain_i));
+    end
     releases.push_back('{source: req.source, deadline: cycle + 1});
     if (open_issue.exists(req.line) && open_issue[req.line].seq == seq) begin
       open_issue.delete(req.line);
@@ -302,8 +310,10 @@ module tb_tracker_scoreboard
     if (mon_state[seq] != MON_NONE) begin
       fail($sformatf("second monitor allocation for arm %0d", seq));
     end
-    if (alloc.source != req.source || alloc.tag != req.tag || alloc.timeout != req.arg) begin
-      fail($sformatf("monitor allocation of arm %0d carries another source, tag or timeout", seq));
+    if (alloc.source != req.source || alloc.tag != req.tag || alloc.timeout != req.arg ||
+        alloc.domain != req.domain) begin
+      fail($sformatf("monitor allocation of arm %0d carries another source, tag, timeout or domain",
+                     seq));
     end
     if (ok) begin
       mon_state[seq]  = MON_ALLOCATED;
@@ -478,6 +488,7 @@ module tb_tracker_scoreboard
       cycle = 0;
     end else begin
       if (done_valid_i) on_done(done_entry_i);
+      else if (free_valid_i) fail("entry freed without a done");
       if (src_release_valid_i) on_release(src_release_source_i);
       if (|slot_clear_i) on_clear(slot_clear_i);
       if (issue_valid_i) on_issue(issue_i);
