@@ -62,10 +62,18 @@ module asu_sobj
     output logic       parity_inject_done_o,
     output logic       thresh_valid_o,
     output obj_idx_t   thresh_obj_o,
+    output domain_t    thresh_domain_o,
+    output logic       cmd_moved_o,
     output logic       init_busy_o,
     output logic       err_valid_o,
     output err_event_t err_o,
-    output logic       idle_o
+    output logic       idle_o,
+
+    // Software domains
+    input  domain_cfg_t                  dom_cfg_i,
+    output pool_cap_t   [NumDomains-1:0] pool_use_o,
+    output logic                         dom_err_valid_o,
+    output domain_t                      dom_err_domain_o
 );
 
   localparam int unsigned RecordWidth = $bits(obj_record_t);
@@ -207,18 +215,21 @@ module asu_sobj
     core_op.amount      = core_req_i.amount;
     core_op.source      = core_req_i.source;
     core_op.tag         = core_req_i.tag;
+    core_op.domain      = core_req_i.domain;
 
     doorbell_op         = '0;
     doorbell_op.op      = dbl_req_i.read ? SOP_DBL_READ : SOP_DBL_WRITE;
     doorbell_op.src     = SOBJ_SRC_DBL;
     doorbell_op.obj     = dbl_req_i.obj;
     doorbell_op.amount  = dbl_req_i.data;
+    doorbell_op.domain  = dbl_req_i.domain;
 
     cmd_op              = '0;
     cmd_op.op           = cmd_i.write ? SOP_CMD_WRITE : SOP_CMD_READ;
     cmd_op.src          = SOBJ_SRC_CMD;
     cmd_op.obj          = cmd_i.obj;
     cmd_op.amount       = cmd_i.count;
+    cmd_op.domain       = cmd_i.domain;
     cmd_op.mode         = cmd_i.mode;
     cmd_op.limit        = cmd_i.limit;
     cmd_op.threshold    = cmd_i.threshold;
@@ -429,6 +440,7 @@ module asu_sobj
   logic        exec_continuation;
   logic        exec_err_valid;
   err_code_e   exec_err_code;
+  logic        exec_domain_error;
   logic        exec_threshold;
   count_t      exec_posted;
   count_t      exec_granted;
@@ -445,6 +457,19 @@ module asu_sobj
 
   assign compute_kept_object = kept_object(s2_op_q.obj);
 
+  // Pool caps. The room flags come from flops in the pool, so the compute
+  // stage selects its domain's flag at the append itself, and a cap written
+  // in the meantime is already seen.
+  pool_cap_t [NumDomains-1:0] pool_cap;
+  logic      [NumDomains-1:0] pool_room;
+  logic                       compute_room;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_pool_cap
+    assign pool_cap[d] = dom_cfg_i.limit[d].pool;
+  end
+
+  assign compute_room = pool_room[s2_op_q.domain];
+
   asu_sobj_exec u_exec (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -457,6 +482,7 @@ module asu_sobj
       .free_valid_i   (free_valid),
       .free_idx_i     (free_idx),
       .parked_any_i   (parked_any),
+      .pool_room_i    (compute_room),
       .record_o       (exec_record),
       .rsp_valid_o    (exec_rsp_valid),
       .rsp_status_o   (exec_rsp_status),
@@ -468,6 +494,7 @@ module asu_sobj
       .continuation_o (exec_continuation),
       .err_valid_o    (exec_err_valid),
       .err_code_o     (exec_err_code),
+      .domain_error_o (exec_domain_error),
       .threshold_o    (exec_threshold),
       .keep_o         (exec_keep),
       .answer_o       (exec_answer),
@@ -501,6 +528,9 @@ module asu_sobj
       .free_valid_o  (free_valid),
       .free_idx_o    (free_idx),
       .segment_room_o(segment_room),
+      .pool_cap_i    (pool_cap),
+      .pool_room_o   (pool_room),
+      .pool_use_o    (pool_use_o),
       .wake_valid_o  (wake_valid_o),
       .wake_ready_i  (wake_ready_i),
       .wake_o        (wake_o),
@@ -604,6 +634,10 @@ module asu_sobj
   err_event_t    err_q;
   logic          threshold_valid_q;
   obj_idx_t      threshold_obj_q;
+  domain_t       threshold_domain_q;
+  logic          cmd_moved_q;
+  logic          domain_error_q;
+  domain_t       domain_error_domain_q;
   logic          doorbell_rsp_valid_q;
   sobj_dbl_rsp_t doorbell_rsp_q;
   logic          cmd_done_q;
@@ -627,6 +661,7 @@ module asu_sobj
       doorbell_rsp_valid_q <= 1'b0;
       cmd_done_q           <= 1'b0;
       link_event_valid_q   <= 1'b0;
+      domain_error_q       <= 1'b0;
     end else begin
       s3_valid_q           <= s2_valid_q;
       s3_inject_q          <= s2_valid_q && parity_inject_i;
@@ -636,6 +671,7 @@ module asu_sobj
       doorbell_rsp_valid_q <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_DBL);
       cmd_done_q           <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_CMD);
       link_event_valid_q   <= s2_valid_q && (exec_complete || abort_trigger);
+      domain_error_q       <= s2_valid_q && exec_domain_error;
     end
   end
 
@@ -651,6 +687,9 @@ module asu_sobj
         cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth], obj_window_idx_t'(s2_op_q.obj), 3'b000
       };
       threshold_obj_q <= s2_op_q.obj;
+      threshold_domain_q <= s2_record_q.domain;
+      cmd_moved_q <= (s2_op_q.op == SOP_CMD_WRITE) && (s2_op_q.domain != s2_record_q.domain);
+      domain_error_domain_q <= s2_op_q.domain;
       doorbell_rsp_q.fail <= exec_doorbell_fail;
       doorbell_rsp_q.data <= exec_doorbell_data;
       cmd_state_q <= exec_state;
@@ -664,6 +703,10 @@ module asu_sobj
   assign err_o                = err_q;
   assign thresh_valid_o       = threshold_valid_q;
   assign thresh_obj_o         = threshold_obj_q;
+  assign thresh_domain_o      = threshold_domain_q;
+  assign cmd_moved_o          = cmd_done_q && cmd_moved_q;
+  assign dom_err_valid_o      = domain_error_q;
+  assign dom_err_domain_o     = domain_error_domain_q;
   assign dbl_rsp_valid_o      = doorbell_rsp_valid_q;
   assign dbl_rsp_o            = doorbell_rsp_q;
   assign cmd_done_o           = cmd_done_q;
@@ -672,10 +715,17 @@ module asu_sobj
   assign link_event_valid_o   = link_event_valid_q;
   assign link_event_o         = link_event_q;
 
-  // Only the object window base is needed, for error addresses
+  // Only the object window base is needed, for error addresses, and only
+  // the pool caps of the domain configuration
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div,
-                        cfg_i.obj_base[ObjWindowOffsetWidth-1:0]};
+                        cfg_i.obj_base[ObjWindowOffsetWidth-1:0], dom_cfg_i.src_domain,
+                        dom_cfg_i.dma_domain};
+
+  logic [NumDomains-1:0] unused_caps;
+  for (genvar d = 0; d < NumDomains; d++) begin : g_unused_caps
+    assign unused_caps[d] = ^{dom_cfg_i.limit[d].tracker, dom_cfg_i.limit[d].monitor};
+  end
 
   assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
       (continuation_count == '0) && !answer_owed && rsp_empty && wait_idle;
@@ -742,8 +792,46 @@ module asu_sobj
   `ASU_COVER(ParityError_C, s2_valid_q && (s2_decision_q.action == ACT_PARITY))
   `ASU_COVER(ThresholdCrossed_C, thresh_valid_o)
 
+  // Domains. A core or doorbell operation of another domain writes its
+  // record back as it read it and leaves the pool alone. A parity rewrite
+  // keeps the domain bits, and only a command write changes them.
+  logic                       compute_foreign;
+  logic                       compute_moves;
+  logic                       compute_port;
+  logic                       compute_parity;
+  domain_t                    read_domain;
+  logic    [PayloadWidth-1:0] read_payload;
+  logic    [PayloadWidth-1:0] written_payload;
+
+  assign compute_port = s2_op_q.src inside {SOBJ_SRC_CORE, SOBJ_SRC_DBL};
+  assign compute_foreign = s2_valid_q && compute_port && (s2_op_q.domain != s2_record_q.domain) &&
+      !s2_decision_q.record_bad;
+  assign compute_moves = s2_valid_q && (s2_decision_q.action == ACT_CMD_WRITE) &&
+      (s2_op_q.domain != s2_record_q.domain);
+  assign compute_parity = s2_valid_q && (s2_decision_q.action == ACT_PARITY);
+  assign read_domain = s2_record_q.domain;
+  assign read_payload = s2_record_q[PayloadWidth-1:0];
+  assign written_payload = s3_record_q[PayloadWidth-1:0];
+
+  `ASU_ASSERT(ForeignUnchanged_A, compute_foreign |=> (written_payload == $past(read_payload)))
+  `ASU_ASSERT_NEVER(ForeignPool_A, compute_foreign && ((wait_req.cmd != WAIT_NONE) || pass_owed))
+  `ASU_ASSERT(ParityKeepsDomain_A, compute_parity |=> s3_record_q.domain == $past(read_domain))
+  `ASU_ASSERT_NEVER(
+      DomainChanged_A,
+      s2_valid_q && (exec_record.domain != read_domain) && (s2_decision_q.action != ACT_CMD_WRITE))
+  `ASU_ASSERT(DomainErrorSource_A, dom_err_valid_o |-> $past(compute_port))
+  `ASU_ASSERT(DomainErrorForeign_A, dom_err_valid_o |-> $past(s2_op_q.domain != read_domain))
+  `ASU_ASSERT_NEVER(DomainErrorLogged_A, dom_err_valid_o && err_valid_o)
+  `ASU_ASSERT(MovedByWrite_A, cmd_moved_o |-> cmd_done_o)
+  `ASU_COVER(MoveWithWaiters_C, compute_moves && parked_any)
+  `ASU_COVER(ParityInDomain_C,
+             s2_valid_q && (s2_decision_q.action == ACT_PARITY) && (s2_record_q.domain != '0))
+  `ASU_COVER(ThresholdInDomain_C, thresh_valid_o && (thresh_domain_o != '0))
+
 `ifndef SYNTHESIS
-  asu_sobj_check u_check (
+  asu_sobj_check #(
+      .MaxStreak(MaxStreak)
+  ) u_check (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .compute_valid_i (s2_valid_q),
@@ -772,7 +860,15 @@ module asu_sobj
       .wake_valid_i    (wake_valid_o),
       .wake_ready_i    (wake_ready_i),
       .wait_idle_i     (wait_idle),
-      .engine_idle_i   (idle_o)
+      .engine_idle_i   (idle_o),
+      .sweep_i         (sweep_q),
+      .core_req_i      (core_req),
+      .cmd_req_i       (cmd_req),
+      .link_req_i      (link_req),
+      .grant_i         (grant),
+      .grant_src_i     (grant_src),
+      .read_valid_i    (s1_valid_q),
+      .read_src_i      (s1_op_q.src)
   );
 `endif
 

@@ -85,4 +85,55 @@ module asu_sobj_arb
   `ASU_COVER(AlternateCore_C, grant_o && core_i && cmd_i && slow_first && !pick_cmd)
   `ASU_COVER(LinkFirst_C, grant_o && link_i && (fast_any || slow_any))
 
+`ifndef SYNTHESIS
+  // Grants ahead of a waiting core or APB operation. Alone it lets at most
+  // MaxStreak doorbells or passes go first. With the other one waiting too,
+  // that one and MaxStreak more may come first. Link grants are not counted.
+  localparam int unsigned AheadAlone = MaxStreak;
+  localparam int unsigned AheadShared = 2 * MaxStreak + 1;
+
+  int unsigned core_ahead_q;
+  int unsigned cmd_ahead_q;
+  logic        core_shared_q;
+  logic        cmd_shared_q;
+  logic        core_granted;
+  logic        cmd_granted;
+  logic        other_grant;
+
+  assign core_granted = grant_o && (src == SOBJ_SRC_CORE);
+  assign cmd_granted  = grant_o && (src == SOBJ_SRC_CMD);
+  assign other_grant  = grant_o && !link_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_ahead_q  <= 0;
+      cmd_ahead_q   <= 0;
+      core_shared_q <= 1'b0;
+      cmd_shared_q  <= 1'b0;
+    end else begin
+      if (!core_i || core_granted) begin
+        core_ahead_q  <= 0;
+        core_shared_q <= 1'b0;
+      end else begin
+        core_ahead_q  <= core_ahead_q + int'(other_grant);
+        core_shared_q <= core_shared_q || cmd_i;
+      end
+      if (!cmd_i || cmd_granted) begin
+        cmd_ahead_q  <= 0;
+        cmd_shared_q <= 1'b0;
+      end else begin
+        cmd_ahead_q  <= cmd_ahead_q + int'(other_grant);
+        cmd_shared_q <= cmd_shared_q || core_i;
+      end
+    end
+  end
+
+  `ASU_ASSERT(CoreAhead_A, core_ahead_q <= ((core_shared_q || cmd_i) ? AheadShared : AheadAlone))
+  `ASU_ASSERT(CmdAhead_A, cmd_ahead_q <= ((cmd_shared_q || core_i) ? AheadShared : AheadAlone))
+  `ASU_COVER(CoreAheadAlone_C,
+             core_granted && !core_shared_q && !cmd_i && (core_ahead_q == AheadAlone))
+  `ASU_COVER(CoreAheadShared_C, core_granted && (core_ahead_q == AheadShared))
+  `ASU_COVER(CmdAheadShared_C, cmd_granted && (cmd_ahead_q == AheadShared))
+`endif
+
 endmodule

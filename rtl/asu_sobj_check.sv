@@ -1,12 +1,15 @@
 // Simulation model of the object engine's credit, continuation passes, park
-// order and ring slots, checked against its compute stage and waiter pool
+// order, ring slots and port waits, checked against its pipeline and waiter
+// pool
 
 `include "asu_assert.svh"
 
 `ifndef SYNTHESIS
 module asu_sobj_check
   import asu_pkg::*;
-(
+#(
+    parameter int unsigned MaxStreak = 4
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -44,7 +47,17 @@ module asu_sobj_check
     input logic        wake_ready_i,
     input logic        wait_idle_i,
 
-    input logic engine_idle_i
+    input logic engine_idle_i,
+
+    // Port arbitration
+    input logic      sweep_i,
+    input logic      core_req_i,
+    input logic      cmd_req_i,
+    input logic      link_req_i,
+    input logic      grant_i,
+    input sobj_src_e grant_src_i,
+    input logic      read_valid_i,
+    input sobj_src_e read_src_i
 );
 
   obj_idx_t object;
@@ -193,6 +206,63 @@ module asu_sobj_check
   `ASU_ASSERT(ListMatchesPool_A, record_sound |-> list_matches)
   `ASU_ASSERT(WokenOnce_A, woken_q <= released_q)
   `ASU_ASSERT(NoWakeLost_A, wait_idle_i |-> (woken_q == released_q))
+
+  // Port wait. A core or APB operation that asks the arbiter is granted
+  // within 2 * MaxStreak + 1 cycles, or 4 * MaxStreak + 3 when the other one
+  // asks too. Cycles of the sweep and of link operations are not counted,
+  // and the count starts again in the cycle after a grant of the same port.
+  localparam int unsigned WaitAlone = 2 * MaxStreak + 1;
+  localparam int unsigned WaitShared = 4 * MaxStreak + 3;
+
+  int unsigned core_wait_q;
+  int unsigned cmd_wait_q;
+  logic        core_wait_shared_q;
+  logic        cmd_wait_shared_q;
+  logic        wait_counted;
+  logic        core_wait_done;
+  logic        cmd_wait_done;
+
+  assign wait_counted = !sweep_i && !link_req_i && !(read_valid_i && (read_src_i == SOBJ_SRC_LINK));
+  assign core_wait_done = !core_req_i || (grant_i && (grant_src_i == SOBJ_SRC_CORE)) ||
+      (read_valid_i && (read_src_i == SOBJ_SRC_CORE));
+  assign cmd_wait_done = !cmd_req_i || (grant_i && (grant_src_i == SOBJ_SRC_CMD)) ||
+      (read_valid_i && (read_src_i == SOBJ_SRC_CMD));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_wait_q        <= 0;
+      cmd_wait_q         <= 0;
+      core_wait_shared_q <= 1'b0;
+      cmd_wait_shared_q  <= 1'b0;
+    end else begin
+      if (core_wait_done) begin
+        core_wait_q        <= 0;
+        core_wait_shared_q <= 1'b0;
+      end else begin
+        core_wait_q        <= core_wait_q + int'(wait_counted);
+        core_wait_shared_q <= core_wait_shared_q || cmd_req_i;
+      end
+      if (cmd_wait_done) begin
+        cmd_wait_q        <= 0;
+        cmd_wait_shared_q <= 1'b0;
+      end else begin
+        cmd_wait_q        <= cmd_wait_q + int'(wait_counted);
+        cmd_wait_shared_q <= cmd_wait_shared_q || core_req_i;
+      end
+    end
+  end
+
+  `ASU_ASSERT(CoreWaitBound_A,
+              core_wait_q <= ((core_wait_shared_q || cmd_req_i) ? WaitShared : WaitAlone))
+  `ASU_ASSERT(CmdWaitBound_A,
+              cmd_wait_q <= ((cmd_wait_shared_q || core_req_i) ? WaitShared : WaitAlone))
+  `ASU_COVER(
+      CoreWaitAlone_C,
+      grant_i && (grant_src_i == SOBJ_SRC_CORE) && !core_wait_shared_q && (core_wait_q == WaitAlone))
+  `ASU_COVER(CoreWaitShared_C,
+             grant_i && (grant_src_i == SOBJ_SRC_CORE) && (core_wait_q == WaitShared))
+  `ASU_COVER(CmdWaitShared_C,
+             grant_i && (grant_src_i == SOBJ_SRC_CMD) && (cmd_wait_q == WaitShared))
 
 endmodule
 `endif

@@ -40,6 +40,7 @@ module asu_sobj_decode
   logic   [CountWidth+1:0] head_margin;
   logic                    release_matches;
   logic                    credit_like;
+  logic                    foreign;
 
   // Fields not needed here
   logic                    unused_fields;
@@ -47,6 +48,12 @@ module asu_sobj_decode
                            record_i.reserved, record_i.list_valid, record_i.head, record_i.tail};
 
   assign credit_like = (record_i.mode == MODE_CREDIT) || (record_i.mode == MODE_RING);
+
+  // Only cores and doorbells are bound to the object's domain. Commands,
+  // passes and link operations belong to the manager or to an operation
+  // already checked.
+  assign foreign = (op_i.src inside {SOBJ_SRC_CORE, SOBJ_SRC_DBL}) &&
+      (op_i.domain != record_i.domain);
 
   // Ring geometry. A command write brings its own ring, whose tail the
   // command reports back.
@@ -117,6 +124,8 @@ module asu_sobj_decode
 
     if (parity_error_i && op_i.op != SOP_CMD_WRITE) begin
       decision_o.action = ACT_PARITY;
+    end else if (foreign) begin
+      decision_o.fail_code = ERR_DOMAIN;
     end else if (op_i.op == SOP_CMD_READ) begin
       decision_o.action = ACT_CMD_READ;
     end else if (op_i.op == SOP_CMD_WRITE) begin
@@ -215,6 +224,11 @@ module asu_sobj_decode
               valid_i |-> (action == ACT_PARITY) == (parity_error_i && (op_i.op != SOP_CMD_WRITE)))
   `ASU_ASSERT(RecordBad_A, valid_i |-> decision_o.record_bad == parity_error_i)
   `ASU_ASSERT(MayPark_A, valid_i |-> decision_o.may_park == (op_i.src == SOBJ_SRC_CORE))
+  `ASU_ASSERT(
+      ForeignAction_A,
+      (valid_i && foreign && !parity_error_i) |-> (action == ACT_FAIL) && (decision_o.fail_code == ERR_DOMAIN))
+  `ASU_ASSERT(DomainCode_A,
+              (valid_i && (decision_o.fail_code == ERR_DOMAIN)) |-> foreign && !parity_error_i)
   `ASU_ASSERT(
       OffObjectAction_A,
       (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_PARITY, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT})

@@ -23,10 +23,11 @@ module asu_sobj_exec
     input logic combined_i,
     input logic kept_i,
 
-    // Pool state
+    // Pool state, and room left in the operation's domain
     input logic        free_valid_i,
     input waiter_idx_t free_idx_i,
     input logic        parked_any_i,
+    input logic        pool_room_i,
 
     output obj_record_t record_o,
     output logic        rsp_valid_o,
@@ -39,6 +40,7 @@ module asu_sobj_exec
     output logic        continuation_o,
     output logic        err_valid_o,
     output err_code_e   err_code_o,
+    output logic        domain_error_o,
     output logic        threshold_o,
 
     // Kept completer and link event
@@ -53,6 +55,7 @@ module asu_sobj_exec
 );
 
   localparam int unsigned WideWidth = CountWidth + 2;
+  localparam int unsigned PayloadWidth = $bits(obj_record_t) - 2;
 
   typedef logic [WideWidth-1:0] wide_t;
 
@@ -158,6 +161,8 @@ module asu_sobj_exec
   err_code_e code;
   logic    combined;
   logic    held_barrier;
+  logic    park_ok;
+  logic    domain_error;
 
   // The object index only matters to the engine
   logic unused_obj;
@@ -171,6 +176,10 @@ module asu_sobj_exec
   // completer still gets the release or abort that the link owes it
   assign combined      = (record_i.mode == MODE_BARRIER) && (combined_i || record_i.held);
   assign held_barrier  = combined && record_i.held;
+
+  // A park needs a free entry and room under its domain's cap
+  assign park_ok       = free_valid_i && pool_room_i;
+  assign domain_error  = (decision_i.action == ACT_FAIL) && (decision_i.fail_code == ERR_DOMAIN);
 
   always_comb begin
     record_o        = record_i;
@@ -199,13 +208,15 @@ module asu_sobj_exec
         code   = decision_i.fail_code;
       end
 
-      // The object is written off and its parked waiters flushed
+      // The object is written off in its domain and its parked waiters
+      // flushed
       ACT_PARITY: begin
-        record_o   = '0;
-        failed     = 1'b1;
-        code       = ERR_PARITY;
-        wait_o.cmd = WAIT_FLUSH;
-        answer_o   = kept_i;
+        record_o        = '0;
+        record_o.domain = record_i.domain;
+        failed          = 1'b1;
+        code            = ERR_PARITY;
+        wait_o.cmd      = WAIT_FLUSH;
+        answer_o        = kept_i;
       end
 
       ACT_POST: begin
@@ -307,7 +318,7 @@ module asu_sobj_exec
           record_o.count      = '0;
           record_o.generation = !record_i.generation;
           detach              = record_i.list_valid;
-        end else if (!decision_i.may_park || free_valid_i) begin
+        end else if (!decision_i.may_park || park_ok) begin
           threshold_o    = crosses;
           record_o.count = after_inc;
           park           = decision_i.may_park;
@@ -333,6 +344,7 @@ module asu_sobj_exec
       // sound, and found by compare when it is not.
       ACT_CMD_WRITE: begin
         record_o           = '0;
+        record_o.domain    = op_i.domain;
         record_o.mode      = op_i.mode;
         record_o.count     = op_i.amount;
         record_o.limit     = op_i.limit;
@@ -368,9 +380,10 @@ module asu_sobj_exec
       // Written off as by a parity error, but the list is sound and wakes in
       // order, and nothing is logged
       ACT_LINK_ABORT: begin
-        record_o = '0;
-        detach   = record_i.list_valid;
-        answer_o = kept_i;
+        record_o        = '0;
+        record_o.domain = record_i.domain;
+        detach          = record_i.list_valid;
+        answer_o        = kept_i;
       end
 
       default: begin
@@ -379,12 +392,14 @@ module asu_sobj_exec
       end
     endcase
 
-    // Parking takes a pool entry or answers RETRY with no effect
+    // Parking takes a pool entry charged to the operation's domain, or
+    // answers RETRY with no effect
     if (park) begin
-      if (free_valid_i) begin
+      if (park_ok) begin
         wait_o.cmd    = WAIT_APPEND;
         wait_o.source = op_i.source;
         wait_o.tag    = op_i.tag;
+        wait_o.domain = op_i.domain;
         wait_o.amount = op_i.amount;
         wait_o.linked = record_i.list_valid;
         wait_o.tail   = record_i.tail;
@@ -431,7 +446,7 @@ module asu_sobj_exec
 
   // A parked core request is answered by its wake instead, and a kept one
   // by the release or abort
-  assign rsp_valid_o = from_core && !(park && free_valid_i) && !keep_o;
+  assign rsp_valid_o = from_core && !(park && park_ok) && !keep_o;
   assign rsp_status_o = status;
   assign rsp_data_o = data;
 
@@ -445,8 +460,10 @@ module asu_sobj_exec
       ring ? head_slot : '0
   ) : '0;
 
-  assign err_valid_o = failed;
+  // A domain error is counted for its domain and never logged
+  assign err_valid_o = failed && !domain_error;
   assign err_code_o = code;
+  assign domain_error_o = domain_error;
 
   // Only a release answers its completer OK
   assign answer_error_o = decision_i.action != ACT_LINK_RELEASE;
@@ -455,6 +472,7 @@ module asu_sobj_exec
   always_comb begin
     if (decision_i.action == ACT_CMD_WRITE) begin
       state_o = '{
+          domain: op_i.domain,
           held: 1'b0,
           mode: op_i.mode,
           generation: 1'b0,
@@ -466,9 +484,11 @@ module asu_sobj_exec
           tail: ring ? decision_i.ring_tail : '0
       };
     end else if (decision_i.action == ACT_PARITY) begin
-      state_o = '0;
+      state_o        = '0;
+      state_o.domain = record_i.domain;
     end else begin
       state_o = '{
+          domain: record_i.domain,
           held: record_i.held,
           mode: record_i.mode,
           generation: record_i.generation,
@@ -489,7 +509,7 @@ module asu_sobj_exec
   `ASU_ASSERT_NEVER(
       CreditAboveLimit_A,
       valid_i && (record_i.mode == MODE_CREDIT) && (record_i.count <= record_i.limit) && (decision_i.action != ACT_CMD_WRITE) && (record_o.count > record_o.limit))
-  `ASU_ASSERT_NEVER(AppendWithoutEntry_A, valid_i && (wait_o.cmd == WAIT_APPEND) && !free_valid_i)
+  `ASU_ASSERT_NEVER(AppendWithoutEntry_A, valid_i && (wait_o.cmd == WAIT_APPEND) && !park_ok)
   `ASU_ASSERT_NEVER(
       FitsDisagree_A,
       valid_i && (decision_i.action == ACT_POST || decision_i.action == ACT_CONT) && (fits != decision_i.head_fits))
@@ -503,7 +523,7 @@ module asu_sobj_exec
   // With waiters parked a take parks behind them and a try-take fails
   `ASU_ASSERT(
       TakeBehindWaiters_A,
-      (valid_i && (decision_i.action == ACT_TAKE) && !decision_i.amount_invalid && record_i.list_valid) |-> park && (granted_o == '0) && (!free_valid_i || wait_o.linked))
+      (valid_i && (decision_i.action == ACT_TAKE) && !decision_i.amount_invalid && record_i.list_valid) |-> park && (granted_o == '0) && (!park_ok || wait_o.linked))
   `ASU_ASSERT(
       TryTakeFails_A,
       (valid_i && (decision_i.action == ACT_TRY_TAKE) && record_i.list_valid) |-> (status == ST_FAIL) && (granted_o == '0))
@@ -575,6 +595,17 @@ module asu_sobj_exec
   `ASU_COVER(RingTakeAboveSize_C,
              valid_i && ring && (decision_i.action == ACT_TAKE) && (op_i.amount > decision_i.bound))
   `ASU_COVER(RingTryTakeFails_C, valid_i && ring && (status == ST_FAIL))
+
+  // Domains. A domain error changes nothing and is never logged, and a
+  // park may be refused by the cap while the pool has free entries.
+  `ASU_ASSERT(
+      DomainErrorNoEffect_A,
+      (valid_i && domain_error) |-> (record_o[PayloadWidth-1:0] == record_i[PayloadWidth-1:0]) && (wait_o.cmd == WAIT_NONE) && (status == ST_ERROR) && !threshold_o && !continuation_o && !keep_o && !answer_o && !complete_o)
+  `ASU_ASSERT_NEVER(DomainErrorSource_A, valid_i && domain_error && !(from_core || from_doorbell))
+  `ASU_COVER(DomainCore_C, valid_i && domain_error && from_core)
+  `ASU_COVER(DomainDoorbellWrite_C, valid_i && domain_error && (op_i.op == SOP_DBL_WRITE))
+  `ASU_COVER(DomainDoorbellRead_C, valid_i && domain_error && (op_i.op == SOP_DBL_READ))
+  `ASU_COVER(PoolCapRetry_C, valid_i && park && free_valid_i && !pool_room_i)
 
   `ASU_COVER(PostPops_C, valid_i && (decision_i.action == ACT_POST) && (wait_o.cmd == WAIT_POP))
   `ASU_COVER(BarrierRelease_C, valid_i && (decision_i.action == ACT_ARRIVE) && reaches_limit)

@@ -40,11 +40,17 @@ module asu_wait
     input  logic      wake_ready_i,
     output core_rsp_t wake_o,
 
+    // Pool charges per domain
+    input  pool_cap_t [NumDomains-1:0] pool_cap_i,
+    output logic      [NumDomains-1:0] pool_room_o,
+    output pool_cap_t [NumDomains-1:0] pool_use_o,
+
     output logic idle_o
 );
 
   typedef logic [NumWaiters-1:0] waiter_vec_t;
   typedef logic [SegmentCountWidth-1:0] segment_count_t;
+  typedef pool_cap_t [NumDomains-1:0] pool_use_t;
 
   function automatic waiter_idx_t lowest_index(input waiter_vec_t vec);
     waiter_idx_t index;
@@ -65,6 +71,7 @@ module asu_wait
   obj_idx_t      obj_q        [NumWaiters];
   count_t        amount_q     [NumWaiters];
   waiter_idx_t   next_q       [NumWaiters];
+  domain_t       domain_q     [NumWaiters];
 
   waiter_vec_t   parked;
   waiter_vec_t   match;
@@ -257,11 +264,50 @@ module asu_wait
       tag_q[free_idx_q]    <= req_i.tag;
       obj_q[free_idx_q]    <= obj_i;
       amount_q[free_idx_q] <= req_i.amount;
+      domain_q[free_idx_q] <= req_i.domain;
       if (req_i.linked) begin
         next_q[req_i.tail] <= free_idx_q;
       end
     end
   end
+
+  // Domain charges. An append charges its domain, and the entry gives the
+  // charge back when the walker or the flush drain loads its wake into the
+  // output register and frees it, never when a detach or flush marks it. Use
+  // then equals what a domain occupies, and at most one charge comes back per
+  // cycle.
+  logic                       charge;
+  logic                       entry_freed;
+  domain_t                    freed_domain;
+  logic      [NumDomains-1:0] charged;
+  logic      [NumDomains-1:0] returned;
+  pool_use_t                  use_q;
+  pool_use_t                  use_d;
+
+  assign charge       = req_i.cmd == WAIT_APPEND;
+  assign entry_freed  = walk_take || flush_take;
+  assign freed_domain = domain_q[wake_idx];
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_use
+    assign charged[d]  = charge && (req_i.domain == domain_t'(d));
+    assign returned[d] = entry_freed && (freed_domain == domain_t'(d));
+    assign use_d[d]    = use_q[d] + pool_cap_t'(charged[d]) - pool_cap_t'(returned[d]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else begin
+      use_q <= use_d;
+    end
+  end
+
+  // A cap above the pool size acts as the size
+  for (genvar d = 0; d < NumDomains; d++) begin : g_room
+    assign pool_room_o[d] = (use_q[d] < pool_cap_i[d]) && (use_q[d] < pool_cap_t'(NumWaiters));
+  end
+
+  assign pool_use_o = use_q;
 
   assign idle_o = segment_empty && !walk_active_q && !out_valid_q && !(|flushed);
 
@@ -270,6 +316,9 @@ module asu_wait
   `ASU_ASSERT_KNOWN(WakeValidKnown_A, wake_valid_o)
   `ASU_ASSERT_HANDSHAKE(WakeStable_A, wake_valid_o, wake_ready_i, wake_o)
   `ASU_ASSERT_NEVER(AppendFull_A, (req_i.cmd == WAIT_APPEND) && !free_valid_q)
+  `ASU_ASSERT_NEVER(AppendNoRoom_A, (req_i.cmd == WAIT_APPEND) && !pool_room_o[req_i.domain])
+  `ASU_ASSERT_NEVER(UseUnderflow_A, entry_freed && (use_q[freed_domain] == '0))
+  `ASU_ASSERT_NEVER(UseOverflow_A, charge && (use_q[req_i.domain] >= pool_cap_t'(NumWaiters)))
   `ASU_ASSERT(AppendSpacing_A, (req_i.cmd == WAIT_APPEND) |=> (req_i.cmd != WAIT_APPEND))
   `ASU_ASSERT_NEVER(AppendTaken_A,
                     (req_i.cmd == WAIT_APPEND) && (state_q[free_idx_q] != WAITER_FREE))
@@ -321,6 +370,47 @@ module asu_wait
   // The offered entry is free unless the append of the last cycle took it
   `ASU_ASSERT(FreeOffered_A, free_valid_q && $past(req_i.cmd != WAIT_APPEND)
                              |-> state_q[free_idx_q] == WAITER_FREE)
+
+  // Entries of each domain that are not free, and those of them still to be
+  // woken
+  int unsigned held_count    [NumDomains];
+  int unsigned draining_count[NumDomains];
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      held_count[d]     = 0;
+      draining_count[d] = 0;
+      for (int unsigned i = 0; i < NumWaiters; i++) begin
+        if ((domain_q[i] == domain_t'(d)) && (state_q[i] != WAITER_FREE)) begin
+          held_count[d]++;
+          if (state_q[i] != WAITER_PARKED) begin
+            draining_count[d]++;
+          end
+        end
+      end
+    end
+  end
+
+  pool_use_t acting_cap;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_domain_check
+    assign acting_cap[d] = (pool_cap_i[d] > pool_cap_t'(NumWaiters)) ?
+        pool_cap_t'(NumWaiters) : pool_cap_i[d];
+
+    `ASU_ASSERT(UseOccupancy_A, int'(use_q[d]) == held_count[d])
+    `ASU_ASSERT(RoomAtCap_A, pool_room_o[d] == (use_q[d] < acting_cap[d]))
+    `ASU_ASSERT(UseWithinCap_A, charged[d] |=> use_q[d] <= $past(acting_cap[d]))
+
+    // Room lost at the cap with free entries left, and a cap lowered below use
+    `ASU_COVER(CapReached_C, free_valid_q && (acting_cap[d] != '0) && (use_q[d] == acting_cap[d]))
+    `ASU_COVER(CapBelowUse_C, use_q[d] > acting_cap[d])
+  end
+
+  // The same domain appends again while a detached or flushed list of its own
+  // drains behind a held wake
+  `ASU_COVER(AppendWhileDraining_C,
+             charge && out_valid_q && !wake_ready_i && (draining_count[req_i.domain] >= 2))
+  `ASU_COVER(FreeAndAppend_C, charge && entry_freed && (req_i.domain == freed_domain))
 `endif
 
 endmodule

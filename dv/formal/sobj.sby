@@ -5,9 +5,11 @@ atomic proof
 ports proof
 kept proof
 ring proof
+domain proof
 cover reach
 kept_cover reach
 ring_cover reach
+domain_cover reach
 
 [options]
 proof: mode bmc
@@ -18,9 +20,11 @@ atomic: depth 16
 ports: depth 16
 kept: depth 20
 ring: depth 17
+domain: depth 20
 cover: depth 18
 kept_cover: depth 16
 ring_cover: depth 17
+domain_cover: depth 16
 
 [engines]
 proof: smtbmc bitwuzla
@@ -36,6 +40,8 @@ ring: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTRE
 cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK --top sobj_formal -f files.f
 kept_cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DKEPT --top sobj_formal -f files.f
 ring_cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DRING_COVER --top sobj_formal -f files.f
+domain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DDOMAIN --top sobj_formal -f files.f
+domain_cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DASU_FORMAL_SOBJ -DSTREAK -DDOMAIN --top sobj_formal -f files.f
 prep -top sobj_formal
 memory_map
 opt_clean

@@ -26,6 +26,11 @@ module sobj_formal
     input count_t    cmd_limit_i,
     input ring_idx_t cmd_head_i,
 
+    // Domains of the operations, driven with DOMAIN only
+    input domain_t core_domain_i,
+    input domain_t dbl_domain_i,
+    input domain_t cmd_domain_i,
+
     // Combined barriers, driven with KEPT only
     input logic [NumCombined-1:0] combined_i,
     input logic                   link_valid_i,
@@ -128,6 +133,12 @@ module sobj_formal
   link_event_t    link_event;
   logic [NumCombined-1:0] combined;
   logic           link_valid;
+  domain_cfg_t    dom_cfg;
+  pool_cap_t [NumDomains-1:0] domain_use;
+  domain_t        thresh_domain;
+  logic           cmd_moved;
+  logic           dom_err_valid;
+  domain_t        dom_err_domain;
 
   // Core requests are numbered, and the n-th carries n as its tag and
   // source, so a response or a wake names the request it answers
@@ -136,6 +147,12 @@ module sobj_formal
   always_comb begin
     cfg          = '0;
     cfg.obj_base = addr_t'('1);
+
+    // Every cap is the whole pool, as after reset
+    dom_cfg      = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      dom_cfg.limit[d].pool = pool_cap_t'(NumWaiters);
+    end
 
     core_req     = '0;
     case (core_kind_i)
@@ -173,6 +190,11 @@ module sobj_formal
     cmd.count       = cmd_count_i;
     cmd.limit       = cmd_limit_i;
     cmd.head        = cmd_head_i;
+`ifdef DOMAIN
+    core_req.domain = core_domain_i;
+    dbl_req.domain  = dbl_domain_i;
+    cmd.domain      = cmd_domain_i;
+`endif
   end
 
 `ifdef STREAK
@@ -216,16 +238,27 @@ module sobj_formal
       .parity_inject_done_o(parity_inject_done),
       .thresh_valid_o      (thresh_valid),
       .thresh_obj_o        (thresh_obj),
+      .thresh_domain_o     (thresh_domain),
+      .cmd_moved_o         (cmd_moved),
       .init_busy_o         (init_busy),
       .err_valid_o         (err_valid),
       .err_o               (err),
-      .idle_o              (idle)
+      .idle_o              (idle),
+      .dom_cfg_i           (dom_cfg),
+      .pool_use_o          (domain_use),
+      .dom_err_valid_o     (dom_err_valid),
+      .dom_err_domain_o    (dom_err_domain)
   );
 
   // Outputs the model does not follow
   logic unused_outputs;
   assign unused_outputs = ^{parity_inject_done, thresh_valid, thresh_obj, init_busy, err_valid,
-                            err, link_event_valid, link_event};
+                            err, link_event_valid, link_event, domain_use, thresh_domain, cmd_moved,
+                            dom_err_domain};
+`ifndef DOMAIN
+  logic unused_domains;
+  assign unused_domains = ^{core_domain_i, dbl_domain_i, cmd_domain_i, dom_err_valid};
+`endif
 
   // Reset in the first cycle only
   logic first_q = 1'b1;
@@ -894,6 +927,53 @@ module sobj_formal
   end
 `endif
 
+`ifdef DOMAIN
+  // A core or doorbell operation of another domain writes its record back as
+  // it read it, a record changes its domain only by a command write, and
+  // only cores and doorbells make domain errors. The engine's own parity
+  // check is off here, so every record it reads is sound.
+  localparam int unsigned PayloadWidth = $bits(obj_record_t) - 2;
+
+  logic        compute_foreign;
+  logic        foreign_q;
+  logic        command_write_q;
+  logic        port_op_q;
+  obj_record_t read_record_q;
+  obj_record_t written;
+
+  assign compute_foreign = dut.s2_valid_q &&
+      (dut.s2_op_q.src inside {SOBJ_SRC_CORE, SOBJ_SRC_DBL}) &&
+      (dut.s2_op_q.domain != dut.s2_record_q.domain);
+  assign written = dut.s3_record_q;
+
+  always_ff @(posedge clk_i) begin
+    foreign_q       <= compute_foreign;
+    command_write_q <= dut.s2_op_q.op == SOP_CMD_WRITE;
+    port_op_q       <= dut.s2_op_q.src inside {SOBJ_SRC_CORE, SOBJ_SRC_DBL};
+    read_record_q   <= dut.s2_record_q;
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (!(dut.s3_valid_q && foreign_q) ||
+              (written[PayloadWidth-1:0] == read_record_q[PayloadWidth-1:0]));
+      assert (!dut.s3_valid_q || command_write_q || (written.domain == read_record_q.domain));
+      assert (!dom_err_valid || (dut.s3_valid_q && port_op_q && foreign_q));
+    end
+  end
+
+  // Foreign operations meet records of every kind within the depth
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      cover (dut.s3_valid_q && foreign_q && written.list_valid);
+      cover (dut.s3_valid_q && foreign_q && (written.mode == MODE_RING) &&
+             (written.count != '0));
+      cover (dom_err_valid && dbl_rsp_valid && dbl_rsp.fail);
+      cover (cmd_done && cmd_moved && (cmd_state.domain != '0));
+    end
+  end
+`endif
+
 `ifdef PORTS
   // Doorbell results and command reads see the same atomic model
   always_comb begin
@@ -948,6 +1028,8 @@ module sobj_formal
              (mode_q[cmd_obj_i] == MODE_RING) && (parked_len_q[cmd_obj_i] != '0));
     end
   end
+`elsif DOMAIN
+  // The domain build has its own cover points
 `else
   always_comb begin
     if (rst_ni) begin

@@ -4,6 +4,7 @@ wake
 bound
 parked
 idle
+domain
 shipped
 cover
 
@@ -15,6 +16,7 @@ wake: depth 14
 bound: depth 16
 parked: depth 12
 idle: depth 13
+domain: depth 14
 shipped: depth 9
 cover: depth 16
 
@@ -28,8 +30,9 @@ wake: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DWAKE --top wait_formal
 bound: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DBOUND --top wait_formal -f files.f
 parked: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DPARKED --top wait_formal -f files.f
 idle: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DIDLE --top wait_formal -f files.f
-shipped: read_slang -DSYNTHESIS -DFORMAL -DPOOL -DWAKE -DBOUND -DPARKED -DIDLE --top wait_formal -f files.f
-cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL --top wait_formal -f files.f
+domain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DDOMAIN --top wait_formal -f files.f
+shipped: read_slang -DSYNTHESIS -DFORMAL -DPOOL -DWAKE -DBOUND -DPARKED -DIDLE -DDOMAIN --top wait_formal -f files.f
+cover: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_POOL -DDOMAIN --top wait_formal -f files.f
 prep -top wait_formal
 memory_map
 opt_clean

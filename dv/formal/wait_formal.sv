@@ -12,6 +12,10 @@ module wait_formal
     input source_t   source_i,
     input logic      generation_i,
     input logic      error_i,
+    input domain_t   domain_i,
+
+    // Pool caps, rewritten in any cycle
+    input pool_cap_t [NumDomains-1:0] pool_cap_i,
 
     // Head lookups of the read stage
     input waiter_idx_t read_head_i,
@@ -32,6 +36,7 @@ module wait_formal
   typedef logic [5:0] event_t;
   typedef logic [$clog2(WakeBound + 2)-1:0] age_t;
   typedef logic [NumWaiters-1:0] waiter_vec_t;
+  typedef pool_cap_t [NumDomains-1:0] pool_use_t;
 
   // Index of the lowest set bit, isolated by the two's complement trick
   function automatic waiter_idx_t lowest_index(input waiter_vec_t vec);
@@ -71,6 +76,7 @@ module wait_formal
   event_t        ref_release_q   [NumWaiters];
   logic          ref_generation_q[NumWaiters];
   logic          ref_error_q     [NumWaiters];
+  domain_t       ref_domain_q    [NumWaiters];
   age_t          ref_age_q       [NumWaiters];
   waiter_vec_t   ref_free_prev_q;
 
@@ -85,6 +91,7 @@ module wait_formal
     case (cmd_i)
       WAIT_APPEND: begin
         req.source = source_i;
+        req.domain = domain_i;
         req.tag    = append_count_q;
         req.amount = count_t'(append_count_q);
         req.linked = list_valid_q[object_i];
@@ -115,6 +122,8 @@ module wait_formal
   logic                                wake_valid;
   core_rsp_t                           wake;
   logic                                idle;
+  logic        [       NumDomains-1:0] pool_room;
+  pool_use_t                           pool_use;
 
   asu_wait #(
       .SegmentDepth(SegmentDepth)
@@ -136,6 +145,9 @@ module wait_formal
       .wake_valid_o  (wake_valid),
       .wake_ready_i  (wake_ready_i),
       .wake_o        (wake),
+      .pool_cap_i    (pool_cap_i),
+      .pool_room_o   (pool_room),
+      .pool_use_o    (pool_use),
       .idle_o        (idle)
   );
 
@@ -201,6 +213,28 @@ module wait_formal
       if (released[e] && (waiter_idx_t'(e) != hit_idx) &&
           ({ref_release_q[e], ref_tag_q[e]} < {ref_release_q[hit_idx], ref_tag_q[hit_idx]})) begin
         hit_earlier = 1'b1;
+      end
+    end
+  end
+
+  // Occupancy of each domain in the reference, and its acting cap
+  pool_use_t occupancy;
+  pool_use_t draining;
+  pool_use_t acting_cap;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      occupancy[d] = '0;
+      draining[d] = '0;
+      acting_cap[d] = (pool_cap_i[d] > pool_cap_t'(NumWaiters)) ?
+          pool_cap_t'(NumWaiters) : pool_cap_i[d];
+      for (int unsigned e = 0; e < NumWaiters; e++) begin
+        if (!free_now[e] && (ref_domain_q[e] == domain_t'(d))) begin
+          occupancy[d] += 1'b1;
+          if (!parked[e]) begin
+            draining[d] += 1'b1;
+          end
+        end
       end
     end
   end
@@ -286,6 +320,7 @@ module wait_formal
       WAIT_APPEND: begin
         ref_tag_q[free_idx]    <= append_count_q;
         ref_source_q[free_idx] <= source_i;
+        ref_domain_q[free_idx] <= domain_i;
         ref_list_q[free_idx]   <= object_i;
         if (list_valid_q[object_i]) begin
           ref_next_q[tail_q[object_i]] <= free_idx;
@@ -416,9 +451,67 @@ module wait_formal
   end
 `endif
 
+`ifdef DOMAIN
+  // The engine appends only for a domain with room. The other proofs leave
+  // this out, because it only narrows them and slows them down.
+  always_comb begin
+    if (cmd_i == WAIT_APPEND) begin
+      assume (pool_room[domain_i]);
+    end
+  end
+
+  // Acting cap at the last charge of each domain
+  pool_use_t charge_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_cap_q <= '0;
+    end else if (cmd_i == WAIT_APPEND) begin
+      charge_cap_q[domain_i] <= acting_cap[domain_i];
+    end
+  end
+
+  // Entries of each domain that are not free, as the pool holds them
+  pool_use_t held;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      held[d] = '0;
+      for (int unsigned e = 0; e < NumWaiters; e++) begin
+        if ((dut.state_q[e] != WAITER_FREE) && (dut.domain_q[e] == domain_t'(d))) begin
+          held[d] += 1'b1;
+        end
+      end
+    end
+  end
+
+  // Each domain is charged exactly for the entries it holds, and never holds
+  // more than the acting cap of its last charge, however the caps move
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        assert (pool_use[d] == held[d]);
+        assert (pool_room[d] == (held[d] < acting_cap[d]));
+        assert (pool_use[d] <= charge_cap_q[d]);
+      end
+    end
+  end
+`endif
+
   // Reachable within the bounded depth
-  logic   walked_prev_q;
-  event_t walked_release_q;
+  logic    walked_prev_q;
+  event_t  walked_release_q;
+  logic    append_prev_q;
+  domain_t append_domain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_prev_q <= 1'b0;
+    end else begin
+      append_prev_q   <= cmd_i == WAIT_APPEND;
+      append_domain_q <= domain_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -438,6 +531,12 @@ module wait_formal
       cover (!free_valid);
       cover (new_wake && released[hit_idx] && ref_error_q[hit_idx]);
       cover (new_wake && released[hit_idx] && (ref_age_q[hit_idx] == age_t'(WakeBound)));
+      cover ((cmd_i == WAIT_APPEND) && wake_valid && !wake_ready_i &&
+             (draining[domain_i] >= pool_cap_t'(2)));
+      cover (append_prev_q && new_wake && (ref_domain_q[hit_idx] == append_domain_q));
+      cover (free_valid && (acting_cap[domain_i] != '0) &&
+             (occupancy[domain_i] == acting_cap[domain_i]));
+      cover (occupancy[domain_i] > acting_cap[domain_i]);
     end
   end
 

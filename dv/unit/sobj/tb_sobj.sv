@@ -40,10 +40,14 @@ module tb_sobj;
     bit        bad_parity;
     bit        held;
     int        head;
+    domain_t   domain;
   } model_obj_t;
 
   // Link table entries enabled
   typedef logic [NumCombined-1:0] combined_t;
+
+  // Pool entries held by each domain
+  typedef pool_cap_t [NumDomains-1:0] pool_use_t;
 
   // Kept completer of a combined barrier
   typedef struct {
@@ -58,6 +62,7 @@ module tb_sobj;
     opcode_e op;
     count_t  amount;
     bit      generation;
+    domain_t domain;
   } waiter_t;
 
   // A race between ports allows a second value of the data
@@ -75,6 +80,7 @@ module tb_sobj;
     status_e status;
     data_t   data;
     longint  since;
+    domain_t domain;
   } expect_wake_t;
 
   typedef struct {
@@ -86,6 +92,7 @@ module tb_sobj;
 
   typedef struct {
     obj_state_t state;
+    bit         moved;
     int         obj;
     longint     since;
   } expect_cmd_t;
@@ -131,10 +138,16 @@ module tb_sobj;
   logic           parity_inject_done;
   logic           thresh_valid;
   obj_idx_t       thresh_obj;
+  domain_t        thresh_domain;
+  logic           cmd_moved;
   logic           init_busy;
   logic           err_valid;
   err_event_t     err;
   logic           idle;
+  domain_cfg_t    dom_cfg;
+  logic           dom_err_valid;
+  domain_t        dom_err_domain;
+  pool_use_t      pool_use;
 
   asu_sobj dut (
       .clk_i               (clk),
@@ -169,10 +182,16 @@ module tb_sobj;
       .parity_inject_done_o(parity_inject_done),
       .thresh_valid_o      (thresh_valid),
       .thresh_obj_o        (thresh_obj),
+      .thresh_domain_o     (thresh_domain),
+      .cmd_moved_o         (cmd_moved),
       .init_busy_o         (init_busy),
       .err_valid_o         (err_valid),
       .err_o               (err),
-      .idle_o              (idle)
+      .idle_o              (idle),
+      .dom_cfg_i           (dom_cfg),
+      .pool_use_o          (pool_use),
+      .dom_err_valid_o     (dom_err_valid),
+      .dom_err_domain_o    (dom_err_domain)
   );
 
   initial clk = 1'b0;
@@ -220,7 +239,8 @@ module tb_sobj;
   int           wake_owner        [int];
   expect_dbl_t  exp_dbl           [           $];
   expect_cmd_t  exp_cmd           [           $];
-  int           exp_thresh        [BuiltObjects];
+  domain_t      exp_thresh        [BuiltObjects] [$];
+  domain_t      exp_dom_err       [           $];
   expect_err_t  exp_err           [           $];
   link_event_t  exp_event         [           $];
   int           exp_parity_done;
@@ -233,7 +253,10 @@ module tb_sobj;
   int           dbl_open          [           $];
   int           cmd_open          [           $];
   int           parkers;
-  bit           parker_key        [int];
+  int           domain_parkers    [  NumDomains];
+  bit           random_domains;
+  int           foreign_pct;
+  domain_t      parker_key        [int];
   bit           key_used          [int];
 
   // Results
@@ -244,6 +267,7 @@ module tb_sobj;
   int           tally_thresh;
   int           tally_err;
   int           tally_event;
+  int           tally_dom_err;
   int           races_reversed;
   int           tally_status      [           8];
   core_rsp_t    seen_wake         [           $];
@@ -318,6 +342,7 @@ module tb_sobj;
 
   function automatic obj_state_t state_of(int obj);
     obj_state_t s;
+    s.domain     = m_obj[obj].domain;
     s.held       = m_obj[obj].held;
     s.mode       = m_obj[obj].mode;
     s.generation = m_obj[obj].generation;
@@ -330,13 +355,59 @@ module tb_sobj;
     return s;
   endfunction
 
+  // An entry is free again once its wake is offered at the wake port, where
+  // it waits in the output register and no longer in the pool. This gives
+  // the domain of that entry, or -1.
+  function automatic int offered_domain();
+    int key;
+    int obj;
+    if (!wake_valid) return -1;
+    key = key_of(wake.source, wake.tag);
+    if (!wake_owner.exists(key)) return -1;
+    obj = wake_owner[key];
+    foreach (exp_flush[obj][i]) begin
+      if (exp_flush[obj][i].source == wake.source && exp_flush[obj][i].tag == wake.tag)
+        return int'(exp_flush[obj][i].domain);
+    end
+    foreach (exp_wake[obj][i]) begin
+      if (exp_wake[obj][i].source == wake.source && exp_wake[obj][i].tag == wake.tag)
+        return int'(exp_wake[obj][i].domain);
+    end
+    return -1;
+  endfunction
+
   function automatic int pool_used();
     int used;
     used = 0;
     for (int i = 0; i < BuiltObjects; i++) begin
       used += m_list[i].size() + exp_wake[i].size() + exp_flush[i].size();
     end
-    return used;
+    return used - int'(offered_domain() >= 0);
+  endfunction
+
+  // Entries a domain holds: parked, and released or flushed with the wake
+  // still to come
+  function automatic int pool_used_by(domain_t domain);
+    int used;
+    used = 0;
+    for (int i = 0; i < BuiltObjects; i++) begin
+      foreach (m_list[i][j]) used += int'(m_list[i][j].domain == domain);
+      foreach (exp_wake[i][j]) used += int'(exp_wake[i][j].domain == domain);
+      foreach (exp_flush[i][j]) used += int'(exp_flush[i][j].domain == domain);
+    end
+    return used - int'(offered_domain() == int'(domain));
+  endfunction
+
+  // A cap above the pool size acts as the size
+  function automatic int pool_cap(domain_t domain);
+    int cap;
+    cap = int'(dom_cfg.limit[domain].pool);
+    return (cap > int'(PoolSize)) ? int'(PoolSize) : cap;
+  endfunction
+
+  // A park needs a free entry and room under the domain's cap
+  function automatic bit pool_refuses(domain_t domain);
+    return pool_used() >= int'(PoolSize) || pool_used_by(domain) >= pool_cap(domain);
   endfunction
 
   // Model outputs
@@ -353,8 +424,9 @@ module tb_sobj;
   // OK wakes of one object leave in list order, the ERROR wakes of a flush
   // in any order
   function automatic void expect_wake(int obj, waiter_t w, status_e status, data_t data);
-    if (status == ST_ERROR) exp_flush[obj].push_back('{w.source, w.tag, status, data, cycle});
-    else exp_wake[obj].push_back('{w.source, w.tag, status, data, cycle});
+    if (status == ST_ERROR)
+      exp_flush[obj].push_back('{w.source, w.tag, status, data, cycle, w.domain});
+    else exp_wake[obj].push_back('{w.source, w.tag, status, data, cycle, w.domain});
     wake_owner[key_of(w.source, w.tag)] = obj;
   endfunction
 
@@ -362,12 +434,17 @@ module tb_sobj;
     exp_err.push_back('{code, source, tag, obj_addr(obj), cycle});
   endfunction
 
+  // A domain error is counted for the domain that made the operation
+  function automatic void expect_domain_error(domain_t domain);
+    exp_dom_err.push_back(domain);
+  endfunction
+
   // A count that crosses the threshold upward sets the object's pending bit
   function automatic void count_up(int obj, count_t old_count, logic [32:0] new_count);
     count_t threshold;
     threshold = m_obj[obj].threshold;
     if (threshold != 0 && old_count < threshold && new_count >= 33'(threshold)) begin
-      exp_thresh[obj]++;
+      exp_thresh[obj].push_back(m_obj[obj].domain);
     end
   endfunction
 
@@ -413,8 +490,9 @@ module tb_sobj;
     turn_off(obj);
   endfunction
 
+  // The record is written off and keeps its domain
   function automatic void turn_off(int obj);
-    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0};
+    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, m_obj[obj].domain};
     wake_all(obj, ST_ERROR);
     answer_kept(obj, ST_ERROR, '0);
     abort_trigger(obj);
@@ -504,13 +582,14 @@ module tb_sobj;
     end else begin
       wake_all(obj, ST_ERROR);
       answer_kept(obj, ST_ERROR, '0);
-      m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0};
+      m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, m_obj[obj].domain};
     end
     land_parity(obj);
   endfunction
 
   function automatic void park(int obj, sobj_core_req_t req);
-    m_list[obj].push_back('{req.source, req.tag, req.op, req.amount, m_obj[obj].generation});
+    m_list[obj].push_back('{req.source, req.tag, req.op, req.amount, m_obj[obj].generation,
+                          req.domain});
   endfunction
 
   // Every operation writes its record back, so an armed parity injection
@@ -553,12 +632,17 @@ module tb_sobj;
     obj       = int'(req.obj);
     o         = m_obj[obj];
     queued    = m_list[obj].size() != 0;
-    pool_full = pool_used() >= PoolSize;
+    pool_full = pool_refuses(req.domain);
 
     if (o.bad_parity) begin
       expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
       expect_error(ERR_PARITY, req.source, req.tag, obj);
       turn_off(obj);
+      return;
+    end
+    if (req.domain != o.domain) begin
+      expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
+      expect_domain_error(req.domain);
       return;
     end
     if (o.mode == MODE_OFF) begin
@@ -741,6 +825,13 @@ module tb_sobj;
       return;
     end
 
+    // A beat of another domain fails, read or write, and is not logged
+    if (req.domain != o.domain) begin
+      exp_dbl.push_back('{1'b1, '0, obj, cycle});
+      expect_domain_error(req.domain);
+      return;
+    end
+
     failed = 1'b0;
     if (o.mode == MODE_OFF) begin
       failed = 1'b1;
@@ -794,29 +885,32 @@ module tb_sobj;
     int obj;
     obj = int'(c.obj);
     if (c.write) begin
+      bit moved;
+      moved = c.domain != m_obj[obj].domain;
       if (m_list[obj].size() != 0 || kept_at(obj)) expect_error(ERR_RECONFIG, '0, '0, obj);
       wake_all(obj, ST_ERROR);
       answer_kept(obj, ST_ERROR, '0);
       abort_trigger(obj);
-      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0, 1'b0, 0};
+      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0, 1'b0, 0, c.domain};
       if (c.mode == MODE_RING) m_obj[obj].head = int'(c.head);
-      exp_cmd.push_back('{state_of(obj), obj, cycle});
+      exp_cmd.push_back('{state_of(obj), moved, obj, cycle});
     end else if (m_obj[obj].bad_parity) begin
+      // The off state, in the domain the record keeps
       expect_error(ERR_PARITY, '0, '0, obj);
       turn_off(obj);
-      exp_cmd.push_back('{'0, obj, cycle});
+      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle});
     end else begin
-      exp_cmd.push_back('{state_of(obj), obj, cycle});
+      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle});
     end
   endfunction
 
   function automatic void model_reset();
     foreach (m_obj[i]) begin
-      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0};
+      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, '0};
       m_list[i].delete();
       exp_wake[i].delete();
       exp_flush[i].delete();
-      exp_thresh[i]  = 0;
+      exp_thresh[i].delete();
       claim_port[i]  = -1;
       claim_count[i] = 0;
       core_open[i].delete();
@@ -827,6 +921,8 @@ module tb_sobj;
     exp_cmd.delete();
     exp_err.delete();
     exp_event.delete();
+    exp_dom_err.delete();
+    foreach (domain_parkers[i]) domain_parkers[i] = 0;
     foreach (m_kept[i]) m_kept[i] = '{1'b0, '0, '0};
     dbl_open.delete();
     cmd_open.delete();
@@ -905,6 +1001,7 @@ module tb_sobj;
       if (open_key == key) break;
     end
     if (parker_key.exists(key)) begin
+      domain_parkers[parker_key[key]]--;
       parker_key.delete(key);
       parkers--;
     end
@@ -987,6 +1084,7 @@ module tb_sobj;
            ));
     end
     if (parker_key.exists(key)) begin
+      domain_parkers[parker_key[key]]--;
       parker_key.delete(key);
       parkers--;
     end
@@ -1015,7 +1113,7 @@ module tb_sobj;
     else release_claims(dbl_open.pop_front(), 1);
   endfunction
 
-  function automatic void check_cmd_done(obj_state_t s);
+  function automatic void check_cmd_done(obj_state_t s, logic moved);
     expect_cmd_t e;
     if (exp_cmd.size() == 0) begin
       fail("command done without a command");
@@ -1026,6 +1124,9 @@ module tb_sobj;
     last_cmd_state = s;
     if (s != e.state) begin
       fail($sformatf("object %0d command state %p, expected %p", e.obj, s, e.state));
+    end
+    if (moved != e.moved) begin
+      fail($sformatf("object %0d command moved %0d, expected %0d", e.obj, moved, e.moved));
     end
     if (cmd_open.size() == 0) fail("command done without an open command");
     else release_claims(cmd_open.pop_front(), 1);
@@ -1074,10 +1175,31 @@ module tb_sobj;
     end
   endfunction
 
-  function automatic void check_thresh(obj_idx_t obj);
+  function automatic void check_thresh(obj_idx_t obj, domain_t domain);
+    domain_t expected;
     tally_thresh++;
-    if (exp_thresh[obj] == 0) fail($sformatf("threshold pulse for object %0d", obj));
-    else exp_thresh[obj]--;
+    if (exp_thresh[obj].size() == 0) begin
+      fail($sformatf("threshold pulse for object %0d", obj));
+      return;
+    end
+    expected = exp_thresh[obj].pop_front();
+    if (domain != expected) begin
+      fail($sformatf(
+           "threshold pulse for object %0d in domain %0d, expected %0d", obj, domain, expected));
+    end
+  endfunction
+
+  // Domain errors leave in engine order, one per operation
+  function automatic void check_domain_error(domain_t domain);
+    tally_dom_err++;
+    if (exp_dom_err.size() == 0) begin
+      fail($sformatf("domain error of domain %0d, none due", domain));
+    end else if (domain != exp_dom_err[0]) begin
+      fail($sformatf("domain error of domain %0d, expected %0d", domain, exp_dom_err[0]));
+      void'(exp_dom_err.pop_front());
+    end else begin
+      void'(exp_dom_err.pop_front());
+    end
   endfunction
 
   // Sinks
@@ -1107,6 +1229,12 @@ module tb_sobj;
     source = source_t'(key >> TagWidth);
     tag    = tag_t'(key);
     return 1;
+  endfunction
+
+  // The object's own domain, or with random domains now and then another
+  function automatic domain_t random_domain(int obj);
+    if (random_domains && $urandom_range(99) < foreign_pct) return domain_t'($urandom);
+    return m_obj[obj].domain;
   endfunction
 
   function automatic count_t small_amount(int obj);
@@ -1153,15 +1281,17 @@ module tb_sobj;
       end
     end
     if (obj >= 0) begin
-      req = '{OP_OBJ_READ, obj_idx_t'(obj), '0, source, tag};
+      req = '{OP_OBJ_READ, obj_idx_t'(obj), '0, source, tag, m_obj[obj].domain};
       return 1;
     end
 
     repeat (8) begin
       obj = $urandom_range(random_objects - 1);
       if (!can_present(PORT_CORE, obj)) continue;
-      req.op = random_core_op(obj);
+      req.op     = random_core_op(obj);
+      req.domain = random_domain(obj);
       if (may_park(req.op) && parkers >= int'(ParkerLimit)) continue;
+      if (may_park(req.op) && domain_parkers[req.domain] >= pool_cap(req.domain)) continue;
       req.obj    = obj_idx_t'(obj);
       req.amount = small_amount(obj);
       req.source = source;
@@ -1176,9 +1306,10 @@ module tb_sobj;
     repeat (8) begin
       obj = $urandom_range(random_objects - 1);
       if (!can_present(PORT_DBL, obj)) continue;
-      req.read = $urandom_range(9) == 0;
-      req.obj  = obj_idx_t'(obj);
-      req.data = small_amount(obj);
+      req.read   = $urandom_range(9) == 0;
+      req.obj    = obj_idx_t'(obj);
+      req.data   = small_amount(obj);
+      req.domain = random_domain(obj);
       if (m_obj[obj].mode == MODE_FLAG && $urandom_range(1) == 0) req.data[0] = 1'b0;
       return 1;
     end
@@ -1194,6 +1325,7 @@ module tb_sobj;
     if (mode < 0 && random_rings && $urandom_range(2) == 0) c.mode = MODE_RING;
     c.threshold = ($urandom_range(2) == 0) ? '0 : count_t'($urandom_range(6, 1));
     c.head      = '0;
+    c.domain    = random_domains ? domain_t'($urandom) : '0;
     case (c.mode)
       MODE_CREDIT: begin
         c.limit = count_t'($urandom_range(12, 1));
@@ -1228,6 +1360,18 @@ module tb_sobj;
       if ($urandom_range(1) == 0) begin
         c     = '0;
         c.obj = obj_idx_t'(obj);
+      end else if (random_domains && $urandom_range(7) == 0) begin
+        // A move to another domain that keeps the configuration
+        c           = '0;
+        c.write     = 1'b1;
+        c.obj       = obj_idx_t'(obj);
+        c.mode      = m_obj[obj].mode;
+        c.count     = m_obj[obj].count;
+        c.limit     = m_obj[obj].limit;
+        c.threshold = m_obj[obj].threshold;
+        c.domain    = domain_t'($urandom);
+        if (c.mode == MODE_BARRIER && c.count >= c.limit) c.count = '0;
+        if (c.mode == MODE_RING) c.head = ring_idx_t'(m_obj[obj].head);
       end else begin
         if ($urandom_range(3) != 0 && m_obj[obj].mode != MODE_OFF) begin
           c = random_config(obj, int'(m_obj[obj].mode));
@@ -1258,7 +1402,8 @@ module tb_sobj;
       link_valid <= 1'b0;
       if (cycle > 2 && (core_ready || dbl_ready || cmd_ready || link_ready || rsp_valid ||
                         wake_valid || dbl_rsp_valid || cmd_done || thresh_valid || err_valid ||
-                        parity_inject_done || link_event_valid)) begin
+                        parity_inject_done || link_event_valid || dom_err_valid || cmd_moved))
+          begin
         fail("ready or valid output high in reset");
       end
     end else begin
@@ -1285,9 +1430,11 @@ module tb_sobj;
       if (rsp_valid && rsp_ready) check_core_rsp(rsp);
       if (wake_valid && wake_ready) check_wake(wake);
       if (dbl_rsp_valid) check_dbl_rsp(dbl_rsp);
-      if (cmd_done) check_cmd_done(cmd_state);
+      if (cmd_done) check_cmd_done(cmd_state, cmd_moved);
+      if (cmd_moved && !cmd_done) fail("command moved without done");
       if (err_valid) check_error(err);
-      if (thresh_valid) check_thresh(thresh_obj);
+      if (dom_err_valid) check_domain_error(dom_err_domain);
+      if (thresh_valid) check_thresh(thresh_obj, thresh_domain);
       if (link_event_valid) check_event(link_event);
       if (parity_inject_done) begin
         if (exp_parity_done == 0) fail("parity injection done without an injection due");
@@ -1376,8 +1523,9 @@ module tb_sobj;
     key_used[key]      = 1'b1;
     present_cycle[key] = cycle;
     if (may_park(req.op)) begin
-      parker_key[key] = 1'b1;
+      parker_key[key] = req.domain;
       parkers++;
+      domain_parkers[req.domain]++;
     end
   endfunction
 
@@ -1402,10 +1550,12 @@ module tb_sobj;
     if (exp_rsp.size() != 0 || exp_dbl.size() != 0 || exp_cmd.size() != 0) return 1'b1;
     if (exp_parity_done != 0) return 1'b1;
     foreach (exp_wake[i]) begin
-      if (exp_wake[i].size() != 0 || exp_flush[i].size() != 0 || exp_thresh[i] != 0) return 1'b1;
+      if (exp_wake[i].size() != 0 || exp_flush[i].size() != 0 || exp_thresh[i].size() != 0)
+        return 1'b1;
     end
     if (exp_err.size() != 0 || exp_event.size() != 0 || link_q.size() != 0 || link_valid)
       return 1'b1;
+    if (exp_dom_err.size() != 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1443,6 +1593,8 @@ module tb_sobj;
       if (quiet < 8) begin
         report_pending();
         fail("outputs missing after the traffic stopped");
+      end else begin
+        check_pool_use();
       end
       foreach (claim_count[i]) begin
         claim_count[i] = 0;
@@ -1452,6 +1604,22 @@ module tb_sobj;
       ->settled;
     end
   end
+
+  // With every wake out, each domain holds exactly its parked entries
+  function automatic void check_pool_use();
+    for (int d = 0; d < int'(NumDomains); d++) begin
+      if (int'(pool_use[d]) != pool_used_by(domain_t'(d))) begin
+        fail($sformatf(
+             "domain %0d uses %0d pool entries, the model holds %0d",
+             d,
+             pool_use[d],
+             pool_used_by(
+                 domain_t'(d)
+             )
+             ));
+      end
+    end
+  endfunction
 
   function automatic void report_pending();
     foreach (exp_rsp[key]) begin
@@ -1469,7 +1637,7 @@ module tb_sobj;
         $display("  missing flush of source %0d tag %0d on object %0d (since cycle %0d)",
                  exp_flush[i][j].source, exp_flush[i][j].tag, i, exp_flush[i][j].since);
       end
-      if (exp_thresh[i] != 0) $display("  missing threshold pulse of object %0d", i);
+      if (exp_thresh[i].size() != 0) $display("  missing threshold pulse of object %0d", i);
     end
     foreach (exp_dbl[i]) $display("  missing doorbell response for object %0d", exp_dbl[i].obj);
     foreach (exp_cmd[i]) $display("  missing command done for object %0d", exp_cmd[i].obj);
@@ -1478,6 +1646,7 @@ module tb_sobj;
                exp_err[i].source, exp_err[i].tag, exp_err[i].addr);
     end
     if (exp_parity_done != 0) $display("  missing parity injection done");
+    foreach (exp_dom_err[i]) $display("  missing domain error of domain %0d", exp_dom_err[i]);
     foreach (exp_event[i]) begin
       $display("  missing link event %s of barrier %0d generation %0d", exp_event[i].kind.name(),
                exp_event[i].barrier, exp_event[i].generation);
@@ -1487,7 +1656,7 @@ module tb_sobj;
   endfunction
 
   function automatic op_t core_op(opcode_e code, int obj, count_t amount = 0, int source = -1,
-                                  int tag = -1);
+                                  int tag = -1, int domain = 0);
     op_t     op;
     source_t s;
     tag_t    t;
@@ -1498,7 +1667,7 @@ module tb_sobj;
       t = tag_t'(tag);
     end
     op      = '{PORT_CORE, '0, '0, '0};
-    op.core = '{code, obj_idx_t'(obj), amount, s, t};
+    op.core = '{code, obj_idx_t'(obj), amount, s, t, domain_t'(domain)};
     return op;
   endfunction
 
@@ -1513,25 +1682,34 @@ module tb_sobj;
     if (obj >= BuiltObjects) fail($sformatf("test uses object %0d of %0d", obj, BuiltObjects));
   endfunction
 
-  task automatic core(opcode_e code, int obj, count_t amount = 0);
+  task automatic core(opcode_e code, int obj, count_t amount = 0, int domain = 0);
     check_index(obj);
-    core_q.push_back(core_op(code, obj, amount));
+    core_q.push_back(core_op(code, obj, amount, -1, -1, domain));
   endtask
 
-  task automatic doorbell(bit read, int obj, count_t data = 0);
+  task automatic doorbell(bit read, int obj, count_t data = 0, int domain = 0);
     op_t op;
     check_index(obj);
     op     = '{PORT_DBL, '0, '0, '0};
-    op.dbl = '{read, obj_idx_t'(obj), data};
+    op.dbl = '{read, obj_idx_t'(obj), data, domain_t'(domain)};
     dbl_q.push_back(op);
   endtask
 
   task automatic command_write(int obj, obj_mode_e mode, count_t count, count_t limit,
-                               count_t threshold = 0, int head = 0);
+                               count_t threshold = 0, int head = 0, int domain = 0);
     op_t op;
     check_index(obj);
-    op     = '{PORT_CMD, '0, '0, '0};
-    op.cmd = '{1'b1, obj_idx_t'(obj), mode, count, limit, threshold, ring_idx_t'(head)};
+    op = '{PORT_CMD, '0, '0, '0};
+    op.cmd = '{
+        1'b1,
+        obj_idx_t'(obj),
+        domain_t'(domain),
+        mode,
+        count,
+        limit,
+        threshold,
+        ring_idx_t'(head)
+    };
     cmd_q.push_back(op);
   endtask
 
@@ -1563,9 +1741,15 @@ module tb_sobj;
   endtask
 
   task automatic configure(int obj, obj_mode_e mode, count_t count, count_t limit,
-                           count_t threshold = 0, int head = 0);
-    command_write(obj, mode, count, limit, threshold, head);
+                           count_t threshold = 0, int head = 0, int domain = 0);
+    command_write(obj, mode, count, limit, threshold, head, domain);
     settle();
+  endtask
+
+  // Pool cap of one domain, as DOMAIN_LIMIT.POOL holds it
+  task automatic set_pool_cap(int domain, int cap);
+    @(negedge clk);
+    dom_cfg.limit[domain].pool = pool_cap_t'(cap);
   endtask
 
   function automatic void expect_state(string what, int obj, obj_mode_e mode, count_t count,
@@ -1623,6 +1807,7 @@ module tb_sobj;
 
   `include "tb_sobj_tests.svh"
   `include "tb_sobj_ring_tests.svh"
+  `include "tb_sobj_domain_tests.svh"
 
   bit test_started;
   bit test_known;
@@ -1650,6 +1835,9 @@ module tb_sobj;
     tally_thresh      = 0;
     tally_err         = 0;
     tally_event       = 0;
+    tally_dom_err     = 0;
+    random_domains    = 1'b0;
+    foreign_pct       = 0;
     races_reversed    = 0;
     foreach (tally_status[i]) tally_status[i] = 0;
     set_flow(100, 100, 0, 0);
@@ -1664,6 +1852,14 @@ module tb_sobj;
     combined     = '0;
     link_valid   = 1'b0;
     link_op      = '0;
+    dom_cfg      = '0;
+    for (int d = 0; d < int'(NumDomains); d++) begin
+      dom_cfg.limit[d] = '{
+          trk_cap_t'(TrkCapReset),
+          mon_cap_t'(MonCapReset),
+          pool_cap_t'(PoolCapReset)
+      };
+    end
     model_reset();
     rst_n = 1'b0;
     cycles(3);
@@ -1742,6 +1938,15 @@ module tb_sobj;
   `SOBJ_TEST(ring_mode_change)
   `SOBJ_TEST(ring_bypass)
   `SOBJ_TEST(ring_random)
+  `SOBJ_TEST(domain_errors)
+  `SOBJ_TEST(domain_precedence)
+  `SOBJ_TEST(domain_move)
+  `SOBJ_TEST(domain_commands)
+  `SOBJ_TEST(domain_pool_cap)
+  `SOBJ_TEST(domain_pool_drain)
+  `SOBJ_TEST(domain_thresholds)
+  `SOBJ_TEST(domain_flood)
+  `SOBJ_TEST(domain_random)
 
   `undef SOBJ_TEST
 
@@ -1752,6 +1957,7 @@ module tb_sobj;
         tally_rsp, tally_wake, tally_dbl, tally_cmd, tally_thresh, tally_err, tally_event);
     $display("statuses: %0d OK, %0d FAIL, %0d RETRY, %0d ERROR", tally_status[ST_OK],
              tally_status[ST_FAIL], tally_status[ST_RETRY], tally_status[ST_ERROR]);
+    $display("domain errors: %0d", tally_dom_err);
     if (error_count == 0) begin
       $display("TEST PASSED");
       $finish;
