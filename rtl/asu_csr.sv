@@ -34,12 +34,22 @@ module asu_csr
     input  logic       obj_cmd_ready_i,
     output obj_cmd_t   obj_cmd_o,
     input  logic       obj_cmd_done_i,
+    input  logic       obj_cmd_moved_i,
     input  obj_state_t obj_cmd_state_i,
     input  logic       init_busy_i,
     input  logic       thresh_valid_i,
     input  obj_idx_t   thresh_obj_i,
+    input  domain_t    thresh_domain_i,
     output logic       parity_inject_o,
     input  logic       parity_inject_done_i,
+
+    // Software domains
+    output domain_cfg_t                  dom_cfg_o,
+    input  trk_cap_t    [NumDomains-1:0] trk_use_i,
+    input  pool_cap_t   [NumDomains-1:0] pool_use_i,
+    input  mon_cap_t    [NumDomains-1:0] mon_use_i,
+    input  logic                         dom_err_valid_i,
+    input  domain_t                      dom_err_domain_i,
 
     // Cluster link
     input  cluster_id_t   cluster_id_i,
@@ -56,8 +66,8 @@ module asu_csr
     // Monitor tick
     output logic tick_o,
 
-    output logic irq_error_o,
-    output logic irq_threshold_o
+    output logic                  irq_error_o,
+    output logic [NumDomains-1:0] irq_threshold_o
 );
 
   localparam int unsigned StrobeWidth = ApbDataWidth / 8;
@@ -66,7 +76,14 @@ module asu_csr
   localparam int unsigned ErrSumWidth = ErrCountWidth + unsigned'($clog2(NumErrSources + 1));
   localparam int unsigned ThreshPendIndexWidth = $clog2(NumThreshPendRegs);
   localparam int unsigned ObjModeWidth = $bits(obj_mode_e);
-  localparam int unsigned NumIrqs = 2;
+  localparam int unsigned ErrCodeWidth = $bits(err_code_e);
+
+  // IRQ_ENABLE bits. THRESHOLD is domain 0's, and the other domains follow DOMAIN.
+  localparam int unsigned IrqError = 0;
+  localparam int unsigned IrqThreshold = 1;
+  localparam int unsigned IrqDomain = 2;
+  localparam int unsigned IrqThresholdOthers = 3;
+  localparam int unsigned NumIrqEnables = IrqThresholdOthers + NumDomains - 1;
 
   typedef logic [ApbAddrWidth-1:0] reg_addr_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -89,17 +106,19 @@ module asu_csr
   } status_reg_t;
 
   typedef struct packed {
-    logic [9:0] unused_31_22;
-    tag_t       tag;
-    logic [2:0] unused_15_13;
-    source_t    source;
-    err_code_e  code;
-    logic [2:0] unused_3_1;
-    logic       valid;
+    logic [9:0]                 unused_31_22;
+    tag_t                       tag;
+    logic [2:0]                 unused_15_13;
+    source_t                    source;
+    logic [ErrLogCodeWidth-1:0] code;
+    logic [2:0]                 unused_3_1;
+    logic                       valid;
   } err_info_reg_t;
 
   typedef struct packed {
-    logic [24:0] unused_31_7;
+    logic [21:0] unused_31_10;
+    domain_t     domain;
+    logic        unused_7;
     logic        held;
     logic        waiters;
     logic        generation;
@@ -150,7 +169,8 @@ module asu_csr
     SEL_OBJ_CMD,
     SEL_OBJ_RING,
     SEL_THRESH_PEND,
-    SEL_LINK
+    SEL_LINK,
+    SEL_DOMAIN
   } reg_sel_e;
 
   typedef logic [AddrWidth-1:LineOffsetWidth] mem_field_t;
@@ -158,7 +178,9 @@ module asu_csr
   typedef logic [ErrSumWidth-1:0] err_sum_t;
   typedef logic [ThreshPendIndexWidth-1:0] thresh_index_t;
   typedef logic [NumObjects-1:0] obj_bits_t;
-  typedef logic [NumIrqs-1:0] irq_bits_t;
+  typedef logic [NumIrqEnables-1:0] irq_bits_t;
+  typedef logic [NumDomains-1:0] domain_bits_t;
+  typedef logic [NumDomains+3:0] irq_status_t;
   typedef logic [TickDivWidth-1:0] tick_div_t;
   typedef word_t [NumThreshPendRegs-1:0] thresh_words_t;
 
@@ -205,6 +227,7 @@ module asu_csr
   logic            obj_generation_q;
   logic            obj_waiters_q;
   logic            obj_held_q;
+  domain_t         obj_domain_q;
   count_t          obj_count_q;
   count_t          obj_limit_q;
   count_t          obj_threshold_q;
@@ -236,6 +259,11 @@ module asu_csr
   logic            link_write_cycle;
   logic            link_write_refused;
 
+  // Domain registers
+  logic            domain_hit;
+  logic            domain_read_only;
+  word_t           domain_read_data;
+
   // Monitor tick
   tick_div_t       tick_left_q;
   logic            tick_q;
@@ -262,10 +290,19 @@ module asu_csr
   logic            irq_error_q;
   irq_bits_t       irq_enable_d;
   irq_bits_t       irq_enable_q;
+  logic            irq_domain_clear;
+  logic            irq_domain_d;
+  logic            irq_domain_q;
+  irq_status_t     irq_status;
+  logic            irq_error_out_d;
   logic            irq_error_out_q;
-  logic            irq_threshold_out_q;
+  domain_bits_t    irq_threshold_out_q;
   obj_bits_t       thresh_set;
   obj_bits_t       thresh_clear;
+  obj_bits_t       thresh_moved;
+  domain_bits_t    thresh_enable_d;
+  domain_bits_t    thresh_domain_pend_d;
+  domain_bits_t    thresh_domain_pend;
   obj_bits_t       thresh_pend_d;
   obj_bits_t       thresh_pend_q;
   thresh_words_t   thresh_pend_words;
@@ -310,12 +347,16 @@ module asu_csr
         if (link_hit) begin
           reg_sel = SEL_LINK;
         end
+        if (domain_hit) begin
+          reg_sel = SEL_DOMAIN;
+        end
       end
     endcase
   end
 
   assign read_only = reg_sel inside {SEL_ID, SEL_CONFIG, SEL_STATUS, SEL_ERR_ADDR_LO,
-                                     SEL_ERR_ADDR_HI} || (reg_sel == SEL_LINK && link_read_only);
+                                     SEL_ERR_ADDR_HI} || (reg_sel == SEL_LINK && link_read_only) ||
+      (reg_sel == SEL_DOMAIN && domain_read_only);
 
   // OBJ_CMD checks. A command on an object the build does not have, and a
   // WRITE that would leave an object unusable, are refused here, so the
@@ -360,6 +401,8 @@ module asu_csr
   assign write_data = (read_data & ~write_mask) | (apb_i.pwdata & write_mask);
 
   // Read data
+  assign irq_status = {thresh_domain_pend, 1'b0, irq_domain_q, |thresh_pend_q, irq_error_q};
+
   always_comb begin
     for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
       thresh_pend_words[k] = thresh_pend_q[ApbDataWidth*k+:ApbDataWidth];
@@ -379,7 +422,7 @@ module asu_csr
 
     err_info            = '0;
     err_info.valid      = err_valid_q;
-    err_info.code       = err_event_q.code;
+    err_info.code       = err_event_q.code[ErrLogCodeWidth-1:0];
     err_info.source     = err_event_q.source;
     err_info.tag        = err_event_q.tag;
 
@@ -388,6 +431,7 @@ module asu_csr
     obj_mode.generation = obj_generation_q;
     obj_mode.waiters    = obj_waiters_q;
     obj_mode.held       = obj_held_q;
+    obj_mode.domain     = obj_domain_q;
 
     obj_ring.head       = obj_ring_head_q;
     obj_ring.tail       = obj_ring_tail_q;
@@ -411,8 +455,8 @@ module asu_csr
       SEL_ERR_ADDR_LO:   read_data = err_event_q.addr[31:0];
       SEL_ERR_ADDR_HI:   read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
       SEL_ERR_COUNT:     read_data[ErrCountWidth-1:0] = err_count_q;
-      SEL_IRQ_STATUS:    read_data[NumIrqs-1:0] = {|thresh_pend_q, irq_error_q};
-      SEL_IRQ_ENABLE:    read_data[NumIrqs-1:0] = irq_enable_q;
+      SEL_IRQ_STATUS:    read_data[$bits(irq_status_t)-1:0] = irq_status;
+      SEL_IRQ_ENABLE:    read_data[NumIrqEnables-1:0] = irq_enable_q;
       SEL_OBJ_INDEX:     read_data[ObjWindowIdxWidth-1:0] = obj_index_q;
       SEL_OBJ_MODE:      read_data = obj_mode;
       SEL_OBJ_COUNT:     read_data = obj_count_q;
@@ -421,6 +465,7 @@ module asu_csr
       SEL_OBJ_RING:      read_data = obj_ring;
       SEL_THRESH_PEND:   read_data = thresh_pend_words[thresh_index];
       SEL_LINK:          read_data = link_read_data;
+      SEL_DOMAIN:        read_data = domain_read_data;
       default:           read_data = '0;
     endcase
   end
@@ -471,6 +516,7 @@ module asu_csr
       obj_generation_q <= 1'b0;
       obj_waiters_q    <= 1'b0;
       obj_held_q       <= 1'b0;
+      obj_domain_q     <= '0;
       obj_count_q      <= '0;
       obj_limit_q      <= '0;
       obj_threshold_q  <= '0;
@@ -481,6 +527,7 @@ module asu_csr
       obj_generation_q <= obj_cmd_state_i.generation;
       obj_waiters_q    <= obj_cmd_state_i.waiters;
       obj_held_q       <= obj_cmd_state_i.held;
+      obj_domain_q     <= obj_cmd_state_i.domain;
       obj_count_q      <= obj_cmd_state_i.count;
       obj_limit_q      <= obj_cmd_state_i.limit;
       obj_threshold_q  <= obj_cmd_state_i.threshold;
@@ -497,7 +544,10 @@ module asu_csr
         SEL_QUOTA: quota_q <= write_data[QuotaWidth-1:0];
         SEL_TICK_DIV: tick_div_q <= write_data[TickDivWidth-1:0];
         SEL_OBJ_INDEX: obj_index_q <= write_data[ObjWindowIdxWidth-1:0];
-        SEL_OBJ_MODE: obj_mode_q <= obj_mode_e'(write_data[ObjModeWidth-1:0]);
+        SEL_OBJ_MODE: begin
+          obj_mode_q   <= obj_mode_e'(write_data[ObjModeWidth-1:0]);
+          obj_domain_q <= write_data[8+:DomainWidth];
+        end
         SEL_OBJ_COUNT: obj_count_q <= write_data;
         SEL_OBJ_LIMIT: obj_limit_q <= write_data;
         SEL_OBJ_THRESHOLD: obj_threshold_q <= write_data;
@@ -598,6 +648,7 @@ module asu_csr
     if (cmd_start) begin
       cmd_q.write     <= cmd_value == ObjCmdWrite;
       cmd_q.obj       <= obj_idx_t'(obj_index_q);
+      cmd_q.domain    <= obj_domain_q;
       cmd_q.mode      <= obj_mode_q;
       cmd_q.count     <= obj_count_q;
       cmd_q.limit     <= obj_limit_q;
@@ -692,21 +743,30 @@ module asu_csr
   // Interrupt status, a new error wins over a clear in the same cycle
   assign irq_error_clear = write_bit0 && reg_sel == SEL_IRQ_STATUS;
   assign irq_error_d = err_any | (irq_error_q & ~irq_error_clear);
+  assign irq_domain_clear = write_en && reg_sel == SEL_IRQ_STATUS && apb_i.pstrb[0] &&
+      apb_i.pwdata[IrqDomain];
+  assign irq_domain_d = dom_err_valid_i | (irq_domain_q & ~irq_domain_clear);
 
   always_comb begin
     irq_enable_d = irq_enable_q;
     if (write_en && reg_sel == SEL_IRQ_ENABLE) begin
-      irq_enable_d = write_data[NumIrqs-1:0];
+      irq_enable_d = write_data[NumIrqEnables-1:0];
     end
   end
 
-  // Threshold bits, a set from the engine wins over a clear in the same cycle
+  // Threshold bits, a set from the engine wins over a clear in the same cycle.
+  // An OBJ_CMD WRITE that moves the object to another domain clears its bit
+  // even against a set, because the engine reports the crossing of an earlier
+  // operation no later than the command's done, and that crossing belongs to
+  // the old domain.
   always_comb begin
     thresh_set = '0;
     for (int unsigned i = 0; i < NumObjects; i++) begin
       thresh_set[i] = thresh_valid_i && thresh_obj_i == obj_idx_t'(i);
     end
   end
+
+  assign thresh_moved = obj_bits_t'(obj_cmd_moved_i) << cmd_q.obj;
 
   always_comb begin
     thresh_clear = '0;
@@ -715,30 +775,63 @@ module asu_csr
     end
   end
 
-  assign thresh_pend_d = thresh_set | (thresh_pend_q & ~thresh_clear);
+  assign thresh_pend_d = (thresh_set | (thresh_pend_q & ~thresh_clear)) & ~thresh_moved;
+
+  // Interrupt lines
+  assign irq_error_out_d = (irq_error_d & irq_enable_d[IrqError]) |
+      (irq_domain_d & irq_enable_d[IrqDomain]);
+  assign thresh_enable_d = {
+    irq_enable_d[NumIrqEnables-1:IrqThresholdOthers], irq_enable_d[IrqThreshold]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_error_q         <= 1'b0;
       irq_enable_q        <= '0;
       thresh_pend_q       <= '0;
+      irq_domain_q        <= 1'b0;
       irq_error_out_q     <= 1'b0;
-      irq_threshold_out_q <= 1'b0;
+      irq_threshold_out_q <= '0;
     end else begin
       irq_error_q         <= irq_error_d;
       irq_enable_q        <= irq_enable_d;
       thresh_pend_q       <= thresh_pend_d;
-      irq_error_out_q     <= irq_error_d & irq_enable_d[0];
-      irq_threshold_out_q <= |thresh_pend_d & irq_enable_d[1];
+      irq_domain_q        <= irq_domain_d;
+      irq_error_out_q     <= irq_error_out_d;
+      irq_threshold_out_q <= thresh_domain_pend_d & thresh_enable_d;
     end
   end
 
   assign irq_error_o     = irq_error_out_q;
   assign irq_threshold_o = irq_threshold_out_q;
 
-  // PPROT is ignored
+  // Domain registers and the threshold tags
+  asu_csr_domain u_domain (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .addr_i            (apb_i.paddr),
+      .wdata_i           (apb_i.pwdata),
+      .strb_i            (apb_i.pstrb),
+      .write_i           (write_en && reg_sel == SEL_DOMAIN),
+      .hit_o             (domain_hit),
+      .read_only_o       (domain_read_only),
+      .read_data_o       (domain_read_data),
+      .dom_cfg_o         (dom_cfg_o),
+      .trk_use_i         (trk_use_i),
+      .pool_use_i        (pool_use_i),
+      .mon_use_i         (mon_use_i),
+      .dom_err_valid_i   (dom_err_valid_i),
+      .dom_err_domain_i  (dom_err_domain_i),
+      .thresh_set_i      (thresh_set),
+      .thresh_domain_i   (thresh_domain_i),
+      .thresh_pend_i     (thresh_pend_d),
+      .domain_pend_next_o(thresh_domain_pend_d),
+      .domain_pend_o     (thresh_domain_pend)
+  );
+
+  // PPROT is ignored, and the log drops the code bit that only ERR_DOMAIN sets
   logic unused_bits;
-  assign unused_bits = ^apb_i.pprot;
+  assign unused_bits = ^{apb_i.pprot, err_event_q.code[ErrCodeWidth-1:ErrLogCodeWidth]};
 
 `ifndef SYNTHESIS
   // The disable iff of every assertion samples the reset as data
@@ -788,6 +881,35 @@ module asu_csr
   `ASU_ASSERT(LinkWriteTaken_A, link_write_cycle && !link_write_refused |=> !apb_o.pslverr)
   `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_pending && cmd_state_q != CMD_IDLE)
 
+  // Domains
+  logic err_domain_seen;
+  always_comb begin
+    err_domain_seen = 1'b0;
+    for (int i = 0; i < NumErrSources; i++) begin
+      err_domain_seen |= err_valid_i[i] && err_i[i].code == ERR_DOMAIN;
+    end
+  end
+
+  domain_bits_t thresh_enable_q;
+  assign thresh_enable_q = {
+    irq_enable_q[NumIrqEnables-1:IrqThresholdOthers], irq_enable_q[IrqThreshold]
+  };
+
+  logic move_crossing;
+  assign move_crossing = obj_cmd_moved_i && thresh_valid_i && thresh_obj_i == cmd_q.obj;
+
+  logic error_line;
+  assign error_line = (irq_error_q && irq_enable_q[IrqError]) ||
+      (irq_domain_q && irq_enable_q[IrqDomain]);
+
+  `ASU_ASSERT_NEVER(ErrDomainLogged_A, err_domain_seen)
+  `ASU_ASSERT(MoveWithWriteDone_A, obj_cmd_moved_i |-> cmd_finish && cmd_q.write)
+  `ASU_ASSERT(CrossingBeforeMove_A, move_crossing |-> thresh_domain_i != cmd_q.domain)
+  `ASU_ASSERT_NEVER(ThresholdLineWithoutEnable_A, |(irq_threshold_o & ~thresh_enable_q))
+  `ASU_ASSERT_NEVER(ThresholdLineWithoutPending_A, |(irq_threshold_o & ~thresh_domain_pend))
+  `ASU_ASSERT(ErrorLine_A, irq_error_o == error_line)
+  `ASU_ASSERT_KNOWN(MovedKnown_A, obj_cmd_moved_i)
+
   logic ring_write;
   assign ring_write = apb_decide && reg_sel == SEL_OBJ_CMD && cmd_value == ObjCmdWrite &&
       obj_mode_q == MODE_RING;
@@ -798,6 +920,14 @@ module asu_csr
   `ASU_COVER(ThresholdSetAndClear_C, |(thresh_set & thresh_clear))
   `ASU_COVER(ParityWriteAndDone_C, parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
   `ASU_COVER(RingWriteRefused_C, ring_write && cmd_write_refused)
+  `ASU_COVER(DomainInterrupt_C, irq_error_o && !irq_error_q)
+  `ASU_COVER(DomainSetAndClear_C, dom_err_valid_i && irq_domain_clear)
+  `ASU_COVER(MoveClearsPending_C, |(thresh_moved & thresh_pend_q))
+  `ASU_COVER(MoveAgainstCrossing_C, |(thresh_moved & thresh_set))
+
+  for (genvar d = 0; d < NumDomains; d++) begin : gen_threshold_lines
+    `ASU_COVER(ThresholdLine_C, irq_threshold_o[d])
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

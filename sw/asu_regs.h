@@ -31,6 +31,13 @@
 #define ASU_REG_OBJ_THRESHOLD   0x070u
 #define ASU_REG_OBJ_CMD         0x074u
 #define ASU_REG_OBJ_RING        0x078u
+#define ASU_REG_SRC_DOMAIN(k)   (0x080u + 4u * (unsigned)(k))
+#define ASU_SRC_DOMAIN_REGS     2u
+#define ASU_REG_DMA_DOMAIN      0x088u
+#define ASU_REG_DOMAIN_LIMIT(d)      (0x090u + 4u * (unsigned)(d))
+#define ASU_REG_DOMAIN_USE(d)        (0x0A0u + 4u * (unsigned)(d))
+#define ASU_REG_DOMAIN_VIOLATION(d)  (0x0B0u + 4u * (unsigned)(d))
+#define ASU_DOMAINS             4u
 #define ASU_REG_THRESH_PEND(k)  (0x100u + 4u * (unsigned)(k))
 #define ASU_THRESH_PEND_REGS    8u
 #define ASU_REG_LINK_CFG(b)     (0x200u + 4u * (unsigned)(b))
@@ -113,6 +120,16 @@
 #define ASU_IRQ_ERROR_MASK       0x00000001u
 #define ASU_IRQ_THRESHOLD_SHIFT  1u
 #define ASU_IRQ_THRESHOLD_MASK   0x00000002u
+#define ASU_IRQ_DOMAIN_SHIFT     2u
+#define ASU_IRQ_DOMAIN_MASK      0x00000004u
+
+/* IRQ_STATUS: bit 4 + d is set while a pending bit of domain d is set */
+#define ASU_IRQ_STATUS_THRESHOLD_DOMAIN_SHIFT   4u
+#define ASU_IRQ_STATUS_THRESHOLD_DOMAIN_MASK    0x000000F0u
+
+/* IRQ_ENABLE: THRESHOLD enables domain 0's line, bit 2 + d that of domain d = 1 to 3 */
+#define ASU_IRQ_ENABLE_THRESHOLD_DOMAIN_SHIFT   3u
+#define ASU_IRQ_ENABLE_THRESHOLD_DOMAIN_MASK    0x00000038u
 
 /* OBJ_INDEX */
 #define ASU_OBJ_INDEX_SHIFT     0u
@@ -127,6 +144,8 @@
 #define ASU_OBJ_MODE_WAITERS_MASK      0x00000020u
 #define ASU_OBJ_MODE_HELD_SHIFT        6u
 #define ASU_OBJ_MODE_HELD_MASK         0x00000040u
+#define ASU_OBJ_MODE_DOMAIN_SHIFT      8u
+#define ASU_OBJ_MODE_DOMAIN_MASK       0x00000300u
 
 /* OBJ_CMD */
 #define ASU_OBJ_CMD_READ        1u
@@ -164,6 +183,24 @@
 #define ASU_LINK_STATE_LOCAL_ABORT_MASK        0x00004000u
 #define ASU_LINK_STATE_LOCAL_GENERATION_SHIFT  15u
 #define ASU_LINK_STATE_LOCAL_GENERATION_MASK   0x00008000u
+
+/* SRC_DOMAIN and DMA_DOMAIN: two bits per source or AXI ID, 16 to a register */
+#define ASU_DOMAIN_BITS                2u
+#define ASU_DOMAIN_MASK                0x3u
+#define ASU_DOMAINS_PER_REG            16u
+
+/* DOMAIN_LIMIT and DOMAIN_USE. A cap above its resource's size acts as the
+   size, and a TRACKER cap of 32 or more is no cap. */
+#define ASU_DOMAIN_POOL_SHIFT          0u
+#define ASU_DOMAIN_POOL_MASK           0x0000007Fu
+#define ASU_DOMAIN_MONITOR_SHIFT       8u
+#define ASU_DOMAIN_MONITOR_MASK        0x00003F00u
+#define ASU_DOMAIN_TRACKER_SHIFT       16u
+#define ASU_DOMAIN_TRACKER_MASK        0x003F0000u
+
+/* DOMAIN_VIOLATION, saturating; a write with any byte enabled clears it */
+#define ASU_DOMAIN_VIOLATION_SHIFT     0u
+#define ASU_DOMAIN_VIOLATION_MASK      0x0000FFFFu
 
 /* Object modes */
 #define ASU_MODE_OFF            0u

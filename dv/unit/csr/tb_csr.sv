@@ -41,15 +41,24 @@ module tb_csr;
   localparam int unsigned LinkEntries = 16;
   localparam logic [31:0] LinkCfgFields = 32'h000f_0f31;
   localparam int unsigned RingSizeMax = 65535;
+  localparam logic [11:0] OffSrcDomain = 12'h080;
+  localparam logic [11:0] OffDmaDomain = 12'h088;
+  localparam logic [11:0] OffDomainLimit = 12'h090;
+  localparam logic [11:0] OffDomainUse = 12'h0a0;
+  localparam logic [11:0] OffDomainViolation = 12'h0b0;
+  localparam int unsigned Domains = 4;
+  localparam logic [31:0] DomainLimitFields = 32'h003f_3f7f;
 
   // 32 trackers, 64 waiters, 8 lines, and 32 monitors with 256 objects or
   // 8 monitors with 64 objects
 `ifdef ASU_REDUCED
   localparam int unsigned BuiltObjects = 64;
   localparam logic [31:0] ConfigExpected = 32'h3608_4020;
+  localparam logic [31:0] DomainLimitReset = 32'h0020_0840;
 `else
   localparam int unsigned BuiltObjects = 256;
   localparam logic [31:0] ConfigExpected = 32'h3820_4020;
+  localparam logic [31:0] DomainLimitReset = 32'h0020_2040;
 `endif
   localparam int unsigned ThreshPendRegs = BuiltObjects / 32;
   localparam int unsigned CmdWaitLimit = 1000;
@@ -62,7 +71,7 @@ module tb_csr;
   } plain_reg_t;
 
   // Plain read-write registers: offset, writable bits, reset value
-  localparam int unsigned NumPlainRegs = 16;
+  localparam int unsigned NumPlainRegs = 23;
   localparam int unsigned PlainTickDiv = 7;
   localparam int unsigned PlainParity = 8;
   localparam int unsigned PlainIrqEnable = 9;
@@ -72,6 +81,9 @@ module tb_csr;
   localparam int unsigned PlainObjLimit = 13;
   localparam int unsigned PlainObjThreshold = 14;
   localparam int unsigned PlainObjRing = 15;
+  localparam int unsigned PlainSrcDomain = 16;
+  localparam int unsigned PlainDmaDomain = 18;
+  localparam int unsigned PlainDomainLimit = 19;
   plain_reg_t plain_regs[NumPlainRegs] = '{
       '{OffMemBaseLo, 32'hffff_ffc0, 32'h0},
       '{OffMemBaseHi, 32'h0000_00ff, 32'h0},
@@ -82,13 +94,20 @@ module tb_csr;
       '{OffQuota, 32'h0000_003f, 32'h4},
       '{OffTickDiv, 32'h0000_ffff, 32'd64},
       '{OffParityInject, 32'h0000_0001, 32'h0},
-      '{OffIrqEnable, 32'h0000_0003, 32'h0},
+      '{OffIrqEnable, 32'h0000_003f, 32'h0},
       '{OffObjIndex, 32'h0000_00ff, 32'h0},
-      '{OffObjMode, 32'h0000_0007, 32'h0},
+      '{OffObjMode, 32'h0000_0307, 32'h0},
       '{OffObjCount, 32'hffff_ffff, 32'h0},
       '{OffObjLimit, 32'hffff_ffff, 32'h0},
       '{OffObjThreshold, 32'hffff_ffff, 32'h0},
-      '{OffObjRing, 32'h0000_ffff, 32'h0}
+      '{OffObjRing, 32'h0000_ffff, 32'h0},
+      '{OffSrcDomain, 32'hffff_ffff, 32'h0},
+      '{OffSrcDomain + 12'h4, 32'hffff_ffff, 32'h0},
+      '{OffDmaDomain, 32'hffff_ffff, 32'h0},
+      '{OffDomainLimit, DomainLimitFields, DomainLimitReset},
+      '{OffDomainLimit + 12'h4, DomainLimitFields, DomainLimitReset},
+      '{OffDomainLimit + 12'h8, DomainLimitFields, DomainLimitReset},
+      '{OffDomainLimit + 12'hc, DomainLimitFields, DomainLimitReset}
   };
 
   import "DPI-C" function int asu_header_value(
@@ -109,7 +128,7 @@ module tb_csr;
   logic          [NumErrSources-1:0] err_valid;
   err_event_t    [NumErrSources-1:0] err_events;
   logic                              irq_error;
-  logic                              irq_threshold;
+  logic          [      Domains-1:0] irq_threshold;
   logic                              cmd_valid;
   logic                              cmd_ready;
   obj_cmd_t                          cmd;
@@ -131,6 +150,17 @@ module tb_csr;
   link_cfg_t                         link_write_keep;
   logic                              link_write_done;
   logic                              link_write_refused;
+  logic                              cmd_moved;
+  domain_t                           thresh_domain;
+  logic                              thresh_valid_in;
+  obj_idx_t                          thresh_obj_in;
+  domain_t                           thresh_domain_in;
+  domain_cfg_t                       dom_cfg;
+  trk_cap_t      [   NumDomains-1:0] trk_use;
+  pool_cap_t     [   NumDomains-1:0] pool_use;
+  mon_cap_t      [   NumDomains-1:0] mon_use;
+  logic                              dom_err_valid;
+  domain_t                           dom_err_domain;
 
   asu_csr #(
       .NumErrSources(NumErrSources)
@@ -149,12 +179,20 @@ module tb_csr;
       .obj_cmd_ready_i         (cmd_ready),
       .obj_cmd_o               (cmd),
       .obj_cmd_done_i          (cmd_done),
+      .obj_cmd_moved_i         (cmd_moved),
       .obj_cmd_state_i         (cmd_state),
       .init_busy_i             (init_busy),
-      .thresh_valid_i          (thresh_valid),
-      .thresh_obj_i            (thresh_obj),
+      .thresh_valid_i          (thresh_valid_in),
+      .thresh_obj_i            (thresh_obj_in),
+      .thresh_domain_i         (thresh_domain_in),
       .parity_inject_o         (parity_inject),
       .parity_inject_done_i    (parity_done),
+      .dom_cfg_o               (dom_cfg),
+      .trk_use_i               (trk_use),
+      .pool_use_i              (pool_use),
+      .mon_use_i               (mon_use),
+      .dom_err_valid_i         (dom_err_valid),
+      .dom_err_domain_i        (dom_err_domain),
       .cluster_id_i            (cluster_id),
       .link_reg_index_o        (link_reg_index),
       .link_reg_cfg_i          (link_reg_cfg),
@@ -195,9 +233,14 @@ module tb_csr;
   bit                   manual_parity_done;
   int unsigned          link_state_pct;
   int unsigned          link_abort_pct;
+  int unsigned          dom_err_pct;
+  bit                   use_random;
+  bit                   cross_at_done;
 
   // Reference model of the register map
   logic          [31:0] m_plain             [NumPlainRegs];
+  int                   m_violation         [     Domains];
+  bit                   m_irq_domain;
   bit                   m_err_valid;
   err_event_t           m_err_event;
   int                   m_err_count;
@@ -212,6 +255,7 @@ module tb_csr;
 
   // Model of the object command window and threshold bits
   bit                   m_pend              [BuiltObjects];
+  domain_t              m_tag               [BuiltObjects];
   int                   m_cmd_phase;
   obj_cmd_t             m_cmd_expect;
   bit                   m_cmd_sent;
@@ -233,6 +277,12 @@ module tb_csr;
   obj_cmd_t             stub_cmd;
   int                   sweep_left;
   bit                   stub_churn;
+  bit                   stub_moved;
+  domain_t              stub_old_domain;
+  obj_idx_t             move_obj;
+  domain_t              move_old_domain;
+  bit                   stub_cross;
+  int                   moves;
 
   // Link table stub: the configuration as the write port leaves it and the
   // state as the bench drives it. An abort request clears one entry's enable,
@@ -291,15 +341,63 @@ module tb_csr;
     return combined_idx_t'(offset[11:2]);
   endfunction
 
+  // DOMAIN_USE[d] and DOMAIN_VIOLATION[d], one word per domain
+  function automatic bit is_domain_reg(logic [11:0] offset, logic [11:0] base);
+    return offset >= base && offset < base + 12'(4 * Domains) && offset[1:0] == 2'b00;
+  endfunction
+
+  function automatic int domain_index(logic [11:0] offset);
+    return int'(offset[3:2]);
+  endfunction
+
   function automatic bit is_read_only(logic [11:0] offset);
     return offset inside {OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi, OffClusterId} ||
-        is_link_state(offset);
+        is_link_state(offset) || is_domain_reg(offset, OffDomainUse);
   endfunction
 
   function automatic bit is_mapped(logic [11:0] offset);
     return plain_index(offset) >= 0 || is_read_only(offset) || is_thresh_pend(offset) ||
-        is_link_cfg(offset) ||
+        is_link_cfg(offset) || is_domain_reg(offset, OffDomainViolation) ||
         offset inside {OffCtrl, OffErrInfo, OffErrCount, OffIrqStatus, OffObjCmd};
+  endfunction
+
+  // DOMAIN_LIMIT and DOMAIN_USE: POOL [6:0], MONITOR [13:8], TRACKER [21:16]
+  function automatic logic [31:0] caps_word(trk_cap_t tracker, mon_cap_t monitor, pool_cap_t pool);
+    return {10'b0, tracker, 2'b0, monitor, 1'b0, pool};
+  endfunction
+
+  function automatic logic [31:0] use_word(int d);
+    return caps_word(trk_use[d], mon_use[d], pool_use[d]);
+  endfunction
+
+  // IRQ_STATUS bit 4 + d: a pending bit of domain d is set
+  function automatic logic [Domains-1:0] pending_domains();
+    logic [Domains-1:0] bits;
+    bits = '0;
+    foreach (m_pend[i]) if (m_pend[i]) bits[m_tag[i]] = 1'b1;
+    return bits;
+  endfunction
+
+  // Threshold enables: IRQ_ENABLE[1] for domain 0, IRQ_ENABLE[2 + d] for the others
+  function automatic logic [Domains-1:0] threshold_enables();
+    logic [31:0] enable;
+    enable = m_plain[PlainIrqEnable];
+    return {enable[5:3], enable[1]};
+  endfunction
+
+  // Maps and caps as the registers give them
+  function automatic domain_cfg_t model_dom_cfg();
+    domain_cfg_t c;
+    logic [31:0] limit;
+    for (int src = 0; src < NumSources; src++) begin
+      c.src_domain[src] = m_plain[PlainSrcDomain+src/16][2*(src%16)+:2];
+    end
+    for (int id = 0; id < NumAxiIds; id++) c.dma_domain[id] = m_plain[PlainDmaDomain][2*id+:2];
+    for (int d = 0; d < Domains; d++) begin
+      limit = m_plain[PlainDomainLimit+d];
+      c.limit[d] = '{tracker: limit[21:16], monitor: limit[13:8], pool: limit[6:0]};
+    end
+    return c;
   endfunction
 
   // LINK_CFG: ENABLE [0], ROOT [5:4], MASK [11:8], EPOCH [19:16]
@@ -371,12 +469,16 @@ module tb_csr;
       OffErrAddrLo: return m_err_event.addr[31:0];
       OffErrAddrHi: return {24'b0, m_err_event.addr[39:32]};
       OffErrCount: return 32'(m_err_count);
-      OffIrqStatus: return {30'b0, any_pending(), m_irq_error};
+      OffIrqStatus:
+      return {24'b0, pending_domains(), 1'b0, m_irq_domain, any_pending(), m_irq_error};
       OffClusterId: return {30'b0, cluster_id};
       default: begin
         if (is_thresh_pend(offset)) return pending_word((offset - OffThreshPend) / 4);
         if (is_link_cfg(offset)) return link_cfg_word(link_table[link_entry(offset)]);
         if (is_link_state(offset)) return link_state_word(link_states[link_entry(offset)]);
+        if (is_domain_reg(offset, OffDomainUse)) return use_word(domain_index(offset));
+        if (is_domain_reg(offset, OffDomainViolation))
+          return 32'(m_violation[domain_index(offset)]);
         return 32'h0;
       end
     endcase
@@ -437,12 +539,15 @@ module tb_csr;
     c.limit     = m_plain[PlainObjLimit];
     c.threshold = m_plain[PlainObjThreshold];
     c.head      = m_plain[PlainObjRing][15:0];
+    c.domain    = m_plain[PlainObjMode][9:8];
     return c;
   endfunction
 
-  // OBJ_MODE: MODE [2:0], GENERATION [4], WAITERS [5], HELD [6]
+  // OBJ_MODE: MODE [2:0], GENERATION [4], WAITERS [5], HELD [6], DOMAIN [9:8]
   function automatic logic [31:0] obj_mode_word(obj_state_t state);
-    return {25'b0, state.held, state.waiters, state.generation, 1'b0, 3'(state.mode)};
+    return {
+      22'b0, state.domain, 1'b0, state.held, state.waiters, state.generation, 1'b0, 3'(state.mode)
+    };
   endfunction
 
   // OBJ_RING after a READ: HEAD [15:0] and TAIL [31:16] of a ring, 0 otherwise
@@ -462,8 +567,10 @@ module tb_csr;
     m_err_event  = '0;
     m_err_count  = 0;
     m_irq_error  = 1'b0;
+    m_irq_domain = 1'b0;
     m_flush      = 1'b0;
     m_setup_seen = 1'b0;
+    foreach (m_violation[d]) m_violation[d] = 0;
     foreach (m_pend[i]) m_pend[i] = 1'b0;
     m_cmd_phase   = 0;
     m_cmd_sent    = 1'b0;
@@ -486,7 +593,7 @@ module tb_csr;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
-      if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold || cmd_valid ||
+      if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold != 0 || cmd_valid ||
                          tick || parity_inject || link_write)) begin
         fail("output asserted in reset");
       end
@@ -494,6 +601,9 @@ module tb_csr;
       bit              clear_valid;
       bit              clear_count;
       bit              clear_irq;
+      bit              clear_domain_irq;
+      int              clear_violation;
+      int              moved_obj;
       bit              write_flush;
       bit              wrote_parity;
       bit              wrote_tick;
@@ -508,9 +618,19 @@ module tb_csr;
 
       want_cfg = model_cfg();
       if (cfg != want_cfg) fail($sformatf("cfg %p, expected %p", cfg, want_cfg));
-      if (irq_error != (m_irq_error && m_plain[PlainIrqEnable][0])) fail("irq_error_o level");
-      if (irq_threshold != (any_pending() && m_plain[PlainIrqEnable][1])) begin
-        fail($sformatf("irq_threshold_o %0d", irq_threshold));
+      if (irq_error != ((m_irq_error && m_plain[PlainIrqEnable][0]) ||
+                        (m_irq_domain && m_plain[PlainIrqEnable][2]))) begin
+        fail("irq_error_o level");
+      end
+      if (irq_threshold != (pending_domains() & threshold_enables())) begin
+        fail($sformatf(
+             "irq_threshold_o %b, expected %b",
+             irq_threshold,
+             pending_domains() & threshold_enables()
+             ));
+      end
+      if (dom_cfg != model_dom_cfg()) begin
+        fail($sformatf("dom_cfg_o %p, expected %p", dom_cfg, model_dom_cfg()));
       end
       if (flush != m_flush) fail($sformatf("flush_o %0d, expected %0d", flush, m_flush));
       if (parity_inject != m_plain[PlainParity][0]) begin
@@ -551,6 +671,9 @@ module tb_csr;
       clear_valid  = 1'b0;
       clear_count  = 1'b0;
       clear_irq    = 1'b0;
+      clear_domain_irq = 1'b0;
+      clear_violation = -1;
+      moved_obj    = -1;
       write_flush  = 1'b0;
       wrote_parity = 1'b0;
       wrote_tick   = 1'b0;
@@ -633,6 +756,10 @@ module tb_csr;
           write_flush  = apb.paddr == OffCtrl && apb.pstrb[0] && apb.pwdata[0];
           clear_valid  = apb.paddr == OffErrInfo && apb.pstrb[0] && apb.pwdata[0];
           clear_irq    = apb.paddr == OffIrqStatus && apb.pstrb[0] && apb.pwdata[0];
+          clear_domain_irq = apb.paddr == OffIrqStatus && apb.pstrb[0] && apb.pwdata[2];
+          if (is_domain_reg(apb.paddr, OffDomainViolation) && apb.pstrb != 0) begin
+            clear_violation = domain_index(apb.paddr);
+          end
           clear_count  = apb.paddr == OffErrCount && apb.pstrb != 0;
           wrote_parity = apb.paddr == OffParityInject;
           wrote_tick   = apb.paddr == OffTickDiv;
@@ -656,6 +783,7 @@ module tb_csr;
         end
         m_cmd_sent = 1'b1;
       end
+      if (cmd_moved && !cmd_done) fail("move without a done");
       if (cmd_done) begin
         if (m_cmd_phase != 1 || !m_cmd_sent) begin
           fail("done without a command in service");
@@ -663,6 +791,7 @@ module tb_csr;
           m_cmd_phase = 2;
           if (m_cmd_expect.write) begin
             cmds_written++;
+            if (cmd_moved) moved_obj = int'(m_cmd_expect.obj);
           end else begin
             cmds_read++;
             m_plain[PlainObjMode] = obj_mode_word(cmd_state);
@@ -674,11 +803,24 @@ module tb_csr;
         end
       end
 
-      // Threshold bits, a set wins over a clear in the same cycle
+      // Threshold bits, a set wins over a clear in the same cycle and keeps
+      // the domain of its crossing. A WRITE that moves the object clears its
+      // bit, also against a crossing in the cycle of its done, which the
+      // engine ran before the WRITE.
       if (thresh_word >= 0) begin
         for (int i = 0; i < 32; i++) if (thresh_clear[i]) m_pend[32*thresh_word+i] = 1'b0;
       end
-      if (thresh_valid) m_pend[thresh_obj] = 1'b1;
+      if (thresh_valid_in) begin
+        m_pend[thresh_obj_in] = 1'b1;
+        m_tag[thresh_obj_in]  = thresh_domain_in;
+      end
+      if (moved_obj >= 0) m_pend[moved_obj] = 1'b0;
+
+      // Domain errors: never logged, counted per domain after a clear in the
+      // same cycle, saturating, and the status bit wins over its clear
+      if (clear_violation >= 0) m_violation[clear_violation] = 0;
+      if (dom_err_valid && m_violation[dom_err_domain] < 16'hffff) m_violation[dom_err_domain]++;
+      m_irq_domain = dom_err_valid || (m_irq_domain && !clear_domain_irq);
 
       // Parity injection, a write wins over the engine's clear
       if (parity_done && !wrote_parity) m_plain[PlainParity][0] = 1'b0;
@@ -742,6 +884,7 @@ module tb_csr;
   // rings.
   function automatic obj_state_t random_state();
     obj_state_t state;
+    state.domain     = domain_t'($urandom);
     state.held       = 1'($urandom);
     state.mode       = obj_mode_e'($urandom_range(4));
     state.generation = 1'($urandom);
@@ -761,9 +904,13 @@ module tb_csr;
     return ring_idx_t'(sum % longint'(c.limit));
   endfunction
 
+  // A WRITE reports a move when it gives the record another domain
   function automatic obj_state_t serve_command(obj_cmd_t c);
+    stub_moved      = c.write && stub_objects[c.obj].domain != c.domain;
+    stub_old_domain = stub_objects[c.obj].domain;
     if (c.write) begin
       stub_objects[c.obj] = '{
+          domain: c.domain,
           held: 1'b0,
           mode: c.mode,
           generation: 1'b0,
@@ -785,16 +932,20 @@ module tb_csr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmd_ready <= 1'b0;
-      cmd_done  <= 1'b0;
-      init_busy <= 1'b0;
+      cmd_ready  <= 1'b0;
+      cmd_done   <= 1'b0;
+      cmd_moved  <= 1'b0;
+      stub_cross <= 1'b0;
+      init_busy  <= 1'b0;
       stub_busy  = 1'b0;
       sweep_left = sweep_cycles;
     end else begin
       bit ready_next;
       bit valid_next;
-      cmd_done  <= 1'b0;
-      cmd_state <= random_state();
+      cmd_done   <= 1'b0;
+      cmd_moved  <= 1'b0;
+      stub_cross <= 1'b0;
+      cmd_state  <= random_state();
       if (cmd_valid && cmd_ready && !cmd_done) begin
         stub_busy = 1'b1;
         stub_cmd  = cmd;
@@ -805,6 +956,7 @@ module tb_csr;
           stub_busy = 1'b0;
           cmd_done  <= 1'b1;
           cmd_state <= serve_command(stub_cmd);
+          report_move(stub_cmd.obj);
         end else begin
           stub_wait--;
         end
@@ -818,6 +970,36 @@ module tb_csr;
       if (ready_next && valid_next && !stub_busy && $urandom_range(3) == 0) begin
         cmd_done  <= 1'b1;
         cmd_state <= serve_command(cmd);
+        report_move(cmd.obj);
+      end
+    end
+  end
+
+  // The move goes with the done. With cross_at_done the engine also reports
+  // a crossing of the object in that cycle, from an operation it ran before
+  // the WRITE, so with the old domain.
+  task automatic report_move(obj_idx_t obj);
+    cmd_moved       <= stub_moved;
+    move_obj        <= obj;
+    move_old_domain <= stub_old_domain;
+    stub_cross      <= stub_moved && cross_at_done;
+    if (stub_moved) moves++;
+  endtask
+
+  // Engine order: a crossing of the moved object in the cycle of the move is
+  // always from an earlier operation, so it carries the old domain
+  assign thresh_valid_in = thresh_valid || stub_cross;
+  assign thresh_obj_in = stub_cross ? move_obj : thresh_obj;
+  assign thresh_domain_in = (cmd_moved && thresh_obj_in == move_obj) ? move_old_domain :
+      thresh_domain;
+
+  // Use of each domain, random while use_random is set
+  always @(posedge clk) begin
+    if (use_random) begin
+      for (int d = 0; d < Domains; d++) begin
+        trk_use[d]  <= trk_cap_t'($urandom);
+        pool_use[d] <= pool_cap_t'($urandom);
+        mon_use[d]  <= mon_cap_t'($urandom);
       end
     end
   end
@@ -900,14 +1082,18 @@ module tb_csr;
         err_valid[i]  = $urandom_range(99) < err_pct;
         err_events[i] = random_event();
       end
-      thresh_valid = $urandom_range(99) < thresh_pct;
-      thresh_obj   = obj_idx_t'($urandom_range(BuiltObjects - 1));
-      parity_done  = $urandom_range(99) < parity_done_pct;
+      thresh_valid   = $urandom_range(99) < thresh_pct;
+      thresh_obj     = obj_idx_t'($urandom_range(BuiltObjects - 1));
+      thresh_domain  = domain_t'($urandom);
+      parity_done    = $urandom_range(99) < parity_done_pct;
+      dom_err_valid  = $urandom_range(99) < dom_err_pct;
+      dom_err_domain = domain_t'($urandom);
       @(negedge clk);
     end
-    err_valid    = '0;
-    thresh_valid = 1'b0;
-    parity_done  = 1'b0;
+    err_valid     = '0;
+    thresh_valid  = 1'b0;
+    parity_done   = 1'b0;
+    dom_err_valid = 1'b0;
   endtask
 
   task automatic start_random_errors(int unsigned percent);
@@ -1137,6 +1323,30 @@ module tb_csr;
       read_expect(OffLinkCfg + 12'(4 * b), 32'h0);
       read_expect(OffLinkState + 12'(4 * b), 32'h0);
     end
+
+    // Domain registers: every source, AXI ID and object in domain 0, every
+    // cap the whole resource, and DOMAIN_USE as the units report it
+    use_random = 1'b0;
+    trk_use    = '0;
+    pool_use   = '0;
+    mon_use    = '0;
+    cycles(1);
+    read_expect(OffSrcDomain, 32'h0);
+    read_expect(OffSrcDomain + 12'h4, 32'h0);
+    read_expect(OffDmaDomain, 32'h0);
+    for (int d = 0; d < Domains; d++) begin
+      read_expect(OffDomainLimit + 12'(4 * d), DomainLimitReset);
+      read_expect(OffDomainUse + 12'(4 * d), 32'h0);
+      read_expect(OffDomainViolation + 12'(4 * d), 32'h0);
+      if (dom_cfg.limit[d] != '{tracker: 6'd32, monitor: mon_cap_t'(DomainLimitReset[13:8]),
+                                pool: 7'd64}) begin
+        fail($sformatf("caps of domain %0d after reset %p", d, dom_cfg.limit[d]));
+      end
+    end
+    if (dom_cfg.src_domain != '0 || dom_cfg.dma_domain != '0) fail("maps after reset");
+    if (irq_threshold != '0) fail("threshold line after reset");
+    use_random = 1'b1;
+
     idle_pct = 0;
     cycles(2);
     read_expect(OffStatus, 32'h0);
@@ -1231,6 +1441,11 @@ module tb_csr;
         12'h058,
         12'h05c,
         12'h07c,
+        12'h08c,
+        12'h081,
+        12'h0a2,
+        12'h0b1,
+        12'h0c0,
         12'h0fc,
         12'h120,
         12'h124,
@@ -1257,7 +1472,11 @@ module tb_csr;
         OffErrAddrHi,
         OffClusterId,
         OffLinkState,
-        OffLinkState + 12'h3c
+        OffLinkState + 12'h3c,
+        OffDomainUse,
+        OffDomainUse + 12'h4,
+        OffDomainUse + 12'h8,
+        OffDomainUse + 12'hc
     };
     logic [31:0] bad_commands[$] = '{32'h0, 32'h3, 32'h4, 32'h101, 32'h8000_0001, 32'hffff_ffff};
 
@@ -1510,7 +1729,9 @@ module tb_csr;
           OffIrqStatus,
           OffObjCmd,
           OffThreshPend,
-          OffClusterId
+          OffClusterId,
+          OffDomainUse + 12'(4 * $urandom_range(Domains - 1)),
+          OffDomainViolation + 12'(4 * $urandom_range(Domains - 1))
       };
       addr = special[$urandom_range(special.size()-1)];
     end else addr = 12'($urandom);
@@ -1548,6 +1769,8 @@ module tb_csr;
       cmd_latency_max = $urandom_range(12);
       link_state_pct  = $urandom_range(100);
       link_abort_pct  = $urandom_range(5);
+      dom_err_pct     = $urandom_range(20);
+      cross_at_done   = 1'($urandom);
       for (int i = 0; i < 1500; i++) random_access(int'($urandom_range(4)) - 1);
     end
     stop_random_errors();
@@ -1564,6 +1787,7 @@ module tb_csr;
     cmd_latency_max = 6;
     link_state_pct  = 20;
     link_abort_pct  = 2;
+    dom_err_pct     = 10;
     for (int round = 0; round < 6; round++) begin
       sweep_cycles = $urandom_range(60);
       for (int i = 0; i < 200; i++) random_access($urandom_range(2));
@@ -1852,6 +2076,7 @@ module tb_csr;
     stub_objects[20]            = ring_state(32'd5, 32'd9, 7);
     stub_objects[20].generation = 1'b0;
     stub_objects[20].waiters    = 1'b1;
+    stub_objects[20].domain     = 2'd2;
     read_object(20);
     read_expect(OffObjRing, 32'h0003_0007);
     apb_write(OffObjRing, 32'hffff_0000);
@@ -1863,14 +2088,14 @@ module tb_csr;
     apb_write(OffObjRing, 32'h5555_aaaa, 4'h2);
     read_expect(OffObjRing, 32'h0003_aa08);
 
-    // OBJ_MODE keeps three mode bits next to the read-only bits of the READ
-    read_expect(OffObjMode, 32'h0000_0024);
+    // OBJ_MODE keeps three mode bits and the domain next to the read-only bits of the READ
+    read_expect(OffObjMode, 32'h0000_0224);
     for (int mode = 0; mode < 8; mode++) begin
       apb_write(OffObjMode, 32'hffff_ff08 | 32'(mode));
-      read_expect(OffObjMode, 32'h0000_0020 | 32'(mode));
+      read_expect(OffObjMode, 32'h0000_0320 | 32'(mode));
     end
     apb_write(OffObjMode, 32'h0000_0004, 4'h1);
-    read_expect(OffObjMode, 32'h0000_0024);
+    read_expect(OffObjMode, 32'h0000_0324);
 
     // A reset clears both fields
     apply_reset(2);
@@ -1889,7 +2114,8 @@ module tb_csr;
     // READ of a ring loads its size, count, head and tail
     stub_objects[30] = ring_state(32'd3, 32'd5, 4);
     read_object(30);
-    read_expect(OffObjMode, 32'h0000_0004 | (32'(stub_objects[30].waiters) << 5));
+    read_expect(OffObjMode, 32'h0000_0004 | (32'(stub_objects[30].waiters) << 5) |
+                (32'(stub_objects[30].domain) << 8));
     read_expect(OffObjCount, 32'd3);
     read_expect(OffObjLimit, 32'd5);
     read_expect(OffObjRing, 32'h0002_0004);
@@ -2026,11 +2252,11 @@ module tb_csr;
     read_expect(OffThreshPend + 12'(4 * (ThreshPendRegs - 1)),
                 (ThreshPendRegs == 2) ? 32'h8000_0001 : 32'h8000_0000);
     if (ThreshPendRegs > 2) read_expect(OffThreshPend + 12'h4, 32'h0000_0001);
-    read_expect(OffIrqStatus, 32'h2);
+    read_expect(OffIrqStatus, 32'h12);
 
     // IRQ_STATUS.THRESHOLD is read only and takes no clear
     apb_write(OffIrqStatus, 32'h2);
-    read_expect(OffIrqStatus, 32'h2);
+    read_expect(OffIrqStatus, 32'h12);
 
     // Write one to clear, by byte
     apb_write(OffThreshPend, 32'h8000_0001, 4'h1);
@@ -2039,7 +2265,7 @@ module tb_csr;
     read_expect(OffThreshPend, 32'h8000_0000);
     apb_write(OffThreshPend, 32'hffff_ffff);
     apb_write(OffThreshPend + 12'h4, 32'h1);
-    read_expect(OffIrqStatus, 32'h2);
+    read_expect(OffIrqStatus, 32'h12);
     apb_write(OffThreshPend + 12'(4 * (ThreshPendRegs - 1)), 32'h8000_0000);
     read_expect(OffIrqStatus, 32'h0);
     if (irq_threshold) fail("threshold interrupt after every clear");
@@ -2063,7 +2289,7 @@ module tb_csr;
     raise_threshold(3, 3);
     apb_write(OffIrqEnable, 32'h1);
     if (irq_threshold) fail("threshold interrupt while disabled");
-    read_expect(OffIrqStatus, 32'h2);
+    read_expect(OffIrqStatus, 32'h12);
     apb_write(OffIrqEnable, 32'h2);
     if (!irq_threshold) fail("threshold interrupt after enable");
 
@@ -2526,9 +2752,9 @@ module tb_csr;
     stub_objects[3]      = random_state();
     stub_objects[3].held = 1'b1;
     read_object(3);
-    held_window = obj_mode_word(stub_objects[3]) & ~32'h7;
+    held_window = obj_mode_word(stub_objects[3]) & ~32'h307;
     apb_write(OffObjMode, 32'hffff_ffff);
-    read_expect(OffObjMode, held_window | 32'h7);
+    read_expect(OffObjMode, held_window | 32'h307);
     apb_write(OffObjMode, 32'h0);
     read_expect(OffObjMode, held_window);
     apb_write(OffObjMode, 32'h40, 4'h1);
@@ -2997,6 +3223,79 @@ module tb_csr;
       ((64'd1 << SlotFieldWidth) - 64'd1) << SlotFieldLsb
     };
 
+    // Domain registers and fields
+    names = {
+      names,
+      "REG_SRC_DOMAIN0",
+      "REG_SRC_DOMAIN1",
+      "SRC_DOMAIN_REGS",
+      "REG_DMA_DOMAIN",
+      "REG_DOMAIN_LIMIT0",
+      "REG_DOMAIN_LIMIT3",
+      "REG_DOMAIN_USE0",
+      "REG_DOMAIN_USE3",
+      "REG_DOMAIN_VIOLATION0",
+      "REG_DOMAIN_VIOLATION3",
+      "DOMAINS",
+      "IRQ_DOMAIN_SHIFT",
+      "IRQ_DOMAIN_MASK",
+      "IRQ_STATUS_THRESHOLD_DOMAIN_SHIFT",
+      "IRQ_STATUS_THRESHOLD_DOMAIN_MASK",
+      "IRQ_ENABLE_THRESHOLD_DOMAIN_SHIFT",
+      "IRQ_ENABLE_THRESHOLD_DOMAIN_MASK",
+      "OBJ_MODE_DOMAIN_SHIFT",
+      "OBJ_MODE_DOMAIN_MASK",
+      "DOMAIN_BITS",
+      "DOMAIN_MASK",
+      "DOMAINS_PER_REG",
+      "DOMAIN_POOL_SHIFT",
+      "DOMAIN_POOL_MASK",
+      "DOMAIN_MONITOR_SHIFT",
+      "DOMAIN_MONITOR_MASK",
+      "DOMAIN_TRACKER_SHIFT",
+      "DOMAIN_TRACKER_MASK",
+      "DOMAIN_VIOLATION_SHIFT",
+      "DOMAIN_VIOLATION_MASK"
+    };
+    values = {
+      values,
+      64'(OffSrcDomain),
+      64'(OffSrcDomain + 12'h4),
+      64'd2,
+      64'(OffDmaDomain),
+      64'(OffDomainLimit),
+      64'(OffDomainLimit + 12'hc),
+      64'(OffDomainUse),
+      64'(OffDomainUse + 12'hc),
+      64'(OffDomainViolation),
+      64'(OffDomainViolation + 12'hc),
+      64'(Domains),
+      64'd2,
+      64'h4,
+      64'd4,
+      64'hf0,
+      64'd3,
+      64'h38,
+      64'd8,
+      64'h300,
+      64'd2,
+      64'h3,
+      64'd16,
+      64'd0,
+      64'h7f,
+      64'd8,
+      64'h3f00,
+      64'd16,
+      64'h3f_0000,
+      64'd0,
+      64'hffff
+    };
+    if (RegSrcDomain0 != OffSrcDomain || NumSrcDomainRegs != 2 || RegDmaDomain != OffDmaDomain ||
+        RegDomainLimit0 != OffDomainLimit || RegDomainUse0 != OffDomainUse ||
+        RegDomainViolation0 != OffDomainViolation || NumDomains != Domains) begin
+      fail("package domain constants differ from the register map");
+    end
+
     // Package offsets agree with the map as well
     if (RegObjRing != OffObjRing || RingMaxSize != RingSizeMax || SlotFieldLsb != 48 ||
         SlotFieldWidth != 16 || int'(MODE_RING) != 4) begin
@@ -3017,6 +3316,476 @@ module tb_csr;
       fail($sformatf("checked %0d header values of %0d", checked, asu_header_entries()));
     end
     $display("header values checked: %0d", checked);
+  endtask
+
+  // Software domains
+
+  // One cycle of a domain error of domain d
+  task automatic raise_domain_error(int d, int length = 1);
+    dom_err_valid  = 1'b1;
+    dom_err_domain = domain_t'(d);
+    repeat (length) @(negedge clk);
+    dom_err_valid = 1'b0;
+  endtask
+
+  // A threshold crossing reported with the record's domain
+  task automatic raise_domain_threshold(int index, int d);
+    thresh_domain = domain_t'(d);
+    raise_threshold(index);
+    thresh_domain = '0;
+  endtask
+
+  task automatic set_use(int d, int tracker, int monitor, int pool);
+    trk_use[d]  = trk_cap_t'(tracker);
+    mon_use[d]  = mon_cap_t'(monitor);
+    pool_use[d] = pool_cap_t'(pool);
+  endtask
+
+  task automatic test_domain_regs();
+    logic [31:0] value;
+
+    // Source map: two bits per source, sixteen sources to a register
+    for (int src = 0; src < NumSources; src++) begin
+      apb_write(OffSrcDomain, 32'h0);
+      apb_write(OffSrcDomain + 12'h4, 32'h0);
+      apb_write(OffSrcDomain + 12'(4 * (src / 16)), 32'(3 - src % 4) << (2 * (src % 16)));
+      cycles(1);
+      for (int other = 0; other < NumSources; other++) begin
+        if (dom_cfg.src_domain[other] != ((other == src) ? domain_t'(3 - src % 4) : '0)) begin
+          fail($sformatf("source %0d in domain %0d after a write of source %0d", other,
+                         dom_cfg.src_domain[other], src));
+        end
+      end
+    end
+
+    // AXI ID map
+    for (int id = 0; id < NumAxiIds; id++) begin
+      apb_write(OffDmaDomain, 32'(1 + id % 3) << (2 * id));
+      cycles(1);
+      for (int other = 0; other < NumAxiIds; other++) begin
+        if (dom_cfg.dma_domain[other] != ((other == id) ? domain_t'(1 + id % 3) : '0)) begin
+          fail($sformatf("AXI ID %0d in domain %0d after a write of ID %0d", other,
+                         dom_cfg.dma_domain[other], id));
+        end
+      end
+    end
+
+    // Maps read back as written, by byte
+    apb_write(OffSrcDomain, 32'h1234_5678);
+    apb_write(OffSrcDomain, 32'hffff_abff, 4'h2);
+    read_expect(OffSrcDomain, 32'h1234_ab78);
+    apb_write(OffDmaDomain, 32'h8765_4321);
+    apb_write(OffDmaDomain, 32'h00ff_ffff, 4'h8);
+    read_expect(OffDmaDomain, 32'h0065_4321);
+
+    // Caps: fields read back as written, also above the resource's size
+    apb_write(OffDomainLimit, 32'hffff_ffff);
+    read_expect(OffDomainLimit, 32'h003f_3f7f);
+    cycles(1);
+    if (dom_cfg.limit[0] != '{tracker: 6'd63, monitor: 6'd63, pool: 7'd127}) begin
+      fail($sformatf("caps of domain 0 %p", dom_cfg.limit[0]));
+    end
+    for (int d = 0; d < Domains; d++) begin
+      value = caps_word(trk_cap_t'(10 + d), mon_cap_t'(20 + d), pool_cap_t'(40 + d));
+      apb_write(OffDomainLimit + 12'(4 * d), value | 32'hffc0_c080);
+      read_expect(OffDomainLimit + 12'(4 * d), value);
+    end
+    cycles(1);
+    for (int d = 0; d < Domains; d++) begin
+      if (dom_cfg.limit[d] != '{tracker: 6'(10 + d), monitor: 6'(20 + d), pool: 7'(40 + d)}) begin
+        fail($sformatf("caps of domain %0d %p", d, dom_cfg.limit[d]));
+      end
+    end
+    apb_write(OffDomainLimit + 12'h8, 32'h0000_0500, 4'h2);
+    read_expect(OffDomainLimit + 12'h8, caps_word(6'd12, 6'd5, 7'd42));
+    apb_write(OffDomainLimit + 12'h8, 32'h0000_0000, 4'h0);
+    read_expect(OffDomainLimit + 12'h8, caps_word(6'd12, 6'd5, 7'd42));
+
+    // Use as the units report it, read only
+    use_random = 1'b0;
+    for (int d = 0; d < Domains; d++) set_use(d, 32 - d, 1 + d, 64 - d);
+    cycles(1);
+    for (int d = 0; d < Domains; d++) begin
+      read_expect(OffDomainUse + 12'(4 * d), caps_word(trk_cap_t'(32 - d), mon_cap_t'(1 + d),
+                                                      pool_cap_t'(64 - d)));
+    end
+    for (int d = 0; d < Domains; d++) begin
+      apb_write(OffDomainUse + 12'(4 * d), 32'h0, 4'hf, 1'b1);
+      apb_write(OffDomainUse + 12'(4 * d), 32'hffff_ffff, 4'h0, 1'b1);
+      read_expect(OffDomainUse + 12'(4 * d), caps_word(trk_cap_t'(32 - d), mon_cap_t'(1 + d),
+                                                      pool_cap_t'(64 - d)));
+    end
+    for (int d = 0; d < Domains; d++) set_use(d, 63, 63, 127);
+    cycles(1);
+    read_expect(OffDomainUse + 12'h4, 32'h003f_3f7f);
+    use_random = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      apb_read(OffDomainUse + 12'(4 * $urandom_range(Domains - 1)), value);
+    end
+
+    // Random values and strobes on every domain register, checked by the model
+    for (int i = 0; i < 200; i++) begin
+      logic [11:0] offset;
+      case ($urandom_range(4))
+        0: offset = OffSrcDomain + 12'(4 * $urandom_range(1));
+        1: offset = OffDmaDomain;
+        2: offset = OffDomainLimit + 12'(4 * $urandom_range(Domains - 1));
+        3: offset = OffDomainUse + 12'(4 * $urandom_range(Domains - 1));
+        default: offset = OffDomainViolation + 12'(4 * $urandom_range(Domains - 1));
+      endcase
+      if ($urandom_range(1) == 0) begin
+        logic [31:0] rdata;
+        bit          slverr;
+        apb_transfer(1'b1, offset, $urandom, 4'($urandom), rdata, slverr);
+      end else begin
+        apb_read(offset, value);
+      end
+    end
+
+    // A reset brings back every source, AXI ID and cap
+    apply_reset(2);
+    cycles(1);
+    for (int d = 0; d < Domains; d++) read_expect(OffDomainLimit + 12'(4 * d), DomainLimitReset);
+    read_expect(OffSrcDomain, 32'h0);
+    read_expect(OffDmaDomain, 32'h0);
+  endtask
+
+  task automatic test_domain_violation();
+    int counts[Domains] = '{3, 1, 0, 7};
+    apb_write(OffIrqEnable, 32'h0000_003f);
+
+    // Each domain counts its own errors, and nothing reaches the error log
+    foreach (counts[d]) repeat (counts[d]) raise_domain_error(d);
+    raise_domain_error(3, 5);
+    counts[3] += 5;
+    foreach (counts[d]) read_expect(OffDomainViolation + 12'(4 * d), 32'(counts[d]));
+    read_expect(OffErrInfo, 32'h0);
+    read_expect(OffErrAddrLo, 32'h0);
+    read_expect(OffErrAddrHi, 32'h0);
+    read_expect(OffErrCount, 32'h0);
+    read_expect(OffIrqStatus, 32'h4);
+
+    // A clear needs a byte enabled, any byte, and clears only its own domain
+    apb_write(OffDomainViolation + 12'hc, 32'hffff_ffff, 4'h0);
+    read_expect(OffDomainViolation + 12'hc, 32'd12);
+    apb_write(OffDomainViolation + 12'hc, 32'h0, 4'h8);
+    read_expect(OffDomainViolation + 12'hc, 32'h0);
+    read_expect(OffDomainViolation, 32'd3);
+    apb_write(OffDomainViolation, 32'h1234_5678, 4'h1);
+    read_expect(OffDomainViolation, 32'h0);
+    read_expect(OffDomainViolation + 12'h4, 32'd1);
+
+    // An error in the cycle of the clear counts after it, as for ERR_COUNT
+    for (int delay = 0; delay < 4; delay++) begin
+      raise_domain_error(1, 2);
+      fork
+        apb_write(OffDomainViolation + 12'h4, 32'h1);
+        begin
+          cycles(delay);
+          raise_domain_error(1);
+        end
+      join
+      apb_read(OffDomainViolation + 12'h4, m_read_expect);
+    end
+    raise_domain_error(2, 3);
+    fork
+      apb_write(OffDomainViolation + 12'h8, 32'h1);
+      begin
+        cycles(2);
+        raise_domain_error(2);
+      end
+    join
+    read_expect(OffDomainViolation + 12'h8, 32'h1);
+
+    // An error of another domain in the cycle of a clear
+    fork
+      apb_write(OffDomainViolation + 12'h8, 32'h1);
+      begin
+        cycles(2);
+        raise_domain_error(0);
+      end
+    join
+    read_expect(OffDomainViolation + 12'h8, 32'h0);
+    read_expect(OffDomainViolation, 32'h1);
+
+    // Saturation at 0xffff, one error per cycle
+    apb_write(OffDomainViolation + 12'h8, 32'h0);
+    raise_domain_error(2, 65534);
+    read_expect(OffDomainViolation + 12'h8, 32'h0000_fffe);
+    raise_domain_error(2);
+    read_expect(OffDomainViolation + 12'h8, 32'h0000_ffff);
+    raise_domain_error(2, 3);
+    read_expect(OffDomainViolation + 12'h8, 32'h0000_ffff);
+    read_expect(OffDomainViolation, 32'h1);
+    apb_write(OffDomainViolation + 12'h8, 32'h0, 4'h4);
+    read_expect(OffDomainViolation + 12'h8, 32'h0);
+    read_expect(OffErrCount, 32'h0);
+    read_expect(OffErrInfo, 32'h0);
+  endtask
+
+  task automatic test_domain_irq();
+    err_event_t parity[NumErrSources];
+    foreach (parity[i]) parity[i] = '0;
+    parity[2] = make_event(ERR_PARITY, 3, 4, 40'h88);
+
+    // DOMAIN alone drives the error line, and only with its enable
+    apb_write(OffIrqEnable, 32'h1);
+    raise_domain_error(1);
+    cycles(1);
+    if (irq_error) fail("error line from DOMAIN with only ERROR enabled");
+    read_expect(OffIrqStatus, 32'h4);
+    apb_write(OffIrqEnable, 32'h4);
+    if (!irq_error) fail("no error line with DOMAIN enabled");
+
+    // RW1C on bit 2, with the strobe of byte 0; bit 0 and bit 1 leave it
+    apb_write(OffIrqStatus, 32'h3);
+    read_expect(OffIrqStatus, 32'h4);
+    apb_write(OffIrqStatus, 32'h4, 4'he);
+    read_expect(OffIrqStatus, 32'h4);
+    apb_write(OffIrqStatus, 32'h4, 4'h1);
+    read_expect(OffIrqStatus, 32'h0);
+    if (irq_error) fail("error line after DOMAIN was cleared");
+
+    // A domain error in the cycle of the clear wins
+    for (int delay = 0; delay < 4; delay++) begin
+      raise_domain_error(delay);
+      fork
+        apb_write(OffIrqStatus, 32'h4);
+        begin
+          cycles(delay);
+          raise_domain_error(3 - delay);
+        end
+      join
+      cycles(1);
+      apb_read(OffIrqStatus, m_read_expect);
+      apb_write(OffIrqStatus, 32'h4);
+    end
+    raise_domain_error(0);
+    fork
+      apb_write(OffIrqStatus, 32'h4);
+      begin
+        cycles(2);
+        raise_domain_error(2);
+      end
+    join
+    read_expect(OffIrqStatus, 32'h4);
+
+    // ERROR and DOMAIN side by side: a logged error does not set DOMAIN, a
+    // domain error does not set ERROR, and the line is the OR of both
+    apb_write(OffIrqStatus, 32'h5);
+    raise_errors(5'b00100, parity);
+    read_expect(OffIrqStatus, 32'h1);
+    if (irq_error) fail("error line from ERROR with only DOMAIN enabled");
+    raise_domain_error(2);
+    read_expect(OffIrqStatus, 32'h5);
+    read_expect(OffErrInfo, 32'h0004_03b1);
+    read_expect(OffErrCount, 32'h1);
+    for (int enable = 0; enable < 8; enable++) begin
+      apb_write(OffIrqEnable, 32'(enable));
+      if (irq_error != (enable[0] || enable[2])) begin
+        fail($sformatf("error line %0d with IRQ_ENABLE 0x%0h", irq_error, enable));
+      end
+    end
+    apb_write(OffIrqEnable, 32'h5);
+    apb_write(OffIrqStatus, 32'h1);
+    if (!irq_error) fail("no error line with DOMAIN still set");
+    apb_write(OffIrqStatus, 32'h4);
+    if (irq_error) fail("error line with both clear");
+    read_expect(OffIrqStatus, 32'h0);
+  endtask
+
+  // Lines expected from the crossings raised so far, kept by the test
+  task automatic expect_lines(logic [Domains-1:0] pending, logic [Domains-1:0] enables);
+    logic [31:0] status;
+    cycles(1);
+    if (irq_threshold != (pending & enables)) begin
+      fail($sformatf("threshold lines %b, expected %b", irq_threshold, pending & enables));
+    end
+    apb_read(OffIrqStatus, status);
+    if (status[7:4] != pending || status[1] != (pending != 0)) begin
+      fail($sformatf("IRQ_STATUS 0x%08h with domains %b pending", status, pending));
+    end
+  endtask
+
+  task automatic test_threshold_domains();
+    int objects[Domains] = '{0, 33, BuiltObjects - 2, 17};
+
+    // Each domain's crossing raises its own line, with its own enable
+    apb_write(OffIrqEnable, 32'h0);
+    foreach (objects[d]) raise_domain_threshold(objects[d], d);
+    expect_lines(4'hf, 4'h0);
+    for (int d = 0; d < Domains; d++) begin
+      apb_write(OffIrqEnable, d == 0 ? 32'h2 : 32'(1) << (2 + d));
+      expect_lines(4'hf, 4'(1 << d));
+    end
+    apb_write(OffIrqEnable, 32'h3a);
+    expect_lines(4'hf, 4'hf);
+    apb_write(OffIrqEnable, 32'h05);
+    expect_lines(4'hf, 4'h0);
+    apb_write(OffIrqEnable, 32'h3a);
+
+    // Clearing a pending bit drops only its domain's line
+    apb_write(OffThreshPend + 12'h4, 32'h0000_0002);
+    expect_lines(4'hd, 4'hf);
+    apb_write(OffThreshPend, 32'h0002_0000);
+    expect_lines(4'h5, 4'hf);
+
+    // A new crossing of a pending object takes the domain it reports
+    raise_domain_threshold(objects[2], 1);
+    expect_lines(4'h3, 4'hf);
+    raise_domain_threshold(objects[0], 3);
+    expect_lines(4'ha, 4'hf);
+    raise_domain_threshold(5, 3);
+    apb_write(OffThreshPend, 32'h0000_0020);
+    expect_lines(4'ha, 4'hf);
+
+    // Every object can be tagged with every domain
+    for (int i = 0; i < BuiltObjects; i++) raise_domain_threshold(i, i % Domains);
+    expect_lines(4'hf, 4'hf);
+    for (int k = 0; k < ThreshPendRegs; k++) begin
+      apb_write(OffThreshPend + 12'(4 * k), 32'h7777_7777);
+    end
+    expect_lines(4'h8, 4'hf);
+    for (int k = 0; k < ThreshPendRegs; k++) begin
+      apb_write(OffThreshPend + 12'(4 * k), 32'hffff_ffff);
+    end
+    expect_lines(4'h0, 4'hf);
+
+    // With every crossing from domain 0, line 0 is the single line of old
+    apb_write(OffIrqEnable, 32'h2);
+    raise_threshold(9);
+    expect_lines(4'h1, 4'h1);
+    read_expect(OffIrqStatus, 32'h12);
+    apb_write(OffThreshPend, 32'h0000_0200);
+    expect_lines(4'h0, 4'h1);
+    read_expect(OffIrqStatus, 32'h0);
+
+    // Random crossings, clears and enables, checked by the model
+    for (int i = 0; i < 300; i++) begin
+      case ($urandom_range(3))
+        0: raise_domain_threshold($urandom_range(BuiltObjects - 1), $urandom_range(Domains - 1));
+        1: apb_write(OffThreshPend + 12'(4 * $urandom_range(ThreshPendRegs - 1)), $urandom);
+        2: apb_write(OffIrqEnable, $urandom);
+        default: apb_read(OffIrqStatus, m_read_expect);
+      endcase
+    end
+  endtask
+
+  // A WRITE of object index to domain d, with the engine's record in domain old
+  task automatic write_object_domain(int index, int old, int d);
+    stub_objects[index].domain = domain_t'(old);
+    set_object_window(index, MODE_CREDIT, 32'd0, 32'd4, 32'd1);
+    apb_write(OffObjMode, 32'(MODE_CREDIT) | (32'(d) << 8));
+    apb_write(OffObjCmd, 32'h2);
+    if (stub_objects[index].domain != domain_t'(d)) fail("WRITE left the object's domain");
+  endtask
+
+  task automatic test_domain_move();
+    int moves_seen;
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 3;
+    stub_churn      = 1'b0;
+    apb_write(OffIrqEnable, 32'h3a);
+
+    // A move clears the pending bit and the old domain's line
+    raise_domain_threshold(9, 1);
+    raise_domain_threshold(40, 1);
+    expect_lines(4'h2, 4'hf);
+    moves_seen = moves;
+    write_object_domain(9, 1, 2);
+    if (moves != moves_seen + 1) fail("no move reported");
+    read_expect(OffThreshPend, 32'h0);
+    expect_lines(4'h2, 4'hf);
+    write_object_domain(40, 1, 0);
+    read_expect(OffThreshPend + 12'h4, 32'h0);
+    expect_lines(4'h0, 4'hf);
+
+    // A WRITE that keeps the domain keeps the bit
+    raise_domain_threshold(41, 3);
+    write_object_domain(41, 3, 3);
+    read_expect(OffThreshPend + 12'h4, 32'h0000_0200);
+    expect_lines(4'h8, 4'hf);
+
+    // A crossing after the move is kept with the new domain
+    write_object_domain(41, 3, 2);
+    expect_lines(4'h0, 4'hf);
+    raise_domain_threshold(41, 2);
+    expect_lines(4'h4, 4'hf);
+
+    // A crossing that the engine ran before the WRITE, reported with its done,
+    // is cleared with the move
+    cross_at_done = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      cmd_latency_max = i % 3;
+      write_object_domain(41, 2 + i % 2, 3 - i % 2);
+      read_expect(OffThreshPend + 12'h4, 32'h0);
+      expect_lines(4'h0, 4'hf);
+      raise_domain_threshold(41, 3 - i % 2);
+    end
+    cross_at_done = 1'b0;
+
+    // Other objects and their lines stay
+    raise_domain_threshold(3, 0);
+    raise_domain_threshold(4, 1);
+    write_object_domain(5, 0, 1);
+    read_expect(OffThreshPend, 32'h0000_0018);
+    write_object_domain(3, 0, 1);
+    read_expect(OffThreshPend, 32'h0000_0010);
+    stub_churn = 1'b1;
+    $display("moves: %0d", moves);
+  endtask
+
+  task automatic test_obj_domain();
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 2;
+    stub_churn      = 1'b0;
+
+    // READ loads the record's domain
+    for (int d = 0; d < Domains; d++) begin
+      stub_objects[50 + d]        = random_state();
+      stub_objects[50 + d].domain = domain_t'(d);
+      read_object(50 + d);
+      read_expect(OffObjMode, obj_mode_word(stub_objects[50+d]));
+    end
+
+    // DOMAIN reads back as written, by byte, beside the read-only bits
+    apb_write(OffObjMode, 32'h0000_0200, 4'h2);
+    apb_read(OffObjMode, m_read_expect);
+    apb_write(OffObjMode, 32'h0000_0101, 4'h1);
+    apb_read(OffObjMode, m_read_expect);
+    apb_write(OffObjMode, 32'h0000_0100, 4'h3);
+    apb_read(OffObjMode, m_read_expect);
+
+    // WRITE gives the record the domain of OBJ_MODE, which the model checks
+    // in the command, and a READ shows it
+    for (int d = 0; d < Domains; d++) begin
+      set_object_window(60 + d, MODE_FLAG, 32'd0, 32'd1, 32'd0);
+      apb_write(OffObjMode, 32'(MODE_FLAG) | (32'(d) << 8));
+      apb_write(OffObjCmd, 32'h2);
+      if (stub_objects[60+d].domain != domain_t'(d)) fail("WRITE did not send the domain");
+      apb_write(OffObjMode, 32'h0);
+      read_object(60 + d);
+      read_expect(OffObjMode, 32'(MODE_FLAG) | (32'(d) << 8));
+    end
+
+    // A READ and a write-back keep the domain
+    stub_objects[70]        = random_state();
+    stub_objects[70].mode   = MODE_CREDIT;
+    stub_objects[70].limit  = 32'd10;
+    stub_objects[70].count  = 32'd3;
+    stub_objects[70].domain = 2'd3;
+    read_object(70);
+    apb_write(OffObjThreshold, 32'd5);
+    apb_write(OffObjCmd, 32'h2);
+    if (stub_objects[70].domain != 2'd3 || stub_objects[70].threshold != 5) begin
+      fail($sformatf("object after a write-back %p", stub_objects[70]));
+    end
+
+    // A reset puts OBJ_MODE.DOMAIN back to 0
+    apply_reset(2);
+    cycles(1);
+    read_expect(OffObjMode, 32'h0);
+    stub_churn = 1'b1;
   endtask
 
   task automatic finish_test();
@@ -3048,7 +3817,14 @@ module tb_csr;
     err_events       = '0;
     thresh_valid     = 1'b0;
     thresh_obj       = '0;
+    thresh_domain    = '0;
     parity_done      = 1'b0;
+    dom_err_valid    = 1'b0;
+    dom_err_domain   = '0;
+    dom_err_pct      = 0;
+    use_random       = 1'b1;
+    cross_at_done    = 1'b0;
+    moves            = 0;
     thresh_pct       = 0;
     parity_done_pct  = 0;
     cmd_ready_pct    = 70;
@@ -3100,6 +3876,12 @@ module tb_csr;
       "ring_refused": test_ring_refused();
       "link_abort": test_link_abort();
       "link_abort_wait": test_link_abort_wait();
+      "domain_regs": test_domain_regs();
+      "domain_violation": test_domain_violation();
+      "domain_irq": test_domain_irq();
+      "threshold_domains": test_threshold_domains();
+      "domain_move": test_domain_move();
+      "obj_domain": test_obj_domain();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
