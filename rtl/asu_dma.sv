@@ -13,8 +13,9 @@ module asu_dma
     input logic clk_i,
     input logic rst_ni,
 
-    input csr_cfg_t cfg_i,
-    input logic     init_busy_i,
+    input csr_cfg_t    cfg_i,
+    input domain_cfg_t dom_cfg_i,
+    input logic        init_busy_i,
 
     // AXI4 subordinate
     input  logic    axi_aw_valid_i,
@@ -92,6 +93,7 @@ module asu_dma
   logic           write_next_port;
   logic           write_issue;
   obj_idx_t       write_obj;
+  domain_t        write_domain;
   count_t         write_data;
   ticket_t        write_ticket;
   logic           write_rsp_valid;
@@ -108,6 +110,7 @@ module asu_dma
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .obj_base_i    (cfg_i.obj_base),
+      .id_domain_i   (dom_cfg_i.dma_domain),
       .accept_i      (enable_q),
       .axi_aw_valid_i(axi_aw_valid_i),
       .axi_aw_ready_o(axi_aw_ready_o),
@@ -123,6 +126,7 @@ module asu_dma
       .slot_i        (write_slot_q),
       .issue_o       (write_issue),
       .issue_obj_o   (write_obj),
+      .issue_domain_o(write_domain),
       .issue_data_o  (write_data),
       .issue_ticket_o(write_ticket),
       .rsp_valid_i   (write_rsp_valid),
@@ -139,6 +143,7 @@ module asu_dma
   logic     read_next_port;
   logic     read_issue;
   obj_idx_t read_obj;
+  domain_t  read_domain;
   ticket_t  read_ticket;
   logic     read_rsp_valid;
   logic     read_log;
@@ -153,6 +158,7 @@ module asu_dma
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .obj_base_i    (cfg_i.obj_base),
+      .id_domain_i   (dom_cfg_i.dma_domain),
       .accept_i      (enable_q),
       .axi_ar_valid_i(axi_ar_valid_i),
       .axi_ar_ready_o(axi_ar_ready_o),
@@ -165,6 +171,7 @@ module asu_dma
       .slot_i        (read_slot_q),
       .issue_o       (read_issue),
       .issue_obj_o   (read_obj),
+      .issue_domain_o(read_domain),
       .issue_ticket_o(read_ticket),
       .rsp_valid_i   (read_rsp_valid),
       .rsp_ticket_i  (pending_head.ticket),
@@ -193,6 +200,7 @@ module asu_dma
   assign port_in.read = read_issue;
   assign port_in.obj = write_issue ? write_obj : read_obj;
   assign port_in.data = write_issue ? write_data : '0;
+  assign port_in.domain = write_issue ? write_domain : read_domain;
 
   asu_fifo #(
       .Depth  (PortDepth),
@@ -294,7 +302,7 @@ module asu_dma
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.mem_base, cfg_i.mem_mask, cfg_i.quota, cfg_i.tick_div, pending_full,
-                        port_full};
+                        port_full, dom_cfg_i.src_domain, dom_cfg_i.limit};
 
   // Assertions
   `ASU_ASSERT_HANDSHAKE(DblStable_A, dbl_valid_o, dbl_ready_i, dbl_req_o)
@@ -305,6 +313,7 @@ module asu_dma
   `ASU_ASSERT(DblReqKnown_A, dbl_valid_o |-> !$isunknown(dbl_req_o))
   `ASU_ASSERT_NEVER(TwoIssues_A, write_issue && read_issue)
   `ASU_ASSERT_NEVER(TwoLogs_A, write_log && read_log)
+  `ASU_ASSERT(LogFromSlot_A, (write_log || read_log) |-> (write_slot_q || read_slot_q))
   `ASU_ASSERT_NEVER(PortFillMismatch_A, (port_fill == '0) != port_empty)
   `ASU_ASSERT_NEVER(RspWithoutDoorbell_A, dbl_rsp_valid_i && pending_empty)
   `ASU_ASSERT_NEVER(PendingOverflow_A, pending_fill > pending_t'(MaxPending))
@@ -317,5 +326,6 @@ module asu_dma
   `ASU_COVER(WriteLog_C, write_log)
   `ASU_COVER(ReadLog_C, read_log)
   `ASU_COVER(ReadAfterWrite_C, write_issue ##2 read_issue)
+  `ASU_COVER(TwoDomainsAtEngine_C, load && !port_empty && (port_in.domain != dbl_req_o.domain))
 
 endmodule

@@ -1,8 +1,8 @@
 // Address queue and beat sequencer of one direction of the doorbell port.
-// Each accepted AW or AR is decoded at once (window, size and burst type) and
-// queued. The head of the queue is the burst being served, and we walk its
-// beat addresses with a beat counter and a window offset until the last beat
-// pops it.
+// Each accepted AW or AR is decoded at once (window, size, burst type and the
+// domain of its ID) and queued. The head of the queue is the burst being
+// served, and we walk its beat addresses with a beat counter and a window
+// offset until the last beat pops it.
 
 `include "asu_assert.svh"
 
@@ -14,8 +14,9 @@ module asu_dma_burst
     input logic clk_i,
     input logic rst_ni,
 
-    input addr_t obj_base_i,
-    input logic  accept_i,
+    input addr_t                   obj_base_i,
+    input domain_t [NumAxiIds-1:0] id_domain_i,
+    input logic                    accept_i,
 
     // AXI address channel
     input  logic    ax_valid_i,
@@ -29,6 +30,7 @@ module asu_dma_burst
     output logic      beat_first_o,
     output logic      beat_last_o,
     output axi_id_t   beat_id_o,
+    output domain_t   beat_domain_o,
     output axi_resp_e burst_resp_o,
     output logic      beat_fail_o,
     output obj_idx_t  beat_obj_o,
@@ -56,6 +58,7 @@ module asu_dma_burst
 
   typedef struct packed {
     axi_id_t   id;
+    domain_t   domain;
     addr_t     addr;
     len_t      len;
     logic      wide;
@@ -75,11 +78,12 @@ module asu_dma_burst
   assign type_ok = (ax_i.burst == AXI_BURST_INCR) || (ax_i.burst == AXI_BURST_FIXED);
 
   always_comb begin
-    incoming.id    = ax_i.id;
-    incoming.addr  = ax_i.addr;
-    incoming.len   = ax_i.len;
-    incoming.wide  = ax_i.size == SizeWord;
-    incoming.fixed = ax_i.burst == AXI_BURST_FIXED;
+    incoming.id     = ax_i.id;
+    incoming.domain = id_domain_i[ax_i.id];
+    incoming.addr   = ax_i.addr;
+    incoming.len    = ax_i.len;
+    incoming.wide   = ax_i.size == SizeWord;
+    incoming.fixed  = ax_i.burst == AXI_BURST_FIXED;
     if (!in_window) begin
       incoming.resp = AXI_RESP_DECERR;
     end else if (!size_ok || !type_ok) begin
@@ -170,6 +174,7 @@ module asu_dma_burst
   assign beat_first_o = first;
   assign beat_last_o = last;
   assign beat_id_o = head.id;
+  assign beat_domain_o = head.domain;
   assign burst_resp_o = head.resp;
   assign beat_fail_o = past || (32'(window_idx) >= NumObjects);
   assign beat_obj_o = obj_idx_t'(window_idx);
@@ -200,5 +205,9 @@ module asu_dma_burst
   `ASU_COVER(PastWindow_C, step_i && past && head.resp == AXI_RESP_OKAY)
   `ASU_COVER(LongBurst_C, pop && head.len == '1)
   `ASU_COVER(QueueFull_C, queue_full && accept_i)
+
+  // A burst keeps the domain it was accepted with, whatever the map does later
+  `ASU_ASSERT(DomainSteady_A, (beat_valid_o && !pop) |=> (beat_domain_o == $past(beat_domain_o)))
+  `ASU_COVER(TwoDomainsQueued_C, push && !queue_empty && (incoming.domain != head.domain))
 
 endmodule

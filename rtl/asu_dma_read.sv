@@ -16,8 +16,9 @@ module asu_dma_read
     input logic clk_i,
     input logic rst_ni,
 
-    input addr_t obj_base_i,
-    input logic  accept_i,
+    input addr_t                   obj_base_i,
+    input domain_t [NumAxiIds-1:0] id_domain_i,
+    input logic                    accept_i,
 
     // AXI read channels
     input  logic    axi_ar_valid_i,
@@ -35,6 +36,7 @@ module asu_dma_read
     // Object engine
     output logic                       issue_o,
     output obj_idx_t                   issue_obj_o,
+    output domain_t                    issue_domain_o,
     output logic     [TicketWidth-1:0] issue_ticket_o,
     input  logic                       rsp_valid_i,
     input  logic     [TicketWidth-1:0] rsp_ticket_i,
@@ -64,6 +66,7 @@ module asu_dma_read
   logic      beat_first;
   logic      beat_last;
   axi_id_t   beat_id;
+  domain_t   beat_domain;
   axi_resp_e burst_resp;
   logic      beat_fail;
   obj_idx_t  beat_obj;
@@ -76,6 +79,7 @@ module asu_dma_read
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .obj_base_i       (obj_base_i),
+      .id_domain_i      (id_domain_i),
       .accept_i         (accept_i),
       .ax_valid_i       (axi_ar_valid_i),
       .ax_ready_o       (axi_ar_ready_o),
@@ -86,6 +90,7 @@ module asu_dma_read
       .beat_first_o     (beat_first),
       .beat_last_o      (beat_last),
       .beat_id_o        (beat_id),
+      .beat_domain_o    (beat_domain),
       .burst_resp_o     (burst_resp),
       .beat_fail_o      (beat_fail),
       .beat_obj_o       (beat_obj),
@@ -114,6 +119,7 @@ module asu_dma_read
 
   assign issue_o = step && engine;
   assign issue_obj_o = beat_obj;
+  assign issue_domain_o = beat_domain;
   assign issue_ticket_o = ticket;
 
   assign log_o = step && (refused ? beat_first : beat_fail);

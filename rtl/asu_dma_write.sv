@@ -18,8 +18,9 @@ module asu_dma_write
     input logic clk_i,
     input logic rst_ni,
 
-    input addr_t obj_base_i,
-    input logic  accept_i,
+    input addr_t                   obj_base_i,
+    input domain_t [NumAxiIds-1:0] id_domain_i,
+    input logic                    accept_i,
 
     // AXI write channels
     input  logic    axi_aw_valid_i,
@@ -40,6 +41,7 @@ module asu_dma_write
     // Object engine
     output logic                       issue_o,
     output obj_idx_t                   issue_obj_o,
+    output domain_t                    issue_domain_o,
     output count_t                     issue_data_o,
     output logic     [TicketWidth-1:0] issue_ticket_o,
     input  logic                       rsp_valid_i,
@@ -74,6 +76,7 @@ module asu_dma_write
   logic      beat_first;
   logic      beat_last;
   axi_id_t   beat_id;
+  domain_t   beat_domain;
   axi_resp_e burst_resp;
   logic      beat_fail;
   obj_idx_t  beat_obj;
@@ -86,6 +89,7 @@ module asu_dma_write
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .obj_base_i       (obj_base_i),
+      .id_domain_i      (id_domain_i),
       .accept_i         (accept_i),
       .ax_valid_i       (axi_aw_valid_i),
       .ax_ready_o       (axi_aw_ready_o),
@@ -96,6 +100,7 @@ module asu_dma_write
       .beat_first_o     (beat_first),
       .beat_last_o      (beat_last),
       .beat_id_o        (beat_id),
+      .beat_domain_o    (beat_domain),
       .burst_resp_o     (burst_resp),
       .beat_fail_o      (beat_fail),
       .beat_obj_o       (beat_obj),
@@ -119,6 +124,7 @@ module asu_dma_write
 
   assign issue_o = apply;
   assign issue_obj_o = beat_obj;
+  assign issue_domain_o = beat_domain;
   assign issue_data_o = axi_w_i.data[AmountWidth-1:0];
 
   assign log_o = (step && refused && beat_first) || bad;

@@ -65,8 +65,8 @@ module asu_top
     input  link_msg_t   link_in_i,
 
     // Interrupts
-    output logic irq_error_o,
-    output logic irq_threshold_o
+    output logic                  irq_error_o,
+    output logic [NumDomains-1:0] irq_threshold_o
 );
 
   localparam int unsigned NumErrSources = 5;
@@ -121,6 +121,16 @@ module asu_top
   logic                               tick;
   logic                               init_busy;
 
+  // Software domains
+  domain_cfg_t                        dom_cfg;
+  trk_cap_t       [   NumDomains-1:0] trk_use;
+  pool_cap_t      [   NumDomains-1:0] pool_use;
+  mon_cap_t       [   NumDomains-1:0] mon_use;
+  logic                               trk_free_valid;
+  domain_t                            trk_free_domain;
+  logic                               dom_err_valid;
+  domain_t                            dom_err_domain;
+
   // Ingress to tracker
   logic                               trk_alloc_valid;
   logic                               trk_alloc_ready;
@@ -145,11 +155,13 @@ module asu_top
   logic                               obj_cmd_ready;
   obj_cmd_t                           obj_cmd;
   logic                               obj_cmd_done;
+  logic                               obj_cmd_moved;
   obj_state_t                         obj_cmd_state;
   logic                               parity_inject;
   logic                               parity_inject_done;
   logic                               thresh_valid;
   obj_idx_t                           thresh_obj;
+  domain_t                            thresh_domain;
 
   // Object responses and wakes
   logic                               sobj_rsp_valid;
@@ -250,11 +262,15 @@ module asu_top
       .core_req_ready_o    (core_req_ready_o),
       .core_req_i          (core_req_i),
       .cfg_i               (cfg),
+      .dom_cfg_i           (dom_cfg),
       .trk_valid_o         (trk_alloc_valid),
       .trk_ready_i         (trk_alloc_ready),
       .trk_req_o           (trk_alloc_req),
       .src_release_valid_i (src_release_valid),
       .src_release_source_i(src_release_source),
+      .trk_free_valid_i    (trk_free_valid),
+      .trk_free_domain_i   (trk_free_domain),
+      .trk_use_o           (trk_use),
       .arm_release_valid_i (arm_release_valid),
       .arm_release_source_i(arm_release_source),
       .sobj_valid_o        (sobj_core_valid),
@@ -300,6 +316,8 @@ module asu_top
       .done_entry_i      (done_entry),
       .rsp_credit_i      (alu_rsp_pop),
       .arm_credit_i      (arm_credit),
+      .free_valid_o      (trk_free_valid),
+      .free_domain_o     (trk_free_domain),
       .idle_o            (tracker_idle)
   );
 
@@ -406,10 +424,12 @@ module asu_top
       .obj_cmd_ready_i         (obj_cmd_ready),
       .obj_cmd_o               (obj_cmd),
       .obj_cmd_done_i          (obj_cmd_done),
+      .obj_cmd_moved_i         (obj_cmd_moved),
       .obj_cmd_state_i         (obj_cmd_state),
       .init_busy_i             (init_busy),
       .thresh_valid_i          (thresh_valid),
       .thresh_obj_i            (thresh_obj),
+      .thresh_domain_i         (thresh_domain),
       .parity_inject_o         (parity_inject),
       .parity_inject_done_i    (parity_inject_done),
       .cluster_id_i            (cluster_id_i),
@@ -423,6 +443,12 @@ module asu_top
       .link_cfg_write_done_i   (link_cfg_write_done),
       .link_cfg_write_refused_i(link_cfg_write_refused),
       .tick_o                  (tick),
+      .dom_cfg_o               (dom_cfg),
+      .trk_use_i               (trk_use),
+      .pool_use_i              (pool_use),
+      .mon_use_i               (mon_use),
+      .dom_err_valid_i         (dom_err_valid),
+      .dom_err_domain_i        (dom_err_domain),
       .irq_error_o             (irq_error_o),
       .irq_threshold_o         (irq_threshold_o)
   );
@@ -431,6 +457,7 @@ module asu_top
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
+      .dom_cfg_i           (dom_cfg),
       .core_valid_i        (sobj_core_valid),
       .core_ready_o        (sobj_core_ready),
       .core_req_i          (sobj_core_req),
@@ -443,6 +470,7 @@ module asu_top
       .cmd_ready_o         (obj_cmd_ready),
       .cmd_i               (obj_cmd),
       .cmd_done_o          (obj_cmd_done),
+      .cmd_moved_o         (obj_cmd_moved),
       .cmd_state_o         (obj_cmd_state),
       .combined_i          (combined),
       .link_valid_i        (link_op_valid),
@@ -460,6 +488,10 @@ module asu_top
       .parity_inject_done_o(parity_inject_done),
       .thresh_valid_o      (thresh_valid),
       .thresh_obj_o        (thresh_obj),
+      .thresh_domain_o     (thresh_domain),
+      .pool_use_o          (pool_use),
+      .dom_err_valid_o     (dom_err_valid),
+      .dom_err_domain_o    (dom_err_domain),
       .init_busy_o         (init_busy),
       .err_valid_o         (err_valid[ErrSobj]),
       .err_o               (err_event[ErrSobj]),
@@ -470,6 +502,7 @@ module asu_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
+      .dom_cfg_i      (dom_cfg),
       .init_busy_i    (init_busy),
       .axi_aw_valid_i (axi_aw_valid_i),
       .axi_aw_ready_o (axi_aw_ready_o),
@@ -531,6 +564,7 @@ module asu_top
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .tick_i             (tick),
+      .dom_cfg_i          (dom_cfg),
       .alloc_valid_i      (mon_alloc_valid),
       .alloc_i            (mon_alloc),
       .alloc_ok_o         (mon_alloc_ok),
@@ -547,6 +581,7 @@ module asu_top
       .rsp_valid_o        (mon_rsp_valid),
       .rsp_ready_i        (mon_rsp_ready),
       .rsp_o              (mon_rsp),
+      .mon_use_o          (mon_use),
       .idle_o             (mon_idle)
   );
 
@@ -582,6 +617,53 @@ module asu_top
   `ASU_ASSERT(ReadyAfterReset_A, $rose(ports_open_q) |-> core_req_ready_o, clk_i, first_edge_seen)
   `ASU_ASSERT(HomeReadyHigh_A, home_rsp_ready_o && home_notice_ready_o && link_in_ready_o, clk_i,
               first_edge_seen && ports_open_q)
+
+  // Tracker entries by domain. Ingress charges an entry on the tracker's
+  // handshake and takes it back when the tracker retires it, on the same edges
+  // that set and clear the tracker's valid bits, so the counts agree in every
+  // cycle.
+  trk_cap_t [NumDomains-1:0] trk_held;
+
+  always_comb begin
+    trk_held = '0;
+    for (int unsigned i = 0; i < NumTrackers; i++) begin
+      if (u_tracker.valid_q[i]) begin
+        trk_held[u_tracker.req_q[i].domain] += trk_cap_t'(1);
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_domain_checks
+    `ASU_ASSERT(TrackerUse_A, trk_use[d] == trk_held[d], clk_i, first_edge_seen && rst_n)
+  end
+
+  // Use of the shared resources, summed over the domains
+  int unsigned trk_use_total;
+  int unsigned pool_use_total;
+  int unsigned mon_use_total;
+
+  always_comb begin
+    trk_use_total  = 0;
+    pool_use_total = 0;
+    mon_use_total  = 0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      trk_use_total += int'(trk_use[d]);
+      pool_use_total += int'(pool_use[d]);
+      mon_use_total += int'(mon_use[d]);
+    end
+  end
+
+  `ASU_ASSERT(TrackerUseTotal_A, trk_use_total <= NumTrackers, clk_i, first_edge_seen && rst_n)
+  `ASU_ASSERT(PoolUseTotal_A, pool_use_total <= NumWaiters, clk_i, first_edge_seen && rst_n)
+  `ASU_ASSERT(MonitorUseTotal_A, mon_use_total <= NumMonitors, clk_i, first_edge_seen && rst_n)
+
+  // Domain errors go to their own counts and never into the error log
+  for (genvar e = 0; e < NumErrSources; e++) begin : g_err_checks
+    `ASU_ASSERT_NEVER(DomainErrorLogged_A, err_valid[e] && (err_event[e].code == ERR_DOMAIN), clk_i,
+                      first_edge_seen && rst_n)
+  end
+  `ASU_COVER(TrackerTwoDomains_C, (trk_use[0] != '0) && (trk_use[1] != '0), clk_i,
+             first_edge_seen && rst_n)
 `endif
 
 endmodule

@@ -33,6 +33,9 @@ module dma_formal
     input narrow_ax_t       ar_i,
     input logic             r_ready_i,
 
+    // Domain map of the AXI IDs, free in every cycle
+    input domain_t [NumAxiIds-1:0] dma_domain_i,
+
     // Object engine
     input logic dbl_ready_i,
     input logic dbl_rsp_valid_i,
@@ -59,8 +62,9 @@ module dma_formal
   localparam addr_t LowerBase = 40'h12_3456_7000;
   localparam addr_t Outside = 40'h00_0000_1000;
 
-  logic     lower_q;
-  csr_cfg_t cfg;
+  logic        lower_q;
+  csr_cfg_t    cfg;
+  domain_cfg_t dom_cfg;
 
   // An unreset register that keeps its value is a free constant
   always_ff @(posedge clk_i) begin
@@ -68,8 +72,10 @@ module dma_formal
   end
 
   always_comb begin
-    cfg          = '0;
-    cfg.obj_base = lower_q ? LowerBase : UpperBase;
+    cfg                = '0;
+    cfg.obj_base       = lower_q ? LowerBase : UpperBase;
+    dom_cfg            = '0;
+    dom_cfg.dma_domain = dma_domain_i;
   end
 
   function automatic axi_ax_t widen(narrow_ax_t narrow);
@@ -122,6 +128,7 @@ module dma_formal
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg),
+      .dom_cfg_i      (dom_cfg),
       .init_busy_i    (init_busy_i),
       .axi_aw_valid_i (aw_valid_i),
       .axi_aw_ready_o (axi_aw_ready),
@@ -176,6 +183,7 @@ module dma_formal
   logic          b_hold_q;
   logic          r_hold_q;
   logic          dbl_hold_q;
+  logic          dbl_fire_q;
   axi_ax_t       aw_prev_q;
   axi_w_t        w_prev_q;
   axi_ax_t       ar_prev_q;
@@ -191,6 +199,7 @@ module dma_formal
       b_hold_q   <= 1'b0;
       r_hold_q   <= 1'b0;
       dbl_hold_q <= 1'b0;
+      dbl_fire_q <= 1'b0;
     end else begin
       aw_hold_q  <= aw_valid_i && !axi_aw_ready;
       w_hold_q   <= w_valid_i && !axi_w_ready;
@@ -198,6 +207,7 @@ module dma_formal
       b_hold_q   <= axi_b_valid && !b_ready_i;
       r_hold_q   <= axi_r_valid && !r_ready_i;
       dbl_hold_q <= dbl_valid && !dbl_ready_i;
+      dbl_fire_q <= dbl_fire;
     end
   end
 
@@ -223,13 +233,14 @@ module dma_formal
 
   // Write bursts in AW order. The manager numbers its bursts through the ID,
   // which the port carries as plain data, so ID equality checks the order.
-  logic [1:0] aw_len_q  [ShadowDepth];
-  seq_t       aw_tail_q;
-  seq_t       w_ptr_q;
-  seq_t       b_ptr_q;
-  logic [1:0] w_beat_q;
-  seq_t       b_open;
-  seq_t       w_open;
+  logic    [1:0] aw_len_q   [ShadowDepth];
+  domain_t       aw_domain_q[ShadowDepth];
+  seq_t          aw_tail_q;
+  seq_t          w_ptr_q;
+  seq_t          b_ptr_q;
+  logic    [1:0] w_beat_q;
+  seq_t          b_open;
+  seq_t          w_open;
 
   assign b_open = aw_tail_q - b_ptr_q;
   assign w_open = aw_tail_q - w_ptr_q;
@@ -260,7 +271,8 @@ module dma_formal
 
   always_ff @(posedge clk_i) begin
     if (aw_fire) begin
-      aw_len_q[ptr_t'(aw_tail_q)] <= aw_i.len;
+      aw_len_q[ptr_t'(aw_tail_q)]    <= aw_i.len;
+      aw_domain_q[ptr_t'(aw_tail_q)] <= dma_domain_i[aw_i.id];
     end
   end
 
@@ -330,7 +342,25 @@ module dma_formal
 
 `ifdef DOORBELL
   // Every W beat of these bursts applies, so each gives exactly one doorbell
-  beat_count_t burst_end_q[ShadowDepth];
+  beat_count_t       burst_end_q[ShadowDepth];
+
+  // Doorbells walk the bursts in W order, which gives the burst of each
+  seq_t              dbl_ptr_q;
+  logic        [1:0] dbl_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbl_ptr_q  <= '0;
+      dbl_beat_q <= '0;
+    end else if (dbl_fire) begin
+      if (dbl_beat_q == aw_len_q[ptr_t'(dbl_ptr_q)]) begin
+        dbl_ptr_q  <= dbl_ptr_q + 1'b1;
+        dbl_beat_q <= '0;
+      end else begin
+        dbl_beat_q <= dbl_beat_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +389,7 @@ module dma_formal
         assert (!dbl_req.read);
         assert (dbl_req.data == asu_pkg::count_t'(dbl_count_q));
         assert (dbl_count_q != w_count_q);
+        assert (dbl_req.domain == aw_domain_q[ptr_t'(dbl_ptr_q)]);
       end
       if (axi_b_valid) begin
         assert ((w_count_q - rsp_count_q) <= (w_count_q - burst_end_q[ptr_t'(b_ptr_q)]));
@@ -420,6 +451,9 @@ module dma_formal
       cover (pending_q == pending_t'(MaxPending));
       cover (b_fire && (axi_b.resp == AXI_RESP_SLVERR));
       cover (r_fire && (axi_r.resp == AXI_RESP_DECERR));
+      cover (b_fire && (b_open > seq_t'(1)) &&
+             (aw_domain_q[ptr_t'(b_ptr_q)] != aw_domain_q[ptr_t'(b_ptr_q + 1'b1)]));
+      cover (dbl_fire && dbl_fire_q && (dbl_req.domain != dbl_prev_q.domain));
     end
   end
 

@@ -32,7 +32,7 @@ module tb_gls_reset;
   link_msg_t link_out;
   logic link_in_ready;
   logic irq_error;
-  logic irq_threshold;
+  logic [NumDomains-1:0] irq_threshold;
 
   // Idle inputs, every sink ready
   asu_top u_dut (
@@ -115,7 +115,7 @@ module tb_gls_reset;
   string phase;
   int unsigned cycle;
 
-  task automatic check(input int unsigned index, input logic [1:0] value);
+  task automatic check(input int unsigned index, input logic [NumDomains-1:0] value);
     if (^value === 1'bx) begin
       if (unknown_count[index] == 0) first_unknown[index] = $sformatf("%s cycle %0d", phase, cycle);
       unknown_count[index]++;

@@ -199,7 +199,8 @@ module tb_group;
     csr_read(c, RegObjThreshold, threshold);
     csr_read(c, RegObjRing, ring);
     if (group.single_on)
-      group.single[c].obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[2:0]),
+      group.single[c].obj_cmd_done(handle, 1, '{domain: domain_t'(mode[9:8]), held: mode[6],
+                                               mode: obj_mode_e'(mode[2:0]),
                                                generation: mode[4], waiters: mode[5], count: count,
                                                limit: limit, threshold: threshold,
                                                head: ring_idx_t'(ring[15:0]),

@@ -58,7 +58,7 @@ module tb_group_cluster
 
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
-  logic irq_threshold;
+  logic [NumDomains-1:0] irq_threshold;
 
   asu_top u_asu (
     .clk_i              (clk_i),
