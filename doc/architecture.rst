@@ -363,8 +363,11 @@ block, with the written fields and a keep mask for the bytes whose strobe was
 clear. The addressed entry merges the kept fields from its own configuration,
 refuses a value without the root or this cluster, and holds the request while
 it still owes ABORTs or an abort operation, because the write clears its
-state. It answers done, with refused where that applies, and the register
-block ends the APB transfer in the next cycle.
+state. The entry is written at the edge that takes the request, and the
+answer (done, with refused where that applies) comes from flops in the next
+cycle. The register block masks the request in that cycle, so the entry is not
+written twice and an abort that lands then acts on the written value. It ends
+the APB transfer in the cycle after the answer, two cycles after the write.
 
 An entry applies the updates of one cycle in a fixed order: the register
 write, the hand-offs to the output and operation registers, the engine's
@@ -573,9 +576,12 @@ for an owed abort in the register block, the write ran from the link table's
 read port through ``asu_csr`` back into the table. The register block now
 sends the written fields, a keep mask and the request from flops, and each
 link entry merges, checks and holds its own write, so no part of the path
-crosses a piece twice. ``asu_csr`` still closes the refusal answer from
-``asu_link`` into its PSLVERR register a few gates after its input, and its
-layout misses there by 14 ps (README, Layout).
+crosses a piece twice. The refusal answer then still left ``asu_link`` from the
+merge and check of the entry and closed into the PSLVERR register of
+``asu_csr`` a few gates after its input, where the layout missed by 14 ps.
+``asu_link`` now registers its answer, and ``asu_csr`` takes PREADY and
+PSLVERR from that flop at the cost of one more wait state on a LINK_CFG
+write. The layout of ``asu_csr`` has not been run again since.
 
 For hold, every unit assumes that its inputs may change right at the clock
 edge and promises nothing more of its outputs, so the minimum input and

@@ -1074,7 +1074,7 @@ The APB4 port has a 12-bit byte address and 32-bit registers. Offsets are the
 changes only the bytes whose PSTRB bit is set. PPROT is ignored. PREADY is
 high in the access phase of every transfer, except an OBJ_CMD write, which is
 held until the object engine has done it, and an access to LINK_CFG or
-LINK_STATE, which has at least one wait state (below). An unmapped offset reads 0 and
+LINK_STATE, which has wait states (below). An unmapped offset reads 0 and
 answers PSLVERR, and so does a write to a read-only register.
 
 ======  ==============  =======  ===========  =================================================
@@ -1174,23 +1174,26 @@ count, and TICK_DIV = 1 gives a tick in every cycle.
 
 LINK_CFG[b] and LINK_STATE[b] are the entry of combined barrier b (see
 Combined barriers). A read of either has one wait state and returns the entry
-as it stands in the first access cycle. A LINK_CFG write has at least one wait
-state. PREADY is low in its first access cycle and in every later cycle in
-which the entry still owes part of an abort: ABORT messages (LINK_STATE.OWED
-not 0 with OWED_ABORT = 1) or an abort operation that the object engine has
-not yet taken (LOCAL_OWED = 1 with LOCAL_ABORT = 1). The entry is written in
-the first access cycle in which it owes neither, and PREADY is high in the
-next. A write clears the entry's state, so this wait keeps an abort from being
-cleared before every ABORT has entered the link output register and the local
-arrivals have been answered. It lasts as long as the fabric holds the link
-output or the core response channel holds the engine. The
-bytes not enabled by PSTRB keep the value the entry has in the cycle of the
-write, so an abort that disabled the entry after the setup phase stays in
-force unless the write sets ENABLE itself. The write is checked on the value it
-leaves. It answers PSLVERR and changes nothing when that value has ENABLE = 1
-and a MASK without the ROOT bit or without this cluster's bit. An abort of the
-entry in the cycle of the write acts on the written value. Unused bits read 0
-and are ignored on write. LINK_STATE reads the entry's state as it stands:
+as it stands in the first access cycle. A LINK_CFG write has at least two wait
+states. Its write cycle is the first access cycle in which the entry owes no
+part of an abort: ABORT messages (LINK_STATE.OWED not 0 with OWED_ABORT = 1)
+or an abort operation that the object engine has not yet taken (LOCAL_OWED = 1
+with LOCAL_ABORT = 1). The entry is written once, at the clock edge that ends
+the write cycle. The cycle after the write cycle is one more wait state, and
+PREADY rises in the cycle after that, two cycles after the write cycle, with
+PSLVERR valid. With nothing owed, for example, the first access cycle is the
+write cycle and PREADY is high in the third. A write clears the entry's state,
+so the wait keeps an abort from being cleared before every ABORT has entered
+the link output register and the local arrivals have been answered. It lasts
+as long as the fabric holds the link output or the core response channel
+holds the engine. The bytes not enabled by PSTRB keep the value the entry has
+in the write cycle, so an abort that disabled the entry after the setup phase
+stays in force unless the write sets ENABLE itself. The write is checked on
+the value it leaves. It answers PSLVERR and changes nothing when that value
+has ENABLE = 1 and a MASK without the ROOT bit or without this cluster's bit.
+An abort of the entry in the write cycle or later acts on the written value.
+Unused bits read 0 and are ignored on write. LINK_STATE reads the entry's
+state as it stands:
 
 ================  ===============================================================
 Field             Meaning
@@ -1372,11 +1375,11 @@ released list is still being walked                once. The flush answers with 
                                                    arrivals that parked after the release, and a
                                                    kept completer of the next generation.
 a message and a LINK_CFG write of its entry        a message accepted in the cycle that writes the
-                                                   entry (the last access cycle before PREADY
-                                                   rises) is judged against the written entry.
-                                                   One accepted in the cycle before may be judged
-                                                   against either, and what it did to the old
-                                                   state is cleared by the write, except ABORT
+                                                   entry (the write cycle, two cycles before
+                                                   PREADY rises) is judged against the written
+                                                   entry. One accepted in the cycle before may be
+                                                   judged against either, and what it did to the
+                                                   old state is cleared by the write, except ABORT
                                                    messages that it made owed, which the write
                                                    waits for.
 two APB masters                                    not supported; APB has one master

@@ -3,8 +3,8 @@
 // PREADY low for at least one cycle, and a read takes the entry as it stands
 // in its first access cycle. A LINK_CFG write goes to asu_link from flops as
 // the written fields and a mask of the fields whose bytes are not strobed.
-// asu_link merges, checks and waits out an owed abort, and we hold the
-// request until it reports the write done.
+// asu_link merges, checks and waits out an owed abort, and answers from a
+// flop a cycle after it takes the write, when we withdraw the request.
 
 `include "asu_assert.svh"
 
@@ -182,7 +182,10 @@ module asu_csr_link
   assign write_pending_o        = write_q;
   assign write_cycle_o          = link_cfg_write_done_i;
   assign write_refused_o        = link_cfg_write_refused_i;
-  assign link_cfg_write_o       = write_q;
+
+  // The answer comes a cycle after asu_link takes the write, so the request
+  // is masked in that cycle to keep the entry from being written twice
+  assign link_cfg_write_o       = write_q & ~link_cfg_write_done_i;
   assign link_cfg_write_index_o = index_q;
   assign link_cfg_write_data_o  = write_data_q;
   assign link_cfg_write_keep_o  = write_keep_q;
@@ -212,8 +215,10 @@ module asu_csr_link
   `ASU_ASSERT_KNOWN(LinkWriteDoneKnown_A, link_cfg_write_done_i)
   `ASU_ASSERT(LinkWritePayloadKnown_A, link_cfg_write_o |-> !$isunknown(write_payload))
   `ASU_ASSERT(RefusedKnown_A, link_cfg_write_done_i |-> !$isunknown(link_cfg_write_refused_i))
-  `ASU_ASSERT_HANDSHAKE(LinkWriteHeld_A, link_cfg_write_o, link_cfg_write_done_i, write_payload)
-  `ASU_ASSERT_NEVER(LinkWriteDoneAlone_A, link_cfg_write_done_i && !link_cfg_write_o)
+  `ASU_ASSERT_HANDSHAKE(LinkWriteHeld_A, write_q, link_cfg_write_done_i, write_payload)
+  `ASU_ASSERT_NEVER(LinkWriteDoneAlone_A, link_cfg_write_done_i && !write_q)
+  `ASU_ASSERT(LinkWriteAnswered_A, link_cfg_write_done_i |-> $past(link_cfg_write_o))
+  `ASU_ASSERT_NEVER(LinkWriteDuringAnswer_A, link_cfg_write_o && link_cfg_write_done_i)
   `ASU_ASSERT(WriteCycleInAccess_A, write_q |-> apb_access && apb_i.pwrite && sel_link_cfg)
   `ASU_ASSERT(WriteIndex_A, write_q |-> index_q == addr_index)
   `ASU_ASSERT(ReadIndex_A, read_q |-> index_q == addr_index)
@@ -225,7 +230,7 @@ module asu_csr_link
   `ASU_COVER(LinkWriteRefused_C, link_cfg_write_done_i && link_cfg_write_refused_i)
   `ASU_COVER(LinkWritePartial_C, link_cfg_write_done_i && apb_i.pstrb != '1 && apb_i.pstrb != '0)
   `ASU_COVER(LinkWriteOverAbort_C, write_q && !apb_i.pstrb[0] && $fell(link_reg_cfg_i.enable))
-  `ASU_COVER(LinkWriteWaitsForAbort_C, write_q && !link_cfg_write_done_i)
+  `ASU_COVER(LinkWriteWaitsForAbort_C, link_cfg_write_o && $past(link_cfg_write_o))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -4,8 +4,8 @@
 // object. A received message is registered and then only sets table bits, so
 // the link input never waits, and owed messages and operations leave round
 // robin through one output register and one operation register. A register
-// write is merged over its entry, checked and held off here while the entry
-// owes part of an abort, so the register block only holds the request.
+// write is merged over its entry, checked, held off while the entry owes part
+// of an abort and answered from a flop, so the register block only holds it.
 
 `include "asu_assert.svh"
 
@@ -325,9 +325,27 @@ module asu_link
     end
   end
 
+  logic write_take;
+  logic write_done_q;
+  logic write_refused_q;
+
   assign write_hit           = write_select & ~owes_abort & ~write_refused;
-  assign cfg_write_done_o    = (write_select & ~owes_abort) != '0;
-  assign cfg_write_refused_o = (write_select & write_refused) != '0;
+  assign write_take          = (write_select & ~owes_abort) != '0;
+  assign cfg_write_done_o    = write_done_q;
+  assign cfg_write_refused_o = write_refused_q;
+
+  // The answer is registered to keep the merge and the check off the register
+  // block's PSLVERR path. The register block withdraws the request while the
+  // answer is on its way, or the entry would be written a second time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_done_q    <= 1'b0;
+      write_refused_q <= 1'b0;
+    end else begin
+      write_done_q    <= write_take;
+      write_refused_q <= (write_select & ~owes_abort & write_refused) != '0;
+    end
+  end
 
   // Error logs. Port 0 takes what a received message caused and port 1 what
   // a local event caused, so each port has at most one log per cycle.
@@ -453,8 +471,9 @@ module asu_link
   `ASU_ASSERT_NEVER(MessageOutOfRange_A,
                     message_valid_q && message_format_ok && (message_hit == '0))
 
-  // Register write: held until done, never over an owed abort, and an enabled
-  // entry keeps the root and this cluster
+  // Register write: held until taken, answered in the next cycle and not
+  // presented again meanwhile, never over an owed abort, and an enabled entry
+  // keeps the root and this cluster
 `ifndef SYNTHESIS
   link_cfg_t                                                   written_cfg;
   logic                                                        written_members;
@@ -478,12 +497,17 @@ module asu_link
   end
 `endif
 
-  `ASU_ASSERT_HANDSHAKE(CfgWriteStable_A, cfg_write_i, cfg_write_done_o, write_request)
-  `ASU_ASSERT_KNOWN(CfgWriteKnown_A, {cfg_write_i, cfg_write_done_o})
-  `ASU_ASSERT_NEVER(CfgWriteDoneAlone_A, cfg_write_done_o && !cfg_write_i)
+  `ASU_ASSERT_HANDSHAKE(CfgWriteStable_A, cfg_write_i, write_take, write_request)
+  `ASU_ASSERT_KNOWN(CfgWriteKnown_A, {cfg_write_i, cfg_write_done_o, cfg_write_refused_o})
+  `ASU_ASSERT(CfgWriteDoneAlone_A, cfg_write_done_o |-> $past(write_take))
+  `ASU_ASSERT(WriteAnswerNext_A, write_take |=> cfg_write_done_o)
+  `ASU_ASSERT_NEVER(WriteDuringAnswer_A, cfg_write_i && cfg_write_done_o)
+  `ASU_ASSERT(WriteAppliedOnce_A, (write_hit != '0) |=> (write_hit == '0))
   `ASU_ASSERT_NEVER(WriteOverAbort_A, written_over_abort != '0)
   `ASU_ASSERT_NEVER(WriteUnsound_A, (write_hit != '0) && written_cfg.enable && !written_members)
-  `ASU_ASSERT(WriteRefused_A, cfg_write_done_o && (write_hit == '0) |-> cfg_write_refused_o)
+  `ASU_ASSERT(WriteRefused_A, write_take && (write_hit == '0) |=> cfg_write_refused_o)
+  `ASU_ASSERT(WriteTaken_A, (write_hit != '0) |=> !cfg_write_refused_o)
+  `ASU_ASSERT_NEVER(RefusedAlone_A, cfg_write_refused_o && !cfg_write_done_o)
 
   // One log per port and cycle
   entry_mask_t message_logged;
@@ -531,6 +555,7 @@ module asu_link
   `ASU_COVER(WriteMeetsEvent_C, (write_hit & event_hit) != '0)
   `ASU_COVER(WriteWaitsForAbort_C, (write_select & owes_abort) != '0)
   `ASU_COVER(WriteRefused_C, cfg_write_done_o && cfg_write_refused_o)
+  `ASU_COVER(AbortInAnswer_C, cfg_write_done_o && ((event_abort | message_abort) != '0))
   `ASU_COVER(WriteMerged_C,
              (write_hit != '0) && (cfg_write_keep_i != '0) && (cfg_write_keep_i != '1))
   `ASU_COVER(EventMeetsMessage_C, (event_hit & message_hit) != '0)

@@ -95,7 +95,9 @@ module link_formal
   end
 
   // A register write request is held with its index and data until the link
-  // reports it done. Every write is a full one (no field kept from the entry).
+  // takes it, which the answer shows in the next cycle, and is withdrawn in
+  // the cycle of the answer. Every write is a full one (no field kept from the
+  // entry).
   logic          write_held_q;
   combined_idx_t write_index_q;
   link_cfg_t     write_data_q;
@@ -104,7 +106,7 @@ module link_formal
     if (!rst_ni) begin
       write_held_q <= 1'b0;
     end else begin
-      write_held_q <= cfg_write_i && !cfg_write_done;
+      write_held_q <= cfg_write_i;
     end
   end
 
@@ -121,9 +123,10 @@ module link_formal
       assume (rst_ni);
     end
     assume (!cfg_write_i || (32'(cfg_write_index_i) < NumEntries));
-    assume (!write_held_q ||
+    assume (!write_held_q || cfg_write_done ||
             (cfg_write_i && (cfg_write_index_i == write_index_q) &&
              (cfg_write_data_i == write_data_q)));
+    assume (!(cfg_write_i && cfg_write_done));
     assume (!event_valid_i || (32'(event_i.barrier) < NumEntries));
     assume (!link_in_valid_i || (32'(link_in_i.barrier) < NumEntries));
   end
@@ -241,15 +244,42 @@ module link_formal
   end
 `endif
 
+  // A write taken in this cycle, and whether its value breaks the member rule
+  logic write_taken;
+  logic write_unsound;
+  logic write_applied;
+  logic taken_q;
+  logic unsound_q;
+
+  assign write_taken = dut.write_take;
+  assign write_unsound = cfg_write_data_i.enable &&
+      !(cfg_write_data_i.mask[cfg_write_data_i.root] && cfg_write_data_i.mask[cluster_id_q]);
+  assign write_applied = write_taken && !write_unsound;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q   <= 1'b0;
+      unsound_q <= 1'b0;
+    end else begin
+      taken_q   <= write_taken;
+      unsound_q <= write_unsound;
+    end
+  end
+
 `ifdef CHECK_EPOCH
-  // CfgWriteDoneAlone_A, and a write is refused exactly when it would enable
-  // the entry without the root or this cluster
+  // CfgWriteDoneAlone_A, WriteAnswerNext_A, WriteRefused_A, WriteTaken_A and
+  // WriteAppliedOnce_A. The answer comes exactly one cycle after the write is
+  // taken and is refused exactly when the value would enable the entry
+  // without the root or this cluster. A taken write sets one entry unless it
+  // is refused, and no entry is written in the cycle of the answer.
   always_comb begin
     if (rst_ni) begin
-      assert (!cfg_write_done || cfg_write_i);
-      assert (!cfg_write_done || (cfg_write_refused == (cfg_write_data_i.enable &&
-              !(cfg_write_data_i.mask[cfg_write_data_i.root] &&
-                cfg_write_data_i.mask[cluster_id_q]))));
+      assert (!write_taken || cfg_write_i);
+      assert (cfg_write_done == taken_q);
+      assert (cfg_write_refused == (taken_q && unsound_q));
+      assert ((dut.write_hit != '0) == write_applied);
+      assert ((dut.write_hit & (dut.write_hit - 1'b1)) == '0);
+      assert (!taken_q || (dut.write_hit == '0));
     end
   end
 `endif
@@ -264,8 +294,7 @@ module link_formal
     cluster_mask_t root_bit;
     link_state_t   state;
 
-    assign write = cfg_write_done && !cfg_write_refused &&
-        (cfg_write_index_i == combined_idx_t'(entry));
+    assign write = write_applied && (cfg_write_index_i == combined_idx_t'(entry));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -565,8 +594,9 @@ module link_formal
       cover (link_out_valid && !link_out_ready_i && dut.out_any);
       cover (op_valid && !dut.op_attached_q && (op.kind == LINK_OP_RELEASE));
       cover (err_valid == 2'b11);
-      cover (cfg_write_i && !cfg_write_done);
+      cover (cfg_write_i && write_held_q);
       cover (cfg_write_done && cfg_write_refused);
+      cover (taken_q && ((dut.event_abort | dut.message_abort) != '0));
     end
   end
 `endif

@@ -505,7 +505,7 @@
       return handle;
     endfunction
 
-    // A write's entry changes in the cycle before PREADY, at edge completed - 1. A message
+    // A write's entry changes two cycles before PREADY, at edge completed - 2. A message
     // accepted at that edge meets the written entry, one accepted an edge earlier meets
     // either, and older ones come first. Without completed the write may take any place
     // after its start.
@@ -522,7 +522,7 @@
       o = op.index;
       if (op.link_reg == LINK_REG_CFG_WRITE && completed != 0)
         foreach (obj_queue[o][OBJ_PORT_LINK][i])
-          if (obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].cycle + 3 <= completed &&
+          if (obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].cycle + 4 <= completed &&
               obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].seq + 1 > obj_ops[handle].floor[OBJ_PORT_LINK])
             obj_ops[handle].floor[OBJ_PORT_LINK] = obj_ops[obj_queue[o][OBJ_PORT_LINK][i]].seq + 1;
       obj_force(handle);

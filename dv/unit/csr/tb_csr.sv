@@ -222,7 +222,8 @@ module tb_csr;
   int                   ticks_seen;
 
   // Model of the link table writes: 1 from the setup phase to the write
-  // cycle, which holds PREADY low, then 2 until the transfer ends
+  // cycle and 5 in the cycle of the answer, both with PREADY low, then 2
+  // until the transfer ends
   int                   m_link_phase;
   combined_idx_t        m_link_index;
 
@@ -534,9 +535,10 @@ module tb_csr;
       if (tick) ticks_seen++;
 
       // An OBJ_CMD write holds PREADY low until the cycle after its done, a
-      // LINK_CFG write until its write cycle and a link register read for one cycle
+      // LINK_CFG write until the cycle after its write cycle and a link
+      // register read for one cycle
       ready_expected = apb.psel && apb.penable && m_cmd_phase != 1 && m_link_phase != 1 &&
-          m_link_phase != 3;
+          m_link_phase != 3 && m_link_phase != 5;
       if (apb_rsp.pready != ready_expected) begin
         if (!(apb.psel && apb.penable && !m_setup_seen)) begin
           fail($sformatf(
@@ -561,8 +563,9 @@ module tb_csr;
       // the written fields and the fields the strobes leave out, until the
       // write cycle. That is the first access cycle in which the entry owes
       // no ABORT, and the write is checked on the value it leaves merged over
-      // the entry as it stands then. A link register read takes the entry as
-      // it is in its first access cycle.
+      // the entry as it stands then. The request is withdrawn in the cycle
+      // after, while the answer comes back, and PREADY rises in the next. A
+      // link register read takes the entry as it is in its first access cycle.
       link_write_expected = m_link_phase == 1 && apb.psel && apb.penable;
       if (link_write != link_write_expected) begin
         fail($sformatf("link_cfg_write_o %0d, expected %0d", link_write, link_write_expected));
@@ -581,7 +584,9 @@ module tb_csr;
       end
       if (link_write_expected && !link_owes_abort(m_link_index)) begin
         m_slverr_expect = link_refused(link_merge(apb.paddr, apb.pwdata, apb.pstrb));
-        m_link_phase    = 2;
+        m_link_phase    = 5;
+      end else if (m_link_phase == 5) begin
+        m_link_phase = 2;
       end else if (m_link_phase == 3 && apb.psel && apb.penable) begin
         m_read_expect = model_read(apb.paddr);
         m_link_phase  = 4;
@@ -822,12 +827,14 @@ module tb_csr;
     end
   end
 
-  // Link table stub. As asu_link does, it answers a write request in the
+  // Link table stub. As asu_link does, it takes a write request in the
   // first cycle in which the entry owes no part of an abort, merges the
   // fields left out from the entry, and refuses an enabled value without the
-  // root or this cluster. A write sets the entry and clears its state, and an
+  // root or this cluster. It answers done, and refused with it, from flops in
+  // the next cycle. A write sets the entry and clears its state, and an
   // abort of the same entry in the same cycle then disables what it wrote,
-  // as asu_link applies the write first.
+  // as asu_link applies the write first. A request still presented in the
+  // cycle of the answer is taken again, as asu_link would.
   link_state_t state_random;
   bit          abort_drain = 1'b1;
 
@@ -840,6 +847,8 @@ module tb_csr;
   link_cfg_t   stub_entry;
   link_state_t stub_state;
   link_cfg_t   stub_merged;
+  bit          stub_take;
+  bit          stub_refused;
 
   assign link_reg_cfg   = link_table[link_reg_index];
   assign link_reg_state = link_states[link_reg_index];
@@ -848,17 +857,21 @@ module tb_csr;
   assign stub_state = link_states[link_write_index];
   assign stub_merged = link_cfg_t'((link_write_data & ~link_write_keep) |
                                    (stub_entry & link_write_keep));
-  assign link_write_done = link_write &&
+  assign stub_take = link_write &&
       !((stub_state.owed_abort && stub_state.owed != '0) ||
         (stub_state.local_owed && stub_state.local_abort));
-  assign link_write_refused = stub_merged.enable &&
+  assign stub_refused = stub_merged.enable &&
       !(stub_merged.mask[stub_merged.root] && stub_merged.mask[cluster_id]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (link_table[i]) link_table[i] <= '0;
       foreach (link_states[i]) link_states[i] <= '0;
+      link_write_done    <= 1'b0;
+      link_write_refused <= 1'b0;
     end else begin
+      link_write_done    <= stub_take;
+      link_write_refused <= stub_take && stub_refused;
       // Owed ABORTs leave one at a time, as they do through the link output,
       // and random states owe none, so a LINK_CFG write never waits for good
       foreach (link_states[i]) begin
@@ -877,7 +890,7 @@ module tb_csr;
         if (state_random.local_abort) state_random.local_owed = 1'b0;
         link_states[$urandom_range(LinkEntries-1)] <= state_random;
       end
-      if (link_write_done && !link_write_refused) begin
+      if (stub_take && !stub_refused) begin
         link_table[link_write_index]  <= stub_merged;
         link_states[link_write_index] <= '0;
         link_writes                   <= link_writes + 1;
@@ -1024,7 +1037,7 @@ module tb_csr;
     end
     result = apb_results.pop_front();
     last_waits = result.waits;
-    if (!allow_wait && !command && (link_write ? result.waits < 1 : result.waits != (link_read ? 1 : 0))) begin
+    if (!allow_wait && !command && (link_write ? result.waits < 2 : result.waits != (link_read ? 1 : 0))) begin
       fail($sformatf("%0d wait states at 0x%03h", result.waits, addr));
     end
     rdata  = result.rdata;
@@ -2272,7 +2285,8 @@ module tb_csr;
 
   // Disable an entry as an abort does, a given number of cycles after the
   // setup phase of the next transfer: 0 lands it before the write cycle, 1 in
-  // the write cycle itself and 2 after the write
+  // the write cycle itself and 2 in the cycle after, while the answer comes
+  // back
   task automatic abort_after_setup(int entry, int delay);
     while (!(apb.psel && !apb.penable)) @(negedge clk);
     repeat (delay) @(negedge clk);

@@ -137,6 +137,8 @@ module tb_link;
   bit           m_write_done;
   bit           m_write_refused;
   link_cfg_t    m_write_cfg;
+  bit           m_answer_done;
+  bit           m_answer_refused;
 
   // Scenario counts, from the model
   int unsigned  count_drop             [         16];
@@ -267,13 +269,15 @@ module tb_link;
       m_cfg[entry]   = '0;
       m_state[entry] = '{default: 0};
     end
-    m_in_ready      = 1'b0;
-    m_message_valid = 1'b0;
-    m_out_valid     = 1'b0;
-    m_out_last      = NumEntries - 1;
-    m_op_valid      = 1'b0;
-    m_op_attached   = 1'b0;
-    m_op_last       = NumEntries - 1;
+    m_in_ready       = 1'b0;
+    m_message_valid  = 1'b0;
+    m_out_valid      = 1'b0;
+    m_out_last       = NumEntries - 1;
+    m_op_valid       = 1'b0;
+    m_op_attached    = 1'b0;
+    m_op_last        = NumEntries - 1;
+    m_answer_done    = 1'b0;
+    m_answer_refused = 1'b0;
     for (int port = 0; port < NumLogPorts; port++) begin
       m_log_valid[port] = 1'b0;
     end
@@ -453,10 +457,14 @@ module tb_link;
       count_detached++;
     end
 
+    // Answer to the register write, registered
+    m_answer_done    = m_write_done;
+    m_answer_refused = m_write_done && m_write_refused;
+
     // Link input register
-    m_message_valid = m_in_ready && link_in_valid;
-    m_message       = link_in;
-    m_in_ready      = 1'b1;
+    m_message_valid  = m_in_ready && link_in_valid;
+    m_message        = link_in;
+    m_in_ready       = 1'b1;
 
     for (int port = 0; port < NumLogPorts; port++) begin
       m_log_valid[port] = m_log_next_valid[port];
@@ -534,8 +542,9 @@ module tb_link;
   link_msg_t   in_message;
   longint      in_taken_cycle;
 
-  // Register write, held until done
+  // Register write, held until taken and pending until answered
   bit          write_pending;
+  bit          write_taken;
   int unsigned write_index;
   link_cfg_t   write_data;
   link_cfg_t   write_keep;
@@ -642,14 +651,14 @@ module tb_link;
     end
   endtask
 
-  // The write port answers done, and refused with it, in the cycle the model
-  // writes or refuses
+  // The write port answers done, and refused with it, in the cycle after the
+  // model writes or refuses
   task automatic check_write_port();
     model_write_decision();
-    if (cfg_write_done !== m_write_done) begin
-      fail($sformatf("write done %b, expected %b", cfg_write_done, m_write_done));
-    end else if (m_write_done && cfg_write_refused !== m_write_refused) begin
-      fail($sformatf("write refused %b, expected %b", cfg_write_refused, m_write_refused));
+    if (cfg_write_done !== m_answer_done) begin
+      fail($sformatf("write done %b, expected %b", cfg_write_done, m_answer_done));
+    end else if (cfg_write_refused !== m_answer_refused) begin
+      fail($sformatf("write refused %b, expected %b", cfg_write_refused, m_answer_refused));
     end
     if (cfg_write && !m_write_done) begin
       count_write_waits++;
@@ -697,13 +706,13 @@ module tb_link;
     drive_readies();
     link_in_valid   = in_pending;
     link_in         = in_message;
-    cfg_write       = write_pending;
+    cfg_write       = write_pending && !write_taken;
     cfg_write_index = combined_idx_t'(write_index);
     cfg_write_data  = write_data;
     cfg_write_keep  = write_keep;
     // Without a request the write inputs carry noise. It comes from $urandom
     // to leave the test's own random sequence as it was.
-    if (!write_pending) begin
+    if (!cfg_write) begin
       cfg_write_index = combined_idx_t'($urandom);
       cfg_write_data  = link_cfg_t'($urandom);
       cfg_write_keep  = link_cfg_t'($urandom);
@@ -735,8 +744,11 @@ module tb_link;
     end
 
     model_step();
-    if (m_write_done) begin
+    if (write_taken) begin
       write_pending = 1'b0;
+      write_taken   = 1'b0;
+    end else if (m_write_done) begin
+      write_taken = 1'b1;
     end
     @(negedge clk);
     cycle++;
@@ -776,8 +788,9 @@ module tb_link;
     in_message = message;
   endtask
 
-  // A register write is driven from the next step on and held until the
-  // link reports it done. A write still held is waited for first.
+  // A register write is driven from the next step on until the link takes
+  // it, and stays pending through the cycle of the answer, in which it is
+  // not driven. A write still pending is waited for first.
   task automatic write_request(int unsigned entry, link_cfg_t data, link_cfg_t keep);
     while (write_pending) begin
       step();
@@ -848,6 +861,7 @@ module tb_link;
     cfg_write     = 1'b0;
     event_valid   = 1'b0;
     write_pending = 1'b0;
+    write_taken   = 1'b0;
     next_event    = 1'b0;
     model_reset();
     repeat (cycles) begin
@@ -981,6 +995,7 @@ module tb_link;
     in_message        = '0;
     watch_entry       = -1;
     write_pending     = 1'b0;
+    write_taken       = 1'b0;
     write_index       = 0;
     write_data        = '0;
     write_keep        = '0;

@@ -981,6 +981,36 @@ task automatic test_write_merge();
     fail($sformatf("trigger in the cycle of a write: entry %h", m_cfg[8]));
   end
 
+  // A trigger and a received ABORT in the cycle after the write, while the
+  // answer is out, act on the written entry
+  watch_entry = 9;
+  write_entry(9, 1'b1, self_id, pair, 6);
+  step();
+  if (!cfg_write_done) begin
+    fail("no answer in the cycle after the write");
+  end
+  trigger(9);
+  settle();
+  expect_log(LogEvent, ERR_ABORT, DROP_NONE, object_address(9));
+  expect_sent(make_message(LINK_ABORT, a, self_id, 9, 6, 1'b0));
+  if (m_cfg[9] !== make_cfg(1'b0, self_id, pair, 6)) begin
+    fail($sformatf("trigger in the cycle of the answer: entry %h", m_cfg[9]));
+  end
+
+  watch_entry = 10;
+  write_entry(10, 1'b1, a, pair, 7);
+  send(make_message(LINK_ABORT, self_id, a, 10, 7, 1'b0));
+  step();
+  if (!cfg_write_done) begin
+    fail("no answer in the cycle after the write");
+  end
+  settle();
+  expect_log(LogMessage, ERR_ABORT, DROP_NONE, object_address(10));
+  expect_op(LINK_OP_ABORT, 10, 1'b0);
+  if (m_cfg[10] !== make_cfg(1'b0, a, pair, 7)) begin
+    fail($sformatf("ABORT in the cycle of the answer: entry %h", m_cfg[10]));
+  end
+
   if (count_write_merged == 0) begin
     fail("no merged write seen");
   end
