@@ -17,6 +17,10 @@ module tb_link;
   localparam int unsigned ArriveBudget = 3;
   localparam int unsigned ReleaseBudget = 4;
 
+  // Bursts of a held link output in the random tests, in cycles
+  localparam int unsigned StallBurstMin = 5;
+  localparam int unsigned StallBurstMax = 40;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -155,6 +159,9 @@ module tb_link;
   int unsigned  count_write_waits;
   int unsigned  count_write_refused;
   int unsigned  count_write_merged;
+  int unsigned  count_held_single;
+  int unsigned  count_held_burst;
+  int unsigned  count_held_owed;
 
   function automatic cluster_mask_t cluster_bit(int unsigned cluster);
     return cluster_mask_t'(1) << cluster;
@@ -534,6 +541,8 @@ module tb_link;
   int unsigned out_ready_percent;
   int unsigned op_ready_percent;
   int unsigned stall_left;
+  int unsigned burst_permille;
+  bit          stall_burst;
   link_msg_t   sent              [          $];
   link_op_t    ops_taken         [          $];
   err_event_t  logs              [NumLogPorts] [$];
@@ -573,6 +582,8 @@ module tb_link;
     $display("messages sent %0d, operations taken %0d", count_sent, count_ops);
     $display("write cycles waiting %0d, writes refused %0d, writes merged %0d", count_write_waits,
              count_write_refused, count_write_merged);
+    $display("link output held: %0d single cycles, %0d in bursts, %0d with more owed",
+             count_held_single, count_held_burst, count_held_owed);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -684,18 +695,42 @@ module tb_link;
     end
   endtask
 
-  // Backpressure of the fabric and the object engine
+  // Backpressure of the fabric and the object engine. Outside a burst the
+  // link output is low in single random cycles, at 100 - out_ready_percent.
   task automatic drive_readies();
+    stall_burst = 1'b1;
     if (stall_left != 0) begin
       stall_left--;
       link_out_ready = 1'b0;
-    end else if (out_ready_percent < 100 && chance(2)) begin
-      stall_left     = rand_below(20);
+    end else if (burst_permille != 0 && rand_below(1000) < burst_permille) begin
+      stall_left     = StallBurstMin - 1 + rand_below(StallBurstMax - StallBurstMin + 1);
       link_out_ready = 1'b0;
     end else begin
+      stall_burst    = 1'b0;
       link_out_ready = chance(out_ready_percent);
     end
     op_ready = chance(op_ready_percent);
+  endtask
+
+  // A message held in the output, counted apart in single cycles and bursts,
+  // and while the table owes another one behind it
+  task automatic count_held();
+    bit owed;
+    if (!link_out_valid || link_out_ready) begin
+      return;
+    end
+    if (stall_burst) begin
+      count_held_burst++;
+    end else begin
+      count_held_single++;
+    end
+    owed = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      owed = owed || (m_state[entry].owed != '0);
+    end
+    if (owed) begin
+      count_held_owed++;
+    end
   endtask
 
   // One clock cycle. We are at a falling edge: the registered outputs are
@@ -725,6 +760,7 @@ module tb_link;
     check_write_port();
 
     // Hand-offs seen at this edge
+    count_held();
     if (link_out_valid && link_out_ready) begin
       sent.push_back(link_out);
       count_sent++;
@@ -989,6 +1025,8 @@ module tb_link;
     cycle             = 0;
     errors            = 0;
     stall_left        = 0;
+    burst_permille    = 0;
+    stall_burst       = 1'b0;
     out_ready_percent = 100;
     op_ready_percent  = 100;
     in_pending        = 1'b0;
@@ -1031,6 +1069,9 @@ module tb_link;
     count_write_waits      = 0;
     count_write_refused    = 0;
     count_write_merged     = 0;
+    count_held_single      = 0;
+    count_held_burst       = 0;
+    count_held_owed        = 0;
 
     apply_reset(4);
     run_test();

@@ -1099,8 +1099,32 @@ task automatic random_stimulus();
   end
 endtask
 
+// Stall pattern of the link output, drawn once per random test: single low
+// cycles in 5 to 30 percent of the cycles outside bursts, and bursts of 5 to 40
+// low cycles that start in 0.4 to 1.5 percent of them
+task automatic draw_stall_pattern();
+  out_ready_percent = 70 + rand_below(26);
+  burst_permille    = 4 + rand_below(12);
+  $display("stall pattern: %0d percent single low cycles, bursts in %0d per mille",
+           100 - out_ready_percent, burst_permille);
+endtask
+
+// Every random test must have held the output with a message owed behind it,
+// in single cycles and in bursts, or a lost or doubled message would pass
+task automatic check_stalls_seen();
+  if (count_held_single == 0 || count_held_burst == 0 || count_held_owed == 0) begin
+    fail($sformatf(
+         "link output held %0d single cycles, %0d in bursts, %0d with more owed",
+         count_held_single,
+         count_held_burst,
+         count_held_owed
+         ));
+  end
+endtask
+
 task automatic random_run(int unsigned cycles, int unsigned resets);
   int unsigned until_reset;
+  draw_stall_pattern();
   until_reset = (resets != 0) ? 200 + rand_below(1500) : 0;
   for (int unsigned i = 0; i < cycles; i++) begin
     random_stimulus();
@@ -1118,7 +1142,9 @@ task automatic random_run(int unsigned cycles, int unsigned resets);
   out_ready_percent = 100;
   op_ready_percent  = 100;
   stall_left        = 0;
+  burst_permille    = 0;
   drain();
+  check_stalls_seen();
   sent.delete();
   ops_taken.delete();
   logs[0].delete();
@@ -1126,8 +1152,7 @@ task automatic random_run(int unsigned cycles, int unsigned resets);
 endtask
 
 task automatic test_random();
-  out_ready_percent = 40 + rand_below(60);
-  op_ready_percent  = 20 + rand_below(80);
+  op_ready_percent = 20 + rand_below(80);
   random_run(30_000, 0);
   if (count_complete == 0 || count_abort_received == 0 || count_abort_triggered == 0 ||
       count_detached == 0) begin
@@ -1139,8 +1164,7 @@ task automatic test_random();
 endtask
 
 task automatic test_reset_traffic();
-  out_ready_percent = 60;
-  op_ready_percent  = 50;
+  op_ready_percent = 50;
   random_run(20_000, 10);
 endtask
 
