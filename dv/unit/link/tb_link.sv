@@ -17,6 +17,10 @@ module tb_link;
   localparam int unsigned ArriveBudget = 3;
   localparam int unsigned ReleaseBudget = 4;
 
+  // Bursts of a held link output in the random tests, in cycles
+  localparam int unsigned StallBurstMin = 5;
+  localparam int unsigned StallBurstMax = 40;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -137,6 +141,8 @@ module tb_link;
   bit           m_write_done;
   bit           m_write_refused;
   link_cfg_t    m_write_cfg;
+  bit           m_answer_done;
+  bit           m_answer_refused;
 
   // Scenario counts, from the model
   int unsigned  count_drop             [         16];
@@ -153,6 +159,9 @@ module tb_link;
   int unsigned  count_write_waits;
   int unsigned  count_write_refused;
   int unsigned  count_write_merged;
+  int unsigned  count_held_single;
+  int unsigned  count_held_burst;
+  int unsigned  count_held_owed;
 
   function automatic cluster_mask_t cluster_bit(int unsigned cluster);
     return cluster_mask_t'(1) << cluster;
@@ -267,13 +276,15 @@ module tb_link;
       m_cfg[entry]   = '0;
       m_state[entry] = '{default: 0};
     end
-    m_in_ready      = 1'b0;
-    m_message_valid = 1'b0;
-    m_out_valid     = 1'b0;
-    m_out_last      = NumEntries - 1;
-    m_op_valid      = 1'b0;
-    m_op_attached   = 1'b0;
-    m_op_last       = NumEntries - 1;
+    m_in_ready       = 1'b0;
+    m_message_valid  = 1'b0;
+    m_out_valid      = 1'b0;
+    m_out_last       = NumEntries - 1;
+    m_op_valid       = 1'b0;
+    m_op_attached    = 1'b0;
+    m_op_last        = NumEntries - 1;
+    m_answer_done    = 1'b0;
+    m_answer_refused = 1'b0;
     for (int port = 0; port < NumLogPorts; port++) begin
       m_log_valid[port] = 1'b0;
     end
@@ -453,10 +464,14 @@ module tb_link;
       count_detached++;
     end
 
+    // Answer to the register write, registered
+    m_answer_done    = m_write_done;
+    m_answer_refused = m_write_done && m_write_refused;
+
     // Link input register
-    m_message_valid = m_in_ready && link_in_valid;
-    m_message       = link_in;
-    m_in_ready      = 1'b1;
+    m_message_valid  = m_in_ready && link_in_valid;
+    m_message        = link_in;
+    m_in_ready       = 1'b1;
 
     for (int port = 0; port < NumLogPorts; port++) begin
       m_log_valid[port] = m_log_next_valid[port];
@@ -526,6 +541,8 @@ module tb_link;
   int unsigned out_ready_percent;
   int unsigned op_ready_percent;
   int unsigned stall_left;
+  int unsigned burst_permille;
+  bit          stall_burst;
   link_msg_t   sent              [          $];
   link_op_t    ops_taken         [          $];
   err_event_t  logs              [NumLogPorts] [$];
@@ -534,8 +551,9 @@ module tb_link;
   link_msg_t   in_message;
   longint      in_taken_cycle;
 
-  // Register write, held until done
+  // Register write, held until taken and pending until answered
   bit          write_pending;
+  bit          write_taken;
   int unsigned write_index;
   link_cfg_t   write_data;
   link_cfg_t   write_keep;
@@ -564,6 +582,8 @@ module tb_link;
     $display("messages sent %0d, operations taken %0d", count_sent, count_ops);
     $display("write cycles waiting %0d, writes refused %0d, writes merged %0d", count_write_waits,
              count_write_refused, count_write_merged);
+    $display("link output held: %0d single cycles, %0d in bursts, %0d with more owed",
+             count_held_single, count_held_burst, count_held_owed);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -642,14 +662,14 @@ module tb_link;
     end
   endtask
 
-  // The write port answers done, and refused with it, in the cycle the model
-  // writes or refuses
+  // The write port answers done, and refused with it, in the cycle after the
+  // model writes or refuses
   task automatic check_write_port();
     model_write_decision();
-    if (cfg_write_done !== m_write_done) begin
-      fail($sformatf("write done %b, expected %b", cfg_write_done, m_write_done));
-    end else if (m_write_done && cfg_write_refused !== m_write_refused) begin
-      fail($sformatf("write refused %b, expected %b", cfg_write_refused, m_write_refused));
+    if (cfg_write_done !== m_answer_done) begin
+      fail($sformatf("write done %b, expected %b", cfg_write_done, m_answer_done));
+    end else if (cfg_write_refused !== m_answer_refused) begin
+      fail($sformatf("write refused %b, expected %b", cfg_write_refused, m_answer_refused));
     end
     if (cfg_write && !m_write_done) begin
       count_write_waits++;
@@ -675,18 +695,42 @@ module tb_link;
     end
   endtask
 
-  // Backpressure of the fabric and the object engine
+  // Backpressure of the fabric and the object engine. Outside a burst the
+  // link output is low in single random cycles, at 100 - out_ready_percent.
   task automatic drive_readies();
+    stall_burst = 1'b1;
     if (stall_left != 0) begin
       stall_left--;
       link_out_ready = 1'b0;
-    end else if (out_ready_percent < 100 && chance(2)) begin
-      stall_left     = rand_below(20);
+    end else if (burst_permille != 0 && rand_below(1000) < burst_permille) begin
+      stall_left     = StallBurstMin - 1 + rand_below(StallBurstMax - StallBurstMin + 1);
       link_out_ready = 1'b0;
     end else begin
+      stall_burst    = 1'b0;
       link_out_ready = chance(out_ready_percent);
     end
     op_ready = chance(op_ready_percent);
+  endtask
+
+  // A message held in the output, counted apart in single cycles and bursts,
+  // and while the table owes another one behind it
+  task automatic count_held();
+    bit owed;
+    if (!link_out_valid || link_out_ready) begin
+      return;
+    end
+    if (stall_burst) begin
+      count_held_burst++;
+    end else begin
+      count_held_single++;
+    end
+    owed = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      owed = owed || (m_state[entry].owed != '0);
+    end
+    if (owed) begin
+      count_held_owed++;
+    end
   endtask
 
   // One clock cycle. We are at a falling edge: the registered outputs are
@@ -697,13 +741,13 @@ module tb_link;
     drive_readies();
     link_in_valid   = in_pending;
     link_in         = in_message;
-    cfg_write       = write_pending;
+    cfg_write       = write_pending && !write_taken;
     cfg_write_index = combined_idx_t'(write_index);
     cfg_write_data  = write_data;
     cfg_write_keep  = write_keep;
     // Without a request the write inputs carry noise. It comes from $urandom
     // to leave the test's own random sequence as it was.
-    if (!write_pending) begin
+    if (!cfg_write) begin
       cfg_write_index = combined_idx_t'($urandom);
       cfg_write_data  = link_cfg_t'($urandom);
       cfg_write_keep  = link_cfg_t'($urandom);
@@ -716,6 +760,7 @@ module tb_link;
     check_write_port();
 
     // Hand-offs seen at this edge
+    count_held();
     if (link_out_valid && link_out_ready) begin
       sent.push_back(link_out);
       count_sent++;
@@ -735,8 +780,11 @@ module tb_link;
     end
 
     model_step();
-    if (m_write_done) begin
+    if (write_taken) begin
       write_pending = 1'b0;
+      write_taken   = 1'b0;
+    end else if (m_write_done) begin
+      write_taken = 1'b1;
     end
     @(negedge clk);
     cycle++;
@@ -776,8 +824,9 @@ module tb_link;
     in_message = message;
   endtask
 
-  // A register write is driven from the next step on and held until the
-  // link reports it done. A write still held is waited for first.
+  // A register write is driven from the next step on until the link takes
+  // it, and stays pending through the cycle of the answer, in which it is
+  // not driven. A write still pending is waited for first.
   task automatic write_request(int unsigned entry, link_cfg_t data, link_cfg_t keep);
     while (write_pending) begin
       step();
@@ -848,6 +897,7 @@ module tb_link;
     cfg_write     = 1'b0;
     event_valid   = 1'b0;
     write_pending = 1'b0;
+    write_taken   = 1'b0;
     next_event    = 1'b0;
     model_reset();
     repeat (cycles) begin
@@ -975,12 +1025,15 @@ module tb_link;
     cycle             = 0;
     errors            = 0;
     stall_left        = 0;
+    burst_permille    = 0;
+    stall_burst       = 1'b0;
     out_ready_percent = 100;
     op_ready_percent  = 100;
     in_pending        = 1'b0;
     in_message        = '0;
     watch_entry       = -1;
     write_pending     = 1'b0;
+    write_taken       = 1'b0;
     write_index       = 0;
     write_data        = '0;
     write_keep        = '0;
@@ -1016,6 +1069,9 @@ module tb_link;
     count_write_waits      = 0;
     count_write_refused    = 0;
     count_write_merged     = 0;
+    count_held_single      = 0;
+    count_held_burst       = 0;
+    count_held_owed        = 0;
 
     apply_reset(4);
     run_test();
