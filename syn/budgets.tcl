@@ -10,28 +10,28 @@ dict set asu_budgets asu_ingress {
   {arm_release_source_i[3]}   350.0
   {arm_release_source_i[4]}   315.0
   arm_release_valid_i        435.0
-  {cfg_i[0]}                 430.0
-  {cfg_i[1]}                1020.0
-  {cfg_i[2]}                1060.0
-  {cfg_i[3]}                 990.0
-  {cfg_i[4]}                1040.0
-  {cfg_i[5]}                 990.0
-  {cfg_i[6]}                 415.0
-  {cfg_i[7]}                 990.0
-  {cfg_i[8]}                1010.0
-  {cfg_i[9]}                 875.0
-  {cfg_i[10]}                450.0
-  {cfg_i[11]}               1025.0
-  {cfg_i[12]}               1065.0
-  {cfg_i[13]}                470.0
-  {cfg_i[14]}                875.0
-  {cfg_i[15]}                990.0
+  {cfg_i[0]}                 938.0
+  {cfg_i[1]}                1175.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 905.0
+  {cfg_i[4]}                 900.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                1160.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}               1160.0
+  {cfg_i[11]}               1160.0
+  {cfg_i[12]}               1010.0
+  {cfg_i[13]}               1035.0
+  {cfg_i[14]}               1010.0
+  {cfg_i[15]}               1180.0
   {cfg_i[16]}                265.0
-  {cfg_i[17]}                255.0
-  {cfg_i[18]}                255.0
-  {cfg_i[19]}                260.0
+  {cfg_i[17]}                230.0
+  {cfg_i[18]}                260.0
+  {cfg_i[19]}                255.0
   {cfg_i[20]}                255.0
-  {cfg_i[21]}                275.0
+  {cfg_i[21]}                270.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -43,34 +43,34 @@ dict set asu_budgets asu_ingress {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                240.0
-  {cfg_i[35]}                245.0
+  {cfg_i[33]}                245.0
+  {cfg_i[34]}                245.0
+  {cfg_i[35]}                255.0
   {cfg_i[36]}                265.0
-  {cfg_i[37]}                245.0
-  {cfg_i[38]}                265.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                255.0
   {cfg_i[39]}                255.0
   {cfg_i[40]}                245.0
   {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
-  {cfg_i[44]}                255.0
-  {cfg_i[45]}                240.0
+  {cfg_i[44]}                265.0
+  {cfg_i[45]}                245.0
   {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
-  {cfg_i[49]}                245.0
-  {cfg_i[50]}                250.0
-  {cfg_i[51]}                240.0
-  {cfg_i[52]}                255.0
+  {cfg_i[49]}                255.0
+  {cfg_i[50]}                260.0
+  {cfg_i[51]}                245.0
+  {cfg_i[52]}                240.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                255.0
-  {cfg_i[55]}                245.0
-  {cfg_i[56]}                255.0
+  {cfg_i[54]}                260.0
+  {cfg_i[55]}                220.0
+  {cfg_i[56]}                250.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                275.0
+  {cfg_i[60]}                265.0
   {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -79,79 +79,79 @@ dict set asu_budgets asu_ingress {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                200.0
-  {cfg_i[69]}                210.0
-  {cfg_i[70]}                210.0
-  {cfg_i[71]}                180.0
-  {cfg_i[72]}                195.0
-  {cfg_i[73]}                210.0
-  {cfg_i[74]}                185.0
-  {cfg_i[75]}                185.0
-  {cfg_i[76]}                195.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                195.0
-  {cfg_i[79]}                185.0
-  {cfg_i[80]}                195.0
-  {cfg_i[81]}                185.0
-  {cfg_i[82]}                180.0
-  {cfg_i[83]}                185.0
-  {cfg_i[84]}                190.0
+  {cfg_i[69]}                200.0
+  {cfg_i[70]}                190.0
+  {cfg_i[71]}                190.0
+  {cfg_i[72]}                190.0
+  {cfg_i[73]}                200.0
+  {cfg_i[74]}                190.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                205.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                205.0
+  {cfg_i[79]}                190.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                190.0
+  {cfg_i[82]}                190.0
+  {cfg_i[83]}                190.0
+  {cfg_i[84]}                200.0
   {cfg_i[85]}                200.0
   {cfg_i[86]}                190.0
   {cfg_i[87]}                190.0
   {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
   {cfg_i[91]}                190.0
   {cfg_i[92]}                190.0
   {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                200.0
-  {cfg_i[96]}                215.0
+  {cfg_i[95]}                185.0
+  {cfg_i[96]}                220.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                210.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               200.0
-  {cfg_i[101]}               210.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               190.0
+  {cfg_i[108]}               200.0
   {cfg_i[109]}               200.0
-  {cfg_i[110]}               205.0
+  {cfg_i[110]}               190.0
   {cfg_i[111]}               190.0
-  {cfg_i[112]}               185.0
-  {cfg_i[113]}               200.0
-  {cfg_i[114]}               185.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               215.0
-  {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
+  {cfg_i[112]}               190.0
+  {cfg_i[113]}               190.0
+  {cfg_i[114]}               190.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               200.0
+  {cfg_i[117]}               200.0
+  {cfg_i[118]}               205.0
+  {cfg_i[119]}               190.0
+  {cfg_i[120]}               200.0
   {cfg_i[121]}               190.0
   {cfg_i[122]}               190.0
   {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               200.0
   {cfg_i[126]}               190.0
   {cfg_i[127]}               190.0
   {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
   {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               205.0
-  {cfg_i[134]}               185.0
+  {cfg_i[132]}               195.0
+  {cfg_i[133]}               200.0
+  {cfg_i[134]}               205.0
   {cfg_i[135]}               200.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               180.0
-  {cfg_i[139]}               190.0
-  {cfg_i[140]}               185.0
-  {cfg_i[141]}               190.0
+  {cfg_i[136]}               225.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               205.0
+  {cfg_i[141]}               210.0
   core_req_i                 380.0
   core_req_ready_o          1500.0
   core_req_valid_i           380.0
@@ -210,9 +210,9 @@ dict set asu_budgets asu_ingress {
   {err_o[52]}                550.0
   {err_o[53]}                550.0
   {err_o[54]}                  0.0
-  err_valid_o                265.0
-  idle_o                     570.0
-  init_busy_i                370.0
+  err_valid_o                345.0
+  idle_o                     540.0
+  init_busy_i                375.0
   {rsp_o[0]}                1230.0
   {rsp_o[1]}                1230.0
   {rsp_o[2]}                1230.0
@@ -756,7 +756,7 @@ dict set asu_budgets asu_tracker {
   done_valid_i               260.0
   home_rsp_i                 380.0
   home_rsp_valid_i           380.0
-  idle_o                     880.0
+  idle_o                     850.0
   {issue_o[0]}              1630.0
   {issue_o[1]}              1630.0
   {issue_o[2]}              1630.0
@@ -1234,7 +1234,7 @@ dict set asu_budgets asu_own {
   home_rsp_i                 380.0
   home_rsp_ready_o           805.0
   home_rsp_valid_i           380.0
-  idle_o                     800.0
+  idle_o                     790.0
   {issue_slot_i[0]}          200.0
   {issue_slot_i[1]}          195.0
   {issue_slot_i[2]}          190.0
@@ -1933,7 +1933,7 @@ dict set asu_budgets asu_alu {
   {done_entry_o[3]}          225.0
   {done_entry_o[4]}          245.0
   done_valid_o               260.0
-  idle_o                     525.0
+  idle_o                     510.0
   {issue_i[0]}              1630.0
   {issue_i[1]}              1630.0
   {issue_i[2]}              1630.0
@@ -2897,7 +2897,7 @@ dict set asu_budgets asu_resp {
   core_rsp_o                1500.0
   core_rsp_ready_i           380.0
   core_rsp_valid_o          1320.0
-  idle_o                     620.0
+  idle_o                     600.0
   ing_ready_o                275.0
   {ing_rsp_i[0]}            1230.0
   {ing_rsp_i[1]}            1230.0
@@ -3138,7 +3138,7 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[75]}          1505.0
   {sobj_rsp_i[76]}          1505.0
   {sobj_rsp_i[77]}          1445.0
-  sobj_valid_i               350.0
+  sobj_valid_i               345.0
   wake_ready_o               255.0
   {wake_rsp_i[0]}           1045.0
   {wake_rsp_i[1]}           1045.0
@@ -3218,7 +3218,7 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[75]}          1110.0
   {wake_rsp_i[76]}          1110.0
   {wake_rsp_i[77]}          1110.0
-  wake_valid_i               370.0
+  wake_valid_i               365.0
 }
 
 dict set asu_budgets asu_csr {
@@ -3277,28 +3277,28 @@ dict set asu_budgets asu_csr {
   {apb_i[52]}                380.0
   {apb_i[53]}                380.0
   apb_o                     1500.0
-  {cfg_o[0]}                 430.0
-  {cfg_o[1]}                1020.0
-  {cfg_o[2]}                1060.0
-  {cfg_o[3]}                 990.0
-  {cfg_o[4]}                1040.0
-  {cfg_o[5]}                 990.0
-  {cfg_o[6]}                 415.0
-  {cfg_o[7]}                 990.0
-  {cfg_o[8]}                1010.0
-  {cfg_o[9]}                 875.0
-  {cfg_o[10]}                450.0
-  {cfg_o[11]}               1025.0
-  {cfg_o[12]}               1065.0
-  {cfg_o[13]}                470.0
-  {cfg_o[14]}                875.0
-  {cfg_o[15]}                990.0
+  {cfg_o[0]}                 938.0
+  {cfg_o[1]}                1175.0
+  {cfg_o[2]}                 938.0
+  {cfg_o[3]}                 905.0
+  {cfg_o[4]}                 900.0
+  {cfg_o[5]}                 938.0
+  {cfg_o[6]}                 938.0
+  {cfg_o[7]}                 938.0
+  {cfg_o[8]}                1160.0
+  {cfg_o[9]}                 938.0
+  {cfg_o[10]}               1160.0
+  {cfg_o[11]}               1160.0
+  {cfg_o[12]}               1010.0
+  {cfg_o[13]}               1035.0
+  {cfg_o[14]}               1010.0
+  {cfg_o[15]}               1180.0
   {cfg_o[16]}                265.0
-  {cfg_o[17]}                255.0
-  {cfg_o[18]}                255.0
-  {cfg_o[19]}                260.0
+  {cfg_o[17]}                230.0
+  {cfg_o[18]}                260.0
+  {cfg_o[19]}                255.0
   {cfg_o[20]}                255.0
-  {cfg_o[21]}                275.0
+  {cfg_o[21]}                270.0
   {cfg_o[22]}                  0.0
   {cfg_o[23]}                  0.0
   {cfg_o[24]}                  0.0
@@ -3310,34 +3310,34 @@ dict set asu_budgets asu_csr {
   {cfg_o[30]}                  0.0
   {cfg_o[31]}                  0.0
   {cfg_o[32]}                  0.0
-  {cfg_o[33]}                230.0
-  {cfg_o[34]}                240.0
-  {cfg_o[35]}                245.0
+  {cfg_o[33]}                245.0
+  {cfg_o[34]}                245.0
+  {cfg_o[35]}                255.0
   {cfg_o[36]}                265.0
-  {cfg_o[37]}                245.0
-  {cfg_o[38]}                265.0
+  {cfg_o[37]}                240.0
+  {cfg_o[38]}                255.0
   {cfg_o[39]}                255.0
   {cfg_o[40]}                245.0
   {cfg_o[41]}                245.0
   {cfg_o[42]}                245.0
   {cfg_o[43]}                245.0
-  {cfg_o[44]}                255.0
-  {cfg_o[45]}                240.0
+  {cfg_o[44]}                265.0
+  {cfg_o[45]}                245.0
   {cfg_o[46]}                245.0
   {cfg_o[47]}                245.0
   {cfg_o[48]}                245.0
-  {cfg_o[49]}                245.0
-  {cfg_o[50]}                250.0
-  {cfg_o[51]}                240.0
-  {cfg_o[52]}                255.0
+  {cfg_o[49]}                255.0
+  {cfg_o[50]}                260.0
+  {cfg_o[51]}                245.0
+  {cfg_o[52]}                240.0
   {cfg_o[53]}                255.0
-  {cfg_o[54]}                255.0
-  {cfg_o[55]}                245.0
-  {cfg_o[56]}                255.0
+  {cfg_o[54]}                260.0
+  {cfg_o[55]}                220.0
+  {cfg_o[56]}                250.0
   {cfg_o[57]}                245.0
   {cfg_o[58]}                255.0
   {cfg_o[59]}                245.0
-  {cfg_o[60]}                275.0
+  {cfg_o[60]}                265.0
   {cfg_o[61]}                250.0
   {cfg_o[62]}                  0.0
   {cfg_o[63]}                  0.0
@@ -3346,79 +3346,79 @@ dict set asu_budgets asu_csr {
   {cfg_o[66]}                  0.0
   {cfg_o[67]}                  0.0
   {cfg_o[68]}                200.0
-  {cfg_o[69]}                210.0
-  {cfg_o[70]}                210.0
-  {cfg_o[71]}                180.0
-  {cfg_o[72]}                195.0
-  {cfg_o[73]}                210.0
-  {cfg_o[74]}                185.0
-  {cfg_o[75]}                185.0
-  {cfg_o[76]}                195.0
-  {cfg_o[77]}                190.0
-  {cfg_o[78]}                195.0
-  {cfg_o[79]}                185.0
-  {cfg_o[80]}                195.0
-  {cfg_o[81]}                185.0
-  {cfg_o[82]}                180.0
-  {cfg_o[83]}                185.0
-  {cfg_o[84]}                190.0
+  {cfg_o[69]}                200.0
+  {cfg_o[70]}                190.0
+  {cfg_o[71]}                190.0
+  {cfg_o[72]}                190.0
+  {cfg_o[73]}                200.0
+  {cfg_o[74]}                190.0
+  {cfg_o[75]}                205.0
+  {cfg_o[76]}                205.0
+  {cfg_o[77]}                205.0
+  {cfg_o[78]}                205.0
+  {cfg_o[79]}                190.0
+  {cfg_o[80]}                205.0
+  {cfg_o[81]}                190.0
+  {cfg_o[82]}                190.0
+  {cfg_o[83]}                190.0
+  {cfg_o[84]}                200.0
   {cfg_o[85]}                200.0
   {cfg_o[86]}                190.0
   {cfg_o[87]}                190.0
   {cfg_o[88]}                190.0
-  {cfg_o[89]}                190.0
-  {cfg_o[90]}                190.0
+  {cfg_o[89]}                205.0
+  {cfg_o[90]}                205.0
   {cfg_o[91]}                190.0
   {cfg_o[92]}                190.0
   {cfg_o[93]}                200.0
   {cfg_o[94]}                205.0
-  {cfg_o[95]}                200.0
-  {cfg_o[96]}                215.0
+  {cfg_o[95]}                185.0
+  {cfg_o[96]}                220.0
   {cfg_o[97]}                205.0
-  {cfg_o[98]}                210.0
+  {cfg_o[98]}                205.0
   {cfg_o[99]}                205.0
-  {cfg_o[100]}               200.0
-  {cfg_o[101]}               210.0
+  {cfg_o[100]}               205.0
+  {cfg_o[101]}               205.0
   {cfg_o[102]}                 0.0
   {cfg_o[103]}                 0.0
   {cfg_o[104]}                 0.0
   {cfg_o[105]}                 0.0
   {cfg_o[106]}                 0.0
   {cfg_o[107]}                 0.0
-  {cfg_o[108]}               190.0
+  {cfg_o[108]}               200.0
   {cfg_o[109]}               200.0
-  {cfg_o[110]}               205.0
+  {cfg_o[110]}               190.0
   {cfg_o[111]}               190.0
-  {cfg_o[112]}               185.0
-  {cfg_o[113]}               200.0
-  {cfg_o[114]}               185.0
-  {cfg_o[115]}               190.0
-  {cfg_o[116]}               205.0
-  {cfg_o[117]}               190.0
-  {cfg_o[118]}               215.0
-  {cfg_o[119]}               205.0
-  {cfg_o[120]}               205.0
+  {cfg_o[112]}               190.0
+  {cfg_o[113]}               190.0
+  {cfg_o[114]}               190.0
+  {cfg_o[115]}               205.0
+  {cfg_o[116]}               200.0
+  {cfg_o[117]}               200.0
+  {cfg_o[118]}               205.0
+  {cfg_o[119]}               190.0
+  {cfg_o[120]}               200.0
   {cfg_o[121]}               190.0
   {cfg_o[122]}               190.0
   {cfg_o[123]}               190.0
-  {cfg_o[124]}               190.0
-  {cfg_o[125]}               205.0
+  {cfg_o[124]}               205.0
+  {cfg_o[125]}               200.0
   {cfg_o[126]}               190.0
   {cfg_o[127]}               190.0
   {cfg_o[128]}               190.0
-  {cfg_o[129]}               190.0
-  {cfg_o[130]}               190.0
+  {cfg_o[129]}               205.0
+  {cfg_o[130]}               205.0
   {cfg_o[131]}               195.0
-  {cfg_o[132]}               190.0
-  {cfg_o[133]}               205.0
-  {cfg_o[134]}               185.0
+  {cfg_o[132]}               195.0
+  {cfg_o[133]}               200.0
+  {cfg_o[134]}               205.0
   {cfg_o[135]}               200.0
-  {cfg_o[136]}               215.0
-  {cfg_o[137]}               200.0
-  {cfg_o[138]}               180.0
-  {cfg_o[139]}               190.0
-  {cfg_o[140]}               185.0
-  {cfg_o[141]}               190.0
+  {cfg_o[136]}               225.0
+  {cfg_o[137]}               205.0
+  {cfg_o[138]}               205.0
+  {cfg_o[139]}               205.0
+  {cfg_o[140]}               205.0
+  {cfg_o[141]}               210.0
   cluster_id_i               380.0
   {err_i[0]}                 550.0
   {err_i[1]}                 550.0
@@ -3478,14 +3478,14 @@ dict set asu_budgets asu_csr {
   {err_i[55]}                  0.0
   {err_i[56]}                  0.0
   {err_i[57]}                  0.0
-  {err_i[58]}                210.0
+  {err_i[58]}                205.0
   {err_i[59]}                215.0
-  {err_i[60]}                215.0
+  {err_i[60]}                220.0
   {err_i[61]}                220.0
-  {err_i[62]}                275.0
-  {err_i[63]}                265.0
-  {err_i[64]}                260.0
-  {err_i[65]}                285.0
+  {err_i[62]}                255.0
+  {err_i[63]}                260.0
+  {err_i[64]}                255.0
+  {err_i[65]}                265.0
   {err_i[66]}                765.0
   {err_i[67]}                765.0
   {err_i[68]}                765.0
@@ -3620,7 +3620,7 @@ dict set asu_budgets asu_csr {
   {err_i[197]}               910.0
   {err_i[198]}               910.0
   {err_i[199]}               910.0
-  {err_i[200]}               905.0
+  {err_i[200]}               910.0
   {err_i[201]}               910.0
   {err_i[202]}               910.0
   {err_i[203]}               910.0
@@ -3653,32 +3653,32 @@ dict set asu_budgets asu_csr {
   {err_i[230]}               685.0
   {err_i[231]}               815.0
   {err_i[232]}               815.0
-  {err_i[233]}               795.0
+  {err_i[233]}               810.0
   {err_i[234]}               790.0
   {err_i[235]}               790.0
-  {err_i[236]}               810.0
-  {err_i[237]}               810.0
+  {err_i[236]}               790.0
+  {err_i[237]}               805.0
   {err_i[238]}               790.0
   {err_i[239]}               790.0
   {err_i[240]}               790.0
   {err_i[241]}               790.0
-  {err_i[242]}               790.0
+  {err_i[242]}               810.0
   {err_i[243]}               790.0
   {err_i[244]}               790.0
   {err_i[245]}               790.0
   {err_i[246]}               790.0
-  {err_i[247]}               790.0
-  {err_i[248]}               790.0
+  {err_i[247]}               810.0
+  {err_i[248]}               810.0
   {err_i[249]}               790.0
   {err_i[250]}               790.0
   {err_i[251]}               790.0
-  {err_i[252]}               790.0
+  {err_i[252]}               805.0
   {err_i[253]}               790.0
   {err_i[254]}               790.0
-  {err_i[255]}               795.0
+  {err_i[255]}               790.0
   {err_i[256]}               790.0
   {err_i[257]}               790.0
-  {err_i[258]}               805.0
+  {err_i[258]}               790.0
   {err_i[259]}               795.0
   {err_i[260]}                 0.0
   {err_i[261]}               700.0
@@ -3695,75 +3695,75 @@ dict set asu_budgets asu_csr {
   {err_i[272]}                 0.0
   {err_i[273]}                 0.0
   {err_i[274]}               855.0
-  {err_valid_i[0]}           265.0
-  {err_valid_i[1]}           260.0
-  {err_valid_i[2]}           315.0
-  {err_valid_i[3]}           265.0
+  {err_valid_i[0]}           345.0
+  {err_valid_i[1]}           345.0
+  {err_valid_i[2]}           345.0
+  {err_valid_i[3]}           340.0
   {err_valid_i[4]}           340.0
   flush_busy_i               315.0
   flush_o                    185.0
-  idle_i                    1260.0
-  init_busy_i                370.0
+  idle_i                    1200.0
+  init_busy_i                375.0
   irq_error_o               1500.0
   irq_threshold_o           1500.0
-  {link_cfg_write_data_o[0]}   225.0
-  {link_cfg_write_data_o[1]}   225.0
+  {link_cfg_write_data_o[0]}   220.0
+  {link_cfg_write_data_o[1]}   230.0
   {link_cfg_write_data_o[2]}   230.0
   {link_cfg_write_data_o[3]}   240.0
-  {link_cfg_write_data_o[4]}   170.0
+  {link_cfg_write_data_o[4]}   175.0
   {link_cfg_write_data_o[5]}   175.0
   {link_cfg_write_data_o[6]}   170.0
   {link_cfg_write_data_o[7]}   190.0
   {link_cfg_write_data_o[8]}   195.0
-  {link_cfg_write_data_o[9]}   180.0
+  {link_cfg_write_data_o[9]}   185.0
   {link_cfg_write_data_o[10]}   185.0
-  link_cfg_write_done_i     1685.0
-  {link_cfg_write_index_o[0]}   185.0
+  link_cfg_write_done_i      175.0
+  {link_cfg_write_index_o[0]}   175.0
   {link_cfg_write_index_o[1]}   180.0
-  {link_cfg_write_index_o[2]}   180.0
-  {link_cfg_write_index_o[3]}   175.0
-  {link_cfg_write_keep_o[0]}   225.0
-  {link_cfg_write_keep_o[1]}   300.0
-  {link_cfg_write_keep_o[2]}   295.0
-  {link_cfg_write_keep_o[3]}   295.0
+  {link_cfg_write_index_o[2]}   175.0
+  {link_cfg_write_index_o[3]}   185.0
+  {link_cfg_write_keep_o[0]}   220.0
+  {link_cfg_write_keep_o[1]}   295.0
+  {link_cfg_write_keep_o[2]}   290.0
+  {link_cfg_write_keep_o[3]}   290.0
   {link_cfg_write_keep_o[4]}   175.0
-  {link_cfg_write_keep_o[5]}   225.0
+  {link_cfg_write_keep_o[5]}   235.0
   {link_cfg_write_keep_o[6]}   225.0
-  {link_cfg_write_keep_o[7]}   250.0
-  {link_cfg_write_keep_o[8]}   175.0
-  {link_cfg_write_keep_o[9]}   235.0
-  {link_cfg_write_keep_o[10]}   245.0
-  link_cfg_write_o           240.0
-  link_cfg_write_refused_i  1755.0
-  {link_reg_cfg_i[0]}       1160.0
-  {link_reg_cfg_i[1]}       1125.0
-  {link_reg_cfg_i[2]}       1170.0
-  {link_reg_cfg_i[3]}       1170.0
-  {link_reg_cfg_i[4]}       1010.0
-  {link_reg_cfg_i[5]}       1130.0
+  {link_cfg_write_keep_o[7]}   245.0
+  {link_cfg_write_keep_o[8]}   185.0
+  {link_cfg_write_keep_o[9]}   240.0
+  {link_cfg_write_keep_o[10]}   265.0
+  link_cfg_write_o           250.0
+  link_cfg_write_refused_i   720.0
+  {link_reg_cfg_i[0]}       1220.0
+  {link_reg_cfg_i[1]}       1270.0
+  {link_reg_cfg_i[2]}       1195.0
+  {link_reg_cfg_i[3]}       1145.0
+  {link_reg_cfg_i[4]}       1095.0
+  {link_reg_cfg_i[5]}       1080.0
   {link_reg_cfg_i[6]}       1095.0
-  {link_reg_cfg_i[7]}       1080.0
-  {link_reg_cfg_i[8]}       1040.0
-  {link_reg_cfg_i[9]}       1125.0
-  {link_reg_cfg_i[10]}      1170.0
-  {link_reg_index_o[0]}      295.0
-  {link_reg_index_o[1]}      310.0
-  {link_reg_index_o[2]}      350.0
-  {link_reg_index_o[3]}      375.0
-  {link_reg_state_i[0]}     1165.0
-  {link_reg_state_i[1]}     1265.0
-  {link_reg_state_i[2]}     1160.0
-  {link_reg_state_i[3]}     1185.0
-  {link_reg_state_i[4]}      975.0
-  {link_reg_state_i[5]}     1085.0
-  {link_reg_state_i[6]}     1150.0
-  {link_reg_state_i[7]}     1040.0
-  {link_reg_state_i[8]}     1035.0
-  {link_reg_state_i[9]}     1125.0
-  {link_reg_state_i[10]}    1090.0
-  {link_reg_state_i[11]}    1075.0
-  {link_reg_state_i[12]}    1170.0
-  obj_cmd_done_i             415.0
+  {link_reg_cfg_i[7]}       1125.0
+  {link_reg_cfg_i[8]}       1075.0
+  {link_reg_cfg_i[9]}       1040.0
+  {link_reg_cfg_i[10]}      1045.0
+  {link_reg_index_o[0]}      280.0
+  {link_reg_index_o[1]}      335.0
+  {link_reg_index_o[2]}      360.0
+  {link_reg_index_o[3]}      355.0
+  {link_reg_state_i[0]}     1240.0
+  {link_reg_state_i[1]}     1210.0
+  {link_reg_state_i[2]}     1165.0
+  {link_reg_state_i[3]}     1165.0
+  {link_reg_state_i[4]}     1115.0
+  {link_reg_state_i[5]}     1050.0
+  {link_reg_state_i[6]}     1065.0
+  {link_reg_state_i[7]}     1120.0
+  {link_reg_state_i[8]}     1045.0
+  {link_reg_state_i[9]}     1060.0
+  {link_reg_state_i[10]}    1065.0
+  {link_reg_state_i[11]}    1160.0
+  {link_reg_state_i[12]}    1090.0
+  obj_cmd_done_i             390.0
   {obj_cmd_o[0]}            1050.0
   {obj_cmd_o[1]}            1050.0
   {obj_cmd_o[2]}            1050.0
@@ -3888,7 +3888,7 @@ dict set asu_budgets asu_csr {
   {obj_cmd_o[121]}           280.0
   {obj_cmd_o[122]}           265.0
   {obj_cmd_o[123]}           475.0
-  obj_cmd_ready_i           1245.0
+  obj_cmd_ready_i           1215.0
   {obj_cmd_state_i[0]}      1120.0
   {obj_cmd_state_i[1]}      1120.0
   {obj_cmd_state_i[2]}      1120.0
@@ -3906,38 +3906,38 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[14]}     1120.0
   {obj_cmd_state_i[15]}     1120.0
   {obj_cmd_state_i[16]}      975.0
-  {obj_cmd_state_i[17]}      935.0
-  {obj_cmd_state_i[18]}      940.0
+  {obj_cmd_state_i[17]}      830.0
+  {obj_cmd_state_i[18]}      965.0
   {obj_cmd_state_i[19]}      975.0
-  {obj_cmd_state_i[20]}      850.0
+  {obj_cmd_state_i[20]}      975.0
   {obj_cmd_state_i[21]}      935.0
-  {obj_cmd_state_i[22]}      935.0
-  {obj_cmd_state_i[23]}      935.0
-  {obj_cmd_state_i[24]}      905.0
-  {obj_cmd_state_i[25]}      985.0
-  {obj_cmd_state_i[26]}      780.0
-  {obj_cmd_state_i[27]}      860.0
-  {obj_cmd_state_i[28]}      985.0
-  {obj_cmd_state_i[29]}      985.0
-  {obj_cmd_state_i[30]}      985.0
-  {obj_cmd_state_i[31]}     1065.0
-  {obj_cmd_state_i[32]}     1010.0
-  {obj_cmd_state_i[33]}     1010.0
-  {obj_cmd_state_i[34]}      985.0
-  {obj_cmd_state_i[35]}      985.0
-  {obj_cmd_state_i[36]}      985.0
-  {obj_cmd_state_i[37]}     1010.0
-  {obj_cmd_state_i[38]}     1010.0
-  {obj_cmd_state_i[39]}     1010.0
-  {obj_cmd_state_i[40]}     1080.0
-  {obj_cmd_state_i[41]}      990.0
-  {obj_cmd_state_i[42]}      990.0
-  {obj_cmd_state_i[43]}     1020.0
+  {obj_cmd_state_i[22]}      975.0
+  {obj_cmd_state_i[23]}      600.0
+  {obj_cmd_state_i[24]}     1070.0
+  {obj_cmd_state_i[25]}      935.0
+  {obj_cmd_state_i[26]}      835.0
+  {obj_cmd_state_i[27]}      830.0
+  {obj_cmd_state_i[28]}      965.0
+  {obj_cmd_state_i[29]}      970.0
+  {obj_cmd_state_i[30]}      975.0
+  {obj_cmd_state_i[31]}      830.0
+  {obj_cmd_state_i[32]}      960.0
+  {obj_cmd_state_i[33]}     1140.0
+  {obj_cmd_state_i[34]}      990.0
+  {obj_cmd_state_i[35]}     1005.0
+  {obj_cmd_state_i[36]}     1005.0
+  {obj_cmd_state_i[37]}     1005.0
+  {obj_cmd_state_i[38]}     1005.0
+  {obj_cmd_state_i[39]}      990.0
+  {obj_cmd_state_i[40]}      930.0
+  {obj_cmd_state_i[41]}      960.0
+  {obj_cmd_state_i[42]}      930.0
+  {obj_cmd_state_i[43]}      930.0
   {obj_cmd_state_i[44]}      990.0
   {obj_cmd_state_i[45]}      990.0
   {obj_cmd_state_i[46]}      990.0
-  {obj_cmd_state_i[47]}     1010.0
-  {obj_cmd_state_i[48]}      990.0
+  {obj_cmd_state_i[47]}      930.0
+  {obj_cmd_state_i[48]}     1005.0
   {obj_cmd_state_i[49]}      990.0
   {obj_cmd_state_i[50]}      990.0
   {obj_cmd_state_i[51]}      990.0
@@ -3952,24 +3952,24 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[60]}      990.0
   {obj_cmd_state_i[61]}      990.0
   {obj_cmd_state_i[62]}      990.0
-  {obj_cmd_state_i[63]}      985.0
-  {obj_cmd_state_i[64]}      990.0
-  {obj_cmd_state_i[65]}     1010.0
+  {obj_cmd_state_i[63]}      990.0
+  {obj_cmd_state_i[64]}      960.0
+  {obj_cmd_state_i[65]}     1140.0
   {obj_cmd_state_i[66]}      985.0
-  {obj_cmd_state_i[67]}      990.0
-  {obj_cmd_state_i[68]}      990.0
+  {obj_cmd_state_i[67]}     1140.0
+  {obj_cmd_state_i[68]}     1005.0
   {obj_cmd_state_i[69]}     1010.0
   {obj_cmd_state_i[70]}     1010.0
-  {obj_cmd_state_i[71]}     1010.0
-  {obj_cmd_state_i[72]}     1135.0
-  {obj_cmd_state_i[73]}      990.0
-  {obj_cmd_state_i[74]}      985.0
-  {obj_cmd_state_i[75]}     1020.0
-  {obj_cmd_state_i[76]}      990.0
-  {obj_cmd_state_i[77]}      990.0
-  {obj_cmd_state_i[78]}      990.0
-  {obj_cmd_state_i[79]}     1010.0
-  {obj_cmd_state_i[80]}      990.0
+  {obj_cmd_state_i[71]}      990.0
+  {obj_cmd_state_i[72]}      930.0
+  {obj_cmd_state_i[73]}      960.0
+  {obj_cmd_state_i[74]}      930.0
+  {obj_cmd_state_i[75]}      930.0
+  {obj_cmd_state_i[76]}      985.0
+  {obj_cmd_state_i[77]}      985.0
+  {obj_cmd_state_i[78]}      985.0
+  {obj_cmd_state_i[79]}      930.0
+  {obj_cmd_state_i[80]}     1010.0
   {obj_cmd_state_i[81]}      990.0
   {obj_cmd_state_i[82]}      990.0
   {obj_cmd_state_i[83]}      990.0
@@ -3985,23 +3985,23 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[93]}      990.0
   {obj_cmd_state_i[94]}      990.0
   {obj_cmd_state_i[95]}      990.0
-  {obj_cmd_state_i[96]}      990.0
-  {obj_cmd_state_i[97]}     1010.0
-  {obj_cmd_state_i[98]}      985.0
-  {obj_cmd_state_i[99]}      990.0
-  {obj_cmd_state_i[100]}     990.0
+  {obj_cmd_state_i[96]}      960.0
+  {obj_cmd_state_i[97]}     1140.0
+  {obj_cmd_state_i[98]}      990.0
+  {obj_cmd_state_i[99]}     1010.0
+  {obj_cmd_state_i[100]}    1010.0
   {obj_cmd_state_i[101]}    1010.0
   {obj_cmd_state_i[102]}    1010.0
-  {obj_cmd_state_i[103]}    1010.0
-  {obj_cmd_state_i[104]}    1135.0
-  {obj_cmd_state_i[105]}     990.0
-  {obj_cmd_state_i[106]}     990.0
-  {obj_cmd_state_i[107]}    1020.0
+  {obj_cmd_state_i[103]}     990.0
+  {obj_cmd_state_i[104]}     930.0
+  {obj_cmd_state_i[105]}     960.0
+  {obj_cmd_state_i[106]}     930.0
+  {obj_cmd_state_i[107]}     930.0
   {obj_cmd_state_i[108]}     990.0
   {obj_cmd_state_i[109]}     990.0
   {obj_cmd_state_i[110]}     985.0
-  {obj_cmd_state_i[111]}    1010.0
-  {obj_cmd_state_i[112]}     990.0
+  {obj_cmd_state_i[111]}     930.0
+  {obj_cmd_state_i[112]}    1010.0
   {obj_cmd_state_i[113]}     990.0
   {obj_cmd_state_i[114]}     985.0
   {obj_cmd_state_i[115]}     990.0
@@ -4014,54 +4014,54 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[122]}     990.0
   {obj_cmd_state_i[123]}     990.0
   {obj_cmd_state_i[124]}     990.0
-  {obj_cmd_state_i[125]}     985.0
-  {obj_cmd_state_i[126]}     985.0
+  {obj_cmd_state_i[125]}     990.0
+  {obj_cmd_state_i[126]}     990.0
   {obj_cmd_state_i[127]}     990.0
   {obj_cmd_state_i[128]}    1165.0
   {obj_cmd_state_i[129]}    1165.0
-  {obj_cmd_state_i[130]}     565.0
-  {obj_cmd_state_i[131]}     570.0
-  {obj_cmd_state_i[132]}     585.0
+  {obj_cmd_state_i[130]}     510.0
+  {obj_cmd_state_i[131]}     510.0
+  {obj_cmd_state_i[132]}     530.0
   {obj_cmd_state_i[133]}    1165.0
   obj_cmd_valid_o            320.0
   parity_inject_done_i       690.0
-  parity_inject_o           1195.0
+  parity_inject_o           1200.0
   rst_ni                     187.6
-  {thresh_obj_i[0]}          340.0
-  {thresh_obj_i[1]}          385.0
-  {thresh_obj_i[2]}          390.0
-  {thresh_obj_i[3]}          385.0
-  {thresh_obj_i[4]}          375.0
-  {thresh_obj_i[5]}          330.0
-  {thresh_obj_i[6]}          340.0
-  {thresh_obj_i[7]}          385.0
-  thresh_valid_i             270.0
+  {thresh_obj_i[0]}          370.0
+  {thresh_obj_i[1]}          340.0
+  {thresh_obj_i[2]}          340.0
+  {thresh_obj_i[3]}          330.0
+  {thresh_obj_i[4]}          330.0
+  {thresh_obj_i[5]}          335.0
+  {thresh_obj_i[6]}          320.0
+  {thresh_obj_i[7]}          370.0
+  thresh_valid_i             280.0
   tick_o                     320.0
 }
 
 dict set asu_budgets asu_sobj {
-  {cfg_i[0]}                 430.0
-  {cfg_i[1]}                1020.0
-  {cfg_i[2]}                1060.0
-  {cfg_i[3]}                 990.0
-  {cfg_i[4]}                1040.0
-  {cfg_i[5]}                 990.0
-  {cfg_i[6]}                 415.0
-  {cfg_i[7]}                 990.0
-  {cfg_i[8]}                1010.0
-  {cfg_i[9]}                 875.0
-  {cfg_i[10]}                450.0
-  {cfg_i[11]}               1025.0
-  {cfg_i[12]}               1065.0
-  {cfg_i[13]}                470.0
-  {cfg_i[14]}                875.0
-  {cfg_i[15]}                990.0
+  {cfg_i[0]}                 938.0
+  {cfg_i[1]}                1175.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 905.0
+  {cfg_i[4]}                 900.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                1160.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}               1160.0
+  {cfg_i[11]}               1160.0
+  {cfg_i[12]}               1010.0
+  {cfg_i[13]}               1035.0
+  {cfg_i[14]}               1010.0
+  {cfg_i[15]}               1180.0
   {cfg_i[16]}                265.0
-  {cfg_i[17]}                255.0
-  {cfg_i[18]}                255.0
-  {cfg_i[19]}                260.0
+  {cfg_i[17]}                230.0
+  {cfg_i[18]}                260.0
+  {cfg_i[19]}                255.0
   {cfg_i[20]}                255.0
-  {cfg_i[21]}                275.0
+  {cfg_i[21]}                270.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -4073,34 +4073,34 @@ dict set asu_budgets asu_sobj {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                240.0
-  {cfg_i[35]}                245.0
+  {cfg_i[33]}                245.0
+  {cfg_i[34]}                245.0
+  {cfg_i[35]}                255.0
   {cfg_i[36]}                265.0
-  {cfg_i[37]}                245.0
-  {cfg_i[38]}                265.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                255.0
   {cfg_i[39]}                255.0
   {cfg_i[40]}                245.0
   {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
-  {cfg_i[44]}                255.0
-  {cfg_i[45]}                240.0
+  {cfg_i[44]}                265.0
+  {cfg_i[45]}                245.0
   {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
-  {cfg_i[49]}                245.0
-  {cfg_i[50]}                250.0
-  {cfg_i[51]}                240.0
-  {cfg_i[52]}                255.0
+  {cfg_i[49]}                255.0
+  {cfg_i[50]}                260.0
+  {cfg_i[51]}                245.0
+  {cfg_i[52]}                240.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                255.0
-  {cfg_i[55]}                245.0
-  {cfg_i[56]}                255.0
+  {cfg_i[54]}                260.0
+  {cfg_i[55]}                220.0
+  {cfg_i[56]}                250.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                275.0
+  {cfg_i[60]}                265.0
   {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -4109,80 +4109,80 @@ dict set asu_budgets asu_sobj {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                200.0
-  {cfg_i[69]}                210.0
-  {cfg_i[70]}                210.0
-  {cfg_i[71]}                180.0
-  {cfg_i[72]}                195.0
-  {cfg_i[73]}                210.0
-  {cfg_i[74]}                185.0
-  {cfg_i[75]}                185.0
-  {cfg_i[76]}                195.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                195.0
-  {cfg_i[79]}                185.0
-  {cfg_i[80]}                195.0
-  {cfg_i[81]}                185.0
-  {cfg_i[82]}                180.0
-  {cfg_i[83]}                185.0
-  {cfg_i[84]}                190.0
+  {cfg_i[69]}                200.0
+  {cfg_i[70]}                190.0
+  {cfg_i[71]}                190.0
+  {cfg_i[72]}                190.0
+  {cfg_i[73]}                200.0
+  {cfg_i[74]}                190.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                205.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                205.0
+  {cfg_i[79]}                190.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                190.0
+  {cfg_i[82]}                190.0
+  {cfg_i[83]}                190.0
+  {cfg_i[84]}                200.0
   {cfg_i[85]}                200.0
   {cfg_i[86]}                190.0
   {cfg_i[87]}                190.0
   {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
   {cfg_i[91]}                190.0
   {cfg_i[92]}                190.0
   {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                200.0
-  {cfg_i[96]}                215.0
+  {cfg_i[95]}                185.0
+  {cfg_i[96]}                220.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                210.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               200.0
-  {cfg_i[101]}               210.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               190.0
+  {cfg_i[108]}               200.0
   {cfg_i[109]}               200.0
-  {cfg_i[110]}               205.0
+  {cfg_i[110]}               190.0
   {cfg_i[111]}               190.0
-  {cfg_i[112]}               185.0
-  {cfg_i[113]}               200.0
-  {cfg_i[114]}               185.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               215.0
-  {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
+  {cfg_i[112]}               190.0
+  {cfg_i[113]}               190.0
+  {cfg_i[114]}               190.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               200.0
+  {cfg_i[117]}               200.0
+  {cfg_i[118]}               205.0
+  {cfg_i[119]}               190.0
+  {cfg_i[120]}               200.0
   {cfg_i[121]}               190.0
   {cfg_i[122]}               190.0
   {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               200.0
   {cfg_i[126]}               190.0
   {cfg_i[127]}               190.0
   {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
   {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               205.0
-  {cfg_i[134]}               185.0
+  {cfg_i[132]}               195.0
+  {cfg_i[133]}               200.0
+  {cfg_i[134]}               205.0
   {cfg_i[135]}               200.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               180.0
-  {cfg_i[139]}               190.0
-  {cfg_i[140]}               185.0
-  {cfg_i[141]}               190.0
-  cmd_done_o                 415.0
+  {cfg_i[136]}               225.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               205.0
+  {cfg_i[141]}               210.0
+  cmd_done_o                 390.0
   {cmd_i[0]}                1050.0
   {cmd_i[1]}                1050.0
   {cmd_i[2]}                1050.0
@@ -4307,7 +4307,7 @@ dict set asu_budgets asu_sobj {
   {cmd_i[121]}               280.0
   {cmd_i[122]}               265.0
   {cmd_i[123]}               475.0
-  cmd_ready_o               1245.0
+  cmd_ready_o               1215.0
   {cmd_state_o[0]}          1120.0
   {cmd_state_o[1]}          1120.0
   {cmd_state_o[2]}          1120.0
@@ -4325,38 +4325,38 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[14]}         1120.0
   {cmd_state_o[15]}         1120.0
   {cmd_state_o[16]}          975.0
-  {cmd_state_o[17]}          935.0
-  {cmd_state_o[18]}          940.0
+  {cmd_state_o[17]}          830.0
+  {cmd_state_o[18]}          965.0
   {cmd_state_o[19]}          975.0
-  {cmd_state_o[20]}          850.0
+  {cmd_state_o[20]}          975.0
   {cmd_state_o[21]}          935.0
-  {cmd_state_o[22]}          935.0
-  {cmd_state_o[23]}          935.0
-  {cmd_state_o[24]}          905.0
-  {cmd_state_o[25]}          985.0
-  {cmd_state_o[26]}          780.0
-  {cmd_state_o[27]}          860.0
-  {cmd_state_o[28]}          985.0
-  {cmd_state_o[29]}          985.0
-  {cmd_state_o[30]}          985.0
-  {cmd_state_o[31]}         1065.0
-  {cmd_state_o[32]}         1010.0
-  {cmd_state_o[33]}         1010.0
-  {cmd_state_o[34]}          985.0
-  {cmd_state_o[35]}          985.0
-  {cmd_state_o[36]}          985.0
-  {cmd_state_o[37]}         1010.0
-  {cmd_state_o[38]}         1010.0
-  {cmd_state_o[39]}         1010.0
-  {cmd_state_o[40]}         1080.0
-  {cmd_state_o[41]}          990.0
-  {cmd_state_o[42]}          990.0
-  {cmd_state_o[43]}         1020.0
+  {cmd_state_o[22]}          975.0
+  {cmd_state_o[23]}          600.0
+  {cmd_state_o[24]}         1070.0
+  {cmd_state_o[25]}          935.0
+  {cmd_state_o[26]}          835.0
+  {cmd_state_o[27]}          830.0
+  {cmd_state_o[28]}          965.0
+  {cmd_state_o[29]}          970.0
+  {cmd_state_o[30]}          975.0
+  {cmd_state_o[31]}          830.0
+  {cmd_state_o[32]}          960.0
+  {cmd_state_o[33]}         1140.0
+  {cmd_state_o[34]}          990.0
+  {cmd_state_o[35]}         1005.0
+  {cmd_state_o[36]}         1005.0
+  {cmd_state_o[37]}         1005.0
+  {cmd_state_o[38]}         1005.0
+  {cmd_state_o[39]}          990.0
+  {cmd_state_o[40]}          930.0
+  {cmd_state_o[41]}          960.0
+  {cmd_state_o[42]}          930.0
+  {cmd_state_o[43]}          930.0
   {cmd_state_o[44]}          990.0
   {cmd_state_o[45]}          990.0
   {cmd_state_o[46]}          990.0
-  {cmd_state_o[47]}         1010.0
-  {cmd_state_o[48]}          990.0
+  {cmd_state_o[47]}          930.0
+  {cmd_state_o[48]}         1005.0
   {cmd_state_o[49]}          990.0
   {cmd_state_o[50]}          990.0
   {cmd_state_o[51]}          990.0
@@ -4371,24 +4371,24 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[60]}          990.0
   {cmd_state_o[61]}          990.0
   {cmd_state_o[62]}          990.0
-  {cmd_state_o[63]}          985.0
-  {cmd_state_o[64]}          990.0
-  {cmd_state_o[65]}         1010.0
+  {cmd_state_o[63]}          990.0
+  {cmd_state_o[64]}          960.0
+  {cmd_state_o[65]}         1140.0
   {cmd_state_o[66]}          985.0
-  {cmd_state_o[67]}          990.0
-  {cmd_state_o[68]}          990.0
+  {cmd_state_o[67]}         1140.0
+  {cmd_state_o[68]}         1005.0
   {cmd_state_o[69]}         1010.0
   {cmd_state_o[70]}         1010.0
-  {cmd_state_o[71]}         1010.0
-  {cmd_state_o[72]}         1135.0
-  {cmd_state_o[73]}          990.0
-  {cmd_state_o[74]}          985.0
-  {cmd_state_o[75]}         1020.0
-  {cmd_state_o[76]}          990.0
-  {cmd_state_o[77]}          990.0
-  {cmd_state_o[78]}          990.0
-  {cmd_state_o[79]}         1010.0
-  {cmd_state_o[80]}          990.0
+  {cmd_state_o[71]}          990.0
+  {cmd_state_o[72]}          930.0
+  {cmd_state_o[73]}          960.0
+  {cmd_state_o[74]}          930.0
+  {cmd_state_o[75]}          930.0
+  {cmd_state_o[76]}          985.0
+  {cmd_state_o[77]}          985.0
+  {cmd_state_o[78]}          985.0
+  {cmd_state_o[79]}          930.0
+  {cmd_state_o[80]}         1010.0
   {cmd_state_o[81]}          990.0
   {cmd_state_o[82]}          990.0
   {cmd_state_o[83]}          990.0
@@ -4404,23 +4404,23 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[93]}          990.0
   {cmd_state_o[94]}          990.0
   {cmd_state_o[95]}          990.0
-  {cmd_state_o[96]}          990.0
-  {cmd_state_o[97]}         1010.0
-  {cmd_state_o[98]}          985.0
-  {cmd_state_o[99]}          990.0
-  {cmd_state_o[100]}         990.0
+  {cmd_state_o[96]}          960.0
+  {cmd_state_o[97]}         1140.0
+  {cmd_state_o[98]}          990.0
+  {cmd_state_o[99]}         1010.0
+  {cmd_state_o[100]}        1010.0
   {cmd_state_o[101]}        1010.0
   {cmd_state_o[102]}        1010.0
-  {cmd_state_o[103]}        1010.0
-  {cmd_state_o[104]}        1135.0
-  {cmd_state_o[105]}         990.0
-  {cmd_state_o[106]}         990.0
-  {cmd_state_o[107]}        1020.0
+  {cmd_state_o[103]}         990.0
+  {cmd_state_o[104]}         930.0
+  {cmd_state_o[105]}         960.0
+  {cmd_state_o[106]}         930.0
+  {cmd_state_o[107]}         930.0
   {cmd_state_o[108]}         990.0
   {cmd_state_o[109]}         990.0
   {cmd_state_o[110]}         985.0
-  {cmd_state_o[111]}        1010.0
-  {cmd_state_o[112]}         990.0
+  {cmd_state_o[111]}         930.0
+  {cmd_state_o[112]}        1010.0
   {cmd_state_o[113]}         990.0
   {cmd_state_o[114]}         985.0
   {cmd_state_o[115]}         990.0
@@ -4433,32 +4433,32 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[122]}         990.0
   {cmd_state_o[123]}         990.0
   {cmd_state_o[124]}         990.0
-  {cmd_state_o[125]}         985.0
-  {cmd_state_o[126]}         985.0
+  {cmd_state_o[125]}         990.0
+  {cmd_state_o[126]}         990.0
   {cmd_state_o[127]}         990.0
   {cmd_state_o[128]}        1165.0
   {cmd_state_o[129]}        1165.0
-  {cmd_state_o[130]}         565.0
-  {cmd_state_o[131]}         570.0
-  {cmd_state_o[132]}         585.0
+  {cmd_state_o[130]}         510.0
+  {cmd_state_o[131]}         510.0
+  {cmd_state_o[132]}         530.0
   {cmd_state_o[133]}        1165.0
   cmd_valid_i                320.0
-  {combined_i[0]}           1030.0
-  {combined_i[1]}           1070.0
-  {combined_i[2]}           1095.0
-  {combined_i[3]}           1065.0
-  {combined_i[4]}           1085.0
-  {combined_i[5]}           1110.0
-  {combined_i[6]}           1075.0
-  {combined_i[7]}           1110.0
-  {combined_i[8]}            995.0
-  {combined_i[9]}           1045.0
-  {combined_i[10]}          1125.0
+  {combined_i[0]}           1150.0
+  {combined_i[1]}           1100.0
+  {combined_i[2]}           1145.0
+  {combined_i[3]}           1105.0
+  {combined_i[4]}           1060.0
+  {combined_i[5]}           1115.0
+  {combined_i[6]}           1145.0
+  {combined_i[7]}           1115.0
+  {combined_i[8]}           1160.0
+  {combined_i[9]}           1090.0
+  {combined_i[10]}          1155.0
   {combined_i[11]}          1100.0
-  {combined_i[12]}          1070.0
-  {combined_i[13]}          1140.0
-  {combined_i[14]}          1065.0
-  {combined_i[15]}          1110.0
+  {combined_i[12]}          1150.0
+  {combined_i[13]}          1115.0
+  {combined_i[14]}          1140.0
+  {combined_i[15]}          1115.0
   core_ready_o              1090.0
   {core_req_i[0]}           1190.0
   {core_req_i[1]}           1190.0
@@ -4625,18 +4625,18 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[63]}           1050.0
   {dbl_rsp_o[64]}            540.0
   dbl_rsp_valid_o            325.0
-  dbl_valid_i                295.0
+  dbl_valid_i                290.0
   {err_o[0]}                   0.0
   {err_o[1]}                   0.0
   {err_o[2]}                   0.0
-  {err_o[3]}                 210.0
+  {err_o[3]}                 205.0
   {err_o[4]}                 215.0
-  {err_o[5]}                 215.0
+  {err_o[5]}                 220.0
   {err_o[6]}                 220.0
-  {err_o[7]}                 275.0
-  {err_o[8]}                 265.0
-  {err_o[9]}                 260.0
-  {err_o[10]}                285.0
+  {err_o[7]}                 255.0
+  {err_o[8]}                 260.0
+  {err_o[9]}                 255.0
+  {err_o[10]}                265.0
   {err_o[11]}                765.0
   {err_o[12]}                765.0
   {err_o[13]}                765.0
@@ -4681,26 +4681,26 @@ dict set asu_budgets asu_sobj {
   {err_o[52]}                765.0
   {err_o[53]}                760.0
   {err_o[54]}                760.0
-  err_valid_o                260.0
-  idle_o                    1070.0
-  init_busy_o                370.0
-  {link_event_o[0]}          210.0
-  {link_event_o[1]}          280.0
+  err_valid_o                345.0
+  idle_o                    1055.0
+  init_busy_o                375.0
+  {link_event_o[0]}          235.0
+  {link_event_o[1]}          275.0
   {link_event_o[2]}          290.0
-  {link_event_o[3]}          290.0
-  {link_event_o[4]}          295.0
-  {link_event_o[5]}          225.0
-  link_event_valid_o         235.0
-  {link_op_i[0]}             330.0
-  {link_op_i[1]}             185.0
-  {link_op_i[2]}             185.0
-  {link_op_i[3]}             200.0
-  {link_op_i[4]}             195.0
+  {link_event_o[3]}          305.0
+  {link_event_o[4]}          275.0
+  {link_event_o[5]}          230.0
+  link_event_valid_o         225.0
+  {link_op_i[0]}             340.0
+  {link_op_i[1]}             190.0
+  {link_op_i[2]}             190.0
+  {link_op_i[3]}             195.0
+  {link_op_i[4]}             190.0
   {link_op_i[5]}             180.0
-  link_ready_o              1020.0
-  link_valid_i               290.0
+  link_ready_o              1010.0
+  link_valid_i               250.0
   parity_inject_done_o       690.0
-  parity_inject_i           1195.0
+  parity_inject_i           1200.0
   {rsp_o[0]}                1445.0
   {rsp_o[1]}                1445.0
   {rsp_o[2]}                1445.0
@@ -4780,17 +4780,17 @@ dict set asu_budgets asu_sobj {
   {rsp_o[76]}               1505.0
   {rsp_o[77]}               1445.0
   rsp_ready_i                410.0
-  rsp_valid_o                350.0
+  rsp_valid_o                345.0
   rst_ni                     187.6
-  {thresh_obj_o[0]}          340.0
-  {thresh_obj_o[1]}          385.0
-  {thresh_obj_o[2]}          390.0
-  {thresh_obj_o[3]}          385.0
-  {thresh_obj_o[4]}          375.0
-  {thresh_obj_o[5]}          330.0
-  {thresh_obj_o[6]}          340.0
-  {thresh_obj_o[7]}          385.0
-  thresh_valid_o             270.0
+  {thresh_obj_o[0]}          370.0
+  {thresh_obj_o[1]}          340.0
+  {thresh_obj_o[2]}          340.0
+  {thresh_obj_o[3]}          330.0
+  {thresh_obj_o[4]}          330.0
+  {thresh_obj_o[5]}          335.0
+  {thresh_obj_o[6]}          320.0
+  {thresh_obj_o[7]}          370.0
+  thresh_valid_o             280.0
   {wake_o[0]}               1045.0
   {wake_o[1]}               1045.0
   {wake_o[2]}               1045.0
@@ -4870,7 +4870,7 @@ dict set asu_budgets asu_sobj {
   {wake_o[76]}              1110.0
   {wake_o[77]}              1110.0
   wake_ready_i               255.0
-  wake_valid_o               370.0
+  wake_valid_o               365.0
 }
 
 dict set asu_budgets asu_dma {
@@ -5097,28 +5097,28 @@ dict set asu_budgets asu_dma {
   {axi_w_i[72]}              938.0
   axi_w_ready_o             1400.0
   axi_w_valid_i              380.0
-  {cfg_i[0]}                 430.0
-  {cfg_i[1]}                1020.0
-  {cfg_i[2]}                1060.0
-  {cfg_i[3]}                 990.0
-  {cfg_i[4]}                1040.0
-  {cfg_i[5]}                 990.0
-  {cfg_i[6]}                 415.0
-  {cfg_i[7]}                 990.0
-  {cfg_i[8]}                1010.0
-  {cfg_i[9]}                 875.0
-  {cfg_i[10]}                450.0
-  {cfg_i[11]}               1025.0
-  {cfg_i[12]}               1065.0
-  {cfg_i[13]}                470.0
-  {cfg_i[14]}                875.0
-  {cfg_i[15]}                990.0
+  {cfg_i[0]}                 938.0
+  {cfg_i[1]}                1175.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 905.0
+  {cfg_i[4]}                 900.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                1160.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}               1160.0
+  {cfg_i[11]}               1160.0
+  {cfg_i[12]}               1010.0
+  {cfg_i[13]}               1035.0
+  {cfg_i[14]}               1010.0
+  {cfg_i[15]}               1180.0
   {cfg_i[16]}                265.0
-  {cfg_i[17]}                255.0
-  {cfg_i[18]}                255.0
-  {cfg_i[19]}                260.0
+  {cfg_i[17]}                230.0
+  {cfg_i[18]}                260.0
+  {cfg_i[19]}                255.0
   {cfg_i[20]}                255.0
-  {cfg_i[21]}                275.0
+  {cfg_i[21]}                270.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -5130,34 +5130,34 @@ dict set asu_budgets asu_dma {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                240.0
-  {cfg_i[35]}                245.0
+  {cfg_i[33]}                245.0
+  {cfg_i[34]}                245.0
+  {cfg_i[35]}                255.0
   {cfg_i[36]}                265.0
-  {cfg_i[37]}                245.0
-  {cfg_i[38]}                265.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                255.0
   {cfg_i[39]}                255.0
   {cfg_i[40]}                245.0
   {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
-  {cfg_i[44]}                255.0
-  {cfg_i[45]}                240.0
+  {cfg_i[44]}                265.0
+  {cfg_i[45]}                245.0
   {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
-  {cfg_i[49]}                245.0
-  {cfg_i[50]}                250.0
-  {cfg_i[51]}                240.0
-  {cfg_i[52]}                255.0
+  {cfg_i[49]}                255.0
+  {cfg_i[50]}                260.0
+  {cfg_i[51]}                245.0
+  {cfg_i[52]}                240.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                255.0
-  {cfg_i[55]}                245.0
-  {cfg_i[56]}                255.0
+  {cfg_i[54]}                260.0
+  {cfg_i[55]}                220.0
+  {cfg_i[56]}                250.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                275.0
+  {cfg_i[60]}                265.0
   {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -5166,79 +5166,79 @@ dict set asu_budgets asu_dma {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                200.0
-  {cfg_i[69]}                210.0
-  {cfg_i[70]}                210.0
-  {cfg_i[71]}                180.0
-  {cfg_i[72]}                195.0
-  {cfg_i[73]}                210.0
-  {cfg_i[74]}                185.0
-  {cfg_i[75]}                185.0
-  {cfg_i[76]}                195.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                195.0
-  {cfg_i[79]}                185.0
-  {cfg_i[80]}                195.0
-  {cfg_i[81]}                185.0
-  {cfg_i[82]}                180.0
-  {cfg_i[83]}                185.0
-  {cfg_i[84]}                190.0
+  {cfg_i[69]}                200.0
+  {cfg_i[70]}                190.0
+  {cfg_i[71]}                190.0
+  {cfg_i[72]}                190.0
+  {cfg_i[73]}                200.0
+  {cfg_i[74]}                190.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                205.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                205.0
+  {cfg_i[79]}                190.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                190.0
+  {cfg_i[82]}                190.0
+  {cfg_i[83]}                190.0
+  {cfg_i[84]}                200.0
   {cfg_i[85]}                200.0
   {cfg_i[86]}                190.0
   {cfg_i[87]}                190.0
   {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
   {cfg_i[91]}                190.0
   {cfg_i[92]}                190.0
   {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                200.0
-  {cfg_i[96]}                215.0
+  {cfg_i[95]}                185.0
+  {cfg_i[96]}                220.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                210.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               200.0
-  {cfg_i[101]}               210.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               190.0
+  {cfg_i[108]}               200.0
   {cfg_i[109]}               200.0
-  {cfg_i[110]}               205.0
+  {cfg_i[110]}               190.0
   {cfg_i[111]}               190.0
-  {cfg_i[112]}               185.0
-  {cfg_i[113]}               200.0
-  {cfg_i[114]}               185.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               215.0
-  {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
+  {cfg_i[112]}               190.0
+  {cfg_i[113]}               190.0
+  {cfg_i[114]}               190.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               200.0
+  {cfg_i[117]}               200.0
+  {cfg_i[118]}               205.0
+  {cfg_i[119]}               190.0
+  {cfg_i[120]}               200.0
   {cfg_i[121]}               190.0
   {cfg_i[122]}               190.0
   {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               200.0
   {cfg_i[126]}               190.0
   {cfg_i[127]}               190.0
   {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
   {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               205.0
-  {cfg_i[134]}               185.0
+  {cfg_i[132]}               195.0
+  {cfg_i[133]}               200.0
+  {cfg_i[134]}               205.0
   {cfg_i[135]}               200.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               180.0
-  {cfg_i[139]}               190.0
-  {cfg_i[140]}               185.0
-  {cfg_i[141]}               190.0
+  {cfg_i[136]}               225.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               205.0
+  {cfg_i[141]}               210.0
   dbl_ready_i               1260.0
   {dbl_req_o[0]}            1125.0
   {dbl_req_o[1]}            1225.0
@@ -5347,7 +5347,7 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[63]}           1050.0
   {dbl_rsp_i[64]}            540.0
   dbl_rsp_valid_i            325.0
-  dbl_valid_o                295.0
+  dbl_valid_o                290.0
   {err_o[0]}                 705.0
   {err_o[1]}                 710.0
   {err_o[2]}                 710.0
@@ -5403,9 +5403,9 @@ dict set asu_budgets asu_dma {
   {err_o[52]}                  0.0
   {err_o[53]}                  0.0
   {err_o[54]}                  0.0
-  err_valid_o                315.0
-  idle_o                     655.0
-  init_busy_i                370.0
+  err_valid_o                345.0
+  idle_o                     650.0
+  init_busy_i                375.0
   rst_ni                     187.6
 }
 
@@ -5474,7 +5474,7 @@ dict set asu_budgets asu_mon {
   home_notice_i              380.0
   home_notice_ready_o       1500.0
   home_notice_valid_i        380.0
-  idle_o                    1075.0
+  idle_o                    1070.0
   int_notice_line_i         1570.0
   int_notice_valid_i        1355.0
   resolve_equal_i           1190.0
@@ -5571,28 +5571,28 @@ dict set asu_budgets asu_mon {
 }
 
 dict set asu_budgets asu_link {
-  {cfg_i[0]}                 430.0
-  {cfg_i[1]}                1020.0
-  {cfg_i[2]}                1060.0
-  {cfg_i[3]}                 990.0
-  {cfg_i[4]}                1040.0
-  {cfg_i[5]}                 990.0
-  {cfg_i[6]}                 415.0
-  {cfg_i[7]}                 990.0
-  {cfg_i[8]}                1010.0
-  {cfg_i[9]}                 875.0
-  {cfg_i[10]}                450.0
-  {cfg_i[11]}               1025.0
-  {cfg_i[12]}               1065.0
-  {cfg_i[13]}                470.0
-  {cfg_i[14]}                875.0
-  {cfg_i[15]}                990.0
+  {cfg_i[0]}                 938.0
+  {cfg_i[1]}                1175.0
+  {cfg_i[2]}                 938.0
+  {cfg_i[3]}                 905.0
+  {cfg_i[4]}                 900.0
+  {cfg_i[5]}                 938.0
+  {cfg_i[6]}                 938.0
+  {cfg_i[7]}                 938.0
+  {cfg_i[8]}                1160.0
+  {cfg_i[9]}                 938.0
+  {cfg_i[10]}               1160.0
+  {cfg_i[11]}               1160.0
+  {cfg_i[12]}               1010.0
+  {cfg_i[13]}               1035.0
+  {cfg_i[14]}               1010.0
+  {cfg_i[15]}               1180.0
   {cfg_i[16]}                265.0
-  {cfg_i[17]}                255.0
-  {cfg_i[18]}                255.0
-  {cfg_i[19]}                260.0
+  {cfg_i[17]}                230.0
+  {cfg_i[18]}                260.0
+  {cfg_i[19]}                255.0
   {cfg_i[20]}                255.0
-  {cfg_i[21]}                275.0
+  {cfg_i[21]}                270.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
   {cfg_i[24]}                  0.0
@@ -5604,34 +5604,34 @@ dict set asu_budgets asu_link {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                230.0
-  {cfg_i[34]}                240.0
-  {cfg_i[35]}                245.0
+  {cfg_i[33]}                245.0
+  {cfg_i[34]}                245.0
+  {cfg_i[35]}                255.0
   {cfg_i[36]}                265.0
-  {cfg_i[37]}                245.0
-  {cfg_i[38]}                265.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                255.0
   {cfg_i[39]}                255.0
   {cfg_i[40]}                245.0
   {cfg_i[41]}                245.0
   {cfg_i[42]}                245.0
   {cfg_i[43]}                245.0
-  {cfg_i[44]}                255.0
-  {cfg_i[45]}                240.0
+  {cfg_i[44]}                265.0
+  {cfg_i[45]}                245.0
   {cfg_i[46]}                245.0
   {cfg_i[47]}                245.0
   {cfg_i[48]}                245.0
-  {cfg_i[49]}                245.0
-  {cfg_i[50]}                250.0
-  {cfg_i[51]}                240.0
-  {cfg_i[52]}                255.0
+  {cfg_i[49]}                255.0
+  {cfg_i[50]}                260.0
+  {cfg_i[51]}                245.0
+  {cfg_i[52]}                240.0
   {cfg_i[53]}                255.0
-  {cfg_i[54]}                255.0
-  {cfg_i[55]}                245.0
-  {cfg_i[56]}                255.0
+  {cfg_i[54]}                260.0
+  {cfg_i[55]}                220.0
+  {cfg_i[56]}                250.0
   {cfg_i[57]}                245.0
   {cfg_i[58]}                255.0
   {cfg_i[59]}                245.0
-  {cfg_i[60]}                275.0
+  {cfg_i[60]}                265.0
   {cfg_i[61]}                250.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
@@ -5640,125 +5640,125 @@ dict set asu_budgets asu_link {
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
   {cfg_i[68]}                200.0
-  {cfg_i[69]}                210.0
-  {cfg_i[70]}                210.0
-  {cfg_i[71]}                180.0
-  {cfg_i[72]}                195.0
-  {cfg_i[73]}                210.0
-  {cfg_i[74]}                185.0
-  {cfg_i[75]}                185.0
-  {cfg_i[76]}                195.0
-  {cfg_i[77]}                190.0
-  {cfg_i[78]}                195.0
-  {cfg_i[79]}                185.0
-  {cfg_i[80]}                195.0
-  {cfg_i[81]}                185.0
-  {cfg_i[82]}                180.0
-  {cfg_i[83]}                185.0
-  {cfg_i[84]}                190.0
+  {cfg_i[69]}                200.0
+  {cfg_i[70]}                190.0
+  {cfg_i[71]}                190.0
+  {cfg_i[72]}                190.0
+  {cfg_i[73]}                200.0
+  {cfg_i[74]}                190.0
+  {cfg_i[75]}                205.0
+  {cfg_i[76]}                205.0
+  {cfg_i[77]}                205.0
+  {cfg_i[78]}                205.0
+  {cfg_i[79]}                190.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                190.0
+  {cfg_i[82]}                190.0
+  {cfg_i[83]}                190.0
+  {cfg_i[84]}                200.0
   {cfg_i[85]}                200.0
   {cfg_i[86]}                190.0
   {cfg_i[87]}                190.0
   {cfg_i[88]}                190.0
-  {cfg_i[89]}                190.0
-  {cfg_i[90]}                190.0
+  {cfg_i[89]}                205.0
+  {cfg_i[90]}                205.0
   {cfg_i[91]}                190.0
   {cfg_i[92]}                190.0
   {cfg_i[93]}                200.0
   {cfg_i[94]}                205.0
-  {cfg_i[95]}                200.0
-  {cfg_i[96]}                215.0
+  {cfg_i[95]}                185.0
+  {cfg_i[96]}                220.0
   {cfg_i[97]}                205.0
-  {cfg_i[98]}                210.0
+  {cfg_i[98]}                205.0
   {cfg_i[99]}                205.0
-  {cfg_i[100]}               200.0
-  {cfg_i[101]}               210.0
+  {cfg_i[100]}               205.0
+  {cfg_i[101]}               205.0
   {cfg_i[102]}                 0.0
   {cfg_i[103]}                 0.0
   {cfg_i[104]}                 0.0
   {cfg_i[105]}                 0.0
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
-  {cfg_i[108]}               190.0
+  {cfg_i[108]}               200.0
   {cfg_i[109]}               200.0
-  {cfg_i[110]}               205.0
+  {cfg_i[110]}               190.0
   {cfg_i[111]}               190.0
-  {cfg_i[112]}               185.0
-  {cfg_i[113]}               200.0
-  {cfg_i[114]}               185.0
-  {cfg_i[115]}               190.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               190.0
-  {cfg_i[118]}               215.0
-  {cfg_i[119]}               205.0
-  {cfg_i[120]}               205.0
+  {cfg_i[112]}               190.0
+  {cfg_i[113]}               190.0
+  {cfg_i[114]}               190.0
+  {cfg_i[115]}               205.0
+  {cfg_i[116]}               200.0
+  {cfg_i[117]}               200.0
+  {cfg_i[118]}               205.0
+  {cfg_i[119]}               190.0
+  {cfg_i[120]}               200.0
   {cfg_i[121]}               190.0
   {cfg_i[122]}               190.0
   {cfg_i[123]}               190.0
-  {cfg_i[124]}               190.0
-  {cfg_i[125]}               205.0
+  {cfg_i[124]}               205.0
+  {cfg_i[125]}               200.0
   {cfg_i[126]}               190.0
   {cfg_i[127]}               190.0
   {cfg_i[128]}               190.0
-  {cfg_i[129]}               190.0
-  {cfg_i[130]}               190.0
+  {cfg_i[129]}               205.0
+  {cfg_i[130]}               205.0
   {cfg_i[131]}               195.0
-  {cfg_i[132]}               190.0
-  {cfg_i[133]}               205.0
-  {cfg_i[134]}               185.0
+  {cfg_i[132]}               195.0
+  {cfg_i[133]}               200.0
+  {cfg_i[134]}               205.0
   {cfg_i[135]}               200.0
-  {cfg_i[136]}               215.0
-  {cfg_i[137]}               200.0
-  {cfg_i[138]}               180.0
-  {cfg_i[139]}               190.0
-  {cfg_i[140]}               185.0
-  {cfg_i[141]}               190.0
-  {cfg_write_data_i[0]}      225.0
-  {cfg_write_data_i[1]}      225.0
+  {cfg_i[136]}               225.0
+  {cfg_i[137]}               205.0
+  {cfg_i[138]}               205.0
+  {cfg_i[139]}               205.0
+  {cfg_i[140]}               205.0
+  {cfg_i[141]}               210.0
+  {cfg_write_data_i[0]}      220.0
+  {cfg_write_data_i[1]}      230.0
   {cfg_write_data_i[2]}      230.0
   {cfg_write_data_i[3]}      240.0
-  {cfg_write_data_i[4]}      170.0
+  {cfg_write_data_i[4]}      175.0
   {cfg_write_data_i[5]}      175.0
   {cfg_write_data_i[6]}      170.0
   {cfg_write_data_i[7]}      190.0
   {cfg_write_data_i[8]}      195.0
-  {cfg_write_data_i[9]}      180.0
+  {cfg_write_data_i[9]}      185.0
   {cfg_write_data_i[10]}     185.0
-  cfg_write_done_o          1685.0
-  cfg_write_i                240.0
-  {cfg_write_index_i[0]}     185.0
+  cfg_write_done_o           175.0
+  cfg_write_i                250.0
+  {cfg_write_index_i[0]}     175.0
   {cfg_write_index_i[1]}     180.0
-  {cfg_write_index_i[2]}     180.0
-  {cfg_write_index_i[3]}     175.0
-  {cfg_write_keep_i[0]}      225.0
-  {cfg_write_keep_i[1]}      300.0
-  {cfg_write_keep_i[2]}      295.0
-  {cfg_write_keep_i[3]}      295.0
+  {cfg_write_index_i[2]}     175.0
+  {cfg_write_index_i[3]}     185.0
+  {cfg_write_keep_i[0]}      220.0
+  {cfg_write_keep_i[1]}      295.0
+  {cfg_write_keep_i[2]}      290.0
+  {cfg_write_keep_i[3]}      290.0
   {cfg_write_keep_i[4]}      175.0
-  {cfg_write_keep_i[5]}      225.0
+  {cfg_write_keep_i[5]}      235.0
   {cfg_write_keep_i[6]}      225.0
-  {cfg_write_keep_i[7]}      250.0
-  {cfg_write_keep_i[8]}      175.0
-  {cfg_write_keep_i[9]}      235.0
-  {cfg_write_keep_i[10]}     245.0
-  cfg_write_refused_o       1755.0
+  {cfg_write_keep_i[7]}      245.0
+  {cfg_write_keep_i[8]}      185.0
+  {cfg_write_keep_i[9]}      240.0
+  {cfg_write_keep_i[10]}     265.0
+  cfg_write_refused_o        720.0
   cluster_id_i               380.0
-  {combined_o[0]}           1030.0
-  {combined_o[1]}           1070.0
-  {combined_o[2]}           1095.0
-  {combined_o[3]}           1065.0
-  {combined_o[4]}           1085.0
-  {combined_o[5]}           1110.0
-  {combined_o[6]}           1075.0
-  {combined_o[7]}           1110.0
-  {combined_o[8]}            995.0
-  {combined_o[9]}           1045.0
-  {combined_o[10]}          1125.0
+  {combined_o[0]}           1150.0
+  {combined_o[1]}           1100.0
+  {combined_o[2]}           1145.0
+  {combined_o[3]}           1105.0
+  {combined_o[4]}           1060.0
+  {combined_o[5]}           1115.0
+  {combined_o[6]}           1145.0
+  {combined_o[7]}           1115.0
+  {combined_o[8]}           1160.0
+  {combined_o[9]}           1090.0
+  {combined_o[10]}          1155.0
   {combined_o[11]}          1100.0
-  {combined_o[12]}          1070.0
-  {combined_o[13]}          1140.0
-  {combined_o[14]}          1065.0
-  {combined_o[15]}          1110.0
+  {combined_o[12]}          1150.0
+  {combined_o[13]}          1115.0
+  {combined_o[14]}          1140.0
+  {combined_o[15]}          1115.0
   {err_o[0]}                 940.0
   {err_o[1]}                 945.0
   {err_o[2]}                 945.0
@@ -5794,7 +5794,7 @@ dict set asu_budgets asu_link {
   {err_o[32]}                910.0
   {err_o[33]}                910.0
   {err_o[34]}                910.0
-  {err_o[35]}                905.0
+  {err_o[35]}                910.0
   {err_o[36]}                910.0
   {err_o[37]}                910.0
   {err_o[38]}                910.0
@@ -5827,32 +5827,32 @@ dict set asu_budgets asu_link {
   {err_o[65]}                685.0
   {err_o[66]}                815.0
   {err_o[67]}                815.0
-  {err_o[68]}                795.0
+  {err_o[68]}                810.0
   {err_o[69]}                790.0
   {err_o[70]}                790.0
-  {err_o[71]}                810.0
-  {err_o[72]}                810.0
+  {err_o[71]}                790.0
+  {err_o[72]}                805.0
   {err_o[73]}                790.0
   {err_o[74]}                790.0
   {err_o[75]}                790.0
   {err_o[76]}                790.0
-  {err_o[77]}                790.0
+  {err_o[77]}                810.0
   {err_o[78]}                790.0
   {err_o[79]}                790.0
   {err_o[80]}                790.0
   {err_o[81]}                790.0
-  {err_o[82]}                790.0
-  {err_o[83]}                790.0
+  {err_o[82]}                810.0
+  {err_o[83]}                810.0
   {err_o[84]}                790.0
   {err_o[85]}                790.0
   {err_o[86]}                790.0
-  {err_o[87]}                790.0
+  {err_o[87]}                805.0
   {err_o[88]}                790.0
   {err_o[89]}                790.0
-  {err_o[90]}                795.0
+  {err_o[90]}                790.0
   {err_o[91]}                790.0
   {err_o[92]}                790.0
-  {err_o[93]}                805.0
+  {err_o[93]}                790.0
   {err_o[94]}                795.0
   {err_o[95]}                  0.0
   {err_o[96]}                700.0
@@ -5869,57 +5869,56 @@ dict set asu_budgets asu_link {
   {err_o[107]}                 0.0
   {err_o[108]}                 0.0
   {err_o[109]}               855.0
-  {err_valid_o[0]}           265.0
-  {err_valid_o[1]}           340.0
-  {event_i[0]}               210.0
-  {event_i[1]}               280.0
+  err_valid_o                340.0
+  {event_i[0]}               235.0
+  {event_i[1]}               275.0
   {event_i[2]}               290.0
-  {event_i[3]}               290.0
-  {event_i[4]}               295.0
-  {event_i[5]}               225.0
-  event_valid_i              235.0
-  idle_o                     925.0
+  {event_i[3]}               305.0
+  {event_i[4]}               275.0
+  {event_i[5]}               230.0
+  event_valid_i              225.0
+  idle_o                     930.0
   link_in_i                  380.0
   link_in_ready_o           1500.0
   link_in_valid_i            380.0
   link_out_o                1500.0
   link_out_ready_i           380.0
   link_out_valid_o          1500.0
-  {op_o[0]}                  330.0
-  {op_o[1]}                  185.0
-  {op_o[2]}                  185.0
-  {op_o[3]}                  200.0
-  {op_o[4]}                  195.0
+  {op_o[0]}                  340.0
+  {op_o[1]}                  190.0
+  {op_o[2]}                  190.0
+  {op_o[3]}                  195.0
+  {op_o[4]}                  190.0
   {op_o[5]}                  180.0
-  op_ready_i                1020.0
-  op_valid_o                 290.0
-  {reg_cfg_o[0]}            1160.0
-  {reg_cfg_o[1]}            1125.0
-  {reg_cfg_o[2]}            1170.0
-  {reg_cfg_o[3]}            1170.0
-  {reg_cfg_o[4]}            1010.0
-  {reg_cfg_o[5]}            1130.0
+  op_ready_i                1010.0
+  op_valid_o                 250.0
+  {reg_cfg_o[0]}            1220.0
+  {reg_cfg_o[1]}            1270.0
+  {reg_cfg_o[2]}            1195.0
+  {reg_cfg_o[3]}            1145.0
+  {reg_cfg_o[4]}            1095.0
+  {reg_cfg_o[5]}            1080.0
   {reg_cfg_o[6]}            1095.0
-  {reg_cfg_o[7]}            1080.0
-  {reg_cfg_o[8]}            1040.0
-  {reg_cfg_o[9]}            1125.0
-  {reg_cfg_o[10]}           1170.0
-  {reg_index_i[0]}           295.0
-  {reg_index_i[1]}           310.0
-  {reg_index_i[2]}           350.0
-  {reg_index_i[3]}           375.0
-  {reg_state_o[0]}          1165.0
-  {reg_state_o[1]}          1265.0
-  {reg_state_o[2]}          1160.0
-  {reg_state_o[3]}          1185.0
-  {reg_state_o[4]}           975.0
-  {reg_state_o[5]}          1085.0
-  {reg_state_o[6]}          1150.0
-  {reg_state_o[7]}          1040.0
-  {reg_state_o[8]}          1035.0
-  {reg_state_o[9]}          1125.0
-  {reg_state_o[10]}         1090.0
-  {reg_state_o[11]}         1075.0
-  {reg_state_o[12]}         1170.0
+  {reg_cfg_o[7]}            1125.0
+  {reg_cfg_o[8]}            1075.0
+  {reg_cfg_o[9]}            1040.0
+  {reg_cfg_o[10]}           1045.0
+  {reg_index_i[0]}           280.0
+  {reg_index_i[1]}           335.0
+  {reg_index_i[2]}           360.0
+  {reg_index_i[3]}           355.0
+  {reg_state_o[0]}          1240.0
+  {reg_state_o[1]}          1210.0
+  {reg_state_o[2]}          1165.0
+  {reg_state_o[3]}          1165.0
+  {reg_state_o[4]}          1115.0
+  {reg_state_o[5]}          1050.0
+  {reg_state_o[6]}          1065.0
+  {reg_state_o[7]}          1120.0
+  {reg_state_o[8]}          1045.0
+  {reg_state_o[9]}          1060.0
+  {reg_state_o[10]}         1065.0
+  {reg_state_o[11]}         1160.0
+  {reg_state_o[12]}         1090.0
   rst_ni                     187.6
 }
