@@ -1,8 +1,9 @@
 // Monitor unit. We give each arm at the head of its chain a free exact
-// monitor, or its source's overflow slot when every monitor is busy, and the
-// ALU later resolves it into armed or answered. A notice on the line marks a
-// pending monitor hit and wakes an armed one. Wakes and timeouts leave one per
-// cycle through an output register.
+// monitor, or its source's overflow slot when every monitor is busy or the
+// arm's domain holds its cap of monitors, and the ALU later resolves it into
+// armed or answered. A notice on the line marks a pending monitor hit and wakes
+// an armed one. Wakes and timeouts leave one per cycle through an output
+// register.
 
 `include "asu_assert.svh"
 
@@ -37,6 +38,10 @@ module asu_mon
     output logic      rsp_valid_o,
     input  logic      rsp_ready_i,
     output core_rsp_t rsp_o,
+
+    // Software domains
+    input  domain_cfg_t                  dom_cfg_i,
+    output mon_cap_t    [NumDomains-1:0] mon_use_o,
 
     output logic idle_o
 );
@@ -105,6 +110,21 @@ module asu_mon
   filter_idx_t                   allocate_hash;
   entry_mask_t                   allocate_entry;
 
+  // Domain charges
+  domain_t     [NumMonitors-1:0] domain_q;
+  mon_cap_t    [ NumDomains-1:0] use_q;
+  mon_cap_t    [ NumDomains-1:0] use_d;
+  logic        [ NumDomains-1:0] room;
+  logic                          exact_ok;
+  logic        [ NumDomains-1:0] charge;
+  logic        [ NumDomains-1:0] resolve_return;
+  logic        [ NumDomains-1:0] wake_return;
+  logic        [NumMonitors-1:0] release_exact;
+  logic                          resolve_release;
+  domain_t                       resolve_domain;
+  logic                          wake_release;
+  domain_t                       wake_domain;
+
   // Notice pipeline
   logic                          notice_ready_q;
   logic        [   NumPorts-1:0] notice_valid_q;
@@ -145,20 +165,29 @@ module asu_mon
     end
   end
 
-  assign live              = pending | armed;
+  assign live = pending | armed;
 
-  // Allocation takes the registered first free monitor, so alloc_ok_o depends
-  // on flops and the source only. The overflow slot is the fallback.
+  // Domain room, compared from the use counters and the caps, which are both
+  // flops. A cap above NumMonitors acts as NumMonitors.
+  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_room
+    assign room[domain] = (use_q[domain] < dom_cfg_i.limit[domain].monitor)
+        & (use_q[domain] < mon_cap_t'(NumMonitors));
+  end
+
+  // Allocation takes the registered first free monitor when the arm's domain
+  // has room, so alloc_ok_o depends on flops, the source and the domain only.
+  // The overflow slot is the fallback.
+  assign exact_ok          = exact_free_q & room[alloc_i.domain];
   assign overflow_open     = free[NumEntries-1:NumMonitors];
   assign overflow_free     = overflow_open[alloc_i.source];
-  assign alloc_ok_o        = exact_free_q | overflow_free;
-  assign allocate_exact    = alloc_valid_i & exact_free_q;
-  assign allocate_overflow = alloc_valid_i & ~exact_free_q & overflow_free;
+  assign alloc_ok_o        = exact_ok | overflow_free;
+  assign allocate_exact    = alloc_valid_i & exact_ok;
+  assign allocate_overflow = alloc_valid_i & ~exact_ok & overflow_free;
   assign allocate_hash     = line_hash(alloc_i.line);
 
   always_comb begin
-    alloc_handle_o.overflow = ~exact_free_q;
-    alloc_handle_o.index    = exact_free_q ? MonSlotIdxWidth'(exact_index_q) : alloc_i.source;
+    alloc_handle_o.overflow = ~exact_ok;
+    alloc_handle_o.index    = exact_ok ? MonSlotIdxWidth'(exact_index_q) : alloc_i.source;
   end
 
   always_comb begin
@@ -382,6 +411,7 @@ module asu_mon
       if (allocate_entry[entry]) begin
         line_q[entry]   <= alloc_i.line;
         source_q[entry] <= alloc_i.source;
+        domain_q[entry] <= alloc_i.domain;
       end
     end
     for (int unsigned source = 0; source < NumSources; source++) begin
@@ -390,6 +420,58 @@ module asu_mon
       end
     end
   end
+
+  // Domain use. A monitor's charge is returned in the cycle it becomes free,
+  // which happens at most once by resolution and once by the wake pick.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NumMonitors; entry++) begin
+      release_exact[entry] = ~free[entry] & (state_d[entry] == MON_FREE);
+    end
+  end
+
+  assign resolve_release = |(release_exact & resolve_entry[NumMonitors-1:0]);
+  assign wake_release    = |(release_exact & wake_grant[NumMonitors-1:0]);
+
+  asu_tracker_mux #(
+      .Rows (NumMonitors),
+      .Width(DomainWidth)
+  ) u_resolve_domain_mux (
+      .select_i(resolve_entry[NumMonitors-1:0]),
+      .rows_i  (domain_q),
+      .row_o   (resolve_domain)
+  );
+
+  asu_tracker_mux #(
+      .Rows (NumMonitors),
+      .Width(DomainWidth)
+  ) u_wake_domain_mux (
+      .select_i(wake_grant[NumMonitors-1:0]),
+      .rows_i  (domain_q),
+      .row_o   (wake_domain)
+  );
+
+  always_comb begin
+    for (int unsigned domain = 0; domain < NumDomains; domain++) begin
+      charge[domain]         = allocate_exact & (alloc_i.domain == domain_t'(domain));
+      resolve_return[domain] = resolve_release & (resolve_domain == domain_t'(domain));
+      wake_return[domain]    = wake_release & (wake_domain == domain_t'(domain));
+    end
+  end
+
+  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_use
+    assign use_d[domain] = use_q[domain] + mon_cap_t'(charge[domain])
+        - mon_cap_t'(resolve_return[domain]) - mon_cap_t'(wake_return[domain]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else begin
+      use_q <= use_d;
+    end
+  end
+
+  assign mon_use_o    = use_q;
 
   // Wake select, round robin over every entry. The request is held back while
   // the output register cannot load, so the pointer moves only on a grant, and
@@ -452,6 +534,16 @@ module asu_mon
   end
 
   assign rsp_valid_o = out_valid_q;
+
+  // Only the monitor caps are used here
+  logic unused_cfg;
+
+  always_comb begin
+    unused_cfg = ^{dom_cfg_i.src_domain, dom_cfg_i.dma_domain};
+    for (int unsigned domain = 0; domain < NumDomains; domain++) begin
+      unused_cfg ^= ^{dom_cfg_i.limit[domain].tracker, dom_cfg_i.limit[domain].pool};
+    end
+  end
 
   // Armed monitors do not count
   assign idle_o = ~|notice_valid_q & ~|match_q & ~|waking & ~out_valid_q;
@@ -588,6 +680,70 @@ module asu_mon
   // Every wake leaves exactly once: wakes decided and not yet taken at the
   // port are the waking entries and the output register
   `ASU_ASSERT(WakeOnce_A, wakes_open_q == $countones(waking) + int'(out_valid_q))
+`endif
+
+`ifndef SYNTHESIS
+  // Domain use. A charge leaves the domain at or below its cap as it acts,
+  // and the counter always equals the busy exact monitors of the domain.
+  function automatic int unsigned acting_cap(mon_cap_t cap);
+    return (int'(cap) > NumMonitors) ? NumMonitors : int'(cap);
+  endfunction
+
+  function automatic int unsigned busy_count(domain_t domain);
+    int unsigned count;
+    count = 0;
+    for (int unsigned entry = 0; entry < NumMonitors; entry++) begin
+      count += int'(!free[entry] && (domain_q[entry] == domain));
+    end
+    return count;
+  endfunction
+
+  int unsigned                  cap_acting      [NumDomains];
+  logic        [NumDomains-1:0] over_cap;
+  logic                         repeat_at_cap;
+  logic                         charge_last_q;
+  domain_t                      charge_domain_q;
+
+  always_comb begin
+    for (int unsigned domain = 0; domain < NumDomains; domain++) begin
+      cap_acting[domain] = acting_cap(dom_cfg_i.limit[domain].monitor);
+      over_cap[domain]   = (int'(use_q[domain]) > cap_acting[domain]);
+    end
+  end
+
+  // An arm of the domain charged in the cycle before finds it at its cap
+  assign repeat_at_cap = charge_last_q & alloc_valid_i & (alloc_i.domain == charge_domain_q)
+      & exact_free_q & ~room[alloc_i.domain];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_last_q   <= 1'b0;
+      charge_domain_q <= '0;
+    end else begin
+      charge_last_q   <= allocate_exact;
+      charge_domain_q <= alloc_i.domain;
+    end
+  end
+
+  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_use_check
+    `ASU_ASSERT_NEVER(UseOverCap_A, charge[domain] && int'(use_d[domain]) > cap_acting[domain])
+    `ASU_ASSERT(UseIsOccupancy_A, int'(use_q[domain]) == busy_count(domain_t'(domain)))
+    `ASU_ASSERT_NEVER(UseUnderflow_A,
+                      int'(use_q[domain]) + int'(charge[domain])
+                      < int'(resolve_return[domain]) + int'(wake_return[domain]))
+  end
+
+  // Every monitor that becomes free returns its charge through one of the two
+  // paths counted above
+  `ASU_ASSERT_NEVER(
+      ReleaseUncounted_A,
+      |(release_exact & ~resolve_entry[NumMonitors-1:0] & ~wake_grant[NumMonitors-1:0]))
+  `ASU_ASSERT_KNOWN(DomainCapsKnown_A, dom_cfg_i.limit)
+  `ASU_ASSERT_KNOWN(UseKnown_A, use_q)
+
+  `ASU_COVER(OverflowAtCap_C, allocate_overflow && exact_free_q)
+  `ASU_COVER(CapBelowUse_C, |over_cap)
+  `ASU_COVER(BackToBackAtCap_C, repeat_at_cap)
 `endif
 
 `ifndef SYNTHESIS

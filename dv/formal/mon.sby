@@ -1,5 +1,6 @@
 [tasks]
 alloc
+domain
 wake
 once
 timeout
@@ -8,12 +9,14 @@ cover_deep
 
 [options]
 alloc: mode bmc
+domain: mode bmc
 wake: mode bmc
 once: mode bmc
 timeout: mode bmc
 cover: mode cover
 cover_deep: mode cover
 alloc: depth 12
+domain: depth 12
 wake: depth 13
 once: depth 12
 timeout: depth 14
@@ -22,6 +25,7 @@ cover_deep: depth 10
 
 [engines]
 alloc: abc bmc3
+domain: abc bmc3
 wake: abc bmc3
 once: abc bmc3
 timeout: abc bmc3
@@ -30,6 +34,7 @@ cover_deep: smtbmc bitwuzla
 
 [script]
 alloc: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DALLOC --top mon_formal -f files.f
+domain: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DDOMAIN --top mon_formal -f files.f
 wake: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DWAKE --top mon_formal -f files.f
 once: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DONCE --top mon_formal -f files.f
 timeout: read_slang -DSYNTHESIS -DFORMAL -DASU_FORMAL_MON -DTIMEOUT --top mon_formal -f files.f

@@ -13,6 +13,10 @@ module mon_formal
     input line_t   alloc_line_i,
     input source_t alloc_source_i,
     input arg_t    alloc_timeout_i,
+    input domain_t alloc_domain_i,
+
+    // Domain maps and caps, free in every cycle
+    input domain_cfg_t dom_cfg_i,
 
     // ALU compare of a pending arm
     input logic        resolve_valid_i,
@@ -73,26 +77,33 @@ module mon_formal
     return folded;
   endfunction
 
+  // A cap above the number of monitors acts as that number
+  function automatic mon_cap_t acting_cap(input mon_cap_t cap);
+    return (cap > mon_cap_t'(NumMonitors)) ? mon_cap_t'(NumMonitors) : cap;
+  endfunction
+
   function automatic int unsigned entry_of(input mon_handle_t handle);
     return handle.overflow ? NumMonitors + int'(handle.index) : int'(handle.index);
   endfunction
 
   // Design under test
-  mon_alloc_t  alloc;
-  logic        alloc_ok;
-  mon_handle_t alloc_handle;
-  logic        resolve_hit;
-  logic        home_notice_ready;
-  logic        rsp_valid;
-  core_rsp_t   rsp;
-  logic        idle;
-  tag_t        alloc_count_q;
+  mon_alloc_t                   alloc;
+  logic                         alloc_ok;
+  mon_handle_t                  alloc_handle;
+  logic                         resolve_hit;
+  logic                         home_notice_ready;
+  logic                         rsp_valid;
+  core_rsp_t                    rsp;
+  logic                         idle;
+  mon_cap_t    [NumDomains-1:0] mon_use;
+  tag_t                         alloc_count_q;
 
   always_comb begin
     alloc.line    = alloc_line_i;
     alloc.source  = alloc_source_i;
     alloc.tag     = alloc_count_q;
     alloc.timeout = alloc_timeout_i;
+    alloc.domain  = alloc_domain_i;
   end
 
   asu_mon dut (
@@ -115,6 +126,8 @@ module mon_formal
       .rsp_valid_o        (rsp_valid),
       .rsp_ready_i        (rsp_ready_i),
       .rsp_o              (rsp),
+      .dom_cfg_i          (dom_cfg_i),
+      .mon_use_o          (mon_use),
       .idle_o             (idle)
   );
 
@@ -126,50 +139,60 @@ module mon_formal
   end
 
   // Reference monitors
-  ref_state_e                 ref_state_q       [NumEntries];
-  tag_t                       ref_tag_q         [NumEntries];
-  source_t                    ref_source_q      [NumEntries];
-  line_t                      ref_line_q        [NumEntries];
-  arg_t                       ref_timeout_q     [NumEntries];
-  arg_t                       ref_ticks_q       [NumEntries];
-  wake_cause_e                ref_cause_q       [NumEntries];
-  age_t                       ref_age_q         [NumEntries];
-  logic                       ref_first_q       [NumEntries];
-  entry_vec_t                 owed_q;
-  entry_vec_t                 exact_free_prev_q;
+  ref_state_e                   ref_state_q       [NumEntries];
+  tag_t                         ref_tag_q         [NumEntries];
+  source_t                      ref_source_q      [NumEntries];
+  line_t                        ref_line_q        [NumEntries];
+  arg_t                         ref_timeout_q     [NumEntries];
+  domain_t                      ref_domain_q      [NumEntries];
+  arg_t                         ref_ticks_q       [NumEntries];
+  wake_cause_e                  ref_cause_q       [NumEntries];
+  age_t                         ref_age_q         [NumEntries];
+  logic                         ref_first_q       [NumEntries];
+  entry_vec_t                   owed_q;
+  entry_vec_t                   exact_free_prev_q;
 
   // Notices as they reach the compare, one cycle after the port
-  logic        [NumPorts-1:0] seen_valid_q;
-  line_t       [NumPorts-1:0] seen_line_q;
+  logic        [  NumPorts-1:0] seen_valid_q;
+  line_t       [  NumPorts-1:0] seen_line_q;
 
   // Response handshake
-  logic                       rsp_hold_q;
-  core_rsp_t                  rsp_prev_q;
+  logic                         rsp_hold_q;
+  core_rsp_t                    rsp_prev_q;
+
+  // Domain use by the reference, and the use and caps of the cycle before
+  mon_cap_t    [NumDomains-1:0] ref_use;
+  mon_cap_t    [NumDomains-1:0] cap_now;
+  logic                         exact_room;
+  logic        [NumDomains-1:0] charge_now;
+  mon_cap_t    [NumDomains-1:0] use_prev_q;
+  mon_cap_t    [NumDomains-1:0] cap_prev_q;
+  logic        [NumDomains-1:0] charge_prev_q;
 
   // Marks for the cover points
-  arg_t                       tick_count_q;
-  entry_vec_t                 late_notice_q;
-  entry_vec_t                 dr7_alloc_q;
-  entry_vec_t                 wrapped_q;
+  arg_t                         tick_count_q;
+  entry_vec_t                   late_notice_q;
+  entry_vec_t                   dr7_alloc_q;
+  entry_vec_t                   wrapped_q;
 
   // Cycle events
-  logic                       alloc_take;
-  int unsigned                alloc_entry;
-  int unsigned                resolve_entry;
-  logic                       new_rsp;
-  entry_vec_t                 live;
-  entry_vec_t                 meet;
-  entry_vec_t  [NumPorts-1:0] port_meet;
-  entry_vec_t                 rsp_hit;
-  entry_vec_t                 free_now;
-  entry_vec_t                 expire;
-  entry_vec_t                 exact_free;
-  logic                       load_open;
-  filter_idx_t [NumPorts-1:0] seen_hash;
-  filter_idx_t                alloc_hash;
-  int unsigned                woken_count;
-  entry_vec_t                 woken_by_notice;
-  entry_vec_t                 woken_by_timeout;
+  logic                         alloc_take;
+  int unsigned                  alloc_entry;
+  int unsigned                  resolve_entry;
+  logic                         new_rsp;
+  entry_vec_t                   live;
+  entry_vec_t                   meet;
+  entry_vec_t  [  NumPorts-1:0] port_meet;
+  entry_vec_t                   rsp_hit;
+  entry_vec_t                   free_now;
+  entry_vec_t                   expire;
+  entry_vec_t                   exact_free;
+  logic                         load_open;
+  filter_idx_t [  NumPorts-1:0] seen_hash;
+  filter_idx_t                  alloc_hash;
+  int unsigned                  woken_count;
+  entry_vec_t                   woken_by_notice;
+  entry_vec_t                   woken_by_timeout;
 
   assign alloc_take    = alloc_valid_i && alloc_ok;
   assign alloc_entry   = entry_of(alloc_handle);
@@ -203,6 +226,35 @@ module mon_formal
       woken_count += int'(ref_state_q[e] == REF_WOKEN);
       woken_by_notice[e]  = ref_first_q[e] && (ref_cause_q[e] == WAKE_NOTICE);
       woken_by_timeout[e] = ref_first_q[e] && (ref_cause_q[e] == WAKE_TIMEOUT);
+    end
+  end
+
+  // An exact monitor counts against its domain from its allocation until it is
+  // free again
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      ref_use[d] = '0;
+      for (int unsigned e = 0; e < NumMonitors; e++) begin
+        ref_use[d] += mon_cap_t'(!free_now[e] && (ref_domain_q[e] == domain_t'(d)));
+      end
+      cap_now[d]    = acting_cap(dom_cfg_i.limit[d].monitor);
+      charge_now[d] = alloc_take && !alloc_handle.overflow && (alloc_domain_i == domain_t'(d));
+    end
+    // The room test takes the unit's own use, which mon-domain proves equal to
+    // the reference. With the reference count here, mon-alloc did not reach
+    // its depth in 25 minutes.
+    exact_room = (|exact_free_prev_q) && (mon_use[alloc_domain_i] < cap_now[alloc_domain_i]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_prev_q    <= '0;
+      cap_prev_q    <= '0;
+      charge_prev_q <= '0;
+    end else begin
+      use_prev_q    <= mon_use;
+      cap_prev_q    <= cap_now;
+      charge_prev_q <= charge_now;
     end
   end
 
@@ -295,6 +347,7 @@ module mon_formal
         ref_source_q[e]  <= alloc_source_i;
         ref_line_q[e]    <= alloc_line_i;
         ref_timeout_q[e] <= alloc_timeout_i;
+        ref_domain_q[e]  <= alloc_domain_i;
       end
     end
   end
@@ -380,12 +433,13 @@ module mon_formal
 
 `ifdef ALLOC
   // Allocation takes a free monitor, the overflow slot only when no exact
-  // monitor was free, and refuses only when neither was free
+  // monitor was free or the arm's domain was at its cap, and refuses only when
+  // neither was free
   always_comb begin
     if (rst_ni && !first_q) begin
       if (alloc_valid_i) begin
-        assert (alloc_ok == ((|exact_free_prev_q) || free_now[NumMonitors+alloc_source_i]));
-        assert (alloc_handle.overflow == !(|exact_free_prev_q));
+        assert (alloc_ok == (exact_room || free_now[NumMonitors+alloc_source_i]));
+        assert (alloc_handle.overflow == !exact_room);
         if (alloc_handle.overflow) begin
           assert (alloc_handle.index == MonSlotIdxWidth'(alloc_source_i));
         end else begin
@@ -394,6 +448,21 @@ module mon_formal
       end
       if (alloc_take) begin
         assert (free_now[alloc_entry]);
+      end
+    end
+  end
+`endif
+
+`ifdef DOMAIN
+  // Each domain's use equals its busy exact monitors, rises only to at most
+  // the cap as it acted in the cycle of the charge, and is at or below that
+  // cap after every charge. Caps change freely, also below use.
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        assert (mon_use[d] == ref_use[d]);
+        assert ((mon_use[d] <= use_prev_q[d]) || (mon_use[d] <= cap_prev_q[d]));
+        assert (!charge_prev_q[d] || (mon_use[d] <= cap_prev_q[d]));
       end
     end
   end
@@ -485,6 +554,15 @@ module mon_formal
       cover (new_rsp && |(rsp_hit & late_notice_q));
       cover (resolve_valid_i && resolve_equal_i && resolve_hit && resolve_handle_i.overflow);
       cover (alloc_valid_i && !alloc_ok);
+      cover (alloc_take && alloc_handle.overflow && (|exact_free_prev_q));
+      cover (alloc_valid_i && !alloc_ok && (|exact_free_prev_q));
+      cover (charge_prev_q[alloc_domain_i] && alloc_valid_i && (|exact_free_prev_q)
+             && (ref_use[alloc_domain_i] == cap_now[alloc_domain_i]));
+      cover (alloc_valid_i && !alloc_ok && !(|exact_free_prev_q));
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        cover (mon_use[d] > cap_now[d]);
+        cover (mon_use[d] + 2'd2 <= use_prev_q[d]);
+      end
       cover (&seen_valid_q && (|meet));
       cover (new_rsp && (rsp.status == ST_OK) && (woken_count > 2));
       for (int unsigned e = 0; e < NumEntries; e++) begin
