@@ -75,7 +75,6 @@ module asu_csr
   localparam int unsigned ErrCountWidth = 16;
   localparam int unsigned ErrSumWidth = ErrCountWidth + unsigned'($clog2(NumErrSources + 1));
   localparam int unsigned ThreshPendIndexWidth = $clog2(NumThreshPendRegs);
-  localparam int unsigned ObjModeWidth = $bits(obj_mode_e);
   localparam int unsigned ErrCodeWidth = $bits(err_code_e);
 
   // IRQ_ENABLE bits. THRESHOLD is domain 0's, and the other domains follow DOMAIN.
@@ -115,22 +114,6 @@ module asu_csr
     logic                       valid;
   } err_info_reg_t;
 
-  typedef struct packed {
-    logic [21:0] unused_31_10;
-    domain_t     domain;
-    logic        unused_7;
-    logic        held;
-    logic        waiters;
-    logic        generation;
-    logic        unused_3;
-    obj_mode_e   mode;
-  } obj_mode_reg_t;
-
-  typedef struct packed {
-    ring_idx_t tail;
-    ring_idx_t head;
-  } obj_ring_reg_t;
-
   localparam config_reg_t ConfigValue = '{
       log2_lines: 4'($clog2(NumOwnedLines)),
       log2_objects: 4'($clog2(NumObjects)),
@@ -161,13 +144,7 @@ module asu_csr
     SEL_ERR_COUNT,
     SEL_IRQ_STATUS,
     SEL_IRQ_ENABLE,
-    SEL_OBJ_INDEX,
-    SEL_OBJ_MODE,
-    SEL_OBJ_COUNT,
-    SEL_OBJ_LIMIT,
-    SEL_OBJ_THRESHOLD,
-    SEL_OBJ_CMD,
-    SEL_OBJ_RING,
+    SEL_OBJ,
     SEL_THRESH_PEND,
     SEL_LINK,
     SEL_DOMAIN
@@ -184,128 +161,100 @@ module asu_csr
   typedef logic [TickDivWidth-1:0] tick_div_t;
   typedef word_t [NumThreshPendRegs-1:0] thresh_words_t;
 
-  // OBJ_CMD values
-  localparam word_t ObjCmdRead = 32'd1;
-  localparam word_t ObjCmdWrite = 32'd2;
-
-  typedef enum logic [1:0] {
-    CMD_IDLE,
-    CMD_SEND,
-    CMD_WAIT
-  } cmd_state_e;
-
-  reg_sel_e        reg_sel;
-  thresh_index_t   thresh_index;
-  logic            read_only;
-  logic            apb_setup;
-  logic            apb_access;
-  logic            apb_decide;
-  logic            apb_error;
-  logic            write_en;
-  logic            write_bit0;
-  word_t           write_mask;
-  word_t           write_data;
-  word_t           read_data;
+  reg_sel_e      reg_sel;
+  thresh_index_t thresh_index;
+  logic          read_only;
+  logic          apb_setup;
+  logic          apb_access;
+  logic          apb_decide;
+  logic          apb_error;
+  logic          write_en;
+  logic          write_bit0;
+  word_t         write_mask;
+  word_t         write_data;
+  word_t         read_data;
 
   // APB response registers
-  logic            pready_q;
-  logic            pslverr_q;
-  word_t           prdata_q;
+  logic          pready_q;
+  logic          pslverr_q;
+  word_t         prdata_q;
 
   // Configuration registers
-  mem_field_t      mem_base_q;
-  mem_field_t      mem_mask_q;
-  obj_field_t      obj_base_q;
-  quota_t          quota_q;
-  tick_div_t       tick_div_q;
-  logic            parity_inject_q;
-  logic            flush_q;
+  mem_field_t    mem_base_q;
+  mem_field_t    mem_mask_q;
+  obj_field_t    obj_base_q;
+  quota_t        quota_q;
+  tick_div_t     tick_div_q;
+  logic          parity_inject_q;
+  logic          flush_q;
 
   // Object command window
-  obj_window_idx_t obj_index_q;
-  obj_mode_e       obj_mode_q;
-  logic            obj_generation_q;
-  logic            obj_waiters_q;
-  logic            obj_held_q;
-  domain_t         obj_domain_q;
-  count_t          obj_count_q;
-  count_t          obj_limit_q;
-  count_t          obj_threshold_q;
-  ring_idx_t       obj_ring_head_q;
-  ring_idx_t       obj_ring_tail_q;
-  logic            obj_ring_loaded;
-
-  // Object command in flight
-  word_t           cmd_value;
-  logic            cmd_count_above_limit;
-  logic            cmd_write_refused;
-  logic            cmd_object_missing;
-  logic            cmd_valid_value;
-  logic            cmd_start;
-  logic            cmd_finish;
-  logic            cmd_load;
-  cmd_state_e      cmd_state_d;
-  cmd_state_e      cmd_state_q;
-  obj_cmd_t        cmd_q;
+  logic          obj_hit;
+  logic          obj_refused;
+  word_t         obj_read_data;
+  logic          obj_start;
+  logic          obj_busy;
+  logic          obj_finish;
+  logic          obj_load;
 
   // Link registers
-  logic            link_hit;
-  logic            link_read_only;
-  word_t           link_read_data;
-  logic            link_read_start;
-  logic            link_read_cycle;
-  logic            link_write_start;
-  logic            link_write_pending;
-  logic            link_write_cycle;
-  logic            link_write_refused;
+  logic          link_hit;
+  logic          link_read_only;
+  word_t         link_read_data;
+  logic          link_read_start;
+  logic          link_read_cycle;
+  logic          link_write_start;
+  logic          link_write_pending;
+  logic          link_write_cycle;
+  logic          link_write_refused;
 
   // Domain registers
-  logic            domain_hit;
-  logic            domain_read_only;
-  word_t           domain_read_data;
+  logic          domain_hit;
+  logic          domain_read_only;
+  word_t         domain_read_data;
 
   // Monitor tick
-  tick_div_t       tick_left_q;
-  logic            tick_q;
-  logic            tick_div_write;
+  tick_div_t     tick_left_q;
+  logic          tick_q;
+  logic          tick_div_write;
 
   // Error log
-  logic            err_any;
-  logic            err_capture;
-  logic            err_info_clear;
-  err_event_t      err_first;
-  err_sum_t        err_number;
-  err_sum_t        err_sum;
-  logic            err_count_clear;
-  err_count_t      err_count_base;
-  err_count_t      err_count_d;
-  err_count_t      err_count_q;
-  logic            err_valid_d;
-  logic            err_valid_q;
-  err_event_t      err_event_q;
+  logic          err_any;
+  logic          err_capture;
+  logic          err_info_clear;
+  err_event_t    err_first;
+  err_sum_t      err_number;
+  err_sum_t      err_sum;
+  logic          err_count_clear;
+  err_count_t    err_count_base;
+  err_count_t    err_count_d;
+  err_count_t    err_count_q;
+  logic          err_valid_d;
+  logic          err_valid_q;
+  err_event_t    err_event_q;
 
   // Interrupts
-  logic            irq_error_clear;
-  logic            irq_error_d;
-  logic            irq_error_q;
-  irq_bits_t       irq_enable_d;
-  irq_bits_t       irq_enable_q;
-  logic            irq_domain_clear;
-  logic            irq_domain_d;
-  logic            irq_domain_q;
-  irq_status_t     irq_status;
-  logic            irq_error_out_d;
-  logic            irq_error_out_q;
-  domain_bits_t    irq_threshold_out_q;
-  obj_bits_t       thresh_set;
-  obj_bits_t       thresh_clear;
-  obj_bits_t       thresh_moved;
-  domain_bits_t    thresh_enable_d;
-  domain_bits_t    thresh_domain_pend_d;
-  domain_bits_t    thresh_domain_pend;
-  obj_bits_t       thresh_pend_d;
-  obj_bits_t       thresh_pend_q;
-  thresh_words_t   thresh_pend_words;
+  logic          irq_error_clear;
+  logic          irq_error_d;
+  logic          irq_error_q;
+  irq_bits_t     irq_enable_d;
+  irq_bits_t     irq_enable_q;
+  logic          irq_domain_clear;
+  logic          irq_domain_d;
+  logic          irq_domain_q;
+  irq_status_t   irq_status;
+  logic          irq_error_out_d;
+  logic          irq_error_out_q;
+  domain_bits_t  irq_threshold_out_q;
+  obj_bits_t     thresh_set;
+  obj_bits_t     thresh_clear;
+  obj_bits_t     thresh_moved;
+  domain_bits_t  thresh_enable_d;
+  domain_bits_t  thresh_domain_pend_d;
+  domain_bits_t  thresh_domain_pend;
+  obj_bits_t     thresh_pend_d;
+  obj_bits_t     thresh_pend_q;
+  thresh_words_t thresh_pend_words;
 
   always_comb begin
     reg_sel      = SEL_NONE;
@@ -330,19 +279,15 @@ module asu_csr
       RegErrCount:     reg_sel = SEL_ERR_COUNT;
       RegIrqStatus:    reg_sel = SEL_IRQ_STATUS;
       RegIrqEnable:    reg_sel = SEL_IRQ_ENABLE;
-      RegObjIndex:     reg_sel = SEL_OBJ_INDEX;
-      RegObjMode:      reg_sel = SEL_OBJ_MODE;
-      RegObjCount:     reg_sel = SEL_OBJ_COUNT;
-      RegObjLimit:     reg_sel = SEL_OBJ_LIMIT;
-      RegObjThreshold: reg_sel = SEL_OBJ_THRESHOLD;
-      RegObjCmd:       reg_sel = SEL_OBJ_CMD;
-      RegObjRing:      reg_sel = SEL_OBJ_RING;
       default: begin
         for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
           if (apb_i.paddr == RegThreshPend0 + ApbAddrWidth'(4 * k)) begin
             reg_sel      = SEL_THRESH_PEND;
             thresh_index = ThreshPendIndexWidth'(k);
           end
+        end
+        if (obj_hit) begin
+          reg_sel = SEL_OBJ;
         end
         if (link_hit) begin
           reg_sel = SEL_LINK;
@@ -358,32 +303,7 @@ module asu_csr
                                      SEL_ERR_ADDR_HI} || (reg_sel == SEL_LINK && link_read_only) ||
       (reg_sel == SEL_DOMAIN && domain_read_only);
 
-  // OBJ_CMD checks. A command on an object the build does not have, and a
-  // WRITE that would leave an object unusable, are refused here, so the
-  // engine never sees them.
-  assign cmd_value = apb_i.pwdata & write_mask;
-  assign cmd_count_above_limit = obj_count_q > obj_limit_q;
-
-  always_comb begin
-    case (obj_mode_q)
-      MODE_OFF:     cmd_write_refused = 1'b0;
-      MODE_CREDIT:  cmd_write_refused = obj_limit_q == '0 || cmd_count_above_limit;
-      MODE_FLAG:    cmd_write_refused = obj_count_q > count_t'(1);
-      MODE_BARRIER: cmd_write_refused = obj_limit_q == '0 || obj_count_q >= obj_limit_q;
-      MODE_RING: begin
-        cmd_write_refused = obj_limit_q == '0 || obj_limit_q > count_t'(RingMaxSize) ||
-            cmd_count_above_limit || count_t'(obj_ring_head_q) >= obj_limit_q;
-      end
-      default:      cmd_write_refused = 1'b1;
-    endcase
-  end
-
-  assign cmd_object_missing = 32'(obj_index_q) >= NumObjects;
-  assign cmd_valid_value = !cmd_object_missing &&
-      ((cmd_value == ObjCmdRead) || (cmd_value == ObjCmdWrite && !cmd_write_refused));
-
-  assign apb_error = (reg_sel == SEL_NONE) ||
-      (apb_i.pwrite && (read_only || (reg_sel == SEL_OBJ_CMD && !cmd_valid_value)));
+  assign apb_error = (reg_sel == SEL_NONE) || (apb_i.pwrite && (read_only || obj_refused));
 
   assign apb_setup = apb_i.psel & ~apb_i.penable;
   assign apb_access = apb_i.psel & apb_i.penable;
@@ -412,31 +332,19 @@ module asu_csr
   always_comb begin
     status_reg_t   status;
     err_info_reg_t err_info;
-    obj_mode_reg_t obj_mode;
-    obj_ring_reg_t obj_ring;
 
-    status              = '0;
-    status.idle         = idle_i;
-    status.flush_busy   = flush_busy_i;
-    status.init_busy    = init_busy_i;
+    status            = '0;
+    status.idle       = idle_i;
+    status.flush_busy = flush_busy_i;
+    status.init_busy  = init_busy_i;
 
-    err_info            = '0;
-    err_info.valid      = err_valid_q;
-    err_info.code       = err_event_q.code[ErrLogCodeWidth-1:0];
-    err_info.source     = err_event_q.source;
-    err_info.tag        = err_event_q.tag;
+    err_info          = '0;
+    err_info.valid    = err_valid_q;
+    err_info.code     = err_event_q.code[ErrLogCodeWidth-1:0];
+    err_info.source   = err_event_q.source;
+    err_info.tag      = err_event_q.tag;
 
-    obj_mode            = '0;
-    obj_mode.mode       = obj_mode_q;
-    obj_mode.generation = obj_generation_q;
-    obj_mode.waiters    = obj_waiters_q;
-    obj_mode.held       = obj_held_q;
-    obj_mode.domain     = obj_domain_q;
-
-    obj_ring.head       = obj_ring_head_q;
-    obj_ring.tail       = obj_ring_tail_q;
-
-    read_data           = '0;
+    read_data         = '0;
     case (reg_sel)
       SEL_ID:            read_data = AsuIdValue;
       SEL_CONFIG:        read_data = ConfigValue;
@@ -457,12 +365,7 @@ module asu_csr
       SEL_ERR_COUNT:     read_data[ErrCountWidth-1:0] = err_count_q;
       SEL_IRQ_STATUS:    read_data[$bits(irq_status_t)-1:0] = irq_status;
       SEL_IRQ_ENABLE:    read_data[NumIrqEnables-1:0] = irq_enable_q;
-      SEL_OBJ_INDEX:     read_data[ObjWindowIdxWidth-1:0] = obj_index_q;
-      SEL_OBJ_MODE:      read_data = obj_mode;
-      SEL_OBJ_COUNT:     read_data = obj_count_q;
-      SEL_OBJ_LIMIT:     read_data = obj_limit_q;
-      SEL_OBJ_THRESHOLD: read_data = obj_threshold_q;
-      SEL_OBJ_RING:      read_data = obj_ring;
+      SEL_OBJ:           read_data = obj_read_data;
       SEL_THRESH_PEND:   read_data = thresh_pend_words[thresh_index];
       SEL_LINK:          read_data = link_read_data;
       SEL_DOMAIN:        read_data = domain_read_data;
@@ -476,15 +379,14 @@ module asu_csr
   // An object command keeps PREADY low until the engine is done with it, and
   // a LINK_CFG write until asu_link reports it written or refused.
   assign apb_decide = apb_setup |
-      (apb_access & ~pready_q & (cmd_state_q == CMD_IDLE) & ~link_write_pending & ~link_read_cycle);
-  assign cmd_start = apb_decide & apb_i.pwrite & (reg_sel == SEL_OBJ_CMD) & ~apb_error;
+      (apb_access & ~pready_q & ~obj_busy & ~link_write_pending & ~link_read_cycle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= (apb_decide & ~cmd_start & ~link_write_start & ~link_read_start) | cmd_finish |
+      pready_q  <= (apb_decide & ~obj_start & ~link_write_start & ~link_read_start) | obj_finish |
           link_write_cycle | link_read_cycle;
       pslverr_q <= (apb_decide & apb_error) | (link_write_cycle & link_write_refused);
     end
@@ -502,38 +404,18 @@ module asu_csr
   assign apb_o.pslverr = pslverr_q;
   assign apb_o.prdata  = prdata_q;
 
-  // Configuration and object window registers. Only a READ command loads the
-  // object window, and the bus is held meanwhile, so no write can collide.
+  // Configuration registers. As in the object window, a write gives way to an
+  // OBJ_CMD READ that loads the window in the same cycle. Only a master that
+  // breaks APB can bring the two together, because the bus is held through
+  // every command.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_base_q       <= '0;
-      mem_mask_q       <= '0;
-      obj_base_q       <= '1;
-      quota_q          <= quota_t'(QuotaReset);
-      tick_div_q       <= tick_div_t'(TickDivReset);
-      obj_index_q      <= '0;
-      obj_mode_q       <= MODE_OFF;
-      obj_generation_q <= 1'b0;
-      obj_waiters_q    <= 1'b0;
-      obj_held_q       <= 1'b0;
-      obj_domain_q     <= '0;
-      obj_count_q      <= '0;
-      obj_limit_q      <= '0;
-      obj_threshold_q  <= '0;
-      obj_ring_head_q  <= '0;
-      obj_ring_tail_q  <= '0;
-    end else if (cmd_load) begin
-      obj_mode_q       <= obj_cmd_state_i.mode;
-      obj_generation_q <= obj_cmd_state_i.generation;
-      obj_waiters_q    <= obj_cmd_state_i.waiters;
-      obj_held_q       <= obj_cmd_state_i.held;
-      obj_domain_q     <= obj_cmd_state_i.domain;
-      obj_count_q      <= obj_cmd_state_i.count;
-      obj_limit_q      <= obj_cmd_state_i.limit;
-      obj_threshold_q  <= obj_cmd_state_i.threshold;
-      obj_ring_head_q  <= obj_ring_loaded ? obj_cmd_state_i.head : '0;
-      obj_ring_tail_q  <= obj_ring_loaded ? obj_cmd_state_i.tail : '0;
-    end else if (write_en) begin
+      mem_base_q <= '0;
+      mem_mask_q <= '0;
+      obj_base_q <= '1;
+      quota_q    <= quota_t'(QuotaReset);
+      tick_div_q <= tick_div_t'(TickDivReset);
+    end else if (write_en && !obj_load) begin
       case (reg_sel)
         SEL_MEM_BASE_LO: mem_base_q[31:LineOffsetWidth] <= write_data[31:LineOffsetWidth];
         SEL_MEM_BASE_HI: mem_base_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
@@ -543,15 +425,6 @@ module asu_csr
         SEL_OBJ_BASE_HI: obj_base_q[AddrWidth-1:32] <= write_data[AddrHiWidth-1:0];
         SEL_QUOTA: quota_q <= write_data[QuotaWidth-1:0];
         SEL_TICK_DIV: tick_div_q <= write_data[TickDivWidth-1:0];
-        SEL_OBJ_INDEX: obj_index_q <= write_data[ObjWindowIdxWidth-1:0];
-        SEL_OBJ_MODE: begin
-          obj_mode_q   <= obj_mode_e'(write_data[ObjModeWidth-1:0]);
-          obj_domain_q <= write_data[8+:DomainWidth];
-        end
-        SEL_OBJ_COUNT: obj_count_q <= write_data;
-        SEL_OBJ_LIMIT: obj_limit_q <= write_data;
-        SEL_OBJ_THRESHOLD: obj_threshold_q <= write_data;
-        SEL_OBJ_RING: obj_ring_head_q <= write_data[RingIdxWidth-1:0];
         default: begin
         end
       endcase
@@ -604,65 +477,31 @@ module asu_csr
       .link_cfg_write_refused_i(link_cfg_write_refused_i)
   );
 
-  // Object command
-  assign cmd_finish = obj_cmd_done_i &
-      ((cmd_state_q == CMD_WAIT) || (obj_cmd_valid_o && obj_cmd_ready_i));
-  assign cmd_load = cmd_finish & ~cmd_q.write;
-
-  always_comb begin
-    cmd_state_d = cmd_state_q;
-    case (cmd_state_q)
-      CMD_IDLE: begin
-        if (cmd_start) begin
-          cmd_state_d = CMD_SEND;
-        end
-      end
-      CMD_SEND: begin
-        if (obj_cmd_ready_i) begin
-          cmd_state_d = obj_cmd_done_i ? CMD_IDLE : CMD_WAIT;
-        end
-      end
-      CMD_WAIT: begin
-        if (obj_cmd_done_i) begin
-          cmd_state_d = CMD_IDLE;
-        end
-      end
-      default: begin
-        cmd_state_d = CMD_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_state_q <= CMD_IDLE;
-    end else begin
-      cmd_state_q <= cmd_state_d;
-    end
-  end
-
-  // A READ of any mode but ring leaves OBJ_RING at 0
-  assign obj_ring_loaded = obj_cmd_state_i.mode == MODE_RING;
-
-  always_ff @(posedge clk_i) begin
-    if (cmd_start) begin
-      cmd_q.write     <= cmd_value == ObjCmdWrite;
-      cmd_q.obj       <= obj_idx_t'(obj_index_q);
-      cmd_q.domain    <= obj_domain_q;
-      cmd_q.mode      <= obj_mode_q;
-      cmd_q.count     <= obj_count_q;
-      cmd_q.limit     <= obj_limit_q;
-      cmd_q.threshold <= obj_threshold_q;
-      cmd_q.head      <= obj_ring_head_q;
-    end
-  end
-
-  assign obj_cmd_valid_o = cmd_state_q == CMD_SEND;
-  assign obj_cmd_o       = cmd_q;
+  // Object command window
+  asu_csr_obj u_obj (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apb_i          (apb_i),
+      .decide_i       (apb_decide),
+      .write_i        (write_en && reg_sel == SEL_OBJ),
+      .write_data_i   (write_data),
+      .hit_o          (obj_hit),
+      .refused_o      (obj_refused),
+      .read_data_o    (obj_read_data),
+      .start_o        (obj_start),
+      .busy_o         (obj_busy),
+      .finish_o       (obj_finish),
+      .load_o         (obj_load),
+      .obj_cmd_valid_o(obj_cmd_valid_o),
+      .obj_cmd_ready_i(obj_cmd_ready_i),
+      .obj_cmd_o      (obj_cmd_o),
+      .obj_cmd_done_i (obj_cmd_done_i),
+      .obj_cmd_state_i(obj_cmd_state_i)
+  );
 
   // Monitor tick. The count restarts on every TICK_DIV write, and a divider of
   // 0 parks it at 0, where it never fires.
-  assign tick_div_write  = write_en && reg_sel == SEL_TICK_DIV;
+  assign tick_div_write = write_en && reg_sel == SEL_TICK_DIV;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -766,7 +605,7 @@ module asu_csr
     end
   end
 
-  assign thresh_moved = obj_bits_t'(obj_cmd_moved_i) << cmd_q.obj;
+  assign thresh_moved = obj_bits_t'(obj_cmd_moved_i) << obj_cmd_o.obj;
 
   always_comb begin
     thresh_clear = '0;
@@ -855,8 +694,8 @@ module asu_csr
   `ASU_ASSERT(ApbDataStable_A, apb_access && apb_i.pwrite |-> $stable({apb_i.pwdata, apb_i.pstrb}))
   `ASU_ASSERT(
       ApbNoWaitState_A,
-      apb_access && apb_setup_q && cmd_state_q == CMD_IDLE && !link_write_pending && !link_read_cycle |-> apb_o.pready)
-  `ASU_ASSERT_NEVER(ApbReadyDuringCommand_A, apb_o.pready && cmd_state_q != CMD_IDLE)
+      apb_access && apb_setup_q && !obj_busy && !link_write_pending && !link_read_cycle |-> apb_o.pready)
+  `ASU_ASSERT_NEVER(ApbReadyDuringCommand_A, apb_o.pready && obj_busy)
   `ASU_ASSERT_NEVER(ApbErrorWithoutReady_A, apb_o.pslverr && !apb_o.pready)
   `ASU_ASSERT_KNOWN(ApbReadyKnown_A, apb_o.pready)
 
@@ -865,21 +704,12 @@ module asu_csr
   `ASU_ASSERT(FlushPulse_A, flush_o |=> !flush_o)
   `ASU_ASSERT(TickPulse_A, tick_o && tick_div_q > tick_div_t'(1) |=> !tick_o)
 
-  // Object command handshake
-  `ASU_ASSERT_HANDSHAKE(ObjCmdStable_A, obj_cmd_valid_o, obj_cmd_ready_i, obj_cmd_o)
-  `ASU_ASSERT_KNOWN(ObjCmdValidKnown_A, obj_cmd_valid_o)
-  `ASU_ASSERT(ObjCmdKnown_A, obj_cmd_valid_o |-> !$isunknown(obj_cmd_o))
-  `ASU_ASSERT_NEVER(
-      ObjCmdDoneUnexpected_A,
-      obj_cmd_done_i && cmd_state_q != CMD_WAIT && !(obj_cmd_valid_o && obj_cmd_ready_i))
-  `ASU_ASSERT(ObjCmdHeldByApb_A, cmd_state_q != CMD_IDLE |-> apb_access && apb_i.pwrite)
-
   // Link write: wait states, then the end of the transfer
   `ASU_ASSERT(LinkWriteWaits_A, link_write_pending |-> apb_access && !apb_o.pready)
   `ASU_ASSERT(LinkWriteEnds_A, link_write_cycle |=> apb_o.pready)
   `ASU_ASSERT(LinkWriteRefused_A, link_write_cycle && link_write_refused |=> apb_o.pslverr)
   `ASU_ASSERT(LinkWriteTaken_A, link_write_cycle && !link_write_refused |=> !apb_o.pslverr)
-  `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_pending && cmd_state_q != CMD_IDLE)
+  `ASU_ASSERT_NEVER(LinkWriteDuringCommand_A, link_write_pending && obj_busy)
 
   // Domains
   logic err_domain_seen;
@@ -896,30 +726,24 @@ module asu_csr
   };
 
   logic move_crossing;
-  assign move_crossing = obj_cmd_moved_i && thresh_valid_i && thresh_obj_i == cmd_q.obj;
+  assign move_crossing = obj_cmd_moved_i && thresh_valid_i && thresh_obj_i == obj_cmd_o.obj;
 
   logic error_line;
   assign error_line = (irq_error_q && irq_enable_q[IrqError]) ||
       (irq_domain_q && irq_enable_q[IrqDomain]);
 
   `ASU_ASSERT_NEVER(ErrDomainLogged_A, err_domain_seen)
-  `ASU_ASSERT(MoveWithWriteDone_A, obj_cmd_moved_i |-> cmd_finish && cmd_q.write)
-  `ASU_ASSERT(CrossingBeforeMove_A, move_crossing |-> thresh_domain_i != cmd_q.domain)
+  `ASU_ASSERT(MoveWithWriteDone_A, obj_cmd_moved_i |-> obj_finish && obj_cmd_o.write)
+  `ASU_ASSERT(CrossingBeforeMove_A, move_crossing |-> thresh_domain_i != obj_cmd_o.domain)
   `ASU_ASSERT_NEVER(ThresholdLineWithoutEnable_A, |(irq_threshold_o & ~thresh_enable_q))
   `ASU_ASSERT_NEVER(ThresholdLineWithoutPending_A, |(irq_threshold_o & ~thresh_domain_pend))
   `ASU_ASSERT(ErrorLine_A, irq_error_o == error_line)
   `ASU_ASSERT_KNOWN(MovedKnown_A, obj_cmd_moved_i)
 
-  logic ring_write;
-  assign ring_write = apb_decide && reg_sel == SEL_OBJ_CMD && cmd_value == ObjCmdWrite &&
-      obj_mode_q == MODE_RING;
-
   `ASU_COVER(ErrCountSaturated_C, err_count_q == '1 && err_any)
   `ASU_COVER(CaptureOnClear_C, err_info_clear && err_any)
-  `ASU_COVER(CommandWaits_C, obj_cmd_valid_o && !obj_cmd_ready_i)
   `ASU_COVER(ThresholdSetAndClear_C, |(thresh_set & thresh_clear))
   `ASU_COVER(ParityWriteAndDone_C, parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
-  `ASU_COVER(RingWriteRefused_C, ring_write && cmd_write_refused)
   `ASU_COVER(DomainInterrupt_C, irq_error_o && !irq_error_q)
   `ASU_COVER(DomainSetAndClear_C, dom_err_valid_i && irq_domain_clear)
   `ASU_COVER(MoveClearsPending_C, |(thresh_moved & thresh_pend_q))

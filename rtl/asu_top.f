@@ -19,6 +19,7 @@ rtl/asu_alu.sv
 rtl/asu_resp.sv
 rtl/asu_csr_link.sv
 rtl/asu_csr_domain.sv
+rtl/asu_csr_obj.sv
 rtl/asu_csr.sv
 rtl/asu_mon_filter.sv
 rtl/asu_mon.sv
