@@ -20,6 +20,7 @@
     count_t count;
     count_t limit;
     ring_idx_t head;
+    domain_t domain;
   } dma_object_t;
 
   class dma_burst;
@@ -27,6 +28,8 @@
     int channel;
     bit write;
     axi_ax_t ax;
+    domain_t domain;
+    bit domain_taken;
     logic [AxiDataWidth-1:0] data[$];
     logic [AxiStrbWidth-1:0] strb[$];
 
@@ -101,9 +104,17 @@
     endfunction
 
     function void know(int unsigned index, obj_mode_e mode, count_t count, count_t limit,
-                       ring_idx_t head = '0);
+                       ring_idx_t head = '0, domain_t domain = '0);
       shadow[index] = '{mode: mode, generation: 1'b0, count: count, limit: limit,
-                        head: mode == MODE_RING ? head : '0};
+                        head: mode == MODE_RING ? head : '0, domain: domain};
+    endfunction
+
+    // A burst takes the domain of its ID when its AW or AR is accepted. A write beat is seen
+    // at AW or later, and the bench remaps no ID between the two.
+    function void take_domain(dma_burst b);
+      if (b.domain_taken) return;
+      b.domain = env.model.dma_domain[b.ax.id];
+      b.domain_taken = 1;
     endfunction
 
     function void forget(int unsigned index);
@@ -184,6 +195,7 @@
     function void write_beat(dma_burst b, int unsigned i, longint unsigned cycle);
       int unsigned index = index_of(b.beat_addr[i]);
       logic [31:0] amount = b.data[i][31:0];
+      take_domain(b);
       b.beat_cycle[i] = cycle;
       case (b.kind[i])
         BEAT_FAIL: begin
@@ -195,7 +207,7 @@
         default: ;
       endcase
 
-      b.handle[i] = env.model.dbl_write(index, amount, cycle);
+      b.handle[i] = env.model.dbl_write(index, amount, cycle, b.domain);
       writes_in_flight[index] = writes_in_flight.exists(index) ? writes_in_flight[index] + 1 : 1;
       if (open_reads.exists(index))
         foreach (open_reads[index][k])
@@ -207,6 +219,12 @@
       if (!shadow.exists(index)) begin
         b.fail[i] = FAIL_MAYBE;
         log_error(b.beat_addr[i], 0);
+        return;
+      end
+
+      // A beat of another domain fails without a log
+      if (shadow[index].domain != b.domain) begin
+        b.fail[i] = FAIL_ALWAYS;
         return;
       end
       case (shadow[index].mode)
@@ -234,6 +252,7 @@
     function void read_accepted(dma_burst b, longint unsigned cycle);
       b.aw_cycle = cycle;
       b.aw_done = 1;
+      take_domain(b);
       if (b.refused != AXI_RESP_OKAY) return;
       foreach (b.beat_addr[i]) begin
         int unsigned index = index_of(b.beat_addr[i]);
@@ -241,8 +260,12 @@
           log_error(b.beat_addr[i], 1);
           continue;
         end
-        b.handle[i] = env.model.dbl_read(index, cycle);
-        if (shadow.exists(index) && !(writes_in_flight.exists(index) && writes_in_flight[index] > 0)) begin
+        b.handle[i] = env.model.dbl_read(index, cycle, b.domain);
+        if (shadow.exists(index) && shadow[index].domain != b.domain) begin
+          b.read_known[i] = 1;
+          b.read_data[i] = '0;
+          b.fail[i] = FAIL_ALWAYS;
+        end else if (shadow.exists(index) && !(writes_in_flight.exists(index) && writes_in_flight[index] > 0)) begin
           b.read_known[i] = 1;
           b.read_data[i] = read_format(shadow[index]);
           if (shadow[index].mode == MODE_OFF) begin

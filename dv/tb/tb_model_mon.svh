@@ -20,6 +20,10 @@
       bit reported;
       int unsigned others_max;
       bit shared_source;
+      domain_t domain;
+      int unsigned domain_max;
+      int unsigned mon_cap;
+      bit kept;
     } arm_t;
 
     arm_t arms[int unsigned];
@@ -120,6 +124,7 @@
       candidate_t list[$];
       int unsigned k = key(entry.req.source, entry.req.tag);
       int unsigned others = arms.size();
+      int unsigned open[NumDomains];
 
       entry.counted_low = 0;
       entry.on_line = 0;
@@ -138,7 +143,15 @@
       arm.collided = hash_neighbour_busy(arm.line, arm.hash, now);
       arm.others_max = others;
       arm.shared_source = 0;
+      arm.domain = entry.domain;
+      foreach (open[d]) open[d] = 0;
+      foreach (arms[o]) open[arms[o].domain]++;
+      arm.domain_max = open[arm.domain];
+      arm.mon_cap = dom_mon_cap(arm.domain);
+      arm.kept = dom_mon_kept(arm.domain, open);
       foreach (arms[o]) begin
+        if (arms[o].domain == arm.domain && open[arm.domain] > arms[o].domain_max)
+          arms[o].domain_max = open[arm.domain];
         if (arms[o].req.source == entry.req.source) begin
           arm.shared_source = 1;
           arms[o].shared_source = 1;
@@ -225,7 +238,8 @@
       foreach (line_order[line][i]) begin
         int unsigned earlier = line_order[line][i];
         if (pending[earlier].req.serial > req.serial) continue;
-        if (pending[earlier].retry != RETRY_NEVER) pending[earlier].must_retry = 1;
+        if (pending[earlier].retry != RETRY_NEVER || pending[earlier].cap_retry)
+          pending[earlier].must_retry = 1;
         else
           fail($sformatf("%s answered before %s, which arrived earlier on line %09h",
                          req_text(req), req_text(pending[earlier].req), line));
@@ -318,11 +332,16 @@
         ST_RETRY: begin
           arm_retries++;
           if (rsp.data != '0) fail($sformatf("%s: RETRY with data %016h", arm_text(k), rsp.data));
-          if (entry.retry == RETRY_NEVER &&
-              !(arms[k].others_max >= NumMonitors + 1 && arms[k].shared_source))
-            fail($sformatf("%s: RETRY with at most %0d other arms outstanding%s", arm_text(k),
-                           arms[k].others_max,
-                           arms[k].shared_source ? "" : ", none from its source"));
+          // The overflow slot of the source is busy only with another arm of the source, and
+          // the arm reaches it when every exact monitor is busy or its domain is at its cap.
+          // Caps that the manager keeps leave a domain below its cap an exact monitor.
+          if (entry.retry == RETRY_NEVER && !entry.cap_retry &&
+              !(arms[k].shared_source &&
+                ((arms[k].others_max >= NumMonitors + 1 && !arms[k].kept) ||
+                 arms[k].domain_max >= arms[k].mon_cap)))
+            fail($sformatf("%s: RETRY with at most %0d other arms outstanding, %0d of domain %0d (cap %0d)%s",
+                           arm_text(k), arms[k].others_max, arms[k].domain_max, arms[k].domain,
+                           arms[k].mon_cap, arms[k].shared_source ? "" : ", none from its source"));
         end
         default:
           fail($sformatf("%s: unexpected status %s data %016h", arm_text(k), rsp.status.name(),

@@ -70,17 +70,20 @@
 
     function string obj_op_text(obj_op_t op);
       opcode_e opcode = opcode_e'(op.opcode);
+      string owner = op.domain != '0 ? $sformatf(" domain %0d", op.domain) : "";
       if (op.port == OBJ_PORT_LINK || op.link_reg != LINK_REG_NONE) return link_op_text(op);
       case (op.port)
         OBJ_PORT_CORE:
-          return $sformatf("%s object %0d amount %0d src %0d tag %0d", opcode.name(), op.index,
-                           op.amount, op.req.source, op.req.tag);
-        OBJ_PORT_DBL_WRITE: return $sformatf("doorbell write object %0d data %08h", op.index, op.amount);
-        OBJ_PORT_DBL_READ: return $sformatf("doorbell read object %0d", op.index);
+          return $sformatf("%s object %0d amount %0d src %0d tag %0d%s", opcode.name(), op.index,
+                           op.amount, op.req.source, op.req.tag, owner);
+        OBJ_PORT_DBL_WRITE:
+          return $sformatf("doorbell write object %0d data %08h%s", op.index, op.amount, owner);
+        OBJ_PORT_DBL_READ: return $sformatf("doorbell read object %0d%s", op.index, owner);
         default:
-          return op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d%s",
+          return op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d%s%s",
                                       op.index, op.mode.name(), op.count, op.limit, op.threshold,
-                                      op.mode == MODE_RING ? $sformatf(" head %0d", op.head) : "") :
+                                      op.mode == MODE_RING ? $sformatf(" head %0d", op.head) : "",
+                                      owner) :
                             $sformatf("OBJ_CMD READ object %0d", op.index);
       endcase
     endfunction
@@ -112,6 +115,8 @@
       op.head = '0;
       op.sweep_retry = 0;
       op.pool_high = 0;
+      op.pool_retry = 0;
+      op.domain = '0;
       op.answered = 0;
       op.cycle = cycle;
       op.ready_at = ready_cycles;
@@ -126,6 +131,7 @@
       op.check_state = 0;
       op.check_held = 0;
       op.check_ring = 0;
+      op.check_domain = 0;
       op.seen_state = '0;
       op.link_reg = LINK_REG_NONE;
       op.link_data = '0;
@@ -156,12 +162,15 @@
       op.amount = req.data[31:0];
       op.req = req;
       op.sweep_retry = cycle <= obj_sweep_end;
+      op.domain = src_domain[req.source];
 
       // The core port is decided in order, so only earlier requests can hold the pool when
       // this one is decided, and at most those still open at its acceptance
       if (obj_parks(req.opcode)) begin
         op.pool_high = obj_park_open;
+        op.pool_retry = dom_pool_may_refuse(op.domain, op.pool_high);
         obj_park_open++;
+        dom_park_open[op.domain]++;
       end
       if (req.opcode == OP_OBJ_POST) obj_supply[index] += longint'(req.data[31:0]);
       obj_key_op[k] = obj_push(op);
@@ -187,7 +196,10 @@
       obj_ops[id].answered = 1;
       obj_ops[id].seen_status = rsp.status;
       obj_ops[id].seen_data = rsp.data;
-      if (obj_parks(op.opcode)) obj_park_open--;
+      if (obj_parks(op.opcode)) begin
+        obj_park_open--;
+        dom_park_open[op.domain]--;
+      end
       req_out = op.req;
 
       case (rsp.status)
@@ -201,10 +213,11 @@
 
       if (!obj_observe(op, 1, rsp.status, rsp.data, seen)) return op.req.requester;
 
-      // An ERROR that some orders give at once and others as a flush may or may not be logged
+      // An ERROR that some orders give at once and others as a flush may or may not be logged.
+      // A domain error is never logged.
       if (rsp.status == ST_ERROR && obj_seen_mixed) begin
         obj_errors_maybe++;
-      end else if (rsp.status == ST_ERROR && !seen.parked) begin
+      end else if (rsp.status == ST_ERROR && !seen.parked && seen.code != ERR_DOMAIN) begin
         errors_logged.push_back('{seen.code, op.req.source, op.req.tag, obj_addr(op.index)});
         error_total++;
       end
@@ -271,8 +284,18 @@
     // Effects of one operation on one serialization
 
     function void obj_raise(tb_obj_cand c, longint old_count, longint new_count);
-      if (c.threshold != 0 && old_count < longint'(c.threshold) && new_count >= longint'(c.threshold))
+      if (c.threshold != 0 && old_count < longint'(c.threshold) && new_count >= longint'(c.threshold)) begin
         c.thresh_pend = 1;
+        c.thresh_domain = c.domain;
+      end
+    endfunction
+
+    // A core operation or doorbell beat of another domain, counted for the domain that made it
+    function bit obj_foreign(tb_obj_cand c, domain_t domain);
+      if (domain == c.domain) return 0;
+      c.violations[domain]++;
+      c.domain_flag = 1;
+      return 1;
     endfunction
 
     // The post's own pass grants the head, and each further grant is a continuation pass that
@@ -369,6 +392,10 @@
         obj_set_error(oc, ERR_PARITY);
         return 0;
       end
+      if (obj_foreign(c, op.domain)) begin
+        obj_set_error(oc, ERR_DOMAIN);
+        return 0;
+      end
       if (c.mode == MODE_OFF) begin
         obj_set_error(oc, ERR_OBJ_OFF);
         return 0;
@@ -446,6 +473,11 @@
         oc.fail = 1;
         return;
       end
+      if (obj_foreign(c, op.domain)) begin
+        oc.fail = 1;
+        oc.code = ERR_DOMAIN;
+        return;
+      end
       case (c.mode)
         MODE_CREDIT, MODE_RING: begin
           if (longint'(c.count) + longint'(op.amount) > longint'(c.limit)) begin
@@ -491,6 +523,10 @@
       if (op.write) begin
         if (c.waiters.size() != 0 || c.kept != 0) oc.code = ERR_RECONFIG;
         obj_flush(c);
+
+        // A move to another domain clears the pending bit, a write that keeps it does not
+        if (op.domain != c.domain) c.thresh_pend = 0;
+        c.domain = op.domain;
         c.mode = op.mode;
         c.generation = 1'b0;
         c.count = op.count;
@@ -545,7 +581,7 @@
             out.push_back(r);
           end
           if (obj_core_effect(c, op, oc)) begin
-            if (op.pool_high >= NumWaiters) begin
+            if (op.pool_retry) begin
               r = c.copy();
               r.outcome[op.id] = refused_oc;
               out.push_back(r);
@@ -561,6 +597,9 @@
           if (c.parity_bad) begin
             obj_parity_hit(c);
             oc.fail = 1;
+          end else if (obj_foreign(c, op.domain)) begin
+            oc.fail = 1;
+            oc.code = ERR_DOMAIN;
           end else if (c.mode == MODE_OFF) oc.fail = 1;
           else oc.data = c.read_data();
         end
@@ -874,7 +913,7 @@
 
     // Keep the serializations in which the operation's result passes; 0 when none does
     function bit obj_keep(int unsigned handle, int rule, bit failed, data_t data,
-                          obj_state_t state = '0, bit check_ring = 0);
+                          obj_state_t state = '0, bit check_ring = 0, bit check_domain = 0);
       int unsigned o = obj_ops[handle].index;
       tb_obj_cand kept[$];
       obj_outcome_t oc;
@@ -885,8 +924,8 @@
         case (rule)
           0: pass = oc.fail == failed;
           1: pass = oc.fail == failed && (failed || oc.data == data);
-          2: pass = obj_state_fits(oc.state, state, 1, check_ring);
-          default: pass = obj_state_fits(oc.state, state, 0, check_ring);
+          2: pass = obj_state_fits(oc.state, state, 1, check_ring, check_domain);
+          default: pass = obj_state_fits(oc.state, state, 0, check_ring, check_domain);
         endcase
         if (pass) kept.push_back(obj_cands[o][i]);
       end
@@ -915,7 +954,8 @@
     function bit obj_seen_fits(obj_op_t op, obj_outcome_t oc);
       if (oc.fail != op.seen_fail) return 0;
       if (op.check_data && !oc.fail && oc.data != op.seen_data) return 0;
-      if (op.check_state && !obj_state_fits(oc.state, op.seen_state, op.check_held, op.check_ring))
+      if (op.check_state &&
+          !obj_state_fits(oc.state, op.seen_state, op.check_held, op.check_ring, op.check_domain))
         return 0;
       return 1;
     endfunction
@@ -1001,9 +1041,11 @@
     // Doorbell beats that reach the engine, write beats in W order and read beats in AR
     // order as two separate streams. Handles from before a reset are ignored.
 
-    function int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle);
+    function int unsigned dbl_write(int unsigned index, logic [31:0] data, longint unsigned cycle,
+                                    domain_t domain = '0);
       obj_op_t op = obj_blank_op(OBJ_PORT_DBL_WRITE, index, cycle);
       op.amount = data;
+      op.domain = domain;
       obj_supply[index] += longint'(data);
       return obj_push(op);
     endfunction
@@ -1083,8 +1125,10 @@
       end
     endfunction
 
-    function int unsigned dbl_read(int unsigned index, longint unsigned cycle);
-      return obj_push(obj_blank_op(OBJ_PORT_DBL_READ, index, cycle));
+    function int unsigned dbl_read(int unsigned index, longint unsigned cycle, domain_t domain = '0);
+      obj_op_t op = obj_blank_op(OBJ_PORT_DBL_READ, index, cycle);
+      op.domain = domain;
+      return obj_push(op);
     endfunction
 
     function void dbl_read_seen(int unsigned handle, bit failed, logic [63:0] data);
@@ -1132,9 +1176,10 @@
 
     function int unsigned obj_cmd_start(bit write, int unsigned index, obj_mode_e mode, count_t count,
                                         count_t limit, count_t threshold, longint unsigned cycle,
-                                        ring_idx_t head = '0);
+                                        ring_idx_t head = '0, domain_t domain = '0);
       obj_op_t op = obj_blank_op(OBJ_PORT_APB, index, cycle);
       op.write = write;
+      op.domain = domain;
       op.mode = mode;
       op.count = count;
       op.limit = limit;
@@ -1145,11 +1190,12 @@
       return obj_push(op);
     endfunction
 
-    // The held bit is compared only when the caller read OBJ_MODE.HELD, and head and tail
-    // only when it read OBJ_RING
+    // The held bit is compared only when the caller read OBJ_MODE.HELD, head and tail only
+    // when it read OBJ_RING, and the domain only when it read OBJ_MODE.DOMAIN
     function bit obj_state_fits(obj_state_t model_state, obj_state_t seen, bit check_held,
-                                bit check_ring = 0);
+                                bit check_ring = 0, bit check_domain = 0);
       if (!check_held) seen.held = model_state.held;
+      if (!check_domain) seen.domain = model_state.domain;
       if (!check_ring) begin
         seen.head = model_state.head;
         seen.tail = model_state.tail;
@@ -1162,12 +1208,13 @@
                            state.mode.name(), state.generation, state.waiters, state.count, state.limit,
                            state.threshold);
       if (with_ring) s = {s, $sformatf("/%0d/%0d", state.head, state.tail)};
+      if (state.domain != '0) s = {s, $sformatf(" in domain %0d", state.domain)};
       return s;
     endfunction
 
     // Checks the state a READ loaded and logs what the command logged
     function void obj_cmd_done(int unsigned handle, bit check_state, obj_state_t state,
-                               bit check_held = 0, bit check_ring = 0);
+                               bit check_held = 0, bit check_ring = 0, bit check_domain = 0);
       int unsigned logging;
       int unsigned o;
       obj_outcome_t oc;
@@ -1196,13 +1243,14 @@
         obj_ops[handle].check_state = check_state;
         obj_ops[handle].check_held = check_held;
         obj_ops[handle].check_ring = check_ring;
+        obj_ops[handle].check_domain = check_domain;
         obj_ops[handle].seen_state = state;
         obj_defer(handle);
         return;
       end
       obj_raise_floor(handle);
       obj_force(handle);
-      if (check_state && !obj_keep(handle, check_held ? 2 : 3, 0, '0, state, check_ring)) begin
+      if (check_state && !obj_keep(handle, check_held ? 2 : 3, 0, '0, state, check_ring, check_domain)) begin
         foreach (obj_cands[o][i])
           if (obj_cands[o][i].outcome.exists(handle) && i < 4)
             allowed = {allowed, " ", obj_state_text(obj_cands[o][i].outcome[handle].state, check_ring)};

@@ -45,6 +45,8 @@
     ring_idx_t head;
     bit sweep_retry;
     int unsigned pool_high;
+    bit pool_retry;
+    domain_t domain;
     bit answered;
     longint unsigned cycle;
     longint unsigned ready_at;
@@ -66,6 +68,7 @@
     bit check_state;
     bit check_held;
     bit check_ring;
+    bit check_domain;
     obj_state_t seen_state;
     int unsigned floor[NumObjPorts];
   } obj_op_t;
@@ -115,6 +118,10 @@
     bit parity_bad;
     bit parity_arm;
     bit thresh_pend;
+    domain_t domain;
+    domain_t thresh_domain;
+    int unsigned violations[NumDomains];
+    bit domain_flag;
     obj_waiter_t waiters[$];
     obj_wake_t wakes[$];
     obj_wake_t flushed[$];
@@ -150,6 +157,10 @@
       parity_bad = 0;
       parity_arm = 0;
       thresh_pend = 0;
+      domain = '0;
+      thresh_domain = '0;
+      foreach (violations[d]) violations[d] = 0;
+      domain_flag = 0;
       foreach (pos[p]) pos[p] = 0;
       held = 0;
       kept = 0;
@@ -174,6 +185,10 @@
       c.parity_bad = parity_bad;
       c.parity_arm = parity_arm;
       c.thresh_pend = thresh_pend;
+      c.domain = domain;
+      c.thresh_domain = thresh_domain;
+      c.violations = violations;
+      c.domain_flag = domain_flag;
       c.waiters = waiters;
       c.wakes = wakes;
       c.flushed = flushed;
@@ -194,6 +209,7 @@
 
     function obj_state_t state();
       obj_state_t s;
+      s.domain = domain;
       s.held = held;
       s.mode = mode;
       s.generation = generation;
@@ -240,6 +256,8 @@
     function string signature();
       string s = $sformatf("%0d %0d %0h %0h %0h %0h %0d%0d%0d|", mode, generation, count, limit,
                            threshold, head, parity_bad, parity_arm, thresh_pend);
+      s = {s, $sformatf("%0d %0d %0d|", domain, thresh_domain, domain_flag)};
+      foreach (violations[d]) s = {s, $sformatf("%0d,", violations[d])};
       foreach (pos[p]) s = {s, $sformatf("%0d,", pos[p])};
       s = {s, "|"};
       foreach (waiters[i]) s = {s, $sformatf("%0d,", waiters[i].id)};
@@ -264,6 +282,7 @@
       string parity = parity_bad ? ", bad parity" : parity_arm ? ", parity armed" : "";
       string combined = "";
       string position = ring() ? $sformatf(" head %0d", head) : "";
+      string owner = domain != '0 ? $sformatf(" in domain %0d", domain) : "";
       if (held || kept != 0) combined = $sformatf(", held %0d, completer %0skept", held, kept != 0 ? "" : "not ");
       if (link_cfg.enable || link != '0 || handed)
         combined = {combined, $sformatf(", entry %0s root %0d mask %04b epoch %0d gen %0d arrived %04b owed %04b%s%s",
@@ -274,8 +293,8 @@
                                         $sformatf(", local RELEASE %0d owed", link.local_generation),
                                         !handed ? "" : handed_abort ? ", ABORT operation handed over" :
                                         $sformatf(", RELEASE %0d handed over", handed_generation))};
-      return $sformatf("mode %s gen %0d count %0d limit %0d%s threshold %0d, %0d parked, %0d wakes owed%s%s",
-                       mode.name(), generation, count, limit, position, threshold, waiters.size(),
+      return $sformatf("mode %s%s gen %0d count %0d limit %0d%s threshold %0d, %0d parked, %0d wakes owed%s%s",
+                       mode.name(), owner, generation, count, limit, position, threshold, waiters.size(),
                        wakes.size(), parity, combined);
     endfunction
   endclass

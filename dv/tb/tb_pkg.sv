@@ -84,6 +84,8 @@ package tb_pkg;
     bit error;
     err_code_e code;
     retry_rule_e retry;
+    bit cap_retry;
+    domain_t domain;
     bit must_retry;
     bit counted_low;
     bit counted_high;
@@ -264,6 +266,7 @@ package tb_pkg;
 
     `include "tb_model_obj.svh"
     `include "tb_model_mon.svh"
+    `include "tb_model_domain.svh"
 
     function new();
       reset();
@@ -290,6 +293,7 @@ package tb_pkg;
       error_total = 0;
       obj_reset();
       mon_reset();
+      dom_reset();
     endfunction
 
     function void fail(string text);
@@ -418,6 +422,8 @@ package tb_pkg;
       entry.error = 1;
       entry.code = code;
       entry.retry = RETRY_NEVER;
+      entry.cap_retry = 0;
+      entry.domain = src_domain[req.source];
       entry.must_retry = 0;
       entry.counted_low = 0;
       entry.counted_high = 0;
@@ -465,7 +471,12 @@ package tb_pkg;
       if (entry.retry == RETRY_ALWAYS && quota_limit() != 0) entry.retry = RETRY_MAYBE;
       entry.window_low = low;
 
-      entry.counted_low = entry.retry == RETRY_NEVER;
+      // A domain at its tracker cap gets RETRY too, so such a request never surely counts
+      entry.domain = src_domain[req.source];
+      entry.cap_retry = dom_trk_may_refuse(entry.domain);
+      dom_trk_open[entry.domain]++;
+
+      entry.counted_low = entry.retry == RETRY_NEVER && !entry.cap_retry;
       entry.counted_high = entry.retry != RETRY_ALWAYS;
       entry.on_line = entry.retry != RETRY_ALWAYS;
       if (req.opcode == OP_ARM) mon_accept(entry);
@@ -510,6 +521,7 @@ package tb_pkg;
 
       if (entry.counted_low) quota_low[entry.req.source]--;
       if (entry.counted_high) quota_high[entry.req.source]--;
+      dom_trk_open[entry.domain]--;
       if (window_open && k != window_key && pending.exists(window_key) &&
           pending[window_key].req.source == entry.req.source &&
           quota_low[entry.req.source] < pending[window_key].window_low)
@@ -525,9 +537,12 @@ package tb_pkg;
       case (rsp.status)
         ST_RETRY: begin
           retry_responses++;
-          if (entry.retry == RETRY_NEVER)
-            fail($sformatf("%s: RETRY while the source held fewer than QUOTA=%0d requests",
-                           req_text(entry.req), quota));
+          if (entry.retry == RETRY_NEVER && !entry.cap_retry)
+            fail($sformatf("%s: RETRY while the source held fewer than QUOTA=%0d requests%s",
+                           req_text(entry.req), quota,
+                           dom_trk_capped(entry.domain) ?
+                               $sformatf(" and domain %0d fewer than its tracker cap %0d", entry.domain,
+                                         dom_limit[entry.domain].tracker) : ""));
           if (rsp.data != '0) fail($sformatf("%s: RETRY with data %016h", req_text(entry.req), rsp.data));
         end
         ST_OK: begin
@@ -564,7 +579,8 @@ package tb_pkg;
       foreach (line_order[line][i]) begin
         int unsigned earlier = line_order[line][i];
         if (earlier == k) break;
-        if (pending[earlier].retry != RETRY_NEVER) pending[earlier].must_retry = 1;
+        if (pending[earlier].retry != RETRY_NEVER || pending[earlier].cap_retry)
+          pending[earlier].must_retry = 1;
         else
           fail($sformatf("%s answered before %s, which arrived earlier on line %09h",
                          req_text(req), req_text(pending[earlier].req), line));

@@ -1825,6 +1825,8 @@
   `include "tb_tests_mon.svh"
   `include "tb_tests_ring.svh"
   `include "tb_tests_ring_cases.svh"
+  `include "tb_tests_domain.svh"
+  `include "tb_tests_partition.svh"
 
   // Short enough for the gate-level netlist, and it reaches every unit: random atomics from
   // the eight cores while the directed port posts and takes, a doorbell burst wakes parked
@@ -1895,6 +1897,15 @@
     join
 
     dma_wait_idle();
+
+    // Domains: a READ of an object moved to domain 1, and a park refused at a pool cap of 0
+    dom_config(5, 1, MODE_CREDIT, 0, 16);
+    obj_expect(OP_OBJ_READ, 5, 0, ST_ERROR, '0, "READ of an object of another domain");
+    csr_expect(RegDomainViolation0, 32'h1, '1, "(DOMAIN_VIOLATION[0] after one domain error)");
+    dom_caps(0, 0, MonCapReset, TrkCapReset);
+    obj_expect(OP_OBJ_TAKE, 6, 1, ST_RETRY, '0, "TAKE at a pool cap of 0");
+    dom_write(RegDomainLimit0, dom_limit_reset());
+
     obj_check_error_count("after the smoke run");
     flush_and_check();
     require_every_operation();
@@ -1909,6 +1920,8 @@
     foreach (mon_test_names[i]) if (mon_test_names[i] == name) found = 1;
     foreach (ring_test_names[i]) if (ring_test_names[i] == name) found = 1;
     foreach (ring_case_test_names[i]) if (ring_case_test_names[i] == name) found = 1;
+    foreach (dom_test_names[i]) if (dom_test_names[i] == name) found = 1;
+    foreach (part_test_names[i]) if (part_test_names[i] == name) found = 1;
     if (selected_test < 0 && !found) begin
       env.error($sformatf("no test named %s", name));
       return;

@@ -84,7 +84,7 @@
     csr_read(RegObjLimit, limit);
     csr_read(RegObjThreshold, threshold);
     csr_read(RegObjRing, ring);
-    env.model.obj_cmd_done(handle, 1, '{held: mode[6], mode: obj_mode_e'(mode[2:0]), generation: mode[4],
+    env.model.obj_cmd_done(handle, 1, '{domain: mode[9:8], held: mode[6], mode: obj_mode_e'(mode[2:0]), generation: mode[4],
                                         waiters: mode[5], count: count, limit: limit,
                                         threshold: threshold, head: ring_idx_t'(ring[15:0]),
                                         tail: ring_idx_t'(ring[31:16])});

@@ -52,6 +52,7 @@ module tb_top;
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
   logic irq_error;
+  logic [NumDomains-1:0] irq_threshold_line;
   logic irq_threshold;
 
   // Cluster link
@@ -109,8 +110,11 @@ module tb_top;
     .link_in_ready_o    (link_in_ready),
     .link_in_i          (link_in),
     .irq_error_o        (irq_error),
-    .irq_threshold_o    (irq_threshold)
+    .irq_threshold_o    (irq_threshold_line)
   );
+
+  // Domain 0's line is the threshold interrupt of 1.0
+  assign irq_threshold = irq_threshold_line[0];
 
   // Requesters and their arbiter
   logic [NumRequesters-1:0] requester_valid;
@@ -407,6 +411,26 @@ module tb_top;
         env.cycle - last_request_cycle > ProgressLimit)
       watchdog_fail("no response");
     if (!env.rsp_stall && u_axi.stuck(ProgressLimit)) watchdog_fail("no AXI transfer");
+  end
+
+  // A threshold line is high only while IRQ_ENABLE enables it. Tests that never enable the
+  // lines of domains 1 to 3 thus see only line 0 rise. The line is registered after the
+  // enable, so the enable of the cycle before counts too.
+  logic [NumDomains-1:0] irq_threshold_enable_q = '0;
+  logic [NumDomains-1:0] irq_threshold_enable_prev_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && !$isunknown(irq_threshold_line) && env.cycle > 1 &&
+        (irq_threshold_line & ~(irq_threshold_enable_q | irq_threshold_enable_prev_q)) != '0)
+      env.error($sformatf("irq_threshold_o %b with IRQ_ENABLE threshold enables %b",
+                          irq_threshold_line, irq_threshold_enable_q));
+    irq_threshold_enable_prev_q <= irq_threshold_enable_q;
+    if (!rst_n) begin
+      irq_threshold_enable_q <= '0;
+    end else if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready &&
+                 !apb_rsp.pslverr && apb_req.paddr == RegIrqEnable && apb_req.pstrb[0]) begin
+      irq_threshold_enable_q <= {apb_req.pwdata[5:3], apb_req.pwdata[1]};
+    end
   end
 
   // Register mirror for the model's decode and quota
