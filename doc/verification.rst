@@ -2445,7 +2445,7 @@ cycle, the second after its start. A message seen on the link output
 therefore comes after every read started three or more cycles before it, and
 may fall on either side of a later one. The place of a LINK_CFG write among
 the messages is known only at PREADY, because the write waits while its
-entry owes part of an abort. The entry changes at the edge before PREADY. A
+entry owes part of an abort. The entry changes two edges before PREADY. A
 message taken at the link input at that edge meets the written entry, one
 taken an edge earlier may meet either, and older ones come first. A
 serialization in which the write lands while the entry owes ABORTs or an
@@ -2988,9 +2988,11 @@ took in the cycle before. After every edge the bench compares link input
 ready, the link output, the operation register, both error log ports,
 ``combined_o`` and ``idle_o`` with the model, and reads LINK_CFG and every
 field of LINK_STATE of the watched entry (or of a random one) through the
-register port. In reset every output must be low. The link output ready is
-drawn from a percentage with stalls of up to 20 cycles, and the operation
-ready from another.
+register port. In reset every output must be low. Each random test draws its
+own stall pattern for the link output ready, with 5 to 30 % of single low
+cycles and bursts of 5 to 40 low cycles, and fails a run that never held a
+message for a single cycle, for a burst and with another message owed behind
+it. The operation ready is drawn from a percentage of its own.
 
 .. list-table::
    :header-rows: 1
@@ -3189,11 +3191,14 @@ CLUSTER_ID, every LINK_CFG field, byte strobe and refusal for every cluster
 id, LINK_STATE and OBJ_MODE.HELD, and that only accepted LINK_CFG writes reach
 the link, once each. The model expects one wait state on every LINK_CFG and
 LINK_STATE read, with the entry taken in the first access cycle. A LINK_CFG
-write takes at least one wait state and more while its entry owes ABORTs or
+write takes at least two wait states and more while its entry owes ABORTs or
 an abort operation, and its unstrobed bytes come from the entry of the cycle
 in which it is written. The register block only holds the write request,
 with the written fields and a keep mask from flops, until the link answers
-done or refused. The stub stands in for ``asu_link`` there: it merges the
+done or refused from flops in the cycle after it took the write. The model
+expects no request in that cycle and PREADY two cycles after the write cycle,
+and the stub would take a request presented again then. The stub stands in
+for ``asu_link`` there: it merges the
 kept fields from its entry, refuses a value without the root or this
 cluster, and holds the request while the entry owes part of an abort. It
 lets owed ABORTs and abort operations drain at random and can disable an
@@ -3239,8 +3244,9 @@ checked by the link unit bench (``write_merge``, ``state_kept``) and the
      - Partial LINK_CFG writes with an abort of their entry landing before,
        in and after the write cycle, over all 16 strobe patterns. The
        unstrobed bytes come from the entry of the write cycle, the refusal
-       is decided on the merged value, and an abort in the write cycle
-       disables what was written. An EPOCH write never enables an aborted
+       is decided on the merged value, and an abort in the write cycle or in
+       the cycle after it, while the answer is out, disables what was
+       written. An EPOCH write never enables an aborted
        entry again, and a mask refused over the enabled entry is taken once
        the abort has disabled it. Some writes must keep an abort in force
        and some refusals must be lifted by one.
