@@ -494,6 +494,82 @@ cycle for the object engine's port, which alternates read and write slots.
 The link table is 384 flops, its message, operation and log registers add
 about 100, and the kept completers add 192 in the engine.
 
+Software domains
+----------------
+
+Domains let software of several safety levels share one ASU. The manager
+(the software that owns APB) puts sources, AXI IDs and objects into four
+domains and caps what each domain may hold of the tracker, the waiter pool
+and the exact monitors. We built it so that no pipeline stage gets deeper.
+Every new decision is a compare of flops at the point where the resource is
+allocated or the record is read.
+
+====================  ===============================================================
+Where                 What the domain does there
+====================  ===============================================================
+``asu_csr_domain``    source and AXI-ID maps, caps, use view, violation counts and
+                      the domain tags beside THRESH_PEND
+``asu_ingress``       looks the source's domain up in the decode stage beside the
+                      quota, charges tracker entries and answers RETRY at the cap
+``asu_tracker``       keeps the domain per entry and hands it back at retire
+``asu_dma``           takes the AXI ID's domain when AW or AR is accepted
+``asu_sobj``          compares the operation's domain with the record's in the
+                      registered read stage, beside parity
+``asu_wait``          keeps the domain per pool entry and charges pool entries
+``asu_mon``           keeps the domain per exact monitor and charges monitors
+``asu_csr``           the OBJ_MODE domain field (in ``asu_csr_obj``), IRQ_STATUS.DOMAIN
+                      and one threshold line per domain
+====================  ===============================================================
+
+The domain of a record uses two of its reserved bits, so the record's data
+grows from 114 to 116 bits and a SECDED code with eight check bits would
+still fit the 128-bit word. A parity error keeps the domain bits as read, so
+the object stays with its owner, turned off.
+
+Each charge is counted where the resource is allocated and returned only when
+the entry is physically free again, one at a time. A barrier release or a
+flush marks a whole list for waking at once, but its entries go back to the
+pool one per cycle as the walker hands their wakes on, and only then does
+their domain get its charge back. Counting at the detach instead would let a
+domain park a second list while the first still drains, and take entries
+that another domain was promised (DR-23). So DOMAIN_USE always equals what a
+domain occupies, which the assertions of each unit and of ``asu_top`` check.
+
+A tracker cap of 32 or more is no cap. At the reset values every domain may
+then fill the tracker, and a full tracker stalls the request channel exactly
+as before domains existed, instead of answering RETRY (DR-24).
+
+Domain errors do not take the first-error record. An aggressor that pokes a
+victim's objects would otherwise hide the victim's own parity error behind
+its domain errors. They go to a saturating count per domain and the
+IRQ_STATUS.DOMAIN bit instead.
+
+Setting up two domains
+~~~~~~~~~~~~~~~~~~~~~~
+
+As an example, take a cluster where the radar safety monitor runs on cores 6
+and 7 (sources 6 and 7) and one DMA channel (AXI ID 15), with a frame barrier
+and a ring of its own (objects 200 and 201). Everything else stays in domain
+0. Right after reset every domain may use the whole of each resource, so the
+manager first splits the resources and then moves the sources, the channel
+and the objects:
+
+1. DOMAIN_LIMIT[0] = 0x0018_1C38 (56 pool entries, 28 monitors, 24 tracker
+   entries) and DOMAIN_LIMIT[1] = 0x0008_0408 (8, 4 and 8). DOMAIN_LIMIT[2]
+   and [3] = 0, so the caps add up to the size of each resource.
+2. SRC_DOMAIN0 = 0x0000_5000 (sources 6 and 7 in domain 1) and DMA_DOMAIN =
+   0x4000_0000 (AXI ID 15 in domain 1).
+3. OBJ_CMD WRITE of objects 200 and 201 with OBJ_MODE.DOMAIN = 1, the barrier
+   with limit 2 and the ring with its size.
+4. IRQ_ENABLE[3] = 1, so that ``irq_threshold_o[1]`` tells the safety cores
+   about their own thresholds, and IRQ_ENABLE[2] = 1, so that the manager
+   hears of domain errors on ``irq_error_o``.
+
+If a task in domain 0 now posts to object 201 by mistake, it gets ERROR, the
+ring is untouched, DOMAIN_VIOLATION[0] reads 1 and ``irq_error_o`` rises. If
+domain 0 parks 56 takes, its next take gets RETRY, while a safety core can
+still park at its barrier or on its ring, because 8 pool entries stay theirs.
+
 Budgets
 -------
 

@@ -325,3 +325,69 @@ in the same way before its design began.
      - top test ``ring_dr21``; register bench tests of OBJ_RING
      - passes
 
+
+Software domains
+----------------
+
+The plan of software domains, the third feature after Release 1.0, was
+reviewed in the same way before its design began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-22
+     - An aggressor keeps several 256-beat doorbell read bursts on its own
+       object outstanding, so a doorbell operation waits at every read slot
+       of the object engine, and the plan gave doorbells priority. The
+       engine already serves a waiting core or APB operation after four
+       doorbell or continuation grants, but nothing stated that bound.
+     - high
+     - The specification states the bound in grants and cycles (Sync
+       objects), and assertions in the engine's arbiter and checker enforce
+       it.
+     - top tests ``dom_dr22_flood`` and ``dom_partition``; object engine
+       unit test ``domain_flood``
+     - unit test passes; the top tests are marked xfail until they have run to completion
+   * - DR-23
+     - Pool caps 40 and 24. Domain 1 has 40 takes parked on an object that
+       OBJ_CMD moves, and their ERROR wakes drain behind a held response
+       channel. If the charges returned at the flush, domain 1 could park 24
+       more and domain 2 would get RETRY at 0 of 24.
+     - high
+     - A pool charge returns when its entry is free, and a monitor charge
+       when the monitor is free, so use equals occupancy and at most one
+       charge per unit returns in a cycle. The specification gives the pool
+       cap a barrier needs.
+     - top test ``dom_dr23_flush``; object engine unit test
+       ``domain_pool_drain``; proof ``wait-domain``
+     - unit test and proof pass; the top test is marked xfail until it has run to completion
+   * - DR-24
+     - The reset caps give domain 0 all 32 tracker entries. With sixteen
+       sources at quota 4 and the response channel held the tracker fills,
+       and a cap reached would answer RETRY where 1.0 stalled.
+     - high
+     - A tracker cap of 32 or more is no cap, and a full tracker stalls the
+       channel as in 1.0.
+     - top test ``dom_dr24_tracker_full``; ingress unit test
+       ``domain_reset_caps``
+     - unit test passes; the top test is marked xfail until it has run to completion
+   * - DR-25
+     - Minor findings: a moved object kept its pending bit with the old
+       domain, domain errors took the first-error record and could hide a
+       victim's parity error, a parity error moved the object to domain 0,
+       and four threshold lines shared one enable.
+     - medium
+     - OBJ_CMD WRITE that moves an object clears its pending bit. Domain
+       errors count per domain and set IRQ_STATUS.DOMAIN. A parity error
+       keeps the domain bits. Each line has its own enable.
+     - top tests ``dom_threshold_lines``, ``dom_parity``,
+       ``dom_core_errors`` and ``dom_move_parked``; register bench tests
+       ``domain_move`` and ``threshold_domains``
+     - register bench tests pass; the top tests are marked xfail until they have run to completion

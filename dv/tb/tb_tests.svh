@@ -1226,9 +1226,9 @@
       '{RegQuota, 32'd4, 32'h0000_003f},
       '{RegTickDiv, 32'd64, 32'h0000_ffff},
       '{RegParityInject, 32'h0, 32'h0000_0001},
-      '{RegIrqEnable, 32'h0, 32'h0000_0003},
+      '{RegIrqEnable, 32'h0, 32'h0000_003f},
       '{RegObjIndex, 32'h0, 32'h0000_00ff},
-      '{RegObjMode, 32'h0, 32'h0000_0007},
+      '{RegObjMode, 32'h0, 32'h0000_0307},
       '{RegObjCount, 32'h0, 32'hffff_ffff},
       '{RegObjLimit, 32'h0, 32'hffff_ffff},
       '{RegObjThreshold, 32'h0, 32'hffff_ffff},
@@ -1504,7 +1504,7 @@
     csr_write(RegObjRing, 32'h0000_00cd, 4'b0001);
     csr_expect(RegObjRing, 32'h0000_12cd, '1, "(HEAD low byte written)");
     csr_write(RegObjMode, 32'hffff_fffd);
-    csr_expect(RegObjMode, 32'h0000_0005, '1, "(every bit written)");
+    csr_expect(RegObjMode, 32'h0000_0305, '1, "(every bit written)");
     csr_write(RegObjMode, 32'h6);
     csr_expect(RegObjMode, 32'h0000_0006, '1, "(mode 6 held until a command)");
 
