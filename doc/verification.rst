@@ -1428,7 +1428,7 @@ requires as it does every other.
      - ``asu_sobj_exec``
      - a TRY_TAKE answered FAIL
    * - ``RingWriteRefused_C``
-     - ``asu_csr``
+     - ``asu_csr_obj``
      - an OBJ_CMD WRITE of a ring refused
 
 These tests and proofs cover the review cases of ring objects.

@@ -440,10 +440,15 @@ a signal half the period, and the budgets were generated again.
   simulation only.
 - Requests that wait at a full tracker after their decode check are not
   checked against a tracker cap lowered in the meantime (specified).
-- `asu_tracker` was not laid out on this tree, and its routed result from
-  the tree before it is not kept on this machine, so `make pnr-report` did not
-  check it against this tree's budget file. Its RTL has not changed since it
-  met every check of that tree.
+- `asu_tracker` has not been laid out since Release 1.0's tree. A
+  `make pnr UNIT=tracker` of the ring-object tree and a `make pnr UNIT=sobj`
+  from scratch with the 30 ps setup margin were both ended by the kernel's
+  out-of-memory killer in detailed routing, while simulation builds of 5 to
+  7 GB ran beside them, and a resumed `asu_sobj` route was stopped.
+- The link's registered answer to a LINK_CFG write is meant to close the
+  `asu_csr` setup miss below, but `asu_csr` has not been laid out with it:
+  `make pnr UNIT=csr` of the tree with the registered answer was ended by the
+  out-of-memory killer in detailed routing too.
 - A LINK_CFG write waits while its entry owes part of an abort, so that a
   write cannot clear ABORTs or an abort operation still owed. That wait lasts
   as long as the fabric holds the link output or the core response channel
