@@ -234,6 +234,11 @@ port budgets (`syn/budgets.tcl`, written by `make budgets` from the netlist of
 units meet, so the assembled block fits the period when every piece does.
 `doc/architecture.rst` (Layout) gives the rule.
 
+The rows below are the layout of the ring-object tree, the tree before the
+registered LINK_CFG answer and software domains, timed against that tree's
+budget file. No piece of this tree has been laid out (Known issues), and the
+sentences below about "this tree" speak of the ring-object tree.
+
 Each row below is one `make pnr UNIT=<piece>`, with the sign-off figures that
 `make pnr-report` (`syn/pnr_report.py`) reads from the routed piece, timed
 against this tree's SDC and budget file. The RTL of `asu_sobj`, `asu_csr` and
