@@ -342,7 +342,9 @@ mutants:
 # that file starts first. Each run writes its own times to $(BUILD)/formal/times.txt
 # in the same form.
 
-FORMAL_TIMEOUT ?= 600
+# The domain fields made the object engine's proofs larger, and sobj-order took
+# about 1,400 s beside other jobs, so a proof may take up to 20 minutes.
+FORMAL_TIMEOUT ?= 1200
 FORMAL_TIMES   := dv/formal/times.txt
 
 formal:

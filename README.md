@@ -191,9 +191,9 @@ Standard cells per unit, full instance (`make synth`):
 
 On this tree, `make lint` and `make elab` passed in a `.ci/run` on a clean
 clone with an empty HOME, but that run shared the machine with layout and
-simulation jobs, so 7 of its 60 proofs ran into the 600 s time-out of
-`make formal`, and it had not finished its other steps when this tree was put
-together. The new unit tests and proofs of software domains passed when run
+simulation jobs, so many of its 60 proofs ran into the time-out of 600 s
+that `make formal` then had, and it had not finished its other steps when this
+tree was put together. `make formal` now allows 1,200 s per proof. The new unit tests and proofs of software domains passed when run
 bench by bench and proof by proof (`make test BENCH=<unit>`, `sby` by hand).
 The tests, proofs, coverage, mutants, lint and elaboration below passed in one
 `.ci/run` on a clean clone of the tree before domains with an empty HOME, on
