@@ -354,7 +354,7 @@ reviewed in the same way before its design began.
        it.
      - top tests ``dom_dr22_flood`` and ``dom_partition``; object engine
        unit test ``domain_flood``
-     - unit test passes; the top tests are marked xfail until they have run to completion
+     - top test ``dom_dr22_flood`` and unit test pass; ``dom_partition`` is marked xfail until it has run to completion
    * - DR-23
      - Pool caps 40 and 24. Domain 1 has 40 takes parked on an object that
        OBJ_CMD moves, and their ERROR wakes drain behind a held response
@@ -367,7 +367,7 @@ reviewed in the same way before its design began.
        cap a barrier needs.
      - top test ``dom_dr23_flush``; object engine unit test
        ``domain_pool_drain``; proof ``wait-domain``
-     - unit test and proof pass; the top test is marked xfail until it has run to completion
+     - passes
    * - DR-24
      - The reset caps give domain 0 all 32 tracker entries. With sixteen
        sources at quota 4 and the response channel held the tracker fills,
@@ -377,7 +377,7 @@ reviewed in the same way before its design began.
        channel as in 1.0.
      - top test ``dom_dr24_tracker_full``; ingress unit test
        ``domain_reset_caps``
-     - unit test passes; the top test is marked xfail until it has run to completion
+     - passes
    * - DR-25
      - Minor findings: a moved object kept its pending bit with the old
        domain, domain errors took the first-error record and could hide a
@@ -390,4 +390,4 @@ reviewed in the same way before its design began.
      - top tests ``dom_threshold_lines``, ``dom_parity``,
        ``dom_core_errors`` and ``dom_move_parked``; register bench tests
        ``domain_move`` and ``threshold_domains``
-     - register bench tests pass; the top tests are marked xfail until they have run to completion
+     - passes

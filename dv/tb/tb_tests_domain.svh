@@ -978,21 +978,21 @@
     logic [31:0] enables[NumDomains] = '{32'h02, 32'h08, 32'h10, 32'h20};
     obj_start();
     dom_standard_map();
-    for (int d = 0; d < NumDomains; d++) dom_config(100 + d, domain_t'(d), MODE_CREDIT, 0, 20, 5);
+    for (int d = 0; d < NumDomains; d++) dom_config(40 + d, domain_t'(d), MODE_CREDIT, 0, 20, 5);
 
     // Each domain crosses its own threshold with no line enabled
     for (int d = 0; d < NumDomains; d++) begin
-      dom_expect(OP_OBJ_POST, 100 + d, 5, dom_source(domain_t'(d), 0), ST_OK, 64'd0, "POST to the threshold");
+      dom_expect(OP_OBJ_POST, 40 + d, 5, dom_source(domain_t'(d), 0), ST_OK, 64'd0, "POST to the threshold");
       dom_expect_irq_status(32'h2 | (32'h10 << d), 32'hff, $sformatf("(THRESHOLD of domain %0d)", d));
-      obj_clear_thresh(100 + d);
+      obj_clear_thresh(40 + d);
     end
 
     // Every line alone, then all of them
     for (int d = 0; d < NumDomains; d++)
-      dom_expect(OP_OBJ_POST, 100 + d, 1, dom_source(domain_t'(d), 1), ST_OK, 64'd5, "POST from the threshold up");
+      dom_expect(OP_OBJ_POST, 40 + d, 1, dom_source(domain_t'(d), 1), ST_OK, 64'd5, "POST from the threshold up");
     for (int d = 0; d < NumDomains; d++) begin
-      dom_config(100 + d, domain_t'(d), MODE_CREDIT, 4, 20, 5);
-      dom_expect(OP_OBJ_POST, 100 + d, 1, dom_source(domain_t'(d), 2), ST_OK, 64'd4, "POST to the threshold");
+      dom_config(40 + d, domain_t'(d), MODE_CREDIT, 4, 20, 5);
+      dom_expect(OP_OBJ_POST, 40 + d, 1, dom_source(domain_t'(d), 2), ST_OK, 64'd4, "POST to the threshold");
     end
     dom_expect_irq_status(32'hf2, 32'hff, "(THRESHOLD of every domain)");
     for (int d = 0; d < NumDomains; d++) begin
@@ -1006,19 +1006,19 @@
     if (irq_threshold_line !== 4'hf) env.error($sformatf("irq_threshold_o %b with every line enabled", irq_threshold_line));
 
     // DR-25: a move clears the pending bit and drops the old domain's line
-    dom_config(101, 2, MODE_CREDIT, 5, 20, 5);
-    obj_check_thresh("after object 101 moved to domain 2");
+    dom_config(41, 2, MODE_CREDIT, 5, 20, 5);
+    obj_check_thresh("after object 41 moved to domain 2");
     dom_expect_irq_status(32'hd2, 32'hff, "(THRESHOLD of domain 1 after its object moved)");
     if (irq_threshold_line[1] !== 1'b0) env.error("line of domain 1 high after its object moved away");
 
     // A write that keeps the domain keeps the bit, and a crossing after the move is the new domain's
-    dom_config(103, 3, MODE_CREDIT, 0, 20, 5);
-    obj_check_thresh("after object 103 was written in its own domain");
+    dom_config(43, 3, MODE_CREDIT, 0, 20, 5);
+    obj_check_thresh("after object 43 was written in its own domain");
     dom_expect_irq_status(32'hd2, 32'hff, "(THRESHOLD of domain 3 after a write that keeps its domain)");
-    obj_clear_thresh(102);
+    obj_clear_thresh(42);
     dom_expect_irq_status(32'h92, 32'hff, "(THRESHOLD of domain 2 gone)");
-    dom_config(101, 2, MODE_CREDIT, 0, 20, 5);
-    dom_expect(OP_OBJ_POST, 101, 6, dom_source(2, 3), ST_OK, 64'd0, "POST by domain 2 across the threshold");
+    dom_config(41, 2, MODE_CREDIT, 0, 20, 5);
+    dom_expect(OP_OBJ_POST, 41, 6, dom_source(2, 3), ST_OK, 64'd0, "POST by domain 2 across the threshold");
     dom_expect_irq_status(32'hd2, 32'hff, "(THRESHOLD of domain 2 from the moved object)");
     if (irq_threshold_line !== 4'b1101) env.error($sformatf("irq_threshold_o %b, expected 1101", irq_threshold_line));
 

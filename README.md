@@ -417,11 +417,11 @@ a signal half the period, and the budgets were generated again.
   pieces (`asu_csr`, `asu_ingress`, `asu_tracker`, `asu_mon`, `asu_sobj`,
   `asu_dma`) and `make gls` with a domain error and a cap refusal have not
   been run.
-- The top-level domain tests (`dom_*` in `dv/tb/tests.list`, with the
-  partitioned scenario `dom_partition`) are marked xfail in this tree,
-  because they were written beside the RTL and had not run to completion on
-  the final RTL when this tree was put together. The unit benches of the
-  registers, ingress, tracker and object engine, and the domain proofs, pass.
+- The partitioned scenario `dom_partition` (three seeds) is marked xfail,
+  because it had not run to completion on the final RTL when this tree was
+  put together. The other top-level domain tests passed on this tree's RTL,
+  run test by test (`dom_registers`, `dom_monitor_cap` and `dom_compat`
+  through `make test BENCH=top`).
 - The cover point `CmdWaitShared_C` (an OBJ_CMD that waits the whole bound
   shared with a core operation behind doorbells) is excluded from coverage
   because no test reaches it. The unit test `domain_flood` reaches 18 of its
