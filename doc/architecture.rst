@@ -527,10 +527,11 @@ still fit the 128-bit word. A parity error keeps the domain bits as read, so
 the object stays with its owner, turned off.
 
 Each charge is counted where the resource is allocated and returned only when
-the entry is physically free again, one at a time. A barrier release or a
-flush marks a whole list for waking at once, but its entries go back to the
-pool one per cycle as the walker hands their wakes on, and only then does
-their domain get its charge back. Counting at the detach instead would let a
+the entry is physically free again. A barrier release or a flush marks a
+whole list for waking at once, but its entries go back to the pool one per
+cycle as the walker hands their wakes on, and only then does their domain get
+its charge back. The monitor unit can free two exact monitors in one cycle,
+one at a resolution and one at a wake pick, and returns both charges then. Counting at the detach instead would let a
 domain park a second list while the first still drains, and take entries
 that another domain was promised (DR-23). So DOMAIN_USE always equals what a
 domain occupies, which the assertions of each unit and of ``asu_top`` check.
