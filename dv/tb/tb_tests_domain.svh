@@ -16,7 +16,9 @@
     "dom_dr22_flood",
     "dom_dr23_flush",
     "dom_dr24_tracker_full",
-    "dom_compat"
+    "dom_compat",
+    "dom_monitor_cap_lowered",
+    "dom_tracker_two_domains"
   };
 
   int dom_selected = -1;
@@ -1236,6 +1238,107 @@
     flush_and_check();
   endtask
 
+  // A monitor cap lowered below use takes nothing back, and new arms spill until use is below it
+  task automatic test_dom_monitor_cap_lowered();
+    mon_arm_t arms[$];
+    mon_arm_t spill;
+    mon_arm_t arm;
+    line_t lines[$];
+    mon_setup();
+    obj_wait_init();
+    dom_standard_map();
+    for (int i = 0; i < 3; i++) lines.push_back(fresh_line());
+
+    // Three exact monitors of domain 1 at the reset caps
+    for (int i = 0; i < 3; i++) arms.push_back(arm_equal(SIZE_64, lines[i], 3'd0, 1'b0, dom_source(1, i)));
+    wait_arms_read(arms);
+    wait_cycles(20);
+    foreach (arms[i]) expect_waiting(arms[i], "exact arm of domain 1");
+    dom_expect_use(1, 0, 3, 0, "three exact arms of domain 1");
+
+    // The cap falls to 1 and every held monitor keeps waiting
+    dom_caps(1, NumWaiters, 1, NumTrackers);
+    csr_expect(RegDomainLimit0 + 12'h4, dom_limit_value(NumWaiters, 1, NumTrackers), '1,
+               "(DOMAIN_LIMIT[1] lowered below use)");
+    wait_cycles(20);
+    foreach (arms[i]) expect_waiting(arms[i], "exact arm held when the cap fell");
+    dom_expect_use(1, 0, 3, 0, "after the monitor cap fell to 1");
+
+    // Above the cap a new arm takes its source's overflow slot and is not charged
+    spill = arm_equal(SIZE_64, fresh_line(), 3'd0, 1'b0, dom_source(1, 3));
+    wait_arm_read(spill);
+    arm = arm_equal(SIZE_64, fresh_line(), 3'd0, 1'b0, dom_source(1, 3));
+    expect_answer(arm.source, arm.tag, ST_RETRY, '0, "second arm of a source above the lowered cap");
+    dom_expect_use(1, 0, 3, 0, "arm above the lowered cap");
+    push_notice(colliding_line(spill.line));
+    expect_answered(spill, "overflow arm above the lowered cap woken by a line of its hash");
+    wait_cycles(40);
+    foreach (arms[i]) expect_waiting(arms[i], "exact arm after a notice of another hash");
+
+    // Two wakes bring use down to the cap, which still takes no new charge
+    for (int i = 0; i < 2; i++) begin
+      push_notice(lines[i]);
+      expect_answered(arms[i], "exact arm woken under the lowered cap");
+    end
+    wait_cycles(10);
+    dom_expect_use(1, 0, 1, 0, "use at the lowered cap");
+    spill = arm_equal(SIZE_64, fresh_line(), 3'd0, 1'b0, dom_source(1, 4));
+    wait_arm_read(spill);
+    dom_expect_use(1, 0, 1, 0, "arm at the lowered cap");
+    push_notice(colliding_line(spill.line));
+    expect_answered(spill, "overflow arm at the lowered cap woken by a line of its hash");
+    expect_waiting(arms[2], "exact arm after a notice of another hash");
+
+    // Below the cap the next arm is charged an exact monitor again
+    push_notice(lines[2]);
+    expect_answered(arms[2], "last exact arm woken");
+    wait_cycles(10);
+    dom_expect_use(1, 0, 0, 0, "every exact arm woken");
+    arm = arm_equal(SIZE_64, fresh_line(), 3'd0, 1'b0, dom_source(1, 5));
+    wait_arm_read(arm);
+    wait_cycles(20);
+    expect_waiting(arm, "arm below the lowered cap");
+    dom_expect_use(1, 0, 1, 0, "arm below the lowered cap");
+    dom_check_use("arms waiting");
+    mon_sweep();
+    wait_quiet();
+    for (int d = 0; d < NumDomains; d++) dom_expect_use(domain_t'(d), 0, 0, 0, "every monitor returned");
+  endtask
+
+  // Domains 0 and 1 hold tracker entries at once, each up to its own cap
+  task automatic test_dom_tracker_two_domains();
+    tag_t first[$];
+    tag_t second[$];
+    obj_start();
+    dom_standard_map();
+    dom_caps(0, NumWaiters, NumMonitors, 3);
+    dom_caps(1, NumWaiters, NumMonitors, 5);
+    env.home_freeze = 1;
+
+    // Atomics of the two domains interleaved, one past each cap
+    for (int i = 0; i < 6; i++) begin
+      if (i < 4) first.push_back(dom_atomic(dom_source(0, i), fresh_line()));
+      second.push_back(dom_atomic(dom_source(1, i), fresh_line()));
+    end
+    wait_cycles(60);
+    for (int i = 0; i < 3; i++) dom_expect_open(dom_source(0, i), first[i], "atomic of domain 0 within its cap");
+    expect_answer(dom_source(0, 3), first[3], ST_RETRY, '0, "fourth atomic of domain 0 at a tracker cap of 3");
+    for (int i = 0; i < 5; i++) dom_expect_open(dom_source(1, i), second[i], "atomic of domain 1 within its cap");
+    expect_answer(dom_source(1, 5), second[5], ST_RETRY, '0, "sixth atomic of domain 1 at a tracker cap of 5");
+    dom_expect_use(0, 0, 0, 3, "domain 0 at its tracker cap");
+    dom_expect_use(1, 0, 0, 5, "domain 1 at its tracker cap");
+    dom_expect_use(2, 0, 0, 0, "domain 2 idle");
+    dom_expect_use(3, 0, 0, 0, "domain 3 idle");
+    csr_expect(RegErrCount, 32'h0, 32'hffff, "(RETRY is not logged)");
+
+    env.home_freeze = 0;
+    for (int i = 0; i < 3; i++) expect_status(dom_source(0, i), first[i], ST_OK, "atomic of domain 0 after the home thaws");
+    for (int i = 0; i < 5; i++) expect_status(dom_source(1, i), second[i], ST_OK, "atomic of domain 1 after the home thaws");
+    wait_quiet();
+    for (int d = 0; d < NumDomains; d++) dom_expect_use(domain_t'(d), 0, 0, 0, "every charge returned");
+    flush_and_check();
+  endtask
+
   initial begin
     wait (dom_selected >= 0);
     case (dom_selected)
@@ -1254,7 +1357,9 @@
       12: test_dom_dr22_flood();
       13: test_dom_dr23_flush();
       14: test_dom_dr24_tracker_full();
-      default: test_dom_compat();
+      15: test_dom_compat();
+      16: test_dom_monitor_cap_lowered();
+      default: test_dom_tracker_two_domains();
     endcase
     test_done = 1;
   end
