@@ -3672,9 +3672,5 @@ Not covered yet
   test or a proof. Losing the slot to a core READ after four doorbells in a
   row is reached by both benches (``parity_pass_streak``,
   ``obj_parity_chain_lost``).
-* No test reaches a monitor cap lowered below the exact monitors that its
-  domain holds (``CapBelowUse_C`` of ``asu_mon``), nor tracker entries of
-  domains 0 and 1 held in one cycle (``TrackerTwoDomains_C`` of
-  ``asu_top``). Both are excluded from coverage with that reason.
 * The partitioned scenario ``dom_partition`` does not pass yet (a known
   issue of the README).

@@ -206,11 +206,11 @@ Its `make test` passed 479 runs, with the known issues below as xfail. Its
 `make coverage` failed, because the cover points `CapBelowUse_C` of
 `asu_mon` and `TrackerTwoDomains_C` of `asu_top` were never hit and one
 exclusion pointed at a line that had moved, and its `make mutants` failed on
-M47, which survived `csr:random`. Both cover points are now excluded with
-their reason (Known issues) and the exclusion points at its line. The
-coverage report of a `make coverage` run of this tree, merged with a coverage
-run of the register bench (whose build had run past its time limit in the
-first), then passed with 197 of 197 cover points. M47 now names
+M47, which survived `csr:random`. The exclusion now points at its line, and
+two new top-level tests reach the two cover points (`dom_monitor_cap_lowered`
+and `dom_tracker_two_domains`, which passed in `make coverage BENCH=top`
+with both points hit). A whole `make coverage` run with them has not been
+made. M47 now names
 `csr:reset_values`, which kills it. A whole `.ci/run` of the final tree has
 not been made. The time of `make test` grew from 431 s on the tree before
 domains with the domain tests of the top testbench, whose largest generated
@@ -414,10 +414,6 @@ a signal half the period, and the budgets were generated again.
   to slow lines at its tracker cap of 12 (no RETRY where 3 were expected),
   and seed 821 had run into the 600 s test time-out. Whether the bench or `asu_ingress` is
   wrong has not been decided. The other top-level domain tests pass.
-- The cover points `CapBelowUse_C` of `asu_mon` (a monitor cap lowered below
-  the monitors that its domain holds) and `TrackerTwoDomains_C` of `asu_top`
-  (tracker entries of domains 0 and 1 held in one cycle) are excluded from
-  coverage, because no test of `make coverage` reached them.
 - The cover point `CmdWaitShared_C` (an OBJ_CMD that waits the whole bound
   shared with a core operation behind doorbells) is excluded from coverage
   because no test reaches it. The unit test `domain_flood` reaches 18 of its
