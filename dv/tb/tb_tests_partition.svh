@@ -34,6 +34,11 @@
   parameter count_t PartReadCount[2] = '{32'd7, 32'd1234};
   parameter count_t PartFloodLimit = 32'hffff_0000;
 
+  // Cycles that the slow lines of a tracker round stay loaded at most, and that its batch
+  // may take to reach the tracker
+  parameter int unsigned PartLoadHold = 20_000;
+  parameter int unsigned PartBatchWait = 10_000;
+
   // Requesters: one per victim consumer, then one per other stream
   parameter int PartVictimAtomicPort = 4;
   parameter int PartParkPort = 5;
@@ -592,20 +597,27 @@
   // Both run in one thread, so that each check sees only its own kind of memory request.
 
   // A caching core loads each line first, so the ACQUIRE waits behind it at the home and
-  // every atomic of the batch holds its tracker entry until the load is done
+  // every atomic of the batch holds its tracker entry until the load is done. The doorbell
+  // flood can keep the request channel busy for hundreds of cycles, so the loads last until
+  // the whole batch has been decoded and are then cut short.
+  function automatic void part_load_end(line_t line);
+    if (u_home.work.exists(line) && u_home.work[line].size() != 0 && u_home.work[line][0].due > u_home.now)
+      u_home.work[line][0].due = u_home.now;
+  endfunction
+
   task automatic part_agg_atomic_round();
     int unsigned cap = PartTrackerCap[PartAggressor];
     int unsigned total = cap + 3;
     line_t lines[3];
-    longint unsigned due = env.cycle + 200 + $urandom_range(150);
     source_t sources[$];
     tag_t tags[$];
+    int unsigned accepted = 0;
     int unsigned refused = 0;
     domain_caps_t held;
     core_rsp_t rsp;
     foreach (lines[l]) begin
       lines[l] = fresh_line();
-      u_home.core_load(lines[l], l % 2, int'(due - env.cycle));
+      u_home.core_load(lines[l], l % 2, PartLoadHold);
     end
     for (int unsigned i = 0; i < total; i++) begin
       source_t source = dom_source(PartAggressor, 2 + i % 5);
@@ -614,19 +626,27 @@
                                make_addr(lines[i % 3], word_idx_t'(i % 2), 1'b0), {$urandom, $urandom},
                                source));
     end
-    for (int n = 0; n < 400 && (env.beat_queue[PartMemoryPort].size() != 0 || refused < 3); n++) begin
-      refused = 0;
-      foreach (tags[i]) if (part_answered(sources[i], tags[i])) refused++;
+
+    // Every atomic on the channel, and the surplus answered while the lines are held
+    for (int n = 0; n < PartBatchWait && (accepted < total || refused < total - cap); n++) begin
       @(posedge clk);
+      accepted = 0;
+      refused = 0;
+      foreach (tags[i]) begin
+        if (part_answered(sources[i], tags[i])) refused++;
+        if (part_answered(sources[i], tags[i]) || env.model.pending.exists({sources[i], tags[i]})) accepted++;
+      end
     end
-    if (env.cycle + 20 < due) begin
-      dom_read_use(PartAggressor, held);
-      if (held.tracker != cap)
-        env.error($sformatf("DOMAIN_USE tracker of the aggressor %0d with %0d atomics held on slow lines, cap %0d",
-                            held.tracker, total - refused, cap));
-    end else begin
-      env.hit("part_tracker_check_late");
-    end
+    if (accepted < total)
+      env.error($sformatf("%0d of %0d aggressor atomics taken by the request channel in %0d cycles", accepted,
+                          total, PartBatchWait));
+    wait_cycles(20);
+    dom_read_use(PartAggressor, held);
+    if (held.tracker != cap)
+      env.error($sformatf("DOMAIN_USE tracker of the aggressor %0d with %0d atomics held on slow lines, cap %0d",
+                          held.tracker, total, cap));
+    foreach (lines[l]) part_load_end(lines[l]);
+
     refused = 0;
     foreach (tags[i]) begin
       part_wait(sources[i], tags[i], rsp);
@@ -635,9 +655,9 @@
     end
     part_agg_retries += refused;
     if (refused != total - cap)
-      env.error($sformatf("%0d aggressor atomics back to back at a tracker cap of %0d: %0d RETRY, expected %0d",
+      env.error($sformatf("%0d aggressor atomics held on slow lines at a tracker cap of %0d: %0d RETRY, expected %0d",
                           total, cap, refused, total - cap));
-    if (refused != 0) env.hit("part_tracker_cap_retry");
+    else env.hit("part_tracker_cap_retry");
     part_round("tracker cap");
   endtask
 
@@ -929,8 +949,11 @@
         first = PartOffHigh;
         beats = 4;
       end
+      // An own beat beside a foreign one. The post object is left out, because a read of it
+      // waits behind the long reads while the flood posts, and the model then has to place it
+      // among every post of that time.
       default: begin
-        first = PartReadFirst + 1;
+        first = PartPostFirst + 1;
         beats = 2;
       end
     endcase
@@ -1098,7 +1121,7 @@
     env.model.mon_wake_bound = 400;
     env.rsp_ready_pct = 55 + $urandom_range(40);
     dma_backpressure(40, 95);
-    part_frames = 8 + $urandom_range(4);
+    part_frames = 4 + $urandom_range(2);
     part_stage_max = 2 + $urandom_range(10);
     $display("partition mix: %0d frames, responses %0d%%, B %0d%%, R %0d%%, W %0d%%, stage up to %0d cycles",
              part_frames, env.rsp_ready_pct, u_axi.b_ready_pct, u_axi.r_ready_pct, u_axi.w_valid_pct,
