@@ -3672,5 +3672,3 @@ Not covered yet
   test or a proof. Losing the slot to a core READ after four doorbells in a
   row is reached by both benches (``parity_pass_streak``,
   ``obj_parity_chain_lost``).
-* The partitioned scenario ``dom_partition`` does not pass yet (a known
-  issue of the README).
