@@ -16,7 +16,7 @@ timeout: mode bmc
 cover: mode cover
 cover_deep: mode cover
 alloc: depth 12
-domain: depth 10
+domain: depth 12
 wake: depth 13
 once: depth 12
 timeout: depth 14

@@ -241,8 +241,8 @@ module mon_formal
       charge_now[d] = alloc_take && !alloc_handle.overflow && (alloc_domain_i == domain_t'(d));
     end
     // The room test takes the unit's own use, which mon-domain proves equal to
-    // the reference. With the reference count here, mon-alloc did not reach
-    // its depth in 25 minutes.
+    // the reference. With the reference count here, mon-alloc did not get
+    // past cycle 8 in 25 minutes.
     exact_room = (|exact_free_prev_q) && (mon_use[alloc_domain_i] < cap_now[alloc_domain_i]);
   end
 
@@ -553,7 +553,6 @@ module mon_formal
 `else
       cover (new_rsp && |(rsp_hit & late_notice_q));
       cover (resolve_valid_i && resolve_equal_i && resolve_hit && resolve_handle_i.overflow);
-      cover (alloc_valid_i && !alloc_ok);
       cover (alloc_take && alloc_handle.overflow && (|exact_free_prev_q));
       cover (alloc_valid_i && !alloc_ok && (|exact_free_prev_q));
       cover (charge_prev_q[alloc_domain_i] && alloc_valid_i && (|exact_free_prev_q)
