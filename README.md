@@ -45,7 +45,8 @@ Software domains are specified, built in every unit they touch, and tested by
 unit benches, formal proofs and top-level tests (Tests and sign-off checks).
 Their closure is not finished. `make synth` and `make budgets` were run on
 this tree, and six of the ten layout pieces were laid out with its budgets.
-New mutant rows have not been drawn on the domain changes, and the layouts of `asu_tracker`,
+Eight mutant rows were drawn on the domain changes (six killed, M64 and M68
+proved equivalent by eqy, each run alone), and the layouts of `asu_tracker`,
 `asu_mon`, `asu_own` and `asu_resp` and the gate-level tests have not been
 run on this tree (Known issues).
 
@@ -152,8 +153,8 @@ keeps the same macro.
 | combined barrier, completing core request or doorbell beat accepted at the block's ports to ARRIVE valid | none set | 5 | `make test` (link_budgets) |
 | standard-cell area, full instance | at most 40,000 um2 plus the macro | 21,270 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
 | cells, full instance | none set | 158,040 | `make synth` |
-| cells, reduced build (64 objects, 8 monitors) | none set | 139,422, 18,694 um2, on the tree before domains and before the registered LINK_CFG answer | `make synth SYNTH_BUILD=reduced` |
-| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +292 ps full. The reduced build was not synthesized on this tree (+213 ps on the tree before domains) | `make synth` |
+| cells, reduced build (64 objects, 8 monitors) | none set | 142,692, 19,117 um2 | `make synth SYNTH_BUILD=reduced` |
+| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +292 ps full, +271 ps reduced | `make synth` |
 | layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | six of ten pieces laid out on this tree. `asu_sobj`, `asu_link`, `asu_alu`, `asu_ingress` and `asu_dma` meet every check, `asu_csr` misses setup at WC by 9.1 ps, and `asu_tracker`, `asu_mon`, `asu_own` and `asu_resp` were not laid out (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | all 20 control outputs known after reset from X on this tree's netlist. The top-level tests on the netlist were not run on this tree. On the tree before domains `gls_smoke` (491 responses, ring post, take and READ included) and `link_member` passed, all 20 control outputs known | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
@@ -235,7 +236,7 @@ and 1 known issue of the top testbench and the unit benches.
 ### Layout
 
 The full instance has 158,040 cells after `make synth`, and the reduced build
-139,422 on the tree before domains. Both are far above the 40,000 cells up to which the specification has
+142,692. Both are far above the 40,000 cells up to which the specification has
 `make pnr` take a whole instance, and above what the flow routes here in a few
 hours. So `make pnr` lays the block out unit by unit, at the shipped sizes of
 the full build, from the one `syn/config.mk` and the one
@@ -402,9 +403,7 @@ a signal half the period, and the budgets were generated again.
   misses above and the 41.2 ps miss of the earlier `asu_own` layout against this
   tree's budgets (`flush_i` to `flush_busy_o`). A floor per crossing in the
   rule would need every piece checked again.
-- The closure of software domains is not finished. No mutant rows have been
-  drawn on the lines that domains changed, `make synth SYNTH_BUILD=reduced`
-  has not been run on this tree, `make pnr` of `asu_tracker`, `asu_mon`,
+- The closure of software domains is not finished. `make pnr` of `asu_tracker`, `asu_mon`,
   `asu_own` and `asu_resp` has not been run with this tree's budgets, and
   the top-level tests of `make gls` have not been run on this tree's netlist.
 - The partitioned scenario `dom_partition` runs 4 to 6 frames per seed, not
