@@ -18,7 +18,9 @@
     "dom_dr24_tracker_full",
     "dom_compat",
     "dom_monitor_cap_lowered",
-    "dom_tracker_two_domains"
+    "dom_tracker_two_domains",
+    "dom_remap_axi_in_flight",
+    "dom_dr22_long_bursts"
   };
 
   int dom_selected = -1;
@@ -1339,6 +1341,340 @@
     flush_and_check();
   endtask
 
+  // Bursts of AXI ID 4 in flight while DMA_DOMAIN moves the ID between domains 1 and 2
+  function automatic logic [31:0] dom_dma_map(domain_t moved);
+    logic [31:0] value = 32'hffaa_5500;
+    value[2*4+:2] = moved;
+    return value;
+  endfunction
+
+  function automatic dma_burst dom_post_burst(int channel, axi_id_t id, int unsigned index,
+                                              int unsigned beats, count_t amount);
+    logic [AxiDataWidth-1:0] data[$];
+    logic [AxiStrbWidth-1:0] strobes[$];
+    for (int unsigned i = 0; i < beats; i++) begin
+      data.push_back({$urandom, amount});
+      strobes.push_back('1);
+    end
+    return u_axi.write_burst(channel, id, dma_addr(index), 3'd3, AXI_BURST_FIXED, data, strobes);
+  endfunction
+
+  // W and R held until every burst has its AW or AR accepted, then a few beats pass and both
+  // channels are held again. A port that takes no further address while data waits gets a
+  // trickle of beats after 300 cycles.
+  task automatic dom_accept_and_hold(dma_burst bursts[$], string what);
+    longint unsigned start = env.cycle;
+    int unsigned w_base;
+    int unsigned r_base;
+    bit accepted = 0;
+    u_axi.w_valid_pct = 0;
+    u_axi.r_ready_pct = 0;
+    while (!accepted && env.cycle - start < 5000) begin
+      accepted = 1;
+      foreach (bursts[i]) if (!bursts[i].aw_done) accepted = 0;
+      if (env.cycle - start == 300) begin
+        u_axi.w_valid_pct = 5;
+        u_axi.r_ready_pct = 5;
+      end
+      @(posedge clk);
+    end
+    u_axi.w_valid_pct = 0;
+    u_axi.r_ready_pct = 0;
+    if (!accepted) env.error($sformatf("%s: not every AW and AR accepted after 5000 cycles", what));
+
+    // The model takes a write burst's domain at its first beat, which has not come yet
+    foreach (bursts[i]) if (bursts[i].aw_done) dma.take_domain(bursts[i]);
+
+    // A few beats under the old map
+    w_base = u_axi.w_transfers;
+    r_base = u_axi.r_transfers;
+    u_axi.w_valid_pct = 100;
+    u_axi.r_ready_pct = 100;
+    for (int n = 0; n < 100 && (u_axi.w_valid_pct != 0 || u_axi.r_ready_pct != 0); n++) begin
+      @(posedge clk);
+      if (u_axi.w_transfers >= w_base + 3) u_axi.w_valid_pct = 0;
+      if (u_axi.r_transfers >= r_base + 3) u_axi.r_ready_pct = 0;
+    end
+    u_axi.w_valid_pct = 0;
+    u_axi.r_ready_pct = 0;
+    wait_cycles(4);
+  endtask
+
+  // Bursts with beats still to transfer, so that the remap meets them in flight
+  task automatic dom_expect_in_flight(dma_burst bursts[$], string what);
+    int unsigned writes = 0;
+    int unsigned reads = 0;
+    foreach (bursts[i]) begin
+      if (bursts[i].write && bursts[i].beats_sent < bursts[i].beats()) writes++;
+      if (!bursts[i].write && bursts[i].beats_returned < bursts[i].beats()) reads++;
+    end
+    $display("%s: %0d write and %0d read bursts in flight at the remap", what, writes, reads);
+    if (writes == 0 || reads == 0)
+      env.error($sformatf("%s: the remap met %0d write and %0d read bursts in flight, expected some of each",
+                          what, writes, reads));
+  endtask
+
+  task automatic dom_release_axi();
+    u_axi.b_ready_pct = 100;
+    u_axi.ax_valid_pct = 100;
+    u_axi.w_valid_pct = 50 + $urandom_range(50);
+    u_axi.r_ready_pct = 50 + $urandom_range(50);
+  endtask
+
+  task automatic test_dom_remap_axi_in_flight();
+    dma_burst held[$];
+    dma_burst later[$];
+    tag_t takes[2];
+    tag_t take;
+    axi_id_t moved = dom_id(1, 0);
+    data_t five = dma_state_value(MODE_CREDIT, 1'b0, 32'd5);
+    data_t seven = dma_state_value(MODE_CREDIT, 1'b0, 32'd7);
+    obj_start();
+    dom_standard_map();
+    dom_config(80, 1, MODE_CREDIT, 0, 1000);
+    dom_config(81, 1, MODE_CREDIT, 5, 1000);
+    dom_config(82, 2, MODE_CREDIT, 7, 1000);
+    dom_config(83, 1, MODE_CREDIT, 0, 1000);
+    dom_config(84, 2, MODE_CREDIT, 0, 1000);
+    dom_config(85, 2, MODE_CREDIT, 0, 1000);
+    dma.know(80, MODE_CREDIT, 0, 1000, '0, 1);
+    dma.know(81, MODE_CREDIT, 5, 1000, '0, 1);
+    dma.know(82, MODE_CREDIT, 7, 1000, '0, 2);
+    dma.know(84, MODE_CREDIT, 0, 1000, '0, 2);
+    u_axi.b_ready_pct = 100;
+    u_axi.ax_valid_pct = 100;
+
+    // Two takes of domain 1 that only the held posts of ID 4 can wake
+    takes[0] = dom_send(OP_OBJ_TAKE, 83, 2, dom_source(1, 1));
+    takes[1] = dom_send(OP_OBJ_TAKE, 83, 2, dom_source(1, 2));
+    wait_cycles(60);
+    dom_expect_open(dom_source(1, 1), takes[0], "first take on object 83");
+    dom_expect_open(dom_source(1, 2), takes[1], "second take on object 83");
+    dom_expect_use(1, 2, 0, 0, "two takes parked");
+
+    // Bursts of ID 4 accepted in domain 1
+    u_axi.w_valid_pct = 0;
+    u_axi.r_ready_pct = 0;
+    held.push_back(dom_post_burst(0, moved, 80, 16, 32'd1));
+    held.push_back(dom_post_burst(1, moved, 83, 4, 32'd1));
+    held.push_back(u_axi.read_burst(2, moved, dma_addr(81), 32, 3'd3, AXI_BURST_FIXED));
+    held.push_back(u_axi.read_burst(3, moved, dma_addr(81), 2, 3'd3, AXI_BURST_INCR));
+    dom_accept_and_hold(held, "bursts of domain 1");
+
+    // Remap to domain 2 with the bursts in flight
+    dom_write(RegDmaDomain, dom_dma_map(2));
+    csr_expect(RegDmaDomain, dom_dma_map(2), '1, "(DMA_DOMAIN with ID 4 in domain 2)");
+    dom_expect_in_flight(held, "ID 4 to domain 2");
+    dom_expect_use(1, 2, 0, 0, "after the remap, posts still held");
+    dom_expect_use(2, 0, 0, 0, "new domain after the remap");
+
+    // Bursts of ID 4 accepted from now on are domain 2's, ID 5 stays in domain 1
+    later.push_back(dom_post_burst(4, moved, 80, 3, 32'd1));
+    later.push_back(dom_post_burst(5, moved, 84, 2, 32'd1));
+    later.push_back(u_axi.read_burst(6, moved, dma_addr(81), 2, 3'd3, AXI_BURST_INCR));
+    later.push_back(dom_post_burst(7, dom_id(1, 1), 80, 2, 32'd1));
+    dom_release_axi();
+
+    expect_answer(dom_source(1, 1), takes[0], ST_OK, '0, "take woken by a post accepted before the remap");
+    expect_answer(dom_source(1, 2), takes[1], ST_OK, '0, "second take woken by a post accepted before the remap");
+    dma_expect_b(held[0], AXI_RESP_OKAY, "posts of ID 4 to object 80 of domain 1, accepted before the remap");
+    dma_expect_b(held[1], AXI_RESP_OKAY, "posts of ID 4 to object 83 of domain 1, accepted before the remap");
+    for (int i = 0; i < 32; i++)
+      dma_expect_r(held[2], i, AXI_RESP_OKAY, five, "read of object 81 accepted before the remap");
+    dma_expect_r(held[3], 0, AXI_RESP_OKAY, five, "read of object 81 of domain 1 accepted before the remap");
+    dma_expect_r(held[3], 1, AXI_RESP_SLVERR, '0, "read of object 82 of domain 2 accepted before the remap");
+    dma_expect_b(later[0], AXI_RESP_SLVERR, "posts of ID 4 in domain 2 to object 80 of domain 1");
+    dma_expect_b(later[1], AXI_RESP_OKAY, "posts of ID 4 in domain 2 to object 84 of domain 2");
+    dma_expect_r(later[2], 0, AXI_RESP_SLVERR, '0, "read of object 81 of domain 1 by ID 4 in domain 2");
+    dma_expect_r(later[2], 1, AXI_RESP_OKAY, seven, "read of object 82 of domain 2 by ID 4 in domain 2");
+    dma_expect_b(later[3], AXI_RESP_OKAY, "posts of ID 5 to object 80, both in domain 1");
+    dma_wait_idle();
+    wait_quiet();
+    for (int d = 0; d < NumDomains; d++)
+      dom_expect_use(domain_t'(d), 0, 0, 0, "every pool charge returned after the wakes");
+    dom_expect_violations('{0, 1, 4, 0}, "after ID 4 moved to domain 2");
+    dom_expect_no_log("after ID 4 moved to domain 2");
+    dom_expect_irq_status(32'h4, 32'h7, "(DOMAIN after the remapped bursts)");
+    dom_expect_record(80, 1, MODE_CREDIT, 18, "object 80 after posts of both maps");
+    dom_expect_record(83, 1, MODE_CREDIT, 0, "object 83 after its takes were woken");
+    dom_expect_record(84, 2, MODE_CREDIT, 2, "object 84 after posts of domain 2");
+    dma_check_shadow("after ID 4 moved to domain 2");
+
+    // ID 4 back to domain 1 while bursts of domain 2 are held
+    take = dom_send(OP_OBJ_TAKE, 85, 8, dom_source(2, 0));
+    wait_cycles(60);
+    dom_expect_open(dom_source(2, 0), take, "take on object 85");
+    dom_expect_use(2, 1, 0, 0, "one take of domain 2 parked");
+    held.delete();
+    later.delete();
+    u_axi.w_valid_pct = 0;
+    u_axi.r_ready_pct = 0;
+    held.push_back(dom_post_burst(0, moved, 85, 8, 32'd1));
+    held.push_back(u_axi.read_burst(1, moved, dma_addr(82), 16, 3'd3, AXI_BURST_FIXED));
+    dom_accept_and_hold(held, "bursts of domain 2");
+    dom_write(RegDmaDomain, dom_dma_map(1));
+    csr_expect(RegDmaDomain, dom_dma_map(1), '1, "(DMA_DOMAIN with ID 4 back in domain 1)");
+    dom_expect_in_flight(held, "ID 4 back to domain 1");
+    dom_expect_use(1, 0, 0, 0, "domain 1 after the second remap");
+    dom_expect_use(2, 1, 0, 0, "domain 2 after the second remap, its post still held");
+
+    later.push_back(dom_post_burst(2, moved, 85, 2, 32'd1));
+    later.push_back(u_axi.read_burst(3, moved, dma_addr(81), 2, 3'd3, AXI_BURST_INCR));
+    later.push_back(dom_post_burst(4, moved, 80, 1, 32'd1));
+    dom_release_axi();
+
+    expect_answer(dom_source(2, 0), take, ST_OK, '0, "take woken by posts of domain 2 accepted before the remap");
+    dma_expect_b(held[0], AXI_RESP_OKAY, "posts of ID 4 to object 85 of domain 2, accepted before the remap");
+    for (int i = 0; i < 16; i++)
+      dma_expect_r(held[1], i, AXI_RESP_OKAY, seven, "read of object 82 accepted before the remap");
+    dma_expect_b(later[0], AXI_RESP_SLVERR, "posts of ID 4 in domain 1 to object 85 of domain 2");
+    dma_expect_r(later[1], 0, AXI_RESP_OKAY, five, "read of object 81 by ID 4 back in domain 1");
+    dma_expect_r(later[1], 1, AXI_RESP_SLVERR, '0, "read of object 82 by ID 4 back in domain 1");
+    dma_expect_b(later[2], AXI_RESP_OKAY, "post of ID 4 back in domain 1 to object 80");
+    dma_wait_idle();
+    wait_quiet();
+    for (int d = 0; d < NumDomains; d++)
+      dom_expect_use(domain_t'(d), 0, 0, 0, "every pool charge returned after the second remap");
+    dom_expect_violations('{0, 4, 4, 0}, "after ID 4 moved back to domain 1");
+    dom_expect_no_log("after ID 4 moved back to domain 1");
+    dom_expect_record(80, 1, MODE_CREDIT, 19, "object 80 at the end");
+    dom_expect_record(85, 2, MODE_CREDIT, 0, "object 85 after its take was woken");
+    dom_expect(OP_OBJ_READ, 82, 0, dom_source(2, 3), ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 7),
+               "core READ of object 82 by domain 2");
+    dma_check_shadow("at the end");
+    dom_check_irq("at the end");
+    obj_check_error_count("at the end");
+    flush_and_check();
+  endtask
+
+  // DR-22 with the longest bursts: 256-beat doorbell reads of domain 1 on its own object
+  // against core operations and OBJ_CMD READs of domain 0
+  bit dom_long_reading = 0;
+  int dom_long_live = 0;
+  int unsigned dom_long_most = 0;
+  dma_burst dom_long_open[$];
+  bit dom_long_commands = 0;
+  bit dom_long_commands_done = 0;
+  int unsigned dom_long_command_worst = 0;
+  int unsigned dom_long_command_count = 0;
+
+  task automatic dom_long_channel(int channel);
+    axi_id_t id = dom_id(1, channel % 4);
+    while (dom_long_reading) begin
+      if (u_axi.outstanding[channel] < 2)
+        dom_long_open.push_back(u_axi.read_burst(channel, id, dma_addr(0), 256, 3'd3, AXI_BURST_FIXED));
+      @(posedge clk);
+    end
+    dom_long_live--;
+  endtask
+
+  // Most read bursts accepted and not finished at once
+  task automatic dom_long_watch();
+    int unsigned open;
+    while (dom_long_reading) begin
+      open = 0;
+      while (dom_long_open.size() > 0 && dom_long_open[0].done) void'(dom_long_open.pop_front());
+      foreach (dom_long_open[i]) if (dom_long_open[i].aw_done && !dom_long_open[i].done) open++;
+      if (open > dom_long_most) dom_long_most = open;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic dom_long_command_loop();
+    data_t state;
+    while (dom_long_commands) begin
+      dma_state(8 + $urandom_range(7), state);
+      if (dma_cmd_wait_states > dom_long_command_worst) dom_long_command_worst = dma_cmd_wait_states;
+      dom_long_command_count++;
+    end
+    dom_long_commands_done = 1;
+  endtask
+
+  task automatic test_dom_dr22_long_bursts();
+    int unsigned core_idle = 0;
+    int unsigned command_idle = 0;
+    int unsigned core_alone = 0;
+    int unsigned core_beside = 0;
+    int unsigned beats;
+    longint unsigned start;
+    tag_t tag = '0;
+    data_t state;
+    random_home(10, 100);
+    env.rsp_ready_pct = 100;
+    obj_wait_init();
+    obj_clear_errors();
+    dom_write(RegDmaDomain, 32'h0000_5500);
+    dom_config(0, 1, MODE_CREDIT, 3, 100);
+    dma.know(0, MODE_CREDIT, 3, 100, '0, 1);
+    for (int i = 8; i < 16; i++) dom_config(i, 0, MODE_CREDIT, 1_000_000, 32'hffff_fff0);
+
+    // Idle engine, each kind alone. These latencies hold every fixed cycle of the request,
+    // response and APB paths, so the bounds below add only the engine's own wait.
+    dom_core_latency(5'd3, 32, tag, core_idle);
+    for (int n = 0; n < 16; n++) begin
+      dma_state(8 + n % 8, state);
+      if (dma_cmd_wait_states > command_idle) command_idle = dma_cmd_wait_states;
+      wait_cycles($urandom_range(3));
+    end
+
+    // Four IDs of domain 1, two 256-beat reads outstanding on each
+    u_axi.b_ready_pct = 100;
+    u_axi.r_ready_pct = 100;
+    u_axi.w_valid_pct = 100;
+    u_axi.ax_valid_pct = 100;
+    dom_long_reading = 1;
+    dom_long_live = 4;
+    for (int c = 0; c < 4; c++) begin
+      automatic int channel = c;
+      fork
+        dom_long_channel(channel);
+      join_none
+    end
+    fork
+      dom_long_watch();
+    join_none
+    wait_cycles(100);
+    beats = u_axi.r_transfers;
+    start = env.cycle;
+
+    // Core operations alone beside the reads, then with OBJ_CMD READs beside them too
+    dom_core_latency(5'd4, 150, tag, core_alone);
+    dom_long_commands = 1;
+    fork
+      dom_long_command_loop();
+    join_none
+    dom_core_latency(5'd5, 150, tag, core_beside);
+    dom_long_commands = 0;
+    while (!dom_long_commands_done) @(posedge clk);
+    beats = u_axi.r_transfers - beats;
+    $display("domain 1 read %0d beats in %0d cycles with up to %0d 256-beat bursts accepted at once",
+             beats, env.cycle - start, dom_long_most);
+    if (dom_long_most < 2) env.error($sformatf("at most %0d read bursts were outstanding", dom_long_most));
+    if (beats < (env.cycle - start) / 4)
+      env.error($sformatf("only %0d doorbell read beats in %0d cycles, the engine was not kept busy",
+                          beats, env.cycle - start));
+    dom_long_reading = 0;
+    while (dom_long_live > 0) @(posedge clk);
+    dma_wait_idle();
+
+    // Four doorbell grants of two cycles ahead of a waiting operation, nine cycles in all, or
+    // nineteen when a core operation and an OBJ_CMD wait together
+    $display("domain 0 core operations: idle %0d, beside the reads %0d, with OBJ_CMD too %0d cycles; OBJ_CMD READ wait states: idle %0d, beside %0d over %0d commands",
+             core_idle, core_alone, core_beside, command_idle, dom_long_command_worst,
+             dom_long_command_count);
+    metric("dom_long_core_op_worst", real'(core_alone), "cycles", "<=", real'(core_idle + 9));
+    metric("dom_long_core_op_worst_with_obj_cmd", real'(core_beside), "cycles", "<=",
+           real'(core_idle + 19));
+    metric("dom_long_obj_cmd_worst_wait_states", real'(dom_long_command_worst), "cycles", "<=",
+           real'(command_idle + 19));
+    dom_expect_violations('{0, 0, 0, 0}, "after the long reads");
+    dom_expect_no_log("after the long reads");
+    dma_check_shadow("after the long reads");
+    dom_check_use("after the long reads");
+    obj_check_error_count("after the long reads");
+    flush_and_check();
+  endtask
+
   initial begin
     wait (dom_selected >= 0);
     case (dom_selected)
@@ -1359,7 +1695,9 @@
       14: test_dom_dr24_tracker_full();
       15: test_dom_compat();
       16: test_dom_monitor_cap_lowered();
-      default: test_dom_tracker_two_domains();
+      17: test_dom_tracker_two_domains();
+      18: test_dom_remap_axi_in_flight();
+      default: test_dom_dr22_long_bursts();
     endcase
     test_done = 1;
   end
