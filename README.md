@@ -43,12 +43,11 @@ takes PREADY and PSLVERR from a flop, and the register block is split into
 
 Software domains are specified, built in every unit they touch, and tested by
 unit benches, formal proofs and top-level tests (Tests and sign-off checks).
-Their closure is not finished. `make synth` and `make budgets` were run on
-this tree, and six of the ten layout pieces were laid out with its budgets.
-Eight mutant rows were drawn on the domain changes (six killed, M64 and M68
-proved equivalent by eqy, each run alone), and the layouts of `asu_tracker`,
-`asu_mon`, `asu_own` and `asu_resp` and the gate-level tests have not been
-run on this tree (Known issues).
+`make synth` of both builds and `make budgets` were run on this tree, and
+every one of the ten layout pieces was laid out against its budgets. Nine
+meet every check, and `asu_csr` misses setup at the slow corner by 9.1 ps
+(Known issues). The gate-level tests pass on this tree's netlist, and a
+`.ci/run` on a clean clone passed every step.
 
 ## Features
 
@@ -82,7 +81,8 @@ run on this tree (Known issues).
   another domain fail without changing it and are counted per domain, each
   domain gets RETRY at its own caps on tracker entries, pool entries and
   exact monitors, and each domain has its own threshold interrupt line. At
-  the reset values the block behaves as it did before domains existed.
+  the reset values the block behaves as it did before domains existed,
+  except that IRQ_STATUS bits [7:4] show the threshold bits of the domains.
 - Barriers combined across up to four clusters: objects 0 to 15 can join a
   barrier group over the cluster link. Each cluster counts its own cores and
   doorbells, sends one ARRIVE to the root cluster, and wakes its arrivals on
@@ -155,11 +155,11 @@ keeps the same macro.
 | cells, full instance | none set | 158,040 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 142,692, 19,117 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +292 ps full, +271 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | six of ten pieces laid out on this tree. `asu_sobj`, `asu_link`, `asu_alu`, `asu_ingress` and `asu_dma` meet every check, `asu_csr` misses setup at WC by 9.1 ps, and `asu_tracker`, `asu_mon`, `asu_own` and `asu_resp` were not laid out (Layout, Known issues) | `make pnr`, `make pnr-report` |
-| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | all 20 control outputs known after reset from X on this tree's netlist. The top-level tests on the netlist were not run on this tree. On the tree before domains `gls_smoke` (491 responses, ring post, take and READ included) and `link_member` passed, all 20 control outputs known | `make gls` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | every piece laid out on this tree. Nine meet every check, and `asu_csr` misses setup at WC by 9.1 ps (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, a domain error and a pool cap refusal among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
 
-The latencies are counted as for the 1.0 wake figures, from the cycle of the
+The latencies are counted from the cycle of the
 accepting handshake to the cycle before the response is seen valid. The
 synthesis figures are before placement, with ideal clocks and an unbuffered
 reset tree. The units keep their hierarchy in synthesis. The first
@@ -170,8 +170,9 @@ through a chain of compares, and it now selects through an indexed mux, which
 left the slack above. The units whose RTL did not change (`asu_own`,
 `asu_alu`, `asu_resp`) come out a few hundred cells apart from one synthesis
 of a tree to the next. `make synth` of the tree with the registered LINK_CFG
-answer but without domains gave 20,398 um2, 151,489 cells and +350 ps, and
-`syn/budgets.tcl` was written from that netlist by `make budgets`.
+answer but without domains gave 20,398 um2, 151,489 cells and +350 ps.
+`syn/budgets.tcl` was written by `make budgets` from the netlist of this
+tree.
 
 Standard cells per unit, full instance (`make synth`):
 
@@ -192,45 +193,37 @@ Standard cells per unit, full instance (`make synth`):
 ### Tests and sign-off checks
 
 A `.ci/run` on a clean clone with an empty HOME, of this tree before its
-last three changes (the port budgets, two coverage exclusions and the test of
-mutant M47), on eight cores, passed these steps:
+last two additions (the monitor unit testbench and the top-level tests
+`dom_remap_axi_in_flight` and `dom_dr22_long_bursts`), passed every step in
+2,703 s on an otherwise idle machine with eight cores:
 
 | Step | Seconds |
 |---|---|
-| `make lint` | 34 |
-| `make elab` | 10 |
-| `make formal` | 473 |
-| `make test` | 1,411 |
+| `make lint` | 22 |
+| `make elab` | 6 |
+| `make formal` | 271 |
+| `make test` | 1,017 |
+| `make coverage` | 762 |
+| `make mutants` | 625 |
 
-Its `make test` passed 479 runs, with the known issues below as xfail. Its
-`make coverage` failed, because the cover points `CapBelowUse_C` of
-`asu_mon` and `TrackerTwoDomains_C` of `asu_top` were never hit and one
-exclusion pointed at a line that had moved, and its `make mutants` failed on
-M47, which survived `csr:random`. The exclusion now points at its line, and
-two new top-level tests reach the two cover points (`dom_monitor_cap_lowered`
-and `dom_tracker_two_domains`, which passed in `make coverage BENCH=top`
-with both points hit). A whole `make coverage` run with them has not been
-made. M47 now names
-`csr:reset_values`, which kills it. A whole `.ci/run` of the final tree has
-not been made. The time of `make test` grew from 431 s on the tree before
+The two additions were run on their own after it (`make test BENCH=mon`, and
+`make test BENCH=top TEST=<name>` for each top-level test), and all their
+runs passed. They have not been through a whole `make test`, `make coverage`
+or `.ci/run`. The time of `make test` grew from 431 s on the tree before
 domains with the domain tests of the top testbench, whose largest generated
 C++ file grew from 2.3 MB to 10.9 MB.
 
-The table below gives the results of the last whole `.ci/run` that passed,
-on a clean clone of the tree before domains with an empty HOME, on an
-otherwise idle machine with eight cores, in 1,312 s (`make lint` 28 s,
-`make elab` 9 s, `make formal` 200 s, `make test` 431 s, `make coverage`
-307 s, `make mutants` 337 s). In that run `make coverage` ran the 377 tests
-and 1 known issue of the top testbench and the unit benches.
+Results of this tree:
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 173 runs on the full build and 37 on the reduced build, four-cluster bench 16, unit benches of tracker 33, home agent 23, ALU 8, responses 5, ingress 13, registers 32, object engine 64 and cluster link 27) | 430 pass and 1 known issue (below) | `make test` |
-| formal proofs | 53 of 53 pass, depths in `dv/formal/README.rst` | `make formal` |
-| mutants, one-line faults in the table of `dv/mutants/` | 53 rows, none surviving and none waived: 49 killed, and M04, M26, M38 and M42 proved equivalent by eqy | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.8 % of lines and 98.1 % of branches): 99.8 % of lines, 99.7 % of branches, 160 of 160 cover points, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches. The reduced and four-cluster benches were not run with coverage | `make coverage` |
+| unit and top-level tests (top bench 195 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 38, object engine 75 and cluster link 27) | 484 pass and 1 known issue (below) in the `.ci/run` above | `make test` |
+| tests added after that run: `dom_remap_axi_in_flight` and `dom_dr22_long_bursts` of the top bench, and the monitor unit bench (12 runs) | all pass, each run on its own | `make test BENCH=top TEST=<name>`, `make test BENCH=mon` |
+| formal proofs | 60 of 60 pass, depths in `dv/formal/README.rst` | `make formal` |
+| mutants, one-line faults in the table of `dv/mutants/` | 60 rows, none surviving and none waived: 54 killed, and M04, M26, M38, M42, M64 and M68 proved equivalent by eqy | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.8 % of lines and 98.2 % of branches): 99.8 % of lines, 99.7 % of branches, 199 of 199 cover points hit, and two cover points excluded with their reasons in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches. The reduced and four-cluster benches were not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
-| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states | `make model` |
+| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states, on the tree before domains (domains change no message of the home port or the link) | `make model` |
 | gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
 
 ### Layout
@@ -259,14 +252,18 @@ that `make budgets` wrote from this tree's `make synth`. Each row is one
 | asu_alu | 5,419 | 629 | 58 % | 6,110 / 0 | 0 | +41.1 / 0.0 | +36.7 / 0.0 | +111.2 / 0.0 | +17.4 / 0.0 | 15 | met |
 | asu_ingress | 4,887 | 607 | 56 % | 5,213 / 0 | 0 | +84.2 / 0.0 | +40.1 / 0.0 | +181.1 / 0.0 | +18.8 / 0.0 | 9 | met |
 | asu_dma | 4,048 | 549 | 55 % | 4,303 / 0 | 0 | +109.3 / 0.0 | +42.9 / 0.0 | +199.9 / 0.0 | +20.7 / 0.0 | 9 | met |
+| asu_tracker | 33,680 | 4,928 | 52 % | 33,743 / 0 | 0 | +22.9 / 0.0 | +41.2 / 0.0 | +97.5 / 0.0 | +28.0 / 0.0 | 49 | met |
+| asu_mon | 29,917 | 4,143 | 52 % | 29,866 / 0 | 0 | +57.8 / 0.0 | +27.2 / 0.0 | +180.4 / 0.0 | +17.3 / 0.0 | 32 | met |
+| asu_own | 16,119 | 2,198 | 52 % | 16,249 / 0 | 0 | +36.8 / 0.0 | +49.4 / 0.0 | +121.1 / 0.0 | +25.6 / 0.0 | 24 | met |
+| asu_resp | 9,356 | 1,356 | 53 % | 9,666 / 0 | 0 | +41.3 / 0.0 | +47.9 / 0.0 | +116.0 / 0.0 | +21.7 / 0.0 | 12 | met |
 
-Four pieces have no layout of this tree (Known issues). The detailed route
-of `asu_tracker` had not finished when this tree was put together, and the
-runs of `asu_mon` and `asu_own` were stopped to give it the machine. `asu_resp`
-was not started. The RTL of `asu_own` and `asu_resp` has not changed since the
-ring-object tree, where both met every check against that tree's budget file
-(`asu_own` +25.9 ps and `asu_resp` +62.2 ps of WC setup slack), but their port
-budgets have changed with this tree's netlist.
+The first detailed route of `asu_mon` was ended by the kernel's
+out-of-memory killer beside the simulation builds of a `.ci/run`. The flow
+was resumed from its global route with only small unit-bench builds beside
+it, and its row gives the sum of the flow's stage times without the lost
+route. The tracker ran beside `asu_own` and `asu_resp` only and needed
+13.2 GB at its peak in detailed routing, so two pieces of its size cannot
+route side by side on a machine with 24 GB.
 
 `asu_sobj` now meets every check in one run from scratch with the 30 ps
 setup margin that `syn/config.mk` asks of its repair. In the ring-object tree
@@ -284,18 +281,16 @@ refusal answer into PSLVERR, which the registered answer removed. The miss is
 in the known issues.
 
 The ASAP7 slow corner is WC and the fast one BC. Cells and area count
-standard cells without fill and tap cells. The flow times were taken with two
-to four layouts and the simulations of this work side by side on eight cores.
+standard cells without fill and tap cells. The flow times were taken with one
+to three layouts and simulation builds side by side on eight cores.
 
-`make gls` on the netlist of this tree's `make synth` ran its reset check,
-and all 20 control outputs of the netlist were known in reset and for 200 idle
-cycles after it. Its top-level tests on the netlist (`gls_smoke`, which now
-also makes a domain error and a tracker cap refusal, and `link_member`) were
-not run on this tree, because their build of the netlist was stopped to keep
-the memory for the layouts. On the netlist of the ring-object tree they
-passed (`gls_smoke` with 491 responses, 242 grants and releases, a ring post
-of 3, a take of 2 granted at its slot and a ring READ among them, and
-`link_member` with cluster id 2 and 35 responses through the link ports).
+`make gls` on the netlist of this tree's `make synth` passed. All 20
+control outputs of the netlist were known in reset and for 200 idle cycles
+after it. `gls_smoke` passed with 491 responses (one domain error and one
+RETRY at a pool cap of 0 among them), 242 grants and releases and one arm
+woken by a notice, and `link_member` passed with cluster id 2 and 35
+responses through the link ports. The netlist build of the testbench took
+8.5 minutes and about 10 GB of memory with `GLS_JOBS=2`.
 
 ### Layout of Release 1.0
 
@@ -366,10 +361,9 @@ a signal half the period, and the budgets were generated again.
   overflow slot, so random traffic accepts a wake by another line of the
   same hash for every arm. Only `mon_hash_collision` checks that an exact
   monitor ignores a colliding line.
-- The full instance has 151,340 cells after synthesis, more than twice the
-  plan's estimate of about 60,000. The tracker, the monitor unit and the
-  waiter pool are the largest units. The area is still below half of the
-  target.
+- The full instance has 158,040 cells after synthesis, more than twice the
+  early estimate of about 60,000. The tracker, the monitor unit and the
+  waiter pool are the largest units. The area is 53 % of the target.
 - Our simulation model of `fakeram_256x128` returns X as read data after a
   write cycle, which is stricter than the macro promises.
 - A post whose follow-up pass loses its slot for want of segment room is
@@ -400,16 +394,13 @@ a signal half the period, and the budgets were generated again.
   output buffers that the flow places at the ports of a piece, so a piece
   that closes a path a few gates after an input, or passes a signal through a
   few gates, gets a window that layout can miss. This caused the `asu_csr`
-  misses above and the 41.2 ps miss of the earlier `asu_own` layout against this
-  tree's budgets (`flush_i` to `flush_busy_o`). A floor per crossing in the
+  misses above and the 41.2 ps miss of an `asu_own` layout against the budgets
+  of the tree with the registered LINK_CFG answer (`flush_i` to
+  `flush_busy_o`). A floor per crossing in the
   rule would need every piece checked again.
-- The closure of software domains is not finished. `make pnr` of `asu_tracker`, `asu_mon`,
-  `asu_own` and `asu_resp` has not been run with this tree's budgets, and
-  the top-level tests of `make gls` have not been run on this tree's netlist.
 - The partitioned scenario `dom_partition` runs 4 to 6 frames per seed, not
-  8 to 12, to keep each seed near a minute. Its three seeds passed when run
-  alone (`make test BENCH=top TEST=dom_partition`), and not yet in a whole
-  `make test`.
+  8 to 12, to keep each seed near a minute. Its three seeds passed in the
+  `.ci/run` above, in 64 to 95 s each.
 - The cover point `CmdWaitShared_C` (an OBJ_CMD that waits the whole bound
   shared with a core operation behind doorbells) is excluded from coverage
   because no test reaches it. The unit test `domain_flood` reaches 18 of its
@@ -424,21 +415,19 @@ a signal half the period, and the budgets were generated again.
 - The read path from the use counters of `asu_ingress`, `asu_sobj` and
   `asu_mon` through the DOMAIN_USE read mux into the APB read register crosses
   three units in one cycle and has not been timed in layout.
-- `asu_tracker.sv` has about 615 lines of logic, a little past the split
-  guide of about 600.
-- The domain proofs are bounded and run at small sizes: `wait-domain` at depth
-  14 with 4 pool entries, `sobj-domain` at depth 20 with parity injection off
-  and every cap at the whole pool, and the ingress proofs with two sources.
+- Four RTL files are past the split guide of about 600 lines of logic,
+  counted as lines that are neither blank nor only a comment:
+  `asu_sobj.sv` (712), `asu_csr.sv` (616), `asu_tracker.sv` (613) and
+  `asu_mon.sv` (609).
+- The domain proofs run at small sizes. `wait-domain` (depth 14, 4 pool
+  entries), `mon-domain` (depth 12, 4 monitors) and `sobj-domain` (depth 20,
+  parity injection off, every cap at the whole pool) are bounded, and
+  `ingress-domain` (two sources) and `tracker-domain` (four entries) are
+  unbounded.
   Lowering a cap below use with a full 32-entry tracker is checked in
   simulation only.
 - Requests that wait at a full tracker after their decode check are not
   checked against a tracker cap lowered in the meantime (specified).
-- `asu_tracker` has not been laid out since Release 1.0's tree. Its
-  `make pnr` of the ring-object tree, and a first run of this tree, were
-  ended by the kernel's out-of-memory killer in detailed routing beside
-  other layouts and simulation builds, and a second run, resumed from global
-  routing, had not finished its detailed route when this tree was put
-  together.
 - A LINK_CFG write waits while its entry owes part of an abort, so that a
   write cannot clear ABORTs or an abort operation still owed. That wait lasts
   as long as the fabric holds the link output or the core response channel
