@@ -274,6 +274,30 @@ changes the build time and no result. Without ccache the benches build as
 before, only slower, and both targets print a note.
 
 ``make test`` builds every bench and runs every line of each ``tests.list``.
+The lists hold these runs:
+
+==========  ===========================  ====
+Bench       List                         Runs
+==========  ===========================  ====
+top         ``dv/tb/tests.list``         195
+reduced     ``dv/reduced/tests.list``    43
+group       ``dv/group/tests.list``      16
+tracker     ``dv/unit/tracker``          35
+own         ``dv/unit/own``              23
+alu         ``dv/unit/alu``              8
+resp        ``dv/unit/resp``             5
+ingress     ``dv/unit/ingress``          20
+csr         ``dv/unit/csr``              38
+sobj        ``dv/unit/sobj``             75
+link        ``dv/unit/link``             27
+all                                      485
+==========  ===========================  ====
+
+One run, ``hot_lines_fair`` of the tracker bench, is a known failure and is
+marked xfail. The last whole ``make test`` was made on an earlier tree, and
+the README gives its record. Where this document quotes a figure of this
+tree, it names the test and the make target that printed it.
+
 The four-cluster bench takes longest to build and has the longest tests, and
 the runner gives the top-level benches (``top``, ``reduced`` and ``group``)
 the cores first. They start building first, with half the jobs each, while the
@@ -334,13 +358,17 @@ mon_retry_full      all 8 exact monitors and the overflow slot of a source
 mon_hash_collision  all 8 exact monitors busy while overflow arms on
                     colliding lines are woken together
 apb_registers       CONFIG reports 8 monitors and log2 NumObjects = 6
+dom_registers       DOMAIN_LIMIT resets to 0x0020_0840, whose monitor cap is
+                    the 8 exact monitors
+dom_core_errors     object indexes 64 and 65 get ``ERR_OBJ_OFF`` before any
+                    domain check and count no domain error
 ==================  ===========================================================
 
-The list holds 37 tests on fixed seeds: object operations and errors, the
+The list holds 43 tests on fixed seeds: object operations and errors, the
 full waiter pool, doorbell bursts, a frame scenario, one seed of the ring
 frame scenario, monitor arms, register corners, resets, short random mixes,
-and six tests of combined barriers that run as other clusters than on the
-full build. The 30 tests of release 1.0 took about a minute of simulation on
+six tests of combined barriers that run as other clusters than on the full
+build, and six tests of software domains. The 30 tests of release 1.0 took about a minute of simulation on
 one core. The atomic path has the same
 sizes in both builds, so its long random, throughput and decode tests run on
 the full build only. Every other test of release 1.0 in ``dv/tb/tests.list``
@@ -510,8 +538,10 @@ Test plan
        parks until a post covers it), posts 3 to a ring of 4 from slot 2 so
        that the post wraps, takes 2 of them and reads the ring back, a
        three-beat FIXED doorbell burst wakes two parked takes, an AXI read
-       returns the object, and an arm on a line
-       of its own waits until a home notice wakes it. About 1,700 cycles.
+       returns the object, and an arm on a line of its own waits until a
+       home notice wakes it. A READ of an object moved to domain 1 then
+       fails with a domain error, and a TAKE is refused at a pool cap of 0.
+       About 1,700 cycles.
      - gate-level sign-off
      - ``response_ok_<op>_<size>`` for all 20
    * - ``dr2_recall_before``
@@ -1800,34 +1830,50 @@ powered-up macro holds.
 
 The metrics count clock edges. A wait is the cycles from a request being
 presented to its response, minus the same figure with the engine otherwise
-idle. A lone waiting operation may see four doorbell operations of two
-cycles each before it, and with both a core operation and a command waiting
-the other one and four more doorbells can come first. The wake latency
-target is the block's 10 cycles less 2 for ingress and 2 for the response
-arbiter. The ring wake spacing is the largest gap between two wakes of the
-takes that one post frees. The figures below come from
-``doorbell_starvation``, ``wake_latency`` and ``ring_wake_order`` (``make
-test BENCH=sobj``).
+idle. The specification bounds that wait at 9 cycles for a lone core
+operation or OBJ_CMD, which may see four doorbell operations of two cycles
+each before it, and at 19 cycles when a core operation and a command wait
+together, because the other one and four more doorbells can then come first.
+``domain_flood`` measures both against these bounds while domain 1 floods
+the engine with doorbell reads and posts on its own objects and on an object
+of domain 0. ``doorbell_starvation`` is the release 1.0 test of the same
+waits behind doorbells of one domain, and it keeps its own looser targets of
+10 and 20 cycles. The wake latency target is the block's 10 cycles less 2
+for ingress and 2 for the response arbiter. The ring wake spacing is the
+largest gap between two wakes of the takes that one post frees.
 
-=====================================  ======  ======  =======
-Metric                                 Unit    Target  Result
-=====================================  ======  ======  =======
-sobj_core_wait_doorbells               cycles  <= 10   9
-sobj_core_wait_doorbells_and_cmd       cycles  <= 20   15
-sobj_cmd_wait_doorbells_and_core       cycles  <= 20   18
-sobj_wake_latency_core                 cycles  <= 6    3
-sobj_wake_latency_doorbell             cycles  <= 6    3
-sobj_ring_wake_spacing                 cycles  <= 2    2
-=====================================  ======  ======  =======
+The results below are what each test printed when it was run alone on this
+tree with ``make test BENCH=sobj TEST=<test>``.
 
-All 64 runs of ``dv/unit/sobj/tests.list`` pass on the full build, those of
-this table and the combined-barrier tests under Combined barriers. All the
-tests of release 1.0 except ``parity_pass_streak`` and
-``parity_pass_segments`` also passed on the reduced build (compiled with
-``ASU_REDUCED``). Those two and the ring tests have not been run there. Not
-covered here: races between ports on one object other than those of
-``port_race`` (the claims keep the ports apart in the random
-traffic) and RETRY for a full pool under random traffic.
+=====================  =====================================  ======  ======  ======
+Test                   Metric                                 Unit    Target  Result
+=====================  =====================================  ======  ======  ======
+domain_flood           sobj_core_wait_flood                   cycles  <= 9    9
+domain_flood           sobj_cmd_wait_flood                    cycles  <= 9    9
+domain_flood           sobj_core_wait_flood_and_cmd           cycles  <= 19   15
+domain_flood           sobj_cmd_wait_flood_and_core           cycles  <= 19   18
+doorbell_starvation    sobj_core_wait_doorbells               cycles  <= 10   9
+doorbell_starvation    sobj_core_wait_doorbells_and_cmd       cycles  <= 20   15
+doorbell_starvation    sobj_cmd_wait_doorbells_and_core       cycles  <= 20   18
+wake_latency           sobj_wake_latency_core                 cycles  <= 6    3
+wake_latency           sobj_wake_latency_doorbell             cycles  <= 6    3
+ring_wake_order        sobj_ring_wake_spacing                 cycles  <= 2    2
+=====================  =====================================  ======  ======  ======
+
+No test has yet made a command wait the whole 19 cycles, which needs a core
+operation granted ahead of it between two full streaks of doorbells. Its
+cover point ``CmdWaitShared_C`` is excluded from coverage for that reason,
+and ``CmdWaitBound_A`` checks the bound in every simulation.
+
+``dv/unit/sobj/tests.list`` holds 75 runs: those of release 1.0, the ring
+tests, the combined-barrier tests under Combined barriers and the domain
+tests under Software domains. All the tests of release 1.0 except
+``parity_pass_streak`` and ``parity_pass_segments`` also passed on the
+reduced build (compiled with ``ASU_REDUCED``). Those two, the ring tests and
+the domain tests have not been run there. Not covered here: races between
+ports on one object other than those of ``port_race`` (the claims keep the
+ports apart in the random traffic) and RETRY for a full pool under random
+traffic.
 
 Register block and ingress unit benches
 ---------------------------------------
@@ -1903,8 +1949,7 @@ an allocation and both releases of one source in one cycle.
      - 1
      - Arm fields, quota, both release ports in one cycle.
 
-The random and reset tests of both benches drive these ports as well. Both
-benches pass on the full build. Built by hand with ``ASU_REDUCED``, both
+The random and reset tests of both benches drive these ports as well. Built by hand with ``ASU_REDUCED``, both
 passed on the reduced one before the ring registers and the link register
 changes, and the register block bench has not been run there since.
 
@@ -1925,7 +1970,7 @@ neighbours and checks it against a model written from the far-atomic rules.
      - Runs
      - What it drives and checks
    * - ``tracker``
-     - 33
+     - 35
      - ``asu_tracker`` with a behavioural home agent of eight slots and a
        two-stage ALU. A scoreboard checks issue order per line, lookups, slot
        inheritance, arms with their monitor allocations and READs, the ALU
@@ -2724,10 +2769,10 @@ link_doorbell_beat_to_arrive_cycles             cycles          5
 
 The core and the doorbell port of the engine both gave 3 cycles.
 
-All 40 runs of the ``link_*`` lines of ``dv/tb/tests.list`` pass. Every
-seed of ``link_cfg_abort_cmd`` ran 20 races, and the abort reached the entry
-first in all of them, because an OBJ_CMD WRITE ends before the LINK_CFG write
-behind it on the one APB port. Every seed of ``link_cfg_abort_parity`` ran 34
+The ``link_*`` lines of ``dv/tb/tests.list`` hold 40 runs. Every seed of
+``link_cfg_abort_cmd`` ran 20 races, and the abort reached the entry first in
+all of them, because an OBJ_CMD WRITE ends before the LINK_CFG write behind it
+on the one APB port. Every seed of ``link_cfg_abort_parity`` ran 34
 races, 12 with the write first, and every seed of ``link_cfg_abort_received``
 26, 10 with the write first. In
 ``link_release_race`` 10 core arrivals were refused while held and 6 parked for
@@ -2960,7 +3005,7 @@ with the same settle time and timeout slack for the arms.
        follow a serial order, every arm is answered and no wake is lost.
      -
 
-The 16 runs of ``dv/group/tests.list`` pass. ``abort_cfg_race_cmd`` ran 14
+``abort_cfg_race_cmd`` ran 14
 races and ``abort_cfg_race_received`` 20, half of them with the root as the
 written cluster, and none failed. ``frame`` reached 1,117 generations with
 4,336 link messages, 851 of them delivered out of order, and the three
@@ -3074,8 +3119,8 @@ it. The operation ready is drawn from a percentage of its own.
      - The random traffic with ten resets of 1 to 4 cycles, each followed by
        a message presented in the first cycle after reset.
 
-All 25 runs of ``dv/unit/link/tests.list`` pass. In the four ``random``
-seeds each run had 852 to 975 completions, 26 to 39 fast arrivals, 87 to 97
+``dv/unit/link/tests.list`` holds 27 runs. In the four ``random`` seeds
+each run had 852 to 975 completions, 26 to 39 fast arrivals, 87 to 97
 received and 76 to 104 triggered aborts, and every drop reason.
 
 =============================  ======  ======  ======
@@ -3182,7 +3227,7 @@ completer with ERROR. A held record stays combined whatever the mask says.
        mask flipped at random and RELEASE and ABORT operations in between.
      -
 
-The 15 runs of these tests pass. ``sobj_wake_latency_release`` measured 3
+These tests make 15 runs. ``sobj_wake_latency_release`` measured 3
 cycles against a target of 6, the same as the local barrier.
 
 The link registers are in ``asu_csr_link``, which the register block bench
@@ -3259,8 +3304,8 @@ checked by the link unit bench (``write_merge``, ``state_kept``) and the
 ``error_log`` covers all five log producers, the two of the link
 included (a dropped message with its reason in TAG and its bits in
 ERR_ADDR_LO, an abort and a held refusal), and ``header`` checks the values
-of ``sw/asu_regs.h`` against the package. All 32 runs of
-``dv/unit/csr/tests.list`` pass.
+of ``sw/asu_regs.h`` against the package. ``dv/unit/csr/tests.list`` holds
+38 runs, the domain tests under Software domains among them.
 
 Cover points of the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3466,19 +3511,19 @@ runs, and the target fails if any of them failed.
 The netlist's ports are flat vectors as wide as the packed structs, so the
 bench's struct signals connect to them directly. The bench reads only the
 ports of the design, except that the link tests also watch the struct ports
-of the object engine instance ``u_sobj`` (see Link measurements). The
-results below predate that change and the ring operations of ``gls_smoke``,
-so whether those references elaborate against the netlist's flat ports has
-not been checked.
+of the object engine instance ``u_sobj`` (see Link measurements). Those
+references elaborate against the netlist's flat ports, and ``link_member``
+passed with them on the netlist of the ring-object tree.
 
 ``gls_smoke`` is short enough for a netlist and reaches every unit. The eight
 cores send 60 random atomics each while the directed port posts to a credit
 object, takes from it with and without parking, posts to a ring of 4 across
 its wrap, takes from it and reads it, parks two takes that a three-beat FIXED
 doorbell burst wakes, reads the object back through AXI, and arms a monitor
-on a line of its own that a home notice wakes. The test ends with a flush and
-the final memory comparison, and it requires every AMO and CAS at both
-sizes.
+on a line of its own that a home notice wakes. It then reads an object of
+another domain, which fails and counts a domain error, and parks a take at a
+pool cap of 0, which gets RETRY. The test ends with a flush and the final
+memory comparison, and it requires every AMO and CAS at both sizes.
 
 ``gls_smoke`` leaves the cluster link idle, so ``link_member`` passes
 combined barriers through the link ports of the netlist. The instance is
@@ -3536,26 +3581,28 @@ as the RTL. The Verilator build takes about 8 minutes with 4 jobs (17 on a
 loaded machine), and 16 minutes with ``GLS_JOBS=2`` on a machine busy with
 three layout runs.
 
-Results of ``make gls`` on the netlist of the full instance (146,498 cells
-after ``make synth``):
+``make gls`` on the netlist of this tree's ``make synth`` passed its reset
+check, with all 20 control outputs known in reset and in all 200 idle cycles.
+For this tree's top-level tests on the netlist, see the README, Layout. The
+last record of both tests here is of the netlist of the ring-object tree:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 50 15
 
    * - Check
-     - Result
+     - Result on the ring-object tree's netlist
      - Make target
    * - ``gls_smoke`` seed 331 on the netlist, Verilator
-     - pass (488 responses, 237 grants, one arm woken by a notice), 2 s after
-       the build
+     - pass (491 responses, 242 grants and releases, a ring post of 3 and a
+       take of 2 granted at its slot and a ring READ among them)
      - ``make gls``
    * - ``link_member`` seed 411, cluster 2, on the netlist, Verilator
-     - pass (35 responses, eight ARRIVEs sent and eight RELEASEs taken through
-       the link ports), 4 s after the build
+     - pass (35 responses through the link ports)
      - ``make gls``
    * - reset from X, 20 control outputs, Icarus
-     - pass, every output known in reset and in all 200 idle cycles
+     - pass, every output known in reset and in all 200 idle cycles, also
+       on this tree's netlist
      - ``make gls``
 
 A first run found ``axi_r_o.resp`` and ``axi_r_o.last`` unknown until the
@@ -3589,12 +3636,23 @@ not fail this target (``make test`` does), and its data still counts.
 On the release 1.0 tree the run gives 99.4 % of lines, 98.8 % of branches and
 95 of 95 cover points over every unit. Combined barriers added the cover
 points listed under Combined barriers, and ring objects those listed under
-Ring checks in the RTL. On this tree ``make coverage`` in ``.ci/run`` gives
-99.8 % of lines, 99.7 % of branches and 160 of 160 cover points, with
-``asu_tracker`` lowest at 98.8 % of lines and 98.1 % of branches. The reduced
-and four-cluster benches were not run with coverage on this tree.
-The link unit test ``root_abort_owed`` was added for ``AbortReplacesOwed_C``,
-which the other unit, link and top-level tests left unhit.
+Ring checks in the RTL. On the tree before software domains, ``make
+coverage`` in ``.ci/run`` gave 99.8 % of lines, 99.7 % of branches and 160 of
+160 cover points, with ``asu_tracker`` lowest at 98.8 % of lines and 98.1 %
+of branches. The link unit test ``root_abort_owed`` was added for
+``AbortReplacesOwed_C``, which the other unit, link and top-level tests left
+unhit there.
+
+This tree has 201 ``ASU_COVER`` points in the files of ``rtl/asu_top.f``.
+Two of them are excluded with their reasons in ``dv/coverage/exclusions.txt``
+(``PendingFull_C`` of ``asu_dma`` and ``CmdWaitShared_C`` of
+``asu_sobj_check``), so ``make coverage`` requires the other 199 to be hit.
+The one whole ``make coverage`` of this tree was made before
+``dom_monitor_cap_lowered`` and ``dom_tracker_two_domains`` were added, and
+it failed because ``CapBelowUse_C`` and ``TrackerTwoDomains_C`` were never
+hit. Those two tests reach both points (``make coverage BENCH=top``). A whole
+run with them has not been made, and the README gives the runs that were. The reduced and four-cluster benches were not run
+with coverage.
 
 Formal proofs
 -------------
@@ -3651,10 +3709,12 @@ answered before the engine is idle (to depth 20). The cluster link is proved
 without a bound at two table entries and at the shipped 16: the link input
 stays ready out of reset, a root releases only what every member and its own
 object completed in the current epoch, nothing from another epoch is counted,
-and owed messages and operations leave once and in turn.
+and owed messages and operations leave once and in turn. The proofs of
+software domains are described under Software domains.
 
 Apart from the response flow, the FIFO, the tracker's issue bound, the ingress
-quota and the cluster link, these proofs are bounded, because deeper runs did
+quota, the cluster link and the domain proofs ``tracker-domain`` and
+``ingress-domain``, these proofs are bounded, because deeper runs did
 not finish in the time CI allows. ``make formal`` runs one proof per core at a
 time, longest first by the times in ``dv/formal/times.txt``.
 
