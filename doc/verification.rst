@@ -50,12 +50,16 @@ Bench structure
        with optional backpressure.
    * - ``tb_model_link.svh``
      - Link table entries of combined barriers in the reference model.
+   * - ``tb_model_domain.svh``
+     - Source and AXI ID maps, caps, bounds of each domain's use and domain
+       errors, and the DOMAIN and THRESHOLD flags in the reference model.
    * - ``tb_top.sv``
      - The design, the models, port monitors, the tag and reset checks, the
        watchdog and the helper tasks of the tests.
    * - ``tb_tests.svh``, ``tb_tests_obj.svh``, ``tb_tests_dma.svh``,
        ``tb_tests_mon.svh``, ``tb_tests_link.svh``, ``tb_tests_ring.svh``,
-       ``tb_tests_ring_cases.svh``
+       ``tb_tests_ring_cases.svh``, ``tb_tests_domain.svh``,
+       ``tb_tests_partition.svh``
      - The tests, included into ``tb_top``.
 
 Core models and the request channel
@@ -3486,6 +3490,344 @@ What the combined-barrier checks leave out
   doorbell lanes send refused arrivals again in ``link_doorbell_refused``,
   whose channels ring ahead, and refusals are also checked in
   ``link_member_held`` and ``link_abort_race``.
+
+Software domains
+----------------
+
+Software domains are checked at three levels. The unit benches of the
+register block, the ingress, the tracker and the object engine check the
+maps, caps, counters and domain errors of each unit against their own
+models. Five proofs cover the domain state of the waiter pool, the monitor
+unit, the object engine, the ingress and the tracker. The top testbench
+drives the maps and caps through APB and checks the whole block against the
+reference model, with 22 runs on the full build and six on the reduced one.
+
+Domains in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_model_domain.svh`` mirrors every write of SRC_DOMAIN, DMA_DOMAIN,
+DOMAIN_LIMIT, DOMAIN_VIOLATION and the DOMAIN bit of IRQ_STATUS. The model
+gives a core request the domain of its source and a doorbell beat that of
+its AXI ID at acceptance. An object operation of another domain must be
+answered ERROR, a write beat fails its burst with SLVERR and a read beat
+answers SLVERR with data 0. The object record stays as it was, the error
+counts in DOMAIN_VIOLATION of the domain that made it and sets the DOMAIN
+bit, and ERR_INFO and ERR_COUNT never see it. An operation that meets a
+parity error is logged as a parity error whatever its domain.
+
+The block gives a charge back when the entry is freed, which can be before
+the answer leaves, so the model keeps for each domain an upper bound of what
+it holds: memory requests and parks from their acceptance to their answer.
+RETRY for a cap is allowed only when the domain may be at that cap, or for a
+park when the whole pool may be full and the caps do not keep the domain an
+entry. A cap written while requests are open lets those requests get RETRY
+from either cap. At points where a test holds its traffic still, DOMAIN_USE
+must lie between what the model knows to be held and that bound, and
+DOMAIN_VIOLATION and the DOMAIN and THRESHOLD bits must match every order of
+the operations that the object model still allows.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The tests are in ``tb_tests_domain.svh`` and ``tb_tests_partition.svh``.
+Unless a test says otherwise, domain d owns sources 8d to 8d + 7 and AXI IDs
+4d to 4d + 3. Every test ends with DOMAIN_USE of every domain back at 0 and
+the error log checked against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Test
+     - Seeds
+     - What it does and checks
+   * - ``dom_registers``
+     - 701
+     - Reset values of the maps, DOMAIN_LIMIT (0x0020_2040 on the full build,
+       0x0020_0840 on the reduced one), DOMAIN_USE, DOMAIN_VIOLATION,
+       IRQ_STATUS and IRQ_ENABLE. Maps written whole and by byte, caps
+       written above every size keeping their field widths, DOMAIN_USE
+       refusing writes with PSLVERR, the new IRQ_ENABLE bits and
+       OBJ_MODE.DOMAIN, no wait states. DOMAIN_VIOLATION counts READs from
+       three domains and clears on a write with any byte enabled, not
+       without one. IRQ_STATUS.DOMAIN is write-one-to-clear and the
+       THRESHOLD bits ignore writes.
+   * - ``dom_first_cycle``
+     - 703
+     - SRC_DOMAIN0, DOMAIN_LIMIT[2] and DMA_DOMAIN written in the first cycle
+       after reset act at once: a READ by the owning domain passes and one
+       by domain 0 fails, and the second park of domain 2 gets RETRY at a
+       pool cap of 1.
+   * - ``dom_core_errors``
+     - 707
+     - Every object opcode from domain 0 on a credit, flag, barrier and off
+       object of domain 1, and a TAKE of 0 and a POST past the limit from
+       domain 2. All answer ERROR, nothing is logged, the objects are
+       unchanged and DOMAIN_VIOLATION reads 32 and 2. Atomics are not
+       checked against objects. The owner's error on its off object is
+       logged, and ``irq_error_o`` follows ERROR and DOMAIN, each with its
+       own enable.
+   * - ``dom_doorbell_errors``
+     - 709
+     - INCR, FIXED and 4-byte write bursts of domains 0, 2 and 3 over
+       objects of domain 1 fail only their foreign beats and answer SLVERR.
+       Read bursts answer SLVERR with data 0 on foreign beats and the state
+       on the others. The counts go to the domain of the AXI ID, and a
+       remapped ID moves later bursts.
+   * - ``dom_tracker_cap``
+     - 727
+     - Six atomics of domain 1 back to back at a tracker cap of 5: five are
+       held at a frozen home and the sixth gets RETRY, as do an arm and a
+       64-bit CAS pair. Domain 2 and object operations are not limited, and
+       RETRY is not logged. A cap of 0 refuses every memory request of the
+       domain, and a cap of 63 is no cap.
+   * - ``dom_pool_cap``
+     - 733
+     - Five TAKEs of domain 1 at a pool cap of 3: three park and two get
+       RETRY. An ARRIVE at the cap is refused without being counted, a WAIT
+       is refused and a TRY_TAKE is not affected. Domain 2 parks freely, the
+       domain parks again up to its cap after a post, and at a cap of 0 a
+       TAKE granted at once still passes.
+   * - ``dom_monitor_cap``
+     - 739
+     - Domain 1 at a monitor cap of 2: its third arm takes its source's
+       overflow slot and the next one of that source gets RETRY, while
+       domain 0 still gets an exact monitor. A wake frees an exact monitor
+       for the domain's next arm, and at a cap of 0 every arm goes to the
+       overflow slot.
+   * - ``dom_cap_lowered``
+     - 743
+     - Pool and tracker caps lowered from the reset values to 2 under four
+       parks and four atomics take nothing back. New requests get RETRY
+       until the use has fallen below the cap.
+   * - ``dom_remap_in_flight``
+     - 751
+     - A source remapped with atomics held and a take parked: the charges
+       go back to the old domain and later requests belong to the new one.
+       Then the same with the response channel held, so the answers wait in
+       the block.
+   * - ``dom_move_parked``
+     - 757
+     - OBJ_CMD WRITE moving a credit object with three takes and a barrier
+       with two arrivals flushes them with ERROR and logs ERR_RECONFIG. Only
+       the new domain is served afterwards, and a READ and write-back or a
+       move without waiters keeps the rest as it was.
+   * - ``dom_parity``
+     - 761
+     - A parity error on an object of domain 1, met by its owner and by
+       another domain. It is logged as a parity error, flushes the owner's
+       waiters, turns the object off in its own domain and counts no domain
+       error. DR-25: domain errors before and after it leave the first-error
+       record to the parity error.
+   * - ``dom_threshold_lines``
+     - 769
+     - Each domain crosses a threshold of its own object, which sets
+       IRQ_STATUS bit 4 + d beside THRESHOLD, and each ``irq_threshold_o``
+       line follows its own enable. DR-25: a move clears the pending bit and
+       drops the old domain's line, a write that keeps the domain keeps it,
+       and a crossing after the move is the new domain's.
+   * - ``dom_dr22_flood``
+     - 773
+     - DR-22: sixteen AXI channels of domain 1 flood its own objects with
+       read bursts and FIXED posts while domain 0 sends 200 TRY_TAKEs and
+       READs. Each must answer OK or FAIL, and the worst latency must stay
+       within 10 cycles of the idle worst
+       (``dom_core_op_worst_under_flood``).
+   * - ``dom_dr23_flush``
+     - 787
+     - DR-23: a move flushes a list of 40 takes of domain 1 behind a held
+       response channel while domain 1 parks again and domain 2 parks 24
+       takes. DOMAIN_USE of domain 1 never passes its cap of 40, and domain 2
+       never gets RETRY.
+   * - ``dom_dr24_tracker_full``
+     - 797
+     - DR-24: at the reset caps 64 atomics of sixteen sources with the
+       response channel held fill the tracker. The request channel stalls,
+       DOMAIN_USE[0] reads 32 and no request gets RETRY.
+   * - ``dom_compat``
+     - 809, 811
+     - Object, monitor and atomic traffic with no domain register written.
+       Every use returns to 0 and no domain error is counted.
+   * - ``dom_monitor_cap_lowered``
+     - 813
+     - A monitor cap lowered from 3 in use to 1 keeps every exact arm
+       waiting. New arms of the domain take their overflow slot without a
+       charge until wakes bring the use below the cap.
+   * - ``dom_tracker_two_domains``
+     - 817
+     - Atomics of domains 0 and 1 interleaved at tracker caps of 3 and 5.
+       Each domain is held at its own cap at the same time.
+   * - ``dom_partition``
+     - 821, 823, 827
+     - The partitioned scenario below.
+
+``dom_partition`` runs three domains at once, with caps that sum to each
+resource (pool 4, 12, 40 and 8, tracker 2, 10, 12 and 8, a quarter of the
+monitors each). The victim, domain 1, runs four to six frames on four rings
+of 3 to 5 slots. Two AXI channels post to each ring, as single beats, FIXED
+pairs or 4-byte beats, and a consumer core takes each frame's six slots,
+holds them for a random stage time and meets the others at a frame barrier.
+Two victim sources also send atomics on lines of their own. The aggressor,
+domain 2, parks takes past its pool cap, sends atomics past its tracker cap
+on lines that a caching core holds, arms past its monitor cap, floods its
+own objects with doorbell reads and posts, and sends core operations and
+doorbell beats on objects it does not own. The light domain, domain 3, sends
+an atomic, object operations, an arm and a doorbell post and read now and
+then. The test checks that the victim and the light domain never get RETRY,
+FAIL or ERROR except a TRY_TAKE that fails, that every ring slot is granted
+once, in order and contiguous, and that the aggressor gets RETRY exactly for
+its surplus at each cap. At the end DOMAIN_VIOLATION holds exactly the
+aggressor's foreign operations, nothing is logged, the victim's quiet
+objects are as configured and every use is back at 0.
+
+The reduced list runs ``dom_registers``, ``dom_first_cycle``,
+``dom_core_errors``, ``dom_pool_cap``, ``dom_monitor_cap`` and
+``dom_threshold_lines``. ``gls_smoke`` also makes one domain error and one
+refusal at a pool cap of 0.
+
+Unit tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Test
+     - Seeds
+     - What it shows
+   * - ``csr domain_regs``
+     - 1
+     - The source and AXI ID maps and the caps read back as written, by
+       byte and above each size, DOMAIN_USE as the units report it and read
+       only, random values and strobes, and every map and cap back at its
+       reset value after a reset.
+   * - ``csr domain_violation``
+     - 1
+     - Each domain counts its own errors and nothing reaches the error log.
+       A clear needs any byte enabled and clears only its own domain, an
+       error in the cycle of a clear counts after it, and the counter
+       saturates at 0xffff.
+   * - ``csr domain_irq``
+     - 1
+     - IRQ_STATUS.DOMAIN drives ``irq_error_o`` only with its enable, is
+       cleared by a write of bit 2 with byte 0 strobed, and wins over a clear
+       in the same cycle. ERROR and DOMAIN are set only by their own events.
+   * - ``csr threshold_domains``
+     - 1
+     - Each domain's crossing raises its own line with its own enable, a
+       clear drops only that domain's line, a crossing takes the domain the
+       engine reports, and with every object in domain 0 line 0 behaves as
+       the single line of release 1.0.
+   * - ``csr domain_move``
+     - 1
+     - A WRITE that moves an object clears its pending bit and the old
+       domain's line, also for a crossing reported with the command's done.
+       A WRITE that keeps the domain keeps the bit.
+   * - ``csr obj_domain``
+     - 1
+     - OBJ_MODE.DOMAIN loaded by READ, written by byte beside the read-only
+       bits, sent with a WRITE, kept by a read and write-back, and 0 after
+       a reset.
+   * - ``ingress domain_cap``
+     - 1
+     - Tracker caps at their edge with requests of one domain back to back,
+       a cap of 0, the quota beside a cap of 31, and caps of 32 and above as
+       no cap, so a full tracker stalls the channel.
+   * - ``ingress domain_lower``
+     - 1
+     - A cap lowered below use takes nothing back, and a request already
+       decoded while it waits for the tracker is not turned away.
+   * - ``ingress domain_remap``
+     - 1
+     - A remap changes only later requests, also while a request waits for
+       the tracker or the engine, and charges go back to the domain they were
+       taken from.
+   * - ``ingress domain_reset_caps``
+     - 1
+     - At the reset values a full tracker stalls the channel as it did
+       without domains.
+   * - ``ingress domain_random``
+     - 1 to 3
+     - Six rounds of random traffic with maps and caps rewritten while it
+       runs.
+   * - ``tracker domains``
+     - 1, 2
+     - Every domain holds part of the tracker with atomics and arms, each at
+       least four entries at once, and every retired entry gives its own
+       domain's charge back.
+   * - ``sobj domain_errors``
+     - 1
+     - Every core opcode and both doorbell beats of the three other domains
+       on objects of every mode, with and without waiters, fail without
+       changing anything or being logged.
+   * - ``sobj domain_precedence``
+     - 1
+     - Parity before domain, domain before an off object, and domain before
+       the checks of the mode. A foreign operation, doorbell read or
+       command READ that meets a parity error turns the object off in its
+       own domain.
+   * - ``sobj domain_move``
+     - 1
+     - A WRITE that moves an object with waiters flushes them and reports
+       the move, one in the same domain flushes them without a move, and
+       only the new domain is served.
+   * - ``sobj domain_commands``
+     - 1
+     - OBJ_CMD READ loads the domain, a written-back ring keeps its position
+       and domain, and the sweep after reset puts every object in domain 0.
+   * - ``sobj domain_pool_cap``
+     - 1
+     - A park at the pool cap gets RETRY while the pool has room and changes
+       nothing. Caps of 0 and above the pool, a cap lowered below use, and
+       the kept completer of a combined barrier, which takes no entry.
+   * - ``sobj domain_pool_drain``
+     - 1
+     - DR-23: a flushed list of 30 drains behind a held wake channel, its
+       entries count for their domain until each wake leaves, and another
+       domain parks up to its own cap meanwhile.
+   * - ``sobj domain_thresholds``
+     - 1
+     - Crossings report the domain of the record, also after a move.
+   * - ``sobj domain_flood``
+     - 1
+     - DR-22: the waits of a core operation and an OBJ_CMD behind a doorbell
+       flood of another domain (Object engine unit bench). The foreign beats
+       on the victim's object leave it unchanged.
+   * - ``sobj domain_random``
+     - 1 to 3
+     - Four rounds of random traffic in four domains, 15 % of it foreign,
+       with moves and pool caps that sum to the pool. At least one domain
+       error is required.
+
+Proofs
+~~~~~~
+
+The domain proofs are part of ``make formal`` and are listed with their
+properties in ``dv/formal/README.rst``.
+
+====================  =========  ===================================================
+Proof                 Depth      What it shows
+====================  =========  ===================================================
+``ingress-domain``    unbounded  each domain's tracker count equals the entries it
+                                 holds and never passes a cap below 32, and a
+                                 request carries its source's domain
+``tracker-domain``    unbounded  each entry holds the domain it was allocated for,
+                                 and every free and monitor allocation carries it
+``wait-domain``       14         each domain's pool use equals its entries, room
+                                 follows the acting cap, and the use never passes
+                                 the cap of the domain's last append
+``mon-domain``        12         each domain's monitor use equals its busy exact
+                                 monitors and rises only up to the acting cap
+``sobj-domain``       20         a foreign operation writes its record back
+                                 unchanged, only OBJ_CMD WRITE changes a domain,
+                                 and domain errors come only from foreign
+                                 operations
+====================  =========  ===================================================
+
+The two unbounded proofs hold by induction. The other three are bounded
+like most proofs of the block, and their cover tasks (``ingress-domain_cover``,
+``sobj-domain_cover`` and the domain points of ``wait-cover`` and
+``mon-cover``) reach the cases at a cap.
 
 Gate-level simulation
 ---------------------
