@@ -531,9 +531,10 @@ the entry is physically free again. A barrier release or a flush marks a
 whole list for waking at once, but its entries go back to the pool one per
 cycle as the walker hands their wakes on, and only then does their domain get
 its charge back. The monitor unit can free two exact monitors in one cycle,
-one at a resolution and one at a wake pick, and returns both charges then. Counting at the detach instead would let a
-domain park a second list while the first still drains, and take entries
-that another domain was promised (DR-23). So DOMAIN_USE always equals what a
+one at a resolution and one at a wake pick, and returns both charges then.
+Counting at the detach instead would let a domain park a second list while
+the first still drains, and take entries that another domain was promised
+(DR-23). So DOMAIN_USE always equals what a
 domain occupies, which the assertions of each unit and of ``asu_top`` check.
 
 A tracker cap of 32 or more is no cap. At the reset values every domain may
@@ -584,21 +585,23 @@ cycles with a 24-cycle home    24-cycle home, ACQUIRE the cycle after the miss
 wake within 10 cycles          six cycles from a core post and seven from a
                                doorbell beat to the wake at the port, six
                                from a notice (``make test``)
-area under 40,000 um2          20,384 um2 of standard cells and one
+area under 40,000 um2          21,270 um2 of standard cells and one
                                fakeram_256x128 of 1,376 um2 in the full
                                instance (``make synth``)
 533 MHz                        one 32-bit add per stage, registered SRAM
-                               output, registered CAM compares, +350 ps of
-                               setup slack in the full instance and +213 ps
-                               in the reduced build (``make synth``)
+                               output, registered CAM compares, +292 ps of
+                               WC setup slack after synthesis in the full
+                               instance (``make synth``) and +271 ps in the
+                               reduced build (``make synth
+                               SYNTH_BUILD=reduced``)
 =============================  ===============================================
 
 Layout
 ------
 
-The full instance synthesizes to 151,340 cells and the reduced build of 64
-objects and 8 monitors to 139,422 cells and 18,694 um2 (``make synth`` and
-``make synth SYNTH_BUILD=reduced``). The two are close because the tracker,
+The full instance synthesizes to 158,040 cells (``make synth``) and the
+reduced build of 64 objects and 8 monitors to 142,692 cells and 19,117 um2
+(``make synth SYNTH_BUILD=reduced``). The two are close because the tracker,
 the waiter pool and the filter keep their sizes in both. Both are far above
 the 40,000 cells up to which the specification has ``make pnr`` take a whole
 instance, and above what the flow routes in a few hours here. So ``make pnr``
@@ -638,9 +641,9 @@ see as inputs, so their piece would otherwise time paths that never switch.
 A signal that nothing timed observes gets half the period, or its arrival
 if that is later. Such a signal still has an arrival at its driver, which
 tells it from a constant (the tracker's issue word bits, which the ALU
-ignores, are an example). The reset gets a
-tenth of the period in every piece, because it comes from one flop and each
-piece buffers its own reset tree. The times are written to
+ignores, are an example). The reset gets a tenth of the period in every
+piece, because it comes from one flop and each piece buffers its own reset
+tree. The times are written to
 ``syn/budgets.tcl``, which is generated and committed.
 
 The rule stretches the synthesized delay of each segment, but it reserves
@@ -658,7 +661,12 @@ merge and check of the entry and closed into the PSLVERR register of
 ``asu_csr`` a few gates after its input, where the layout missed by 14 ps.
 ``asu_link`` now registers its answer, and ``asu_csr`` takes PREADY and
 PSLVERR from that flop at the cost of one more wait state on a LINK_CFG
-write. The layout of ``asu_csr`` has not been run again since.
+write. The third layout of ``asu_csr``, with the registered answer, misses
+setup at WC by 9.1 ps on the feedthrough from ``link_cfg_write_done_i`` to
+``link_cfg_write_o`` (``make pnr UNIT=asu_csr``). There the register block
+withdraws its request in the cycle that the answer arrives, and the port
+buffers and one gate do not fit the window that the budget leaves the
+feedthrough. This is a known issue (see the README, Layout).
 
 For hold, every unit assumes that its inputs may change right at the clock
 edge and promises nothing more of its outputs, so the minimum input and
@@ -680,8 +688,8 @@ routing, which the extracted wires of the routed piece miss by a few ps. We
 ask the repair for 15 ps of setup margin and 20 ps of hold margin
 (``syn/config.mk``), so that the routed piece still meets both. ``asu_sobj``
 asks for 30 ps and 40 ps, because its route took about 17 ps of setup slack
-off the compute stage and 20 ps of hold slack off the macro's write-data pins. The sign-off
-run of ``make pnr-report`` times the routed piece against the SDC and the
-budget file of the tree it runs from, not the copy that the flow kept, so a
-piece laid out before the budgets were generated again is checked against
-the current ones.
+off the compute stage and 20 ps of hold slack off the macro's write-data
+pins. The sign-off run of ``make pnr-report`` times the routed piece against
+the SDC and the budget file of the tree it runs from, not the copy that the
+flow kept, so a piece laid out before the budgets were generated again is
+checked against the current ones.
