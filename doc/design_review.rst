@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
-reported only faults they could show. A second review of the plan added
-R-13 to R-16. Each row gives the failing case, its severity, the fix that
+reported only faults they could show. Rows R-13 to R-16 are cases added to
+the plan after that review. Each row gives the failing case, its severity, the fix that
 went into the plan or the specification, and the test or run that covers
 it. The last column says whether that test or run exists and passes today
 (``make test`` or ``make model``).
@@ -134,19 +134,24 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        has no 64-deep 128-bit macro.
      - recorded
      - The reduced build keeps fakeram_256x128 with its top address bits
-       tied. Because it still has 126,542 cells at Release 1.0 and 134,598
-       in this tree, ``make pnr`` lays out the full build unit by unit
-       instead, with port budgets derived from synthesis, and the README
-       states each piece's cells and run time.
+       tied. Because it still has 126,542 cells at Release 1.0 and 142,692
+       in this tree (``make synth SYNTH_BUILD=reduced``), ``make pnr`` lays
+       out the full build unit by unit instead, with port budgets derived
+       from synthesis, and the README states each piece's cells and run
+       time.
      - ``make synth`` of both builds; ``make pnr`` of every piece;
        ``make gls`` on the full netlist
      - passed at Release 1.0, where ``make pnr`` met every check on all nine
        pieces at both corners and ``make gls`` passed ``gls_smoke`` and the
        reset check on the full netlist. ``make synth`` runs both builds of
-       this tree. On this tree ``make gls`` passed ``gls_smoke``,
-       ``link_member`` and the reset check, and ``make pnr`` met every check
-       on all ten pieces, ``asu_sobj`` in its second run (README,
-       Layout).
+       this tree. With this tree's budgets, ``make pnr`` met every check on
+       ``asu_sobj``, ``asu_link``, ``asu_alu``, ``asu_ingress``,
+       ``asu_dma``, ``asu_tracker``, ``asu_own`` and ``asu_resp``, and
+       ``asu_csr`` misses setup at WC by 9.1 ps on the feedthrough from
+       ``link_cfg_write_done_i`` to ``link_cfg_write_o`` (a known issue).
+       For ``asu_mon`` see the README, Layout. ``make gls`` passed the reset
+       check on this tree's netlist with all 20 control outputs known, and
+       for its top-level tests see the README, Layout.
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.
@@ -191,8 +196,8 @@ Combined barriers
 -----------------
 
 The plan of barriers combined across clusters, the first feature after
-Release 1.0, was reviewed in the same way before its design began. Its rows
-follow the numbering of the plan's review.
+Release 1.0, was reviewed before its design began, against the requirements
+and the plan. Its rows follow the numbering of the plan's review.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +277,7 @@ Ring objects
 ------------
 
 The plan of ring objects, the second feature after Release 1.0, was reviewed
-in the same way before its design began.
+before its design began, against the requirements and the plan.
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +335,7 @@ Software domains
 ----------------
 
 The plan of software domains, the third feature after Release 1.0, was
-reviewed in the same way before its design began.
+reviewed before its design began, against the requirements and the plan.
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +359,9 @@ reviewed in the same way before its design began.
        it.
      - top tests ``dom_dr22_flood`` and ``dom_partition``; object engine
        unit test ``domain_flood``
-     - top test ``dom_dr22_flood`` and unit test pass; ``dom_partition`` is marked xfail until it has run to completion
+     - ``dom_dr22_flood`` and ``domain_flood`` pass. ``dom_partition``
+       passes its three seeds, each run alone (``make test BENCH=top
+       TEST=dom_partition``).
    * - DR-23
      - Pool caps 40 and 24. Domain 1 has 40 takes parked on an object that
        OBJ_CMD moves, and their ERROR wakes drain behind a held response
