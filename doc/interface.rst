@@ -1094,7 +1094,13 @@ far atomics and monitor arms are not checked against any object.
 
 After reset every source, AXI ID and object is in domain 0 and every cap is
 the whole resource, so software that never writes the domain registers sees
-the block exactly as it was before domains were added.
+the block as it was before domains were added, with one visible difference.
+IRQ_STATUS bits [7:4] were reserved and read 0, and they now read the
+threshold bits of the four domains (THRESHOLD_d is bit 4 + d, see
+Interrupts). With a threshold pending on an object of domain 0, IRQ_STATUS
+therefore reads 0x12 where it read 0x02. The 1.0 specification listed only
+bits [1:0] of IRQ_STATUS and did not say what the others read, so software
+that tests ERROR and THRESHOLD by their own bits is not affected.
 
 Maps
 ~~~~
@@ -1305,12 +1311,12 @@ Offset  Register        Access   Reset        Fields
                                               s = 16 to 31
 0x088   DMA_DOMAIN      RW       0            bits 2i + 1 and 2i: domain of AXI ID i,
                                               i = 0 to 15
-0x090   DOMAIN_LIMIT[d] RW       see below    [6:0] POOL, [13:8] MONITOR, [21:16] TRACKER:
-+ 4d                                          caps of domain d, d = 0 to 3
+0x090   DOMAIN\_        RW       see below    [6:0] POOL, [13:8] MONITOR, [21:16] TRACKER:
++ 4d    LIMIT[d]                              caps of domain d, d = 0 to 3
 0x0A0   DOMAIN_USE[d]   RO       0            [6:0] POOL, [13:8] MONITOR, [21:16] TRACKER:
 + 4d                                          pool entries, exact monitors and tracker
                                               entries held by domain d
-0x0B0   DOMAIN_         RW       0            [15:0] domain errors made by domain d,
+0x0B0   DOMAIN\_        RW       0            [15:0] domain errors made by domain d,
 + 4d    VIOLATION[d]                          saturating; a write with any byte enabled
                                               clears it
 0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
@@ -1495,7 +1501,8 @@ domain d is set, and line d is high while that bit and the threshold enable
 of domain d (IRQ_ENABLE[1] for domain 0, IRQ_ENABLE[2 + d] for domains 1 to
 3) are both set. IRQ_STATUS.THRESHOLD stays the OR of every pending bit. With
 every object in domain 0, line 0 is the threshold interrupt as it was before
-domains existed and lines 1 to 3 stay low. An OBJ_CMD WRITE that moves an
+domains existed and lines 1 to 3 stay low, while IRQ_STATUS.THRESHOLD_0 is set
+beside THRESHOLD (0x12 with one threshold pending and no error). An OBJ_CMD WRITE that moves an
 object to another domain clears its pending bit. A crossing by an operation
 that the engine ran before that write is cleared with it, and one after it is
 kept with the new domain.
