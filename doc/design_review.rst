@@ -146,12 +146,12 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        reset check on the full netlist. ``make synth`` runs both builds of
        this tree. With this tree's budgets, ``make pnr`` met every check on
        ``asu_sobj``, ``asu_link``, ``asu_alu``, ``asu_ingress``,
-       ``asu_dma``, ``asu_tracker``, ``asu_own`` and ``asu_resp``, and
-       ``asu_csr`` misses setup at WC by 9.1 ps on the feedthrough from
-       ``link_cfg_write_done_i`` to ``link_cfg_write_o`` (a known issue).
-       For ``asu_mon`` see the README, Layout. ``make gls`` passed the reset
-       check on this tree's netlist with all 20 control outputs known, and
-       for its top-level tests see the README, Layout.
+       ``asu_dma``, ``asu_tracker``, ``asu_mon``, ``asu_own`` and
+       ``asu_resp``, and ``asu_csr`` misses setup at WC by 9.1 ps on the
+       feedthrough from ``link_cfg_write_done_i`` to ``link_cfg_write_o``
+       (a known issue). ``make gls`` passed on this tree's netlist:
+       ``gls_smoke``, ``link_member`` and the reset check with all 20
+       control outputs known.
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.
@@ -357,11 +357,11 @@ reviewed before its design began, against the requirements and the plan.
      - The specification states the bound in grants and cycles (Sync
        objects), and assertions in the engine's arbiter and checker enforce
        it.
-     - top tests ``dom_dr22_flood`` and ``dom_partition``; object engine
-       unit test ``domain_flood``
-     - ``dom_dr22_flood`` and ``domain_flood`` pass. ``dom_partition``
-       passes its three seeds, each run alone (``make test BENCH=top
-       TEST=dom_partition``).
+     - top tests ``dom_dr22_flood``, ``dom_dr22_long_bursts`` and
+       ``dom_partition``; object engine unit test ``domain_flood``
+     - all pass. ``dom_dr22_long_bursts`` keeps 256-beat doorbell reads of
+       another domain outstanding beside core operations and OBJ_CMD READs
+       and checks the waits against the bound.
    * - DR-23
      - Pool caps 40 and 24. Domain 1 has 40 takes parked on an object that
        OBJ_CMD moves, and their ERROR wakes drain behind a held response

@@ -3657,6 +3657,23 @@ the error log checked against the model.
      - 817
      - Atomics of domains 0 and 1 interleaved at tracker caps of 3 and 5.
        Each domain is held at its own cap at the same time.
+   * - ``dom_remap_axi_in_flight``
+     - 829
+     - AXI ID 4 is moved from domain 1 to domain 2 and back, each time while
+       write and read bursts of that ID have been accepted and still have
+       beats to come. Bursts accepted before a remap finish in their old
+       domain (posts apply and wake parked takes, reads return the count),
+       and bursts accepted after it get SLVERR on the old domain's objects.
+       DOMAIN_USE and DOMAIN_VIOLATION are read after each step, nothing is
+       logged and the objects are checked by OBJ_CMD READ.
+   * - ``dom_dr22_long_bursts``
+     - 839
+     - Domain 1 keeps several 256-beat FIXED doorbell reads of its own object
+       outstanding while domain 0 sends object operations, first alone and
+       then beside a loop of OBJ_CMD READs. The longest waits beyond the
+       same test's idle-engine figures must stay within 9 cycles alone and
+       19 with both waiting. It printed 10 against an idle 6 alone, 16 with
+       an OBJ_CMD waiting, and 9 wait states of OBJ_CMD against an idle 4.
    * - ``dom_partition``
      - 821, 823, 827
      - The partitioned scenario below.
@@ -3755,6 +3772,9 @@ Unit tests
      - Every domain holds part of the tracker with atomics and arms, each at
        least four entries at once, and every retired entry gives its own
        domain's charge back.
+   * - ``mon`` unit bench, six tests
+     - 1, 2
+     - See below.
    * - ``sobj domain_errors``
      - 1
      - Every core opcode and both doorbell beats of the three other domains
@@ -3828,6 +3848,40 @@ The two unbounded proofs hold by induction. The other three are bounded
 like most proofs of the block, and their cover tasks (``ingress-domain_cover``,
 ``sobj-domain_cover`` and the domain points of ``wait-cover`` and
 ``mon-cover``) reach the cases at a cap.
+
+Monitor unit bench
+~~~~~~~~~~~~~~~~~~
+
+``dv/unit/mon`` drives ``asu_mon`` alone, with random stalls of the response
+channel, and checks it every cycle against a reference of its monitors
+written from the specification. The reference decides whether an arm gets an
+exact monitor, its source's overflow slot or RETRY (by the domain's monitor
+cap, a cap above the monitor count acting as that count), whether a
+resolution reports a hit, and which response each wake gives. A woken
+monitor must leave within 64 cycles in which the output register can load,
+every monitor must be free after the drain at the end, and a wake of a line
+that was not noticed is accepted only through a shared filter hash.
+``mon_use_o`` must equal the exact monitors each domain holds in every cycle.
+
+=================== ==========================================================
+Test                What it shows
+=================== ==========================================================
+``mon_arm_wake``    arms resolved equal and unequal, home and internal
+                    notices, a notice in the resolution cycle
+``mon_timeout``     timed monitors wake with TIMEOUT at their deadline
+``mon_overflow``    every exact monitor busy sends arms to the overflow
+                    slot, and RETRY when that slot is busy too
+``mon_domain_cap``  arms of one domain back to back up to its cap, the next
+                    to its overflow slot while exact monitors are free,
+                    charges returned by wake, timeout and unequal
+                    resolution, two in one cycle
+``mon_cap_lowered`` a cap lowered below use allows no exact allocation of
+                    that domain until the use falls below it
+``mon_reset``       reset in mid-traffic and an arm in the first cycle after
+=================== ==========================================================
+
+Each test also checks at its end that its main cases happened. All 12 runs
+of ``dv/unit/mon/tests.list`` passed in ``make test BENCH=mon``.
 
 Gate-level simulation
 ---------------------
@@ -3923,28 +3977,25 @@ as the RTL. The Verilator build takes about 8 minutes with 4 jobs (17 on a
 loaded machine), and 16 minutes with ``GLS_JOBS=2`` on a machine busy with
 three layout runs.
 
-``make gls`` on the netlist of this tree's ``make synth`` passed its reset
-check, with all 20 control outputs known in reset and in all 200 idle cycles.
-For this tree's top-level tests on the netlist, see the README, Layout. The
-last record of both tests here is of the netlist of the ring-object tree:
+``make gls`` on the netlist of this tree's ``make synth`` passed:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 50 15
 
    * - Check
-     - Result on the ring-object tree's netlist
+     - Result on this tree's netlist
      - Make target
    * - ``gls_smoke`` seed 331 on the netlist, Verilator
-     - pass (491 responses, 242 grants and releases, a ring post of 3 and a
-       take of 2 granted at its slot and a ring READ among them)
+     - pass (491 responses with one domain error and one RETRY at a pool
+       cap of 0, 242 grants and releases, a ring post of 3 and a take of 2
+       granted at its slot and a ring READ among them)
      - ``make gls``
    * - ``link_member`` seed 411, cluster 2, on the netlist, Verilator
      - pass (35 responses through the link ports)
      - ``make gls``
    * - reset from X, 20 control outputs, Icarus
-     - pass, every output known in reset and in all 200 idle cycles, also
-       on this tree's netlist
+     - pass, every output known in reset and in all 200 idle cycles
      - ``make gls``
 
 A first run found ``axi_r_o.resp`` and ``axi_r_o.last`` unknown until the

@@ -158,6 +158,7 @@ keeps the same macro.
 | layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | every piece laid out on this tree. Nine meet every check, and `asu_csr` misses setup at WC by 9.1 ps (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, a domain error and a pool cap refusal among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
+| the same waits at the block's ports behind 256-beat doorbell reads of another domain, beyond the same test's idle-engine figures | 9 cycles alone, 19 with both waiting | 4 (core operation alone), 10 (core beside an OBJ_CMD), 5 (OBJ_CMD wait states) | `make test BENCH=top TEST=dom_dr22_long_bursts` |
 
 The latencies are counted from the cycle of the
 accepting handshake to the cycle before the response is seen valid. The
@@ -428,6 +429,10 @@ a signal half the period, and the budgets were generated again.
   simulation only.
 - Requests that wait at a full tracker after their decode check are not
   checked against a tracker cap lowered in the meantime (specified).
+- The monitor unit bench accepts OK or TIMEOUT for a notice that reaches the
+  port from two cycles before a deadline tick up to that tick's cycle, as the
+  specification allows. The proof `mon-timeout` is stricter and allows
+  either only in the first of those cycles.
 - A LINK_CFG write waits while its entry owes part of an abort, so that a
   write cannot clear ABORTs or an abort operation still owed. That wait lasts
   as long as the fabric holds the link output or the core response channel
