@@ -283,7 +283,7 @@ The lists hold these runs:
 ==========  ===========================  ====
 Bench       List                         Runs
 ==========  ===========================  ====
-top         ``dv/tb/tests.list``         195
+top         ``dv/tb/tests.list``         197
 reduced     ``dv/reduced/tests.list``    43
 group       ``dv/group/tests.list``      16
 tracker     ``dv/unit/tracker``          35
@@ -294,12 +294,13 @@ ingress     ``dv/unit/ingress``          20
 csr         ``dv/unit/csr``              38
 sobj        ``dv/unit/sobj``             75
 link        ``dv/unit/link``             27
-all                                      485
+mon         ``dv/unit/mon``              12
+all                                      499
 ==========  ===========================  ====
 
 One run, ``hot_lines_fair`` of the tracker bench, is a known failure and is
-marked xfail. The last whole ``make test`` was made on an earlier tree, and
-the README gives its record. Where this document quotes a figure of this
+marked xfail. The other 498 passed in the last whole ``make test``, whose
+record is in the README. Where this document quotes a figure of this
 tree, it names the test and the make target that printed it.
 
 The four-cluster bench takes longest to build and has the longest tests, and

@@ -194,35 +194,33 @@ Standard cells per unit, full instance (`make synth`):
 ### Tests and sign-off checks
 
 A `.ci/run` on a clean clone with an empty HOME, of this tree before its
-last two additions (the monitor unit testbench and the top-level tests
-`dom_remap_axi_in_flight` and `dom_dr22_long_bursts`), passed every step in
-2,703 s on an otherwise idle machine with eight cores:
+last document changes, passed every step in 1,517 s on an otherwise idle
+machine with eight cores:
 
 | Step | Seconds |
 |---|---|
-| `make lint` | 22 |
-| `make elab` | 6 |
-| `make formal` | 271 |
-| `make test` | 1,017 |
-| `make coverage` | 762 |
-| `make mutants` | 625 |
+| `make lint` | 24 |
+| `make elab` | 7 |
+| `make formal` | 173 |
+| `make test` | 498 |
+| `make coverage` | 361 |
+| `make mutants` | 454 |
 
-The two additions were run on their own after it (`make test BENCH=mon`, and
-`make test BENCH=top TEST=<name>` for each top-level test), and all their
-runs passed. They have not been through a whole `make test`, `make coverage`
-or `.ci/run`. The time of `make test` grew from 431 s on the tree before
-domains with the domain tests of the top testbench, whose largest generated
-C++ file grew from 2.3 MB to 10.9 MB.
+An earlier `.ci/run` of this tree, before the monitor unit bench and the
+top-level tests `dom_remap_axi_in_flight` and `dom_dr22_long_bursts` were
+added, took 2,703 s beside a layout and a gate-level build (`make test`
+1,017 s). The time of `make test` on an idle machine grew from 431 s on the
+tree before domains with the domain tests of the top testbench, whose
+largest generated C++ file grew from 2.3 MB to 10.9 MB.
 
 Results of this tree:
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 195 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 38, object engine 75 and cluster link 27) | 484 pass and 1 known issue (below) in the `.ci/run` above | `make test` |
-| tests added after that run: `dom_remap_axi_in_flight` and `dom_dr22_long_bursts` of the top bench, and the monitor unit bench (12 runs) | all pass, each run on its own | `make test BENCH=top TEST=<name>`, `make test BENCH=mon` |
+| unit and top-level tests (top bench 197 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 38, object engine 75, cluster link 27 and monitors 12) | 498 pass and 1 known issue (below) | `make test` |
 | formal proofs | 60 of 60 pass, depths in `dv/formal/README.rst` | `make formal` |
 | mutants, one-line faults in the table of `dv/mutants/` | 60 rows, none surviving and none waived: 54 killed, and M04, M26, M38, M42, M64 and M68 proved equivalent by eqy | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.8 % of lines and 98.2 % of branches): 99.8 % of lines, 99.7 % of branches, 199 of 199 cover points hit, and two cover points excluded with their reasons in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches. The reduced and four-cluster benches were not run with coverage | `make coverage` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.8 % of lines and 98.2 % of branches): 99.8 % of lines, 99.7 % of branches, 199 of 199 cover points hit, and two cover points excluded with their reasons in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches (439 runs). The reduced and four-cluster benches were not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 | protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states, on the tree before domains (domains change no message of the home port or the link) | `make model` |
 | gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
