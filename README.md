@@ -399,7 +399,7 @@ a signal half the period, and the budgets were generated again.
   rule would need every piece checked again.
 - The partitioned scenario `dom_partition` runs 4 to 6 frames per seed, not
   8 to 12, to keep each seed near a minute. Its three seeds passed in the
-  `.ci/run` above, in 64 to 95 s each.
+  `.ci/run` above, in 31 to 43 s each.
 - The cover point `CmdWaitShared_C` (an OBJ_CMD that waits the whole bound
   shared with a core operation behind doorbells) is excluded from coverage
   because no test reaches it. The unit test `domain_flood` reaches 18 of its
