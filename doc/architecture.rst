@@ -108,7 +108,7 @@ picks the head that looks up its line or allocates its monitor, and keeps the
 response credits. ``asu_tracker_operand`` is the operand table. The fourth,
 ``asu_tracker_check``, exists only in simulation and checks arrival order, the
 chains and the issue wait bound. The small pick, select and mux modules
-(``asu_tracker_pick``, ``asu_tracker_select``, ``asu_tracker_mux``) are shared
+(``asu_priority_pick``, ``asu_rr_pick``, ``asu_onehot_mux``) are shared
 helpers.
 
 Home agent
@@ -385,7 +385,7 @@ Owed messages
 ~~~~~~~~~~~~~
 
 One output register drives ``link_out_o``. A round-robin pick
-(``asu_link_select``) over the entries that owe something chooses the entry,
+(``asu_rr_pick``) over the entries that owe something chooses the entry,
 and a priority encoder takes its lowest owed destination. The message is built
 from the entry (the kind from owed_abort and from whether this cluster is the
 root, then the entry's epoch and generation) and loaded at the same edge that

@@ -189,7 +189,7 @@ module asu_link
 
   assign out_load = !out_valid_q || link_out_ready_i;
 
-  asu_link_select #(
+  asu_rr_pick #(
       .Width(NumEntries)
   ) u_out_select (
       .clk_i    (clk_i),
@@ -245,7 +245,7 @@ module asu_link
 
   assign op_load = !op_valid_q;
 
-  asu_link_select #(
+  asu_rr_pick #(
       .Width(NumEntries)
   ) u_op_select (
       .clk_i    (clk_i),

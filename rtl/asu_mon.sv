@@ -203,7 +203,7 @@ module asu_mon
   // Next free monitor, leaving out the one taken in this cycle
   assign exact_open = free[NumMonitors-1:0] & ~allocate_entry[NumMonitors-1:0];
 
-  asu_tracker_pick #(
+  asu_priority_pick #(
       .Width(NumMonitors)
   ) u_free_pick (
       .request_i(exact_open),
@@ -306,7 +306,7 @@ module asu_mon
 
   assign resolve_hit_o = |(resolve_entry & (hit | match_q));
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumEntries),
       .Width(ArgWidth)
   ) u_timeout_mux (
@@ -432,7 +432,7 @@ module asu_mon
   assign resolve_release = |(release_exact & resolve_entry[NumMonitors-1:0]);
   assign wake_release    = |(release_exact & wake_grant[NumMonitors-1:0]);
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumMonitors),
       .Width(DomainWidth)
   ) u_resolve_domain_mux (
@@ -441,7 +441,7 @@ module asu_mon
       .row_o   (resolve_domain)
   );
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumMonitors),
       .Width(DomainWidth)
   ) u_wake_domain_mux (
@@ -479,12 +479,13 @@ module asu_mon
   assign out_load     = ~out_valid_q | rsp_ready_i;
   assign wake_request = waking & {NumEntries{out_load}};
 
-  asu_tracker_select #(
+  asu_rr_pick #(
       .Width(NumEntries)
   ) u_wake_select (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(wake_request),
+      .take_i   (1'b1),
       .grant_o  (wake_grant),
       .valid_o  (wake_any)
   );
@@ -502,7 +503,7 @@ module asu_mon
     end
   end
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumEntries),
       .Width($bits(wake_t))
   ) u_wake_mux (

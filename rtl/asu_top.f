@@ -5,9 +5,9 @@ rtl/asu_onehot_index.sv
 rtl/asu_rst_sync.sv
 rtl/asu_ram_sp.sv
 rtl/asu_ingress.sv
-rtl/asu_tracker_pick.sv
-rtl/asu_tracker_mux.sv
-rtl/asu_tracker_select.sv
+rtl/asu_priority_pick.sv
+rtl/asu_onehot_mux.sv
+rtl/asu_rr_pick.sv
 rtl/asu_tracker_operand.sv
 rtl/asu_tracker_lookup.sv
 rtl/asu_tracker_check.sv
@@ -36,7 +36,6 @@ rtl/asu_sobj_check.sv
 rtl/asu_sobj_completer.sv
 rtl/asu_sobj.sv
 rtl/asu_link_entry.sv
-rtl/asu_link_select.sv
 rtl/asu_link_check.sv
 rtl/asu_link.sv
 rtl/asu_top.sv

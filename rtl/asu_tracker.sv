@@ -129,7 +129,7 @@ module asu_tracker
   logic                           alloc_ready;
   logic                           alloc_fire;
 
-  asu_tracker_pick #(
+  asu_priority_pick #(
       .Width(NumTrackers)
   ) u_alloc_pick (
       .request_i(~valid_q),
@@ -230,7 +230,7 @@ module asu_tracker
     end
   end
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumTrackers),
       .Width($bits(pred_t))
   ) u_pred_mux (
@@ -282,12 +282,13 @@ module asu_tracker
                          ((slot_valid_q & slot_fit & ~(arm_vec & ~mon_ok_q)) | free_issue) &
                          (reserved_q | {NumTrackers{credit_free}});
 
-  asu_tracker_select #(
+  asu_rr_pick #(
       .Width(NumTrackers)
   ) u_issue_select (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(issue_request),
+      .take_i   (1'b1),
       .grant_o  (issue_grant),
       .valid_o  (issue_any)
   );
@@ -313,7 +314,7 @@ module asu_tracker
     end
   end
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumTrackers),
       .Width($bits(alu_issue_t))
   ) u_issue_mux (
@@ -325,7 +326,7 @@ module asu_tracker
   operand_idx_t issue_operand_idx;
   operand_idx_t issue_operand_idx_q;
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumTrackers),
       .Width(OperandIdxWidth)
   ) u_issue_operand_mux (

@@ -97,12 +97,13 @@ module asu_tracker_lookup
   assign lookup_request = head_i & request_i & ~lookup_busy &
                           (reserved_i | {NumTrackers{credits_q >= credit_t'(LookupCreditMin)}});
 
-  asu_tracker_select #(
+  asu_rr_pick #(
       .Width(NumTrackers)
   ) u_lookup_select (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(lookup_request),
+      .take_i   (1'b1),
       .grant_o  (lookup_grant),
       .valid_o  (lookup_any)
   );
@@ -130,7 +131,7 @@ module asu_tracker_lookup
     end
   end
 
-  asu_tracker_mux #(
+  asu_onehot_mux #(
       .Rows (NumTrackers),
       .Width($bits(lookup_t))
   ) u_lookup_mux (

@@ -44,7 +44,7 @@ module asu_tracker_operand
   operand_idx_t             operand_pick_index;
 
   // Free entry
-  asu_tracker_pick #(
+  asu_priority_pick #(
       .Width(Depth)
   ) u_operand_pick (
       .request_i(~operand_valid_q),

@@ -36,16 +36,16 @@ prep -top link_formal
 [files]
 ../../rtl/asu_pkg.sv
 ../../rtl/asu_assert.svh
-../../rtl/asu_tracker_pick.sv
-../../rtl/asu_link_select.sv
+../../rtl/asu_priority_pick.sv
+../../rtl/asu_rr_pick.sv
 ../../rtl/asu_link_entry.sv
 ../../rtl/asu_link.sv
 link_formal.sv
 
 [file files.f]
 asu_pkg.sv
-asu_tracker_pick.sv
-asu_link_select.sv
+asu_priority_pick.sv
+asu_rr_pick.sv
 asu_link_entry.sv
 asu_link.sv
 link_formal.sv

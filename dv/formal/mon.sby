@@ -46,9 +46,9 @@ prep -top mon_formal
 ../../rtl/asu_pkg.sv
 ../../rtl/asu_assert.svh
 ../../rtl/asu_onehot_index.sv
-../../rtl/asu_tracker_pick.sv
-../../rtl/asu_tracker_mux.sv
-../../rtl/asu_tracker_select.sv
+../../rtl/asu_priority_pick.sv
+../../rtl/asu_onehot_mux.sv
+../../rtl/asu_rr_pick.sv
 ../../rtl/asu_mon_filter.sv
 ../../rtl/asu_mon.sv
 mon_formal.sv
@@ -56,9 +56,9 @@ mon_formal.sv
 [file files.f]
 asu_pkg.sv
 asu_onehot_index.sv
-asu_tracker_pick.sv
-asu_tracker_mux.sv
-asu_tracker_select.sv
+asu_priority_pick.sv
+asu_onehot_mux.sv
+asu_rr_pick.sv
 asu_mon_filter.sv
 asu_mon.sv
 mon_formal.sv

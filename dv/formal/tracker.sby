@@ -44,9 +44,9 @@ prep -top tracker_formal
 ../../rtl/asu_pkg.sv
 ../../rtl/asu_assert.svh
 ../../rtl/asu_onehot_index.sv
-../../rtl/asu_tracker_pick.sv
-../../rtl/asu_tracker_mux.sv
-../../rtl/asu_tracker_select.sv
+../../rtl/asu_priority_pick.sv
+../../rtl/asu_onehot_mux.sv
+../../rtl/asu_rr_pick.sv
 ../../rtl/asu_tracker_operand.sv
 ../../rtl/asu_tracker_lookup.sv
 ../../rtl/asu_tracker_check.sv
@@ -56,9 +56,9 @@ tracker_formal.sv
 [file files.f]
 asu_pkg.sv
 asu_onehot_index.sv
-asu_tracker_pick.sv
-asu_tracker_mux.sv
-asu_tracker_select.sv
+asu_priority_pick.sv
+asu_onehot_mux.sv
+asu_rr_pick.sv
 asu_tracker_operand.sv
 asu_tracker_lookup.sv
 asu_tracker_check.sv

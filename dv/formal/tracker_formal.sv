@@ -56,12 +56,13 @@ module tracker_formal
   select_wait_t [NumTrackers-1:0] select_wait_q;
   logic                           select_at_bound;
 
-  asu_tracker_select #(
+  asu_rr_pick #(
       .Width(NumTrackers)
   ) u_select (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(select_request_i),
+      .take_i   (1'b1),
       .grant_o  (select_grant),
       .valid_o  (select_valid)
   );

@@ -2,11 +2,11 @@
 
 [gold]
 read_verilog -sv gold.sv
-prep -top asu_tracker_pick
+prep -top asu_priority_pick
 
 [gate]
 read_verilog -sv gate.sv
-prep -top asu_tracker_pick
+prep -top asu_priority_pick
 
 [strategy sat]
 use sat

@@ -1,7 +1,7 @@
 +incdir+dv/unit/link
 rtl/asu_pkg.sv
-rtl/asu_tracker_pick.sv
-rtl/asu_link_select.sv
+rtl/asu_priority_pick.sv
+rtl/asu_rr_pick.sv
 rtl/asu_link_entry.sv
 rtl/asu_link_check.sv
 rtl/asu_link.sv

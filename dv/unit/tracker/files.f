@@ -1,8 +1,8 @@
 rtl/asu_pkg.sv
 rtl/asu_onehot_index.sv
-rtl/asu_tracker_pick.sv
-rtl/asu_tracker_mux.sv
-rtl/asu_tracker_select.sv
+rtl/asu_priority_pick.sv
+rtl/asu_onehot_mux.sv
+rtl/asu_rr_pick.sv
 rtl/asu_tracker_operand.sv
 rtl/asu_tracker_lookup.sv
 rtl/asu_tracker_check.sv

@@ -2,8 +2,8 @@
 
 `include "asu_assert.svh"
 
-module asu_link_select #(
-    parameter int unsigned Width = 16
+module asu_rr_pick #(
+    parameter int unsigned Width = 32
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -22,14 +22,14 @@ module asu_link_select #(
   // Two fixed picks, the upper one wins
   assign upper_request = request_i & above_q;
 
-  asu_tracker_pick #(
+  asu_priority_pick #(
       .Width(Width)
   ) u_upper_pick (
       .request_i(upper_request),
       .grant_o  (upper_grant)
   );
 
-  asu_tracker_pick #(
+  asu_priority_pick #(
       .Width(Width)
   ) u_any_pick (
       .request_i(request_i),

@@ -1,6 +1,6 @@
 // One-hot select of a row as an AND-OR tree
 
-module asu_tracker_mux #(
+module asu_onehot_mux #(
     parameter int unsigned Rows  = 32,
     parameter int unsigned Width = 1
 ) (

@@ -1,6 +1,6 @@
 // Lowest-index pick of one request
 
-module asu_tracker_pick #(
+module asu_priority_pick #(
     parameter int unsigned Width = 32
 ) (
     input  logic [Width-1:0] request_i,
