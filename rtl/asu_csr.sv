@@ -272,7 +272,7 @@ module asu_csr
       RegObjBaseHi:    reg_sel = SEL_OBJ_BASE_HI;
       RegQuota:        reg_sel = SEL_QUOTA;
       RegTickDiv:      reg_sel = SEL_TICK_DIV;
-      RegParityInject: reg_sel = SEL_PARITY_INJECT;
+      RegEccInject: reg_sel = SEL_PARITY_INJECT;
       RegErrInfo:      reg_sel = SEL_ERR_INFO;
       RegErrAddrLo:    reg_sel = SEL_ERR_ADDR_LO;
       RegErrAddrHi:    reg_sel = SEL_ERR_ADDR_HI;

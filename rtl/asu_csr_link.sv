@@ -4,7 +4,8 @@
 // in its first access cycle. A LINK_CFG write goes to asu_link from flops as
 // the written fields and a mask of the fields whose bytes are not strobed.
 // asu_link merges, checks and waits out an owed abort, and answers from a
-// flop a cycle after it takes the write, when we withdraw the request.
+// flop a cycle after it takes the write. The request falls in the cycle after
+// the answer, and asu_link ignores it while its answer is out.
 
 `include "asu_assert.svh"
 
@@ -183,9 +184,10 @@ module asu_csr_link
   assign write_cycle_o          = link_cfg_write_done_i;
   assign write_refused_o        = link_cfg_write_refused_i;
 
-  // The answer comes a cycle after asu_link takes the write, so the request
-  // is masked in that cycle to keep the entry from being written twice
-  assign link_cfg_write_o       = write_q & ~link_cfg_write_done_i;
+  // The request stays up in the answer cycle, and asu_link ignores it there.
+  // Masking it here with the answer would run a path from one asu_link flop
+  // to another through this block, which missed its port budgets in layout.
+  assign link_cfg_write_o       = write_q;
   assign link_cfg_write_index_o = index_q;
   assign link_cfg_write_data_o  = write_data_q;
   assign link_cfg_write_keep_o  = write_keep_q;
@@ -218,19 +220,19 @@ module asu_csr_link
   `ASU_ASSERT_HANDSHAKE(LinkWriteHeld_A, write_q, link_cfg_write_done_i, write_payload)
   `ASU_ASSERT_NEVER(LinkWriteDoneAlone_A, link_cfg_write_done_i && !write_q)
   `ASU_ASSERT(LinkWriteAnswered_A, link_cfg_write_done_i |-> $past(link_cfg_write_o))
-  `ASU_ASSERT_NEVER(LinkWriteDuringAnswer_A, link_cfg_write_o && link_cfg_write_done_i)
+  `ASU_ASSERT(LinkWriteWithdrawn_A, link_cfg_write_done_i |=> !link_cfg_write_o)
   `ASU_ASSERT(WriteCycleInAccess_A, write_q |-> apb_access && apb_i.pwrite && sel_link_cfg)
   `ASU_ASSERT(WriteIndex_A, write_q |-> index_q == addr_index)
   `ASU_ASSERT(ReadIndex_A, read_q |-> index_q == addr_index)
   `ASU_ASSERT(ReadCycleInAccess_A, read_q |-> apb_access && !apb_i.pwrite && !sel_cluster_id)
   `ASU_ASSERT(ReadPulse_A, read_q |=> !read_q)
   `ASU_ASSERT_NEVER(ReadAndWrite_A, read_q && write_q)
-  `ASU_ASSERT(WritePulse_A, link_cfg_write_done_i |=> !write_q)
 
   `ASU_COVER(LinkWriteRefused_C, link_cfg_write_done_i && link_cfg_write_refused_i)
   `ASU_COVER(LinkWritePartial_C, link_cfg_write_done_i && apb_i.pstrb != '1 && apb_i.pstrb != '0)
   `ASU_COVER(LinkWriteOverAbort_C, write_q && !apb_i.pstrb[0] && $fell(link_reg_cfg_i.enable))
-  `ASU_COVER(LinkWriteWaitsForAbort_C, link_cfg_write_o && $past(link_cfg_write_o))
+  `ASU_COVER(LinkWriteWaitsForAbort_C,
+             link_cfg_write_o && $past(link_cfg_write_o) && !link_cfg_write_done_i)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

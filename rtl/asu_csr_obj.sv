@@ -208,6 +208,7 @@ module asu_csr_obj
 
   always_ff @(posedge clk_i) begin
     if (cmd_start) begin
+      cmd_q.scrub     <= 1'b0;
       cmd_q.write     <= cmd_value == ObjCmdWrite;
       cmd_q.obj       <= obj_idx_t'(obj_index_q);
       cmd_q.domain    <= obj_domain_q;

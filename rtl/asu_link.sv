@@ -5,7 +5,8 @@
 // the link input never waits, and owed messages and operations leave round
 // robin through one output register and one operation register. A register
 // write is merged over its entry, checked, held off while the entry owes part
-// of an abort and answered from a flop, so the register block only holds it.
+// of an abort and answered from a flop. The register block still holds the
+// request in the answer cycle, and we ignore it there.
 
 `include "asu_assert.svh"
 
@@ -101,6 +102,14 @@ module asu_link
   assign message_format_ok = (message_q.kind inside {LINK_ARRIVE, LINK_RELEASE, LINK_ABORT}) &&
       (message_q.destination == cluster_id_i);
 
+  // The register block withdraws its write request only in the cycle after our
+  // answer, so we ignore it while the answer is out. Otherwise the entry would
+  // be written twice, and an abort that lands in that cycle would be cleared.
+  logic write_done_q;
+  logic write_open;
+
+  assign write_open = cfg_write_i && !write_done_q;
+
   // Entry decodes
   entry_mask_t write_select;
   entry_mask_t event_hit;
@@ -108,7 +117,7 @@ module asu_link
 
   always_comb begin
     for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      write_select[entry] = cfg_write_i && (cfg_write_index_i == combined_idx_t'(entry));
+      write_select[entry] = write_open && (cfg_write_index_i == combined_idx_t'(entry));
       event_hit[entry] = event_valid_i && (event_i.barrier == combined_idx_t'(entry));
       message_hit[entry] = message_valid_q && message_format_ok &&
           (message_q.barrier == combined_idx_t'(entry));
@@ -326,7 +335,6 @@ module asu_link
   end
 
   logic write_take;
-  logic write_done_q;
   logic write_refused_q;
 
   assign write_hit           = write_select & ~owes_abort & ~write_refused;
@@ -335,8 +343,7 @@ module asu_link
   assign cfg_write_refused_o = write_refused_q;
 
   // The answer is registered to keep the merge and the check off the register
-  // block's PSLVERR path. The register block withdraws the request while the
-  // answer is on its way, or the entry would be written a second time.
+  // block's PSLVERR path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_done_q    <= 1'b0;
@@ -467,13 +474,13 @@ module asu_link
 
   // Inputs that name an entry. Every index names one at the shipped size.
   `ASU_ASSERT_NEVER(EventOutOfRange_A, event_valid_i && (event_hit == '0))
-  `ASU_ASSERT_NEVER(WriteOutOfRange_A, cfg_write_i && (write_select == '0))
+  `ASU_ASSERT_NEVER(WriteOutOfRange_A, write_open && (write_select == '0))
   `ASU_ASSERT_NEVER(MessageOutOfRange_A,
                     message_valid_q && message_format_ok && (message_hit == '0))
 
-  // Register write: held until taken, answered in the next cycle and not
-  // presented again meanwhile, never over an owed abort, and an enabled entry
-  // keeps the root and this cluster
+  // Register write: held until taken, answered in the next cycle and ignored
+  // meanwhile, never over an owed abort, and an enabled entry keeps the root
+  // and this cluster
 `ifndef SYNTHESIS
   link_cfg_t                                                   written_cfg;
   logic                                                        written_members;
@@ -497,11 +504,11 @@ module asu_link
   end
 `endif
 
-  `ASU_ASSERT_HANDSHAKE(CfgWriteStable_A, cfg_write_i, write_take, write_request)
+  `ASU_ASSERT_HANDSHAKE(CfgWriteStable_A, write_open, write_take, write_request)
   `ASU_ASSERT_KNOWN(CfgWriteKnown_A, {cfg_write_i, cfg_write_done_o, cfg_write_refused_o})
   `ASU_ASSERT(CfgWriteDoneAlone_A, cfg_write_done_o |-> $past(write_take))
   `ASU_ASSERT(WriteAnswerNext_A, write_take |=> cfg_write_done_o)
-  `ASU_ASSERT_NEVER(WriteDuringAnswer_A, cfg_write_i && cfg_write_done_o)
+  `ASU_ASSERT_NEVER(WriteDuringAnswer_A, cfg_write_done_o && (write_select != '0))
   `ASU_ASSERT(WriteAppliedOnce_A, (write_hit != '0) |=> (write_hit == '0))
   `ASU_ASSERT_NEVER(WriteOverAbort_A, written_over_abort != '0)
   `ASU_ASSERT_NEVER(WriteUnsound_A, (write_hit != '0) && written_cfg.enable && !written_members)

@@ -168,7 +168,7 @@ package asu_pkg;
   parameter logic [ApbAddrWidth-1:0] RegObjBaseHi = 12'h024;
   parameter logic [ApbAddrWidth-1:0] RegQuota = 12'h028;
   parameter logic [ApbAddrWidth-1:0] RegTickDiv = 12'h02c;
-  parameter logic [ApbAddrWidth-1:0] RegParityInject = 12'h030;
+  parameter logic [ApbAddrWidth-1:0] RegEccInject = 12'h030;
   parameter logic [ApbAddrWidth-1:0] RegClusterId = 12'h034;
   parameter logic [ApbAddrWidth-1:0] RegErrInfo = 12'h040;
   parameter logic [ApbAddrWidth-1:0] RegErrAddrLo = 12'h044;
@@ -189,6 +189,9 @@ package asu_pkg;
   parameter logic [ApbAddrWidth-1:0] RegDomainLimit0 = 12'h090;
   parameter logic [ApbAddrWidth-1:0] RegDomainUse0 = 12'h0a0;
   parameter logic [ApbAddrWidth-1:0] RegDomainViolation0 = 12'h0b0;
+  parameter logic [ApbAddrWidth-1:0] RegEccCount = 12'h0c0;
+  parameter logic [ApbAddrWidth-1:0] RegEccLast = 12'h0c4;
+  parameter logic [ApbAddrWidth-1:0] RegScrub = 12'h0c8;
   parameter logic [ApbAddrWidth-1:0] RegThreshPend0 = 12'h100;
   parameter int unsigned NumThreshPendRegs = NumObjects / 32;
   parameter logic [ApbAddrWidth-1:0] RegLinkCfg0 = 12'h200;
@@ -420,6 +423,41 @@ package asu_pkg;
 
   typedef logic [RingIdxWidth-1:0] ring_idx_t;
 
+  // Record protection. The record's data bits carry a SECDED code of 8
+  // check bits, and the bits of the 128-bit word above the codeword are
+  // written 0 and never checked. The proof-only builds have fewer data bits
+  // and use the first columns of the same check matrix.
+  parameter int unsigned RecordWordWidth = 128;
+  parameter int unsigned EccCheckWidth = 8;
+  parameter int unsigned RecordDataWidth =
+      DomainWidth + 1 + 3 + 1 + 1 + 2 * WaiterIdxWidth + 3 * CountWidth;
+  parameter int unsigned EccCodeWidth = RecordDataWidth + EccCheckWidth;
+  parameter int unsigned RecordUnusedWidth = RecordWordWidth - EccCodeWidth;
+  parameter int unsigned RecordBitWidth = $clog2(RecordWordWidth);
+  parameter int unsigned EccCountWidth = 16;
+  parameter int unsigned ScrubIntervalWidth = 8;
+
+  typedef logic [RecordDataWidth-1:0] record_data_t;
+  typedef logic [EccCheckWidth-1:0] ecc_check_t;
+  typedef logic [RecordBitWidth-1:0] record_bit_t;
+
+  // Outcome of the check of one record word
+  typedef enum logic [1:0] {
+    ECC_CLEAN = 2'd0,
+    ECC_CORRECTED = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2
+  } ecc_class_e;
+
+  // Bits of the 128-bit word that the injection flips in the next record
+  // written. The register block resolves ECC_INJECT into this form, so both
+  // flips are set with the check bits 0 and 1 at the register's reset value.
+  typedef struct packed {
+    logic        flip_a;
+    record_bit_t bit_a;
+    logic        flip_b;
+    record_bit_t bit_b;
+  } ecc_inject_t;
+
   // One object record as stored in a 128-bit word of the SRAM macro
   typedef struct packed {
     logic [1:0] parity;
@@ -478,8 +516,10 @@ package asu_pkg;
 
   // OBJ_CMD from the register block. A write replaces the record, with
   // generation 0, and flushes the object's waiters. A ring takes its size
-  // from the limit and its head from head.
+  // from the limit and its head from head. A scrub of the patrol shares the
+  // port, and then only obj is used.
   typedef struct packed {
+    logic scrub;
     logic write;
     obj_idx_t obj;
     domain_t domain;
@@ -506,7 +546,7 @@ package asu_pkg;
     ERR_OBJ_MODE = 5'h08,
     ERR_OBJ_LIMIT = 5'h09,
     ERR_OBJ_AMOUNT = 5'h0a,
-    ERR_PARITY = 5'h0b,
+    ERR_ECC = 5'h0b,
     ERR_RECONFIG = 5'h0c,
     ERR_DOORBELL = 5'h0d,
     ERR_HELD = 5'h0e,
@@ -530,23 +570,24 @@ package asu_pkg;
     SOBJ_SRC_LINK = 3'd4
   } sobj_src_e;
 
-  typedef enum logic [3:0] {
-    SOP_POST = 4'h0,
-    SOP_TAKE = 4'h1,
-    SOP_TRY_TAKE = 4'h2,
-    SOP_SET = 4'h3,
-    SOP_CLEAR = 4'h4,
-    SOP_WAIT = 4'h5,
-    SOP_ARRIVE = 4'h6,
-    SOP_READ = 4'h7,
-    SOP_DBL_WRITE = 4'h8,
-    SOP_DBL_READ = 4'h9,
-    SOP_CMD_READ = 4'ha,
-    SOP_CMD_WRITE = 4'hb,
-    SOP_CONT = 4'hc,
-    SOP_LINK_RELEASE = 4'hd,
-    SOP_LINK_ABORT = 4'he,
-    SOP_INVALID = 4'hf
+  typedef enum logic [4:0] {
+    SOP_POST = 5'h00,
+    SOP_TAKE = 5'h01,
+    SOP_TRY_TAKE = 5'h02,
+    SOP_SET = 5'h03,
+    SOP_CLEAR = 5'h04,
+    SOP_WAIT = 5'h05,
+    SOP_ARRIVE = 5'h06,
+    SOP_READ = 5'h07,
+    SOP_DBL_WRITE = 5'h08,
+    SOP_DBL_READ = 5'h09,
+    SOP_CMD_READ = 5'h0a,
+    SOP_CMD_WRITE = 5'h0b,
+    SOP_CONT = 5'h0c,
+    SOP_LINK_RELEASE = 5'h0d,
+    SOP_LINK_ABORT = 5'h0e,
+    SOP_INVALID = 5'h0f,
+    SOP_SCRUB = 5'h10
   } sobj_op_e;
 
   // One operation in the pipeline. The amount is the core amount, the
@@ -570,7 +611,7 @@ package asu_pkg;
   // registered read stage
   typedef enum logic [3:0] {
     ACT_FAIL = 4'h0,
-    ACT_PARITY = 4'h1,
+    ACT_UNCORRECTABLE = 4'h1,
     ACT_POST = 4'h2,
     ACT_TAKE = 4'h3,
     ACT_TRY_TAKE = 4'h4,
@@ -583,7 +624,8 @@ package asu_pkg;
     ACT_CMD_READ = 4'hb,
     ACT_CMD_WRITE = 4'hc,
     ACT_LINK_RELEASE = 4'hd,
-    ACT_LINK_ABORT = 4'he
+    ACT_LINK_ABORT = 4'he,
+    ACT_SCRUB = 4'hf
   } sobj_act_e;
 
   // Operands and compares prepared for the compute stage. The compute stage

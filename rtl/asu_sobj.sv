@@ -649,7 +649,7 @@ module asu_sobj
   // A parity error or a rewrite aborts a combined barrier. The link ignores
   // the trigger when the object's entry is not enabled.
   assign abort_trigger = compute_kept_object &&
-      (s2_decision_q.action inside {ACT_PARITY, ACT_CMD_WRITE});
+      (s2_decision_q.action inside {ACT_UNCORRECTABLE, ACT_CMD_WRITE});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -789,7 +789,7 @@ module asu_sobj
   `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
   `ASU_COVER(Squash_C, s1_valid_q && squash)
   `ASU_COVER(PoolFullRetry_C, rsp_push && (rsp_in.status == ST_RETRY))
-  `ASU_COVER(ParityError_C, s2_valid_q && (s2_decision_q.action == ACT_PARITY))
+  `ASU_COVER(ParityError_C, s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE))
   `ASU_COVER(ThresholdCrossed_C, thresh_valid_o)
 
   // Domains. A core or doorbell operation of another domain writes its
@@ -808,7 +808,7 @@ module asu_sobj
       !s2_decision_q.record_bad;
   assign compute_moves = s2_valid_q && (s2_decision_q.action == ACT_CMD_WRITE) &&
       (s2_op_q.domain != s2_record_q.domain);
-  assign compute_parity = s2_valid_q && (s2_decision_q.action == ACT_PARITY);
+  assign compute_parity = s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE);
   assign read_domain = s2_record_q.domain;
   assign read_payload = s2_record_q[PayloadWidth-1:0];
   assign written_payload = s3_record_q[PayloadWidth-1:0];
@@ -825,7 +825,7 @@ module asu_sobj
   `ASU_ASSERT(MovedByWrite_A, cmd_moved_o |-> cmd_done_o)
   `ASU_COVER(MoveWithWaiters_C, compute_moves && parked_any)
   `ASU_COVER(ParityInDomain_C,
-             s2_valid_q && (s2_decision_q.action == ACT_PARITY) && (s2_record_q.domain != '0))
+             s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE) && (s2_record_q.domain != '0))
   `ASU_COVER(ThresholdInDomain_C, thresh_valid_o && (thresh_domain_o != '0))
 
 `ifndef SYNTHESIS

@@ -76,7 +76,7 @@ module asu_sobj_check
         credit_out_q[i] <= 0;
       end
     end else if (compute_valid_i) begin
-      if (compute_action_i == ACT_CMD_WRITE || compute_action_i == ACT_PARITY) begin
+      if (compute_action_i == ACT_CMD_WRITE || compute_action_i == ACT_UNCORRECTABLE) begin
         credit_in_q[object] <= (compute_action_i == ACT_CMD_WRITE) ? longint'(compute_amount_i) : 0;
         credit_out_q[object] <= 0;
       end else begin

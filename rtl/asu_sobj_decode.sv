@@ -123,7 +123,7 @@ module asu_sobj_decode
     decision_o.threshold_one   = record_i.threshold == count_t'(1);
 
     if (parity_error_i && op_i.op != SOP_CMD_WRITE) begin
-      decision_o.action = ACT_PARITY;
+      decision_o.action = ACT_UNCORRECTABLE;
     end else if (foreign) begin
       decision_o.fail_code = ERR_DOMAIN;
     end else if (op_i.op == SOP_CMD_READ) begin
@@ -221,7 +221,7 @@ module asu_sobj_decode
 
   `ASU_ASSERT_KNOWN(ActionKnown_A, valid_i ? action : ACT_FAIL)
   `ASU_ASSERT(ParityAction_A,
-              valid_i |-> (action == ACT_PARITY) == (parity_error_i && (op_i.op != SOP_CMD_WRITE)))
+              valid_i |-> (action == ACT_UNCORRECTABLE) == (parity_error_i && (op_i.op != SOP_CMD_WRITE)))
   `ASU_ASSERT(RecordBad_A, valid_i |-> decision_o.record_bad == parity_error_i)
   `ASU_ASSERT(MayPark_A, valid_i |-> decision_o.may_park == (op_i.src == SOBJ_SRC_CORE))
   `ASU_ASSERT(
@@ -231,7 +231,7 @@ module asu_sobj_decode
               (valid_i && (decision_o.fail_code == ERR_DOMAIN)) |-> foreign && !parity_error_i)
   `ASU_ASSERT(
       OffObjectAction_A,
-      (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_PARITY, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT})
+      (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_UNCORRECTABLE, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT})
 
   // Each action only in the mode that allows it
   `ASU_ASSERT(CreditAction_A,
@@ -247,7 +247,7 @@ module asu_sobj_decode
       (valid_i && (op_i.op == SOP_LINK_RELEASE) && !parity_error_i) |-> (action == ACT_LINK_RELEASE) || (decision_o.fail_code == ERR_LINK))
   `ASU_ASSERT(
       AbortAction_A,
-      (valid_i && (op_i.op == SOP_LINK_ABORT)) |-> action == (parity_error_i ? ACT_PARITY : ACT_LINK_ABORT))
+      (valid_i && (op_i.op == SOP_LINK_ABORT)) |-> action == (parity_error_i ? ACT_UNCORRECTABLE : ACT_LINK_ABORT))
 
   // Operands as the operation asks
   `ASU_ASSERT(PostOperand_A, (valid_i && (op_i.op == SOP_POST)) |-> decision_o.inc == op_i.amount)

@@ -210,11 +210,11 @@ module asu_sobj_exec
 
       // The object is written off in its domain and its parked waiters
       // flushed
-      ACT_PARITY: begin
+      ACT_UNCORRECTABLE: begin
         record_o        = '0;
         record_o.domain = record_i.domain;
         failed          = 1'b1;
-        code            = ERR_PARITY;
+        code            = ERR_ECC;
         wait_o.cmd      = WAIT_FLUSH;
         answer_o        = kept_i;
       end
@@ -483,7 +483,7 @@ module asu_sobj_exec
           head: ring ? op_i.head : '0,
           tail: ring ? decision_i.ring_tail : '0
       };
-    end else if (decision_i.action == ACT_PARITY) begin
+    end else if (decision_i.action == ACT_UNCORRECTABLE) begin
       state_o        = '0;
       state_o.domain = record_i.domain;
     end else begin
@@ -539,7 +539,7 @@ module asu_sobj_exec
                     valid_i && held_barrier && from_core && (record_o.count != record_i.count))
   `ASU_ASSERT(
       AnswerKept_A,
-      valid_i |-> answer_o == (kept_i && (decision_i.action inside {ACT_PARITY, ACT_CMD_WRITE, ACT_LINK_RELEASE, ACT_LINK_ABORT})))
+      valid_i |-> answer_o == (kept_i && (decision_i.action inside {ACT_UNCORRECTABLE, ACT_CMD_WRITE, ACT_LINK_RELEASE, ACT_LINK_ABORT})))
   `ASU_COVER(CompleteByCore_C, valid_i && complete_o && keep_o)
   `ASU_COVER(CompleteByDoorbell_C, valid_i && complete_o && from_doorbell)
   `ASU_COVER(HeldCoreRefused_C,
@@ -555,7 +555,7 @@ module asu_sobj_exec
   `ASU_COVER(AbortWithList_C,
              valid_i && (decision_i.action == ACT_LINK_ABORT) && record_i.list_valid && kept_i)
   `ASU_COVER(ReconfigureKept_C, valid_i && (decision_i.action == ACT_CMD_WRITE) && kept_i)
-  `ASU_COVER(ParityKept_C, valid_i && (decision_i.action == ACT_PARITY) && kept_i)
+  `ASU_COVER(ParityKept_C, valid_i && (decision_i.action == ACT_UNCORRECTABLE) && kept_i)
 
   // Rings move head only on a grant, by its amount, and stay below their size
   logic ring_moves;
@@ -564,7 +564,7 @@ module asu_sobj_exec
 
   `ASU_ASSERT_NEVER(
       RingHeadMoved_A,
-      valid_i && ring && !granted && (decision_i.action != ACT_CMD_WRITE) && !(decision_i.action inside {ACT_PARITY, ACT_LINK_ABORT}) && (record_o.limit != record_i.limit))
+      valid_i && ring && !granted && (decision_i.action != ACT_CMD_WRITE) && !(decision_i.action inside {ACT_UNCORRECTABLE, ACT_LINK_ABORT}) && (record_o.limit != record_i.limit))
   `ASU_ASSERT_NEVER(RingGrantAboveSize_A, ring_moves && (decision_i.sub > decision_i.bound))
   `ASU_ASSERT_NEVER(RingGenerationSet_A, valid_i && ring && record_o.generation)
 

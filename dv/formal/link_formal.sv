@@ -95,18 +95,22 @@ module link_formal
   end
 
   // A register write request is held with its index and data until the link
-  // takes it, which the answer shows in the next cycle, and is withdrawn in
-  // the cycle of the answer. Every write is a full one (no field kept from the
+  // takes it, which the answer shows in the next cycle, and through the cycle
+  // of the answer. In the cycle after the answer it is free, so a new request
+  // may follow at once. Every write is a full one (no field kept from the
   // entry).
   logic          write_held_q;
+  logic          answered_q;
   combined_idx_t write_index_q;
   link_cfg_t     write_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_held_q <= 1'b0;
+      answered_q   <= 1'b0;
     end else begin
       write_held_q <= cfg_write_i;
+      answered_q   <= cfg_write_done;
     end
   end
 
@@ -123,10 +127,9 @@ module link_formal
       assume (rst_ni);
     end
     assume (!cfg_write_i || (32'(cfg_write_index_i) < NumEntries));
-    assume (!write_held_q || cfg_write_done ||
+    assume (!write_held_q || answered_q ||
             (cfg_write_i && (cfg_write_index_i == write_index_q) &&
              (cfg_write_data_i == write_data_q)));
-    assume (!(cfg_write_i && cfg_write_done));
     assume (!event_valid_i || (32'(event_i.barrier) < NumEntries));
     assume (!link_in_valid_i || (32'(link_in_i.barrier) < NumEntries));
   end
@@ -267,14 +270,16 @@ module link_formal
   end
 
 `ifdef CHECK_EPOCH
-  // CfgWriteDoneAlone_A, WriteAnswerNext_A, WriteRefused_A, WriteTaken_A and
-  // WriteAppliedOnce_A. The answer comes exactly one cycle after the write is
-  // taken and is refused exactly when the value would enable the entry
-  // without the root or this cluster. A taken write sets one entry unless it
-  // is refused, and no entry is written in the cycle of the answer.
+  // CfgWriteDoneAlone_A, WriteAnswerNext_A, WriteRefused_A, WriteTaken_A,
+  // WriteAppliedOnce_A and WriteDuringAnswer_A. The answer comes exactly one
+  // cycle after the write is taken and is refused exactly when the value
+  // would enable the entry without the root or this cluster. A taken write
+  // sets one entry unless it is refused, and the request, still held in the
+  // cycle of the answer, is neither taken nor written again there.
   always_comb begin
     if (rst_ni) begin
       assert (!write_taken || cfg_write_i);
+      assert (!taken_q || !write_taken);
       assert (cfg_write_done == taken_q);
       assert (cfg_write_refused == (taken_q && unsound_q));
       assert ((dut.write_hit != '0) == write_applied);
@@ -594,7 +599,7 @@ module link_formal
       cover (link_out_valid && !link_out_ready_i && dut.out_any);
       cover (op_valid && !dut.op_attached_q && (op.kind == LINK_OP_RELEASE));
       cover (err_valid == 2'b11);
-      cover (cfg_write_i && write_held_q);
+      cover (cfg_write_i && write_held_q && !cfg_write_done);
       cover (cfg_write_done && cfg_write_refused);
       cover (taken_q && ((dut.event_abort | dut.message_abort) != '0));
     end

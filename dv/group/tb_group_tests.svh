@@ -412,7 +412,7 @@
       logic [31:0] mode;
       count_t count;
       count_t limit;
-      csr_write(target, RegParityInject, 32'h1);
+      csr_write(target, RegEccInject, 32'h1);
       obj_read(target, b, mode, count, limit);
       if (group.single_on) group.single[target].obj_mark_parity(b);
       obj_read(target, b, mode, count, limit);
@@ -451,7 +451,7 @@
       tags.push_back(0);
       addrs.push_back(obj_addr(b));
       if (c == target) begin
-        codes.push_back(parity ? ERR_PARITY : ERR_RECONFIG);
+        codes.push_back(parity ? ERR_ECC : ERR_RECONFIG);
         tags.push_back(0);
         addrs.push_back(obj_addr(b));
       end

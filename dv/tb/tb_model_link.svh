@@ -314,7 +314,7 @@
         c.parity_bad = 0;
       end else if (c.parity_bad) begin
         obj_parity_hit(c);
-        link_log(c, ERR_PARITY, DROP_NONE, obj_addr(c.index));
+        link_log(c, ERR_ECC, DROP_NONE, obj_addr(c.index));
       end else if (c.mode == MODE_BARRIER && c.held && c.generation == generation) begin
         obj_release_all(c);
         if (c.kept != 0) c.kept_done.push_back('{c.kept, data_t'(generation)});

@@ -222,7 +222,7 @@
         error_total++;
       end
       if (seen.pass_parity) begin
-        errors_logged.push_back('{ERR_PARITY, '0, '0, obj_addr(op.index)});
+        errors_logged.push_back('{ERR_ECC, '0, '0, obj_addr(op.index)});
         error_total++;
       end
       if (seen.parked && rsp.status == ST_OK) obj_wakes_ok++;
@@ -389,7 +389,7 @@
       count_t amount = op.amount;
       if (c.parity_bad) begin
         obj_parity_hit(c);
-        obj_set_error(oc, ERR_PARITY);
+        obj_set_error(oc, ERR_ECC);
         return 0;
       end
       if (obj_foreign(c, op.domain)) begin
@@ -537,7 +537,7 @@
         c.held = 0;
         link_abort_trigger(c);
       end else if (c.parity_bad) begin
-        oc.code = ERR_PARITY;
+        oc.code = ERR_ECC;
         obj_parity_hit(c);
       end
       oc.state = c.state();
@@ -1010,7 +1010,7 @@
           logging++;
         end
         if (op.port == OBJ_PORT_DBL_WRITE && obj_cands[o][i].outcome[id].pass_parity) begin
-          code = ERR_PARITY;
+          code = ERR_ECC;
           logging++;
         end
         obj_cands[o][i].outcome.delete(id);
@@ -1118,7 +1118,7 @@
         if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].pass_parity)
           hits++;
       if (hits != 0 && hits == obj_cands[o].size()) begin
-        errors_logged.push_back('{ERR_PARITY, '0, '0, obj_addr(o)});
+        errors_logged.push_back('{ERR_ECC, '0, '0, obj_addr(o)});
         error_total++;
       end else if (hits != 0) begin
         obj_errors_maybe++;

@@ -1225,7 +1225,7 @@
       '{RegObjBaseHi, 32'hff, 32'h0000_00ff},
       '{RegQuota, 32'd4, 32'h0000_003f},
       '{RegTickDiv, 32'd64, 32'h0000_ffff},
-      '{RegParityInject, 32'h0, 32'h0000_0001},
+      '{RegEccInject, 32'h0, 32'h0000_0001},
       '{RegIrqEnable, 32'h0, 32'h0000_003f},
       '{RegObjIndex, 32'h0, 32'h0000_00ff},
       '{RegObjMode, 32'h0, 32'h0000_0307},

@@ -937,11 +937,11 @@
       dma_configure(5, MODE_CREDIT, '0, 32'd10, 0);
       send(OP_OBJ_TAKE, SIZE_64, dma_addr(5), 64'd5, 5'd3, 6'(round));
       wait_cycles(30);
-      csr_write(RegParityInject, 32'h1);
+      csr_write(RegEccInject, 32'h1);
       b = dma_post(round, 5, 32'd1);
       dma_expect_b(b, AXI_RESP_OKAY, "post that writes the bad record");
       env.model.obj_mark_parity(5);
-      csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the corrupted write)");
+      csr_expect(RegEccInject, 32'h0, 32'h1, "(ARM after the corrupted write)");
       if (answered(5'd3, 6'(round))) env.error("the take woke without enough credits");
 
       clear_error_log();
@@ -952,7 +952,7 @@
         env.error($sformatf("doorbell %s on a bad record: %s", b.write ? "post" : "read",
                             b.write ? b.resp.name() : b.rresp[0].name()));
       expect_answer(5'd3, 6'(round), ST_ERROR, 64'd0, "take parked on the bad record");
-      expect_error_log(ERR_PARITY, '0, '0, dma_addr(5), 1, "parity error met by a doorbell beat");
+      expect_error_log(ERR_ECC, '0, '0, dma_addr(5), 1, "parity error met by a doorbell beat");
       dma_expect_state(5, '0, "object after the parity error");
 
       clear_error_log();

@@ -929,15 +929,15 @@
     dom_config(90, 1, MODE_CREDIT, 3, 10);
 
     // The owner's operation meets the bad record and is logged, later ones find the object off
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     env.model.obj_arm_parity(90);
     dom_expect(OP_OBJ_READ, 90, 0, owner, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 3), "READ that writes the bad record");
     tag = dom_send(OP_OBJ_READ, 90, 0, owner);
     expect_answer(owner, tag, ST_ERROR, '0, "READ that meets the parity error");
-    expect_error_log(ERR_PARITY, owner, tag, obj_addr(90), 1, "parity error on an object of domain 1");
+    expect_error_log(ERR_ECC, owner, tag, obj_addr(90), 1, "parity error on an object of domain 1");
     dom_expect(OP_OBJ_READ, 90, 0, owner, ST_ERROR, '0, "owner's READ of the object turned off");
     dom_expect(OP_OBJ_READ, 90, 0, other, ST_ERROR, '0, "other domain's READ of the object turned off");
-    expect_error_log(ERR_PARITY, owner, tag, obj_addr(90), 2, "ERR_OBJ_OFF counted, ERR_DOMAIN not");
+    expect_error_log(ERR_ECC, owner, tag, obj_addr(90), 2, "ERR_OBJ_OFF counted, ERR_DOMAIN not");
     dom_expect_record(90, 1, MODE_OFF, 0, "object turned off by the parity error");
     dom_expect_violations('{0, 0, 1, 0}, "after the other domain's READ");
 
@@ -947,13 +947,13 @@
     dom_config(91, 1, MODE_CREDIT, 0, 10);
     for (int i = 0; i < 2; i++) tags.push_back(dom_send(OP_OBJ_TAKE, 91, 1, dom_source(1, 1 + i)));
     wait_cycles(40);
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     env.model.obj_arm_parity(91);
     dom_expect(OP_OBJ_TRY_TAKE, 91, 1, owner, ST_FAIL, 64'd0, "TRY_TAKE that writes the bad record");
     tag = dom_send(OP_OBJ_READ, 91, 0, other);
     expect_answer(other, tag, ST_ERROR, '0, "other domain's READ that meets the parity error");
     for (int i = 0; i < 2; i++) expect_answer(dom_source(1, 1 + i), tags[i], ST_ERROR, '0, "TAKE flushed by the parity error");
-    expect_error_log(ERR_PARITY, other, tag, obj_addr(91), 1, "parity error met by another domain");
+    expect_error_log(ERR_ECC, other, tag, obj_addr(91), 1, "parity error met by another domain");
     dom_expect(OP_OBJ_READ, 91, 0, other, ST_ERROR, '0, "other domain after the parity error");
     dom_expect_record(91, 1, MODE_OFF, 0, "object kept in domain 1");
     dom_expect_violations('{0, 0, 2, 0}, "parity error not counted as a domain error");
@@ -963,13 +963,13 @@
     obj_clear_errors();
     dom_config(92, 1, MODE_CREDIT, 1, 10);
     for (int i = 0; i < 4; i++) dom_expect(OP_OBJ_POST, 92, 1, dom_source(3, i), ST_ERROR, '0, "POST from domain 3");
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     env.model.obj_arm_parity(92);
     dom_expect(OP_OBJ_READ, 92, 0, owner, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 1), "READ that writes the bad record");
     tag = dom_send(OP_OBJ_POST, 92, 1, owner);
     for (int i = 4; i < 7; i++) dom_expect(OP_OBJ_POST, 92, 1, dom_source(3, i), ST_ERROR, '0, "POST from domain 3");
     expect_answer(owner, tag, ST_ERROR, '0, "POST that meets the parity error");
-    expect_error_log(ERR_PARITY, owner, tag, obj_addr(92), 1, "parity error after domain errors");
+    expect_error_log(ERR_ECC, owner, tag, obj_addr(92), 1, "parity error after domain errors");
     dom_expect_violations('{0, 0, 2, 7}, "domain errors around the parity error");
     dom_expect_irq_status(32'h5, 32'h7, "(ERROR and DOMAIN)");
     obj_check_error_count("at the end");

@@ -1248,7 +1248,7 @@
       if (!at_root) link_expect_msg(LINK_ARRIVE, root, b, epoch, 1'b0, {what, ": ARRIVE"});
       link_clear_errors();
       if (parity) begin
-        csr_write(RegParityInject, 32'h1);
+        csr_write(RegEccInject, 32'h1);
         obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'b0, 1, at_root ? 2 : 0, !at_root),
                    {what, ": READ whose write carries bad parity"});
         env.model.obj_mark_parity(b);
@@ -1264,7 +1264,7 @@
       else
         link_expect_msg(LINK_ABORT, root, b, epoch, 1'b0, {what, ": ABORT to the root"});
       link_expect_quiet(10, what);
-      if (parity) expect_error_log(ERR_PARITY, source, tag, obj_addr(b), 2, what);
+      if (parity) expect_error_log(ERR_ECC, source, tag, obj_addr(b), 2, what);
       else expect_error_log(ERR_RECONFIG, '0, '0, obj_addr(b), 2, what);
       link_check_error_count(what);
       link_expect_cfg(b, at_root ? link_cfg_word(0, cluster_id, all, epoch) : link_cfg_word(0, root, member_mask, epoch),
@@ -1947,7 +1947,7 @@
     link_race_aborts(trigger, at_root, root, mask, sender, expected);
     data = link_race_word(kind, written, strb);
     if (trigger == LINK_RACE_PARITY) begin
-      csr_write(RegParityInject, 32'h1);
+      csr_write(RegEccInject, 32'h1);
       obj_expect(OP_OBJ_READ, b, 0, ST_OK, link_read_value(MODE_BARRIER, 1'b0, 1, 2, 0),
                  {what, ": READ whose write carries bad parity"});
       env.model.obj_mark_parity(b);

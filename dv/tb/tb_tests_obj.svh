@@ -960,16 +960,16 @@
       sources.push_back(source);
       tags.push_back(tag);
     end
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     obj_expect(OP_OBJ_POST, 40, 1, ST_OK, 64'd0, "POST whose write carries bad parity");
-    csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the injected write)");
+    csr_expect(RegEccInject, 32'h0, 32'h1, "(ARM after the injected write)");
     env.model.obj_mark_parity(40);
     obj_clear_errors();
     obj_next_key(hit_source, hit_tag);
     obj_send(OP_OBJ_READ, 40, 0, hit_source, hit_tag);
     expect_answer(hit_source, hit_tag, ST_ERROR, '0, "READ of a record with bad parity");
     foreach (sources[i]) expect_answer(sources[i], tags[i], ST_ERROR, '0, "TAKE flushed by the parity error");
-    expect_error_log(ERR_PARITY, hit_source, hit_tag, obj_addr(40), 1, "parity error of a core READ");
+    expect_error_log(ERR_ECC, hit_source, hit_tag, obj_addr(40), 1, "parity error of a core READ");
     obj_expect(OP_OBJ_POST, 40, 1, ST_ERROR, '0, "POST after the parity error");
     obj_expect_state(40, MODE_OFF, 0, 0, 0, 0, 0, "object turned off by parity");
 
@@ -982,7 +982,7 @@
       sources.push_back(source);
       tags.push_back(tag);
     end
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     obj_park(OP_OBJ_ARRIVE, 41, 0, source, tag, "ARRIVE whose write carries bad parity");
     sources.push_back(source);
     tags.push_back(tag);
@@ -990,11 +990,11 @@
     obj_clear_errors();
     obj_expect_state(41, MODE_OFF, 0, 0, 0, 0, 0, "OBJ_CMD READ of a record with bad parity");
     foreach (sources[i]) expect_answer(sources[i], tags[i], ST_ERROR, '0, "ARRIVE flushed by the parity error");
-    expect_error_log(ERR_PARITY, '0, '0, obj_addr(41), 1, "parity error of OBJ_CMD READ");
+    expect_error_log(ERR_ECC, '0, '0, obj_addr(41), 1, "parity error of OBJ_CMD READ");
 
     // OBJ_CMD WRITE replaces a bad record without an error
     obj_config(42, MODE_FLAG, 0, 0);
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     obj_expect(OP_OBJ_SET, 42, 0, ST_OK, 64'd0, "SET whose write carries bad parity");
     env.model.obj_mark_parity(42);
     obj_clear_errors();
@@ -1003,7 +1003,7 @@
     csr_expect(RegErrCount, 0, 32'hffff, "(OBJ_CMD WRITE over bad parity)");
 
     // The write of OBJ_CMD WRITE itself can carry the bad parity
-    csr_write(RegParityInject, 32'h1);
+    csr_write(RegEccInject, 32'h1);
     obj_config(43, MODE_CREDIT, 3, 4);
     env.model.obj_mark_parity(43);
     obj_expect(OP_OBJ_TRY_TAKE, 43, 1, ST_ERROR, '0, "TRY_TAKE of a record written with bad parity");
@@ -1498,7 +1498,7 @@
         tags.push_back(tag);
       end
       obj_clear_errors();
-      csr_write(RegParityInject, 32'h1);
+      csr_write(RegEccInject, 32'h1);
       env.model.obj_arm_parity(index);
 
       // The post from a fifth core, or one doorbell beat
@@ -1525,8 +1525,8 @@
       expect_answer(sources[0], tags[0], ST_OK, '0, "first TAKE, granted in the post's own pass");
       for (int i = 1; i < 4; i++)
         expect_answer(sources[i], tags[i], ST_ERROR, '0, "TAKE left when the continuation met bad parity");
-      csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the post's write)");
-      expect_error_log(ERR_PARITY, '0, '0, obj_addr(index), 1, "parity error met by a continuation pass");
+      csr_expect(RegEccInject, 32'h0, 32'h1, "(ARM after the post's write)");
+      expect_error_log(ERR_ECC, '0, '0, obj_addr(index), 1, "parity error met by a continuation pass");
 
       // The object is off and its off record reads back clean
       obj_expect_state(index, MODE_OFF, 0, 0, 0, 0, 0, "object after the continuation met bad parity");
@@ -1580,7 +1580,7 @@
 
   // A post past the limit is followed by a continuation pass when two or more takes are
   // parked. Without PARITY_INJECT the pass changes nothing. With it the pass reads the bad
-  // record the refused post wrote, logs ERR_PARITY and flushes every take. With a single
+  // record the refused post wrote, logs ERR_ECC and flushes every take. With a single
   // take no pass runs, and the next operation meets the bad record instead.
   task automatic test_obj_parity_failed_post();
     source_t sources[$];
@@ -1634,11 +1634,11 @@
       // The same post with PARITY_INJECT armed
       obj_clear_errors();
       model_errors = env.model.error_total;
-      csr_write(RegParityInject, 32'h1);
+      csr_write(RegEccInject, 32'h1);
       env.model.obj_arm_parity(index);
       obj_refused_post(doorbell, index, amount, round, post_source, post_tag,
                        $sformatf("%s: post past the limit writing bad parity", what));
-      csr_expect(RegParityInject, 32'h0, 32'h1,
+      csr_expect(RegEccInject, 32'h0, 32'h1,
                  $sformatf("%s: PARITY_INJECT after the refused post", what));
 
       if (parked >= 2) begin
@@ -1647,11 +1647,11 @@
                         $sformatf("%s: TAKE %0d flushed by the pass that met bad parity", what, i));
         wait_quiet();
         expect_error_log(first_code, post_source, post_tag, obj_addr(index), 2,
-                         $sformatf("%s: refused post, then ERR_PARITY of the pass", what));
+                         $sformatf("%s: refused post, then ERR_ECC of the pass", what));
         env.model.obj_settle();
-        if (env.model.errors_logged.size() == 0 || env.model.errors_logged[$].code != ERR_PARITY ||
+        if (env.model.errors_logged.size() == 0 || env.model.errors_logged[$].code != ERR_ECC ||
             env.model.errors_logged[$].source != '0 || env.model.errors_logged[$].tag != '0)
-          env.error($sformatf("%s: the model did not log ERR_PARITY of the pass last", what));
+          env.error($sformatf("%s: the model did not log ERR_ECC of the pass last", what));
       end else begin
         // No pass: the take stays, and a READ meets the bad record with its own key
         wait_cycles(30);
@@ -1665,7 +1665,7 @@
         expect_answer(source, tag, ST_ERROR, '0, $sformatf("%s: READ meeting the bad record", what));
         expect_answer(sources[0], tags[0], ST_ERROR, '0, $sformatf("%s: TAKE flushed by the READ", what));
         wait_quiet();
-        expect_error_log(ERR_PARITY, source, tag, obj_addr(index), 2,
+        expect_error_log(ERR_ECC, source, tag, obj_addr(index), 2,
                          $sformatf("%s: READ meeting the bad record", what));
       end
       if (env.model.error_total - model_errors != (doorbell ? 1 : 2))
@@ -1727,7 +1727,7 @@
       end
       if (arm_at >= 0) begin
         wait_cycles(arm_at);
-        csr_write(RegParityInject, 32'h1);
+        csr_write(RegEccInject, 32'h1);
       end
     join
     dma_expect_b(run, run_resp, "run ending in the post to X");
@@ -1744,9 +1744,9 @@
     end
 
     // An arm that nothing took is withdrawn, so no later record gets it
-    csr_read(RegParityInject, inject);
+    csr_read(RegEccInject, inject);
     result.inject_left = inject[0];
-    if (inject[0]) csr_write(RegParityInject, 32'h0);
+    if (inject[0]) csr_write(RegEccInject, 32'h0);
   endtask
 
   // OBJ_CMD READ kept out of the model. Only used on objects without waiters, where a good
@@ -1761,7 +1761,7 @@
 
   // A post to X that fails past the limit while two or more takes are parked and the amount
   // covers the head must be followed by a pass. With PARITY_INJECT armed for the refused
-  // post's write, that pass meets the bad record, logs ERR_PARITY with source and tag 0 and
+  // post's write, that pass meets the bad record, logs ERR_ECC with source and tag 0 and
   // flushes every take. In the streak rounds a core READ waits through the run, so after the
   // refused post, the fourth doorbell in a row, the READ is served before the pass.
   task automatic test_obj_parity_chain_lost();
@@ -1859,11 +1859,11 @@
                       $sformatf("%s: TAKE %0d %s", what, i, flushed ? "flushed by the pass" : "granted by the post"));
       end
       if (granted)
-        expect_error_log(ERR_PARITY, '0, '0, dma_addr(ChainObject), 1,
-                         $sformatf("%s: ERR_PARITY of the pass", what));
+        expect_error_log(ERR_ECC, '0, '0, dma_addr(ChainObject), 1,
+                         $sformatf("%s: ERR_ECC of the pass", what));
       else
         expect_error_log(ERR_DOORBELL, '0, '0, dma_addr(ChainObject), 2,
-                         $sformatf("%s: refused post, then ERR_PARITY of the pass", what));
+                         $sformatf("%s: refused post, then ERR_ECC of the pass", what));
       if (result.inject_left) env.error($sformatf("%s: PARITY_INJECT was not taken", what));
 
       // The stimulus reached the case: only X has the bad record, and the READ went between
@@ -1890,7 +1890,7 @@
       end
       env.model.obj_settle();
       if (env.model.error_total - model_errors != 1)
-        env.error($sformatf("%s: the model logged %0d object errors, expected the ERR_PARITY of the pass",
+        env.error($sformatf("%s: the model logged %0d object errors, expected the ERR_ECC of the pass",
                             what, env.model.error_total - model_errors));
       obj_expect_state(ChainObject, MODE_OFF, 0, 0, 0, 0, 0, $sformatf("%s: X after the pass", what));
       obj_clear_errors();

@@ -543,9 +543,9 @@
       ring_config(ring, index, 8, 6);
       ring_park(ring, 2, sources, tags, "TAKE 2 before the parity error");
       ring_park(ring, 3, sources, tags, "TAKE 3 before the parity error");
-      csr_write(RegParityInject, 32'h1);
+      csr_write(RegEccInject, 32'h1);
       obj_expect(OP_OBJ_POST, index, 1, ST_OK, ring_value(0, 6), "POST whose write carries bad parity");
-      csr_expect(RegParityInject, 32'h0, 32'h1, "(ARM after the injected write)");
+      csr_expect(RegEccInject, 32'h0, 32'h1, "(ARM after the injected write)");
       env.model.obj_mark_parity(index);
       ring_clear_errors();
       hit_source = '0;
@@ -565,7 +565,7 @@
       endcase
       foreach (sources[i])
         expect_answer(sources[i], tags[i], ST_ERROR, '0, $sformatf("take flushed after the %s", what));
-      expect_error_log(ERR_PARITY, hit_source, hit_tag, obj_addr(index), 1,
+      expect_error_log(ERR_ECC, hit_source, hit_tag, obj_addr(index), 1,
                        $sformatf("parity error met by the %s", what));
 
       // The ring is off and reads back as off
@@ -573,7 +573,7 @@
       obj_next_key(source, tag);
       obj_send(OP_OBJ_POST, index, 1, source, tag);
       expect_answer(source, tag, ST_ERROR, '0, $sformatf("POST after the %s met bad parity", what));
-      expect_error_log(ERR_PARITY, hit_source, hit_tag, obj_addr(index), 2,
+      expect_error_log(ERR_ECC, hit_source, hit_tag, obj_addr(index), 2,
                        $sformatf("after the POST to the ring the %s turned off", what));
       ring_check_error_count($sformatf("after the parity error met by the %s", what));
     end

@@ -686,10 +686,11 @@ module tb_csr;
       // the written fields and the fields the strobes leave out, until the
       // write cycle. That is the first access cycle in which the entry owes
       // no ABORT, and the write is checked on the value it leaves merged over
-      // the entry as it stands then. The request is withdrawn in the cycle
-      // after, while the answer comes back, and PREADY rises in the next. A
-      // link register read takes the entry as it is in its first access cycle.
-      link_write_expected = m_link_phase == 1 && apb.psel && apb.penable;
+      // the entry as it stands then. The request stays up in the cycle after,
+      // while the answer comes back, and falls when PREADY rises in the next.
+      // A link register read takes the entry as it is in its first access
+      // cycle.
+      link_write_expected = (m_link_phase == 1 || m_link_phase == 5) && apb.psel && apb.penable;
       if (link_write != link_write_expected) begin
         fail($sformatf("link_cfg_write_o %0d, expected %0d", link_write, link_write_expected));
       end else if (link_write && (link_write_index != m_link_index ||
@@ -705,7 +706,7 @@ module tb_csr;
              link_keep(apb.pstrb)
              ));
       end
-      if (link_write_expected && !link_owes_abort(m_link_index)) begin
+      if (m_link_phase == 1 && link_write_expected && !link_owes_abort(m_link_index)) begin
         m_slverr_expect = link_refused(link_merge(apb.paddr, apb.pwdata, apb.pstrb));
         m_link_phase    = 5;
       end else if (m_link_phase == 5) begin
@@ -1039,7 +1040,7 @@ module tb_csr;
   assign stub_state = link_states[link_write_index];
   assign stub_merged = link_cfg_t'((link_write_data & ~link_write_keep) |
                                    (stub_entry & link_write_keep));
-  assign stub_take = link_write &&
+  assign stub_take = link_write && !link_write_done &&
       !((stub_state.owed_abort && stub_state.owed != '0) ||
         (stub_state.local_owed && stub_state.local_abort));
   assign stub_refused = stub_merged.enable &&
@@ -1634,7 +1635,7 @@ module tb_csr;
     if (irq_error) fail("error interrupt after its clear");
     read_expect(OffIrqStatus, 32'h0);
     apb_write(OffIrqEnable, 32'h0);
-    raise_errors(5'b00100, '{'0, '0, make_event(ERR_PARITY, 1, 1, 40'h8), '0, '0});
+    raise_errors(5'b00100, '{'0, '0, make_event(ERR_ECC, 1, 1, 40'h8), '0, '0});
     cycles(2);
     if (irq_error) fail("error interrupt while disabled");
     read_expect(OffIrqStatus, 32'h1);
@@ -3540,7 +3541,7 @@ module tb_csr;
   task automatic test_domain_irq();
     err_event_t parity[NumErrSources];
     foreach (parity[i]) parity[i] = '0;
-    parity[2] = make_event(ERR_PARITY, 3, 4, 40'h88);
+    parity[2] = make_event(ERR_ECC, 3, 4, 40'h88);
 
     // DOMAIN alone drives the error line, and only with its enable
     apb_write(OffIrqEnable, 32'h1);

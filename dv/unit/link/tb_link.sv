@@ -501,13 +501,14 @@ module tb_link;
   // A register write waits while its entry owes ABORT messages or an abort
   // operation, and is refused when the value it leaves is enabled without
   // the root or this cluster in the mask. Fields under the keep mask come
-  // from the entry as it stands.
+  // from the entry as it stands. The request is ignored while the answer is
+  // out.
   task automatic model_write_decision();
     link_state_t view;
     int unsigned entry;
     m_write_done    = 1'b0;
     m_write_refused = 1'b0;
-    if (!cfg_write) begin
+    if (!cfg_write || m_answer_done) begin
       return;
     end
     entry = cfg_write_index;
@@ -741,7 +742,7 @@ module tb_link;
     drive_readies();
     link_in_valid   = in_pending;
     link_in         = in_message;
-    cfg_write       = write_pending && !write_taken;
+    cfg_write       = write_pending;
     cfg_write_index = combined_idx_t'(write_index);
     cfg_write_data  = write_data;
     cfg_write_keep  = write_keep;
@@ -825,8 +826,8 @@ module tb_link;
   endtask
 
   // A register write is driven from the next step on until the link takes
-  // it, and stays pending through the cycle of the answer, in which it is
-  // not driven. A write still pending is waited for first.
+  // it, and through the cycle of the answer, as the register block does. A
+  // write still pending is waited for first.
   task automatic write_request(int unsigned entry, link_cfg_t data, link_cfg_t keep);
     while (write_pending) begin
       step();

@@ -486,7 +486,7 @@ module tb_sobj;
   function automatic void run_parity_pass(int obj);
     if (parity_pass_obj != obj) return;
     parity_pass_obj = -1;
-    expect_error(ERR_PARITY, '0, '0, obj);
+    expect_error(ERR_ECC, '0, '0, obj);
     turn_off(obj);
   endfunction
 
@@ -563,7 +563,7 @@ module tb_sobj;
     obj = int'(op.barrier);
     o   = m_obj[obj];
     if (o.bad_parity) begin
-      expect_error(ERR_PARITY, '0, '0, obj);
+      expect_error(ERR_ECC, '0, '0, obj);
       turn_off(obj);
     end else if (op.kind == LINK_OP_RELEASE) begin
       if (o.mode == MODE_BARRIER && o.held && o.generation == op.generation) begin
@@ -636,7 +636,7 @@ module tb_sobj;
 
     if (o.bad_parity) begin
       expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
-      expect_error(ERR_PARITY, req.source, req.tag, obj);
+      expect_error(ERR_ECC, req.source, req.tag, obj);
       turn_off(obj);
       return;
     end
@@ -820,7 +820,7 @@ module tb_sobj;
     // A beat that meets a parity error fails, logged once as a parity error
     if (o.bad_parity) begin
       exp_dbl.push_back('{1'b1, '0, obj, cycle});
-      expect_error(ERR_PARITY, '0, '0, obj);
+      expect_error(ERR_ECC, '0, '0, obj);
       turn_off(obj);
       return;
     end
@@ -896,7 +896,7 @@ module tb_sobj;
       exp_cmd.push_back('{state_of(obj), moved, obj, cycle});
     end else if (m_obj[obj].bad_parity) begin
       // The off state, in the domain the record keeps
-      expect_error(ERR_PARITY, '0, '0, obj);
+      expect_error(ERR_ECC, '0, '0, obj);
       turn_off(obj);
       exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle});
     end else begin
