@@ -334,7 +334,7 @@ Response data:
 
 Waiters of one object are served first in, first out, and the OK wakes of one
 object leave in list order. The ERROR wakes of a flush (reconfiguration or
-parity error) leave in any order. When an object has a
+uncorrectable error) leave in any order. When an object has a
 parked waiter, a new TAKE parks behind it and a TRY_TAKE answers FAIL,
 whatever the count, so a large take at the head is never passed. A post lets
 the head take its amount when the count allows it, then the next, until the
@@ -346,7 +346,7 @@ count plus the amount posted covered the head's amount, even when the post
 failed past the limit. The sum is exact and does not wrap at 32 bits. A post
 refused for the object's mode or for its domain runs no pass.
 Such a pass finds nothing to do when the count is short by then. This is seen
-only through PARITY_INJECT, whose bad record the pass reads first. A post and
+only through ECC_INJECT, whose uncorrectable record the pass reads first. A post and
 the wakes it causes are one operation for the object: no other operation on
 that object sees a state between them. A SET or a barrier release wakes every parked waiter of the
 object. Arrivals of the next generation join an empty list while the old
@@ -394,24 +394,25 @@ written mode, count, limit and threshold, generation 0 and an empty list, and
 answers every parked waiter of the object with ERROR. The command is logged
 once with ``ERR_RECONFIG`` (source and tag 0) when it found waiters parked.
 
-A parity error on a record read fails the operation with ERROR
-(``ERR_PARITY``, logged with the operation's source and tag, 0 for a doorbell
-beat, a command or a continuation pass), turns the object off and answers its
-parked waiters with ERROR. A continuation pass is the engine's own work on the
-waiters a post has freed, so when it meets a parity error the post has been
-answered already and only the waiters not yet granted get ERROR. A doorbell
-beat that meets it fails as any failed beat, so its burst answers SLVERR, but
-it is logged once with ``ERR_PARITY`` and not with ``ERR_DOORBELL``. An OBJ_CMD
-READ loads the off state (every field 0 except OBJ_MODE.DOMAIN, which keeps
-the domain as read). An OBJ_CMD WRITE does not depend on
-the old record and replaces it without an error. Outside a parity error an
-OBJ_CMD READ loads the record as it stands, so an off object written with a
-count or threshold reads them back, and after the sweep every field is 0.
+An uncorrectable error in a record read (see Record protection) fails the
+operation with ERROR (``ERR_ECC``, logged with the operation's source and
+tag, 0 for a doorbell beat, a command, a scrub or a continuation pass), turns
+the object off and answers its parked waiters with ERROR. A continuation pass
+is the engine's own work on the waiters a post has freed, so when it meets an
+uncorrectable error the post has been answered already and only the waiters
+not yet granted get ERROR. A doorbell beat that meets it fails as any failed
+beat, so its burst answers SLVERR, but it is logged once with ``ERR_ECC`` and
+not with ``ERR_DOORBELL``. An OBJ_CMD READ loads the off state (every field 0
+except OBJ_MODE.DOMAIN, which keeps the domain as stored). An OBJ_CMD WRITE
+does not depend on the old record and replaces it without an error. Outside
+an uncorrectable error an OBJ_CMD READ loads the record as it stands, so an
+off object written with a count or threshold reads them back, and after the
+sweep every field is 0.
 
 Every object operation writes its record back, a READ or a refused operation
-too, so PARITY_INJECT corrupts the record of the next operation of any kind
-that reaches the engine after the write that armed it. The sweep after reset
-does not consume it.
+too, so ECC_INJECT corrupts the record of the next operation of any kind
+that reaches the engine after the write that armed it, a scrub included. The
+sweep after reset does not consume it.
 
 Ring objects
 ~~~~~~~~~~~~
@@ -483,8 +484,184 @@ OBJ_CMD READ loads count, size, head and tail back. A READ and a write-back of
 the same values therefore keep the ring where it was, for example to change
 its threshold between laps. The write flushes parked takes with ERROR as for
 any object, and so does a write that changes a ring to another mode or
-another mode to a ring. A parity error on a ring turns it off and answers its
+another mode to a ring. An uncorrectable error on a ring turns it off and answers its
 parked takes with ERROR, as for a credit object.
+
+Record protection
+~~~~~~~~~~~~~~~~~
+
+Each object record is one 128-bit word of the engine's SRAM and carries a
+SECDED code, so a single flipped bit is corrected and the operation completes
+as if it had not happened. Only two flipped bits (or a pattern that names no
+bit) fail the operation. The word holds the 116 data bits of the record, 8
+check bits and 4 unused bits:
+
+==========  ===========  ==========================================================
+Word bits   Field        Meaning
+==========  ===========  ==========================================================
+127:124     unused       written 0, never checked
+123:116     check        check bits 7 to 0 of the code
+115:114     domain       software domain
+113         held         held combined barrier
+112:110     mode         ``obj_mode_e``
+109         generation   barrier generation
+108         list_valid   the waiter list is not empty
+107:102     head         first waiter of the list
+101:96      tail         last waiter of the list
+95:64       count        count (a ring's filled slots)
+63:32       limit        limit (a ring's size in bits 15:0 and head in 31:16)
+31:0        threshold    interrupt threshold
+==========  ===========  ==========================================================
+
+The code is a Hsiao code with 8 check bits over the 116 data bits, so the 124
+bits of data and check bits form the codeword. Check bit j is the XOR of the
+data bits whose column in the check matrix has bit j set. Every data column
+has an odd weight of 3 or 5 and no two are equal, and the column of check bit j
+has bit j alone set. The matrix is given in Check matrix below. An all-zero
+word is a codeword, so the records that the sweep writes after reset are
+valid.
+
+When the engine reads a record it computes the syndrome, the XOR of the
+stored check bits and the check bits of the stored data. The syndrome
+decides the outcome:
+
+=============================================  =================================================
+Syndrome                                       Outcome
+=============================================  =================================================
+zero                                           no error
+equal to the column of a data bit              that data bit is flipped, corrected
+one bit set                                    that check bit is flipped, corrected
+any other value (an even weight, or an odd     uncorrectable
+weight that matches no column)
+=============================================  =================================================
+
+So one flipped codeword bit is always corrected, two are always
+uncorrectable, and a flip of an unused bit is no error at all.
+
+A corrected error is not an error of the operation. The operation sees the
+corrected record and completes exactly as it would without the error (same
+response, data, status, object state and wakes), writes the record back
+with fresh check bits, and so clears the error from the SRAM. It takes one
+cycle more in the engine, and every operation granted after it is delayed by
+that cycle. The correction increments ECC_COUNT, writes the object's index to
+ECC_LAST and sets IRQ_STATUS.CORRECTED. It enters neither the error log nor
+ERR_COUNT.
+
+Every operation is checked: core operations, doorbell beats, continuation
+passes, operations owed to the cluster link, OBJ_CMD READ and WRITE and the
+scrub (below). The domain compare, the mode checks and every other check of
+the operation see the corrected record. For example, when a domain bit of an
+object of domain 1 is flipped, an operation of domain 1 is corrected and
+completes without a domain error, and an operation of domain 2 is corrected
+and then refused with a domain error as usual.
+
+An uncorrectable error takes the path described in Sync objects: ERROR with
+``ERR_ECC``, the object off, its waiters and a kept completer answered with
+ERROR, and a combined barrier aborted. The record written off keeps the
+domain bits as they were stored, a flipped bit included, and the manager
+assigns the object again. An OBJ_CMD WRITE that meets an uncorrectable record
+replaces it without an error and clears the object's THRESH_PEND bit, because
+the domain that bit belonged to is not known.
+
+An operation that follows another on the same object back to back takes the
+record from the engine's write stage instead of the SRAM. That record is
+newer than the SRAM word and is never checked or held, so it costs no cycle.
+When it carries an armed injection (below), the operation is classified as
+it would be if the word had been read from the SRAM: a flip of a single
+codeword bit is a correction with the same count, ECC_LAST and status bit,
+two flipped codeword bits are an uncorrectable error that keeps the stored
+domain bits with the flips applied, and flips of unused bits are nothing. The
+result, count and status are the same on both paths, and only the extra
+cycle differs.
+
+Injection
+^^^^^^^^^
+
+ECC_INJECT arms a flip of one or two bits of the next record word the engine
+writes, for an operation of any kind, a scrub included. ARM clears after that
+write, and the sweep after reset does not consume it. The bits flipped are:
+
+==============  ==============  ===================================================
+USE_A           USE_B           Bits flipped
+==============  ==============  ===================================================
+0               0               check bits 0 and 1 (word bits 116 and 117)
+1               0               word bit BIT_A
+0               1               word bit BIT_B
+1               1               word bits BIT_A and BIT_B, none when they are equal
+==============  ==============  ===================================================
+
+At the reset value ARM alone gives an uncorrectable error, exactly where a
+parity error appeared before ECC, so software and tests written for parity
+see the same outcome. BIT_A and BIT_B address any bit of the word, so a
+single error can be placed on every codeword bit and on the unused bits.
+Software changes USE_A, USE_B, BIT_A and BIT_B only while ARM is 0 or in
+the write that sets ARM. The outcome is decided when the flipped word is read:
+
+=============================================  ===============
+Flipped bits                                   Outcome
+=============================================  ===============
+none, unused bits only, or one bit twice       no error
+one codeword bit (word bits 123:0)             corrected
+two distinct codeword bits                     uncorrectable
+=============================================  ===============
+
+Reporting
+^^^^^^^^^
+
+ECC_COUNT counts corrections and saturates at 0xFFFF. A write with any byte
+enabled clears it, and a correction in the cycle of the clearing write is
+counted after the clear, so the count then reads 1. ECC_LAST holds the index
+of the object of the last correction. IRQ_STATUS.CORRECTED is set by every
+correction and cleared by writing 1. A correction in the cycle of that write
+leaves it set. With IRQ_ENABLE.CORRECTED set it drives ``irq_error_o`` beside
+ERROR and DOMAIN. At the reset values nothing of this is visible, because the
+enable is 0 and a parity-style injection is uncorrectable.
+
+Patrol scrub
+^^^^^^^^^^^^
+
+A record that no operation touches can collect a second flip and become
+uncorrectable. The patrol scrub reads every object in turn to correct single
+errors before that happens. It is off at reset. With SCRUB.ENABLE set, a scrub
+falls due at every INTERVAL-th monitor tick (the tick of TICK_DIV, so the
+scrub stops while TICK_DIV is 0). A due scrub becomes pending (SCRUB.PENDING)
+for the object SCRUB.NEXT. If a scrub is still pending when the next one falls
+due, the later one is dropped and NEXT skips no object. A write to SCRUB
+restarts the count of ticks. Clearing ENABLE makes no new scrub, and a scrub
+already pending is still done.
+
+A pending scrub is issued to the engine through the same command port as
+OBJ_CMD, as soon as no OBJ_CMD is being issued or waiting for the engine to
+finish it. When the engine takes the scrub, PENDING clears and NEXT moves to
+the next object, from ``NumObjects`` - 1 back to 0. The scrub reads the
+record, corrects and counts a single error and writes the word back. An
+uncorrectable record takes the uncorrectable path and is logged with
+``ERR_ECC``, source and tag 0 and the object's address, as a command would
+be. The scrub makes no mode, limit or domain check, answers nobody and
+changes nothing else, so scrubbing an off object or another domain's object
+logs nothing. It meets the same rules as any operation on its object: it
+waits while its object owes a continuation pass, and it takes the record from
+the write stage when it follows an operation on that object back to back.
+
+Because it uses the command port, a scrub has the OBJ_CMD's place in the
+engine's arbitration and the same wait bound (Sync objects): it is taken at
+most 9 cycles later than on an idle engine, or 19 when a core operation waits
+too, plus 2 cycles for each operation owed to the cluster link. A doorbell
+flood therefore cannot stop the scrub. An OBJ_CMD issued while a scrub is on
+the port waits until the engine has finished that scrub, and then its own
+bound applies. An OBJ_CMD therefore waits behind at most one scrub, and APB
+sees that wait as PREADY held low.
+
+With ENABLE set, INTERVAL N and a tick every T cycles, a scrub falls due every
+N times T cycles and every object is read once in ``NumObjects`` scrubs, so
+a full pass of the 256 objects takes 256 times N times T cycles plus the
+waits above. For example, at TICK_DIV 64 and INTERVAL 255 a pass takes about
+4.2 million cycles, about 8 ms at 533 MHz.
+
+Check matrix
+^^^^^^^^^^^^
+
+.. include:: ecc_matrix.rst
 
 Responses
 ~~~~~~~~~
@@ -641,7 +818,7 @@ would be answered ERROR, and for an object index of ``NumObjects`` or more.
 A held combined barrier is the exception. It refuses a core arrival but
 counts a doorbell below the limit (see Combined barriers). A failed beat is
 not applied and is logged (``ERR_DOORBELL``, source and tag 0, the beat's
-address, or ``ERR_PARITY`` for a parity error as in Sync objects). The other
+address, or ``ERR_ECC`` for an uncorrectable error as in Sync objects). The other
 beats of the burst still take effect.
 
 Bursts of type INCR advance by the beat size. FIXED bursts repeat the same
@@ -664,7 +841,7 @@ R data comes in the order of the AR requests.
 
 A read beat returns the object's state in the format of OP_OBJ_READ with
 RRESP OKAY. A read beat fails, with SLVERR and data 0, where a core READ would
-get ERROR (an off object, a parity error) and for an index of ``NumObjects`` or
+get ERROR (an off object, an uncorrectable error) and for an index of ``NumObjects`` or
 more. The other beats of the burst are not affected. A refused read burst
 returns ``ARLEN + 1`` beats of data 0 with SLVERR (WRAP or a bad size) or
 DECERR (outside the window). A burst that is both outside the window and of a
@@ -860,7 +1037,7 @@ doorbell, count at the limit      the beat fails (SLVERR, ``ERR_DOORBELL``), not
 ================================  ==================================================
 
 These rules hold as long as the object is held, whatever its link entry. Only
-a release, an abort operation, an OBJ_CMD WRITE or a parity error ends the
+a release, an abort operation, an OBJ_CMD WRITE or an uncorrectable error ends the
 held state. READ and doorbell reads report it in ``data[36]``, and an OBJ_CMD
 READ loads it into OBJ_MODE.HELD.
 
@@ -891,7 +1068,7 @@ Abort
 ~~~~~
 
 A combined barrier fails as a whole, so that no arrival parked anywhere on it
-is stranded. An abort starts in a cluster when a parity error turns object b
+is stranded. An abort starts in a cluster when an uncorrectable error turns object b
 off, or an OBJ_CMD WRITE rewrites it, while entry b is enabled. That operation
 has already answered the object's parked arrivals and its kept completer with
 ERROR. The entry is then disabled, any release owed to the object is
@@ -916,7 +1093,7 @@ still sends the ABORTs it owes, and its owed abort operation still runs.
 A cluster logs an abort once, with ``ERR_ABORT``, when the abort disables its
 enabled entry, whether the abort started there or was received. The log has
 SOURCE 0, TAG 0 and ERR_ADDR = OBJ_BASE + 8b. The cluster where the abort
-started also logs the operation that started it (``ERR_PARITY``, or
+started also logs the operation that started it (``ERR_ECC``, or
 ``ERR_RECONFIG`` when arrivals were parked or a completer was kept). An
 ABORT that finds its entry already disabled, with the same epoch, is ignored
 and not logged. This happens when two clusters abort one barrier at once,
@@ -984,7 +1161,7 @@ the one the entry collects, which happens when software wrote the entry
 without writing the object. It is logged as a message would be, with the
 message ARRIVE(b, g) from this cluster to itself carrying the entry's epoch.
 A release with no effect is logged with SOURCE 0, TAG 8 and ERR_ADDR =
-OBJ_BASE + 8b. An OBJ_CMD WRITE or a parity error on a combined object
+OBJ_BASE + 8b. An OBJ_CMD WRITE or an uncorrectable error on a combined object
 answers its kept completer with ERROR, as for a parked arrival, and the kept
 completer counts as parked for ``ERR_RECONFIG``.
 
@@ -1136,7 +1313,7 @@ doorbell read beat                    SLVERR, data 0. The other beats are not af
 ====================================  ==================================================
 
 The engine checks an operation in this order, and the first failing check
-decides: parity error, then domain, then an off object, then the checks of
+decides: uncorrectable error, then domain, then an off object, then the checks of
 the object's mode. An operation of another domain on an off object therefore
 gets ``ERR_DOMAIN``, and an object index of ``NumObjects`` or more is refused
 before the engine as before (``ERR_OBJ_OFF``, or a failed beat). OBJ_CMD from
@@ -1151,7 +1328,7 @@ ERROR (logged once with ``ERR_RECONFIG``), and the object's THRESH_PEND bit is
 cleared, so no threshold line stays high for an object its domain no longer
 owns. A write that keeps the domain leaves THRESH_PEND as it is.
 
-A parity error rewrites the record as off and keeps its domain bits as they
+An uncorrectable error rewrites the record as off and keeps its domain bits as they
 were read. The owner's later operations then get ``ERR_OBJ_OFF`` and those of
 other domains ``ERR_DOMAIN``, and the error log names the object, so the
 manager can write it again. If the bit in error was a domain bit, the object
@@ -1279,8 +1456,10 @@ Offset  Register        Access   Reset        Fields
 0x028   QUOTA           RW       4            [5:0] atomic-path requests per source,
                                               values above 32 act as 32
 0x02C   TICK_DIV        RW       64           [15:0] monitor tick period in cycles, 0 stops it
-0x030   PARITY_INJECT   RW       0            [0] ARM: the next record the object engine writes
-                                              gets bad parity; clears after that write
+0x030   ECC_INJECT      RW       0            [0] ARM: the next record the object engine writes
+                                              gets the flips below; clears after that write.
+                                              [1] USE_A, [2] USE_B, [14:8] BIT_A,
+                                              [22:16] BIT_B (see Record protection)
 0x034   CLUSTER_ID      RO       strap        [1:0] ``cluster_id_i``
 0x040   ERR_INFO        RW1C     0            [0] VALID (write 1 clears), [7:4] CODE,
                                               [12:8] SOURCE, [21:16] TAG
@@ -1289,10 +1468,11 @@ Offset  Register        Access   Reset        Fields
 0x04C   ERR_COUNT       RW       0            [15:0] errors logged, saturating; a write with any
                                               byte enabled clears it
 0x050   IRQ_STATUS      mixed    0            [0] ERROR (RW1C), [1] THRESHOLD (RO),
-                                              [2] DOMAIN (RW1C), [7:4] THRESHOLD of
-                                              domains 0 to 3 (RO)
+                                              [2] DOMAIN (RW1C), [3] CORRECTED (RW1C),
+                                              [7:4] THRESHOLD of domains 0 to 3 (RO)
 0x054   IRQ_ENABLE      RW       0            [0] ERROR, [1] THRESHOLD of domain 0,
-                                              [2] DOMAIN, [5:3] THRESHOLD of domains 1 to 3
+                                              [2] DOMAIN, [5:3] THRESHOLD of domains 1 to 3,
+                                              [6] CORRECTED
 0x060   OBJ_INDEX       RW       0            [7:0] object selected for OBJ_CMD
 0x064   OBJ_MODE        RW       0            [2:0] mode; [4] generation, [5] waiters
                                               parked and [6] HELD (RO, loaded by READ);
@@ -1319,6 +1499,12 @@ Offset  Register        Access   Reset        Fields
 0x0B0   DOMAIN\_        RW       0            [15:0] domain errors made by domain d,
 + 4d    VIOLATION[d]                          saturating; a write with any byte enabled
                                               clears it
+0x0C0   ECC_COUNT       RW       0            [15:0] corrected errors, saturating; a write
+                                              with any byte enabled clears it
+0x0C4   ECC_LAST        RO       0            [7:0] object of the last corrected error
+0x0C8   SCRUB           mixed    0            [0] ENABLE, [1] PENDING (RO), [15:8] INTERVAL
+                                              in monitor ticks, 0 acts as 1, [23:16] NEXT
+                                              (RO), the object the next scrub reads
 0x100   THRESH_PEND[k]  RW1C     0            bit i: object 32k + i crossed its threshold,
 + 4k                                          k = 0 to NumObjects / 32 - 1 (7, or 1 in
                                               the reduced build, whose k = 2 to 7 are
@@ -1443,13 +1629,13 @@ left until the next LINK_CFG write. GENERATION, ARRIVED and LOCAL_GENERATION
 then show where the barrier stood, and OWED_ABORT and LOCAL_ABORT show how the
 abort reached this cluster:
 
-============================================  ==========  ===========
-Abort                                         OWED_ABORT  LOCAL_ABORT
-============================================  ==========  ===========
-started here (parity error or OBJ_CMD WRITE)  1           0
-ABORT received at the root                    1           1
-ABORT received at any other member            0           1
-============================================  ==========  ===========
+===================================================  ==========  ===========
+Abort                                                OWED_ABORT  LOCAL_ABORT
+===================================================  ==========  ===========
+started here (uncorrectable error or OBJ_CMD WRITE)  1           0
+ABORT received at the root                           1           1
+ABORT received at any other member                   0           1
+===================================================  ==========  ===========
 
 For example, cluster 0 is the root of a group of four clusters and has counted
 itself and cluster 1 for the first generation when cluster 2 aborts. When
@@ -1475,7 +1661,7 @@ Code   Name            Logged for
 0x8    ERR_OBJ_MODE    an operation not allowed in the object's mode
 0x9    ERR_OBJ_LIMIT   a post past the limit, or past a ring's size
 0xA    ERR_OBJ_AMOUNT  a take of 0 or above the limit, or above a ring's size
-0xB    ERR_PARITY      a parity error on an object record
+0xB    ERR_ECC         an uncorrectable error in an object record (ERR_PARITY before ECC)
 0xC    ERR_RECONFIG    an OBJ_CMD WRITE that found waiters parked or a completer kept
 0xD    ERR_DOORBELL    a failed doorbell beat or a refused burst
 0xE    ERR_HELD        a core arrival on a held combined barrier
@@ -1490,7 +1676,8 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq_error_o`` is high while IRQ_STATUS.ERROR and IRQ_ENABLE.ERROR are both
-set, or IRQ_STATUS.DOMAIN and IRQ_ENABLE.DOMAIN are both set. The error line
+set, IRQ_STATUS.DOMAIN and IRQ_ENABLE.DOMAIN are both set, or
+IRQ_STATUS.CORRECTED and IRQ_ENABLE.CORRECTED are both set. The error line
 belongs to the manager.
 
 ``irq_threshold_o`` has one line per domain, so that each domain's software
@@ -1533,7 +1720,8 @@ monitor and every owned word without an answer. The home must therefore be
 reset with the ASU, or software sets CTRL.FLUSH and waits for STATUS.IDLE
 before it resets the ASU alone. After reset every object is off with an empty
 waiter list in domain 0 (see the sweep above), and the registers hold their
-reset values, which put every source and AXI ID in domain 0.
+reset values, which put every source and AXI ID in domain 0. The patrol scrub
+is off, ECC_COUNT and ECC_LAST read 0 and no injection is armed.
 
 A reset also loses the cluster's part of every combined barrier. Every link
 entry comes back disabled with epoch 0 and nothing owed, and the messages and
@@ -1601,8 +1789,8 @@ abort                                              enabled. If it does and compl
 two clusters aborting one barrier at once          every cluster aborts and logs ``ERR_ABORT``
                                                    once. An ABORT that finds its entry disabled
                                                    with the same epoch is ignored.
-an OBJ_CMD WRITE or a parity error while a         the released arrivals are answered OK exactly
-released list is still being walked                once. The flush answers with ERROR only
+an OBJ_CMD WRITE or an uncorrectable error while   the released arrivals are answered OK exactly
+a released list is still being walked              once. The flush answers with ERROR only
                                                    arrivals that parked after the release, and a
                                                    kept completer of the next generation.
 a message and a LINK_CFG write of its entry        a message accepted in the cycle that writes the
