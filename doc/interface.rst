@@ -516,7 +516,7 @@ Word bits   Field        Meaning
 The code is a Hsiao code with 8 check bits over the 116 data bits, so the 124
 bits of data and check bits form the codeword. Check bit j is the XOR of the
 data bits whose column in the check matrix has bit j set. Every data column
-has an odd weight of 3 or 5 and no two are equal, and the column of check bit j
+has an odd weight of 3, 5 or 7 and no two are equal, and the column of check bit j
 has bit j alone set. The matrix is given in Check matrix below. An all-zero
 word is a codeword, so the records that the sweep writes after reset are
 valid.
