@@ -47,14 +47,19 @@ need_file = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 LINT_TARGETS  := $(addprefix lint-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 
-.PHONY: all lint lint-waivers $(LINT_TARGETS) test coverage elab $(ELAB_TARGETS) synth budgets pnr pnr-report mutants formal model rumur $(MODEL_TARGETS) clean
+.PHONY: all lint lint-waivers lint-ecc-table $(LINT_TARGETS) test coverage elab $(ELAB_TARGETS) synth budgets feedthrough pnr pnr-report mutants formal model rumur $(MODEL_TARGETS) clean
 
 all: lint test elab
 
 # Lint
 
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) lint-ecc-table
 	@echo "lint: builds $(BUILDS) have no unwaived warning"
+
+# The check matrix and its copies must be what the generator writes
+lint-ecc-table:
+	@$(call need,python3)
+	python3 doc/ecc_matrix.py --check
 
 # A waiver is a lint_off, -Wno- or --suppress line. Its reason is a comment on the same
 # line or directly above its group of waivers.
@@ -205,6 +210,23 @@ budgets:
 	  { tail -n 20 $(SYNTH_FULL)/budget.log >&2; echo "error: budget run failed" >&2; exit 1; }
 	@mv $(BUDGETS).new $(BUDGETS)
 	@echo "budgets: $(BUDGETS) written from $(SYNTH_NETLIST)"
+
+FEEDTHROUGH := $(SYNTH_FULL)/feedthrough.txt
+
+feedthrough:
+	@$(call need,sta)
+	@$(call need_file,$(SYNTH_NETLIST))
+	@mkdir -p $(SYNTH_FULL)
+	@libs=$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: *//p'); \
+	  test -n "$$libs" || { echo "error: the flow reported no LIB_FILES" >&2; exit 1; }; \
+	  LIB_FILES="$$libs" NETLIST=$(SYNTH_NETLIST) SDC_FILE=syn/constraints.sdc FEEDTHROUGH=$(FEEDTHROUGH).new \
+	  sta -no_init -no_splash -exit syn/feedthrough.tcl > $(SYNTH_FULL)/feedthrough.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_FULL)/feedthrough.log >&2; echo "error: feedthrough run failed" >&2; exit 1; }
+	@grep -q '^$(words $(PIECES)) pieces, ' $(FEEDTHROUGH).new || \
+	  { echo "error: the feedthrough table does not cover the $(words $(PIECES)) pieces" >&2; exit 1; }
+	@mv $(FEEDTHROUGH).new $(FEEDTHROUGH)
+	@echo "feedthrough: paths of $(SYNTH_NETLIST), also in $(FEEDTHROUGH)"
+	@cat $(FEEDTHROUGH)
 
 # Layout on ASAP7, outside CI. The whole instance is far above the cell count
 # the flow lays out, so each unit is a piece of its own (asu_sobj with its

@@ -365,9 +365,12 @@ refuses a value without the root or this cluster, and holds the request while
 it still owes ABORTs or an abort operation, because the write clears its
 state. The entry is written at the edge that takes the request, and the
 answer (done, with refused where that applies) comes from flops in the next
-cycle. The register block masks the request in that cycle, so the entry is not
-written twice and an abort that lands then acts on the written value. It ends
-the APB transfer in the cycle after the answer, two cycles after the write.
+cycle. The register block drives the request straight from its flop, so it is
+still up in the answer cycle and falls in the cycle after. The link ignores it
+while its own answer flop is set, so the entry is not written twice and an
+abort that lands in the answer cycle acts on the written value. The register
+block ends the APB transfer in the cycle after the answer, two cycles after
+the write.
 
 An entry applies the updates of one cycle in a fixed order: the register
 write, the hand-offs to the output and operation registers, the engine's
@@ -433,8 +436,9 @@ and an accepted ABORT), and port 1 what an engine event caused (an abort
 trigger, and a root completion of another generation). At most one message
 and one event reach the table per cycle, so each port has at most one log per
 cycle, and an assertion checks this. Logs are registered before they leave,
-and the ERR_ABORT address is formed at the output from OBJ_BASE and the
-barrier index.
+and the ERR_ABORT address is formed at the output from the barrier index and
+a copy of OBJ_BASE that the link registers every cycle, so that no path runs
+from the register block through the link back into the error log.
 
 Object engine
 ~~~~~~~~~~~~~
@@ -661,12 +665,13 @@ merge and check of the entry and closed into the PSLVERR register of
 ``asu_csr`` a few gates after its input, where the layout missed by 14 ps.
 ``asu_link`` now registers its answer, and ``asu_csr`` takes PREADY and
 PSLVERR from that flop at the cost of one more wait state on a LINK_CFG
-write. The third layout of ``asu_csr``, with the registered answer, misses
+write. The third layout of ``asu_csr``, with the registered answer, missed
 setup at WC by 9.1 ps on the feedthrough from ``link_cfg_write_done_i`` to
 ``link_cfg_write_o`` (``make pnr UNIT=asu_csr``). There the register block
-withdraws its request in the cycle that the answer arrives, and the port
-buffers and one gate do not fit the window that the budget leaves the
-feedthrough. This is a known issue (see the README, Layout).
+masked its request with the answer, and the port buffers and one gate did not
+fit the window that the budget left the feedthrough. The request now comes
+straight from its flop and the link ignores it in the answer cycle (Link
+table), which leaves the APB timing as it was.
 
 For hold, every unit assumes that its inputs may change right at the clock
 edge and promises nothing more of its outputs, so the minimum input and
@@ -693,3 +698,92 @@ pins. The sign-off run of ``make pnr-report`` times the routed piece against
 the SDC and the budget file of the tree it runs from, not the copy that the
 flow kept, so a piece laid out before the budgets were generated again is
 checked against the current ones.
+
+Paths through a piece
+~~~~~~~~~~~~~~~~~~~~~
+
+``make feedthrough`` (``syn/feedthrough.tcl``) lists every combinational path
+from an input to an output of a piece in the netlist of ``make synth``, with
+the delay inside the piece on the worst path between the two ports. A short
+path of this kind is what missed on the LINK_CFG write. Its window is about
+its synthesized delay, and layout adds a port buffer at each end, so a
+feedthrough of one or two gates leaves the flow nothing to repair with. Long
+ones get a share of the period that the buffers hardly dent.
+
+We removed the short ones that land in another piece's logic where that took
+a small change. The LINK_CFG request leaves ``asu_csr`` from its flop (Link
+table), and ``asu_link`` forms the ERR_ABORT address from its own copy of
+OBJ_BASE (Input checks and logging), so OBJ_BASE no longer runs through the
+link into the error log of ``asu_csr``. The paths below remain. The delays
+are those of ``make feedthrough`` on this tree at the slow corner before
+placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 22 43
+
+   * - Piece
+     - From
+     - To
+     - Reason
+   * - ``asu_own``
+     - ``lookup_*``, ``issue_*``, ``slot_held_i``, ``home_rsp_*``,
+       ``home_req_ready_i``, ``home_rel_ready_i``, ``flush_i``
+     - ``lookup_ack_o``, ``lookup_slot_o``, ``lookup_read_o``,
+       ``slot_clear_o``
+     - The home agent answers a tracker lookup in the cycle it is asked,
+       which the hot-counter rate needs. These paths take 150 to 700 ps
+       inside the piece.
+   * - ``asu_own``
+     - ``flush_i``
+     - ``flush_busy_o``
+     - One OR gate (48 ps) from the register block's flush pulse back to its
+       status bit. Removing it needs ``asu_csr`` to count its own pulse as
+       busy, so that ``asu_own`` can report busy from its flop alone.
+   * - ``asu_mon``
+     - ``alloc_i``, ``dom_cfg_i``
+     - ``alloc_ok_o``, ``alloc_handle_o``
+     - The arm allocation is answered in the cycle the tracker asks
+       (330 to 410 ps).
+   * - ``asu_mon``
+     - ``resolve_valid_i``, ``resolve_handle_i``
+     - ``resolve_hit_o``
+     - The ALU's compare result is resolved in the cycle it arrives
+       (640 ps).
+   * - ``asu_ingress``
+     - ``cfg_i``, ``dom_cfg_i``
+     - ``trk_valid_o``, ``trk_req_o``, ``sobj_valid_o``, ``sobj_req_o``,
+       ``core_req_ready_o``
+     - The request decode compares against the configuration, which changes
+       only with a register write (280 to 520 ps).
+   * - ``asu_ingress``
+     - ``trk_ready_i``, ``sobj_ready_i``, ``rsp_ready_i``, ``init_busy_i``
+     - ``core_req_ready_o``
+     - The core port's ready ends at a port of ``asu_top``, not in another
+       piece (140 to 250 ps).
+   * - ``asu_ingress``
+     - ``init_busy_i``
+     - ``sobj_valid_o``
+     - Two gates (90 ps) between the object engine's sweep flag and its own
+       request input. A registered flag would answer RETRY for one more
+       cycle after the sweep, and a check in the engine would change
+       ``asu_sobj``.
+   * - ``asu_tracker``
+     - ``done_valid_i``, ``done_entry_i``
+     - ``free_valid_o``, ``free_domain_o``
+     - The domain charge goes back to ingress on the edge that retires the
+       entry, which the tracker-use check of ``asu_top`` (TrackerUse_A)
+       relies on. One buffer (44 ps) on the valid, the entry's domain
+       through a 32-way mux (500 ps).
+   * - ``asu_resp``
+     - ``core_rsp_ready_i``
+     - ``alu_sent_o``
+     - The source's quota comes back on the edge its ALU response leaves.
+       One gate (73 ps) after a port of ``asu_top``, whose input budget is
+       fixed. A registered release would hold a source at its quota for one
+       more cycle.
+   * - ``asu_link``
+     - ``reg_index_i``
+     - ``reg_cfg_o``, ``reg_state_o``
+     - The read port of LINK_CFG and LINK_STATE, a 16-way mux (370 to
+       390 ps). A register here would add a wait state to every read.

@@ -398,3 +398,72 @@ reviewed before its design began, against the requirements and the plan.
        ``dom_core_errors`` and ``dom_move_parked``; register bench tests
        ``domain_move`` and ``threshold_domains``
      - passes
+   * - DR-26
+     - A single-flip injection is armed. A post moves object 7 from count 3
+       to 4 and writes, and a take on object 7 reads the SRAM in the cycle
+       before and takes the post's record by the bypass. Held and loaded
+       from the SRAM correction, the take would decode count 3 and lose the
+       post. A pair with an unused bit would also be called uncorrectable on
+       the bypass.
+     - high
+     - The bypassed record is newer and clean, so it is never held, and the
+       hold register loads from the SRAM only when the bypass is off. A
+       bypassed injection is classified from its mask as the decoder would
+       classify the word, unused bits counting for nothing.
+     - top tests ``ecc_dr26_bypass`` and ``ecc_positions_bypass``; object
+       engine unit test ``ecc_bypass``
+     - see Status of the ECC rows below
+   * - DR-27
+     - Sixteen channels post without a break, so the doorbell port asks at
+       every slot, and a scrub that takes a slot only when nobody asks never
+       runs. A victim's idle objects are then never scrubbed.
+     - high
+     - The scrub uses the command port, so it has the OBJ_CMD's place in the
+       arbiter's rotation and its bound. An OBJ_CMD waits behind at most one
+       scrub.
+     - top tests ``ecc_dr27_scrub_flood`` and ``dom_dr22_long_bursts_scrub``
+     - see Status of the ECC rows below
+   * - DR-28
+     - Software configures 20 objects and enables the scrub. A scrub made as
+       a READ would log ERROR on each of the 236 off objects, take the
+       first-error record and raise ERR_COUNT on every pass.
+     - medium
+     - The scrub makes no mode, limit or domain check and reports only its
+       ECC outcome.
+     - top test ``ecc_dr28_scrub_off``; object engine unit test ``ecc_scrub``
+     - see Status of the ECC rows below
+   * - DR-29
+     - A member keeps core B as its completer and has sent ARRIVE. A double
+       error is found before the RELEASE, the object goes off and the root's
+       ABORT is ignored because the entry is already disabled, so B would
+       hang.
+     - checked
+     - The uncorrectable path is the parity path, which answers the kept
+       completer with ERROR in the same operation. No change.
+     - top test ``ecc_dr29_kept_completer``
+     - see Status of the ECC rows below
+   * - DR-30
+     - Object 5 of domain 1 has two flipped bits, one a domain bit. It goes
+       off in domain 0, and domain 1 then gets domain errors instead of
+       ERROR for an off object. The bypass kept domain 1, so the two paths
+       disagreed.
+     - low
+     - The stored domain bits are kept as they are, flipped bits included,
+       and the bypass applies the injection mask to them. The manager
+       reassigns an object after an uncorrectable error.
+     - top test ``ecc_dr30_domain_bits``; object engine unit test
+       ``ecc_bypass``
+     - see Status of the ECC rows below
+   * - DR-31
+     - The area estimate left out the scrub state, the injection fields, the
+       last object and the status bits.
+     - low
+     - About 200 flops and 3,000 cells, and the hold register keeps only the
+       116 data bits.
+     - ``make synth`` of both builds
+     - not yet run on the tree with ECC
+
+Status of the ECC rows: the top-level tests named above are in
+``dv/tb/tests.list``. Their results, and those of the unit tests, are in
+the README under Tests and sign-off checks, where a test that fails is
+listed as a known issue.

@@ -627,8 +627,11 @@ falls due at every INTERVAL-th monitor tick (the tick of TICK_DIV, so the
 scrub stops while TICK_DIV is 0). A due scrub becomes pending (SCRUB.PENDING)
 for the object SCRUB.NEXT. If a scrub is still pending when the next one falls
 due, the later one is dropped and NEXT skips no object. A write to SCRUB
-restarts the count of ticks. Clearing ENABLE makes no new scrub, and a scrub
-already pending is still done.
+restarts the count of ticks, and a tick in the cycle of that write is not
+counted. Ticks are counted only while ENABLE is set. A scrub that falls due in
+the cycle in which the engine takes the pending one becomes pending itself.
+Clearing ENABLE makes no new scrub, and a scrub already pending is still
+done.
 
 A pending scrub is issued to the engine through the same command port as
 OBJ_CMD, as soon as no OBJ_CMD is being issued or waiting for the engine to
@@ -649,8 +652,11 @@ most 9 cycles later than on an idle engine, or 19 when a core operation waits
 too, plus 2 cycles for each operation owed to the cluster link. A doorbell
 flood therefore cannot stop the scrub. An OBJ_CMD issued while a scrub is on
 the port waits until the engine has finished that scrub, and then its own
-bound applies. An OBJ_CMD therefore waits behind at most one scrub, and APB
-sees that wait as PREADY held low.
+bound applies. When a scrub finishes with an OBJ_CMD and a new scrub both
+waiting, the OBJ_CMD goes first, so an OBJ_CMD waits behind at most one
+scrub, and APB sees that wait as PREADY held low. An operation that meets a
+corrected error adds its extra cycle to the wait of every operation behind
+it, and the bounds above do not count that cycle.
 
 With ENABLE set, INTERVAL N and a tick every T cycles, a scrub falls due every
 N times T cycles and every object is read once in ``NumObjects`` scrubs, so

@@ -30,18 +30,21 @@ module asu_csr
     input err_event_t [NumErrSources-1:0] err_i,
 
     // Object engine
-    output logic       obj_cmd_valid_o,
-    input  logic       obj_cmd_ready_i,
-    output obj_cmd_t   obj_cmd_o,
-    input  logic       obj_cmd_done_i,
-    input  logic       obj_cmd_moved_i,
-    input  obj_state_t obj_cmd_state_i,
-    input  logic       init_busy_i,
-    input  logic       thresh_valid_i,
-    input  obj_idx_t   thresh_obj_i,
-    input  domain_t    thresh_domain_i,
-    output logic       parity_inject_o,
-    input  logic       parity_inject_done_i,
+    output logic        obj_cmd_valid_o,
+    input  logic        obj_cmd_ready_i,
+    output obj_cmd_t    obj_cmd_o,
+    input  logic        obj_cmd_done_i,
+    input  logic        obj_cmd_moved_i,
+    input  obj_state_t  obj_cmd_state_i,
+    input  logic        init_busy_i,
+    input  logic        thresh_valid_i,
+    input  obj_idx_t    thresh_obj_i,
+    input  domain_t     thresh_domain_i,
+    output logic        inject_arm_o,
+    output ecc_inject_t inject_o,
+    input  logic        inject_done_i,
+    input  logic        corrected_valid_i,
+    input  obj_idx_t    corrected_obj_i,
 
     // Software domains
     output domain_cfg_t                  dom_cfg_o,
@@ -77,12 +80,17 @@ module asu_csr
   localparam int unsigned ThreshPendIndexWidth = $clog2(NumThreshPendRegs);
   localparam int unsigned ErrCodeWidth = $bits(err_code_e);
 
-  // IRQ_ENABLE bits. THRESHOLD is domain 0's, and the other domains follow DOMAIN.
+  // IRQ_ENABLE bits. THRESHOLD is domain 0's, and the other domains follow
+  // DOMAIN. CORRECTED is kept in asu_csr_ecc.
   localparam int unsigned IrqError = 0;
   localparam int unsigned IrqThreshold = 1;
   localparam int unsigned IrqDomain = 2;
   localparam int unsigned IrqThresholdOthers = 3;
   localparam int unsigned NumIrqEnables = IrqThresholdOthers + NumDomains - 1;
+  localparam int unsigned IrqCorrected = NumIrqEnables;
+
+  // IRQ_STATUS.CORRECTED
+  localparam int unsigned IrqStatusCorrected = 3;
 
   typedef logic [ApbAddrWidth-1:0] reg_addr_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -137,7 +145,7 @@ module asu_csr
     SEL_OBJ_BASE_HI,
     SEL_QUOTA,
     SEL_TICK_DIV,
-    SEL_PARITY_INJECT,
+    SEL_ECC,
     SEL_ERR_INFO,
     SEL_ERR_ADDR_LO,
     SEL_ERR_ADDR_HI,
@@ -185,7 +193,6 @@ module asu_csr
   obj_field_t    obj_base_q;
   quota_t        quota_q;
   tick_div_t     tick_div_q;
-  logic          parity_inject_q;
   logic          flush_q;
 
   // Object command window
@@ -212,6 +219,18 @@ module asu_csr
   logic          domain_hit;
   logic          domain_read_only;
   word_t         domain_read_data;
+
+  // ECC registers and the shared command port
+  logic          ecc_hit;
+  logic          ecc_read_only;
+  word_t         ecc_read_data;
+  logic          command_valid;
+  logic          command_ready;
+  obj_cmd_t      command;
+  logic          command_done;
+  logic          corrected;
+  logic          corrected_enable;
+  logic          corrected_line_next;
 
   // Monitor tick
   tick_div_t     tick_left_q;
@@ -242,6 +261,7 @@ module asu_csr
   logic          irq_domain_clear;
   logic          irq_domain_d;
   logic          irq_domain_q;
+  logic          irq_corrected_clear;
   irq_status_t   irq_status;
   logic          irq_error_out_d;
   logic          irq_error_out_q;
@@ -260,25 +280,24 @@ module asu_csr
     reg_sel      = SEL_NONE;
     thresh_index = '0;
     case (apb_i.paddr)
-      RegId:           reg_sel = SEL_ID;
-      RegConfig:       reg_sel = SEL_CONFIG;
-      RegCtrl:         reg_sel = SEL_CTRL;
-      RegStatus:       reg_sel = SEL_STATUS;
-      RegMemBaseLo:    reg_sel = SEL_MEM_BASE_LO;
-      RegMemBaseHi:    reg_sel = SEL_MEM_BASE_HI;
-      RegMemMaskLo:    reg_sel = SEL_MEM_MASK_LO;
-      RegMemMaskHi:    reg_sel = SEL_MEM_MASK_HI;
-      RegObjBaseLo:    reg_sel = SEL_OBJ_BASE_LO;
-      RegObjBaseHi:    reg_sel = SEL_OBJ_BASE_HI;
-      RegQuota:        reg_sel = SEL_QUOTA;
-      RegTickDiv:      reg_sel = SEL_TICK_DIV;
-      RegEccInject: reg_sel = SEL_PARITY_INJECT;
-      RegErrInfo:      reg_sel = SEL_ERR_INFO;
-      RegErrAddrLo:    reg_sel = SEL_ERR_ADDR_LO;
-      RegErrAddrHi:    reg_sel = SEL_ERR_ADDR_HI;
-      RegErrCount:     reg_sel = SEL_ERR_COUNT;
-      RegIrqStatus:    reg_sel = SEL_IRQ_STATUS;
-      RegIrqEnable:    reg_sel = SEL_IRQ_ENABLE;
+      RegId:        reg_sel = SEL_ID;
+      RegConfig:    reg_sel = SEL_CONFIG;
+      RegCtrl:      reg_sel = SEL_CTRL;
+      RegStatus:    reg_sel = SEL_STATUS;
+      RegMemBaseLo: reg_sel = SEL_MEM_BASE_LO;
+      RegMemBaseHi: reg_sel = SEL_MEM_BASE_HI;
+      RegMemMaskLo: reg_sel = SEL_MEM_MASK_LO;
+      RegMemMaskHi: reg_sel = SEL_MEM_MASK_HI;
+      RegObjBaseLo: reg_sel = SEL_OBJ_BASE_LO;
+      RegObjBaseHi: reg_sel = SEL_OBJ_BASE_HI;
+      RegQuota:     reg_sel = SEL_QUOTA;
+      RegTickDiv:   reg_sel = SEL_TICK_DIV;
+      RegErrInfo:   reg_sel = SEL_ERR_INFO;
+      RegErrAddrLo: reg_sel = SEL_ERR_ADDR_LO;
+      RegErrAddrHi: reg_sel = SEL_ERR_ADDR_HI;
+      RegErrCount:  reg_sel = SEL_ERR_COUNT;
+      RegIrqStatus: reg_sel = SEL_IRQ_STATUS;
+      RegIrqEnable: reg_sel = SEL_IRQ_ENABLE;
       default: begin
         for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
           if (apb_i.paddr == RegThreshPend0 + ApbAddrWidth'(4 * k)) begin
@@ -295,13 +314,16 @@ module asu_csr
         if (domain_hit) begin
           reg_sel = SEL_DOMAIN;
         end
+        if (ecc_hit) begin
+          reg_sel = SEL_ECC;
+        end
       end
     endcase
   end
 
   assign read_only = reg_sel inside {SEL_ID, SEL_CONFIG, SEL_STATUS, SEL_ERR_ADDR_LO,
                                      SEL_ERR_ADDR_HI} || (reg_sel == SEL_LINK && link_read_only) ||
-      (reg_sel == SEL_DOMAIN && domain_read_only);
+      (reg_sel == SEL_DOMAIN && domain_read_only) || (reg_sel == SEL_ECC && ecc_read_only);
 
   assign apb_error = (reg_sel == SEL_NONE) || (apb_i.pwrite && (read_only || obj_refused));
 
@@ -321,7 +343,7 @@ module asu_csr
   assign write_data = (read_data & ~write_mask) | (apb_i.pwdata & write_mask);
 
   // Read data
-  assign irq_status = {thresh_domain_pend, 1'b0, irq_domain_q, |thresh_pend_q, irq_error_q};
+  assign irq_status = {thresh_domain_pend, corrected, irq_domain_q, |thresh_pend_q, irq_error_q};
 
   always_comb begin
     for (int unsigned k = 0; k < NumThreshPendRegs; k++) begin
@@ -346,30 +368,30 @@ module asu_csr
 
     read_data         = '0;
     case (reg_sel)
-      SEL_ID:            read_data = AsuIdValue;
-      SEL_CONFIG:        read_data = ConfigValue;
-      SEL_CTRL:          read_data[0] = flush_busy_i;
-      SEL_STATUS:        read_data = status;
-      SEL_MEM_BASE_LO:   read_data[31:LineOffsetWidth] = mem_base_q[31:LineOffsetWidth];
-      SEL_MEM_BASE_HI:   read_data[AddrHiWidth-1:0] = mem_base_q[AddrWidth-1:32];
-      SEL_MEM_MASK_LO:   read_data[31:LineOffsetWidth] = mem_mask_q[31:LineOffsetWidth];
-      SEL_MEM_MASK_HI:   read_data[AddrHiWidth-1:0] = mem_mask_q[AddrWidth-1:32];
-      SEL_OBJ_BASE_LO:   read_data[31:ObjWindowOffsetWidth] = obj_base_q[31:ObjWindowOffsetWidth];
-      SEL_OBJ_BASE_HI:   read_data[AddrHiWidth-1:0] = obj_base_q[AddrWidth-1:32];
-      SEL_QUOTA:         read_data[QuotaWidth-1:0] = quota_q;
-      SEL_TICK_DIV:      read_data[TickDivWidth-1:0] = tick_div_q;
-      SEL_PARITY_INJECT: read_data[0] = parity_inject_q;
-      SEL_ERR_INFO:      read_data = err_info;
-      SEL_ERR_ADDR_LO:   read_data = err_event_q.addr[31:0];
-      SEL_ERR_ADDR_HI:   read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
-      SEL_ERR_COUNT:     read_data[ErrCountWidth-1:0] = err_count_q;
-      SEL_IRQ_STATUS:    read_data[$bits(irq_status_t)-1:0] = irq_status;
-      SEL_IRQ_ENABLE:    read_data[NumIrqEnables-1:0] = irq_enable_q;
-      SEL_OBJ:           read_data = obj_read_data;
-      SEL_THRESH_PEND:   read_data = thresh_pend_words[thresh_index];
-      SEL_LINK:          read_data = link_read_data;
-      SEL_DOMAIN:        read_data = domain_read_data;
-      default:           read_data = '0;
+      SEL_ID:          read_data = AsuIdValue;
+      SEL_CONFIG:      read_data = ConfigValue;
+      SEL_CTRL:        read_data[0] = flush_busy_i;
+      SEL_STATUS:      read_data = status;
+      SEL_MEM_BASE_LO: read_data[31:LineOffsetWidth] = mem_base_q[31:LineOffsetWidth];
+      SEL_MEM_BASE_HI: read_data[AddrHiWidth-1:0] = mem_base_q[AddrWidth-1:32];
+      SEL_MEM_MASK_LO: read_data[31:LineOffsetWidth] = mem_mask_q[31:LineOffsetWidth];
+      SEL_MEM_MASK_HI: read_data[AddrHiWidth-1:0] = mem_mask_q[AddrWidth-1:32];
+      SEL_OBJ_BASE_LO: read_data[31:ObjWindowOffsetWidth] = obj_base_q[31:ObjWindowOffsetWidth];
+      SEL_OBJ_BASE_HI: read_data[AddrHiWidth-1:0] = obj_base_q[AddrWidth-1:32];
+      SEL_QUOTA:       read_data[QuotaWidth-1:0] = quota_q;
+      SEL_TICK_DIV:    read_data[TickDivWidth-1:0] = tick_div_q;
+      SEL_ERR_INFO:    read_data = err_info;
+      SEL_ERR_ADDR_LO: read_data = err_event_q.addr[31:0];
+      SEL_ERR_ADDR_HI: read_data[AddrHiWidth-1:0] = err_event_q.addr[AddrWidth-1:32];
+      SEL_ERR_COUNT:   read_data[ErrCountWidth-1:0] = err_count_q;
+      SEL_IRQ_STATUS:  read_data[$bits(irq_status_t)-1:0] = irq_status;
+      SEL_IRQ_ENABLE:  read_data[IrqCorrected:0] = {corrected_enable, irq_enable_q};
+      SEL_OBJ:         read_data = obj_read_data;
+      SEL_THRESH_PEND: read_data = thresh_pend_words[thresh_index];
+      SEL_LINK:        read_data = link_read_data;
+      SEL_DOMAIN:      read_data = domain_read_data;
+      SEL_ECC:         read_data = ecc_read_data;
+      default:         read_data = '0;
     endcase
   end
 
@@ -437,19 +459,6 @@ module asu_csr
   assign cfg_o.quota    = quota_q;
   assign cfg_o.tick_div = tick_div_q;
 
-  // Parity injection, a software write wins over the engine's clear
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parity_inject_q <= 1'b0;
-    end else if (write_en && reg_sel == SEL_PARITY_INJECT) begin
-      parity_inject_q <= write_data[0];
-    end else if (parity_inject_done_i) begin
-      parity_inject_q <= 1'b0;
-    end
-  end
-
-  assign parity_inject_o = parity_inject_q;
-
   // Link registers
   asu_csr_link u_link (
       .clk_i                   (clk_i),
@@ -492,11 +501,45 @@ module asu_csr
       .busy_o         (obj_busy),
       .finish_o       (obj_finish),
       .load_o         (obj_load),
-      .obj_cmd_valid_o(obj_cmd_valid_o),
-      .obj_cmd_ready_i(obj_cmd_ready_i),
-      .obj_cmd_o      (obj_cmd_o),
-      .obj_cmd_done_i (obj_cmd_done_i),
+      .obj_cmd_valid_o(command_valid),
+      .obj_cmd_ready_i(command_ready),
+      .obj_cmd_o      (command),
+      .obj_cmd_done_i (command_done),
       .obj_cmd_state_i(obj_cmd_state_i)
+  );
+
+  // ECC registers, patrol scrub and the command port
+  asu_csr_ecc u_ecc (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .addr_i                  (apb_i.paddr),
+      .wdata_i                 (apb_i.pwdata),
+      .strb_i                  (apb_i.pstrb),
+      .write_i                 (write_en && reg_sel == SEL_ECC),
+      .hit_o                   (ecc_hit),
+      .read_only_o             (ecc_read_only),
+      .read_data_o             (ecc_read_data),
+      .corrected_clear_i       (irq_corrected_clear),
+      .corrected_enable_write_i(write_en && reg_sel == SEL_IRQ_ENABLE),
+      .corrected_enable_i      (write_data[IrqCorrected]),
+      .corrected_o             (corrected),
+      .corrected_enable_o      (corrected_enable),
+      .corrected_line_next_o   (corrected_line_next),
+      .tick_i                  (tick_q),
+      .command_valid_i         (command_valid),
+      .command_busy_i          (obj_busy),
+      .command_i               (command),
+      .command_ready_o         (command_ready),
+      .command_done_o          (command_done),
+      .obj_cmd_valid_o         (obj_cmd_valid_o),
+      .obj_cmd_ready_i         (obj_cmd_ready_i),
+      .obj_cmd_o               (obj_cmd_o),
+      .obj_cmd_done_i          (obj_cmd_done_i),
+      .inject_arm_o            (inject_arm_o),
+      .inject_o                (inject_o),
+      .inject_done_i           (inject_done_i),
+      .corrected_valid_i       (corrected_valid_i),
+      .corrected_obj_i         (corrected_obj_i)
   );
 
   // Monitor tick. The count restarts on every TICK_DIV write, and a divider of
@@ -585,6 +628,8 @@ module asu_csr
   assign irq_domain_clear = write_en && reg_sel == SEL_IRQ_STATUS && apb_i.pstrb[0] &&
       apb_i.pwdata[IrqDomain];
   assign irq_domain_d = dom_err_valid_i | (irq_domain_q & ~irq_domain_clear);
+  assign irq_corrected_clear = write_en && reg_sel == SEL_IRQ_STATUS && apb_i.pstrb[0] &&
+      apb_i.pwdata[IrqStatusCorrected];
 
   always_comb begin
     irq_enable_d = irq_enable_q;
@@ -605,7 +650,7 @@ module asu_csr
     end
   end
 
-  assign thresh_moved = obj_bits_t'(obj_cmd_moved_i) << obj_cmd_o.obj;
+  assign thresh_moved = obj_bits_t'(obj_cmd_moved_i) << command.obj;
 
   always_comb begin
     thresh_clear = '0;
@@ -618,7 +663,7 @@ module asu_csr
 
   // Interrupt lines
   assign irq_error_out_d = (irq_error_d & irq_enable_d[IrqError]) |
-      (irq_domain_d & irq_enable_d[IrqDomain]);
+      (irq_domain_d & irq_enable_d[IrqDomain]) | corrected_line_next;
   assign thresh_enable_d = {
     irq_enable_d[NumIrqEnables-1:IrqThresholdOthers], irq_enable_d[IrqThreshold]
   };
@@ -726,15 +771,15 @@ module asu_csr
   };
 
   logic move_crossing;
-  assign move_crossing = obj_cmd_moved_i && thresh_valid_i && thresh_obj_i == obj_cmd_o.obj;
+  assign move_crossing = obj_cmd_moved_i && thresh_valid_i && thresh_obj_i == command.obj;
 
   logic error_line;
   assign error_line = (irq_error_q && irq_enable_q[IrqError]) ||
-      (irq_domain_q && irq_enable_q[IrqDomain]);
+      (irq_domain_q && irq_enable_q[IrqDomain]) || (corrected && corrected_enable);
 
   `ASU_ASSERT_NEVER(ErrDomainLogged_A, err_domain_seen)
-  `ASU_ASSERT(MoveWithWriteDone_A, obj_cmd_moved_i |-> obj_finish && obj_cmd_o.write)
-  `ASU_ASSERT(CrossingBeforeMove_A, move_crossing |-> thresh_domain_i != obj_cmd_o.domain)
+  `ASU_ASSERT(MoveWithWriteDone_A, obj_cmd_moved_i |-> obj_finish && command.write)
+  `ASU_ASSERT(CrossingBeforeMove_A, move_crossing |-> thresh_domain_i != command.domain)
   `ASU_ASSERT_NEVER(ThresholdLineWithoutEnable_A, |(irq_threshold_o & ~thresh_enable_q))
   `ASU_ASSERT_NEVER(ThresholdLineWithoutPending_A, |(irq_threshold_o & ~thresh_domain_pend))
   `ASU_ASSERT(ErrorLine_A, irq_error_o == error_line)
@@ -743,7 +788,6 @@ module asu_csr
   `ASU_COVER(ErrCountSaturated_C, err_count_q == '1 && err_any)
   `ASU_COVER(CaptureOnClear_C, err_info_clear && err_any)
   `ASU_COVER(ThresholdSetAndClear_C, |(thresh_set & thresh_clear))
-  `ASU_COVER(ParityWriteAndDone_C, parity_inject_done_i && write_en && reg_sel == SEL_PARITY_INJECT)
   `ASU_COVER(DomainInterrupt_C, irq_error_o && !irq_error_q)
   `ASU_COVER(DomainSetAndClear_C, dom_err_valid_i && irq_domain_clear)
   `ASU_COVER(MoveClearsPending_C, |(thresh_moved & thresh_pend_q))

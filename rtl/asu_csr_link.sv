@@ -231,8 +231,8 @@ module asu_csr_link
   `ASU_COVER(LinkWriteRefused_C, link_cfg_write_done_i && link_cfg_write_refused_i)
   `ASU_COVER(LinkWritePartial_C, link_cfg_write_done_i && apb_i.pstrb != '1 && apb_i.pstrb != '0)
   `ASU_COVER(LinkWriteOverAbort_C, write_q && !apb_i.pstrb[0] && $fell(link_reg_cfg_i.enable))
-  `ASU_COVER(LinkWriteWaitsForAbort_C,
-             link_cfg_write_o && $past(link_cfg_write_o) && !link_cfg_write_done_i)
+  `ASU_COVER(LinkWriteWaitsForAbort_C, link_cfg_write_o && $past(link_cfg_write_o)
+             && !link_cfg_write_done_i)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

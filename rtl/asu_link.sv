@@ -414,6 +414,15 @@ module asu_link
     end
   end
 
+  // The object base goes through a flop of ours, as the log does, so that
+  // err_o comes from flops. Otherwise the base would run from the register
+  // block through this unit straight back into its error log.
+  logic [AddrWidth-ObjWindowOffsetWidth-1:0] obj_window_q;
+
+  always_ff @(posedge clk_i) begin
+    obj_window_q <= cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth];
+  end
+
   always_comb begin
     for (int unsigned port = 0; port < NumLogPorts; port++) begin
       err_o[port].source = '0;
@@ -421,9 +430,7 @@ module asu_link
         err_o[port].code = ERR_ABORT;
         err_o[port].tag = '0;
         err_o[port].addr = {
-          cfg_i.obj_base[AddrWidth-1:ObjWindowOffsetWidth],
-          obj_window_idx_t'(log_q[port].message.barrier),
-          ObjOffsetWidth'(0)
+          obj_window_q, obj_window_idx_t'(log_q[port].message.barrier), ObjOffsetWidth'(0)
         };
       end else begin
         err_o[port].code = ERR_LINK;

@@ -458,10 +458,11 @@ package asu_pkg;
     record_bit_t bit_b;
   } ecc_inject_t;
 
-  // One object record as stored in a 128-bit word of the SRAM macro
+  // One object record as stored in a 128-bit word of the SRAM macro. The
+  // fields below the check bits are the code's data bits, domain first.
   typedef struct packed {
-    logic [1:0] parity;
-    logic [1:0] reserved;
+    logic [RecordUnusedWidth-1:0] unused;
+    ecc_check_t check;
     domain_t domain;
     logic held;
     obj_mode_e mode;

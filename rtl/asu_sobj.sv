@@ -1,7 +1,7 @@
 // Object engine for the credit, flag, barrier and ring objects, which live in
 // one single-port SRAM. An operation is granted and reads its record, checks
-// parity and looks up the head waiter in the registered read stage, computes,
-// and writes the record back. The port alternates read and write slots, so one
+// its ECC and looks up the head waiter in the registered read stage, computes,
+// and writes the record back with fresh check bits. The port alternates read and write slots, so one
 // operation completes every two cycles. A post that frees more than one waiter
 // is followed by continuation passes of its object, and no other operation on
 // that object is accepted until the last pass has run. Barriers combined
@@ -58,16 +58,19 @@ module asu_sobj
     output core_rsp_t wake_o,
 
     // Register block
-    input  logic       parity_inject_i,
-    output logic       parity_inject_done_o,
-    output logic       thresh_valid_o,
-    output obj_idx_t   thresh_obj_o,
-    output domain_t    thresh_domain_o,
-    output logic       cmd_moved_o,
-    output logic       init_busy_o,
-    output logic       err_valid_o,
-    output err_event_t err_o,
-    output logic       idle_o,
+    input  logic        inject_arm_i,
+    input  ecc_inject_t inject_i,
+    output logic        inject_done_o,
+    output logic        corrected_valid_o,
+    output obj_idx_t    corrected_obj_o,
+    output logic        thresh_valid_o,
+    output obj_idx_t    thresh_obj_o,
+    output domain_t     thresh_domain_o,
+    output logic        cmd_moved_o,
+    output logic        init_busy_o,
+    output logic        err_valid_o,
+    output err_event_t  err_o,
+    output logic        idle_o,
 
     // Software domains
     input  domain_cfg_t                  dom_cfg_i,
@@ -76,8 +79,6 @@ module asu_sobj
     output domain_t                      dom_err_domain_o
 );
 
-  localparam int unsigned RecordWidth = $bits(obj_record_t);
-  localparam int unsigned PayloadWidth = RecordWidth - 2;
   localparam int unsigned ContinuationDepth = 4;
   localparam int unsigned RspDepth = 2;
   localparam int unsigned SegmentDepth = 4;
@@ -100,40 +101,19 @@ module asu_sobj
   typedef logic [ContinuationCountWidth-1:0] continuation_count_t;
   typedef logic [RspFillWidth-1:0] rsp_fill_t;
 
-  // Two parity bits, one over each half of the record
-  function automatic logic [1:0] record_parity(input logic [PayloadWidth-1:0] payload);
-    return {^payload[PayloadWidth-1:PayloadWidth/2], ^payload[PayloadWidth/2-1:0]};
-  endfunction
+  // Record SRAM. The operation granted reads it, and the write stage writes
+  // it in the next cycle.
+  logic                             sweep;
+  logic       [RecordWordWidth-1:0] ram_rdata;
+  logic                             write_inject;
+  ecc_class_e                       write_inject_class;
+  domain_t                          write_inject_domain;
 
-  // Reset sweep, one record every other cycle
-  logic     sweep_q;
-  logic     sweep_phase_q;
-  obj_idx_t sweep_idx_q;
-  logic     sweep_write;
+  assign init_busy_o = sweep;
 
-  assign sweep_write = sweep_q && !sweep_phase_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q       <= 1'b1;
-      sweep_phase_q <= 1'b0;
-      sweep_idx_q   <= '0;
-    end else if (sweep_q) begin
-      sweep_phase_q <= !sweep_phase_q;
-      if (sweep_write) begin
-        sweep_idx_q <= sweep_idx_q + 1'b1;
-        if (sweep_idx_q == obj_idx_t'(NumObjects - 1)) begin
-          sweep_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign init_busy_o = sweep_q;
-
-  // Pipeline registers
-  logic                                        s1_valid_q;
-  sobj_op_t                                    s1_op_q;
+  // Pipeline registers, and the read stage's operation
+  logic                                        read_valid;
+  sobj_op_t                                    read_op;
   logic                                        s2_valid_q;
   sobj_op_t                                    s2_op_q;
   sobj_decision_t                              s2_decision_q;
@@ -141,10 +121,10 @@ module asu_sobj
   logic                                        s3_valid_q;
   obj_idx_t                                    s3_obj_q;
   obj_record_t                                 s3_record_q;
-  logic                                        s3_inject_q;
   logic                                        s3_continuation_q;
   logic                                        s2_combined_q;
   logic                                        s2_kept_q;
+  logic                                        s2_corrected_q;
 
   // Continuation queue
   obj_idx_t                                    continuation_head;
@@ -154,22 +134,11 @@ module asu_sobj
   logic                                        continuation_pop;
 
   // Room in the response and segment queues
-  rsp_fill_t                                   rsp_fill;
-  logic                                        rsp_push;
-  logic                                        rsp_pop;
-  logic                                        rsp_full;
-  logic                                        rsp_empty;
-  core_rsp_t                                   rsp_in;
+  rsp_fill_t                                   rsp_room;
   logic                [SegmentCountWidth-1:0] segment_room;
 
   // Arbitrate and read
   logic                                        s2_core;
-  sobj_op_e                                    core_opcode;
-  sobj_op_t                                    core_op;
-  sobj_op_t                                    doorbell_op;
-  sobj_op_t                                    cmd_op;
-  sobj_op_t                                    continuation_op;
-  sobj_op_t                                    link_op;
   sobj_op_t                                    grant_op;
   logic                                        slot;
   logic                                        segment_ok;
@@ -192,69 +161,14 @@ module asu_sobj
   logic                                        grant;
   sobj_src_e                                   grant_src;
 
-  // Opcode map of the core port
-  always_comb begin
-    case (core_req_i.op)
-      OP_OBJ_POST:     core_opcode = SOP_POST;
-      OP_OBJ_TAKE:     core_opcode = SOP_TAKE;
-      OP_OBJ_TRY_TAKE: core_opcode = SOP_TRY_TAKE;
-      OP_OBJ_SET:      core_opcode = SOP_SET;
-      OP_OBJ_CLEAR:    core_opcode = SOP_CLEAR;
-      OP_OBJ_WAIT:     core_opcode = SOP_WAIT;
-      OP_OBJ_ARRIVE:   core_opcode = SOP_ARRIVE;
-      OP_OBJ_READ:     core_opcode = SOP_READ;
-      default:         core_opcode = SOP_INVALID;
-    endcase
-  end
-
-  always_comb begin
-    core_op             = '0;
-    core_op.op          = core_opcode;
-    core_op.src         = SOBJ_SRC_CORE;
-    core_op.obj         = core_req_i.obj;
-    core_op.amount      = core_req_i.amount;
-    core_op.source      = core_req_i.source;
-    core_op.tag         = core_req_i.tag;
-    core_op.domain      = core_req_i.domain;
-
-    doorbell_op         = '0;
-    doorbell_op.op      = dbl_req_i.read ? SOP_DBL_READ : SOP_DBL_WRITE;
-    doorbell_op.src     = SOBJ_SRC_DBL;
-    doorbell_op.obj     = dbl_req_i.obj;
-    doorbell_op.amount  = dbl_req_i.data;
-    doorbell_op.domain  = dbl_req_i.domain;
-
-    cmd_op              = '0;
-    cmd_op.op           = cmd_i.write ? SOP_CMD_WRITE : SOP_CMD_READ;
-    cmd_op.src          = SOBJ_SRC_CMD;
-    cmd_op.obj          = cmd_i.obj;
-    cmd_op.amount       = cmd_i.count;
-    cmd_op.domain       = cmd_i.domain;
-    cmd_op.mode         = cmd_i.mode;
-    cmd_op.limit        = cmd_i.limit;
-    cmd_op.threshold    = cmd_i.threshold;
-    cmd_op.head         = cmd_i.head;
-
-    continuation_op     = '0;
-    continuation_op.op  = SOP_CONT;
-    continuation_op.src = SOBJ_SRC_CONT;
-    continuation_op.obj = chain ? s2_op_q.obj : continuation_head;
-
-    link_op             = '0;
-    link_op.op          = (link_op_i.kind == LINK_OP_RELEASE) ? SOP_LINK_RELEASE : SOP_LINK_ABORT;
-    link_op.src         = SOBJ_SRC_LINK;
-    link_op.obj         = obj_idx_t'(link_op_i.barrier);
-    link_op.amount      = count_t'(link_op_i.generation);
-  end
-
   assign s2_core = s2_op_q.src == SOBJ_SRC_CORE;
 
   // The queue room covers the operation in the compute stage, whose pushes
   // land before this grant reaches that stage.
-  assign slot = !sweep_q && !s1_valid_q && !s3_valid_q;
+  assign slot = !sweep && !read_valid && !s3_valid_q;
   assign segment_ok = segment_room > SegmentCountWidth'(s2_valid_q);
   assign continuation_ok = continuation_room > continuation_count_t'(s2_valid_q);
-  assign rsp_ok = (rsp_fill_t'(RspDepth) - rsp_fill) > rsp_fill_t'(s2_valid_q && s2_core);
+  assign rsp_ok = rsp_room > rsp_fill_t'(s2_valid_q && s2_core);
 
   // A post or pass whose head fits, with a second waiter behind it, owes a
   // continuation pass. A post owes one even when it turns out to fail or to
@@ -279,152 +193,122 @@ module asu_sobj
   asu_sobj_arb #(
       .MaxStreak(MaxStreak)
   ) u_arb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .slot_i        (slot),
-      .link_i        (link_req),
-      .continuation_i(continuation_req),
-      .doorbell_i    (doorbell_req),
-      .core_i        (core_req),
-      .cmd_i         (cmd_req),
-      .grant_o       (grant),
-      .grant_src_o   (grant_src)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slot_i               (slot),
+      .link_i               (link_req),
+      .continuation_i       (continuation_req),
+      .doorbell_i           (doorbell_req),
+      .core_i               (core_req),
+      .cmd_i                (cmd_req),
+      .core_req_i           (core_req_i),
+      .dbl_req_i            (dbl_req_i),
+      .cmd_req_i            (cmd_i),
+      .link_req_i           (link_op_i),
+      .continuation_object_i(chain ? s2_op_q.obj : continuation_head),
+      .grant_o              (grant),
+      .grant_src_o          (grant_src),
+      .grant_op_o           (grant_op)
   );
-
-  always_comb begin
-    case (grant_src)
-      SOBJ_SRC_CONT: grant_op = continuation_op;
-      SOBJ_SRC_DBL:  grant_op = doorbell_op;
-      SOBJ_SRC_CMD:  grant_op = cmd_op;
-      SOBJ_SRC_LINK: grant_op = link_op;
-      default:       grant_op = core_op;
-    endcase
-  end
 
   assign chained = grant && (grant_src == SOBJ_SRC_CONT) && chain;
   assign continuation_pop = grant && (grant_src == SOBJ_SRC_CONT) && !chain;
 
-  // Record SRAM
-  logic        [RecordWidth-1:0] ram_wdata;
-  logic        [RecordWidth-1:0] ram_rdata;
-  obj_idx_t                      ram_addr;
-  obj_record_t                   write_record;
-
-  always_comb begin
-    write_record        = s3_record_q;
-    write_record.parity = record_parity(s3_record_q[PayloadWidth-1:0]) ^ {1'b0, s3_inject_q};
-  end
-
-  assign ram_addr  = sweep_write ? sweep_idx_q : (s3_valid_q ? s3_obj_q : grant_op.obj);
-  assign ram_wdata = sweep_write ? '0 : write_record;
-
-  asu_ram_sp #(
-      .Depth(NumObjects),
-      .Width(RecordWidth)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sweep_write || s3_valid_q || grant),
-      .we_i   (sweep_write || s3_valid_q),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+  asu_sobj_ram u_ram (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sweep_o              (sweep),
+      .read_i               (grant),
+      .read_object_i        (grant_op.obj),
+      .compute_valid_i      (s2_valid_q),
+      .write_valid_i        (s3_valid_q),
+      .write_object_i       (s3_obj_q),
+      .write_data_i         (s3_record_q[RecordDataWidth-1:0]),
+      .inject_arm_i         (inject_arm_i),
+      .inject_i             (inject_i),
+      .write_inject_o       (write_inject),
+      .write_inject_class_o (write_inject_class),
+      .write_inject_domain_o(write_inject_domain),
+      .rdata_o              (ram_rdata)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= grant;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant) begin
-      s1_op_q <= grant_op;
-    end
-  end
-
-  // Registered read. The record written in this cycle is newer than the
-  // SRAM data, and its parity is good unless it carries the injection.
-  obj_record_t    sram_record;
-  obj_record_t    record;
-  logic           bypass_q;
-  logic           sram_parity_error;
-  logic           parity_error;
-  logic           squash;
+  // Registered read
+  logic           read_bypass;
+  logic           read_hold;
   logic           accept;
-  count_t         head_amount;
-  waiter_idx_t    head_next;
+  logic           load;
+  logic           advance;
+  logic           corrected;
+  waiter_idx_t    read_head;
+  waiter_idx_t    flop_head;
   count_t         read_amount;
   waiter_idx_t    read_next;
-  count_t         write_amount;
-  waiter_idx_t    write_next;
+  count_t         flop_amount;
+  waiter_idx_t    flop_next;
   sobj_decision_t decision;
+  obj_record_t    record;
   logic           combined;
   logic           kept;
 
-  // The bypass select is decided at the grant, where both objects are
-  // known, because it fans out to the whole record and the head lookup.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_q <= 1'b0;
-    end else begin
-      bypass_q <= grant && s2_valid_q && (s2_op_q.obj == grant_op.obj);
-    end
-  end
+  asu_sobj_read u_read (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .grant_i              (grant),
+      .grant_op_i           (grant_op),
+      .compute_valid_i      (s2_valid_q),
+      .compute_object_i     (s2_op_q.obj),
+      .ram_rdata_i          (ram_rdata),
+      .write_record_i       (s3_record_q),
+      .write_continuation_i (s3_continuation_q),
+      .write_inject_i       (write_inject),
+      .write_inject_class_i (write_inject_class),
+      .write_inject_domain_i(write_inject_domain),
+      .read_head_o          (read_head),
+      .read_amount_i        (read_amount),
+      .read_next_i          (read_next),
+      .flop_head_o          (flop_head),
+      .flop_amount_i        (flop_amount),
+      .flop_next_i          (flop_next),
+      .answer_owed_i        (answer_owed),
+      .valid_o              (read_valid),
+      .op_o                 (read_op),
+      .bypass_o             (read_bypass),
+      .hold_o               (read_hold),
+      .accept_o             (accept),
+      .load_o               (load),
+      .advance_o            (advance),
+      .corrected_o          (corrected),
+      .decision_o           (decision),
+      .record_o             (record)
+  );
 
-  assign sram_record = obj_record_t'(ram_rdata);
-  assign record = bypass_q ? s3_record_q : sram_record;
-  assign sram_parity_error = record_parity(sram_record[PayloadWidth-1:0]) != sram_record.parity;
-  assign parity_error = bypass_q ? s3_inject_q : sram_parity_error;
-  assign head_amount = bypass_q ? write_amount : read_amount;
-  assign head_next = bypass_q ? write_next : read_next;
-
-  // An operation that meets an unfinished post of its object is not
-  // accepted, and its port offers it again. So is a core operation granted
-  // just before the operation in the compute stage made a completer's
-  // answer owed.
-  assign squash = (bypass_q && s3_continuation_q && (s1_op_q.src != SOBJ_SRC_CONT)) ||
-      ((s1_op_q.src == SOBJ_SRC_CORE) && answer_owed);
-  assign accept = s1_valid_q && !squash;
-
-  assign core_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CORE);
-  assign dbl_ready_o = accept && (s1_op_q.src == SOBJ_SRC_DBL);
-  assign cmd_ready_o = accept && (s1_op_q.src == SOBJ_SRC_CMD);
-  assign link_ready_o = accept && (s1_op_q.src == SOBJ_SRC_LINK);
+  assign core_ready_o = accept && (read_op.src == SOBJ_SRC_CORE);
+  assign dbl_ready_o = accept && (read_op.src == SOBJ_SRC_DBL);
+  assign cmd_ready_o = accept && (read_op.src == SOBJ_SRC_CMD);
+  assign link_ready_o = accept && (read_op.src == SOBJ_SRC_LINK);
 
   // Entry enable and kept completer of the object. Only the compute stage
   // changes a completer, and it is empty while this stage is busy.
-  assign combined = kept_object(s1_op_q.obj) && combined_i[kept_idx_t'(s1_op_q.obj)];
+  assign combined = kept_object(read_op.obj) && combined_i[kept_idx_t'(read_op.obj)];
 
-  asu_sobj_decode u_decode (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .valid_i       (s1_valid_q),
-      .op_i          (s1_op_q),
-      .record_i      (record),
-      .parity_error_i(parity_error),
-      .head_amount_i (head_amount),
-      .head_next_i   (head_next),
-      .decision_o    (decision)
-  );
-
+  // A held operation loads these registers twice, and only the second load
+  // is valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= accept;
+      s2_valid_q <= advance;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s2_op_q       <= s1_op_q;
-      s2_decision_q <= decision;
-      s2_record_q   <= record;
-      s2_combined_q <= combined;
-      s2_kept_q     <= kept && kept_object(s1_op_q.obj);
+    if (load) begin
+      s2_op_q        <= read_op;
+      s2_decision_q  <= decision;
+      s2_record_q    <= record;
+      s2_combined_q  <= combined;
+      s2_kept_q      <= kept && kept_object(read_op.obj);
+      s2_corrected_q <= corrected;
     end
   end
 
@@ -516,12 +400,12 @@ module asu_sobj
   ) u_wait (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .read_head_i   (sram_record.head),
+      .read_head_i   (read_head),
       .read_amount_o (read_amount),
       .read_next_o   (read_next),
-      .write_head_i  (s3_record_q.head),
-      .write_amount_o(write_amount),
-      .write_next_o  (write_next),
+      .write_head_i  (flop_head),
+      .write_amount_o(flop_amount),
+      .write_next_o  (flop_next),
       .obj_i         (s2_op_q.obj),
       .req_i         (wait_req),
       .parked_any_o  (parked_any),
@@ -537,69 +421,41 @@ module asu_sobj
       .idle_o        (wait_idle)
   );
 
-  // Kept completers. Their answers wait in the completer registers, which
-  // hold every answer until the response queue has a place that no granted
-  // core operation has reserved, so no operation needs room for them.
-  core_rsp_t answer;
-  logic      answer_push;
-  logic      compute_push;
-  logic      s1_core;
+  // Core responses and kept completers. An answer waits in the completer
+  // registers until the response queue has a place that no granted core
+  // operation has reserved, so no operation needs room for it.
+  logic compute_push;
+  logic s1_core;
+
+  assign s1_core = read_valid && (read_op.src == SOBJ_SRC_CORE);
+  assign compute_push = s2_valid_q && exec_rsp_valid;
 
   asu_sobj_completer #(
-      .NumKept(NumKept)
+      .NumKept (NumKept),
+      .RspDepth(RspDepth)
   ) u_completer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lookup_i    (kept_idx_t'(s1_op_q.obj)),
-      .kept_o      (kept),
-      .object_i    (kept_idx_t'(s2_op_q.obj)),
-      .keep_i      (s2_valid_q && exec_keep),
-      .source_i    (s2_op_q.source),
-      .tag_i       (s2_op_q.tag),
-      .answer_i    (s2_valid_q && exec_answer),
-      .error_i     (exec_answer_error),
-      .generation_i(s2_record_q.generation),
-      .owed_o      (answer_owed),
-      .answer_o    (answer),
-      .take_i      (answer_push)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_i        (kept_idx_t'(read_op.obj)),
+      .kept_o          (kept),
+      .object_i        (kept_idx_t'(s2_op_q.obj)),
+      .keep_i          (s2_valid_q && exec_keep),
+      .source_i        (s2_op_q.source),
+      .tag_i           (s2_op_q.tag),
+      .answer_i        (s2_valid_q && exec_answer),
+      .error_i         (exec_answer_error),
+      .generation_i    (s2_record_q.generation),
+      .compute_push_i  (compute_push),
+      .compute_status_i(exec_rsp_status),
+      .compute_data_i  (exec_rsp_data),
+      .read_core_i     (s1_core),
+      .compute_core_i  (s2_valid_q && s2_core),
+      .owed_o          (answer_owed),
+      .room_o          (rsp_room),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_ready_i     (rsp_ready_i),
+      .rsp_o           (rsp_o)
   );
-
-  // Core responses. An answer goes in a cycle without a core response, and
-  // only with room left for the core operation in the read stage.
-  assign s1_core = s1_valid_q && (s1_op_q.src == SOBJ_SRC_CORE);
-  assign compute_push = s2_valid_q && exec_rsp_valid;
-  assign answer_push = answer_owed && !(s2_valid_q && s2_core) &&
-      ((rsp_fill_t'(RspDepth) - rsp_fill) > rsp_fill_t'(s1_core));
-  assign rsp_push = compute_push || answer_push;
-  assign rsp_pop = rsp_valid_o && rsp_ready_i;
-
-  always_comb begin
-    if (compute_push) begin
-      rsp_in.data   = exec_rsp_data;
-      rsp_in.status = exec_rsp_status;
-      rsp_in.source = s2_op_q.source;
-      rsp_in.tag    = s2_op_q.tag;
-    end else begin
-      rsp_in = answer;
-    end
-  end
-
-  asu_fifo #(
-      .Depth  (RspDepth),
-      .entry_t(core_rsp_t)
-  ) u_rsp (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rsp_push),
-      .data_i (rsp_in),
-      .full_o (rsp_full),
-      .pop_i  (rsp_pop),
-      .data_o (rsp_o),
-      .empty_o(rsp_empty),
-      .fill_o (rsp_fill)
-  );
-
-  assign rsp_valid_o = !rsp_empty;
 
   // Continuation queue. An owed pass that does not get the next slot, to the
   // streak limit or for want of segment room, is queued here. The operation
@@ -625,7 +481,7 @@ module asu_sobj
       .doorbell_blocked_o(doorbell_blocked),
       .command_object_i  (cmd_i.obj),
       .command_blocked_o (cmd_blocked),
-      .link_object_i     (link_op.obj),
+      .link_object_i     (obj_idx_t'(link_op_i.barrier)),
       .link_blocked_o    (link_blocked)
   );
 
@@ -644,9 +500,10 @@ module asu_sobj
   obj_state_t    cmd_state_q;
   logic          link_event_valid_q;
   link_event_t   link_event_q;
+  logic          corrected_valid_q;
   logic          abort_trigger;
 
-  // A parity error or a rewrite aborts a combined barrier. The link ignores
+  // An uncorrectable error or a rewrite aborts a combined barrier. The link ignores
   // the trigger when the object's entry is not enabled.
   assign abort_trigger = compute_kept_object &&
       (s2_decision_q.action inside {ACT_UNCORRECTABLE, ACT_CMD_WRITE});
@@ -654,7 +511,6 @@ module asu_sobj
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q           <= 1'b0;
-      s3_inject_q          <= 1'b0;
       s3_continuation_q    <= 1'b0;
       err_valid_q          <= 1'b0;
       threshold_valid_q    <= 1'b0;
@@ -662,9 +518,9 @@ module asu_sobj
       cmd_done_q           <= 1'b0;
       link_event_valid_q   <= 1'b0;
       domain_error_q       <= 1'b0;
+      corrected_valid_q    <= 1'b0;
     end else begin
       s3_valid_q           <= s2_valid_q;
-      s3_inject_q          <= s2_valid_q && parity_inject_i;
       s3_continuation_q    <= pass_owed;
       err_valid_q          <= s2_valid_q && exec_err_valid;
       threshold_valid_q    <= s2_valid_q && exec_threshold;
@@ -672,6 +528,7 @@ module asu_sobj
       cmd_done_q           <= s2_valid_q && (s2_op_q.src == SOBJ_SRC_CMD);
       link_event_valid_q   <= s2_valid_q && (exec_complete || abort_trigger);
       domain_error_q       <= s2_valid_q && exec_domain_error;
+      corrected_valid_q    <= s2_valid_q && s2_corrected_q;
     end
   end
 
@@ -688,7 +545,8 @@ module asu_sobj
       };
       threshold_obj_q <= s2_op_q.obj;
       threshold_domain_q <= s2_record_q.domain;
-      cmd_moved_q <= (s2_op_q.op == SOP_CMD_WRITE) && (s2_op_q.domain != s2_record_q.domain);
+      cmd_moved_q <= (s2_op_q.op == SOP_CMD_WRITE) &&
+          (s2_decision_q.record_bad || (s2_op_q.domain != s2_record_q.domain));
       domain_error_domain_q <= s2_op_q.domain;
       doorbell_rsp_q.fail <= exec_doorbell_fail;
       doorbell_rsp_q.data <= exec_doorbell_data;
@@ -699,21 +557,23 @@ module asu_sobj
     end
   end
 
-  assign err_valid_o          = err_valid_q;
-  assign err_o                = err_q;
-  assign thresh_valid_o       = threshold_valid_q;
-  assign thresh_obj_o         = threshold_obj_q;
-  assign thresh_domain_o      = threshold_domain_q;
-  assign cmd_moved_o          = cmd_done_q && cmd_moved_q;
-  assign dom_err_valid_o      = domain_error_q;
-  assign dom_err_domain_o     = domain_error_domain_q;
-  assign dbl_rsp_valid_o      = doorbell_rsp_valid_q;
-  assign dbl_rsp_o            = doorbell_rsp_q;
-  assign cmd_done_o           = cmd_done_q;
-  assign cmd_state_o          = cmd_state_q;
-  assign parity_inject_done_o = s3_inject_q;
-  assign link_event_valid_o   = link_event_valid_q;
-  assign link_event_o         = link_event_q;
+  assign err_valid_o        = err_valid_q;
+  assign err_o              = err_q;
+  assign thresh_valid_o     = threshold_valid_q;
+  assign thresh_obj_o       = threshold_obj_q;
+  assign thresh_domain_o    = threshold_domain_q;
+  assign cmd_moved_o        = cmd_done_q && cmd_moved_q;
+  assign dom_err_valid_o    = domain_error_q;
+  assign dom_err_domain_o   = domain_error_domain_q;
+  assign dbl_rsp_valid_o    = doorbell_rsp_valid_q;
+  assign dbl_rsp_o          = doorbell_rsp_q;
+  assign cmd_done_o         = cmd_done_q;
+  assign cmd_state_o        = cmd_state_q;
+  assign inject_done_o      = write_inject;
+  assign link_event_valid_o = link_event_valid_q;
+  assign link_event_o       = link_event_q;
+  assign corrected_valid_o  = corrected_valid_q;
+  assign corrected_obj_o    = s3_obj_q;
 
   // Only the object window base is needed, for error addresses, and only
   // the pool caps of the domain configuration
@@ -727,31 +587,26 @@ module asu_sobj
     assign unused_caps[d] = ^{dom_cfg_i.limit[d].tracker, dom_cfg_i.limit[d].monitor};
   end
 
-  assign idle_o = !sweep_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-      (continuation_count == '0) && !answer_owed && rsp_empty && wait_idle;
+  assign idle_o = !sweep && !read_valid && !s2_valid_q && !s3_valid_q &&
+      (continuation_count == '0) && !answer_owed && !rsp_valid_o && wait_idle;
 
   // Assertions
   `ASU_ASSERT_KNOWN(ReadyKnown_A, {core_ready_o, dbl_ready_o, cmd_ready_o, link_ready_o})
   `ASU_ASSERT_KNOWN(OutValidKnown_A, {rsp_valid_o, wake_valid_o, dbl_rsp_valid_o, cmd_done_o,
-                                      err_valid_o, thresh_valid_o, parity_inject_done_o,
-                                      link_event_valid_o})
+                                      err_valid_o, thresh_valid_o, inject_done_o,
+                                      link_event_valid_o, corrected_valid_o})
   `ASU_ASSERT_KNOWN(InValidKnown_A, {core_valid_i, dbl_valid_i, cmd_valid_i, link_valid_i,
                                      rsp_ready_i, wake_ready_i})
   `ASU_ASSERT_HANDSHAKE(CoreStable_A, core_valid_i, core_ready_o, core_req_i)
   `ASU_ASSERT_HANDSHAKE(DoorbellStable_A, dbl_valid_i, dbl_ready_o, dbl_req_i)
   `ASU_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
   `ASU_ASSERT_HANDSHAKE(LinkStable_A, link_valid_i, link_ready_o, link_op_i)
-  `ASU_ASSERT_HANDSHAKE(RspStable_A, rsp_valid_o, rsp_ready_i, rsp_o)
   `ASU_ASSERT(CoreReadyValid_A, core_ready_o |-> core_valid_i)
   `ASU_ASSERT(DoorbellReadyValid_A, dbl_ready_o |-> dbl_valid_i)
   `ASU_ASSERT(CmdReadyValid_A, cmd_ready_o |-> cmd_valid_i)
   `ASU_ASSERT(LinkReadyValid_A, link_ready_o |-> link_valid_i)
   `ASU_ASSERT_NEVER(ReadySweep_A,
-                    sweep_q && (core_ready_o || dbl_ready_o || cmd_ready_o || link_ready_o))
-  `ASU_ASSERT_NEVER(ReadInWriteSlot_A, grant && (s3_valid_q || sweep_write))
-  `ASU_ASSERT_NEVER(CoreOpcode_A, core_valid_i && (core_opcode == SOP_INVALID))
-  `ASU_ASSERT_NEVER(RspOverflow_A, rsp_push && rsp_full)
-  `ASU_ASSERT_NEVER(TwoResponses_A, compute_push && answer_push)
+                    sweep && (core_ready_o || dbl_ready_o || cmd_ready_o || link_ready_o))
   `ASU_ASSERT_NEVER(ResponseNotCore_A, compute_push && !s2_core)
   `ASU_ASSERT_NEVER(CoreMeetsAnswer_A, s2_valid_q && s2_core && $past(answer_owed))
 
@@ -774,8 +629,6 @@ module asu_sobj
   `ASU_ASSERT_NEVER(RingAboveSize_A, write_ring && (s3_record_q.count > count_t'(write_ring_size)))
   `ASU_ASSERT_NEVER(RingHeadPastSize_A, write_ring && (write_ring_head >= write_ring_size))
 
-  `ASU_COVER(AnswerWaits_C, answer_owed && !answer_push)
-  `ASU_COVER(AnswerBesideCore_C, answer_push && s1_core)
   `ASU_COVER(CoreSquashedForAnswer_C, s1_core && answer_owed)
   `ASU_COVER(LinkHeldByPass_C, link_valid_i && link_blocked)
   `ASU_COVER(ReleaseNoEffect_C, err_valid_o && (err_o.code == ERR_LINK))
@@ -785,37 +638,35 @@ module asu_sobj
   `ASU_COVER(QueuedPass_C, continuation_pop)
   `ASU_COVER(OwedPassQueued_C, continuation_push && !exec_continuation)
   `ASU_COVER(ContinuationHold_C, (core_valid_i && core_blocked) || (cmd_valid_i && cmd_blocked))
-  `ASU_COVER(Bypass_C, s1_valid_q && bypass_q)
-  `ASU_ASSERT(BypassSelect_A, s1_valid_q |-> bypass_q == (s3_valid_q && (s3_obj_q == s1_op_q.obj)))
-  `ASU_COVER(Squash_C, s1_valid_q && squash)
-  `ASU_COVER(PoolFullRetry_C, rsp_push && (rsp_in.status == ST_RETRY))
-  `ASU_COVER(ParityError_C, s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE))
+  `ASU_ASSERT(BypassSelect_A,
+              read_valid |-> read_bypass == (s3_valid_q && (s3_obj_q == read_op.obj)))
+  `ASU_COVER(Uncorrectable_C, s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE))
   `ASU_COVER(ThresholdCrossed_C, thresh_valid_o)
 
   // Domains. A core or doorbell operation of another domain writes its
-  // record back as it read it and leaves the pool alone. A parity rewrite
-  // keeps the domain bits, and only a command write changes them.
-  logic                       compute_foreign;
-  logic                       compute_moves;
-  logic                       compute_port;
-  logic                       compute_parity;
-  domain_t                    read_domain;
-  logic    [PayloadWidth-1:0] read_payload;
-  logic    [PayloadWidth-1:0] written_payload;
+  // record back as it read it and leaves the pool alone. An uncorrectable
+  // rewrite keeps the domain bits, and only a command write changes them.
+  logic         compute_foreign;
+  logic         compute_moves;
+  logic         compute_port;
+  logic         written_off;
+  domain_t      read_domain;
+  record_data_t read_payload;
+  record_data_t written_payload;
 
   assign compute_port = s2_op_q.src inside {SOBJ_SRC_CORE, SOBJ_SRC_DBL};
   assign compute_foreign = s2_valid_q && compute_port && (s2_op_q.domain != s2_record_q.domain) &&
       !s2_decision_q.record_bad;
   assign compute_moves = s2_valid_q && (s2_decision_q.action == ACT_CMD_WRITE) &&
       (s2_op_q.domain != s2_record_q.domain);
-  assign compute_parity = s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE);
+  assign written_off = s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE);
   assign read_domain = s2_record_q.domain;
-  assign read_payload = s2_record_q[PayloadWidth-1:0];
-  assign written_payload = s3_record_q[PayloadWidth-1:0];
+  assign read_payload = s2_record_q[RecordDataWidth-1:0];
+  assign written_payload = s3_record_q[RecordDataWidth-1:0];
 
   `ASU_ASSERT(ForeignUnchanged_A, compute_foreign |=> (written_payload == $past(read_payload)))
   `ASU_ASSERT_NEVER(ForeignPool_A, compute_foreign && ((wait_req.cmd != WAIT_NONE) || pass_owed))
-  `ASU_ASSERT(ParityKeepsDomain_A, compute_parity |=> s3_record_q.domain == $past(read_domain))
+  `ASU_ASSERT(WrittenOffDomain_A, written_off |=> s3_record_q.domain == $past(read_domain))
   `ASU_ASSERT_NEVER(
       DomainChanged_A,
       s2_valid_q && (exec_record.domain != read_domain) && (s2_decision_q.action != ACT_CMD_WRITE))
@@ -824,9 +675,30 @@ module asu_sobj
   `ASU_ASSERT_NEVER(DomainErrorLogged_A, dom_err_valid_o && err_valid_o)
   `ASU_ASSERT(MovedByWrite_A, cmd_moved_o |-> cmd_done_o)
   `ASU_COVER(MoveWithWaiters_C, compute_moves && parked_any)
-  `ASU_COVER(ParityInDomain_C,
-             s2_valid_q && (s2_decision_q.action == ACT_UNCORRECTABLE) && (s2_record_q.domain != '0))
+  `ASU_COVER(UncorrectableInDomain_C, written_off && (s2_record_q.domain != '0))
   `ASU_COVER(ThresholdInDomain_C, thresh_valid_o && (thresh_domain_o != '0))
+
+  // ECC. A scrub has no outcome but its ECC outcome, and an uncorrectable
+  // record met by a command write counts as a move.
+  logic compute_scrub;
+  logic compute_command_write;
+
+  assign compute_scrub = s2_valid_q && (s2_op_q.op == SOP_SCRUB);
+  assign compute_command_write = s2_valid_q && (s2_op_q.op == SOP_CMD_WRITE);
+
+  `ASU_ASSERT_NEVER(ScrubResponse_A, compute_scrub && compute_push)
+  `ASU_ASSERT_NEVER(ScrubList_A,
+                    compute_scrub && (wait_req.cmd != WAIT_NONE) && !s2_decision_q.record_bad)
+  `ASU_ASSERT_NEVER(ScrubLogged_A, compute_scrub && exec_err_valid && (exec_err_code != ERR_ECC))
+  `ASU_ASSERT_NEVER(CorrectedUncorrectable_A,
+                    s2_valid_q && s2_corrected_q && s2_decision_q.record_bad)
+  `ASU_ASSERT(UncorrectableWriteMoves_A,
+              (compute_command_write && s2_decision_q.record_bad) |=> cmd_moved_o)
+  `ASU_COVER(ScrubClean_C, compute_scrub && !s2_corrected_q && !s2_decision_q.record_bad)
+  `ASU_COVER(ScrubCorrected_C, compute_scrub && s2_corrected_q)
+  `ASU_COVER(ScrubUncorrectable_C, compute_scrub && s2_decision_q.record_bad)
+  `ASU_COVER(CommandWriteCorrected_C, compute_command_write && s2_corrected_q)
+  `ASU_COVER(CommandWriteUncorrectable_C, compute_command_write && s2_decision_q.record_bad)
 
 `ifndef SYNTHESIS
   asu_sobj_check #(
@@ -861,14 +733,15 @@ module asu_sobj
       .wake_ready_i    (wake_ready_i),
       .wait_idle_i     (wait_idle),
       .engine_idle_i   (idle_o),
-      .sweep_i         (sweep_q),
+      .sweep_i         (sweep),
       .core_req_i      (core_req),
       .cmd_req_i       (cmd_req),
       .link_req_i      (link_req),
       .grant_i         (grant),
       .grant_src_i     (grant_src),
-      .read_valid_i    (s1_valid_q),
-      .read_src_i      (s1_op_q.src)
+      .read_valid_i    (read_valid),
+      .read_src_i      (read_op.src),
+      .hold_i          (read_hold)
   );
 `endif
 

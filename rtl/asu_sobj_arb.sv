@@ -1,4 +1,4 @@
-// Port arbiter of the object engine.
+// Port arbiter of the object engine, which also forms the granted operation.
 // Link operations go first. Continuation passes and doorbells follow, but
 // after MaxStreak of them in a row while a core or APB operation waits, one
 // core or APB operation is served, alternating between the two.
@@ -22,8 +22,16 @@ module asu_sobj_arb
     input logic core_i,
     input logic cmd_i,
 
+    // Operations offered
+    input sobj_core_req_t core_req_i,
+    input sobj_dbl_req_t  dbl_req_i,
+    input obj_cmd_t       cmd_req_i,
+    input link_op_t       link_req_i,
+    input obj_idx_t       continuation_object_i,
+
     output logic      grant_o,
-    output sobj_src_e grant_src_o
+    output sobj_src_e grant_src_o,
+    output sobj_op_t  grant_op_o
 );
 
   localparam int unsigned StreakWidth = $clog2(MaxStreak + 1);
@@ -60,6 +68,65 @@ module asu_sobj_arb
   assign grant_o     = slot_i && (link_i || fast_any || slow_any);
   assign grant_src_o = src;
 
+  // Opcode map of the core port
+  sobj_op_e core_opcode;
+
+  always_comb begin
+    case (core_req_i.op)
+      OP_OBJ_POST:     core_opcode = SOP_POST;
+      OP_OBJ_TAKE:     core_opcode = SOP_TAKE;
+      OP_OBJ_TRY_TAKE: core_opcode = SOP_TRY_TAKE;
+      OP_OBJ_SET:      core_opcode = SOP_SET;
+      OP_OBJ_CLEAR:    core_opcode = SOP_CLEAR;
+      OP_OBJ_WAIT:     core_opcode = SOP_WAIT;
+      OP_OBJ_ARRIVE:   core_opcode = SOP_ARRIVE;
+      OP_OBJ_READ:     core_opcode = SOP_READ;
+      default:         core_opcode = SOP_INVALID;
+    endcase
+  end
+
+  // Granted operation
+  always_comb begin
+    grant_op_o     = '0;
+    grant_op_o.src = src;
+    case (src)
+      SOBJ_SRC_CONT: begin
+        grant_op_o.op  = SOP_CONT;
+        grant_op_o.obj = continuation_object_i;
+      end
+      SOBJ_SRC_DBL: begin
+        grant_op_o.op     = dbl_req_i.read ? SOP_DBL_READ : SOP_DBL_WRITE;
+        grant_op_o.obj    = dbl_req_i.obj;
+        grant_op_o.amount = dbl_req_i.data;
+        grant_op_o.domain = dbl_req_i.domain;
+      end
+      SOBJ_SRC_CMD: begin
+        grant_op_o.op        = cmd_req_i.scrub ? SOP_SCRUB :
+            (cmd_req_i.write ? SOP_CMD_WRITE : SOP_CMD_READ);
+        grant_op_o.obj = cmd_req_i.obj;
+        grant_op_o.amount = cmd_req_i.count;
+        grant_op_o.domain = cmd_req_i.domain;
+        grant_op_o.mode = cmd_req_i.mode;
+        grant_op_o.limit = cmd_req_i.limit;
+        grant_op_o.threshold = cmd_req_i.threshold;
+        grant_op_o.head = cmd_req_i.head;
+      end
+      SOBJ_SRC_LINK: begin
+        grant_op_o.op = (link_req_i.kind == LINK_OP_RELEASE) ? SOP_LINK_RELEASE : SOP_LINK_ABORT;
+        grant_op_o.obj = obj_idx_t'(link_req_i.barrier);
+        grant_op_o.amount = count_t'(link_req_i.generation);
+      end
+      default: begin
+        grant_op_o.op     = core_opcode;
+        grant_op_o.obj    = core_req_i.obj;
+        grant_op_o.amount = core_req_i.amount;
+        grant_op_o.source = core_req_i.source;
+        grant_op_o.tag    = core_req_i.tag;
+        grant_op_o.domain = core_req_i.domain;
+      end
+    endcase
+  end
+
   // Streak and turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,6 +147,7 @@ module asu_sobj_arb
   // Assertions
   `ASU_ASSERT_KNOWN(RequestKnown_A, {slot_i, link_i, continuation_i, doorbell_i, core_i, cmd_i})
   `ASU_ASSERT_NEVER(StreakBound_A, streak_q > streak_t'(MaxStreak))
+  `ASU_ASSERT_NEVER(CoreOpcode_A, core_i && (core_opcode == SOP_INVALID))
   `ASU_COVER(StreakLimit_C, grant_o && fast_any && slow_first)
   `ASU_COVER(AlternateCmd_C, grant_o && core_i && cmd_i && slow_first && pick_cmd)
   `ASU_COVER(AlternateCore_C, grant_o && core_i && cmd_i && slow_first && !pick_cmd)

@@ -57,7 +57,8 @@ module asu_sobj_check
     input logic      grant_i,
     input sobj_src_e grant_src_i,
     input logic      read_valid_i,
-    input sobj_src_e read_src_i
+    input sobj_src_e read_src_i,
+    input logic      hold_i
 );
 
   obj_idx_t object;
@@ -209,8 +210,9 @@ module asu_sobj_check
 
   // Port wait. A core or APB operation that asks the arbiter is granted
   // within 2 * MaxStreak + 1 cycles, or 4 * MaxStreak + 3 when the other one
-  // asks too. Cycles of the sweep and of link operations are not counted,
-  // and the count starts again in the cycle after a grant of the same port.
+  // asks too. Cycles of the sweep, of link operations and of a hold for a
+  // corrected record are not counted, and the count starts again in the
+  // cycle after a grant of the same port.
   localparam int unsigned WaitAlone = 2 * MaxStreak + 1;
   localparam int unsigned WaitShared = 4 * MaxStreak + 3;
 
@@ -222,7 +224,8 @@ module asu_sobj_check
   logic        core_wait_done;
   logic        cmd_wait_done;
 
-  assign wait_counted = !sweep_i && !link_req_i && !(read_valid_i && (read_src_i == SOBJ_SRC_LINK));
+  assign wait_counted = !sweep_i && !link_req_i && !(read_valid_i && (read_src_i == SOBJ_SRC_LINK)) &&
+      !hold_i;
   assign core_wait_done = !core_req_i || (grant_i && (grant_src_i == SOBJ_SRC_CORE)) ||
       (read_valid_i && (read_src_i == SOBJ_SRC_CORE));
   assign cmd_wait_done = !cmd_req_i || (grant_i && (grant_src_i == SOBJ_SRC_CMD)) ||

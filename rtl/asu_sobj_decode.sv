@@ -15,7 +15,7 @@ module asu_sobj_decode
 
     input sobj_op_t    op_i,
     input obj_record_t record_i,
-    input logic        parity_error_i,
+    input logic        uncorrectable_i,
     input count_t      head_amount_i,
     input waiter_idx_t head_next_i,
 
@@ -44,8 +44,8 @@ module asu_sobj_decode
 
   // Fields not needed here
   logic                    unused_fields;
-  assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.threshold, record_i.parity,
-                           record_i.reserved, record_i.list_valid, record_i.head, record_i.tail};
+  assign unused_fields = ^{op_i.obj, op_i.source, op_i.tag, op_i.threshold, record_i.unused,
+                           record_i.check, record_i.list_valid, record_i.head, record_i.tail};
 
   assign credit_like = (record_i.mode == MODE_CREDIT) || (record_i.mode == MODE_RING);
 
@@ -86,7 +86,7 @@ module asu_sobj_decode
   assign above_bound = (record_i.mode == MODE_RING) ?
       (op_i.amount > count_t'(record_i.limit[RingIdxWidth-1:0])) : (op_i.amount > record_i.limit);
 
-  // Operands do not wait for the parity check, which is on the SRAM path
+  // Operands do not wait for the ECC check, which is on the SRAM path
   // already. They only matter for the actions that use them.
   always_comb begin
     inc = '0;
@@ -114,7 +114,7 @@ module asu_sobj_decode
     decision_o.fail_code       = ERR_OBJ_MODE;
     decision_o.may_park        = op_i.src == SOBJ_SRC_CORE;
     decision_o.head_next       = head_next_i;
-    decision_o.record_bad      = parity_error_i;
+    decision_o.record_bad      = uncorrectable_i;
     decision_o.bound           = bound;
     decision_o.amount_invalid  = (op_i.amount == '0) || above_bound;
     decision_o.count_set       = record_i.count != '0;
@@ -122,8 +122,10 @@ module asu_sobj_decode
     decision_o.threshold_zero  = record_i.threshold == '0;
     decision_o.threshold_one   = record_i.threshold == count_t'(1);
 
-    if (parity_error_i && op_i.op != SOP_CMD_WRITE) begin
+    if (uncorrectable_i && op_i.op != SOP_CMD_WRITE) begin
       decision_o.action = ACT_UNCORRECTABLE;
+    end else if (op_i.op == SOP_SCRUB) begin
+      decision_o.action = ACT_SCRUB;
     end else if (foreign) begin
       decision_o.fail_code = ERR_DOMAIN;
     end else if (op_i.op == SOP_CMD_READ) begin
@@ -220,18 +222,19 @@ module asu_sobj_decode
   assign head_covered = ({1'b0, record_i.count} + {1'b0, inc}) >= {1'b0, head_amount_i};
 
   `ASU_ASSERT_KNOWN(ActionKnown_A, valid_i ? action : ACT_FAIL)
-  `ASU_ASSERT(ParityAction_A,
-              valid_i |-> (action == ACT_UNCORRECTABLE) == (parity_error_i && (op_i.op != SOP_CMD_WRITE)))
-  `ASU_ASSERT(RecordBad_A, valid_i |-> decision_o.record_bad == parity_error_i)
+  `ASU_ASSERT(
+      UncorrectableAction_A,
+      valid_i |-> (action == ACT_UNCORRECTABLE) == (uncorrectable_i && (op_i.op != SOP_CMD_WRITE)))
+  `ASU_ASSERT(RecordBad_A, valid_i |-> decision_o.record_bad == uncorrectable_i)
   `ASU_ASSERT(MayPark_A, valid_i |-> decision_o.may_park == (op_i.src == SOBJ_SRC_CORE))
   `ASU_ASSERT(
       ForeignAction_A,
-      (valid_i && foreign && !parity_error_i) |-> (action == ACT_FAIL) && (decision_o.fail_code == ERR_DOMAIN))
+      (valid_i && foreign && !uncorrectable_i) |-> (action == ACT_FAIL) && (decision_o.fail_code == ERR_DOMAIN))
   `ASU_ASSERT(DomainCode_A,
-              (valid_i && (decision_o.fail_code == ERR_DOMAIN)) |-> foreign && !parity_error_i)
+              (valid_i && (decision_o.fail_code == ERR_DOMAIN)) |-> foreign && !uncorrectable_i)
   `ASU_ASSERT(
       OffObjectAction_A,
-      (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_UNCORRECTABLE, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT})
+      (valid_i && mode_off) |-> action inside {ACT_FAIL, ACT_UNCORRECTABLE, ACT_CMD_READ, ACT_CMD_WRITE, ACT_CONT, ACT_LINK_RELEASE, ACT_LINK_ABORT, ACT_SCRUB})
 
   // Each action only in the mode that allows it
   `ASU_ASSERT(CreditAction_A,
@@ -241,13 +244,16 @@ module asu_sobj_decode
       (valid_i && action inside {ACT_SET, ACT_CLEAR, ACT_WAIT}) |-> record_i.mode == MODE_FLAG)
   `ASU_ASSERT(ArriveAction_A, (valid_i && (action == ACT_ARRIVE)) |-> record_i.mode == MODE_BARRIER)
   `ASU_ASSERT(ReleaseAction_A,
-              (valid_i && (action == ACT_LINK_RELEASE)) |-> release_matches && !parity_error_i)
+              (valid_i && (action == ACT_LINK_RELEASE)) |-> release_matches && !uncorrectable_i)
   `ASU_ASSERT(
       ReleaseNoEffect_A,
-      (valid_i && (op_i.op == SOP_LINK_RELEASE) && !parity_error_i) |-> (action == ACT_LINK_RELEASE) || (decision_o.fail_code == ERR_LINK))
+      (valid_i && (op_i.op == SOP_LINK_RELEASE) && !uncorrectable_i) |-> (action == ACT_LINK_RELEASE) || (decision_o.fail_code == ERR_LINK))
   `ASU_ASSERT(
       AbortAction_A,
-      (valid_i && (op_i.op == SOP_LINK_ABORT)) |-> action == (parity_error_i ? ACT_UNCORRECTABLE : ACT_LINK_ABORT))
+      (valid_i && (op_i.op == SOP_LINK_ABORT)) |-> action == (uncorrectable_i ? ACT_UNCORRECTABLE : ACT_LINK_ABORT))
+  `ASU_ASSERT(
+      ScrubAction_A,
+      (valid_i && (op_i.op == SOP_SCRUB)) |-> action == (uncorrectable_i ? ACT_UNCORRECTABLE : ACT_SCRUB))
 
   // Operands as the operation asks
   `ASU_ASSERT(PostOperand_A, (valid_i && (op_i.op == SOP_POST)) |-> decision_o.inc == op_i.amount)
@@ -269,14 +275,14 @@ module asu_sobj_decode
   `ASU_ASSERT(
       CommandRingLegal_A,
       (valid_i && command_write && ring) |-> (op_i.limit != '0) && (op_i.limit <= count_t'(RingMaxSize)) && (op_i.amount <= op_i.limit) && (count_t'(op_i.head) < op_i.limit))
-  `ASU_ASSERT(RecordModeLegal_A, (valid_i && !parity_error_i) |-> record_i.mode <= MODE_RING)
+  `ASU_ASSERT(RecordModeLegal_A, (valid_i && !uncorrectable_i) |-> record_i.mode <= MODE_RING)
 
   // Ring tail of a sound ring
   logic        ring_sound;
   int unsigned tail_plain;
   int unsigned tail_expected;
 
-  assign ring_sound = ring && !(parity_error_i && !command_write) && (ring_size != '0) &&
+  assign ring_sound = ring && !(uncorrectable_i && !command_write) && (ring_size != '0) &&
       (ring_head < ring_size) && (ring_count <= ring_size);
   assign tail_plain = int'(ring_head) + int'(ring_count);
   assign tail_expected = (tail_plain >= int'(ring_size)) ? tail_plain - int'(ring_size) : tail_plain;

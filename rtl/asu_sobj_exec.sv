@@ -55,8 +55,6 @@ module asu_sobj_exec
 );
 
   localparam int unsigned WideWidth = CountWidth + 2;
-  localparam int unsigned PayloadWidth = $bits(obj_record_t) - 2;
-
   typedef logic [WideWidth-1:0] wide_t;
 
   // a + b + c + bit0 + carry_in with one carry-propagate adder. The carry
@@ -183,7 +181,8 @@ module asu_sobj_exec
 
   always_comb begin
     record_o        = record_i;
-    record_o.parity = '0;
+    record_o.check  = '0;
+    record_o.unused = '0;
     status          = ST_OK;
     data            = '0;
     failed          = 1'b0;
@@ -340,6 +339,9 @@ module asu_sobj_exec
 
       ACT_CMD_READ: ;
 
+      // Written back as read, with fresh check bits
+      ACT_SCRUB: ;
+
       // The old list is woken with ERROR in list order when the record is
       // sound, and found by compare when it is not.
       ACT_CMD_WRITE: begin
@@ -377,18 +379,13 @@ module asu_sobj_exec
         end
       end
 
-      // Written off as by a parity error, but the list is sound and wakes in
-      // order, and nothing is logged
+      // Written off as by an uncorrectable error, but the list is sound and
+      // wakes in order, and nothing is logged
       ACT_LINK_ABORT: begin
         record_o        = '0;
         record_o.domain = record_i.domain;
         detach          = record_i.list_valid;
         answer_o        = kept_i;
-      end
-
-      default: begin
-        failed = 1'b1;
-        code   = ERR_OPCODE;
       end
     endcase
 
@@ -555,7 +552,7 @@ module asu_sobj_exec
   `ASU_COVER(AbortWithList_C,
              valid_i && (decision_i.action == ACT_LINK_ABORT) && record_i.list_valid && kept_i)
   `ASU_COVER(ReconfigureKept_C, valid_i && (decision_i.action == ACT_CMD_WRITE) && kept_i)
-  `ASU_COVER(ParityKept_C, valid_i && (decision_i.action == ACT_UNCORRECTABLE) && kept_i)
+  `ASU_COVER(UncorrectableKept_C, valid_i && (decision_i.action == ACT_UNCORRECTABLE) && kept_i)
 
   // Rings move head only on a grant, by its amount, and stay below their size
   logic ring_moves;
@@ -600,7 +597,12 @@ module asu_sobj_exec
   // park may be refused by the cap while the pool has free entries.
   `ASU_ASSERT(
       DomainErrorNoEffect_A,
-      (valid_i && domain_error) |-> (record_o[PayloadWidth-1:0] == record_i[PayloadWidth-1:0]) && (wait_o.cmd == WAIT_NONE) && (status == ST_ERROR) && !threshold_o && !continuation_o && !keep_o && !answer_o && !complete_o)
+      (valid_i && domain_error) |-> (record_o[RecordDataWidth-1:0] == record_i[RecordDataWidth-1:0]) && (wait_o.cmd == WAIT_NONE) && (status == ST_ERROR) && !threshold_o && !continuation_o && !keep_o && !answer_o && !complete_o)
+  // A scrub writes its record back unchanged and has no outcome of its own
+  `ASU_ASSERT(
+      ScrubNoEffect_A,
+      (valid_i && (decision_i.action == ACT_SCRUB)) |-> (record_o[RecordDataWidth-1:0] == record_i[RecordDataWidth-1:0]) && (wait_o.cmd == WAIT_NONE) && !failed && !rsp_valid_o && !threshold_o && !continuation_o && !keep_o && !answer_o && !complete_o)
+
   `ASU_ASSERT_NEVER(DomainErrorSource_A, valid_i && domain_error && !(from_core || from_doorbell))
   `ASU_COVER(DomainCore_C, valid_i && domain_error && from_core)
   `ASU_COVER(DomainDoorbellWrite_C, valid_i && domain_error && (op_i.op == SOP_DBL_WRITE))

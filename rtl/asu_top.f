@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/asu_pkg.sv
+rtl/asu_ecc_pkg.sv
 rtl/asu_fifo.sv
 rtl/asu_onehot_index.sv
 rtl/asu_rst_sync.sv
@@ -20,6 +21,7 @@ rtl/asu_resp.sv
 rtl/asu_csr_link.sv
 rtl/asu_csr_domain.sv
 rtl/asu_csr_obj.sv
+rtl/asu_csr_ecc.sv
 rtl/asu_csr.sv
 rtl/asu_mon_filter.sv
 rtl/asu_mon.sv
@@ -28,12 +30,16 @@ rtl/asu_dma_write.sv
 rtl/asu_dma_read.sv
 rtl/asu_dma.sv
 rtl/asu_wait.sv
+rtl/asu_ecc_enc.sv
+rtl/asu_ecc_dec.sv
 rtl/asu_sobj_arb.sv
 rtl/asu_sobj_exec.sv
 rtl/asu_sobj_decode.sv
 rtl/asu_sobj_cont.sv
 rtl/asu_sobj_check.sv
 rtl/asu_sobj_completer.sv
+rtl/asu_sobj_ram.sv
+rtl/asu_sobj_read.sv
 rtl/asu_sobj.sv
 rtl/asu_link_entry.sv
 rtl/asu_link_check.sv

@@ -157,8 +157,11 @@ module asu_top
   logic                               obj_cmd_done;
   logic                               obj_cmd_moved;
   obj_state_t                         obj_cmd_state;
-  logic                               parity_inject;
-  logic                               parity_inject_done;
+  logic                               inject_arm;
+  ecc_inject_t                        inject;
+  logic                               inject_done;
+  logic                               corrected_valid;
+  obj_idx_t                           corrected_obj;
   logic                               thresh_valid;
   obj_idx_t                           thresh_obj;
   domain_t                            thresh_domain;
@@ -430,8 +433,11 @@ module asu_top
       .thresh_valid_i          (thresh_valid),
       .thresh_obj_i            (thresh_obj),
       .thresh_domain_i         (thresh_domain),
-      .parity_inject_o         (parity_inject),
-      .parity_inject_done_i    (parity_inject_done),
+      .inject_arm_o            (inject_arm),
+      .inject_o                (inject),
+      .inject_done_i           (inject_done),
+      .corrected_valid_i       (corrected_valid),
+      .corrected_obj_i         (corrected_obj),
       .cluster_id_i            (cluster_id_i),
       .link_reg_index_o        (link_reg_index),
       .link_reg_cfg_i          (link_reg_cfg),
@@ -454,48 +460,51 @@ module asu_top
   );
 
   asu_sobj u_sobj (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .cfg_i               (cfg),
-      .dom_cfg_i           (dom_cfg),
-      .core_valid_i        (sobj_core_valid),
-      .core_ready_o        (sobj_core_ready),
-      .core_req_i          (sobj_core_req),
-      .dbl_valid_i         (dbl_valid),
-      .dbl_ready_o         (dbl_ready),
-      .dbl_req_i           (dbl_req),
-      .dbl_rsp_valid_o     (dbl_rsp_valid),
-      .dbl_rsp_o           (dbl_rsp),
-      .cmd_valid_i         (obj_cmd_valid),
-      .cmd_ready_o         (obj_cmd_ready),
-      .cmd_i               (obj_cmd),
-      .cmd_done_o          (obj_cmd_done),
-      .cmd_moved_o         (obj_cmd_moved),
-      .cmd_state_o         (obj_cmd_state),
-      .combined_i          (combined),
-      .link_valid_i        (link_op_valid),
-      .link_ready_o        (link_op_ready),
-      .link_op_i           (link_op),
-      .link_event_valid_o  (link_event_valid),
-      .link_event_o        (link_event),
-      .rsp_valid_o         (sobj_rsp_valid),
-      .rsp_ready_i         (sobj_rsp_ready),
-      .rsp_o               (sobj_rsp),
-      .wake_valid_o        (wake_valid),
-      .wake_ready_i        (wake_ready),
-      .wake_o              (wake_rsp),
-      .parity_inject_i     (parity_inject),
-      .parity_inject_done_o(parity_inject_done),
-      .thresh_valid_o      (thresh_valid),
-      .thresh_obj_o        (thresh_obj),
-      .thresh_domain_o     (thresh_domain),
-      .pool_use_o          (pool_use),
-      .dom_err_valid_o     (dom_err_valid),
-      .dom_err_domain_o    (dom_err_domain),
-      .init_busy_o         (init_busy),
-      .err_valid_o         (err_valid[ErrSobj]),
-      .err_o               (err_event[ErrSobj]),
-      .idle_o              (sobj_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .dom_cfg_i         (dom_cfg),
+      .core_valid_i      (sobj_core_valid),
+      .core_ready_o      (sobj_core_ready),
+      .core_req_i        (sobj_core_req),
+      .dbl_valid_i       (dbl_valid),
+      .dbl_ready_o       (dbl_ready),
+      .dbl_req_i         (dbl_req),
+      .dbl_rsp_valid_o   (dbl_rsp_valid),
+      .dbl_rsp_o         (dbl_rsp),
+      .cmd_valid_i       (obj_cmd_valid),
+      .cmd_ready_o       (obj_cmd_ready),
+      .cmd_i             (obj_cmd),
+      .cmd_done_o        (obj_cmd_done),
+      .cmd_moved_o       (obj_cmd_moved),
+      .cmd_state_o       (obj_cmd_state),
+      .combined_i        (combined),
+      .link_valid_i      (link_op_valid),
+      .link_ready_o      (link_op_ready),
+      .link_op_i         (link_op),
+      .link_event_valid_o(link_event_valid),
+      .link_event_o      (link_event),
+      .rsp_valid_o       (sobj_rsp_valid),
+      .rsp_ready_i       (sobj_rsp_ready),
+      .rsp_o             (sobj_rsp),
+      .wake_valid_o      (wake_valid),
+      .wake_ready_i      (wake_ready),
+      .wake_o            (wake_rsp),
+      .inject_arm_i      (inject_arm),
+      .inject_i          (inject),
+      .inject_done_o     (inject_done),
+      .corrected_valid_o (corrected_valid),
+      .corrected_obj_o   (corrected_obj),
+      .thresh_valid_o    (thresh_valid),
+      .thresh_obj_o      (thresh_obj),
+      .thresh_domain_o   (thresh_domain),
+      .pool_use_o        (pool_use),
+      .dom_err_valid_o   (dom_err_valid),
+      .dom_err_domain_o  (dom_err_domain),
+      .init_busy_o       (init_busy),
+      .err_valid_o       (err_valid[ErrSobj]),
+      .err_o             (err_event[ErrSobj]),
+      .idle_o            (sobj_idle)
   );
 
   asu_dma u_dma (

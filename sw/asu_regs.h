@@ -16,7 +16,7 @@
 #define ASU_REG_OBJ_BASE_HI     0x024u
 #define ASU_REG_QUOTA           0x028u
 #define ASU_REG_TICK_DIV        0x02Cu
-#define ASU_REG_PARITY_INJECT   0x030u
+#define ASU_REG_ECC_INJECT      0x030u
 #define ASU_REG_CLUSTER_ID      0x034u
 #define ASU_REG_ERR_INFO        0x040u
 #define ASU_REG_ERR_ADDR_LO     0x044u
@@ -38,6 +38,9 @@
 #define ASU_REG_DOMAIN_USE(d)        (0x0A0u + 4u * (unsigned)(d))
 #define ASU_REG_DOMAIN_VIOLATION(d)  (0x0B0u + 4u * (unsigned)(d))
 #define ASU_DOMAINS             4u
+#define ASU_REG_ECC_COUNT       0x0C0u
+#define ASU_REG_ECC_LAST        0x0C4u
+#define ASU_REG_SCRUB           0x0C8u
 #define ASU_REG_THRESH_PEND(k)  (0x100u + 4u * (unsigned)(k))
 #define ASU_THRESH_PEND_REGS    8u
 #define ASU_REG_LINK_CFG(b)     (0x200u + 4u * (unsigned)(b))
@@ -90,9 +93,22 @@
 #define ASU_TICK_DIV_SHIFT      0u
 #define ASU_TICK_DIV_MASK       0x0000FFFFu
 
-/* PARITY_INJECT */
-#define ASU_PARITY_INJECT_ARM_SHIFT  0u
-#define ASU_PARITY_INJECT_ARM_MASK   0x00000001u
+/* ECC_INJECT. With USE_A and USE_B clear, ARM flips check bits 0 and 1 (word bits 116 and 117). */
+#define ASU_ECC_INJECT_ARM_SHIFT     0u
+#define ASU_ECC_INJECT_ARM_MASK      0x00000001u
+#define ASU_ECC_INJECT_USE_A_SHIFT   1u
+#define ASU_ECC_INJECT_USE_A_MASK    0x00000002u
+#define ASU_ECC_INJECT_USE_B_SHIFT   2u
+#define ASU_ECC_INJECT_USE_B_MASK    0x00000004u
+#define ASU_ECC_INJECT_BIT_A_SHIFT   8u
+#define ASU_ECC_INJECT_BIT_A_MASK    0x00007F00u
+#define ASU_ECC_INJECT_BIT_B_SHIFT   16u
+#define ASU_ECC_INJECT_BIT_B_MASK    0x007F0000u
+
+/* Names of the injection register before ECC, kept for older drivers */
+#define ASU_REG_PARITY_INJECT        ASU_REG_ECC_INJECT
+#define ASU_PARITY_INJECT_ARM_SHIFT  ASU_ECC_INJECT_ARM_SHIFT
+#define ASU_PARITY_INJECT_ARM_MASK   ASU_ECC_INJECT_ARM_MASK
 
 /* CLUSTER_ID */
 #define ASU_CLUSTER_ID_SHIFT    0u
@@ -130,6 +146,12 @@
 /* IRQ_ENABLE: THRESHOLD enables domain 0's line, bit 2 + d that of domain d = 1 to 3 */
 #define ASU_IRQ_ENABLE_THRESHOLD_DOMAIN_SHIFT   3u
 #define ASU_IRQ_ENABLE_THRESHOLD_DOMAIN_MASK    0x00000038u
+
+/* CORRECTED sits at different bits of IRQ_STATUS and IRQ_ENABLE */
+#define ASU_IRQ_STATUS_CORRECTED_SHIFT          3u
+#define ASU_IRQ_STATUS_CORRECTED_MASK           0x00000008u
+#define ASU_IRQ_ENABLE_CORRECTED_SHIFT          6u
+#define ASU_IRQ_ENABLE_CORRECTED_MASK           0x00000040u
 
 /* OBJ_INDEX */
 #define ASU_OBJ_INDEX_SHIFT     0u
@@ -202,6 +224,24 @@
 #define ASU_DOMAIN_VIOLATION_SHIFT     0u
 #define ASU_DOMAIN_VIOLATION_MASK      0x0000FFFFu
 
+/* ECC_COUNT, saturating; a write with any byte enabled clears it */
+#define ASU_ECC_COUNT_SHIFT            0u
+#define ASU_ECC_COUNT_MASK             0x0000FFFFu
+
+/* ECC_LAST */
+#define ASU_ECC_LAST_SHIFT             0u
+#define ASU_ECC_LAST_MASK              0x000000FFu
+
+/* SCRUB: PENDING and NEXT are read only, INTERVAL 0 acts as 1 */
+#define ASU_SCRUB_ENABLE_SHIFT         0u
+#define ASU_SCRUB_ENABLE_MASK          0x00000001u
+#define ASU_SCRUB_PENDING_SHIFT        1u
+#define ASU_SCRUB_PENDING_MASK         0x00000002u
+#define ASU_SCRUB_INTERVAL_SHIFT       8u
+#define ASU_SCRUB_INTERVAL_MASK        0x0000FF00u
+#define ASU_SCRUB_NEXT_SHIFT           16u
+#define ASU_SCRUB_NEXT_MASK            0x00FF0000u
+
 /* Object modes */
 #define ASU_MODE_OFF            0u
 #define ASU_MODE_CREDIT         1u
@@ -271,11 +311,14 @@
 #define ASU_ERR_OBJ_MODE        0x8u
 #define ASU_ERR_OBJ_LIMIT       0x9u
 #define ASU_ERR_OBJ_AMOUNT      0xAu
-#define ASU_ERR_PARITY          0xBu
+#define ASU_ERR_ECC             0xBu
 #define ASU_ERR_RECONFIG        0xCu
 #define ASU_ERR_DOORBELL        0xDu
 #define ASU_ERR_HELD            0xEu
 #define ASU_ERR_LINK            0xFu
+
+/* Name of ASU_ERR_ECC before ECC, kept for older drivers */
+#define ASU_ERR_PARITY          ASU_ERR_ECC
 
 /* Link messages, also in ERR_ADDR_LO of an ERR_LINK log entry */
 #define ASU_LINK_MSG_BITS                  15u

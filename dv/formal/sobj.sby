@@ -15,8 +15,8 @@ domain_cover reach
 proof: mode bmc
 reach: mode cover
 count: depth 15
-order: depth 20
-atomic: depth 16
+order: depth 18
+atomic: depth 15
 ports: depth 16
 kept: depth 20
 ring: depth 17
@@ -48,33 +48,43 @@ opt_clean
 
 [files]
 ../../rtl/asu_pkg.sv
+../../rtl/asu_ecc_pkg.sv
 ../../rtl/asu_assert.svh
 ../../rtl/asu_fifo.sv
 ../../rtl/asu_onehot_index.sv
 ../../rtl/asu_ram_sp.sv
 fakeram_256x128.sv
 ../../rtl/asu_wait.sv
+../../rtl/asu_ecc_enc.sv
+../../rtl/asu_ecc_dec.sv
 ../../rtl/asu_sobj_arb.sv
 ../../rtl/asu_sobj_exec.sv
 ../../rtl/asu_sobj_decode.sv
 ../../rtl/asu_sobj_cont.sv
 ../../rtl/asu_sobj_completer.sv
 ../../rtl/asu_sobj_check.sv
+../../rtl/asu_sobj_ram.sv
+../../rtl/asu_sobj_read.sv
 ../../rtl/asu_sobj.sv
 sobj_formal.sv
 
 [file files.f]
 asu_pkg.sv
+asu_ecc_pkg.sv
 asu_fifo.sv
 asu_onehot_index.sv
 asu_ram_sp.sv
 fakeram_256x128.sv
 asu_wait.sv
+asu_ecc_enc.sv
+asu_ecc_dec.sv
 asu_sobj_arb.sv
 asu_sobj_exec.sv
 asu_sobj_decode.sv
 asu_sobj_cont.sv
 asu_sobj_completer.sv
 asu_sobj_check.sv
+asu_sobj_ram.sv
+asu_sobj_read.sv
 asu_sobj.sv
 sobj_formal.sv

@@ -36,6 +36,9 @@ module sobj_formal
     input logic                   link_valid_i,
     input link_op_t               link_op_i,
 
+    // Single-bit ECC injection into the record written next
+    input logic inject_arm_i,
+
     input logic rsp_ready_i,
     input logic wake_ready_i
 );
@@ -46,6 +49,10 @@ module sobj_formal
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
   localparam int unsigned TotalWidth = CountWidth + 5;
+
+  // The injection flips the lowest count bit, which the model sees in the
+  // answers. The ecc proofs cover every other position.
+  localparam int unsigned InjectBit = 2 * CountWidth;
 
   localparam logic [1:0] KindPost = 2'd0;
   localparam logic [1:0] KindTake = 2'd1;
@@ -120,7 +127,10 @@ module sobj_formal
   core_rsp_t      rsp;
   logic           wake_valid;
   core_rsp_t      wake;
-  logic           parity_inject_done;
+  ecc_inject_t    inject;
+  logic           inject_done;
+  logic           corrected_valid;
+  obj_idx_t       corrected_obj;
   logic           thresh_valid;
   obj_idx_t       thresh_obj;
   logic           init_busy;
@@ -190,6 +200,10 @@ module sobj_formal
     cmd.count       = cmd_count_i;
     cmd.limit       = cmd_limit_i;
     cmd.head        = cmd_head_i;
+
+    inject          = '0;
+    inject.flip_a   = 1'b1;
+    inject.bit_a    = record_bit_t'(InjectBit);
 `ifdef DOMAIN
     core_req.domain = core_domain_i;
     dbl_req.domain  = dbl_domain_i;
@@ -234,8 +248,11 @@ module sobj_formal
       .wake_valid_o        (wake_valid),
       .wake_ready_i        (wake_ready_i),
       .wake_o              (wake),
-      .parity_inject_i     (1'b0),
-      .parity_inject_done_o(parity_inject_done),
+      .inject_arm_i        (inject_arm_i),
+      .inject_i            (inject),
+      .inject_done_o       (inject_done),
+      .corrected_valid_o   (corrected_valid),
+      .corrected_obj_o     (corrected_obj),
       .thresh_valid_o      (thresh_valid),
       .thresh_obj_o        (thresh_obj),
       .thresh_domain_o     (thresh_domain),
@@ -252,9 +269,9 @@ module sobj_formal
 
   // Outputs the model does not follow
   logic unused_outputs;
-  assign unused_outputs = ^{parity_inject_done, thresh_valid, thresh_obj, init_busy, err_valid,
-                            err, link_event_valid, link_event, domain_use, thresh_domain, cmd_moved,
-                            dom_err_domain};
+  assign unused_outputs = ^{inject_done, corrected_valid, corrected_obj, thresh_valid, thresh_obj,
+                            init_busy, err_valid, err, link_event_valid, link_event, domain_use,
+                            thresh_domain, cmd_moved, dom_err_domain};
 `ifndef DOMAIN
   logic unused_domains;
   assign unused_domains = ^{core_domain_i, dbl_domain_i, cmd_domain_i, dom_err_valid};
@@ -930,9 +947,9 @@ module sobj_formal
 `ifdef DOMAIN
   // A core or doorbell operation of another domain writes its record back as
   // it read it, a record changes its domain only by a command write, and
-  // only cores and doorbells make domain errors. The engine's own parity
-  // check is off here, so every record it reads is sound.
-  localparam int unsigned PayloadWidth = $bits(obj_record_t) - 2;
+  // only cores and doorbells make domain errors. Injections flip one bit
+  // only, so every record the compute stage sees is sound.
+  localparam int unsigned PayloadWidth = RecordDataWidth;
 
   logic        compute_foreign;
   logic        foreign_q;
@@ -992,6 +1009,46 @@ module sobj_formal
   end
 `endif
 
+  // ECC hold in every build. A hold follows only an operation accepted from
+  // the SRAM, lasts one cycle, takes no new operation and passes the same one
+  // on. Every accepted operation reaches the compute stage exactly once, so
+  // the two counts differ by the operation in compute or in the hold.
+  logic           hold;
+  logic           hold_q;
+  logic           sram_accept_q;
+  sobj_op_t       read_op_q;
+  logic     [4:0] accepted_count_q;
+  logic     [4:0] computed_count_q;
+
+  assign hold = dut.u_read.hold_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q           <= 1'b0;
+      sram_accept_q    <= 1'b0;
+      accepted_count_q <= '0;
+      computed_count_q <= '0;
+    end else begin
+      hold_q           <= hold;
+      sram_accept_q    <= dut.u_read.accept_o && !dut.u_read.bypass_o;
+      accepted_count_q <= accepted_count_q + 5'(dut.u_read.accept_o);
+      computed_count_q <= computed_count_q + 5'(dut.s2_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_op_q <= dut.read_op;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (!hold || (sram_accept_q && !hold_q));
+      assert (!hold || (!dut.u_read.bypass_o && !dut.u_read.accept_o && !dut.s2_valid_q));
+      assert (!hold || (dut.u_read.advance_o && (dut.read_op == read_op_q)));
+      assert (accepted_count_q - computed_count_q == 5'(dut.s2_valid_q) + 5'(hold));
+    end
+  end
+
 `ifndef KEPT
   // Reachable within the bounded depth
   logic [1:0] released_by_post_q;
@@ -1041,6 +1098,8 @@ module sobj_formal
       cover (core_fire && (core_kind_i == KindTryTake) && (parked_len_q[core_obj_i] != '0) &&
              (core_amount_i <= count_q[core_obj_i]));
       cover (post && !post_ok && (parked_len_q[op_obj] != '0));
+      cover (hold && (dut.read_op.src == SOBJ_SRC_CORE));
+      cover (hold && (dut.read_op.src == SOBJ_SRC_DBL));
     end
   end
 `endif

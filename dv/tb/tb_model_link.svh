@@ -311,8 +311,9 @@
         c.limit = '0;
         c.threshold = '0;
         c.held = 0;
-        c.parity_bad = 0;
-      end else if (c.parity_bad) begin
+        if (c.ecc_stored == ECC_CORRECTED) c.ecc_fixed++;
+        ecc_clear_stored(c);
+      end else if (ecc_read(c)) begin
         obj_parity_hit(c);
         link_log(c, ERR_ECC, DROP_NONE, obj_addr(c.index));
       end else if (c.mode == MODE_BARRIER && c.held && c.generation == generation) begin
@@ -329,10 +330,7 @@
       end else begin
         link_log(c, ERR_LINK, DROP_NO_EFFECT, obj_addr(c.index));
       end
-      if (c.parity_arm) begin
-        c.parity_arm = 0;
-        c.parity_bad = 1;
-      end
+      if (c.ecc_armed) ecc_written(c);
     endfunction
 
     // Errors that every serialization logged move to the model's count

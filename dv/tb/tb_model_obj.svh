@@ -80,7 +80,8 @@
           return $sformatf("doorbell write object %0d data %08h%s", op.index, op.amount, owner);
         OBJ_PORT_DBL_READ: return $sformatf("doorbell read object %0d%s", op.index, owner);
         default:
-          return op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d%s%s",
+          return op.scrub ? $sformatf("scrub of object %0d", op.index) :
+                 op.write ? $sformatf("OBJ_CMD WRITE object %0d %s count %0d limit %0d threshold %0d%s%s",
                                       op.index, op.mode.name(), op.count, op.limit, op.threshold,
                                       op.mode == MODE_RING ? $sformatf(" head %0d", op.head) : "",
                                       owner) :
@@ -108,6 +109,7 @@
       op.key = 0;
       op.amount = '0;
       op.write = 0;
+      op.scrub = 0;
       op.mode = MODE_OFF;
       op.count = '0;
       op.limit = '0;
@@ -221,7 +223,7 @@
         errors_logged.push_back('{seen.code, op.req.source, op.req.tag, obj_addr(op.index)});
         error_total++;
       end
-      if (seen.pass_parity) begin
+      if (seen.pass_ecc) begin
         errors_logged.push_back('{ERR_ECC, '0, '0, obj_addr(op.index)});
         error_total++;
       end
@@ -300,15 +302,16 @@
 
     // The post's own pass grants the head, and each further grant is a continuation pass that
     // reads the record again. A pass follows the first grant whenever two or more waiters were
-    // parked, even when the next head does not fit. With PARITY_INJECT armed the post writes
-    // the bad record, so that pass meets it and the rest of the list gets ERROR.
+    // parked, even when the next head does not fit. With ECC_INJECT armed the post writes
+    // the flipped record, so that pass meets it first: a single error is corrected and the
+    // pass goes on, and an uncorrectable one gives the rest of the list ERROR.
     function void obj_serve_takes(tb_obj_cand c, ref obj_outcome_t oc);
       bit pass_due;
       if (c.waiters.size() == 0 || c.waiters[0].amount > c.count) return;
       pass_due = c.waiters.size() >= 2;
       obj_wake_take(c);
-      if (pass_due) obj_pass_parity(c, oc);
-      if (oc.pass_parity) return;
+      if (pass_due) obj_pass_ecc(c, oc);
+      if (oc.pass_ecc) return;
       while (c.waiters.size() > 0 && c.waiters[0].amount <= c.count) obj_wake_take(c);
     endfunction
 
@@ -322,17 +325,18 @@
 
     // A post that fails past its limit is still followed by a pass when two or more waiters
     // are parked and the amount would have covered the head. The pass changes nothing unless
-    // the post wrote a record with bad parity.
+    // the post wrote an injected record.
     function void obj_failed_post(tb_obj_cand c, count_t amount, ref obj_outcome_t oc);
       if (c.waiters.size() >= 2 && longint'(c.count) + longint'(amount) >= longint'(c.waiters[0].amount))
-        obj_pass_parity(c, oc);
+        obj_pass_ecc(c, oc);
     endfunction
 
-    function void obj_pass_parity(tb_obj_cand c, ref obj_outcome_t oc);
-      if (!c.parity_arm) return;
-      c.parity_arm = 0;
+    function void obj_pass_ecc(tb_obj_cand c, ref obj_outcome_t oc);
+      if (!c.ecc_armed) return;
+      ecc_written(c);
+      if (!ecc_read(c)) return;
       obj_parity_hit(c);
-      oc.pass_parity = 1;
+      oc.pass_ecc = 1;
     endfunction
 
     function void obj_release_all(tb_obj_cand c);
@@ -349,7 +353,11 @@
       c.kept = 0;
     endfunction
 
+    // Uncorrectable record: the object goes off and keeps its stored domain bits, flips
+    // included
     function void obj_parity_hit(tb_obj_cand c);
+      c.domain ^= c.ecc_stored_flip;
+      ecc_clear_stored(c);
       obj_flush(c);
       c.mode = MODE_OFF;
       c.generation = 1'b0;
@@ -357,7 +365,6 @@
       c.limit = '0;
       c.threshold = '0;
       c.head = '0;
-      c.parity_bad = 0;
       c.held = 0;
       link_abort_trigger(c);
     endfunction
@@ -387,7 +394,7 @@
     // Returns 1 when the request must park; the caller parks it or refuses it
     function bit obj_core_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
       count_t amount = op.amount;
-      if (c.parity_bad) begin
+      if (ecc_read(c)) begin
         obj_parity_hit(c);
         obj_set_error(oc, ERR_ECC);
         return 0;
@@ -468,7 +475,7 @@
     endfunction
 
     function void obj_dbl_write_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
-      if (c.parity_bad) begin
+      if (ecc_read(c)) begin
         obj_parity_hit(c);
         oc.fail = 1;
         return;
@@ -520,7 +527,20 @@
     endfunction
 
     function void obj_cmd_effect(tb_obj_cand c, obj_op_t op, ref obj_outcome_t oc);
+      if (op.scrub) begin
+        if (ecc_read(c)) begin
+          oc.code = ERR_ECC;
+          obj_parity_hit(c);
+        end
+        return;
+      end
       if (op.write) begin
+        // An uncorrectable record is replaced without an error, and its pending bit goes
+        // because the old domain is not known
+        if (ecc_read(c)) begin
+          ecc_clear_stored(c);
+          c.thresh_pend = 0;
+        end
         if (c.waiters.size() != 0 || c.kept != 0) oc.code = ERR_RECONFIG;
         obj_flush(c);
 
@@ -533,10 +553,9 @@
         c.limit = op.limit;
         c.threshold = op.threshold;
         c.head = op.mode == MODE_RING ? op.head : '0;
-        c.parity_bad = 0;
         c.held = 0;
         link_abort_trigger(c);
-      end else if (c.parity_bad) begin
+      end else if (ecc_read(c)) begin
         oc.code = ERR_ECC;
         obj_parity_hit(c);
       end
@@ -551,7 +570,7 @@
       oc.status = ST_OK;
       oc.data = '0;
       oc.code = ERR_NONE;
-      oc.pass_parity = 0;
+      oc.pass_ecc = 0;
       oc.state = '0;
       oc.link_refused = 0;
       oc.link_value = '0;
@@ -583,6 +602,7 @@
           if (obj_core_effect(c, op, oc)) begin
             if (op.pool_retry) begin
               r = c.copy();
+              if (r.ecc_armed) ecc_written(r);
               r.outcome[op.id] = refused_oc;
               out.push_back(r);
             end
@@ -594,7 +614,7 @@
         OBJ_PORT_DBL_WRITE: obj_dbl_write_effect(c, op, oc);
         OBJ_PORT_LINK: link_receive_effect(c, op.msg, oc);
         OBJ_PORT_DBL_READ: begin
-          if (c.parity_bad) begin
+          if (ecc_read(c)) begin
             obj_parity_hit(c);
             oc.fail = 1;
           end else if (obj_foreign(c, op.domain)) begin
@@ -610,10 +630,7 @@
       endcase
 
       // Link messages and link registers never reach the object engine
-      if (c.parity_arm && op.port != OBJ_PORT_LINK && op.link_reg == LINK_REG_NONE) begin
-        c.parity_arm = 0;
-        c.parity_bad = 1;
-      end
+      if (c.ecc_armed && op.port != OBJ_PORT_LINK && op.link_reg == LINK_REG_NONE) ecc_written(c);
       if (op.deferred) begin
         if (!obj_seen_fits(op, oc)) begin
           obj_pruned = op.id;
@@ -964,7 +981,7 @@
     function obj_outcome_t obj_reduced(obj_outcome_t oc);
       obj_outcome_t r = obj_no_outcome();
       r.code = oc.code;
-      r.pass_parity = oc.pass_parity;
+      r.pass_ecc = oc.pass_ecc;
       return r;
     endfunction
 
@@ -1009,7 +1026,7 @@
           code = obj_cands[o][i].outcome[id].code;
           logging++;
         end
-        if (op.port == OBJ_PORT_DBL_WRITE && obj_cands[o][i].outcome[id].pass_parity) begin
+        if (op.port == OBJ_PORT_DBL_WRITE && obj_cands[o][i].outcome[id].pass_ecc) begin
           code = ERR_ECC;
           logging++;
         end
@@ -1110,12 +1127,12 @@
       foreach (handles[i]) obj_release(handles[i]);
     endfunction
 
-    // A continuation pass of a doorbell post that met a parity error logs it
+    // A continuation pass of a doorbell post that met an uncorrectable record logs it
     function void obj_log_continuation(int unsigned handle);
       int unsigned o = obj_ops[handle].index;
       int unsigned hits = 0;
       foreach (obj_cands[o][i])
-        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].pass_parity)
+        if (obj_cands[o][i].outcome.exists(handle) && obj_cands[o][i].outcome[handle].pass_ecc)
           hits++;
       if (hits != 0 && hits == obj_cands[o].size()) begin
         errors_logged.push_back('{ERR_ECC, '0, '0, obj_addr(o)});
@@ -1290,17 +1307,13 @@
       foreach (obj_cands[index][i]) obj_cands[index][i].thresh_pend = 0;
     endfunction
 
-    // The record last written carries bad parity
+    // ECC_INJECT at its reset fields (ARM alone) flips two check bits
     function void obj_mark_parity(int unsigned index);
-      foreach (obj_cands[index][i]) obj_cands[index][i].parity_bad = 1;
+      ecc_mark(index, EccInjectArm);
     endfunction
 
-    // PARITY_INJECT was armed while no other object has work for the engine. The operations
-    // of the object seen so far are applied first, and the next one writes the bad record.
     function void obj_arm_parity(int unsigned index);
-      for (int p = 0; p < NumObjPorts; p++)
-        if (obj_queue[index][p].size() != 0) obj_force(obj_queue[index][p][$]);
-      foreach (obj_cands[index][i]) obj_cands[index][i].parity_arm = 1;
+      ecc_arm(index, EccInjectArm);
     endfunction
 
     function int unsigned obj_parked_min(int unsigned index);

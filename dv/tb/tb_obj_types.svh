@@ -38,6 +38,7 @@
     int unsigned key;
     count_t amount;
     bit write;
+    bit scrub;
     obj_mode_e mode;
     count_t count;
     count_t limit;
@@ -91,7 +92,7 @@
     status_e status;
     data_t data;
     err_code_e code;
-    bit pass_parity;
+    bit pass_ecc;
     obj_state_t state;
     bit link_refused;
     logic [31:0] link_value;
@@ -115,8 +116,12 @@
     count_t limit;
     count_t threshold;
     ring_idx_t head;
-    bit parity_bad;
-    bit parity_arm;
+    ecc_class_e ecc_stored;
+    domain_t ecc_stored_flip;
+    bit ecc_armed;
+    ecc_class_e ecc_arm_class;
+    domain_t ecc_arm_flip;
+    int unsigned ecc_fixed;
     bit thresh_pend;
     domain_t domain;
     domain_t thresh_domain;
@@ -154,8 +159,12 @@
       limit = '0;
       threshold = '0;
       head = '0;
-      parity_bad = 0;
-      parity_arm = 0;
+      ecc_stored = ECC_CLEAN;
+      ecc_stored_flip = '0;
+      ecc_armed = 0;
+      ecc_arm_class = ECC_CLEAN;
+      ecc_arm_flip = '0;
+      ecc_fixed = 0;
       thresh_pend = 0;
       domain = '0;
       thresh_domain = '0;
@@ -182,8 +191,12 @@
       c.limit = limit;
       c.threshold = threshold;
       c.head = head;
-      c.parity_bad = parity_bad;
-      c.parity_arm = parity_arm;
+      c.ecc_stored = ecc_stored;
+      c.ecc_stored_flip = ecc_stored_flip;
+      c.ecc_armed = ecc_armed;
+      c.ecc_arm_class = ecc_arm_class;
+      c.ecc_arm_flip = ecc_arm_flip;
+      c.ecc_fixed = ecc_fixed;
       c.thresh_pend = thresh_pend;
       c.domain = domain;
       c.thresh_domain = thresh_domain;
@@ -255,7 +268,8 @@
 
     function string signature();
       string s = $sformatf("%0d %0d %0h %0h %0h %0h %0d%0d%0d|", mode, generation, count, limit,
-                           threshold, head, parity_bad, parity_arm, thresh_pend);
+                           threshold, head, ecc_stored, ecc_armed, thresh_pend);
+      s = {s, $sformatf("%0d %0d %0d %0d|", ecc_stored_flip, ecc_arm_class, ecc_arm_flip, ecc_fixed)};
       s = {s, $sformatf("%0d %0d %0d|", domain, thresh_domain, domain_flag)};
       foreach (violations[d]) s = {s, $sformatf("%0d,", violations[d])};
       foreach (pos[p]) s = {s, $sformatf("%0d,", pos[p])};
@@ -271,7 +285,7 @@
                         link_logs)};
       foreach (outcome[id])
         s = {s, $sformatf("%0d:%0d%0d%0d%0d:%0d:%0h:%0h:%0d%0h:%0d,", id, outcome[id].parked,
-                          outcome[id].fail, outcome[id].pass_parity, outcome[id].status,
+                          outcome[id].fail, outcome[id].pass_ecc, outcome[id].status,
                           outcome[id].code, outcome[id].data, outcome[id].state,
                           outcome[id].link_refused, outcome[id].link_value,
                           outcome[id].drop)};
@@ -279,7 +293,9 @@
     endfunction
 
     function string text();
-      string parity = parity_bad ? ", bad parity" : parity_arm ? ", parity armed" : "";
+      string fault = ecc_stored == ECC_UNCORRECTABLE ? ", uncorrectable record" :
+                     ecc_stored == ECC_CORRECTED ? ", single error in the record" :
+                     ecc_armed ? ", injection armed" : "";
       string combined = "";
       string position = ring() ? $sformatf(" head %0d", head) : "";
       string owner = domain != '0 ? $sformatf(" in domain %0d", domain) : "";
@@ -295,7 +311,7 @@
                                         $sformatf(", RELEASE %0d handed over", handed_generation))};
       return $sformatf("mode %s%s gen %0d count %0d limit %0d%s threshold %0d, %0d parked, %0d wakes owed%s%s",
                        mode.name(), owner, generation, count, limit, position, threshold, waiters.size(),
-                       wakes.size(), parity, combined);
+                       wakes.size(), fault, combined);
     endfunction
   endclass
 

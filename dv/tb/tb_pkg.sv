@@ -11,6 +11,48 @@ package tb_pkg;
   parameter int unsigned FirstTransferEdge = 4;
   parameter int unsigned MaxErrorPrints = 30;
 
+  // Object record word as the specification lays it out: 116 data bits with the domain in
+  // bits 115 and 114, check bits 123 to 116, and 4 unused bits above the codeword
+  parameter int unsigned EccWordBits = 128;
+  parameter int unsigned EccCodeBits = 124;
+  parameter int unsigned EccDataBits = 116;
+  parameter int unsigned EccDomainLow = 114;
+
+  // ECC_INJECT: ARM alone flips check bits 0 and 1
+  parameter logic [31:0] EccInjectArm = 32'h1;
+
+  function automatic logic [31:0] ecc_inject_value(bit use_a, int unsigned bit_a, bit use_b = 0,
+                                                   int unsigned bit_b = 0);
+    return {9'h0, 7'(bit_b), 1'b0, 7'(bit_a), 5'h0, use_b, use_a, 1'b1};
+  endfunction
+
+  // Word bits an ECC_INJECT value flips
+  function automatic logic [EccWordBits-1:0] ecc_inject_mask(logic [31:0] value);
+    logic [EccWordBits-1:0] mask = '0;
+    if (!value[1] && !value[2]) begin
+      mask[EccDataBits] = 1'b1;
+      mask[EccDataBits+1] = 1'b1;
+    end else begin
+      if (value[1]) mask[value[14:8]] = ~mask[value[14:8]];
+      if (value[2]) mask[value[22:16]] = ~mask[value[22:16]];
+    end
+    return mask;
+  endfunction
+
+  // Outcome at the next read: the unused bits count for nothing
+  function automatic ecc_class_e ecc_inject_class(logic [31:0] value);
+    logic [EccWordBits-1:0] mask = ecc_inject_mask(value);
+    int unsigned flips = 0;
+    for (int b = 0; b < EccCodeBits; b++) flips += mask[b];
+    if (flips == 0) return ECC_CLEAN;
+    return flips == 1 ? ECC_CORRECTED : ECC_UNCORRECTABLE;
+  endfunction
+
+  function automatic domain_t ecc_inject_domain_flip(logic [31:0] value);
+    logic [EccWordBits-1:0] mask = ecc_inject_mask(value);
+    return domain_t'(mask[EccDomainLow+:2]);
+  endfunction
+
   typedef logic [LineAddrWidth+WordIdxWidth-1:0] word_addr_t;
 
   function automatic word_addr_t word_addr(line_t line, word_idx_t word);
@@ -267,6 +309,7 @@ package tb_pkg;
     `include "tb_model_obj.svh"
     `include "tb_model_mon.svh"
     `include "tb_model_domain.svh"
+    `include "tb_model_ecc.svh"
 
     function new();
       reset();
@@ -294,6 +337,7 @@ package tb_pkg;
       obj_reset();
       mon_reset();
       dom_reset();
+      ecc_reset();
     endfunction
 
     function void fail(string text);

@@ -1225,8 +1225,8 @@
       '{RegObjBaseHi, 32'hff, 32'h0000_00ff},
       '{RegQuota, 32'd4, 32'h0000_003f},
       '{RegTickDiv, 32'd64, 32'h0000_ffff},
-      '{RegEccInject, 32'h0, 32'h0000_0001},
-      '{RegIrqEnable, 32'h0, 32'h0000_003f},
+      '{RegEccInject, 32'h0, 32'h007f_7f07},
+      '{RegIrqEnable, 32'h0, 32'h0000_007f},
       '{RegObjIndex, 32'h0, 32'h0000_00ff},
       '{RegObjMode, 32'h0, 32'h0000_0307},
       '{RegObjCount, 32'h0, 32'hffff_ffff},
@@ -1827,10 +1827,13 @@
   `include "tb_tests_ring_cases.svh"
   `include "tb_tests_domain.svh"
   `include "tb_tests_partition.svh"
+  `include "tb_tests_ecc.svh"
+  `include "tb_tests_ecc_perf.svh"
 
   // Short enough for the gate-level netlist, and it reaches every unit: random atomics from
   // the eight cores while the directed port posts and takes, a doorbell burst wakes parked
-  // takes and a home notice wakes an armed monitor
+  // takes and a home notice wakes an armed monitor. A corrected and an uncorrectable record
+  // error follow at the end.
   task automatic test_gls_smoke();
     source_t source;
     tag_t tag;
@@ -1842,6 +1845,12 @@
     dma_burst burst;
     logic [AxiDataWidth-1:0] data[$];
     logic [AxiStrbWidth-1:0] strobes[$];
+    int unsigned flip_bit;
+    logic [31:0] flip;
+    logic [31:0] ecc_count;
+    logic [31:0] ecc_last;
+    logic [31:0] irq_status;
+    string ecc_problem;
 
     mon_setup();
     random_home(20, 80);
@@ -1905,6 +1914,46 @@
     dom_caps(0, 0, MonCapReset, TrkCapReset);
     obj_expect(OP_OBJ_TAKE, 6, 1, ST_RETRY, '0, "TAKE at a pool cap of 0");
     dom_write(RegDomainLimit0, dom_limit_reset());
+    obj_check_error_count("before the record errors");
+
+    // Single flip on a random codeword bit: the TRY_TAKE corrects it and completes as usual
+    flip_bit = $urandom_range(EccCodeBits - 1);
+    flip = ecc_inject_value(1, flip_bit);
+    obj_config(8, MODE_CREDIT, 3, 16);
+    csr_write(RegEccInject, flip);
+    env.model.ecc_arm(8, flip);
+    obj_expect(OP_OBJ_POST, 8, 2, ST_OK, 64'd3,
+               $sformatf("POST that writes a flip of bit %0d", flip_bit));
+    csr_expect(RegEccInject, 32'h0, 32'h1, "(ARM after the flipped write)");
+    csr_expect(RegEccCount, 32'h0, '1, "(ECC_COUNT before the corrected read)");
+    obj_expect(OP_OBJ_TRY_TAKE, 8, 4, ST_OK, 64'd5, "TRY_TAKE 4 of 5 through the corrected record");
+    csr_expect(RegEccCount, 32'h1, '1, "(ECC_COUNT after one correction)");
+    csr_expect(RegEccLast, 32'd8, '1, "(ECC_LAST after the correction)");
+    csr_expect(RegIrqStatus, 32'h8, 32'h8, "(CORRECTED after the correction)");
+    csr_read(RegEccCount, ecc_count);
+    csr_read(RegEccLast, ecc_last);
+    csr_read(RegIrqStatus, irq_status);
+    ecc_problem = env.model.ecc_mismatch(ecc_count, ecc_last, irq_status[3]);
+    if (ecc_problem != "") env.error($sformatf("after the correction: %s", ecc_problem));
+    obj_expect(OP_OBJ_READ, 8, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 1),
+               "READ of the rewritten record");
+    csr_expect(RegEccCount, 32'h1, '1, "(ECC_COUNT after the rewritten record is read)");
+
+    // Default injection flips two check bits: the parked TAKE and the READ get ERROR
+    obj_config(9, MODE_CREDIT, 0, 16);
+    obj_park(OP_OBJ_TAKE, 9, 4, source, tag, "TAKE 4 of 0");
+    csr_write(RegEccInject, EccInjectArm);
+    env.model.ecc_arm(9, EccInjectArm);
+    obj_expect(OP_OBJ_POST, 9, 1, ST_OK, 64'd0, "POST that writes an uncorrectable record");
+    csr_expect(RegEccInject, 32'h0, 32'h1, "(ARM after the uncorrectable write)");
+    obj_clear_errors();
+    obj_next_key(first_source, first_tag);
+    obj_send(OP_OBJ_READ, 9, 0, first_source, first_tag);
+    expect_answer(first_source, first_tag, ST_ERROR, '0, "READ of the uncorrectable record");
+    expect_answer(source, tag, ST_ERROR, '0, "TAKE parked on the uncorrectable record");
+    expect_error_log(ERR_ECC, first_source, first_tag, obj_addr(9), 1, "uncorrectable record");
+    obj_expect_state(9, MODE_OFF, 0, 0, 0, 0, 0, "object off after the uncorrectable record");
+    csr_expect(RegEccCount, 32'h1, '1, "(ECC_COUNT after the uncorrectable record)");
 
     obj_check_error_count("after the smoke run");
     flush_and_check();
@@ -1922,6 +1971,9 @@
     foreach (ring_case_test_names[i]) if (ring_case_test_names[i] == name) found = 1;
     foreach (dom_test_names[i]) if (dom_test_names[i] == name) found = 1;
     foreach (part_test_names[i]) if (part_test_names[i] == name) found = 1;
+    foreach (ecc_test_names[i]) if (ecc_test_names[i] == name) found = 1;
+    foreach (ecc_perf_test_names[i]) if (ecc_perf_test_names[i] == name) found = 1;
+    if (ecc_scen_test(name)) found = 1;
     if (selected_test < 0 && !found) begin
       env.error($sformatf("no test named %s", name));
       return;

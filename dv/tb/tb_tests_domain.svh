@@ -265,14 +265,14 @@
     end
     if (status[1] != |status[7:4])
       env.error($sformatf("%s: IRQ_STATUS %08h, THRESHOLD is not the OR of the domains' bits", what, status));
-    if (status[31:8] != '0 || status[3] != 1'b0)
+    if (status[31:8] != '0)
       env.error($sformatf("%s: IRQ_STATUS %08h has unused bits set", what, status));
     wait_cycles(2);
     for (int d = 0; d < NumDomains; d++)
       if (irq_threshold_line[d] !== (status[4+d] & dom_line_enabled(enable, d)))
         env.error($sformatf("%s: irq_threshold_o[%0d] is %b with IRQ_STATUS %08h and IRQ_ENABLE %08h", what,
                             d, irq_threshold_line[d], status, enable));
-    if (irq_error !== ((status[0] & enable[0]) | (status[2] & enable[2])))
+    if (irq_error !== ((status[0] & enable[0]) | (status[2] & enable[2]) | (status[3] & enable[6])))
       env.error($sformatf("%s: irq_error_o is %b with IRQ_STATUS %08h and IRQ_ENABLE %08h", what,
                           irq_error, status, enable));
   endtask
@@ -292,7 +292,7 @@
 
   task automatic test_dom_registers();
     logic [ApbAddrWidth-1:0] maps[3] = '{RegSrcDomain0, RegSrcDomain0 + 12'h4, RegDmaDomain};
-    logic [ApbAddrWidth-1:0] unmapped[4] = '{12'h08c, 12'h0c0, 12'h0dc, 12'h0fc};
+    logic [ApbAddrWidth-1:0] unmapped[4] = '{12'h08c, 12'h0cc, 12'h0dc, 12'h0fc};
     logic [31:0] pattern;
     logic [31:0] data;
     int unsigned counts[NumDomains] = '{0, 0, 0, 0};
@@ -338,7 +338,7 @@
 
     // IRQ_ENABLE takes the new enables, OBJ_MODE the domain
     csr_write(RegIrqEnable, '1);
-    csr_expect(RegIrqEnable, 32'h3f, '1, "(IRQ_ENABLE written with ones)");
+    csr_expect(RegIrqEnable, 32'h7f, '1, "(IRQ_ENABLE written with ones)");
     csr_write(RegIrqEnable, '0);
     csr_write(RegObjMode, '1);
     csr_expect(RegObjMode, 32'h307, '1, "(OBJ_MODE written with ones)");
@@ -1550,6 +1550,8 @@
   // DR-22 with the longest bursts: 256-beat doorbell reads of domain 1 on its own object
   // against core operations and OBJ_CMD READs of domain 0
   bit dom_long_reading = 0;
+  bit dom_long_scrub = 0;
+  int unsigned dom_long_scrub_command_idle = 0;
   int dom_long_live = 0;
   int unsigned dom_long_most = 0;
   dma_burst dom_long_open[$];
@@ -1617,6 +1619,9 @@
       wait_cycles($urandom_range(3));
     end
 
+    // With the scrub variant a scrub falls due at every tick from here on
+    if (dom_long_scrub) scrub_beside_start(dom_long_scrub_command_idle);
+
     // Four IDs of domain 1, two 256-beat reads outstanding on each
     u_axi.b_ready_pct = 100;
     u_axi.r_ready_pct = 100;
@@ -1662,11 +1667,13 @@
     $display("domain 0 core operations: idle %0d, beside the reads %0d, with OBJ_CMD too %0d cycles; OBJ_CMD READ wait states: idle %0d, beside %0d over %0d commands",
              core_idle, core_alone, core_beside, command_idle, dom_long_command_worst,
              dom_long_command_count);
-    metric("dom_long_core_op_worst", real'(core_alone), "cycles", "<=", real'(core_idle + 9));
+    metric("dom_long_core_op_worst", real'(core_alone), "cycles", "<=",
+           real'(core_idle + (dom_long_scrub ? 19 : 9)));
     metric("dom_long_core_op_worst_with_obj_cmd", real'(core_beside), "cycles", "<=",
            real'(core_idle + 19));
     metric("dom_long_obj_cmd_worst_wait_states", real'(dom_long_command_worst), "cycles", "<=",
-           real'(command_idle + 19));
+           real'(dom_long_scrub ? dom_long_scrub_command_idle + 38 : command_idle + 19));
+    if (dom_long_scrub) scrub_beside_stop("scrub beside the long reads");
     dom_expect_violations('{0, 0, 0, 0}, "after the long reads");
     dom_expect_no_log("after the long reads");
     dma_check_shadow("after the long reads");

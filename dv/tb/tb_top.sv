@@ -630,6 +630,7 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_link.svh"
+  `include "tb_tests_ecc_scenarios.svh"
 
   initial begin
     string name;

@@ -20,7 +20,7 @@ module tb_csr;
   localparam logic [11:0] OffObjBaseHi = 12'h024;
   localparam logic [11:0] OffQuota = 12'h028;
   localparam logic [11:0] OffTickDiv = 12'h02c;
-  localparam logic [11:0] OffParityInject = 12'h030;
+  localparam logic [11:0] OffEccInject = 12'h030;
   localparam logic [11:0] OffErrInfo = 12'h040;
   localparam logic [11:0] OffErrAddrLo = 12'h044;
   localparam logic [11:0] OffErrAddrHi = 12'h048;
@@ -48,6 +48,11 @@ module tb_csr;
   localparam logic [11:0] OffDomainViolation = 12'h0b0;
   localparam int unsigned Domains = 4;
   localparam logic [31:0] DomainLimitFields = 32'h003f_3f7f;
+  localparam logic [11:0] OffEccCount = 12'h0c0;
+  localparam logic [11:0] OffEccLast = 12'h0c4;
+  localparam logic [11:0] OffScrub = 12'h0c8;
+  localparam logic [31:0] EccInjectFields = 32'h007f_7f07;
+  localparam int unsigned CheckBit0 = 116;
 
   // 32 trackers, 64 waiters, 8 lines, and 32 monitors with 256 objects or
   // 8 monitors with 64 objects
@@ -73,7 +78,7 @@ module tb_csr;
   // Plain read-write registers: offset, writable bits, reset value
   localparam int unsigned NumPlainRegs = 23;
   localparam int unsigned PlainTickDiv = 7;
-  localparam int unsigned PlainParity = 8;
+  localparam int unsigned PlainEccInject = 8;
   localparam int unsigned PlainIrqEnable = 9;
   localparam int unsigned PlainObjIndex = 10;
   localparam int unsigned PlainObjMode = 11;
@@ -93,8 +98,8 @@ module tb_csr;
       '{OffObjBaseHi, 32'h0000_00ff, 32'h0000_00ff},
       '{OffQuota, 32'h0000_003f, 32'h4},
       '{OffTickDiv, 32'h0000_ffff, 32'd64},
-      '{OffParityInject, 32'h0000_0001, 32'h0},
-      '{OffIrqEnable, 32'h0000_003f, 32'h0},
+      '{OffEccInject, EccInjectFields, 32'h0},
+      '{OffIrqEnable, 32'h0000_007f, 32'h0},
       '{OffObjIndex, 32'h0000_00ff, 32'h0},
       '{OffObjMode, 32'h0000_0307, 32'h0},
       '{OffObjCount, 32'hffff_ffff, 32'h0},
@@ -137,8 +142,11 @@ module tb_csr;
   logic                              init_busy;
   logic                              thresh_valid;
   obj_idx_t                          thresh_obj;
-  logic                              parity_inject;
-  logic                              parity_done;
+  logic                              inject_arm;
+  ecc_inject_t                       inject;
+  logic                              inject_done;
+  logic                              corrected_valid;
+  obj_idx_t                          corrected_obj;
   logic                              tick;
   cluster_id_t                       cluster_id;
   combined_idx_t                     link_reg_index;
@@ -185,8 +193,11 @@ module tb_csr;
       .thresh_valid_i          (thresh_valid_in),
       .thresh_obj_i            (thresh_obj_in),
       .thresh_domain_i         (thresh_domain_in),
-      .parity_inject_o         (parity_inject),
-      .parity_inject_done_i    (parity_done),
+      .inject_arm_o            (inject_arm),
+      .inject_o                (inject),
+      .inject_done_i           (inject_done),
+      .corrected_valid_i       (corrected_valid),
+      .corrected_obj_i         (corrected_obj),
       .dom_cfg_o               (dom_cfg),
       .trk_use_i               (trk_use),
       .pool_use_i              (pool_use),
@@ -223,14 +234,16 @@ module tb_csr;
   bit                   err_random;
   int unsigned          cmd_ready_pct;
   int unsigned          cmd_latency_max;
+  int unsigned          cmd_latency_min;
   int unsigned          thresh_pct;
-  int unsigned          parity_done_pct;
+  int unsigned          inject_done_pct;
+  int unsigned          corrected_pct;
   int unsigned          sweep_cycles;
   bit                   thresh_manual;
   bit                   parity_manual;
   bit                   manual_thresh_valid;
   obj_idx_t             manual_thresh_obj;
-  bit                   manual_parity_done;
+  bit                   manual_inject_done;
   int unsigned          link_state_pct;
   int unsigned          link_abort_pct;
   int unsigned          dom_err_pct;
@@ -264,6 +277,36 @@ module tb_csr;
   int                   cmds_read;
   int                   cmds_written;
   int                   ticks_seen;
+
+  // Model of the ECC registers, the patrol scrub and the command port. The
+  // port is free, carries the OBJ_CMD or carries the scrub, from the offer
+  // to the engine's done.
+  typedef enum {
+    PORT_FREE,
+    PORT_COMMAND,
+    PORT_SCRUB
+  } port_owner_e;
+
+  int                   m_ecc_count;
+  int                   m_ecc_last;
+  bit                   m_corrected;
+  bit                   m_scrub_enable;
+  int                   m_scrub_interval;
+  int                   m_scrub_ticks;
+  bit                   m_scrub_pending;
+  int                   m_scrub_next;
+  bit                   m_scrub_taken;
+  port_owner_e          m_port;
+  int                   m_scrubs_before_command;
+  int                   scrubs_due;
+  int                   scrubs_dropped;
+  int                   scrubs_taken;
+  int                   scrubs_done;
+  int                   scrub_objects       [$];
+  longint               scrub_take_cycles   [$];
+  longint               command_take_cycle;
+  longint               command_done_cycle;
+  longint               scrub_done_cycle;
 
   // Model of the link table writes: 1 from the setup phase to the write
   // cycle and 5 in the cycle of the answer, both with PREADY low, then 2
@@ -352,14 +395,16 @@ module tb_csr;
   endfunction
 
   function automatic bit is_read_only(logic [11:0] offset);
-    return offset inside {OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi, OffClusterId} ||
+    return offset inside {OffId, OffConfig, OffStatus, OffErrAddrLo, OffErrAddrHi, OffClusterId,
+                          OffEccLast} ||
         is_link_state(offset) || is_domain_reg(offset, OffDomainUse);
   endfunction
 
   function automatic bit is_mapped(logic [11:0] offset);
     return plain_index(offset) >= 0 || is_read_only(offset) || is_thresh_pend(offset) ||
         is_link_cfg(offset) || is_domain_reg(offset, OffDomainViolation) ||
-        offset inside {OffCtrl, OffErrInfo, OffErrCount, OffIrqStatus, OffObjCmd};
+        offset inside {OffCtrl, OffErrInfo, OffErrCount, OffIrqStatus, OffObjCmd, OffEccCount,
+                       OffScrub};
   endfunction
 
   // DOMAIN_LIMIT and DOMAIN_USE: POOL [6:0], MONITOR [13:8], TRACKER [21:16]
@@ -471,7 +516,10 @@ module tb_csr;
       OffErrAddrHi: return {24'b0, m_err_event.addr[39:32]};
       OffErrCount: return 32'(m_err_count);
       OffIrqStatus:
-      return {24'b0, pending_domains(), 1'b0, m_irq_domain, any_pending(), m_irq_error};
+      return {24'b0, pending_domains(), m_corrected, m_irq_domain, any_pending(), m_irq_error};
+      OffEccCount: return 32'(m_ecc_count);
+      OffEccLast: return 32'(m_ecc_last);
+      OffScrub: return scrub_word();
       OffClusterId: return {30'b0, cluster_id};
       default: begin
         if (is_thresh_pend(offset)) return pending_word((offset - OffThreshPend) / 4);
@@ -578,6 +626,39 @@ module tb_csr;
     m_tick_edges  = 0;
     m_tick_period = 64;
     m_link_phase  = 0;
+    m_ecc_count = 0;
+    m_ecc_last = 0;
+    m_corrected = 1'b0;
+    m_scrub_enable = 1'b0;
+    m_scrub_interval = 0;
+    m_scrub_ticks = 0;
+    m_scrub_pending = 1'b0;
+    m_scrub_next = 0;
+    m_scrub_taken = 1'b0;
+    m_port = PORT_FREE;
+    m_scrubs_before_command = 0;
+  endfunction
+
+  // SCRUB: ENABLE [0], PENDING [1], INTERVAL [15:8], NEXT [23:16]
+  function automatic logic [31:0] scrub_word();
+    return {8'b0, 8'(m_scrub_next), 8'(m_scrub_interval), 6'b0, m_scrub_pending, m_scrub_enable};
+  endfunction
+
+  // ECC_INJECT as the engine sees it. With USE_A and USE_B clear, ARM flips
+  // check bits 0 and 1.
+  function automatic ecc_inject_t inject_flips(logic [31:0] word);
+    if (!word[1] && !word[2]) begin
+      return '{flip_a: 1'b1, bit_a: 7'(CheckBit0), flip_b: 1'b1, bit_b: 7'(CheckBit0 + 1)};
+    end
+    return '{flip_a: word[1], bit_a: word[14:8], flip_b: word[2], bit_b: word[22:16]};
+  endfunction
+
+  function automatic obj_cmd_t scrub_command(int index);
+    obj_cmd_t c;
+    c       = '0;
+    c.scrub = 1'b1;
+    c.obj   = obj_idx_t'(index);
+    return c;
   endfunction
 
   function automatic csr_cfg_t model_cfg();
@@ -595,7 +676,7 @@ module tb_csr;
     if (!rst_n) begin
       model_reset();
       if (cycle != 0 && (apb_rsp.pready || flush || irq_error || irq_threshold != 0 || cmd_valid ||
-                         tick || parity_inject || link_write)) begin
+                         tick || inject_arm || link_write)) begin
         fail("output asserted in reset");
       end
     end else begin
@@ -606,8 +687,15 @@ module tb_csr;
       int              clear_violation;
       int              moved_obj;
       bit              write_flush;
-      bit              wrote_parity;
+      bit              wrote_inject;
       bit              wrote_tick;
+      bit              clear_ecc_count;
+      bit              clear_corrected;
+      bit              wrote_scrub;
+      bit              command_busy;
+      bit              scrub_offered;
+      bit              command_offered;
+      bit              due;
       bit              tick_expected;
       bit              ready_expected;
       bit              link_write_expected;
@@ -620,7 +708,8 @@ module tb_csr;
       want_cfg = model_cfg();
       if (cfg != want_cfg) fail($sformatf("cfg %p, expected %p", cfg, want_cfg));
       if (irq_error != ((m_irq_error && m_plain[PlainIrqEnable][0]) ||
-                        (m_irq_domain && m_plain[PlainIrqEnable][2]))) begin
+                        (m_irq_domain && m_plain[PlainIrqEnable][2]) ||
+                        (m_corrected && m_plain[PlainIrqEnable][6]))) begin
         fail("irq_error_o level");
       end
       if (irq_threshold != (pending_domains() & threshold_enables())) begin
@@ -634,10 +723,17 @@ module tb_csr;
         fail($sformatf("dom_cfg_o %p, expected %p", dom_cfg, model_dom_cfg()));
       end
       if (flush != m_flush) fail($sformatf("flush_o %0d, expected %0d", flush, m_flush));
-      if (parity_inject != m_plain[PlainParity][0]) begin
-        fail($sformatf("parity_inject_o %0d, expected %0d", parity_inject, m_plain[PlainParity][0]
+      if (inject_arm != m_plain[PlainEccInject][0]) begin
+        fail($sformatf("inject_arm_o %0d, expected %0d", inject_arm, m_plain[PlainEccInject][0]
              ));
       end
+      if (inject != inject_flips(m_plain[PlainEccInject])) begin
+        fail($sformatf(
+             "inject_o %p, expected %p", inject, inject_flips(m_plain[PlainEccInject])));
+      end
+
+      // An OBJ_CMD is in service from the cycle after its setup phase
+      command_busy = m_cmd_phase == 1;
 
       // Tick every TICK_DIV cycles, counted from reset or the last TICK_DIV write
       m_tick_edges++;
@@ -677,8 +773,11 @@ module tb_csr;
       clear_violation = -1;
       moved_obj    = -1;
       write_flush  = 1'b0;
-      wrote_parity = 1'b0;
+      wrote_inject = 1'b0;
       wrote_tick   = 1'b0;
+      clear_ecc_count = 1'b0;
+      clear_corrected = 1'b0;
+      wrote_scrub = 1'b0;
       thresh_clear = '0;
       thresh_word  = -1;
 
@@ -731,6 +830,7 @@ module tb_csr;
           m_cmd_phase  = 1;
           m_cmd_sent   = 1'b0;
           m_cmd_expect = model_command(value);
+          m_scrubs_before_command = 0;
         end
       end else if (apb.psel && apb.penable && apb_rsp.pready) begin
         if (apb_rsp.pslverr != m_slverr_expect) begin
@@ -767,8 +867,13 @@ module tb_csr;
             clear_violation = domain_index(apb.paddr);
           end
           clear_count  = apb.paddr == OffErrCount && apb.pstrb != 0;
-          wrote_parity = apb.paddr == OffParityInject;
+          wrote_inject = apb.paddr == OffEccInject;
           wrote_tick   = apb.paddr == OffTickDiv;
+          clear_ecc_count = apb.paddr == OffEccCount && apb.pstrb != 0;
+          clear_corrected = apb.paddr == OffIrqStatus && apb.pstrb[0] && apb.pwdata[3];
+          wrote_scrub = apb.paddr == OffScrub && apb.pstrb != 0;
+          if (wrote_scrub && apb.pstrb[0]) m_scrub_enable = apb.pwdata[0];
+          if (wrote_scrub && apb.pstrb[1]) m_scrub_interval = int'(apb.pwdata[15:8]);
           if (is_thresh_pend(apb.paddr)) begin
             thresh_word  = (apb.paddr - OffThreshPend) / 4;
             thresh_clear = apb.pwdata & byte_mask(apb.pstrb);
@@ -779,21 +884,47 @@ module tb_csr;
         m_cmd_phase  = 0;
       end
 
-      // Object command handshake and completion
-      if (cmd_valid && m_cmd_phase != 1) fail("object command without an OBJ_CMD write");
-      if (cmd_valid && cmd_ready) begin
-        if (m_cmd_phase != 1 || m_cmd_sent) begin
-          fail("object command handshake twice");
-        end else if (cmd != m_cmd_expect) begin
+      // Command port. A free port goes to an OBJ_CMD in service, or else to a
+      // pending scrub, and stays with it until the engine's done. Nothing
+      // else is ever offered, and an OBJ_CMD waits behind one scrub at most.
+      if (m_port == PORT_FREE) begin
+        if (command_busy) m_port = PORT_COMMAND;
+        else if (m_scrub_pending) m_port = PORT_SCRUB;
+      end
+      scrub_offered   = m_port == PORT_SCRUB && !m_scrub_taken;
+      command_offered = m_port == PORT_COMMAND && !m_cmd_sent;
+      if (cmd_valid != (scrub_offered || command_offered)) begin
+        fail($sformatf(
+             "object command valid %0d, expected %0d with the port %s",
+             cmd_valid,
+             scrub_offered || command_offered,
+             m_port.name()
+             ));
+      end else if (scrub_offered && cmd != scrub_command(m_scrub_next)) begin
+        fail($sformatf("scrub %p, expected one of object %0d", cmd, m_scrub_next));
+      end
+      if (cmd_valid && cmd_ready && scrub_offered) begin
+        m_scrub_taken   = 1'b1;
+        m_scrub_pending = 1'b0;
+        m_scrub_next    = (m_scrub_next + 1) % BuiltObjects;
+        if (m_cmd_phase == 1) m_scrubs_before_command++;
+        if (m_scrubs_before_command > 1) fail("OBJ_CMD waits behind a second scrub");
+      end else if (cmd_valid && cmd_ready && command_offered) begin
+        if (cmd != m_cmd_expect) begin
           fail($sformatf("object command %p, expected %p", cmd, m_cmd_expect));
         end
         m_cmd_sent = 1'b1;
       end
       if (cmd_moved && !cmd_done) fail("move without a done");
-      if (cmd_done) begin
-        if (m_cmd_phase != 1 || !m_cmd_sent) begin
+      if (cmd_done && m_port == PORT_SCRUB && m_scrub_taken) begin
+        if (cmd_moved) fail("move with the done of a scrub");
+        m_scrub_taken = 1'b0;
+        m_port        = PORT_FREE;
+      end else if (cmd_done) begin
+        if (m_port != PORT_COMMAND || m_cmd_phase != 1 || !m_cmd_sent) begin
           fail("done without a command in service");
         end else begin
+          m_port      = PORT_FREE;
           m_cmd_phase = 2;
           if (m_cmd_expect.write) begin
             cmds_written++;
@@ -828,13 +959,40 @@ module tb_csr;
       if (dom_err_valid && m_violation[dom_err_domain] < 16'hffff) m_violation[dom_err_domain]++;
       m_irq_domain = dom_err_valid || (m_irq_domain && !clear_domain_irq);
 
-      // Parity injection, a write wins over the engine's clear
-      if (parity_done && !wrote_parity) m_plain[PlainParity][0] = 1'b0;
+      // Injection, a write wins over the engine's clear of ARM
+      if (inject_done && !wrote_inject) m_plain[PlainEccInject][0] = 1'b0;
 
       if (wrote_tick) begin
         m_tick_period = int'(m_plain[PlainTickDiv][15:0]);
         m_tick_edges  = 0;
       end
+
+      // Scrub cadence, on the ticks checked above. A write to SCRUB restarts
+      // the count and takes the tick of its own cycle.
+      due = 1'b0;
+      if (wrote_scrub) begin
+        m_scrub_ticks = 0;
+      end else if (tick_expected && m_scrub_enable) begin
+        m_scrub_ticks++;
+        if (m_scrub_ticks >= (m_scrub_interval == 0 ? 1 : m_scrub_interval)) begin
+          due           = 1'b1;
+          m_scrub_ticks = 0;
+        end
+      end
+      if (due) begin
+        scrubs_due++;
+        if (m_scrub_pending) scrubs_dropped++;
+        m_scrub_pending = 1'b1;
+      end
+
+      // Corrections: counted after a clear in the same cycle, saturating, and
+      // the status bit wins over its clear
+      if (clear_ecc_count) m_ecc_count = 0;
+      if (corrected_valid) begin
+        if (m_ecc_count < 16'hffff) m_ecc_count++;
+        m_ecc_last = int'(corrected_obj);
+      end
+      m_corrected = corrected_valid || (m_corrected && !clear_corrected);
 
       // Error log: every event counts, the lowest producer is captured, and a
       // new error wins over a clear in the same cycle
@@ -913,6 +1071,7 @@ module tb_csr;
   // A WRITE reports a move when it gives the record another domain
   function automatic obj_state_t serve_command(obj_cmd_t c);
     stub_moved      = c.write && stub_objects[c.obj].domain != c.domain;
+    if (c.scrub) return stub_objects[c.obj];
     stub_old_domain = stub_objects[c.obj].domain;
     if (c.write) begin
       stub_objects[c.obj] = '{
@@ -955,7 +1114,7 @@ module tb_csr;
       if (cmd_valid && cmd_ready && !cmd_done) begin
         stub_busy = 1'b1;
         stub_cmd  = cmd;
-        stub_wait = $urandom_range(cmd_latency_max);
+        stub_wait = $urandom_range(cmd_latency_max, cmd_latency_min);
       end
       if (stub_busy) begin
         if (stub_wait == 0) begin
@@ -973,7 +1132,8 @@ module tb_csr;
       ready_next = sweep_left == 0 && !stub_busy && $urandom_range(99) < cmd_ready_pct;
       valid_next = cmd_valid && !cmd_ready;
       cmd_ready <= ready_next;
-      if (ready_next && valid_next && !stub_busy && $urandom_range(3) == 0) begin
+      if (ready_next && valid_next && !stub_busy && cmd_latency_min == 0 &&
+          $urandom_range(3) == 0) begin
         cmd_done  <= 1'b1;
         cmd_state <= serve_command(cmd);
         report_move(cmd.obj);
@@ -991,6 +1151,30 @@ module tb_csr;
     stub_cross      <= stub_moved && cross_at_done;
     if (stub_moved) moves++;
   endtask
+
+  // What the engine saw, for the tests: every scrub with its object and
+  // cycle, and the cycles of the last OBJ_CMD and scrub taken and done
+  bit stub_scrub_in_service;
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      stub_scrub_in_service = cmd.scrub;
+      if (cmd.scrub) begin
+        scrubs_taken++;
+        scrub_objects.push_back(int'(cmd.obj));
+        scrub_take_cycles.push_back(cycle);
+      end else begin
+        command_take_cycle = cycle;
+      end
+    end
+    if (rst_n && cmd_done) begin
+      if (stub_scrub_in_service) begin
+        scrubs_done++;
+        scrub_done_cycle = cycle;
+      end else begin
+        command_done_cycle = cycle;
+      end
+    end
+  end
 
   // Engine order: a crossing of the moved object in the cycle of the move is
   // always from an earlier operation, so it carries the old domain
@@ -1088,7 +1272,7 @@ module tb_csr;
     end
   end
 
-  // Random producers of errors, threshold crossings and parity done pulses,
+  // Random producers of errors, threshold crossings, corrections and injection done pulses,
   // run beside the APB traffic until err_random drops
   task automatic random_errors();
     while (err_random) begin
@@ -1099,15 +1283,18 @@ module tb_csr;
       thresh_valid   = $urandom_range(99) < thresh_pct;
       thresh_obj     = obj_idx_t'($urandom_range(BuiltObjects - 1));
       thresh_domain  = domain_t'($urandom);
-      parity_done    = $urandom_range(99) < parity_done_pct;
+      inject_done    = $urandom_range(99) < inject_done_pct;
+      corrected_valid = $urandom_range(99) < corrected_pct;
+      corrected_obj  = obj_idx_t'($urandom_range(BuiltObjects - 1));
       dom_err_valid  = $urandom_range(99) < dom_err_pct;
       dom_err_domain = domain_t'($urandom);
       @(negedge clk);
     end
     err_valid     = '0;
     thresh_valid  = 1'b0;
-    parity_done   = 1'b0;
+    inject_done   = 1'b0;
     dom_err_valid = 1'b0;
+    corrected_valid = 1'b0;
   endtask
 
   task automatic start_random_errors(int unsigned percent);
@@ -1317,7 +1504,13 @@ module tb_csr;
     read_expect(OffObjBaseHi, 32'h0000_00ff);
     read_expect(OffQuota, 32'd4);
     read_expect(OffTickDiv, 32'd64);
-    read_expect(OffParityInject, 32'h0);
+    read_expect(OffEccInject, 32'h0);
+    if (inject_arm || inject != '{1'b1, 7'd116, 1'b1, 7'd117}) begin
+      fail($sformatf("injection after reset: ARM %0d, flips %p", inject_arm, inject));
+    end
+    read_expect(OffEccCount, 32'h0);
+    read_expect(OffEccLast, 32'h0);
+    read_expect(OffScrub, 32'h0);
     read_expect(OffErrInfo, 32'h0);
     read_expect(OffErrAddrLo, 32'h0);
     read_expect(OffErrAddrHi, 32'h0);
@@ -1459,7 +1652,9 @@ module tb_csr;
         12'h081,
         12'h0a2,
         12'h0b1,
-        12'h0c0,
+        12'h0c1,
+        12'h0c6,
+        12'h0cc,
         12'h0fc,
         12'h120,
         12'h124,
@@ -1490,7 +1685,8 @@ module tb_csr;
         OffDomainUse,
         OffDomainUse + 12'h4,
         OffDomainUse + 12'h8,
-        OffDomainUse + 12'hc
+        OffDomainUse + 12'hc,
+        OffEccLast
     };
     logic [31:0] bad_commands[$] = '{32'h0, 32'h3, 32'h4, 32'h101, 32'h8000_0001, 32'hffff_ffff};
 
@@ -1745,7 +1941,10 @@ module tb_csr;
           OffThreshPend,
           OffClusterId,
           OffDomainUse + 12'(4 * $urandom_range(Domains - 1)),
-          OffDomainViolation + 12'(4 * $urandom_range(Domains - 1))
+          OffDomainViolation + 12'(4 * $urandom_range(Domains - 1)),
+          OffEccCount,
+          OffEccLast,
+          OffScrub
       };
       addr = special[$urandom_range(special.size()-1)];
     end else addr = 12'($urandom);
@@ -1778,13 +1977,16 @@ module tb_csr;
       idle_pct        = $urandom_range(100);
       busy_pct        = $urandom_range(20);
       thresh_pct      = $urandom_range(10);
-      parity_done_pct = $urandom_range(10);
+      inject_done_pct = $urandom_range(10);
       cmd_ready_pct   = $urandom_range(100, 10);
       cmd_latency_max = $urandom_range(12);
       link_state_pct  = $urandom_range(100);
       link_abort_pct  = $urandom_range(5);
       dom_err_pct     = $urandom_range(20);
       cross_at_done   = 1'($urandom);
+      corrected_pct   = $urandom_range(10);
+      apb_write(OffTickDiv, 32'($urandom_range(6, 1)));
+      apb_write(OffScrub, {16'b0, 8'($urandom_range(3)), 8'h1});
       for (int i = 0; i < 1500; i++) random_access(int'($urandom_range(4)) - 1);
     end
     stop_random_errors();
@@ -1796,12 +1998,13 @@ module tb_csr;
     start_random_errors(20);
     idle_pct        = 50;
     thresh_pct      = 5;
-    parity_done_pct = 5;
+    inject_done_pct = 5;
     cmd_ready_pct   = 50;
     cmd_latency_max = 6;
     link_state_pct  = 20;
     link_abort_pct  = 2;
     dom_err_pct     = 10;
+    corrected_pct   = 5;
     for (int round = 0; round < 6; round++) begin
       sweep_cycles = $urandom_range(60);
       for (int i = 0; i < 200; i++) random_access($urandom_range(2));
@@ -2316,40 +2519,40 @@ module tb_csr;
     read_expect(OffIrqStatus, 32'h0);
   endtask
 
-  // Parity injection
+  // Injection ARM with the other fields at reset
 
   task automatic test_parity();
-    apb_write(OffParityInject, 32'h1);
-    if (!parity_inject) fail("PARITY_INJECT.ARM not driven");
+    apb_write(OffEccInject, 32'h1);
+    if (!inject_arm) fail("ECC_INJECT.ARM not driven");
     cycles(3);
-    parity_done = 1'b1;
+    inject_done = 1'b1;
     @(negedge clk);
-    parity_done = 1'b0;
-    if (parity_inject) fail("PARITY_INJECT.ARM not cleared by the engine");
-    read_expect(OffParityInject, 32'h0);
+    inject_done = 1'b0;
+    if (inject_arm) fail("ECC_INJECT.ARM not cleared by the engine");
+    read_expect(OffEccInject, 32'h0);
 
     // A write in the cycle of the clear wins, whatever it writes
     for (int delay = 0; delay < 3; delay++) begin
       for (int value = 0; value < 2; value++) begin
-        apb_write(OffParityInject, 32'h1);
+        apb_write(OffEccInject, 32'h1);
         fork
-          apb_write(OffParityInject, 32'(value));
+          apb_write(OffEccInject, 32'(value));
           begin
             cycles(delay);
-            parity_done = 1'b1;
+            inject_done = 1'b1;
             @(negedge clk);
-            parity_done = 1'b0;
+            inject_done = 1'b0;
           end
         join
         cycles(1);
-        apb_read(OffParityInject, m_read_expect);
+        apb_read(OffEccInject, m_read_expect);
       end
     end
-    apb_write(OffParityInject, 32'h1, 4'he);
-    parity_done = 1'b1;
+    apb_write(OffEccInject, 32'h1, 4'he);
+    inject_done = 1'b1;
     @(negedge clk);
-    parity_done = 1'b0;
-    read_expect(OffParityInject, 32'h0);
+    inject_done = 1'b0;
+    read_expect(OffEccInject, 32'h0);
   endtask
 
   // Cluster link registers
@@ -2879,7 +3082,7 @@ module tb_csr;
         OffObjBaseHi,
         OffQuota,
         OffTickDiv,
-        OffParityInject,
+        OffEccInject,
         OffErrInfo,
         OffErrAddrLo,
         OffErrAddrHi,
@@ -3305,6 +3508,81 @@ module tb_csr;
       64'd0,
       64'hffff
     };
+    // ECC registers and fields, and the names they had before ECC
+    names = {
+      names,
+      "REG_ECC_INJECT",
+      "ECC_INJECT_ARM_SHIFT",
+      "ECC_INJECT_ARM_MASK",
+      "ECC_INJECT_USE_A_SHIFT",
+      "ECC_INJECT_USE_A_MASK",
+      "ECC_INJECT_USE_B_SHIFT",
+      "ECC_INJECT_USE_B_MASK",
+      "ECC_INJECT_BIT_A_SHIFT",
+      "ECC_INJECT_BIT_A_MASK",
+      "ECC_INJECT_BIT_B_SHIFT",
+      "ECC_INJECT_BIT_B_MASK",
+      "REG_ECC_COUNT",
+      "ECC_COUNT_SHIFT",
+      "ECC_COUNT_MASK",
+      "REG_ECC_LAST",
+      "ECC_LAST_SHIFT",
+      "ECC_LAST_MASK",
+      "REG_SCRUB",
+      "SCRUB_ENABLE_SHIFT",
+      "SCRUB_ENABLE_MASK",
+      "SCRUB_PENDING_SHIFT",
+      "SCRUB_PENDING_MASK",
+      "SCRUB_INTERVAL_SHIFT",
+      "SCRUB_INTERVAL_MASK",
+      "SCRUB_NEXT_SHIFT",
+      "SCRUB_NEXT_MASK",
+      "IRQ_STATUS_CORRECTED_SHIFT",
+      "IRQ_STATUS_CORRECTED_MASK",
+      "IRQ_ENABLE_CORRECTED_SHIFT",
+      "IRQ_ENABLE_CORRECTED_MASK",
+      "ERR_PARITY"
+    };
+    values = {
+      values,
+      64'(OffEccInject),
+      64'd0,
+      64'h1,
+      64'd1,
+      64'h2,
+      64'd2,
+      64'h4,
+      64'd8,
+      64'h7f00,
+      64'd16,
+      64'h7f_0000,
+      64'(OffEccCount),
+      64'd0,
+      64'hffff,
+      64'(OffEccLast),
+      64'd0,
+      64'hff,
+      64'(OffScrub),
+      64'd0,
+      64'h1,
+      64'd1,
+      64'h2,
+      64'd8,
+      64'hff00,
+      64'd16,
+      64'hff_0000,
+      64'd3,
+      64'h8,
+      64'd6,
+      64'h40,
+      64'hb
+    };
+    if (RegEccInject != OffEccInject || RegEccCount != OffEccCount || RegEccLast != OffEccLast ||
+        RegScrub != OffScrub || RecordDataWidth != CheckBit0 || EccCountWidth != 16 ||
+        ScrubIntervalWidth != 8 || RecordBitWidth != 7 || int'(ERR_ECC) != 'hb) begin
+      fail("package ECC constants differ from the register map");
+    end
+
     if (RegSrcDomain0 != OffSrcDomain || NumSrcDomainRegs != 2 || RegDmaDomain != OffDmaDomain ||
         RegDomainLimit0 != OffDomainLimit || RegDomainUse0 != OffDomainUse ||
         RegDomainViolation0 != OffDomainViolation || NumDomains != Domains) begin
@@ -3803,6 +4081,673 @@ module tb_csr;
     stub_churn = 1'b1;
   endtask
 
+  // ECC registers
+
+  // Corrections reported by the engine, one per cycle
+  task automatic raise_corrected(int index, int length = 1);
+    corrected_valid = 1'b1;
+    corrected_obj   = obj_idx_t'(index);
+    repeat (length) @(negedge clk);
+    corrected_valid = 1'b0;
+  endtask
+
+  task automatic pulse_inject_done();
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+  endtask
+
+  function automatic ecc_inject_t flips(bit flip_a, int bit_a, bit flip_b, int bit_b);
+    return '{flip_a: flip_a, bit_a: 7'(bit_a), flip_b: flip_b, bit_b: 7'(bit_b)};
+  endfunction
+
+  task automatic expect_flips(bit arm, ecc_inject_t expected);
+    if (inject_arm != arm || inject != expected) begin
+      fail($sformatf("ARM %0d with flips %p, expected %0d with %p", inject_arm, inject, arm, expected
+           ));
+    end
+  endtask
+
+  task automatic test_ecc_regs();
+    logic [31:0] data;
+
+    // ECC_INJECT reads back its fields, by byte
+    apb_write(OffEccInject, 32'hffff_ffff);
+    read_expect(OffEccInject, EccInjectFields);
+    for (int i = 0; i < 40; i++) begin
+      apb_write(OffEccInject, $urandom, 4'($urandom));
+      apb_read(OffEccInject, data);
+    end
+    apb_write(OffEccInject, 32'h0);
+    read_expect(OffEccInject, 32'h0);
+
+    // SCRUB: ENABLE and INTERVAL read back, PENDING and NEXT take no write.
+    // TICK_DIV 0 keeps every scrub from falling due meanwhile.
+    apb_write(OffTickDiv, 32'h0);
+    apb_write(OffScrub, 32'hffff_ffff);
+    read_expect(OffScrub, 32'h0000_ff01);
+    apb_write(OffScrub, 32'h00ab_cd02, 4'h3);
+    read_expect(OffScrub, 32'h0000_cd00);
+    apb_write(OffScrub, 32'hffff_00ff, 4'hd);
+    read_expect(OffScrub, 32'h0000_cd01);
+    apb_write(OffScrub, 32'hffff_ffff, 4'h0);
+    read_expect(OffScrub, 32'h0000_cd01);
+    for (int i = 0; i < 40; i++) begin
+      apb_write(OffScrub, $urandom, 4'($urandom));
+      apb_read(OffScrub, data);
+    end
+    apb_write(OffScrub, 32'h0);
+    read_expect(OffScrub, 32'h0);
+
+    // ECC_COUNT: a write with any byte enabled clears it, one without does not
+    raise_corrected(3, 5);
+    read_expect(OffEccCount, 32'd5);
+    apb_write(OffEccCount, 32'hffff_ffff, 4'h0);
+    read_expect(OffEccCount, 32'd5);
+    for (int b = 0; b < 4; b++) begin
+      raise_corrected(4);
+      apb_write(OffEccCount, 32'h1234_5678, 4'(1 << b));
+      read_expect(OffEccCount, 32'h0);
+    end
+
+    // ECC_LAST is read only, and a write answers PSLVERR and changes nothing
+    raise_corrected(BuiltObjects - 3);
+    read_expect(OffEccLast, 32'(BuiltObjects - 3));
+    apb_write(OffEccLast, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(OffEccLast, 32'h0, 4'h0, 1'b1);
+    read_expect(OffEccLast, 32'(BuiltObjects - 3));
+    raise_corrected(0);
+    read_expect(OffEccLast, 32'h0);
+    raise_corrected(BuiltObjects - 1);
+    read_expect(OffEccLast, 32'(BuiltObjects - 1));
+
+    // Corrections never reach the error log
+    read_expect(OffErrInfo, 32'h0);
+    read_expect(OffErrCount, 32'h0);
+    read_expect(OffIrqStatus, 32'h8);
+  endtask
+
+  task automatic test_ecc_inject();
+    int bits[$] = '{0, 1, 31, 57, 95, 115, 116, 117, 122, 123, 124, 126, 127};
+
+    // ARM alone flips check bits 0 and 1, where PARITY_INJECT made a parity error
+    expect_flips(1'b0, flips(1, 116, 1, 117));
+    apb_write(OffEccInject, 32'h1);
+    expect_flips(1'b1, flips(1, 116, 1, 117));
+    cycles(5);
+    pulse_inject_done();
+    expect_flips(1'b0, flips(1, 116, 1, 117));
+    read_expect(OffEccInject, 32'h0);
+
+    // BIT_A and BIT_B alone do nothing until their USE bit is set
+    apb_write(OffEccInject, 32'h0033_2201);
+    expect_flips(1'b1, flips(1, 116, 1, 117));
+    pulse_inject_done();
+    read_expect(OffEccInject, 32'h0033_2200);
+
+    // One bit through either field, two bits, and one bit twice, which the
+    // engine takes as no flip. ARM clears at the done and the fields stay.
+    foreach (bits[i]) begin
+      int other;
+      other = bits[(i + 5) % bits.size()];
+      apb_write(OffEccInject, 32'h3 | (32'(bits[i]) << 8) | (32'(other) << 16));
+      expect_flips(1'b1, flips(1, bits[i], 0, other));
+      pulse_inject_done();
+      expect_flips(1'b0, flips(1, bits[i], 0, other));
+      apb_write(OffEccInject, 32'h5 | (32'(other) << 8) | (32'(bits[i]) << 16));
+      expect_flips(1'b1, flips(0, other, 1, bits[i]));
+      pulse_inject_done();
+      apb_write(OffEccInject, 32'h7 | (32'(bits[i]) << 8) | (32'(other) << 16));
+      expect_flips(1'b1, flips(1, bits[i], 1, other));
+      pulse_inject_done();
+      apb_write(OffEccInject, 32'h7 | (32'(bits[i]) << 8) | (32'(bits[i]) << 16));
+      expect_flips(1'b1, flips(1, bits[i], 1, bits[i]));
+      pulse_inject_done();
+      read_expect(OffEccInject, 32'h6 | (32'(bits[i]) << 8) | (32'(bits[i]) << 16));
+    end
+
+    // Fields by byte, and ARM set with USE in one write of byte 0
+    apb_write(OffEccInject, 32'h0);
+    apb_write(OffEccInject, 32'h0000_2a00, 4'h2);
+    expect_flips(1'b0, flips(1, 116, 1, 117));
+    apb_write(OffEccInject, 32'h0045_0000, 4'h4);
+    apb_write(OffEccInject, 32'hffff_ff03, 4'h1);
+    expect_flips(1'b1, flips(1, 42, 0, 69));
+    read_expect(OffEccInject, 32'h0045_2a03);
+    pulse_inject_done();
+
+    // A write in the cycle of the engine's done wins, whatever it writes, and
+    // ARM stays while no done comes
+    for (int delay = 0; delay < 3; delay++) begin
+      for (int value = 0; value < 2; value++) begin
+        apb_write(OffEccInject, 32'h1);
+        fork
+          apb_write(OffEccInject, 32'(value) | 32'h0000_1102, 4'h3);
+          begin
+            cycles(delay);
+            pulse_inject_done();
+          end
+        join
+        cycles(1);
+        apb_read(OffEccInject, m_read_expect);
+      end
+    end
+    apb_write(OffEccInject, 32'h1);
+    fork
+      apb_write(OffEccInject, 32'h0);
+      begin
+        cycles(2);
+        pulse_inject_done();
+      end
+    join
+    read_expect(OffEccInject, 32'h0);
+    apb_write(OffEccInject, 32'h1);
+    fork
+      apb_write(OffEccInject, 32'h0000_0101, 4'h2);
+      begin
+        cycles(2);
+        pulse_inject_done();
+      end
+    join
+    read_expect(OffEccInject, 32'h0000_0101);
+    cycles(20);
+    expect_flips(1'b1, flips(1, 116, 1, 117));
+  endtask
+
+  // Each ECC register written in the first cycle after a reset
+  task automatic test_ecc_first_cycle();
+    apply_reset(2);
+    apb_write(OffEccInject, 32'h0011_2207);
+    read_expect(OffEccInject, 32'h0011_2207);
+    expect_flips(1'b1, flips(1, 34, 1, 17));
+
+    apply_reset(3);
+    fork
+      apb_write(OffEccCount, 32'h0);
+      begin
+        cycles(2);
+        raise_corrected(6);
+      end
+    join
+    read_expect(OffEccCount, 32'h1);
+    read_expect(OffEccLast, 32'd6);
+
+    apply_reset(2);
+    apb_write(OffEccLast, 32'hffff_ffff, 4'hf, 1'b1);
+    read_expect(OffEccLast, 32'h0);
+
+    apply_reset(1);
+    fork
+      apb_write(OffIrqStatus, 32'h8);
+      begin
+        cycles(2);
+        raise_corrected(7);
+      end
+    join
+    read_expect(OffIrqStatus, 32'h8);
+
+    apply_reset(2);
+    apb_write(OffIrqEnable, 32'h40);
+    if (irq_error) fail("error line without CORRECTED");
+    raise_corrected(8);
+    if (!irq_error) fail("no error line from CORRECTED");
+
+    // SCRUB enabled at once: the first scrub comes at the first tick
+    apply_reset(2);
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 0;
+    apb_write(OffScrub, 32'h0000_0101);
+    read_expect(OffScrub, 32'h0000_0101);
+    cycles(70);
+    if (scrubs_taken != 1 || scrub_objects[$] != 0) begin
+      fail($sformatf("%0d scrubs after one tick", scrubs_taken));
+    end
+    read_expect(OffScrub, 32'h0001_0101);
+
+    // A reset with a scrub pending and one in service leaves nothing behind
+    apb_write(OffTickDiv, 32'h1);
+    cmd_latency_min = 30;
+    cmd_latency_max = 30;
+    cycles(10);
+    read_expect(OffScrub, 32'h0002_0103);
+    apply_reset(2);
+    cmd_latency_min = 0;
+    cmd_latency_max = 0;
+    read_expect(OffScrub, 32'h0);
+    cycles(200);
+    if (scrubs_taken != 2) fail($sformatf("%0d scrubs after the reset", scrubs_taken));
+    apb_write(OffScrub, 32'h0000_0101);
+    read_expect(OffScrub, 32'h0000_0101);
+  endtask
+
+  task automatic test_ecc_count();
+    // Count and last object
+    raise_corrected(5);
+    read_expect(OffEccCount, 32'h1);
+    read_expect(OffEccLast, 32'd5);
+    raise_corrected(BuiltObjects - 1, 3);
+    read_expect(OffEccCount, 32'd4);
+    read_expect(OffEccLast, 32'(BuiltObjects - 1));
+
+    // Back to back on two objects, the later one stays
+    corrected_valid = 1'b1;
+    corrected_obj   = obj_idx_t'(10);
+    @(negedge clk);
+    corrected_obj = obj_idx_t'(11);
+    @(negedge clk);
+    corrected_valid = 1'b0;
+    read_expect(OffEccCount, 32'd6);
+    read_expect(OffEccLast, 32'd11);
+
+    // A correction in the cycle of the clearing write counts after the clear
+    for (int delay = 0; delay < 4; delay++) begin
+      raise_corrected(7, 2);
+      fork
+        apb_write(OffEccCount, 32'h1);
+        begin
+          cycles(delay);
+          raise_corrected(9);
+        end
+      join
+      apb_read(OffEccCount, m_read_expect);
+    end
+    raise_corrected(7, 2);
+    fork
+      apb_write(OffEccCount, 32'h1);
+      begin
+        cycles(2);
+        raise_corrected(9);
+      end
+    join
+    read_expect(OffEccCount, 32'h1);
+
+    // Saturation at 0xffff, one correction per cycle
+    apb_write(OffEccCount, 32'h0);
+    raise_corrected(1, 65534);
+    read_expect(OffEccCount, 32'h0000_fffe);
+    raise_corrected(2);
+    read_expect(OffEccCount, 32'h0000_ffff);
+    raise_corrected(3, 3);
+    read_expect(OffEccCount, 32'h0000_ffff);
+    read_expect(OffEccLast, 32'd3);
+    fork
+      apb_write(OffEccCount, 32'h0, 4'h8);
+      begin
+        cycles(2);
+        raise_corrected(4);
+      end
+    join
+    read_expect(OffEccCount, 32'h1);
+    apb_write(OffEccCount, 32'h0);
+    read_expect(OffEccCount, 32'h0);
+    read_expect(OffErrCount, 32'h0);
+  endtask
+
+  task automatic test_ecc_irq();
+    err_event_t events[NumErrSources];
+    foreach (events[i]) events[i] = '0;
+    events[1] = make_event(ERR_ECC, 6, 2, 40'h40);
+
+    // CORRECTED alone drives the error line, and only with its enable
+    apb_write(OffIrqEnable, 32'h3f);
+    raise_corrected(3);
+    cycles(1);
+    if (irq_error) fail("error line from CORRECTED without its enable");
+    read_expect(OffIrqStatus, 32'h8);
+    apb_write(OffIrqEnable, 32'h40);
+    if (!irq_error) fail("no error line with CORRECTED enabled");
+
+    // RW1C on bit 3, with the strobe of byte 0; other bits leave it
+    apb_write(OffIrqStatus, 32'h7);
+    read_expect(OffIrqStatus, 32'h8);
+    apb_write(OffIrqStatus, 32'h8, 4'he);
+    read_expect(OffIrqStatus, 32'h8);
+    apb_write(OffIrqStatus, 32'h8, 4'h1);
+    read_expect(OffIrqStatus, 32'h0);
+    if (irq_error) fail("error line after CORRECTED was cleared");
+
+    // A correction in the cycle of the clear leaves the bit set
+    for (int delay = 0; delay < 4; delay++) begin
+      raise_corrected(delay);
+      fork
+        apb_write(OffIrqStatus, 32'h8);
+        begin
+          cycles(delay);
+          raise_corrected(20 + delay);
+        end
+      join
+      cycles(1);
+      apb_read(OffIrqStatus, m_read_expect);
+      apb_write(OffIrqStatus, 32'h8);
+    end
+    raise_corrected(1);
+    fork
+      apb_write(OffIrqStatus, 32'h8);
+      begin
+        cycles(2);
+        raise_corrected(2);
+      end
+    join
+    read_expect(OffIrqStatus, 32'h8);
+    if (!irq_error) fail("no error line after a correction beside the clear");
+
+    // ERROR, DOMAIN and CORRECTED each set their own bit, and the line is the
+    // OR of the enabled ones
+    apb_write(OffIrqStatus, 32'hd);
+    read_expect(OffIrqStatus, 32'h0);
+    raise_errors(5'b00010, events);
+    read_expect(OffIrqStatus, 32'h1);
+    raise_domain_error(3);
+    read_expect(OffIrqStatus, 32'h5);
+    raise_corrected(40);
+    read_expect(OffIrqStatus, 32'hd);
+    for (int enable = 0; enable < 8; enable++) begin
+      logic [31:0] word;
+      word = {25'b0, 1'(enable >> 2), 3'b0, 1'(enable >> 1), 1'b0, 1'(enable)};
+      apb_write(OffIrqEnable, word);
+      if (irq_error != (enable != 0)) begin
+        fail($sformatf("error line %0d with IRQ_ENABLE 0x%0h", irq_error, word));
+      end
+    end
+    apb_write(OffIrqEnable, 32'h40);
+    apb_write(OffIrqStatus, 32'h5);
+    read_expect(OffIrqStatus, 32'h8);
+    if (!irq_error) fail("no error line with CORRECTED still set");
+    apb_write(OffIrqEnable, 32'h5);
+    if (irq_error) fail("error line with only CORRECTED set and enabled off");
+    apb_write(OffIrqStatus, 32'h8);
+    read_expect(OffIrqStatus, 32'h0);
+    read_expect(OffErrCount, 32'h1);
+    read_expect(OffEccCount, 32'd12);
+
+    // The enable reads back beside the others, by byte
+    apb_write(OffIrqEnable, 32'hffff_ffff);
+    read_expect(OffIrqEnable, 32'h7f);
+    apb_write(OffIrqEnable, 32'h0, 4'he);
+    read_expect(OffIrqEnable, 32'h7f);
+    apb_write(OffIrqEnable, 32'h3f, 4'h1);
+    read_expect(OffIrqEnable, 32'h3f);
+  endtask
+
+  // Patrol scrub
+
+  // Cycles between the scrubs the engine took, from take first on
+  task automatic check_spacing(int first, int period, int number);
+    if (scrub_take_cycles.size() < first + number + 1) begin
+      fail($sformatf(
+           "%0d scrubs with a period of %0d cycles, expected %0d",
+           scrub_take_cycles.size() - first,
+           period,
+           number + 1
+           ));
+      return;
+    end
+    for (int i = first + 1; i <= first + number; i++) begin
+      if (scrub_take_cycles[i] - scrub_take_cycles[i-1] != period) begin
+        fail($sformatf(
+             "scrubs %0d cycles apart, expected %0d",
+             scrub_take_cycles[i] - scrub_take_cycles[i-1],
+             period
+             ));
+      end
+    end
+  endtask
+
+  // Objects of the scrubs from first on follow each other
+  task automatic check_objects(int first);
+    for (int i = first + 1; i < scrub_objects.size(); i++) begin
+      if (scrub_objects[i] != (scrub_objects[i-1] + 1) % BuiltObjects) begin
+        fail($sformatf("scrub of object %0d after object %0d", scrub_objects[i],
+                       scrub_objects[i-1]));
+      end
+    end
+  endtask
+
+  task automatic test_scrub_cadence();
+    int tick_divs[] = '{2, 2, 3, 1, 3, 5, 64, 4};
+    int intervals[] = '{0, 1, 1, 3, 4, 7, 2, 255};
+    int first;
+    int taken;
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 0;
+
+    // One scrub every INTERVAL ticks of TICK_DIV cycles, INTERVAL 0 as 1
+    foreach (tick_divs[i]) begin
+      int period;
+      period = tick_divs[i] * (intervals[i] == 0 ? 1 : intervals[i]);
+      apb_write(OffScrub, 32'h0);
+      apb_write(OffTickDiv, 32'(tick_divs[i]));
+      cycles(4);
+      first = scrub_take_cycles.size();
+      apb_write(OffScrub, (32'(intervals[i]) << 8) | 32'h1);
+      cycles(5 * period + 8);
+      check_spacing(first, period, 4);
+    end
+    check_objects(0);
+
+    // TICK_DIV 0 stops the ticks and the scrub with them
+    apb_write(OffTickDiv, 32'h0);
+    cycles(4);
+    taken = scrubs_taken;
+    cycles(300);
+    if (scrubs_taken != taken) fail("scrub with TICK_DIV 0");
+    apb_read(OffScrub, m_read_expect);
+
+    // ENABLE 0 makes no scrub
+    apb_write(OffTickDiv, 32'h1);
+    apb_write(OffScrub, 32'h0000_0100);
+    cycles(4);
+    taken = scrubs_taken;
+    cycles(100);
+    if (scrubs_taken != taken) fail("scrub with ENABLE 0");
+
+    // A write to SCRUB with a byte enabled restarts the count. Writes closer
+    // than the interval keep every scrub from falling due, and writes
+    // without a byte enabled do not.
+    apb_write(OffTickDiv, 32'h4);
+    apb_write(OffScrub, 32'h0000_0401);
+    taken = scrubs_taken;
+    for (int i = 0; i < 20; i++) begin
+      cycles(8);
+      apb_write(OffScrub, 32'h0000_0401, 4'($urandom_range(15, 1)) | 4'h3);
+    end
+    if (scrubs_taken != taken) fail("scrub despite the restarts");
+    for (int i = 0; i < 20; i++) begin
+      cycles(8);
+      apb_write(OffScrub, 32'h0000_0000, 4'h0);
+    end
+    if (scrubs_taken - taken < 10) fail($sformatf("%0d scrubs", scrubs_taken - taken));
+
+    // The tick of a write's own cycle is not counted. With a tick every cycle
+    // and INTERVAL 2, back-to-back writes every second cycle leave one tick
+    // counted between them, so no scrub falls due.
+    apb_write(OffTickDiv, 32'h1);
+    apb_write(OffScrub, 32'h0000_0201);
+    cycles(4);
+    taken = scrubs_taken;
+    begin
+      apb_txn_t    txns   [$];
+      apb_result_t results[$];
+      for (int i = 0; i < 30; i++) txns.push_back('{1'b1, OffScrub, 32'h0000_0201, 4'h3});
+      apb_back_to_back(txns, results);
+    end
+    if (scrubs_taken > taken + 2) begin
+      fail($sformatf("%0d scrubs between back-to-back SCRUB writes", scrubs_taken - taken));
+    end
+    taken = scrubs_taken;
+    cycles(6);
+    if (scrubs_taken == taken) fail("no scrub after the SCRUB writes");
+
+    // A changed TICK_DIV changes the cadence
+    apb_write(OffScrub, 32'h0000_0201);
+    apb_write(OffTickDiv, 32'h7);
+    cycles(20);
+    first = scrub_take_cycles.size();
+    cycles(5 * 14 + 4);
+    check_spacing(first, 14, 4);
+    apb_write(OffScrub, 32'h0);
+    check_objects(0);
+  endtask
+
+  task automatic test_scrub_pending();
+    int taken;
+    int first;
+
+    // With the engine taking nothing one scrub is pending, and later ones
+    // are dropped without moving NEXT
+    cmd_ready_pct   = 0;
+    cmd_latency_max = 0;
+    apb_write(OffTickDiv, 32'h2);
+    apb_write(OffScrub, 32'h0000_0101);
+    cycles(40);
+    read_expect(OffScrub, 32'h0000_0103);
+    if (scrubs_dropped < 10) fail($sformatf("%0d scrubs dropped", scrubs_dropped));
+
+    // Clearing ENABLE keeps the one pending, and the engine then takes it alone
+    apb_write(OffScrub, 32'h0000_0100);
+    read_expect(OffScrub, 32'h0000_0102);
+    taken = scrubs_taken;
+    cmd_ready_pct = 100;
+    cycles(40);
+    if (scrubs_taken != taken + 1 || scrub_objects[$] != 0) begin
+      fail($sformatf("%0d scrubs after ENABLE was cleared", scrubs_taken - taken));
+    end
+    read_expect(OffScrub, 32'h0001_0100);
+
+    // A slow engine: every scrub waits for the one before, and none is doubled
+    // or skipped
+    first = scrub_objects.size();
+    cmd_latency_max = 12;
+    apb_write(OffTickDiv, 32'h1);
+    apb_write(OffScrub, 32'h0000_0101);
+    cycles(600);
+    apb_write(OffScrub, 32'h0);
+    cycles(40);
+    check_objects(first - 1);
+    if (scrubs_done != scrubs_taken) fail("scrub without a done");
+    $display("scrubs: %0d due, %0d dropped, %0d taken", scrubs_due, scrubs_dropped, scrubs_taken);
+  endtask
+
+  task automatic test_scrub_next();
+    int first;
+    int limit;
+    cmd_ready_pct   = 100;
+    cmd_latency_max = 0;
+    read_expect(OffScrub, 32'h0);
+
+    // NEXT walks every object and wraps from the last to 0
+    apb_write(OffTickDiv, 32'h1);
+    apb_write(OffScrub, 32'h0000_0001);
+    limit = 0;
+    while (scrubs_taken < BuiltObjects + 20 && limit < 100 * BuiltObjects) begin
+      cycles(1);
+      limit++;
+    end
+    apb_write(OffScrub, 32'h0);
+    cycles(10);
+    first = 0;
+    if (scrub_objects.size() < BuiltObjects + 20 || scrub_objects[0] != 0 ||
+        scrub_objects[BuiltObjects-1] != BuiltObjects - 1 || scrub_objects[BuiltObjects] != 0) begin
+      fail($sformatf("%0d scrubs without a wrap at %0d", scrub_objects.size(), BuiltObjects - 1));
+    end
+    check_objects(first);
+    read_expect(OffScrub, {8'b0, 8'(scrubs_taken % BuiltObjects), 16'h0});
+
+    // A reset puts NEXT back to 0
+    apply_reset(2);
+    read_expect(OffScrub, 32'h0);
+  endtask
+
+  task automatic test_scrub_port();
+    logic [31:0] rdata;
+    bit          slverr;
+    int          taken;
+    cmd_ready_pct   = 100;
+    cmd_latency_min = 30;
+    cmd_latency_max = 30;
+
+    // Scrubs fall due while a slow OBJ_CMD is in service and wait for its done
+    apb_write(OffTickDiv, 32'h1);
+    apb_write(OffScrub, 32'h0000_0801);
+    for (int i = 0; i < 6; i++) begin
+      taken = scrubs_taken;
+      apb_write(OffObjIndex, 32'(i));
+      apb_write(OffObjCmd, 32'h1);
+      cycles(2);
+      foreach (scrub_take_cycles[k]) begin
+        if (scrub_take_cycles[k] >= command_take_cycle &&
+            scrub_take_cycles[k] <= command_done_cycle) begin
+          fail("scrub taken while an OBJ_CMD was in service");
+        end
+      end
+      if (scrubs_taken == taken) fail("no scrub during the OBJ_CMD");
+    end
+
+    // An OBJ_CMD written while a scrub is in service waits for the scrub's done
+    for (int i = 0; i < 6; i++) begin
+      longint in_service;
+      taken = scrubs_taken;
+      while (scrubs_taken == taken) cycles(1);
+      in_service = scrub_take_cycles[taken];
+      cycles(i);
+      apb_write(OffObjIndex, 32'(i + 100));
+      apb_write(OffObjCmd, 32'h1);
+      if (scrub_done_cycle <= in_service || command_take_cycle <= scrub_done_cycle) begin
+        fail("OBJ_CMD taken before the scrub in service was done");
+      end
+    end
+
+    // An OBJ_CMD written while a scrub is offered but not taken follows it,
+    // and goes ahead of the scrubs that fall due meanwhile
+    apb_write(OffScrub, 32'h0);
+    cycles(80);
+    cmd_ready_pct = 0;
+    apb_write(OffScrub, 32'h0000_0101);
+    cycles(4);
+    apb_read(OffScrub, rdata);
+    if (!rdata[1]) fail("no scrub pending with the engine taking nothing");
+    taken = scrubs_taken;
+    fork
+      apb_transfer(1'b1, OffObjCmd, 32'h1, 4'hf, rdata, slverr);
+      begin
+        cycles(10);
+        cmd_ready_pct = 100;
+      end
+    join
+    if (slverr || scrubs_taken < taken + 1 || scrub_take_cycles[taken] >= command_take_cycle ||
+        (scrubs_taken > taken + 1 && scrub_take_cycles[taken+1] <= command_take_cycle)) begin
+      fail("OBJ_CMD not taken right after the scrub that was offered first");
+    end
+    apb_write(OffScrub, 32'h0);
+    cycles(80);
+
+    // Random commands beside a scrub of random cadence, checked by the model
+    cmd_latency_min = 0;
+    for (int i = 0; i < 300; i++) begin
+      if (i % 30 == 0) begin
+        apb_write(OffTickDiv, 32'($urandom_range(4, 1)));
+        apb_write(OffScrub, {16'b0, 8'($urandom_range(4)), 8'h1});
+        cmd_ready_pct   = $urandom_range(100, 10);
+        cmd_latency_max = $urandom_range(3) == 0 ? 0 : $urandom_range(20);
+      end
+      case ($urandom_range(3))
+        0: read_object($urandom_range(BuiltObjects - 1));
+        1: begin
+          set_object_window($urandom_range(BuiltObjects - 1), MODE_CREDIT, 32'd1, 32'd4, 32'd2);
+          apb_write(OffObjCmd, 32'h2);
+        end
+        2: apb_read(OffScrub, rdata);
+        default: cycles($urandom_range(12));
+      endcase
+    end
+    apb_write(OffScrub, 32'h0);
+    cycles(60);
+    check_objects(0);
+    if (scrubs_done != scrubs_taken) fail("scrub without a done");
+    $display("scrubs: %0d due, %0d dropped, %0d taken, %0d OBJ_CMD", scrubs_due, scrubs_dropped,
+             scrubs_taken, cmds_read + cmds_written);
+  endtask
+
   task automatic finish_test();
     cycles(4);
     if (error_count == 0) begin
@@ -3833,7 +4778,14 @@ module tb_csr;
     thresh_valid     = 1'b0;
     thresh_obj       = '0;
     thresh_domain    = '0;
-    parity_done      = 1'b0;
+    inject_done      = 1'b0;
+    corrected_valid  = 1'b0;
+    corrected_obj    = '0;
+    corrected_pct    = 0;
+    scrubs_due       = 0;
+    scrubs_dropped   = 0;
+    scrubs_taken     = 0;
+    scrubs_done      = 0;
     dom_err_valid    = 1'b0;
     dom_err_domain   = '0;
     dom_err_pct      = 0;
@@ -3841,9 +4793,10 @@ module tb_csr;
     cross_at_done    = 1'b0;
     moves            = 0;
     thresh_pct       = 0;
-    parity_done_pct  = 0;
+    inject_done_pct  = 0;
     cmd_ready_pct    = 70;
     cmd_latency_max  = 4;
+    cmd_latency_min  = 0;
     sweep_cycles     = 0;
     cmds_read        = 0;
     cmds_written     = 0;
@@ -3897,6 +4850,15 @@ module tb_csr;
       "threshold_domains": test_threshold_domains();
       "domain_move": test_domain_move();
       "obj_domain": test_obj_domain();
+      "ecc_regs": test_ecc_regs();
+      "ecc_inject": test_ecc_inject();
+      "ecc_first_cycle": test_ecc_first_cycle();
+      "ecc_count": test_ecc_count();
+      "ecc_irq": test_ecc_irq();
+      "scrub_cadence": test_scrub_cadence();
+      "scrub_pending": test_scrub_pending();
+      "scrub_next": test_scrub_next();
+      "scrub_port": test_scrub_port();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -10,6 +10,12 @@ module tb_sobj;
   localparam int KeySpace = 1 << (SourceWidth + TagWidth);
   localparam addr_t ObjBase = 40'h5a_1234_5800;
 
+  // Record word as the specification lays it out: data bits 115:0 with the
+  // domain in 115:114, check bits 123:116 and unused bits 127:124
+  localparam int unsigned CodeBits = 124;
+  localparam int unsigned DomainLsb = 114;
+  localparam ecc_inject_t ResetInject = '{1'b1, 7'd116, 1'b1, 7'd117};
+
 `ifdef ASU_REDUCED
   localparam int unsigned BuiltObjects = 64;
 `else
@@ -37,10 +43,12 @@ module tb_sobj;
     count_t    count;
     count_t    limit;
     count_t    threshold;
-    bit        bad_parity;
+    bit        uncorrectable;
     bit        held;
     int        head;
     domain_t   domain;
+    bit        single;
+    domain_t   stored_domain;
   } model_obj_t;
 
   // Link table entries enabled
@@ -90,11 +98,13 @@ module tb_sobj;
     longint since;
   } expect_dbl_t;
 
+  // A scrub's state is not checked, because the register block ignores it
   typedef struct {
     obj_state_t state;
     bit         moved;
     int         obj;
     longint     since;
+    bit         scrub;
   } expect_cmd_t;
 
   typedef struct {
@@ -134,8 +144,11 @@ module tb_sobj;
   logic           wake_valid;
   logic           wake_ready;
   core_rsp_t      wake;
-  logic           parity_inject;
-  logic           parity_inject_done;
+  logic           inject_arm;
+  ecc_inject_t    inject;
+  logic           inject_done;
+  logic           corrected_valid;
+  obj_idx_t       corrected_obj;
   logic           thresh_valid;
   obj_idx_t       thresh_obj;
   domain_t        thresh_domain;
@@ -178,8 +191,11 @@ module tb_sobj;
       .wake_valid_o        (wake_valid),
       .wake_ready_i        (wake_ready),
       .wake_o              (wake),
-      .parity_inject_i     (parity_inject),
-      .parity_inject_done_o(parity_inject_done),
+      .inject_arm_i        (inject_arm),
+      .inject_i            (inject),
+      .inject_done_o       (inject_done),
+      .corrected_valid_o   (corrected_valid),
+      .corrected_obj_o     (corrected_obj),
       .thresh_valid_o      (thresh_valid),
       .thresh_obj_o        (thresh_obj),
       .thresh_domain_o     (thresh_domain),
@@ -212,6 +228,7 @@ module tb_sobj;
   bit           random_dbl;
   bit           random_cmd;
   bit           random_rings;
+  bit           random_scrubs;
   int unsigned  random_objects;
   int unsigned  cmd_pct;
 
@@ -224,12 +241,14 @@ module tb_sobj;
   // Reference model
   model_obj_t   m_obj             [BuiltObjects];
   waiter_t      m_list            [BuiltObjects] [$];
-  logic         parity_arm;
+  logic         inject_armed;
+  ecc_inject_t  inject_fields;
   int           race_obj;
   count_t       race_delta;
   bit           race_dbl_done;
-  bit           parity_due;
-  int           parity_pass_obj;
+  bit           inject_due;
+  int           pass_error_obj;
+  int           pass_error_flips;
   kept_t        m_kept            [ NumCombined];
 
   // Expected outputs
@@ -243,7 +262,8 @@ module tb_sobj;
   domain_t      exp_dom_err       [           $];
   expect_err_t  exp_err           [           $];
   link_event_t  exp_event         [           $];
-  int           exp_parity_done;
+  int           exp_inject_done;
+  int           exp_corrected     [BuiltObjects];
 
   // Claims. An object takes operations from one port at a time until the
   // engine has surely done them, because the order between ports is free.
@@ -268,6 +288,7 @@ module tb_sobj;
   int           tally_err;
   int           tally_event;
   int           tally_dom_err;
+  int           tally_corrected;
   int           races_reversed;
   int           tally_status      [           8];
   core_rsp_t    seen_wake         [           $];
@@ -467,39 +488,52 @@ module tb_sobj;
       w = m_list[obj].pop_front();
       m_obj[obj].count -= w.amount;
       expect_wake(obj, w, ST_OK, is_ring(obj) ? slot_data(ring_take(obj, w.amount), '0) : '0);
-      if (parity_pass_obj == obj) break;
+      if (pass_error_obj == obj && pass_error_flips == 2) break;
     end
   endfunction
 
   // A post to a credit object or a ring is followed by a pass when two or
   // more waiters are parked and the count plus the amount covers the head,
-  // even when the post fails past the limit. With PARITY_INJECT due on the
-  // post's write, that pass meets the bad record.
+  // even when the post fails past the limit. With an injection due on the
+  // post's write, that pass meets the flipped record.
   function automatic void post_pass(int obj, logic [32:0] sum);
-    if (parity_due && m_list[obj].size() >= 2 && sum >= 33'(m_list[obj][0].amount)) begin
-      parity_pass_obj = obj;
+    if (inject_due && code_flips(inject_fields) != 0 && m_list[obj].size() >= 2 &&
+        sum >= 33'(m_list[obj][0].amount)) begin
+      pass_error_obj   = obj;
+      pass_error_flips = code_flips(inject_fields);
     end
   endfunction
 
-  // The pass logs the parity error with source and tag 0 and flushes the
-  // waiters it has not granted
-  function automatic void run_parity_pass(int obj);
-    if (parity_pass_obj != obj) return;
-    parity_pass_obj = -1;
-    expect_error(ERR_ECC, '0, '0, obj);
-    turn_off(obj);
+  // A pass corrects a single error and goes on. On an uncorrectable record
+  // it logs the error with source and tag 0 and flushes the waiters it has
+  // not granted.
+  function automatic void run_error_pass(int obj);
+    if (pass_error_obj != obj) return;
+    pass_error_obj = -1;
+    meet_single(obj);
+    if (m_obj[obj].uncorrectable) begin
+      expect_error(ERR_ECC, '0, '0, obj);
+      turn_off(obj);
+    end
   endfunction
 
-  // The record is written off and keeps its domain
+  function automatic model_obj_t off_object(domain_t domain);
+    model_obj_t o;
+    o        = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, '0, 1'b0, '0};
+    o.domain = domain;
+    return o;
+  endfunction
+
+  // The record is written off and keeps its domain bits as stored
   function automatic void turn_off(int obj);
-    m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, m_obj[obj].domain};
+    m_obj[obj] = off_object(m_obj[obj].stored_domain);
     wake_all(obj, ST_ERROR);
     answer_kept(obj, ST_ERROR, '0);
     abort_trigger(obj);
   endfunction
 
   // Combined barriers. A record that is held stays combined after its entry
-  // is disabled, until a release, an abort, a rewrite or a parity error.
+  // is disabled, until a release, an abort, a rewrite or an uncorrectable error.
   function automatic bit combined_barrier(int obj);
     if (m_obj[obj].mode != MODE_BARRIER) return 1'b0;
     return m_obj[obj].held || (obj < int'(NumCombined) && combined[obj]);
@@ -520,7 +554,7 @@ module tb_sobj;
     return obj < int'(NumCombined) && m_kept[obj].valid;
   endfunction
 
-  // A parity error or a rewrite of an object that can be combined reports
+  // An uncorrectable error or a rewrite of an object that can be combined reports
   // the abort trigger, which the link ignores while the entry is disabled
   function automatic void abort_trigger(int obj);
     if (obj < int'(NumCombined)) expect_event(LINK_EVENT_ABORT, obj, 1'b0);
@@ -561,8 +595,9 @@ module tb_sobj;
     int         obj;
     model_obj_t o;
     obj = int'(op.barrier);
-    o   = m_obj[obj];
-    if (o.bad_parity) begin
+    meet_single(obj);
+    o = m_obj[obj];
+    if (o.uncorrectable) begin
       expect_error(ERR_ECC, '0, '0, obj);
       turn_off(obj);
     end else if (op.kind == LINK_OP_RELEASE) begin
@@ -582,9 +617,9 @@ module tb_sobj;
     end else begin
       wake_all(obj, ST_ERROR);
       answer_kept(obj, ST_ERROR, '0);
-      m_obj[obj] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, m_obj[obj].domain};
+      m_obj[obj] = off_object(m_obj[obj].domain);
     end
-    land_parity(obj);
+    land_injection(obj);
   endfunction
 
   function automatic void park(int obj, sobj_core_req_t req);
@@ -592,13 +627,13 @@ module tb_sobj;
                           req.domain});
   endfunction
 
-  // Every operation writes its record back, so an armed parity injection
-  // lands on the object of the next operation of any kind
+  // Every operation writes its record back, so an armed injection lands on
+  // the object of the next operation of any kind
   function automatic void model_core(sobj_core_req_t req);
     int key;
     apply_core(req);
-    land_parity(int'(req.obj));
-    run_parity_pass(int'(req.obj));
+    land_injection(int'(req.obj));
+    run_error_pass(int'(req.obj));
 
     // In a race with a doorbell post the engine may take either one first.
     // Only a READ or a POST without waiters meets it, whose order shows in
@@ -612,14 +647,14 @@ module tb_sobj;
 
   function automatic void model_dbl(sobj_dbl_req_t req);
     apply_dbl(req);
-    land_parity(int'(req.obj));
-    run_parity_pass(int'(req.obj));
+    land_injection(int'(req.obj));
+    run_error_pass(int'(req.obj));
     if (race_obj == int'(req.obj)) race_dbl_done = 1'b1;
   endfunction
 
   function automatic void model_cmd(obj_cmd_t c);
     apply_cmd(c);
-    land_parity(int'(c.obj));
+    land_injection(int'(c.obj));
   endfunction
 
   // Core operation, applied when the engine accepts it
@@ -629,12 +664,13 @@ module tb_sobj;
     logic       [32:0] sum;
     bit                queued;
     bit                pool_full;
-    obj       = int'(req.obj);
+    obj = int'(req.obj);
+    meet_single(obj);
     o         = m_obj[obj];
     queued    = m_list[obj].size() != 0;
     pool_full = pool_refuses(req.domain);
 
-    if (o.bad_parity) begin
+    if (o.uncorrectable) begin
       expect_rsp(req.source, req.tag, ST_ERROR, '0, obj);
       expect_error(ERR_ECC, req.source, req.tag, obj);
       turn_off(obj);
@@ -815,10 +851,11 @@ module tb_sobj;
     logic       [32:0] sum;
     bit                failed;
     obj = int'(req.obj);
-    o   = m_obj[obj];
+    meet_single(obj);
+    o = m_obj[obj];
 
-    // A beat that meets a parity error fails, logged once as a parity error
-    if (o.bad_parity) begin
+    // A beat that meets an uncorrectable record fails, logged once
+    if (o.uncorrectable) begin
       exp_dbl.push_back('{1'b1, '0, obj, cycle});
       expect_error(ERR_ECC, '0, '0, obj);
       turn_off(obj);
@@ -881,32 +918,47 @@ module tb_sobj;
   endfunction
 
   // OBJ_CMD, applied when the engine accepts it
+  // A write that meets an uncorrectable record replaces it without an ECC
+  // error and counts as a move, because the old domain is not known. A scrub
+  // only corrects, or takes the uncorrectable path.
   function automatic void apply_cmd(obj_cmd_t c);
     int obj;
     obj = int'(c.obj);
-    if (c.write) begin
+    meet_single(obj);
+    if (c.scrub) begin
+      if (m_obj[obj].uncorrectable) begin
+        expect_error(ERR_ECC, '0, '0, obj);
+        turn_off(obj);
+      end
+      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle, 1'b1});
+    end else if (c.write) begin
       bit moved;
-      moved = c.domain != m_obj[obj].domain;
+      moved = m_obj[obj].uncorrectable || c.domain != m_obj[obj].domain;
       if (m_list[obj].size() != 0 || kept_at(obj)) expect_error(ERR_RECONFIG, '0, '0, obj);
       wake_all(obj, ST_ERROR);
       answer_kept(obj, ST_ERROR, '0);
       abort_trigger(obj);
-      m_obj[obj] = '{c.mode, 1'b0, c.count, c.limit, c.threshold, 1'b0, 1'b0, 0, c.domain};
+      m_obj[obj]           = off_object(c.domain);
+      m_obj[obj].mode      = c.mode;
+      m_obj[obj].count     = c.count;
+      m_obj[obj].limit     = c.limit;
+      m_obj[obj].threshold = c.threshold;
       if (c.mode == MODE_RING) m_obj[obj].head = int'(c.head);
-      exp_cmd.push_back('{state_of(obj), moved, obj, cycle});
-    end else if (m_obj[obj].bad_parity) begin
+      exp_cmd.push_back('{state_of(obj), moved, obj, cycle, 1'b0});
+    end else if (m_obj[obj].uncorrectable) begin
       // The off state, in the domain the record keeps
       expect_error(ERR_ECC, '0, '0, obj);
       turn_off(obj);
-      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle});
+      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle, 1'b0});
     end else begin
-      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle});
+      exp_cmd.push_back('{state_of(obj), 1'b0, obj, cycle, 1'b0});
     end
   endfunction
 
   function automatic void model_reset();
     foreach (m_obj[i]) begin
-      m_obj[i] = '{MODE_OFF, 1'b0, '0, '0, '0, 1'b0, 1'b0, 0, '0};
+      m_obj[i] = off_object('0);
+      exp_corrected[i] = 0;
       m_list[i].delete();
       exp_wake[i].delete();
       exp_flush[i].delete();
@@ -932,10 +984,12 @@ module tb_sobj;
     parkers         = 0;
     race_obj        = -1;
     race_dbl_done   = 1'b0;
-    parity_arm      = 1'b0;
-    parity_due      = 1'b0;
-    parity_pass_obj = -1;
-    exp_parity_done = 0;
+    inject_armed     = 1'b0;
+    inject_fields    = ResetInject;
+    inject_due       = 1'b0;
+    pass_error_obj   = -1;
+    pass_error_flips = 0;
+    exp_inject_done  = 0;
   endfunction
 
   // Claims
@@ -1122,7 +1176,7 @@ module tb_sobj;
     e = exp_cmd.pop_front();
     tally_cmd++;
     last_cmd_state = s;
-    if (s != e.state) begin
+    if (!e.scrub && s != e.state) begin
       fail($sformatf("object %0d command state %p, expected %p", e.obj, s, e.state));
     end
     if (moved != e.moved) begin
@@ -1319,6 +1373,7 @@ module tb_sobj;
   // A configuration the register block would let through
   function automatic obj_cmd_t random_config(int obj, int mode = -1);
     obj_cmd_t c;
+    c.scrub = 1'b0;
     c.write = 1'b1;
     c.obj   = obj_idx_t'(obj);
     c.mode  = (mode < 0) ? obj_mode_e'($urandom_range(3)) : obj_mode_e'(mode);
@@ -1357,7 +1412,11 @@ module tb_sobj;
     repeat (8) begin
       obj = $urandom_range(random_objects - 1);
       if (!can_present(PORT_CMD, obj)) continue;
-      if ($urandom_range(1) == 0) begin
+      if (random_scrubs && $urandom_range(3) == 0) begin
+        c       = '0;
+        c.scrub = 1'b1;
+        c.obj   = obj_idx_t'(obj);
+      end else if ($urandom_range(1) == 0) begin
         c     = '0;
         c.obj = obj_idx_t'(obj);
       end else if (random_domains && $urandom_range(7) == 0) begin
@@ -1402,7 +1461,8 @@ module tb_sobj;
       link_valid <= 1'b0;
       if (cycle > 2 && (core_ready || dbl_ready || cmd_ready || link_ready || rsp_valid ||
                         wake_valid || dbl_rsp_valid || cmd_done || thresh_valid || err_valid ||
-                        parity_inject_done || link_event_valid || dom_err_valid || cmd_moved))
+                        inject_done || link_event_valid || dom_err_valid || cmd_moved ||
+                        corrected_valid))
           begin
         fail("ready or valid output high in reset");
       end
@@ -1436,10 +1496,11 @@ module tb_sobj;
       if (dom_err_valid) check_domain_error(dom_err_domain);
       if (thresh_valid) check_thresh(thresh_obj, thresh_domain);
       if (link_event_valid) check_event(link_event);
-      if (parity_inject_done) begin
-        if (exp_parity_done == 0) fail("parity injection done without an injection due");
-        else exp_parity_done--;
-        parity_arm = 1'b0;
+      if (corrected_valid) check_corrected(int'(corrected_obj));
+      if (inject_done) begin
+        if (exp_inject_done == 0) fail("injection done without an injection due");
+        else exp_inject_done--;
+        inject_armed = 1'b0;
       end
       rsp_stalled     = rsp_valid && !rsp_ready;
       wake_stalled    = wake_valid && !wake_ready;
@@ -1529,14 +1590,61 @@ module tb_sobj;
     end
   endfunction
 
-  // Parity injection lands on the next record written
-  assign parity_inject = parity_arm;
+  // Record errors. The injection flips bits of the record that the next
+  // accepted operation writes back, and the next operation on that object
+  // meets them, from the SRAM or by the bypass with the same outcome.
+  assign inject_arm = inject_armed;
+  assign inject     = inject_fields;
 
-  function automatic void land_parity(int obj);
-    if (parity_due) begin
-      parity_due            = 1'b0;
-      m_obj[obj].bad_parity = 1'b1;
-      exp_parity_done++;
+  // Codeword bits flipped. Two flips of one bit cancel, and the unused bits
+  // are not checked.
+  function automatic int code_flips(ecc_inject_t f);
+    int flips;
+    if (f.flip_a && f.flip_b && f.bit_a == f.bit_b) return 0;
+    flips = 0;
+    if (f.flip_a && int'(f.bit_a) < int'(CodeBits)) flips++;
+    if (f.flip_b && int'(f.bit_b) < int'(CodeBits)) flips++;
+    return flips;
+  endfunction
+
+  function automatic domain_t domain_flips(ecc_inject_t f);
+    domain_t flips;
+    flips = '0;
+    for (int b = 0; b < 2; b++) begin
+      if (f.flip_a && int'(f.bit_a) == int'(DomainLsb) + b) flips[b] ^= 1'b1;
+      if (f.flip_b && int'(f.bit_b) == int'(DomainLsb) + b) flips[b] ^= 1'b1;
+    end
+    return flips;
+  endfunction
+
+  function automatic void land_injection(int obj);
+    int flips;
+    if (!inject_due) return;
+    inject_due = 1'b0;
+    exp_inject_done++;
+    flips = code_flips(inject_fields);
+    m_obj[obj].stored_domain = m_obj[obj].domain;
+    if (flips == 1) begin
+      m_obj[obj].single = 1'b1;
+    end else if (flips == 2) begin
+      m_obj[obj].uncorrectable = 1'b1;
+      m_obj[obj].stored_domain = m_obj[obj].domain ^ domain_flips(inject_fields);
+    end
+  endfunction
+
+  // A single error is corrected and counted by the operation that meets it
+  function automatic void meet_single(int obj);
+    if (!m_obj[obj].single) return;
+    m_obj[obj].single = 1'b0;
+    exp_corrected[obj]++;
+  endfunction
+
+  function automatic void check_corrected(int obj);
+    tally_corrected++;
+    if (obj >= BuiltObjects || exp_corrected[obj] == 0) begin
+      fail($sformatf("corrected error reported on object %0d, none due", obj));
+    end else begin
+      exp_corrected[obj]--;
     end
   endfunction
 
@@ -1548,7 +1656,8 @@ module tb_sobj;
 
   function automatic bit outputs_pending();
     if (exp_rsp.size() != 0 || exp_dbl.size() != 0 || exp_cmd.size() != 0) return 1'b1;
-    if (exp_parity_done != 0) return 1'b1;
+    if (exp_inject_done != 0) return 1'b1;
+    foreach (exp_corrected[i]) if (exp_corrected[i] != 0) return 1'b1;
     foreach (exp_wake[i]) begin
       if (exp_wake[i].size() != 0 || exp_flush[i].size() != 0 || exp_thresh[i].size() != 0)
         return 1'b1;
@@ -1645,7 +1754,10 @@ module tb_sobj;
       $display("  missing error %s source %0d tag %0d addr 0x%0h", exp_err[i].code.name(),
                exp_err[i].source, exp_err[i].tag, exp_err[i].addr);
     end
-    if (exp_parity_done != 0) $display("  missing parity injection done");
+    if (exp_inject_done != 0) $display("  missing injection done");
+    foreach (exp_corrected[i]) begin
+      if (exp_corrected[i] != 0) $display("  missing corrected report of object %0d", i);
+    end
     foreach (exp_dom_err[i]) $display("  missing domain error of domain %0d", exp_dom_err[i]);
     foreach (exp_event[i]) begin
       $display("  missing link event %s of barrier %0d generation %0d", exp_event[i].kind.name(),
@@ -1701,6 +1813,7 @@ module tb_sobj;
     check_index(obj);
     op = '{PORT_CMD, '0, '0, '0};
     op.cmd = '{
+        1'b0,
         1'b1,
         obj_idx_t'(obj),
         domain_t'(domain),
@@ -1808,6 +1921,7 @@ module tb_sobj;
   `include "tb_sobj_tests.svh"
   `include "tb_sobj_ring_tests.svh"
   `include "tb_sobj_domain_tests.svh"
+  `include "tb_sobj_ecc_tests.svh"
 
   bit test_started;
   bit test_known;
@@ -1825,6 +1939,7 @@ module tb_sobj;
     random_dbl        = 1'b0;
     random_cmd        = 1'b0;
     random_rings      = 1'b0;
+    random_scrubs     = 1'b0;
     random_objects    = 16;
     cmd_pct           = 5;
     worst_rsp_latency = 0;
@@ -1836,6 +1951,7 @@ module tb_sobj;
     tally_err         = 0;
     tally_event       = 0;
     tally_dom_err     = 0;
+    tally_corrected   = 0;
     random_domains    = 1'b0;
     foreign_pct       = 0;
     races_reversed    = 0;
@@ -1947,6 +2063,15 @@ module tb_sobj;
   `SOBJ_TEST(domain_thresholds)
   `SOBJ_TEST(domain_flood)
   `SOBJ_TEST(domain_random)
+  `SOBJ_TEST(ecc_sram_single)
+  `SOBJ_TEST(ecc_sram_double)
+  `SOBJ_TEST(ecc_bypass)
+  `SOBJ_TEST(ecc_hold_timing)
+  `SOBJ_TEST(ecc_scrub)
+  `SOBJ_TEST(ecc_scrub_squash)
+  `SOBJ_TEST(ecc_commands)
+  `SOBJ_TEST(ecc_unused)
+  `SOBJ_TEST(ecc_random)
 
   `undef SOBJ_TEST
 
@@ -1957,7 +2082,7 @@ module tb_sobj;
         tally_rsp, tally_wake, tally_dbl, tally_cmd, tally_thresh, tally_err, tally_event);
     $display("statuses: %0d OK, %0d FAIL, %0d RETRY, %0d ERROR", tally_status[ST_OK],
              tally_status[ST_FAIL], tally_status[ST_RETRY], tally_status[ST_ERROR]);
-    $display("domain errors: %0d", tally_dom_err);
+    $display("domain errors: %0d, corrected errors: %0d", tally_dom_err, tally_corrected);
     if (error_count == 0) begin
       $display("TEST PASSED");
       $finish;

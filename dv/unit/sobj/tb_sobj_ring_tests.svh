@@ -400,7 +400,7 @@ task automatic test_ring_bypass();
     begin
       repeat (3000) begin
         @(posedge clk);
-        if (dut.s1_valid_q && dut.bypass_q) bypassed++;
+        if (dut.read_valid && dut.read_bypass) bypassed++;
       end
     end
   join_any

@@ -512,12 +512,18 @@ task automatic test_reconfigure_parked();
   settle();
 endtask
 
-// Parity errors, injected on the next record written
+// Uncorrectable errors, injected at the register's reset value on the next
+// record written
 task automatic inject_parity();
   @(negedge clk);
-  parity_arm = 1'b1;
-  parity_due = 1'b1;
+  arm_injection(ResetInject);
 endtask
+
+function automatic void arm_injection(ecc_inject_t fields);
+  inject_fields = fields;
+  inject_armed  = 1'b1;
+  inject_due    = 1'b1;
+endfunction
 
 task automatic test_parity_parked();
   // Core operation meets the bad record, with waiters parked
@@ -528,7 +534,7 @@ task automatic test_parity_parked();
   inject_parity();
   core(OP_OBJ_POST, 53, 1);
   settle();
-  if (parity_arm) fail("PARITY_INJECT still armed after the write");
+  if (inject_armed) fail("injection still armed after the write");
   core(OP_OBJ_READ, 53);
   settle();
   command_read(53);
@@ -986,11 +992,10 @@ task automatic parity_pass_once(int obj, count_t count, count_t post, count_t am
     do
     @(negedge clk);
     while (!(dbl_valid && dbl_ready && !dbl_req.read && int'(dbl_req.obj) == obj));
-    parity_arm = 1'b1;
-    parity_due = 1'b1;
+    arm_injection(ResetInject);
   end
   settle();
-  if (parity_arm) fail("PARITY_INJECT still armed after the write");
+  if (inject_armed) fail("injection still armed after the write");
   if (inject) begin
     expect_state("after the pass", obj, MODE_OFF, 0, 0);
   end else begin
@@ -1042,13 +1047,12 @@ task automatic test_parity_pass_segments();
   for (int i = 0; i < 4; i++) core(OP_OBJ_POST, 80 + i, 1);
   core(OP_OBJ_POST, 84, 8);
   do @(negedge clk); while (!(core_valid && core_ready && int'(core_req.obj) == 84));
-  parity_arm = 1'b1;
-  parity_due = 1'b1;
+  arm_injection(ResetInject);
   cycles(40);
   @(negedge clk);
   wake_ready_pct = 100;
   settle();
-  if (parity_arm) fail("PARITY_INJECT still armed after the write");
+  if (inject_armed) fail("injection still armed after the write");
   expect_state("after the pass", 84, MODE_OFF, 0, 0);
   if (tally_wake != 6) fail($sformatf("%0d of 6 waiters answered", tally_wake));
 endtask
@@ -1369,7 +1373,7 @@ task automatic test_combined_walk_flush();
     end else begin
       inject_parity();
       doorbell(1'b1, 14);
-      while (parity_arm) @(negedge clk);
+      while (inject_armed) @(negedge clk);
       core(OP_OBJ_READ, 14);
     end
     cycles(30);
