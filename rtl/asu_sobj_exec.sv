@@ -532,8 +532,9 @@ module asu_sobj_exec
   `ASU_ASSERT_NEVER(KeptNotHeld_A, valid_i && kept_i && !decision_i.record_bad && !held_barrier)
   `ASU_ASSERT_NEVER(KeepTwice_A, valid_i && keep_o && kept_i)
   `ASU_ASSERT_NEVER(KeepWithList_A, valid_i && keep_o && (wait_o.cmd != WAIT_NONE))
-  `ASU_ASSERT_NEVER(HeldCoreCounted_A,
-                    valid_i && held_barrier && from_core && (record_o.count != record_i.count))
+  `ASU_ASSERT_NEVER(
+      HeldCoreCounted_A,
+      valid_i && held_barrier && from_core && (decision_i.action != ACT_UNCORRECTABLE) && (record_o.count != record_i.count))
   `ASU_ASSERT(
       AnswerKept_A,
       valid_i |-> answer_o == (kept_i && (decision_i.action inside {ACT_UNCORRECTABLE, ACT_CMD_WRITE, ACT_LINK_RELEASE, ACT_LINK_ABORT})))

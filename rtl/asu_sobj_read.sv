@@ -53,6 +53,9 @@ module asu_sobj_read
   sobj_op_t     op_q;
   logic         bypass_q;
   logic         hold_q;
+  logic         from_flops_q;
+  logic         from_hold_q;
+  logic         bypass_d;
   record_data_t hold_data_q;
   logic         first;
   logic         squash;
@@ -62,15 +65,25 @@ module asu_sobj_read
 
   // The bypass select is decided at the grant, where both objects are
   // known, because it fans out to the whole record and the head lookup.
+  assign bypass_d = grant_i && compute_valid_i && (compute_object_i == grant_op_i.obj);
+
+  // The wide record and head muxes take their selects from flops of their
+  // own. from_hold_q is set whenever no bypass is loaded, hold cycles
+  // included, so it differs from hold_q and synthesis keeps it apart, and
+  // hold_q keeps a small fanout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      bypass_q <= 1'b0;
-      hold_q   <= 1'b0;
+      valid_q      <= 1'b0;
+      bypass_q     <= 1'b0;
+      hold_q       <= 1'b0;
+      from_flops_q <= 1'b0;
+      from_hold_q  <= 1'b1;
     end else begin
-      valid_q  <= grant_i || hold_start;
-      bypass_q <= grant_i && compute_valid_i && (compute_object_i == grant_op_i.obj);
-      hold_q   <= hold_start;
+      valid_q      <= grant_i || hold_start;
+      bypass_q     <= bypass_d;
+      hold_q       <= hold_start;
+      from_flops_q <= bypass_d || hold_start;
+      from_hold_q  <= !bypass_d;
     end
   end
 
@@ -112,7 +125,6 @@ module asu_sobj_read
   obj_record_t hold_record;
   obj_record_t flop_record;
   obj_record_t record;
-  logic        from_flops;
   ecc_class_e  bypass_class;
   logic        uncorrectable;
 
@@ -130,9 +142,8 @@ module asu_sobj_read
     hold_record[RecordDataWidth-1:0] = hold_data_q;
   end
 
-  assign from_flops = bypass_q || hold_q;
-  assign flop_record = hold_q ? hold_record : bypass_record;
-  assign record = from_flops ? flop_record : sram_record;
+  assign flop_record = from_hold_q ? hold_record : bypass_record;
+  assign record = from_flops_q ? flop_record : sram_record;
 
   assign uncorrectable = hold_q ? 1'b0 :
       (bypass_q ? (bypass_class == ECC_UNCORRECTABLE) : (sram_class == ECC_UNCORRECTABLE));
@@ -143,8 +154,8 @@ module asu_sobj_read
 
   assign read_head_o = sram_record.head;
   assign flop_head_o = flop_record.head;
-  assign head_amount = from_flops ? flop_amount_i : read_amount_i;
-  assign head_next = from_flops ? flop_next_i : read_next_i;
+  assign head_amount = from_flops_q ? flop_amount_i : read_amount_i;
+  assign head_next = from_flops_q ? flop_next_i : read_next_i;
 
   // An operation that meets an unfinished post of its object is not
   // accepted, and its port offers it again. So is a core operation granted
@@ -162,7 +173,7 @@ module asu_sobj_read
   // checks skip that cycle
   logic decode_checked;
 
-  assign decode_checked = valid_q && (from_flops || !sram_corrected);
+  assign decode_checked = valid_q && (from_flops_q || !sram_corrected);
 
   asu_sobj_decode u_decode (
       .clk_i          (clk_i),
@@ -187,7 +198,8 @@ module asu_sobj_read
   assign record_o = record;
 
   // Assertions
-  `ASU_ASSERT_KNOWN(ControlKnown_A, {valid_q, bypass_q, hold_q})
+  `ASU_ASSERT_KNOWN(ControlKnown_A, {valid_q, bypass_q, hold_q, from_flops_q, from_hold_q})
+  `ASU_ASSERT(FlopSelects_A, (from_flops_q == (bypass_q || hold_q)) && (from_hold_q == !bypass_q))
   `ASU_ASSERT(SyndromeClass_A, first |-> (sram_syndrome == '0) == (sram_class == ECC_CLEAN))
 
   // A hold follows only an accepted SRAM read with a corrected word, keeps
