@@ -10,27 +10,27 @@ dict set asu_budgets asu_ingress {
   {arm_release_source_i[3]}   365.0
   {arm_release_source_i[4]}   345.0
   arm_release_valid_i        480.0
-  {cfg_i[0]}                 900.0
-  {cfg_i[1]}                 938.0
-  {cfg_i[2]}                 895.0
-  {cfg_i[3]}                 485.0
-  {cfg_i[4]}                 900.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 938.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                938.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                938.0
-  {cfg_i[13]}                955.0
-  {cfg_i[14]}                960.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                245.0
+  {cfg_i[0]}                 990.0
+  {cfg_i[1]}                1015.0
+  {cfg_i[2]}                 880.0
+  {cfg_i[3]}                 995.0
+  {cfg_i[4]}                 795.0
+  {cfg_i[5]}                1045.0
+  {cfg_i[6]}                 975.0
+  {cfg_i[7]}                 815.0
+  {cfg_i[8]}                1190.0
+  {cfg_i[9]}                1190.0
+  {cfg_i[10]}               1210.0
+  {cfg_i[11]}               1190.0
+  {cfg_i[12]}                990.0
+  {cfg_i[13]}                910.0
+  {cfg_i[14]}                995.0
+  {cfg_i[15]}               1050.0
+  {cfg_i[16]}                240.0
   {cfg_i[17]}                270.0
-  {cfg_i[18]}                270.0
-  {cfg_i[19]}                245.0
-  {cfg_i[20]}                280.0
+  {cfg_i[18]}                250.0
+  {cfg_i[19]}                240.0
+  {cfg_i[20]}                285.0
   {cfg_i[21]}                265.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
@@ -43,71 +43,71 @@ dict set asu_budgets asu_ingress {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                245.0
-  {cfg_i[34]}                255.0
-  {cfg_i[35]}                255.0
-  {cfg_i[36]}                265.0
-  {cfg_i[37]}                255.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                260.0
+  {cfg_i[33]}                225.0
+  {cfg_i[34]}                240.0
+  {cfg_i[35]}                225.0
+  {cfg_i[36]}                250.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                240.0
+  {cfg_i[39]}                240.0
+  {cfg_i[40]}                250.0
   {cfg_i[41]}                250.0
-  {cfg_i[42]}                255.0
-  {cfg_i[43]}                265.0
-  {cfg_i[44]}                260.0
-  {cfg_i[45]}                255.0
-  {cfg_i[46]}                255.0
-  {cfg_i[47]}                260.0
-  {cfg_i[48]}                255.0
-  {cfg_i[49]}                260.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                255.0
-  {cfg_i[52]}                270.0
-  {cfg_i[53]}                255.0
-  {cfg_i[54]}                275.0
-  {cfg_i[55]}                255.0
-  {cfg_i[56]}                270.0
-  {cfg_i[57]}                255.0
-  {cfg_i[58]}                265.0
-  {cfg_i[59]}                265.0
-  {cfg_i[60]}                265.0
-  {cfg_i[61]}                255.0
+  {cfg_i[42]}                225.0
+  {cfg_i[43]}                255.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                240.0
+  {cfg_i[47]}                230.0
+  {cfg_i[48]}                240.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                240.0
+  {cfg_i[53]}                225.0
+  {cfg_i[54]}                255.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                220.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                240.0
+  {cfg_i[59]}                250.0
+  {cfg_i[60]}                240.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                215.0
-  {cfg_i[69]}                220.0
-  {cfg_i[70]}                210.0
+  {cfg_i[68]}                205.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
   {cfg_i[71]}                215.0
-  {cfg_i[72]}                205.0
+  {cfg_i[72]}                200.0
   {cfg_i[73]}                210.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                220.0
+  {cfg_i[75]}                200.0
+  {cfg_i[76]}                200.0
+  {cfg_i[77]}                215.0
   {cfg_i[78]}                210.0
   {cfg_i[79]}                210.0
-  {cfg_i[80]}                210.0
-  {cfg_i[81]}                195.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                205.0
   {cfg_i[82]}                220.0
-  {cfg_i[83]}                195.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
-  {cfg_i[86]}                220.0
-  {cfg_i[87]}                205.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                220.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                210.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                210.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                200.0
+  {cfg_i[89]}                215.0
   {cfg_i[90]}                220.0
-  {cfg_i[91]}                210.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                210.0
-  {cfg_i[94]}                240.0
-  {cfg_i[95]}                215.0
-  {cfg_i[96]}                245.0
-  {cfg_i[97]}                215.0
+  {cfg_i[91]}                205.0
+  {cfg_i[92]}                220.0
+  {cfg_i[93]}                200.0
+  {cfg_i[94]}                230.0
+  {cfg_i[95]}                225.0
+  {cfg_i[96]}                235.0
+  {cfg_i[97]}                220.0
   {cfg_i[98]}                220.0
   {cfg_i[99]}                235.0
   {cfg_i[100]}               235.0
@@ -119,284 +119,284 @@ dict set asu_budgets asu_ingress {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               230.0
-  {cfg_i[109]}               220.0
+  {cfg_i[109]}               240.0
   {cfg_i[110]}               210.0
   {cfg_i[111]}               215.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               230.0
-  {cfg_i[114]}               205.0
+  {cfg_i[112]}               220.0
+  {cfg_i[113]}               215.0
+  {cfg_i[114]}               220.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               215.0
-  {cfg_i[118]}               230.0
-  {cfg_i[119]}               210.0
+  {cfg_i[116]}               220.0
+  {cfg_i[117]}               230.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               235.0
   {cfg_i[120]}               220.0
-  {cfg_i[121]}               215.0
+  {cfg_i[121]}               220.0
   {cfg_i[122]}               220.0
   {cfg_i[123]}               220.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               205.0
-  {cfg_i[126]}               205.0
-  {cfg_i[127]}               205.0
+  {cfg_i[124]}               230.0
+  {cfg_i[125]}               220.0
+  {cfg_i[126]}               230.0
+  {cfg_i[127]}               220.0
   {cfg_i[128]}               205.0
-  {cfg_i[129]}               215.0
-  {cfg_i[130]}               220.0
-  {cfg_i[131]}               205.0
+  {cfg_i[129]}               230.0
+  {cfg_i[130]}               230.0
+  {cfg_i[131]}               220.0
   {cfg_i[132]}               220.0
-  {cfg_i[133]}               205.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               230.0
   {cfg_i[135]}               220.0
-  {cfg_i[136]}               230.0
-  {cfg_i[137]}               220.0
-  {cfg_i[138]}               220.0
+  {cfg_i[136]}               220.0
+  {cfg_i[137]}               215.0
+  {cfg_i[138]}               230.0
   {cfg_i[139]}               235.0
   {cfg_i[140]}               230.0
   {cfg_i[141]}               220.0
   core_req_i                 380.0
   core_req_ready_o          1500.0
   core_req_valid_i           380.0
-  {dom_cfg_i[0]}             185.0
-  {dom_cfg_i[1]}             195.0
-  {dom_cfg_i[2]}             205.0
-  {dom_cfg_i[3]}             215.0
-  {dom_cfg_i[4]}             220.0
-  {dom_cfg_i[5]}             230.0
-  {dom_cfg_i[6]}             230.0
-  {dom_cfg_i[7]}             215.0
-  {dom_cfg_i[8]}             220.0
-  {dom_cfg_i[9]}             225.0
-  {dom_cfg_i[10]}            220.0
-  {dom_cfg_i[11]}            225.0
-  {dom_cfg_i[12]}            225.0
+  {dom_cfg_i[0]}             200.0
+  {dom_cfg_i[1]}             210.0
+  {dom_cfg_i[2]}             235.0
+  {dom_cfg_i[3]}             235.0
+  {dom_cfg_i[4]}             245.0
+  {dom_cfg_i[5]}             255.0
+  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[7]}             240.0
+  {dom_cfg_i[8]}             245.0
+  {dom_cfg_i[9]}             245.0
+  {dom_cfg_i[10]}            250.0
+  {dom_cfg_i[11]}            260.0
+  {dom_cfg_i[12]}            260.0
   {dom_cfg_i[13]}            215.0
   {dom_cfg_i[14]}            225.0
   {dom_cfg_i[15]}            235.0
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            195.0
-  {dom_cfg_i[20]}            205.0
-  {dom_cfg_i[21]}            215.0
-  {dom_cfg_i[22]}            225.0
-  {dom_cfg_i[23]}            225.0
-  {dom_cfg_i[24]}            240.0
-  {dom_cfg_i[25]}            240.0
-  {dom_cfg_i[26]}            215.0
-  {dom_cfg_i[27]}            225.0
-  {dom_cfg_i[28]}            230.0
-  {dom_cfg_i[29]}            240.0
-  {dom_cfg_i[30]}            230.0
-  {dom_cfg_i[31]}            220.0
+  {dom_cfg_i[19]}            200.0
+  {dom_cfg_i[20]}            225.0
+  {dom_cfg_i[21]}            235.0
+  {dom_cfg_i[22]}            245.0
+  {dom_cfg_i[23]}            250.0
+  {dom_cfg_i[24]}            265.0
+  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[26]}            240.0
+  {dom_cfg_i[27]}            250.0
+  {dom_cfg_i[28]}            260.0
+  {dom_cfg_i[29]}            270.0
+  {dom_cfg_i[30]}            285.0
+  {dom_cfg_i[31]}            280.0
   {dom_cfg_i[32]}            220.0
   {dom_cfg_i[33]}            230.0
   {dom_cfg_i[34]}            240.0
-  {dom_cfg_i[35]}            260.0
+  {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            195.0
-  {dom_cfg_i[39]}            205.0
-  {dom_cfg_i[40]}            210.0
-  {dom_cfg_i[41]}            225.0
-  {dom_cfg_i[42]}            225.0
-  {dom_cfg_i[43]}            220.0
-  {dom_cfg_i[44]}            240.0
-  {dom_cfg_i[45]}            220.0
-  {dom_cfg_i[46]}            225.0
-  {dom_cfg_i[47]}            230.0
-  {dom_cfg_i[48]}            240.0
-  {dom_cfg_i[49]}            230.0
-  {dom_cfg_i[50]}            225.0
-  {dom_cfg_i[51]}            230.0
-  {dom_cfg_i[52]}            240.0
+  {dom_cfg_i[38]}            210.0
+  {dom_cfg_i[39]}            220.0
+  {dom_cfg_i[40]}            220.0
+  {dom_cfg_i[41]}            245.0
+  {dom_cfg_i[42]}            245.0
+  {dom_cfg_i[43]}            255.0
+  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[45]}            250.0
+  {dom_cfg_i[46]}            265.0
+  {dom_cfg_i[47]}            270.0
+  {dom_cfg_i[48]}            280.0
+  {dom_cfg_i[49]}            290.0
+  {dom_cfg_i[50]}            295.0
+  {dom_cfg_i[51]}            225.0
+  {dom_cfg_i[52]}            235.0
   {dom_cfg_i[53]}            250.0
   {dom_cfg_i[54]}            260.0
-  {dom_cfg_i[55]}            260.0
-  {dom_cfg_i[56]}            260.0
-  {dom_cfg_i[57]}            185.0
-  {dom_cfg_i[58]}            195.0
-  {dom_cfg_i[59]}            200.0
-  {dom_cfg_i[60]}            215.0
-  {dom_cfg_i[61]}            220.0
-  {dom_cfg_i[62]}            240.0
-  {dom_cfg_i[63]}            230.0
-  {dom_cfg_i[64]}            215.0
-  {dom_cfg_i[65]}            220.0
-  {dom_cfg_i[66]}            225.0
-  {dom_cfg_i[67]}            230.0
-  {dom_cfg_i[68]}            225.0
-  {dom_cfg_i[69]}            220.0
+  {dom_cfg_i[55]}            255.0
+  {dom_cfg_i[56]}            255.0
+  {dom_cfg_i[57]}            210.0
+  {dom_cfg_i[58]}            210.0
+  {dom_cfg_i[59]}            220.0
+  {dom_cfg_i[60]}            235.0
+  {dom_cfg_i[61]}            240.0
+  {dom_cfg_i[62]}            250.0
+  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[64]}            250.0
+  {dom_cfg_i[65]}            260.0
+  {dom_cfg_i[66]}            245.0
+  {dom_cfg_i[67]}            250.0
+  {dom_cfg_i[68]}            260.0
+  {dom_cfg_i[69]}            260.0
   {dom_cfg_i[70]}            215.0
   {dom_cfg_i[71]}            225.0
-  {dom_cfg_i[72]}            230.0
-  {dom_cfg_i[73]}            235.0
+  {dom_cfg_i[72]}            225.0
+  {dom_cfg_i[73]}            245.0
   {dom_cfg_i[74]}            230.0
   {dom_cfg_i[75]}            250.0
-  {dom_cfg_i[76]}            670.0
-  {dom_cfg_i[77]}            670.0
-  {dom_cfg_i[78]}            700.0
-  {dom_cfg_i[79]}            725.0
+  {dom_cfg_i[76]}            680.0
+  {dom_cfg_i[77]}            675.0
+  {dom_cfg_i[78]}            705.0
+  {dom_cfg_i[79]}            705.0
   {dom_cfg_i[80]}            675.0
-  {dom_cfg_i[81]}            670.0
-  {dom_cfg_i[82]}            465.0
+  {dom_cfg_i[81]}            675.0
+  {dom_cfg_i[82]}            710.0
   {dom_cfg_i[83]}            705.0
-  {dom_cfg_i[84]}            675.0
-  {dom_cfg_i[85]}            675.0
-  {dom_cfg_i[86]}            705.0
+  {dom_cfg_i[84]}            680.0
+  {dom_cfg_i[85]}            680.0
+  {dom_cfg_i[86]}            730.0
   {dom_cfg_i[87]}            705.0
-  {dom_cfg_i[88]}            490.0
-  {dom_cfg_i[89]}            675.0
-  {dom_cfg_i[90]}            705.0
+  {dom_cfg_i[88]}            680.0
+  {dom_cfg_i[89]}            680.0
+  {dom_cfg_i[90]}            710.0
   {dom_cfg_i[91]}            710.0
-  {dom_cfg_i[92]}            680.0
-  {dom_cfg_i[93]}            675.0
-  {dom_cfg_i[94]}            670.0
-  {dom_cfg_i[95]}            700.0
-  {dom_cfg_i[96]}            475.0
-  {dom_cfg_i[97]}            650.0
-  {dom_cfg_i[98]}            675.0
-  {dom_cfg_i[99]}            670.0
-  {dom_cfg_i[100]}           680.0
-  {dom_cfg_i[101]}           680.0
-  {dom_cfg_i[102]}           710.0
-  {dom_cfg_i[103]}           710.0
+  {dom_cfg_i[92]}            700.0
+  {dom_cfg_i[93]}            700.0
+  {dom_cfg_i[94]}            710.0
+  {dom_cfg_i[95]}            705.0
+  {dom_cfg_i[96]}            680.0
+  {dom_cfg_i[97]}            680.0
+  {dom_cfg_i[98]}            730.0
+  {dom_cfg_i[99]}            705.0
+  {dom_cfg_i[100]}           705.0
+  {dom_cfg_i[101]}           700.0
+  {dom_cfg_i[102]}           735.0
+  {dom_cfg_i[103]}           715.0
   {dom_cfg_i[104]}           680.0
   {dom_cfg_i[105]}           680.0
-  {dom_cfg_i[106]}           705.0
-  {dom_cfg_i[107]}           705.0
-  {dom_cfg_i[108]}           220.0
+  {dom_cfg_i[106]}           710.0
+  {dom_cfg_i[107]}           730.0
+  {dom_cfg_i[108]}           215.0
   {dom_cfg_i[109]}           215.0
   {dom_cfg_i[110]}           225.0
-  {dom_cfg_i[111]}           230.0
-  {dom_cfg_i[112]}           220.0
+  {dom_cfg_i[111]}           215.0
+  {dom_cfg_i[112]}           215.0
   {dom_cfg_i[113]}           215.0
-  {dom_cfg_i[114]}           230.0
+  {dom_cfg_i[114]}           220.0
   {dom_cfg_i[115]}           220.0
-  {dom_cfg_i[116]}           215.0
-  {dom_cfg_i[117]}           220.0
-  {dom_cfg_i[118]}           225.0
-  {dom_cfg_i[119]}           220.0
-  {dom_cfg_i[120]}           225.0
-  {dom_cfg_i[121]}           215.0
-  {dom_cfg_i[122]}           235.0
-  {dom_cfg_i[123]}           220.0
-  {dom_cfg_i[124]}           230.0
-  {dom_cfg_i[125]}           225.0
+  {dom_cfg_i[116]}           205.0
+  {dom_cfg_i[117]}           200.0
+  {dom_cfg_i[118]}           220.0
+  {dom_cfg_i[119]}           205.0
+  {dom_cfg_i[120]}           205.0
+  {dom_cfg_i[121]}           210.0
+  {dom_cfg_i[122]}           210.0
+  {dom_cfg_i[123]}           205.0
+  {dom_cfg_i[124]}           225.0
+  {dom_cfg_i[125]}           235.0
   {dom_cfg_i[126]}           220.0
   {dom_cfg_i[127]}           215.0
-  {dom_cfg_i[128]}           215.0
-  {dom_cfg_i[129]}           210.0
-  {dom_cfg_i[130]}           210.0
-  {dom_cfg_i[131]}           205.0
-  {dom_cfg_i[132]}           205.0
+  {dom_cfg_i[128]}           230.0
+  {dom_cfg_i[129]}           225.0
+  {dom_cfg_i[130]}           220.0
+  {dom_cfg_i[131]}           215.0
+  {dom_cfg_i[132]}           220.0
   {dom_cfg_i[133]}           200.0
   {dom_cfg_i[134]}           210.0
   {dom_cfg_i[135]}           205.0
   {dom_cfg_i[136]}           205.0
   {dom_cfg_i[137]}           200.0
   {dom_cfg_i[138]}           210.0
-  {dom_cfg_i[139]}           200.0
-  {dom_cfg_i[140]}           215.0
-  {dom_cfg_i[141]}           210.0
-  {dom_cfg_i[142]}           220.0
+  {dom_cfg_i[139]}           205.0
+  {dom_cfg_i[140]}           220.0
+  {dom_cfg_i[141]}           215.0
+  {dom_cfg_i[142]}           225.0
   {dom_cfg_i[143]}           215.0
-  {dom_cfg_i[144]}           215.0
-  {dom_cfg_i[145]}           210.0
-  {dom_cfg_i[146]}           220.0
-  {dom_cfg_i[147]}           215.0
+  {dom_cfg_i[144]}           230.0
+  {dom_cfg_i[145]}           215.0
+  {dom_cfg_i[146]}           225.0
+  {dom_cfg_i[147]}           220.0
   {dom_cfg_i[148]}           215.0
   {dom_cfg_i[149]}           215.0
-  {dom_cfg_i[150]}           225.0
-  {dom_cfg_i[151]}           215.0
+  {dom_cfg_i[150]}           230.0
+  {dom_cfg_i[151]}           220.0
   {dom_cfg_i[152]}           215.0
   {dom_cfg_i[153]}           210.0
   {dom_cfg_i[154]}           220.0
   {dom_cfg_i[155]}           215.0
-  {dom_cfg_i[156]}           210.0
-  {dom_cfg_i[157]}           225.0
+  {dom_cfg_i[156]}           225.0
+  {dom_cfg_i[157]}           220.0
   {dom_cfg_i[158]}           225.0
-  {dom_cfg_i[159]}           195.0
-  {dom_cfg_i[160]}           210.0
-  {dom_cfg_i[161]}           200.0
-  {dom_cfg_i[162]}           210.0
-  {dom_cfg_i[163]}           205.0
-  {dom_cfg_i[164]}           220.0
-  {dom_cfg_i[165]}           210.0
-  {dom_cfg_i[166]}           220.0
-  {dom_cfg_i[167]}           215.0
+  {dom_cfg_i[159]}           215.0
+  {dom_cfg_i[160]}           230.0
+  {dom_cfg_i[161]}           225.0
+  {dom_cfg_i[162]}           220.0
+  {dom_cfg_i[163]}           215.0
+  {dom_cfg_i[164]}           230.0
+  {dom_cfg_i[165]}           215.0
+  {dom_cfg_i[166]}           235.0
+  {dom_cfg_i[167]}           220.0
   {dom_cfg_i[168]}           220.0
   {dom_cfg_i[169]}           215.0
   {dom_cfg_i[170]}           225.0
   {dom_cfg_i[171]}           220.0
-  {err_o[0]}                 600.0
-  {err_o[1]}                 605.0
-  {err_o[2]}                 605.0
-  {err_o[3]}                 605.0
-  {err_o[4]}                 605.0
-  {err_o[5]}                 605.0
-  {err_o[6]}                 605.0
-  {err_o[7]}                 605.0
-  {err_o[8]}                 605.0
-  {err_o[9]}                 605.0
-  {err_o[10]}                605.0
-  {err_o[11]}                605.0
-  {err_o[12]}                605.0
-  {err_o[13]}                605.0
-  {err_o[14]}                605.0
-  {err_o[15]}                605.0
-  {err_o[16]}                605.0
-  {err_o[17]}                605.0
-  {err_o[18]}                605.0
-  {err_o[19]}                605.0
-  {err_o[20]}                605.0
-  {err_o[21]}                605.0
-  {err_o[22]}                605.0
-  {err_o[23]}                605.0
-  {err_o[24]}                605.0
-  {err_o[25]}                605.0
-  {err_o[26]}                605.0
-  {err_o[27]}                605.0
-  {err_o[28]}                605.0
-  {err_o[29]}                605.0
-  {err_o[30]}                605.0
-  {err_o[31]}                605.0
-  {err_o[32]}                605.0
-  {err_o[33]}                605.0
-  {err_o[34]}                605.0
-  {err_o[35]}                605.0
-  {err_o[36]}                605.0
-  {err_o[37]}                605.0
-  {err_o[38]}                605.0
-  {err_o[39]}                600.0
-  {err_o[40]}                605.0
-  {err_o[41]}                605.0
-  {err_o[42]}                605.0
-  {err_o[43]}                605.0
-  {err_o[44]}                605.0
-  {err_o[45]}                605.0
-  {err_o[46]}                605.0
-  {err_o[47]}                605.0
-  {err_o[48]}                605.0
-  {err_o[49]}                605.0
-  {err_o[50]}                605.0
-  {err_o[51]}                605.0
-  {err_o[52]}                605.0
-  {err_o[53]}                605.0
+  {err_o[0]}                 590.0
+  {err_o[1]}                 590.0
+  {err_o[2]}                 590.0
+  {err_o[3]}                 590.0
+  {err_o[4]}                 590.0
+  {err_o[5]}                 590.0
+  {err_o[6]}                 590.0
+  {err_o[7]}                 590.0
+  {err_o[8]}                 590.0
+  {err_o[9]}                 590.0
+  {err_o[10]}                590.0
+  {err_o[11]}                590.0
+  {err_o[12]}                590.0
+  {err_o[13]}                590.0
+  {err_o[14]}                590.0
+  {err_o[15]}                590.0
+  {err_o[16]}                590.0
+  {err_o[17]}                590.0
+  {err_o[18]}                590.0
+  {err_o[19]}                590.0
+  {err_o[20]}                590.0
+  {err_o[21]}                590.0
+  {err_o[22]}                590.0
+  {err_o[23]}                590.0
+  {err_o[24]}                590.0
+  {err_o[25]}                590.0
+  {err_o[26]}                590.0
+  {err_o[27]}                590.0
+  {err_o[28]}                590.0
+  {err_o[29]}                590.0
+  {err_o[30]}                590.0
+  {err_o[31]}                590.0
+  {err_o[32]}                590.0
+  {err_o[33]}                590.0
+  {err_o[34]}                590.0
+  {err_o[35]}                590.0
+  {err_o[36]}                590.0
+  {err_o[37]}                590.0
+  {err_o[38]}                590.0
+  {err_o[39]}                590.0
+  {err_o[40]}                595.0
+  {err_o[41]}                595.0
+  {err_o[42]}                595.0
+  {err_o[43]}                595.0
+  {err_o[44]}                595.0
+  {err_o[45]}                595.0
+  {err_o[46]}                595.0
+  {err_o[47]}                595.0
+  {err_o[48]}                595.0
+  {err_o[49]}                595.0
+  {err_o[50]}                595.0
+  {err_o[51]}                590.0
+  {err_o[52]}                590.0
+  {err_o[53]}                590.0
   {err_o[54]}                  0.0
   {err_o[55]}                  0.0
-  err_valid_o                340.0
-  idle_o                     565.0
-  init_busy_i                375.0
-  {rsp_o[0]}                1235.0
-  {rsp_o[1]}                1235.0
-  {rsp_o[2]}                1235.0
-  {rsp_o[3]}                1235.0
-  {rsp_o[4]}                1235.0
-  {rsp_o[5]}                1235.0
-  {rsp_o[6]}                1235.0
-  {rsp_o[7]}                1235.0
-  {rsp_o[8]}                1235.0
-  {rsp_o[9]}                1235.0
-  {rsp_o[10]}               1235.0
+  err_valid_o                260.0
+  idle_o                     600.0
+  init_busy_i                380.0
+  {rsp_o[0]}                1230.0
+  {rsp_o[1]}                1230.0
+  {rsp_o[2]}                1230.0
+  {rsp_o[3]}                1230.0
+  {rsp_o[4]}                1230.0
+  {rsp_o[5]}                1230.0
+  {rsp_o[6]}                1230.0
+  {rsp_o[7]}                1230.0
+  {rsp_o[8]}                1230.0
+  {rsp_o[9]}                1230.0
+  {rsp_o[10]}               1230.0
   {rsp_o[11]}                  0.0
   {rsp_o[12]}               1110.0
   {rsp_o[13]}               1110.0
@@ -467,66 +467,66 @@ dict set asu_budgets asu_ingress {
   rsp_ready_i                270.0
   rsp_valid_o                425.0
   rst_ni                     187.6
-  sobj_ready_i              1145.0
+  sobj_ready_i              1220.0
   {sobj_req_o[0]}           1170.0
   {sobj_req_o[1]}           1130.0
-  {sobj_req_o[2]}           1365.0
-  {sobj_req_o[3]}           1365.0
-  {sobj_req_o[4]}           1365.0
-  {sobj_req_o[5]}           1365.0
-  {sobj_req_o[6]}           1365.0
-  {sobj_req_o[7]}           1365.0
-  {sobj_req_o[8]}           1355.0
-  {sobj_req_o[9]}           1370.0
-  {sobj_req_o[10]}          1350.0
-  {sobj_req_o[11]}          1350.0
-  {sobj_req_o[12]}          1370.0
-  {sobj_req_o[13]}          1240.0
-  {sobj_req_o[14]}          1175.0
-  {sobj_req_o[15]}          1175.0
-  {sobj_req_o[16]}          1175.0
-  {sobj_req_o[17]}          1175.0
-  {sobj_req_o[18]}          1175.0
-  {sobj_req_o[19]}          1175.0
-  {sobj_req_o[20]}          1175.0
-  {sobj_req_o[21]}          1175.0
-  {sobj_req_o[22]}          1175.0
-  {sobj_req_o[23]}          1175.0
-  {sobj_req_o[24]}          1175.0
-  {sobj_req_o[25]}          1175.0
-  {sobj_req_o[26]}          1175.0
-  {sobj_req_o[27]}          1175.0
-  {sobj_req_o[28]}          1175.0
-  {sobj_req_o[29]}          1175.0
-  {sobj_req_o[30]}          1175.0
-  {sobj_req_o[31]}          1175.0
-  {sobj_req_o[32]}          1175.0
-  {sobj_req_o[33]}          1175.0
-  {sobj_req_o[34]}          1175.0
-  {sobj_req_o[35]}          1175.0
-  {sobj_req_o[36]}          1175.0
-  {sobj_req_o[37]}          1175.0
-  {sobj_req_o[38]}          1175.0
-  {sobj_req_o[39]}          1175.0
-  {sobj_req_o[40]}          1175.0
-  {sobj_req_o[41]}          1175.0
-  {sobj_req_o[42]}          1175.0
-  {sobj_req_o[43]}          1175.0
+  {sobj_req_o[2]}           1205.0
+  {sobj_req_o[3]}           1205.0
+  {sobj_req_o[4]}           1205.0
+  {sobj_req_o[5]}           1205.0
+  {sobj_req_o[6]}           1205.0
+  {sobj_req_o[7]}           1205.0
+  {sobj_req_o[8]}           1190.0
+  {sobj_req_o[9]}           1205.0
+  {sobj_req_o[10]}          1180.0
+  {sobj_req_o[11]}          1180.0
+  {sobj_req_o[12]}          1210.0
+  {sobj_req_o[13]}          1220.0
+  {sobj_req_o[14]}          1115.0
+  {sobj_req_o[15]}          1115.0
+  {sobj_req_o[16]}          1115.0
+  {sobj_req_o[17]}          1115.0
+  {sobj_req_o[18]}          1115.0
+  {sobj_req_o[19]}          1115.0
+  {sobj_req_o[20]}          1115.0
+  {sobj_req_o[21]}          1115.0
+  {sobj_req_o[22]}          1115.0
+  {sobj_req_o[23]}          1115.0
+  {sobj_req_o[24]}          1115.0
+  {sobj_req_o[25]}          1115.0
+  {sobj_req_o[26]}          1115.0
+  {sobj_req_o[27]}          1115.0
+  {sobj_req_o[28]}          1115.0
+  {sobj_req_o[29]}          1115.0
+  {sobj_req_o[30]}          1115.0
+  {sobj_req_o[31]}          1115.0
+  {sobj_req_o[32]}          1115.0
+  {sobj_req_o[33]}          1115.0
+  {sobj_req_o[34]}          1115.0
+  {sobj_req_o[35]}          1115.0
+  {sobj_req_o[36]}          1115.0
+  {sobj_req_o[37]}          1115.0
+  {sobj_req_o[38]}          1115.0
+  {sobj_req_o[39]}          1115.0
+  {sobj_req_o[40]}          1115.0
+  {sobj_req_o[41]}          1115.0
+  {sobj_req_o[42]}          1115.0
+  {sobj_req_o[43]}          1115.0
   {sobj_req_o[44]}          1130.0
-  {sobj_req_o[45]}           350.0
-  {sobj_req_o[46]}           350.0
-  {sobj_req_o[47]}           345.0
-  {sobj_req_o[48]}           345.0
-  {sobj_req_o[49]}           345.0
-  {sobj_req_o[50]}           345.0
-  {sobj_req_o[51]}           345.0
-  {sobj_req_o[52]}           350.0
-  {sobj_req_o[53]}           975.0
-  {sobj_req_o[54]}           910.0
-  {sobj_req_o[55]}           980.0
-  {sobj_req_o[56]}           970.0
-  {sobj_req_o[57]}           875.0
-  sobj_valid_o               910.0
+  {sobj_req_o[45]}           330.0
+  {sobj_req_o[46]}           335.0
+  {sobj_req_o[47]}           330.0
+  {sobj_req_o[48]}           325.0
+  {sobj_req_o[49]}           330.0
+  {sobj_req_o[50]}           330.0
+  {sobj_req_o[51]}           325.0
+  {sobj_req_o[52]}           325.0
+  {sobj_req_o[53]}           880.0
+  {sobj_req_o[54]}           905.0
+  {sobj_req_o[55]}          1050.0
+  {sobj_req_o[56]}           915.0
+  {sobj_req_o[57]}           870.0
+  sobj_valid_o               885.0
   {src_release_source_i[0]}   340.0
   {src_release_source_i[1]}   345.0
   {src_release_source_i[2]}   365.0
@@ -730,30 +730,30 @@ dict set asu_budgets asu_ingress {
   {trk_req_o[190]}           510.0
   {trk_req_o[191]}           470.0
   {trk_req_o[192]}           680.0
-  {trk_use_o[0]}             510.0
-  {trk_use_o[1]}             510.0
-  {trk_use_o[2]}             510.0
-  {trk_use_o[3]}             510.0
-  {trk_use_o[4]}             495.0
-  {trk_use_o[5]}             475.0
-  {trk_use_o[6]}             490.0
-  {trk_use_o[7]}             475.0
-  {trk_use_o[8]}             495.0
-  {trk_use_o[9]}             500.0
-  {trk_use_o[10]}            475.0
-  {trk_use_o[11]}            430.0
-  {trk_use_o[12]}            535.0
-  {trk_use_o[13]}            515.0
-  {trk_use_o[14]}            465.0
-  {trk_use_o[15]}            545.0
-  {trk_use_o[16]}            535.0
-  {trk_use_o[17]}            515.0
-  {trk_use_o[18]}            570.0
-  {trk_use_o[19]}            555.0
-  {trk_use_o[20]}            445.0
-  {trk_use_o[21]}            530.0
-  {trk_use_o[22]}            520.0
-  {trk_use_o[23]}            460.0
+  {trk_use_o[0]}             475.0
+  {trk_use_o[1]}             455.0
+  {trk_use_o[2]}             470.0
+  {trk_use_o[3]}             500.0
+  {trk_use_o[4]}             540.0
+  {trk_use_o[5]}             470.0
+  {trk_use_o[6]}             515.0
+  {trk_use_o[7]}             485.0
+  {trk_use_o[8]}             490.0
+  {trk_use_o[9]}             520.0
+  {trk_use_o[10]}            555.0
+  {trk_use_o[11]}            455.0
+  {trk_use_o[12]}            460.0
+  {trk_use_o[13]}            425.0
+  {trk_use_o[14]}            460.0
+  {trk_use_o[15]}            505.0
+  {trk_use_o[16]}            545.0
+  {trk_use_o[17]}            475.0
+  {trk_use_o[18]}            515.0
+  {trk_use_o[19]}            490.0
+  {trk_use_o[20]}            470.0
+  {trk_use_o[21]}            525.0
+  {trk_use_o[22]}            565.0
+  {trk_use_o[23]}            455.0
   trk_valid_o               1000.0
 }
 
@@ -965,7 +965,7 @@ dict set asu_budgets asu_tracker {
   free_valid_o               675.0
   home_rsp_i                 380.0
   home_rsp_valid_i           380.0
-  idle_o                     810.0
+  idle_o                     850.0
   {issue_o[0]}              1630.0
   {issue_o[1]}              1630.0
   {issue_o[2]}              1630.0
@@ -1157,16 +1157,16 @@ dict set asu_budgets asu_tracker {
   {issue_o[188]}             275.0
   {issue_o[189]}             275.0
   {issue_o[190]}            1640.0
-  {issue_o[191]}             195.0
-  {issue_o[192]}             200.0
-  {issue_o[193]}             225.0
+  {issue_o[191]}             200.0
+  {issue_o[192]}             205.0
+  {issue_o[193]}             205.0
   {issue_o[194]}            1640.0
   {issue_o[195]}            1640.0
   {issue_o[196]}            1650.0
   {issue_o[197]}            1640.0
   {issue_o[198]}            1650.0
   issue_valid_o             1400.0
-  lookup_ack_i              1375.0
+  lookup_ack_i              1390.0
   lookup_arm_o               205.0
   {lookup_entry_o[0]}        185.0
   {lookup_entry_o[1]}        185.0
@@ -1178,160 +1178,162 @@ dict set asu_budgets asu_tracker {
   {lookup_line_o[2]}         170.0
   {lookup_line_o[3]}         170.0
   {lookup_line_o[4]}         170.0
-  {lookup_line_o[5]}         170.0
+  {lookup_line_o[5]}         165.0
   {lookup_line_o[6]}         170.0
-  {lookup_line_o[7]}         165.0
-  {lookup_line_o[8]}         165.0
+  {lookup_line_o[7]}         170.0
+  {lookup_line_o[8]}         170.0
   {lookup_line_o[9]}         170.0
   {lookup_line_o[10]}        170.0
   {lookup_line_o[11]}        170.0
   {lookup_line_o[12]}        170.0
-  {lookup_line_o[13]}        170.0
+  {lookup_line_o[13]}        165.0
   {lookup_line_o[14]}        170.0
   {lookup_line_o[15]}        170.0
   {lookup_line_o[16]}        170.0
   {lookup_line_o[17]}        170.0
-  {lookup_line_o[18]}        170.0
-  {lookup_line_o[19]}        165.0
-  {lookup_line_o[20]}        170.0
+  {lookup_line_o[18]}        165.0
+  {lookup_line_o[19]}        170.0
+  {lookup_line_o[20]}        165.0
   {lookup_line_o[21]}        170.0
-  {lookup_line_o[22]}        160.0
+  {lookup_line_o[22]}        170.0
   {lookup_line_o[23]}        170.0
   {lookup_line_o[24]}        170.0
   {lookup_line_o[25]}        170.0
   {lookup_line_o[26]}        170.0
-  {lookup_line_o[27]}        165.0
-  {lookup_line_o[28]}        165.0
-  {lookup_line_o[29]}        165.0
+  {lookup_line_o[27]}        170.0
+  {lookup_line_o[28]}        170.0
+  {lookup_line_o[29]}        170.0
   {lookup_line_o[30]}        170.0
-  {lookup_line_o[31]}        170.0
+  {lookup_line_o[31]}        165.0
   {lookup_line_o[32]}        170.0
   {lookup_line_o[33]}        170.0
-  lookup_read_i             1410.0
+  lookup_read_i             1495.0
   {lookup_slot_i[0]}        1345.0
   {lookup_slot_i[1]}        1365.0
-  {lookup_slot_i[2]}        1410.0
-  lookup_valid_o             300.0
-  lookup_word_o              190.0
-  {mon_alloc_handle_i[0]}   1430.0
-  {mon_alloc_handle_i[1]}   1430.0
-  {mon_alloc_handle_i[2]}   1430.0
-  {mon_alloc_handle_i[3]}   1430.0
-  {mon_alloc_handle_i[4]}   1405.0
-  {mon_alloc_handle_i[5]}   1300.0
-  {mon_alloc_o[0]}           205.0
-  {mon_alloc_o[1]}           205.0
-  {mon_alloc_o[2]}           675.0
+  {lookup_slot_i[2]}        1425.0
+  lookup_valid_o             310.0
+  {lookup_word_o[0]}         170.0
+  {lookup_word_o[1]}         165.0
+  {lookup_word_o[2]}         170.0
+  {mon_alloc_handle_i[0]}   1395.0
+  {mon_alloc_handle_i[1]}   1380.0
+  {mon_alloc_handle_i[2]}   1380.0
+  {mon_alloc_handle_i[3]}   1380.0
+  {mon_alloc_handle_i[4]}   1355.0
+  {mon_alloc_handle_i[5]}   1055.0
+  {mon_alloc_o[0]}           235.0
+  {mon_alloc_o[1]}           220.0
+  {mon_alloc_o[2]}           680.0
   {mon_alloc_o[3]}           770.0
   {mon_alloc_o[4]}           770.0
   {mon_alloc_o[5]}           770.0
   {mon_alloc_o[6]}           770.0
-  {mon_alloc_o[7]}           675.0
+  {mon_alloc_o[7]}           770.0
   {mon_alloc_o[8]}           770.0
   {mon_alloc_o[9]}           770.0
-  {mon_alloc_o[10]}          675.0
-  {mon_alloc_o[11]}          675.0
-  {mon_alloc_o[12]}          675.0
-  {mon_alloc_o[13]}          675.0
-  {mon_alloc_o[14]}          675.0
-  {mon_alloc_o[15]}          675.0
-  {mon_alloc_o[16]}          215.0
-  {mon_alloc_o[17]}          230.0
-  {mon_alloc_o[18]}          235.0
-  {mon_alloc_o[19]}          250.0
-  {mon_alloc_o[20]}          270.0
+  {mon_alloc_o[10]}          680.0
+  {mon_alloc_o[11]}          680.0
+  {mon_alloc_o[12]}          680.0
+  {mon_alloc_o[13]}          680.0
+  {mon_alloc_o[14]}          680.0
+  {mon_alloc_o[15]}          680.0
+  {mon_alloc_o[16]}          205.0
+  {mon_alloc_o[17]}          220.0
+  {mon_alloc_o[18]}          250.0
+  {mon_alloc_o[19]}          270.0
+  {mon_alloc_o[20]}          240.0
   {mon_alloc_o[21]}          555.0
   {mon_alloc_o[22]}          560.0
-  {mon_alloc_o[23]}          560.0
-  {mon_alloc_o[24]}          485.0
-  {mon_alloc_o[25]}          535.0
-  {mon_alloc_o[26]}          480.0
-  {mon_alloc_o[27]}          490.0
-  {mon_alloc_o[28]}          505.0
-  {mon_alloc_o[29]}          495.0
-  {mon_alloc_o[30]}          525.0
+  {mon_alloc_o[23]}          555.0
+  {mon_alloc_o[24]}          520.0
+  {mon_alloc_o[25]}          545.0
+  {mon_alloc_o[26]}          525.0
+  {mon_alloc_o[27]}          520.0
+  {mon_alloc_o[28]}          535.0
+  {mon_alloc_o[29]}          525.0
+  {mon_alloc_o[30]}          505.0
   {mon_alloc_o[31]}          555.0
-  {mon_alloc_o[32]}          560.0
-  {mon_alloc_o[33]}          565.0
-  {mon_alloc_o[34]}          490.0
-  {mon_alloc_o[35]}          540.0
-  {mon_alloc_o[36]}          480.0
-  {mon_alloc_o[37]}          485.0
-  {mon_alloc_o[38]}          505.0
-  {mon_alloc_o[39]}          495.0
-  {mon_alloc_o[40]}          525.0
+  {mon_alloc_o[32]}          555.0
+  {mon_alloc_o[33]}          555.0
+  {mon_alloc_o[34]}          520.0
+  {mon_alloc_o[35]}          545.0
+  {mon_alloc_o[36]}          525.0
+  {mon_alloc_o[37]}          520.0
+  {mon_alloc_o[38]}          535.0
+  {mon_alloc_o[39]}          525.0
+  {mon_alloc_o[40]}          500.0
   {mon_alloc_o[41]}          540.0
   {mon_alloc_o[42]}          545.0
-  {mon_alloc_o[43]}          545.0
-  {mon_alloc_o[44]}          490.0
-  {mon_alloc_o[45]}          615.0
-  {mon_alloc_o[46]}          530.0
-  {mon_alloc_o[47]}          530.0
-  {mon_alloc_o[48]}          555.0
-  {mon_alloc_o[49]}          545.0
-  {mon_alloc_o[50]}          580.0
+  {mon_alloc_o[43]}          540.0
+  {mon_alloc_o[44]}          525.0
+  {mon_alloc_o[45]}          625.0
+  {mon_alloc_o[46]}          585.0
+  {mon_alloc_o[47]}          580.0
+  {mon_alloc_o[48]}          585.0
+  {mon_alloc_o[49]}          585.0
+  {mon_alloc_o[50]}          545.0
   {mon_alloc_o[51]}          540.0
   {mon_alloc_o[52]}          545.0
-  {mon_alloc_o[53]}          545.0
-  {mon_alloc_o[54]}          485.0
-  mon_alloc_ok_i            1090.0
-  mon_alloc_valid_o          725.0
+  {mon_alloc_o[53]}          540.0
+  {mon_alloc_o[54]}          520.0
+  mon_alloc_ok_i            1110.0
+  mon_alloc_valid_o          775.0
   rsp_credit_i               485.0
   rst_ni                     187.6
-  {slot_clear_i[0]}         1255.0
-  {slot_clear_i[1]}         1205.0
-  {slot_clear_i[2]}         1255.0
-  {slot_clear_i[3]}         1225.0
-  {slot_clear_i[4]}         1270.0
-  {slot_clear_i[5]}         1195.0
+  {slot_clear_i[0]}         1225.0
+  {slot_clear_i[1]}         1190.0
+  {slot_clear_i[2]}         1285.0
+  {slot_clear_i[3]}         1210.0
+  {slot_clear_i[4]}         1265.0
+  {slot_clear_i[5]}         1175.0
   {slot_clear_i[6]}         1280.0
-  {slot_clear_i[7]}         1230.0
-  {slot_held_o[0]}           600.0
-  {slot_held_o[1]}           540.0
-  {slot_held_o[2]}           595.0
-  {slot_held_o[3]}           595.0
+  {slot_clear_i[7]}         1205.0
+  {slot_held_o[0]}           580.0
+  {slot_held_o[1]}           535.0
+  {slot_held_o[2]}           600.0
+  {slot_held_o[3]}           590.0
   {slot_held_o[4]}           590.0
-  {slot_held_o[5]}           595.0
-  {slot_held_o[6]}           560.0
-  {slot_held_o[7]}           610.0
-  slot_issue_valid_o         350.0
-  {slot_ready_i[0]}          365.0
-  {slot_ready_i[1]}          360.0
-  {slot_ready_i[2]}          365.0
-  {slot_ready_i[3]}          445.0
-  {slot_ready_i[4]}          430.0
-  {slot_ready_i[5]}          380.0
-  {slot_ready_i[6]}          450.0
+  {slot_held_o[5]}           585.0
+  {slot_held_o[6]}           550.0
+  {slot_held_o[7]}           600.0
+  slot_issue_valid_o         355.0
+  {slot_ready_i[0]}          430.0
+  {slot_ready_i[1]}          420.0
+  {slot_ready_i[2]}          405.0
+  {slot_ready_i[3]}          380.0
+  {slot_ready_i[4]}          360.0
+  {slot_ready_i[5]}          365.0
+  {slot_ready_i[6]}          440.0
   {slot_ready_i[7]}          410.0
-  {slot_word_i[0]}           270.0
-  {slot_word_i[1]}           280.0
-  {slot_word_i[2]}           270.0
-  {slot_word_i[3]}           270.0
-  {slot_word_i[4]}           265.0
-  {slot_word_i[5]}           270.0
-  {slot_word_i[6]}           275.0
-  {slot_word_i[7]}           265.0
-  {slot_word_i[8]}           260.0
-  {slot_word_i[9]}           285.0
-  {slot_word_i[10]}          270.0
-  {slot_word_i[11]}          270.0
-  {slot_word_i[12]}          280.0
-  {slot_word_i[13]}          265.0
-  {slot_word_i[14]}          270.0
-  {slot_word_i[15]}          295.0
-  {slot_word_i[16]}          270.0
-  {slot_word_i[17]}          290.0
-  {slot_word_i[18]}          270.0
-  {slot_word_i[19]}          285.0
-  {slot_word_i[20]}          290.0
-  {slot_word_i[21]}          295.0
-  {slot_word_i[22]}          275.0
+  {slot_word_i[0]}           265.0
+  {slot_word_i[1]}           270.0
+  {slot_word_i[2]}           265.0
+  {slot_word_i[3]}           265.0
+  {slot_word_i[4]}           260.0
+  {slot_word_i[5]}           265.0
+  {slot_word_i[6]}           280.0
+  {slot_word_i[7]}           270.0
+  {slot_word_i[8]}           265.0
+  {slot_word_i[9]}           290.0
+  {slot_word_i[10]}          275.0
+  {slot_word_i[11]}          275.0
+  {slot_word_i[12]}          275.0
+  {slot_word_i[13]}          260.0
+  {slot_word_i[14]}          260.0
+  {slot_word_i[15]}          285.0
+  {slot_word_i[16]}          260.0
+  {slot_word_i[17]}          275.0
+  {slot_word_i[18]}          265.0
+  {slot_word_i[19]}          280.0
+  {slot_word_i[20]}          275.0
+  {slot_word_i[21]}          300.0
+  {slot_word_i[22]}          280.0
   {slot_word_i[23]}          275.0
 }
 
 dict set asu_budgets asu_own {
-  flush_busy_o               360.0
-  flush_i                    175.0
+  flush_busy_o               335.0
+  flush_i                    190.0
   {home_rel_o[0]}           1500.0
   {home_rel_o[1]}           1500.0
   {home_rel_o[2]}           1500.0
@@ -1396,59 +1398,59 @@ dict set asu_budgets asu_own {
   {home_rel_o[61]}          1500.0
   {home_rel_o[62]}          1500.0
   {home_rel_o[63]}          1500.0
-  {home_rel_o[64]}          1275.0
+  {home_rel_o[64]}          1255.0
   {home_rel_o[65]}          1500.0
   {home_rel_o[66]}          1500.0
   {home_rel_o[67]}          1500.0
-  {home_rel_o[68]}          1215.0
-  {home_rel_o[69]}          1245.0
-  {home_rel_o[70]}          1240.0
-  {home_rel_o[71]}          1220.0
-  {home_rel_o[72]}          1210.0
-  {home_rel_o[73]}          1230.0
-  {home_rel_o[74]}          1210.0
-  {home_rel_o[75]}          1215.0
-  {home_rel_o[76]}          1215.0
-  {home_rel_o[77]}          1255.0
-  {home_rel_o[78]}          1215.0
-  {home_rel_o[79]}          1305.0
-  {home_rel_o[80]}          1245.0
-  {home_rel_o[81]}          1240.0
-  {home_rel_o[82]}          1305.0
-  {home_rel_o[83]}          1250.0
-  {home_rel_o[84]}          1235.0
-  {home_rel_o[85]}          1205.0
-  {home_rel_o[86]}          1250.0
-  {home_rel_o[87]}          1255.0
-  {home_rel_o[88]}          1225.0
-  {home_rel_o[89]}          1235.0
-  {home_rel_o[90]}          1235.0
-  {home_rel_o[91]}          1235.0
-  {home_rel_o[92]}          1245.0
-  {home_rel_o[93]}          1305.0
-  {home_rel_o[94]}          1210.0
-  {home_rel_o[95]}          1235.0
-  {home_rel_o[96]}          1215.0
-  {home_rel_o[97]}          1235.0
-  {home_rel_o[98]}          1255.0
-  {home_rel_o[99]}          1235.0
-  {home_rel_o[100]}         1215.0
-  {home_rel_o[101]}         1235.0
+  {home_rel_o[68]}          1325.0
+  {home_rel_o[69]}          1280.0
+  {home_rel_o[70]}          1255.0
+  {home_rel_o[71]}          1265.0
+  {home_rel_o[72]}          1270.0
+  {home_rel_o[73]}          1320.0
+  {home_rel_o[74]}          1270.0
+  {home_rel_o[75]}          1210.0
+  {home_rel_o[76]}          1260.0
+  {home_rel_o[77]}          1275.0
+  {home_rel_o[78]}          1205.0
+  {home_rel_o[79]}          1275.0
+  {home_rel_o[80]}          1220.0
+  {home_rel_o[81]}          1275.0
+  {home_rel_o[82]}          1315.0
+  {home_rel_o[83]}          1205.0
+  {home_rel_o[84]}          1215.0
+  {home_rel_o[85]}          1280.0
+  {home_rel_o[86]}          1380.0
+  {home_rel_o[87]}          1220.0
+  {home_rel_o[88]}          1265.0
+  {home_rel_o[89]}          1270.0
+  {home_rel_o[90]}          1215.0
+  {home_rel_o[91]}          1280.0
+  {home_rel_o[92]}          1380.0
+  {home_rel_o[93]}          1280.0
+  {home_rel_o[94]}          1275.0
+  {home_rel_o[95]}          1315.0
+  {home_rel_o[96]}          1225.0
+  {home_rel_o[97]}          1275.0
+  {home_rel_o[98]}          1270.0
+  {home_rel_o[99]}          1385.0
+  {home_rel_o[100]}         1225.0
+  {home_rel_o[101]}         1255.0
   {home_rel_o[102]}         1500.0
   home_rel_ready_i           380.0
-  home_rel_valid_o          1270.0
+  home_rel_valid_o          1395.0
   home_req_o                1500.0
   home_req_ready_i           380.0
   home_req_valid_o          1500.0
   home_rsp_i                 380.0
   home_rsp_ready_o           880.0
   home_rsp_valid_i           380.0
-  idle_o                     770.0
-  {issue_slot_i[0]}          195.0
-  {issue_slot_i[1]}          200.0
-  {issue_slot_i[2]}          225.0
-  issue_valid_i              350.0
-  lookup_ack_o              1375.0
+  idle_o                     780.0
+  {issue_slot_i[0]}          200.0
+  {issue_slot_i[1]}          205.0
+  {issue_slot_i[2]}          205.0
+  issue_valid_i              355.0
+  lookup_ack_o              1390.0
   lookup_arm_i               205.0
   {lookup_entry_i[0]}        185.0
   {lookup_entry_i[1]}        185.0
@@ -1460,50 +1462,52 @@ dict set asu_budgets asu_own {
   {lookup_line_i[2]}         170.0
   {lookup_line_i[3]}         170.0
   {lookup_line_i[4]}         170.0
-  {lookup_line_i[5]}         170.0
+  {lookup_line_i[5]}         165.0
   {lookup_line_i[6]}         170.0
-  {lookup_line_i[7]}         165.0
-  {lookup_line_i[8]}         165.0
+  {lookup_line_i[7]}         170.0
+  {lookup_line_i[8]}         170.0
   {lookup_line_i[9]}         170.0
   {lookup_line_i[10]}        170.0
   {lookup_line_i[11]}        170.0
   {lookup_line_i[12]}        170.0
-  {lookup_line_i[13]}        170.0
+  {lookup_line_i[13]}        165.0
   {lookup_line_i[14]}        170.0
   {lookup_line_i[15]}        170.0
   {lookup_line_i[16]}        170.0
   {lookup_line_i[17]}        170.0
-  {lookup_line_i[18]}        170.0
-  {lookup_line_i[19]}        165.0
-  {lookup_line_i[20]}        170.0
+  {lookup_line_i[18]}        165.0
+  {lookup_line_i[19]}        170.0
+  {lookup_line_i[20]}        165.0
   {lookup_line_i[21]}        170.0
-  {lookup_line_i[22]}        160.0
+  {lookup_line_i[22]}        170.0
   {lookup_line_i[23]}        170.0
   {lookup_line_i[24]}        170.0
   {lookup_line_i[25]}        170.0
   {lookup_line_i[26]}        170.0
-  {lookup_line_i[27]}        165.0
-  {lookup_line_i[28]}        165.0
-  {lookup_line_i[29]}        165.0
+  {lookup_line_i[27]}        170.0
+  {lookup_line_i[28]}        170.0
+  {lookup_line_i[29]}        170.0
   {lookup_line_i[30]}        170.0
-  {lookup_line_i[31]}        170.0
+  {lookup_line_i[31]}        165.0
   {lookup_line_i[32]}        170.0
   {lookup_line_i[33]}        170.0
-  lookup_read_o             1410.0
+  lookup_read_o             1495.0
   {lookup_slot_o[0]}        1345.0
   {lookup_slot_o[1]}        1365.0
-  {lookup_slot_o[2]}        1410.0
-  lookup_valid_i             300.0
-  lookup_word_i              190.0
+  {lookup_slot_o[2]}        1425.0
+  lookup_valid_i             310.0
+  {lookup_word_i[0]}         170.0
+  {lookup_word_i[1]}         165.0
+  {lookup_word_i[2]}         170.0
   rst_ni                     187.6
-  {slot_clear_o[0]}         1255.0
-  {slot_clear_o[1]}         1205.0
-  {slot_clear_o[2]}         1255.0
-  {slot_clear_o[3]}         1225.0
-  {slot_clear_o[4]}         1270.0
-  {slot_clear_o[5]}         1195.0
+  {slot_clear_o[0]}         1225.0
+  {slot_clear_o[1]}         1190.0
+  {slot_clear_o[2]}         1285.0
+  {slot_clear_o[3]}         1210.0
+  {slot_clear_o[4]}         1265.0
+  {slot_clear_o[5]}         1175.0
   {slot_clear_o[6]}         1280.0
-  {slot_clear_o[7]}         1230.0
+  {slot_clear_o[7]}         1205.0
   {slot_data_o[0]}           255.0
   {slot_data_o[1]}           255.0
   {slot_data_o[2]}           255.0
@@ -1511,7 +1515,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[4]}           250.0
   {slot_data_o[5]}           250.0
   {slot_data_o[6]}           245.0
-  {slot_data_o[7]}           235.0
+  {slot_data_o[7]}           240.0
   {slot_data_o[8]}           230.0
   {slot_data_o[9]}           270.0
   {slot_data_o[10]}          255.0
@@ -1520,11 +1524,11 @@ dict set asu_budgets asu_own {
   {slot_data_o[13]}          235.0
   {slot_data_o[14]}          235.0
   {slot_data_o[15]}          260.0
-  {slot_data_o[16]}          250.0
+  {slot_data_o[16]}          255.0
   {slot_data_o[17]}          265.0
   {slot_data_o[18]}          250.0
-  {slot_data_o[19]}          300.0
-  {slot_data_o[20]}          275.0
+  {slot_data_o[19]}          305.0
+  {slot_data_o[20]}          280.0
   {slot_data_o[21]}          300.0
   {slot_data_o[22]}          320.0
   {slot_data_o[23]}          260.0
@@ -1540,9 +1544,9 @@ dict set asu_budgets asu_own {
   {slot_data_o[33]}          255.0
   {slot_data_o[34]}          250.0
   {slot_data_o[35]}          245.0
-  {slot_data_o[36]}          250.0
+  {slot_data_o[36]}          255.0
   {slot_data_o[37]}          250.0
-  {slot_data_o[38]}          240.0
+  {slot_data_o[38]}          245.0
   {slot_data_o[39]}          250.0
   {slot_data_o[40]}          235.0
   {slot_data_o[41]}          255.0
@@ -1558,7 +1562,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[51]}          285.0
   {slot_data_o[52]}          280.0
   {slot_data_o[53]}          300.0
-  {slot_data_o[54]}          320.0
+  {slot_data_o[54]}          325.0
   {slot_data_o[55]}          245.0
   {slot_data_o[56]}          275.0
   {slot_data_o[57]}          290.0
@@ -1584,7 +1588,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[77]}          235.0
   {slot_data_o[78]}          235.0
   {slot_data_o[79]}          260.0
-  {slot_data_o[80]}          250.0
+  {slot_data_o[80]}          255.0
   {slot_data_o[81]}          265.0
   {slot_data_o[82]}          250.0
   {slot_data_o[83]}          300.0
@@ -1600,7 +1604,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[93]}          315.0
   {slot_data_o[94]}          350.0
   {slot_data_o[95]}          335.0
-  {slot_data_o[96]}          245.0
+  {slot_data_o[96]}          250.0
   {slot_data_o[97]}          245.0
   {slot_data_o[98]}          250.0
   {slot_data_o[99]}          245.0
@@ -1629,7 +1633,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[122]}         290.0
   {slot_data_o[123]}         300.0
   {slot_data_o[124]}         330.0
-  {slot_data_o[125]}         300.0
+  {slot_data_o[125]}         305.0
   {slot_data_o[126]}         335.0
   {slot_data_o[127]}         325.0
   {slot_data_o[128]}         255.0
@@ -1639,11 +1643,11 @@ dict set asu_budgets asu_own {
   {slot_data_o[132]}         240.0
   {slot_data_o[133]}         250.0
   {slot_data_o[134]}         245.0
-  {slot_data_o[135]}         240.0
-  {slot_data_o[136]}         235.0
+  {slot_data_o[135]}         235.0
+  {slot_data_o[136]}         230.0
   {slot_data_o[137]}         270.0
   {slot_data_o[138]}         250.0
-  {slot_data_o[139]}         250.0
+  {slot_data_o[139]}         245.0
   {slot_data_o[140]}         235.0
   {slot_data_o[141]}         240.0
   {slot_data_o[142]}         240.0
@@ -1651,8 +1655,8 @@ dict set asu_budgets asu_own {
   {slot_data_o[144]}         250.0
   {slot_data_o[145]}         265.0
   {slot_data_o[146]}         250.0
-  {slot_data_o[147]}         305.0
-  {slot_data_o[148]}         280.0
+  {slot_data_o[147]}         300.0
+  {slot_data_o[148]}         275.0
   {slot_data_o[149]}         300.0
   {slot_data_o[150]}         320.0
   {slot_data_o[151]}         260.0
@@ -1662,9 +1666,9 @@ dict set asu_budgets asu_own {
   {slot_data_o[155]}         285.0
   {slot_data_o[156]}         315.0
   {slot_data_o[157]}         295.0
-  {slot_data_o[158]}         330.0
+  {slot_data_o[158]}         325.0
   {slot_data_o[159]}         320.0
-  {slot_data_o[160]}         250.0
+  {slot_data_o[160]}         245.0
   {slot_data_o[161]}         255.0
   {slot_data_o[162]}         255.0
   {slot_data_o[163]}         240.0
@@ -1692,14 +1696,14 @@ dict set asu_budgets asu_own {
   {slot_data_o[185]}         290.0
   {slot_data_o[186]}         275.0
   {slot_data_o[187]}         285.0
-  {slot_data_o[188]}         315.0
-  {slot_data_o[189]}         290.0
+  {slot_data_o[188]}         310.0
+  {slot_data_o[189]}         285.0
   {slot_data_o[190]}         315.0
   {slot_data_o[191]}         310.0
   {slot_data_o[192]}         245.0
   {slot_data_o[193]}         245.0
   {slot_data_o[194]}         250.0
-  {slot_data_o[195]}         250.0
+  {slot_data_o[195]}         255.0
   {slot_data_o[196]}         245.0
   {slot_data_o[197]}         240.0
   {slot_data_o[198]}         235.0
@@ -1711,7 +1715,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[204]}         235.0
   {slot_data_o[205]}         250.0
   {slot_data_o[206]}         250.0
-  {slot_data_o[207]}         270.0
+  {slot_data_o[207]}         275.0
   {slot_data_o[208]}         260.0
   {slot_data_o[209]}         265.0
   {slot_data_o[210]}         250.0
@@ -1720,15 +1724,15 @@ dict set asu_budgets asu_own {
   {slot_data_o[213]}         300.0
   {slot_data_o[214]}         320.0
   {slot_data_o[215]}         260.0
-  {slot_data_o[216]}         270.0
+  {slot_data_o[216]}         275.0
   {slot_data_o[217]}         290.0
   {slot_data_o[218]}         265.0
-  {slot_data_o[219]}         270.0
+  {slot_data_o[219]}         275.0
   {slot_data_o[220]}         300.0
-  {slot_data_o[221]}         280.0
+  {slot_data_o[221]}         285.0
   {slot_data_o[222]}         310.0
-  {slot_data_o[223]}         300.0
-  {slot_data_o[224]}         245.0
+  {slot_data_o[223]}         305.0
+  {slot_data_o[224]}         250.0
   {slot_data_o[225]}         245.0
   {slot_data_o[226]}         255.0
   {slot_data_o[227]}         250.0
@@ -1752,7 +1756,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[245]}         300.0
   {slot_data_o[246]}         320.0
   {slot_data_o[247]}         245.0
-  {slot_data_o[248]}         270.0
+  {slot_data_o[248]}         275.0
   {slot_data_o[249]}         290.0
   {slot_data_o[250]}         260.0
   {slot_data_o[251]}         270.0
@@ -1760,23 +1764,23 @@ dict set asu_budgets asu_own {
   {slot_data_o[253]}         275.0
   {slot_data_o[254]}         300.0
   {slot_data_o[255]}         295.0
-  {slot_data_o[256]}         250.0
+  {slot_data_o[256]}         255.0
   {slot_data_o[257]}         255.0
   {slot_data_o[258]}         250.0
   {slot_data_o[259]}         245.0
   {slot_data_o[260]}         260.0
   {slot_data_o[261]}         245.0
-  {slot_data_o[262]}         255.0
+  {slot_data_o[262]}         260.0
   {slot_data_o[263]}         250.0
   {slot_data_o[264]}         230.0
-  {slot_data_o[265]}         255.0
+  {slot_data_o[265]}         260.0
   {slot_data_o[266]}         245.0
-  {slot_data_o[267]}         245.0
+  {slot_data_o[267]}         250.0
   {slot_data_o[268]}         235.0
   {slot_data_o[269]}         235.0
   {slot_data_o[270]}         235.0
   {slot_data_o[271]}         260.0
-  {slot_data_o[272]}         250.0
+  {slot_data_o[272]}         255.0
   {slot_data_o[273]}         265.0
   {slot_data_o[274]}         250.0
   {slot_data_o[275]}         285.0
@@ -1784,7 +1788,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[277]}         300.0
   {slot_data_o[278]}         330.0
   {slot_data_o[279]}         260.0
-  {slot_data_o[280]}         270.0
+  {slot_data_o[280]}         275.0
   {slot_data_o[281]}         285.0
   {slot_data_o[282]}         290.0
   {slot_data_o[283]}         300.0
@@ -1797,7 +1801,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[290]}         250.0
   {slot_data_o[291]}         245.0
   {slot_data_o[292]}         260.0
-  {slot_data_o[293]}         245.0
+  {slot_data_o[293]}         250.0
   {slot_data_o[294]}         255.0
   {slot_data_o[295]}         250.0
   {slot_data_o[296]}         235.0
@@ -1808,7 +1812,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[301]}         235.0
   {slot_data_o[302]}         235.0
   {slot_data_o[303]}         260.0
-  {slot_data_o[304]}         250.0
+  {slot_data_o[304]}         255.0
   {slot_data_o[305]}         240.0
   {slot_data_o[306]}         260.0
   {slot_data_o[307]}         285.0
@@ -1816,7 +1820,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[309]}         300.0
   {slot_data_o[310]}         330.0
   {slot_data_o[311]}         245.0
-  {slot_data_o[312]}         270.0
+  {slot_data_o[312]}         275.0
   {slot_data_o[313]}         285.0
   {slot_data_o[314]}         290.0
   {slot_data_o[315]}         300.0
@@ -1835,16 +1839,16 @@ dict set asu_budgets asu_own {
   {slot_data_o[328]}         220.0
   {slot_data_o[329]}         245.0
   {slot_data_o[330]}         235.0
-  {slot_data_o[331]}         245.0
+  {slot_data_o[331]}         250.0
   {slot_data_o[332]}         235.0
   {slot_data_o[333]}         235.0
   {slot_data_o[334]}         235.0
   {slot_data_o[335]}         260.0
-  {slot_data_o[336]}         250.0
+  {slot_data_o[336]}         255.0
   {slot_data_o[337]}         265.0
   {slot_data_o[338]}         250.0
   {slot_data_o[339]}         275.0
-  {slot_data_o[340]}         250.0
+  {slot_data_o[340]}         255.0
   {slot_data_o[341]}         315.0
   {slot_data_o[342]}         350.0
   {slot_data_o[343]}         260.0
@@ -1872,7 +1876,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[365]}         235.0
   {slot_data_o[366]}         235.0
   {slot_data_o[367]}         260.0
-  {slot_data_o[368]}         250.0
+  {slot_data_o[368]}         255.0
   {slot_data_o[369]}         240.0
   {slot_data_o[370]}         260.0
   {slot_data_o[371]}         285.0
@@ -1880,7 +1884,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[373]}         315.0
   {slot_data_o[374]}         350.0
   {slot_data_o[375]}         245.0
-  {slot_data_o[376]}         285.0
+  {slot_data_o[376]}         290.0
   {slot_data_o[377]}         305.0
   {slot_data_o[378]}         290.0
   {slot_data_o[379]}         300.0
@@ -1888,7 +1892,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[381]}         300.0
   {slot_data_o[382]}         335.0
   {slot_data_o[383]}         325.0
-  {slot_data_o[384]}         250.0
+  {slot_data_o[384]}         255.0
   {slot_data_o[385]}         255.0
   {slot_data_o[386]}         250.0
   {slot_data_o[387]}         245.0
@@ -1899,7 +1903,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[392]}         230.0
   {slot_data_o[393]}         255.0
   {slot_data_o[394]}         245.0
-  {slot_data_o[395]}         250.0
+  {slot_data_o[395]}         245.0
   {slot_data_o[396]}         235.0
   {slot_data_o[397]}         235.0
   {slot_data_o[398]}         235.0
@@ -1914,7 +1918,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[407]}         260.0
   {slot_data_o[408]}         275.0
   {slot_data_o[409]}         290.0
-  {slot_data_o[410]}         295.0
+  {slot_data_o[410]}         290.0
   {slot_data_o[411]}         305.0
   {slot_data_o[412]}         335.0
   {slot_data_o[413]}         315.0
@@ -1936,7 +1940,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[429]}         235.0
   {slot_data_o[430]}         235.0
   {slot_data_o[431]}         260.0
-  {slot_data_o[432]}         255.0
+  {slot_data_o[432]}         250.0
   {slot_data_o[433]}         240.0
   {slot_data_o[434]}         260.0
   {slot_data_o[435]}         285.0
@@ -1950,15 +1954,15 @@ dict set asu_budgets asu_own {
   {slot_data_o[443]}         300.0
   {slot_data_o[444]}         335.0
   {slot_data_o[445]}         305.0
-  {slot_data_o[446]}         340.0
+  {slot_data_o[446]}         335.0
   {slot_data_o[447]}         325.0
-  {slot_data_o[448]}         240.0
+  {slot_data_o[448]}         245.0
   {slot_data_o[449]}         245.0
   {slot_data_o[450]}         250.0
-  {slot_data_o[451]}         240.0
+  {slot_data_o[451]}         245.0
   {slot_data_o[452]}         245.0
-  {slot_data_o[453]}         235.0
-  {slot_data_o[454]}         230.0
+  {slot_data_o[453]}         240.0
+  {slot_data_o[454]}         235.0
   {slot_data_o[455]}         240.0
   {slot_data_o[456]}         220.0
   {slot_data_o[457]}         245.0
@@ -1976,18 +1980,18 @@ dict set asu_budgets asu_own {
   {slot_data_o[469]}         300.0
   {slot_data_o[470]}         320.0
   {slot_data_o[471]}         260.0
-  {slot_data_o[472]}         270.0
+  {slot_data_o[472]}         275.0
   {slot_data_o[473]}         290.0
   {slot_data_o[474]}         280.0
-  {slot_data_o[475]}         285.0
-  {slot_data_o[476]}         315.0
+  {slot_data_o[475]}         290.0
+  {slot_data_o[476]}         320.0
   {slot_data_o[477]}         300.0
   {slot_data_o[478]}         330.0
   {slot_data_o[479]}         320.0
   {slot_data_o[480]}         245.0
   {slot_data_o[481]}         245.0
   {slot_data_o[482]}         250.0
-  {slot_data_o[483]}         240.0
+  {slot_data_o[483]}         245.0
   {slot_data_o[484]}         250.0
   {slot_data_o[485]}         235.0
   {slot_data_o[486]}         230.0
@@ -2008,7 +2012,7 @@ dict set asu_budgets asu_own {
   {slot_data_o[501]}         300.0
   {slot_data_o[502]}         320.0
   {slot_data_o[503]}         245.0
-  {slot_data_o[504]}         270.0
+  {slot_data_o[504]}         275.0
   {slot_data_o[505]}         290.0
   {slot_data_o[506]}         275.0
   {slot_data_o[507]}         285.0
@@ -2016,45 +2020,45 @@ dict set asu_budgets asu_own {
   {slot_data_o[509]}         290.0
   {slot_data_o[510]}         320.0
   {slot_data_o[511]}         310.0
-  {slot_held_i[0]}           600.0
-  {slot_held_i[1]}           540.0
-  {slot_held_i[2]}           595.0
-  {slot_held_i[3]}           595.0
+  {slot_held_i[0]}           580.0
+  {slot_held_i[1]}           535.0
+  {slot_held_i[2]}           600.0
+  {slot_held_i[3]}           590.0
   {slot_held_i[4]}           590.0
-  {slot_held_i[5]}           595.0
-  {slot_held_i[6]}           560.0
-  {slot_held_i[7]}           610.0
-  {slot_ready_o[0]}          365.0
-  {slot_ready_o[1]}          360.0
-  {slot_ready_o[2]}          365.0
-  {slot_ready_o[3]}          445.0
-  {slot_ready_o[4]}          430.0
-  {slot_ready_o[5]}          380.0
-  {slot_ready_o[6]}          450.0
+  {slot_held_i[5]}           585.0
+  {slot_held_i[6]}           550.0
+  {slot_held_i[7]}           600.0
+  {slot_ready_o[0]}          430.0
+  {slot_ready_o[1]}          420.0
+  {slot_ready_o[2]}          405.0
+  {slot_ready_o[3]}          380.0
+  {slot_ready_o[4]}          360.0
+  {slot_ready_o[5]}          365.0
+  {slot_ready_o[6]}          440.0
   {slot_ready_o[7]}          410.0
-  {slot_word_o[0]}           270.0
-  {slot_word_o[1]}           280.0
-  {slot_word_o[2]}           270.0
-  {slot_word_o[3]}           270.0
-  {slot_word_o[4]}           265.0
-  {slot_word_o[5]}           270.0
-  {slot_word_o[6]}           275.0
-  {slot_word_o[7]}           265.0
-  {slot_word_o[8]}           260.0
-  {slot_word_o[9]}           285.0
-  {slot_word_o[10]}          270.0
-  {slot_word_o[11]}          270.0
-  {slot_word_o[12]}          280.0
-  {slot_word_o[13]}          265.0
-  {slot_word_o[14]}          270.0
-  {slot_word_o[15]}          295.0
-  {slot_word_o[16]}          270.0
-  {slot_word_o[17]}          290.0
-  {slot_word_o[18]}          270.0
-  {slot_word_o[19]}          285.0
-  {slot_word_o[20]}          290.0
-  {slot_word_o[21]}          295.0
-  {slot_word_o[22]}          275.0
+  {slot_word_o[0]}           265.0
+  {slot_word_o[1]}           270.0
+  {slot_word_o[2]}           265.0
+  {slot_word_o[3]}           265.0
+  {slot_word_o[4]}           260.0
+  {slot_word_o[5]}           265.0
+  {slot_word_o[6]}           280.0
+  {slot_word_o[7]}           270.0
+  {slot_word_o[8]}           265.0
+  {slot_word_o[9]}           290.0
+  {slot_word_o[10]}          275.0
+  {slot_word_o[11]}          275.0
+  {slot_word_o[12]}          275.0
+  {slot_word_o[13]}          260.0
+  {slot_word_o[14]}          260.0
+  {slot_word_o[15]}          285.0
+  {slot_word_o[16]}          260.0
+  {slot_word_o[17]}          275.0
+  {slot_word_o[18]}          265.0
+  {slot_word_o[19]}          280.0
+  {slot_word_o[20]}          275.0
+  {slot_word_o[21]}          300.0
+  {slot_word_o[22]}          280.0
   {slot_word_o[23]}          275.0
   {wb_data_i[0]}             305.0
   {wb_data_i[1]}             285.0
@@ -2068,7 +2072,7 @@ dict set asu_budgets asu_own {
   {wb_data_i[9]}             275.0
   {wb_data_i[10]}            265.0
   {wb_data_i[11]}            275.0
-  {wb_data_i[12]}            300.0
+  {wb_data_i[12]}            305.0
   {wb_data_i[13]}            265.0
   {wb_data_i[14]}            265.0
   {wb_data_i[15]}            295.0
@@ -2110,12 +2114,12 @@ dict set asu_budgets asu_own {
   {wb_data_i[51]}            360.0
   {wb_data_i[52]}            340.0
   {wb_data_i[53]}            330.0
-  {wb_data_i[54]}            345.0
-  {wb_data_i[55]}            295.0
+  {wb_data_i[54]}            350.0
+  {wb_data_i[55]}            300.0
   {wb_data_i[56]}            300.0
   {wb_data_i[57]}            315.0
   {wb_data_i[58]}            370.0
-  {wb_data_i[59]}            385.0
+  {wb_data_i[59]}            390.0
   {wb_data_i[60]}            440.0
   {wb_data_i[61]}            395.0
   {wb_data_i[62]}            450.0
@@ -2123,7 +2127,7 @@ dict set asu_budgets asu_own {
   {wb_slot_i[0]}             220.0
   {wb_slot_i[1]}             210.0
   {wb_slot_i[2]}             210.0
-  wb_valid_i                 235.0
+  wb_valid_i                 280.0
 }
 
 dict set asu_budgets asu_alu {
@@ -2140,7 +2144,7 @@ dict set asu_budgets asu_alu {
   {done_entry_o[3]}          250.0
   {done_entry_o[4]}          230.0
   done_valid_o               285.0
-  idle_o                     470.0
+  idle_o                     500.0
   {issue_i[0]}              1630.0
   {issue_i[1]}              1630.0
   {issue_i[2]}              1630.0
@@ -2332,24 +2336,24 @@ dict set asu_budgets asu_alu {
   {issue_i[188]}             275.0
   {issue_i[189]}             275.0
   {issue_i[190]}            1640.0
-  {issue_i[191]}             195.0
-  {issue_i[192]}             200.0
-  {issue_i[193]}             225.0
+  {issue_i[191]}             200.0
+  {issue_i[192]}             205.0
+  {issue_i[193]}             205.0
   {issue_i[194]}            1640.0
   {issue_i[195]}            1640.0
   {issue_i[196]}            1650.0
   {issue_i[197]}            1640.0
   {issue_i[198]}            1650.0
   issue_valid_i             1400.0
-  mon_resolve_equal_o        865.0
+  mon_resolve_equal_o        955.0
   {mon_resolve_handle_o[0]}   210.0
-  {mon_resolve_handle_o[1]}   215.0
+  {mon_resolve_handle_o[1]}   210.0
   {mon_resolve_handle_o[2]}   210.0
-  {mon_resolve_handle_o[3]}   210.0
+  {mon_resolve_handle_o[3]}   215.0
   {mon_resolve_handle_o[4]}   210.0
-  {mon_resolve_handle_o[5]}   230.0
-  mon_resolve_hit_i         1645.0
-  mon_resolve_valid_o        320.0
+  {mon_resolve_handle_o[5]}   225.0
+  mon_resolve_hit_i         1660.0
+  mon_resolve_valid_o        310.0
   notice_line_o             1570.0
   notice_valid_o            1355.0
   {rsp_o[0]}                 835.0
@@ -2439,7 +2443,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[4]}           250.0
   {slot_data_i[5]}           250.0
   {slot_data_i[6]}           245.0
-  {slot_data_i[7]}           235.0
+  {slot_data_i[7]}           240.0
   {slot_data_i[8]}           230.0
   {slot_data_i[9]}           270.0
   {slot_data_i[10]}          255.0
@@ -2448,11 +2452,11 @@ dict set asu_budgets asu_alu {
   {slot_data_i[13]}          235.0
   {slot_data_i[14]}          235.0
   {slot_data_i[15]}          260.0
-  {slot_data_i[16]}          250.0
+  {slot_data_i[16]}          255.0
   {slot_data_i[17]}          265.0
   {slot_data_i[18]}          250.0
-  {slot_data_i[19]}          300.0
-  {slot_data_i[20]}          275.0
+  {slot_data_i[19]}          305.0
+  {slot_data_i[20]}          280.0
   {slot_data_i[21]}          300.0
   {slot_data_i[22]}          320.0
   {slot_data_i[23]}          260.0
@@ -2468,9 +2472,9 @@ dict set asu_budgets asu_alu {
   {slot_data_i[33]}          255.0
   {slot_data_i[34]}          250.0
   {slot_data_i[35]}          245.0
-  {slot_data_i[36]}          250.0
+  {slot_data_i[36]}          255.0
   {slot_data_i[37]}          250.0
-  {slot_data_i[38]}          240.0
+  {slot_data_i[38]}          245.0
   {slot_data_i[39]}          250.0
   {slot_data_i[40]}          235.0
   {slot_data_i[41]}          255.0
@@ -2486,7 +2490,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[51]}          285.0
   {slot_data_i[52]}          280.0
   {slot_data_i[53]}          300.0
-  {slot_data_i[54]}          320.0
+  {slot_data_i[54]}          325.0
   {slot_data_i[55]}          245.0
   {slot_data_i[56]}          275.0
   {slot_data_i[57]}          290.0
@@ -2512,7 +2516,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[77]}          235.0
   {slot_data_i[78]}          235.0
   {slot_data_i[79]}          260.0
-  {slot_data_i[80]}          250.0
+  {slot_data_i[80]}          255.0
   {slot_data_i[81]}          265.0
   {slot_data_i[82]}          250.0
   {slot_data_i[83]}          300.0
@@ -2528,7 +2532,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[93]}          315.0
   {slot_data_i[94]}          350.0
   {slot_data_i[95]}          335.0
-  {slot_data_i[96]}          245.0
+  {slot_data_i[96]}          250.0
   {slot_data_i[97]}          245.0
   {slot_data_i[98]}          250.0
   {slot_data_i[99]}          245.0
@@ -2557,7 +2561,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[122]}         290.0
   {slot_data_i[123]}         300.0
   {slot_data_i[124]}         330.0
-  {slot_data_i[125]}         300.0
+  {slot_data_i[125]}         305.0
   {slot_data_i[126]}         335.0
   {slot_data_i[127]}         325.0
   {slot_data_i[128]}         255.0
@@ -2567,11 +2571,11 @@ dict set asu_budgets asu_alu {
   {slot_data_i[132]}         240.0
   {slot_data_i[133]}         250.0
   {slot_data_i[134]}         245.0
-  {slot_data_i[135]}         240.0
-  {slot_data_i[136]}         235.0
+  {slot_data_i[135]}         235.0
+  {slot_data_i[136]}         230.0
   {slot_data_i[137]}         270.0
   {slot_data_i[138]}         250.0
-  {slot_data_i[139]}         250.0
+  {slot_data_i[139]}         245.0
   {slot_data_i[140]}         235.0
   {slot_data_i[141]}         240.0
   {slot_data_i[142]}         240.0
@@ -2579,8 +2583,8 @@ dict set asu_budgets asu_alu {
   {slot_data_i[144]}         250.0
   {slot_data_i[145]}         265.0
   {slot_data_i[146]}         250.0
-  {slot_data_i[147]}         305.0
-  {slot_data_i[148]}         280.0
+  {slot_data_i[147]}         300.0
+  {slot_data_i[148]}         275.0
   {slot_data_i[149]}         300.0
   {slot_data_i[150]}         320.0
   {slot_data_i[151]}         260.0
@@ -2590,9 +2594,9 @@ dict set asu_budgets asu_alu {
   {slot_data_i[155]}         285.0
   {slot_data_i[156]}         315.0
   {slot_data_i[157]}         295.0
-  {slot_data_i[158]}         330.0
+  {slot_data_i[158]}         325.0
   {slot_data_i[159]}         320.0
-  {slot_data_i[160]}         250.0
+  {slot_data_i[160]}         245.0
   {slot_data_i[161]}         255.0
   {slot_data_i[162]}         255.0
   {slot_data_i[163]}         240.0
@@ -2620,14 +2624,14 @@ dict set asu_budgets asu_alu {
   {slot_data_i[185]}         290.0
   {slot_data_i[186]}         275.0
   {slot_data_i[187]}         285.0
-  {slot_data_i[188]}         315.0
-  {slot_data_i[189]}         290.0
+  {slot_data_i[188]}         310.0
+  {slot_data_i[189]}         285.0
   {slot_data_i[190]}         315.0
   {slot_data_i[191]}         310.0
   {slot_data_i[192]}         245.0
   {slot_data_i[193]}         245.0
   {slot_data_i[194]}         250.0
-  {slot_data_i[195]}         250.0
+  {slot_data_i[195]}         255.0
   {slot_data_i[196]}         245.0
   {slot_data_i[197]}         240.0
   {slot_data_i[198]}         235.0
@@ -2639,7 +2643,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[204]}         235.0
   {slot_data_i[205]}         250.0
   {slot_data_i[206]}         250.0
-  {slot_data_i[207]}         270.0
+  {slot_data_i[207]}         275.0
   {slot_data_i[208]}         260.0
   {slot_data_i[209]}         265.0
   {slot_data_i[210]}         250.0
@@ -2648,15 +2652,15 @@ dict set asu_budgets asu_alu {
   {slot_data_i[213]}         300.0
   {slot_data_i[214]}         320.0
   {slot_data_i[215]}         260.0
-  {slot_data_i[216]}         270.0
+  {slot_data_i[216]}         275.0
   {slot_data_i[217]}         290.0
   {slot_data_i[218]}         265.0
-  {slot_data_i[219]}         270.0
+  {slot_data_i[219]}         275.0
   {slot_data_i[220]}         300.0
-  {slot_data_i[221]}         280.0
+  {slot_data_i[221]}         285.0
   {slot_data_i[222]}         310.0
-  {slot_data_i[223]}         300.0
-  {slot_data_i[224]}         245.0
+  {slot_data_i[223]}         305.0
+  {slot_data_i[224]}         250.0
   {slot_data_i[225]}         245.0
   {slot_data_i[226]}         255.0
   {slot_data_i[227]}         250.0
@@ -2680,7 +2684,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[245]}         300.0
   {slot_data_i[246]}         320.0
   {slot_data_i[247]}         245.0
-  {slot_data_i[248]}         270.0
+  {slot_data_i[248]}         275.0
   {slot_data_i[249]}         290.0
   {slot_data_i[250]}         260.0
   {slot_data_i[251]}         270.0
@@ -2688,23 +2692,23 @@ dict set asu_budgets asu_alu {
   {slot_data_i[253]}         275.0
   {slot_data_i[254]}         300.0
   {slot_data_i[255]}         295.0
-  {slot_data_i[256]}         250.0
+  {slot_data_i[256]}         255.0
   {slot_data_i[257]}         255.0
   {slot_data_i[258]}         250.0
   {slot_data_i[259]}         245.0
   {slot_data_i[260]}         260.0
   {slot_data_i[261]}         245.0
-  {slot_data_i[262]}         255.0
+  {slot_data_i[262]}         260.0
   {slot_data_i[263]}         250.0
   {slot_data_i[264]}         230.0
-  {slot_data_i[265]}         255.0
+  {slot_data_i[265]}         260.0
   {slot_data_i[266]}         245.0
-  {slot_data_i[267]}         245.0
+  {slot_data_i[267]}         250.0
   {slot_data_i[268]}         235.0
   {slot_data_i[269]}         235.0
   {slot_data_i[270]}         235.0
   {slot_data_i[271]}         260.0
-  {slot_data_i[272]}         250.0
+  {slot_data_i[272]}         255.0
   {slot_data_i[273]}         265.0
   {slot_data_i[274]}         250.0
   {slot_data_i[275]}         285.0
@@ -2712,7 +2716,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[277]}         300.0
   {slot_data_i[278]}         330.0
   {slot_data_i[279]}         260.0
-  {slot_data_i[280]}         270.0
+  {slot_data_i[280]}         275.0
   {slot_data_i[281]}         285.0
   {slot_data_i[282]}         290.0
   {slot_data_i[283]}         300.0
@@ -2725,7 +2729,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[290]}         250.0
   {slot_data_i[291]}         245.0
   {slot_data_i[292]}         260.0
-  {slot_data_i[293]}         245.0
+  {slot_data_i[293]}         250.0
   {slot_data_i[294]}         255.0
   {slot_data_i[295]}         250.0
   {slot_data_i[296]}         235.0
@@ -2736,7 +2740,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[301]}         235.0
   {slot_data_i[302]}         235.0
   {slot_data_i[303]}         260.0
-  {slot_data_i[304]}         250.0
+  {slot_data_i[304]}         255.0
   {slot_data_i[305]}         240.0
   {slot_data_i[306]}         260.0
   {slot_data_i[307]}         285.0
@@ -2744,7 +2748,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[309]}         300.0
   {slot_data_i[310]}         330.0
   {slot_data_i[311]}         245.0
-  {slot_data_i[312]}         270.0
+  {slot_data_i[312]}         275.0
   {slot_data_i[313]}         285.0
   {slot_data_i[314]}         290.0
   {slot_data_i[315]}         300.0
@@ -2763,16 +2767,16 @@ dict set asu_budgets asu_alu {
   {slot_data_i[328]}         220.0
   {slot_data_i[329]}         245.0
   {slot_data_i[330]}         235.0
-  {slot_data_i[331]}         245.0
+  {slot_data_i[331]}         250.0
   {slot_data_i[332]}         235.0
   {slot_data_i[333]}         235.0
   {slot_data_i[334]}         235.0
   {slot_data_i[335]}         260.0
-  {slot_data_i[336]}         250.0
+  {slot_data_i[336]}         255.0
   {slot_data_i[337]}         265.0
   {slot_data_i[338]}         250.0
   {slot_data_i[339]}         275.0
-  {slot_data_i[340]}         250.0
+  {slot_data_i[340]}         255.0
   {slot_data_i[341]}         315.0
   {slot_data_i[342]}         350.0
   {slot_data_i[343]}         260.0
@@ -2800,7 +2804,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[365]}         235.0
   {slot_data_i[366]}         235.0
   {slot_data_i[367]}         260.0
-  {slot_data_i[368]}         250.0
+  {slot_data_i[368]}         255.0
   {slot_data_i[369]}         240.0
   {slot_data_i[370]}         260.0
   {slot_data_i[371]}         285.0
@@ -2808,7 +2812,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[373]}         315.0
   {slot_data_i[374]}         350.0
   {slot_data_i[375]}         245.0
-  {slot_data_i[376]}         285.0
+  {slot_data_i[376]}         290.0
   {slot_data_i[377]}         305.0
   {slot_data_i[378]}         290.0
   {slot_data_i[379]}         300.0
@@ -2816,7 +2820,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[381]}         300.0
   {slot_data_i[382]}         335.0
   {slot_data_i[383]}         325.0
-  {slot_data_i[384]}         250.0
+  {slot_data_i[384]}         255.0
   {slot_data_i[385]}         255.0
   {slot_data_i[386]}         250.0
   {slot_data_i[387]}         245.0
@@ -2827,7 +2831,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[392]}         230.0
   {slot_data_i[393]}         255.0
   {slot_data_i[394]}         245.0
-  {slot_data_i[395]}         250.0
+  {slot_data_i[395]}         245.0
   {slot_data_i[396]}         235.0
   {slot_data_i[397]}         235.0
   {slot_data_i[398]}         235.0
@@ -2842,7 +2846,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[407]}         260.0
   {slot_data_i[408]}         275.0
   {slot_data_i[409]}         290.0
-  {slot_data_i[410]}         295.0
+  {slot_data_i[410]}         290.0
   {slot_data_i[411]}         305.0
   {slot_data_i[412]}         335.0
   {slot_data_i[413]}         315.0
@@ -2864,7 +2868,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[429]}         235.0
   {slot_data_i[430]}         235.0
   {slot_data_i[431]}         260.0
-  {slot_data_i[432]}         255.0
+  {slot_data_i[432]}         250.0
   {slot_data_i[433]}         240.0
   {slot_data_i[434]}         260.0
   {slot_data_i[435]}         285.0
@@ -2878,15 +2882,15 @@ dict set asu_budgets asu_alu {
   {slot_data_i[443]}         300.0
   {slot_data_i[444]}         335.0
   {slot_data_i[445]}         305.0
-  {slot_data_i[446]}         340.0
+  {slot_data_i[446]}         335.0
   {slot_data_i[447]}         325.0
-  {slot_data_i[448]}         240.0
+  {slot_data_i[448]}         245.0
   {slot_data_i[449]}         245.0
   {slot_data_i[450]}         250.0
-  {slot_data_i[451]}         240.0
+  {slot_data_i[451]}         245.0
   {slot_data_i[452]}         245.0
-  {slot_data_i[453]}         235.0
-  {slot_data_i[454]}         230.0
+  {slot_data_i[453]}         240.0
+  {slot_data_i[454]}         235.0
   {slot_data_i[455]}         240.0
   {slot_data_i[456]}         220.0
   {slot_data_i[457]}         245.0
@@ -2904,18 +2908,18 @@ dict set asu_budgets asu_alu {
   {slot_data_i[469]}         300.0
   {slot_data_i[470]}         320.0
   {slot_data_i[471]}         260.0
-  {slot_data_i[472]}         270.0
+  {slot_data_i[472]}         275.0
   {slot_data_i[473]}         290.0
   {slot_data_i[474]}         280.0
-  {slot_data_i[475]}         285.0
-  {slot_data_i[476]}         315.0
+  {slot_data_i[475]}         290.0
+  {slot_data_i[476]}         320.0
   {slot_data_i[477]}         300.0
   {slot_data_i[478]}         330.0
   {slot_data_i[479]}         320.0
   {slot_data_i[480]}         245.0
   {slot_data_i[481]}         245.0
   {slot_data_i[482]}         250.0
-  {slot_data_i[483]}         240.0
+  {slot_data_i[483]}         245.0
   {slot_data_i[484]}         250.0
   {slot_data_i[485]}         235.0
   {slot_data_i[486]}         230.0
@@ -2936,7 +2940,7 @@ dict set asu_budgets asu_alu {
   {slot_data_i[501]}         300.0
   {slot_data_i[502]}         320.0
   {slot_data_i[503]}         245.0
-  {slot_data_i[504]}         270.0
+  {slot_data_i[504]}         275.0
   {slot_data_i[505]}         290.0
   {slot_data_i[506]}         275.0
   {slot_data_i[507]}         285.0
@@ -2956,7 +2960,7 @@ dict set asu_budgets asu_alu {
   {wb_data_o[9]}             275.0
   {wb_data_o[10]}            265.0
   {wb_data_o[11]}            275.0
-  {wb_data_o[12]}            300.0
+  {wb_data_o[12]}            305.0
   {wb_data_o[13]}            265.0
   {wb_data_o[14]}            265.0
   {wb_data_o[15]}            295.0
@@ -2998,12 +3002,12 @@ dict set asu_budgets asu_alu {
   {wb_data_o[51]}            360.0
   {wb_data_o[52]}            340.0
   {wb_data_o[53]}            330.0
-  {wb_data_o[54]}            345.0
-  {wb_data_o[55]}            295.0
+  {wb_data_o[54]}            350.0
+  {wb_data_o[55]}            300.0
   {wb_data_o[56]}            300.0
   {wb_data_o[57]}            315.0
   {wb_data_o[58]}            370.0
-  {wb_data_o[59]}            385.0
+  {wb_data_o[59]}            390.0
   {wb_data_o[60]}            440.0
   {wb_data_o[61]}            395.0
   {wb_data_o[62]}            450.0
@@ -3011,7 +3015,7 @@ dict set asu_budgets asu_alu {
   {wb_slot_o[0]}             220.0
   {wb_slot_o[1]}             210.0
   {wb_slot_o[2]}             210.0
-  wb_valid_o                 235.0
+  wb_valid_o                 280.0
 }
 
 dict set asu_budgets asu_resp {
@@ -3104,19 +3108,19 @@ dict set asu_budgets asu_resp {
   core_rsp_o                1500.0
   core_rsp_ready_i           380.0
   core_rsp_valid_o          1325.0
-  idle_o                     560.0
+  idle_o                     590.0
   ing_ready_o                270.0
-  {ing_rsp_i[0]}            1235.0
-  {ing_rsp_i[1]}            1235.0
-  {ing_rsp_i[2]}            1235.0
-  {ing_rsp_i[3]}            1235.0
-  {ing_rsp_i[4]}            1235.0
-  {ing_rsp_i[5]}            1235.0
-  {ing_rsp_i[6]}            1235.0
-  {ing_rsp_i[7]}            1235.0
-  {ing_rsp_i[8]}            1235.0
-  {ing_rsp_i[9]}            1235.0
-  {ing_rsp_i[10]}           1235.0
+  {ing_rsp_i[0]}            1230.0
+  {ing_rsp_i[1]}            1230.0
+  {ing_rsp_i[2]}            1230.0
+  {ing_rsp_i[3]}            1230.0
+  {ing_rsp_i[4]}            1230.0
+  {ing_rsp_i[5]}            1230.0
+  {ing_rsp_i[6]}            1230.0
+  {ing_rsp_i[7]}            1230.0
+  {ing_rsp_i[8]}            1230.0
+  {ing_rsp_i[9]}            1230.0
+  {ing_rsp_i[10]}           1230.0
   {ing_rsp_i[11]}              0.0
   {ing_rsp_i[12]}           1110.0
   {ing_rsp_i[13]}           1110.0
@@ -3185,15 +3189,15 @@ dict set asu_budgets asu_resp {
   {ing_rsp_i[76]}              0.0
   {ing_rsp_i[77]}              0.0
   ing_valid_i                425.0
-  mon_ready_o                180.0
+  mon_ready_o                195.0
   {mon_rsp_i[0]}            1110.0
   {mon_rsp_i[1]}            1110.0
   {mon_rsp_i[2]}            1110.0
   {mon_rsp_i[3]}            1110.0
   {mon_rsp_i[4]}            1110.0
   {mon_rsp_i[5]}            1110.0
-  {mon_rsp_i[6]}             580.0
-  {mon_rsp_i[7]}             800.0
+  {mon_rsp_i[6]}             480.0
+  {mon_rsp_i[7]}             590.0
   {mon_rsp_i[8]}            1110.0
   {mon_rsp_i[9]}            1110.0
   {mon_rsp_i[10]}           1110.0
@@ -3264,16 +3268,16 @@ dict set asu_budgets asu_resp {
   {mon_rsp_i[75]}              0.0
   {mon_rsp_i[76]}              0.0
   {mon_rsp_i[77]}              0.0
-  mon_valid_i                275.0
+  mon_valid_i                305.0
   rst_ni                     187.6
-  sobj_ready_o               370.0
-  {sobj_rsp_i[0]}           1440.0
-  {sobj_rsp_i[1]}           1440.0
-  {sobj_rsp_i[2]}           1440.0
-  {sobj_rsp_i[3]}           1440.0
-  {sobj_rsp_i[4]}           1440.0
-  {sobj_rsp_i[5]}           1440.0
-  {sobj_rsp_i[6]}           1440.0
+  sobj_ready_o               360.0
+  {sobj_rsp_i[0]}           1445.0
+  {sobj_rsp_i[1]}           1445.0
+  {sobj_rsp_i[2]}           1445.0
+  {sobj_rsp_i[3]}           1445.0
+  {sobj_rsp_i[4]}           1445.0
+  {sobj_rsp_i[5]}           1445.0
+  {sobj_rsp_i[6]}           1445.0
   {sobj_rsp_i[7]}           1440.0
   {sobj_rsp_i[8]}           1440.0
   {sobj_rsp_i[9]}           1440.0
@@ -3314,11 +3318,11 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[44]}          1440.0
   {sobj_rsp_i[45]}          1440.0
   {sobj_rsp_i[46]}          1440.0
-  {sobj_rsp_i[47]}          1500.0
-  {sobj_rsp_i[48]}          1500.0
-  {sobj_rsp_i[49]}          1500.0
-  {sobj_rsp_i[50]}          1500.0
-  {sobj_rsp_i[51]}          1500.0
+  {sobj_rsp_i[47]}          1490.0
+  {sobj_rsp_i[48]}          1490.0
+  {sobj_rsp_i[49]}          1490.0
+  {sobj_rsp_i[50]}          1490.0
+  {sobj_rsp_i[51]}          1490.0
   {sobj_rsp_i[52]}             0.0
   {sobj_rsp_i[53]}             0.0
   {sobj_rsp_i[54]}             0.0
@@ -3329,26 +3333,26 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[59]}             0.0
   {sobj_rsp_i[60]}             0.0
   {sobj_rsp_i[61]}             0.0
-  {sobj_rsp_i[62]}          1500.0
-  {sobj_rsp_i[63]}          1500.0
-  {sobj_rsp_i[64]}          1500.0
-  {sobj_rsp_i[65]}          1500.0
-  {sobj_rsp_i[66]}          1500.0
-  {sobj_rsp_i[67]}          1500.0
-  {sobj_rsp_i[68]}          1500.0
-  {sobj_rsp_i[69]}          1500.0
-  {sobj_rsp_i[70]}          1500.0
-  {sobj_rsp_i[71]}          1500.0
-  {sobj_rsp_i[72]}          1500.0
-  {sobj_rsp_i[73]}          1500.0
-  {sobj_rsp_i[74]}          1500.0
-  {sobj_rsp_i[75]}          1500.0
-  {sobj_rsp_i[76]}          1500.0
-  {sobj_rsp_i[77]}          1440.0
-  sobj_valid_i               305.0
+  {sobj_rsp_i[62]}          1490.0
+  {sobj_rsp_i[63]}          1490.0
+  {sobj_rsp_i[64]}          1490.0
+  {sobj_rsp_i[65]}          1490.0
+  {sobj_rsp_i[66]}          1490.0
+  {sobj_rsp_i[67]}          1505.0
+  {sobj_rsp_i[68]}          1505.0
+  {sobj_rsp_i[69]}          1505.0
+  {sobj_rsp_i[70]}          1505.0
+  {sobj_rsp_i[71]}          1505.0
+  {sobj_rsp_i[72]}          1505.0
+  {sobj_rsp_i[73]}          1505.0
+  {sobj_rsp_i[74]}          1505.0
+  {sobj_rsp_i[75]}          1505.0
+  {sobj_rsp_i[76]}          1505.0
+  {sobj_rsp_i[77]}          1445.0
+  sobj_valid_i               310.0
   wake_ready_o               215.0
   {wake_rsp_i[0]}           1110.0
-  {wake_rsp_i[1]}           1110.0
+  {wake_rsp_i[1]}           1020.0
   {wake_rsp_i[2]}           1110.0
   {wake_rsp_i[3]}           1110.0
   {wake_rsp_i[4]}           1110.0
@@ -3361,7 +3365,7 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[11]}             0.0
   {wake_rsp_i[12]}             0.0
   {wake_rsp_i[13]}          1110.0
-  {wake_rsp_i[14]}          1045.0
+  {wake_rsp_i[14]}          1110.0
   {wake_rsp_i[15]}             0.0
   {wake_rsp_i[16]}             0.0
   {wake_rsp_i[17]}             0.0
@@ -3484,27 +3488,27 @@ dict set asu_budgets asu_csr {
   {apb_i[52]}                380.0
   {apb_i[53]}                380.0
   apb_o                     1500.0
-  {cfg_o[0]}                 900.0
-  {cfg_o[1]}                 938.0
-  {cfg_o[2]}                 895.0
-  {cfg_o[3]}                 485.0
-  {cfg_o[4]}                 900.0
-  {cfg_o[5]}                 938.0
-  {cfg_o[6]}                 938.0
-  {cfg_o[7]}                 938.0
-  {cfg_o[8]}                 938.0
-  {cfg_o[9]}                 938.0
-  {cfg_o[10]}                938.0
-  {cfg_o[11]}                938.0
-  {cfg_o[12]}                938.0
-  {cfg_o[13]}                955.0
-  {cfg_o[14]}                960.0
-  {cfg_o[15]}                938.0
-  {cfg_o[16]}                245.0
+  {cfg_o[0]}                 990.0
+  {cfg_o[1]}                1015.0
+  {cfg_o[2]}                 880.0
+  {cfg_o[3]}                 995.0
+  {cfg_o[4]}                 795.0
+  {cfg_o[5]}                1045.0
+  {cfg_o[6]}                 975.0
+  {cfg_o[7]}                 815.0
+  {cfg_o[8]}                1190.0
+  {cfg_o[9]}                1190.0
+  {cfg_o[10]}               1210.0
+  {cfg_o[11]}               1190.0
+  {cfg_o[12]}                990.0
+  {cfg_o[13]}                910.0
+  {cfg_o[14]}                995.0
+  {cfg_o[15]}               1050.0
+  {cfg_o[16]}                240.0
   {cfg_o[17]}                270.0
-  {cfg_o[18]}                270.0
-  {cfg_o[19]}                245.0
-  {cfg_o[20]}                280.0
+  {cfg_o[18]}                250.0
+  {cfg_o[19]}                240.0
+  {cfg_o[20]}                285.0
   {cfg_o[21]}                265.0
   {cfg_o[22]}                  0.0
   {cfg_o[23]}                  0.0
@@ -3517,71 +3521,71 @@ dict set asu_budgets asu_csr {
   {cfg_o[30]}                  0.0
   {cfg_o[31]}                  0.0
   {cfg_o[32]}                  0.0
-  {cfg_o[33]}                245.0
-  {cfg_o[34]}                255.0
-  {cfg_o[35]}                255.0
-  {cfg_o[36]}                265.0
-  {cfg_o[37]}                255.0
-  {cfg_o[38]}                245.0
-  {cfg_o[39]}                245.0
-  {cfg_o[40]}                260.0
+  {cfg_o[33]}                225.0
+  {cfg_o[34]}                240.0
+  {cfg_o[35]}                225.0
+  {cfg_o[36]}                250.0
+  {cfg_o[37]}                240.0
+  {cfg_o[38]}                240.0
+  {cfg_o[39]}                240.0
+  {cfg_o[40]}                250.0
   {cfg_o[41]}                250.0
-  {cfg_o[42]}                255.0
-  {cfg_o[43]}                265.0
-  {cfg_o[44]}                260.0
-  {cfg_o[45]}                255.0
-  {cfg_o[46]}                255.0
-  {cfg_o[47]}                260.0
-  {cfg_o[48]}                255.0
-  {cfg_o[49]}                260.0
-  {cfg_o[50]}                235.0
-  {cfg_o[51]}                255.0
-  {cfg_o[52]}                270.0
-  {cfg_o[53]}                255.0
-  {cfg_o[54]}                275.0
-  {cfg_o[55]}                255.0
-  {cfg_o[56]}                270.0
-  {cfg_o[57]}                255.0
-  {cfg_o[58]}                265.0
-  {cfg_o[59]}                265.0
-  {cfg_o[60]}                265.0
-  {cfg_o[61]}                255.0
+  {cfg_o[42]}                225.0
+  {cfg_o[43]}                255.0
+  {cfg_o[44]}                245.0
+  {cfg_o[45]}                240.0
+  {cfg_o[46]}                240.0
+  {cfg_o[47]}                230.0
+  {cfg_o[48]}                240.0
+  {cfg_o[49]}                245.0
+  {cfg_o[50]}                240.0
+  {cfg_o[51]}                240.0
+  {cfg_o[52]}                240.0
+  {cfg_o[53]}                225.0
+  {cfg_o[54]}                255.0
+  {cfg_o[55]}                235.0
+  {cfg_o[56]}                220.0
+  {cfg_o[57]}                235.0
+  {cfg_o[58]}                240.0
+  {cfg_o[59]}                250.0
+  {cfg_o[60]}                240.0
+  {cfg_o[61]}                245.0
   {cfg_o[62]}                  0.0
   {cfg_o[63]}                  0.0
   {cfg_o[64]}                  0.0
   {cfg_o[65]}                  0.0
   {cfg_o[66]}                  0.0
   {cfg_o[67]}                  0.0
-  {cfg_o[68]}                215.0
-  {cfg_o[69]}                220.0
-  {cfg_o[70]}                210.0
+  {cfg_o[68]}                205.0
+  {cfg_o[69]}                215.0
+  {cfg_o[70]}                205.0
   {cfg_o[71]}                215.0
-  {cfg_o[72]}                205.0
+  {cfg_o[72]}                200.0
   {cfg_o[73]}                210.0
   {cfg_o[74]}                205.0
-  {cfg_o[75]}                205.0
-  {cfg_o[76]}                205.0
-  {cfg_o[77]}                220.0
+  {cfg_o[75]}                200.0
+  {cfg_o[76]}                200.0
+  {cfg_o[77]}                215.0
   {cfg_o[78]}                210.0
   {cfg_o[79]}                210.0
-  {cfg_o[80]}                210.0
-  {cfg_o[81]}                195.0
+  {cfg_o[80]}                205.0
+  {cfg_o[81]}                205.0
   {cfg_o[82]}                220.0
-  {cfg_o[83]}                195.0
-  {cfg_o[84]}                220.0
-  {cfg_o[85]}                205.0
-  {cfg_o[86]}                220.0
-  {cfg_o[87]}                205.0
-  {cfg_o[88]}                205.0
-  {cfg_o[89]}                220.0
+  {cfg_o[83]}                205.0
+  {cfg_o[84]}                210.0
+  {cfg_o[85]}                200.0
+  {cfg_o[86]}                210.0
+  {cfg_o[87]}                200.0
+  {cfg_o[88]}                200.0
+  {cfg_o[89]}                215.0
   {cfg_o[90]}                220.0
-  {cfg_o[91]}                210.0
-  {cfg_o[92]}                215.0
-  {cfg_o[93]}                210.0
-  {cfg_o[94]}                240.0
-  {cfg_o[95]}                215.0
-  {cfg_o[96]}                245.0
-  {cfg_o[97]}                215.0
+  {cfg_o[91]}                205.0
+  {cfg_o[92]}                220.0
+  {cfg_o[93]}                200.0
+  {cfg_o[94]}                230.0
+  {cfg_o[95]}                225.0
+  {cfg_o[96]}                235.0
+  {cfg_o[97]}                220.0
   {cfg_o[98]}                220.0
   {cfg_o[99]}                235.0
   {cfg_o[100]}               235.0
@@ -3593,282 +3597,291 @@ dict set asu_budgets asu_csr {
   {cfg_o[106]}                 0.0
   {cfg_o[107]}                 0.0
   {cfg_o[108]}               230.0
-  {cfg_o[109]}               220.0
+  {cfg_o[109]}               240.0
   {cfg_o[110]}               210.0
   {cfg_o[111]}               215.0
-  {cfg_o[112]}               205.0
-  {cfg_o[113]}               230.0
-  {cfg_o[114]}               205.0
+  {cfg_o[112]}               220.0
+  {cfg_o[113]}               215.0
+  {cfg_o[114]}               220.0
   {cfg_o[115]}               205.0
-  {cfg_o[116]}               205.0
-  {cfg_o[117]}               215.0
-  {cfg_o[118]}               230.0
-  {cfg_o[119]}               210.0
+  {cfg_o[116]}               220.0
+  {cfg_o[117]}               230.0
+  {cfg_o[118]}               215.0
+  {cfg_o[119]}               235.0
   {cfg_o[120]}               220.0
-  {cfg_o[121]}               215.0
+  {cfg_o[121]}               220.0
   {cfg_o[122]}               220.0
   {cfg_o[123]}               220.0
-  {cfg_o[124]}               205.0
-  {cfg_o[125]}               205.0
-  {cfg_o[126]}               205.0
-  {cfg_o[127]}               205.0
+  {cfg_o[124]}               230.0
+  {cfg_o[125]}               220.0
+  {cfg_o[126]}               230.0
+  {cfg_o[127]}               220.0
   {cfg_o[128]}               205.0
-  {cfg_o[129]}               215.0
-  {cfg_o[130]}               220.0
-  {cfg_o[131]}               205.0
+  {cfg_o[129]}               230.0
+  {cfg_o[130]}               230.0
+  {cfg_o[131]}               220.0
   {cfg_o[132]}               220.0
-  {cfg_o[133]}               205.0
+  {cfg_o[133]}               220.0
   {cfg_o[134]}               230.0
   {cfg_o[135]}               220.0
-  {cfg_o[136]}               230.0
-  {cfg_o[137]}               220.0
-  {cfg_o[138]}               220.0
+  {cfg_o[136]}               220.0
+  {cfg_o[137]}               215.0
+  {cfg_o[138]}               230.0
   {cfg_o[139]}               235.0
   {cfg_o[140]}               230.0
   {cfg_o[141]}               220.0
   cluster_id_i               380.0
-  {dom_cfg_o[0]}             185.0
-  {dom_cfg_o[1]}             195.0
-  {dom_cfg_o[2]}             205.0
-  {dom_cfg_o[3]}             215.0
-  {dom_cfg_o[4]}             220.0
-  {dom_cfg_o[5]}             230.0
-  {dom_cfg_o[6]}             230.0
-  {dom_cfg_o[7]}             215.0
-  {dom_cfg_o[8]}             220.0
-  {dom_cfg_o[9]}             225.0
-  {dom_cfg_o[10]}            220.0
-  {dom_cfg_o[11]}            225.0
-  {dom_cfg_o[12]}            225.0
+  {corrected_obj_i[0]}       210.0
+  {corrected_obj_i[1]}       205.0
+  {corrected_obj_i[2]}       210.0
+  {corrected_obj_i[3]}       210.0
+  {corrected_obj_i[4]}       235.0
+  {corrected_obj_i[5]}       235.0
+  {corrected_obj_i[6]}       235.0
+  {corrected_obj_i[7]}       235.0
+  corrected_valid_i          325.0
+  {dom_cfg_o[0]}             200.0
+  {dom_cfg_o[1]}             210.0
+  {dom_cfg_o[2]}             235.0
+  {dom_cfg_o[3]}             235.0
+  {dom_cfg_o[4]}             245.0
+  {dom_cfg_o[5]}             255.0
+  {dom_cfg_o[6]}             255.0
+  {dom_cfg_o[7]}             240.0
+  {dom_cfg_o[8]}             245.0
+  {dom_cfg_o[9]}             245.0
+  {dom_cfg_o[10]}            250.0
+  {dom_cfg_o[11]}            260.0
+  {dom_cfg_o[12]}            260.0
   {dom_cfg_o[13]}            215.0
   {dom_cfg_o[14]}            225.0
   {dom_cfg_o[15]}            235.0
   {dom_cfg_o[16]}            245.0
   {dom_cfg_o[17]}            255.0
   {dom_cfg_o[18]}            265.0
-  {dom_cfg_o[19]}            195.0
-  {dom_cfg_o[20]}            205.0
-  {dom_cfg_o[21]}            215.0
-  {dom_cfg_o[22]}            225.0
-  {dom_cfg_o[23]}            225.0
-  {dom_cfg_o[24]}            240.0
-  {dom_cfg_o[25]}            240.0
-  {dom_cfg_o[26]}            215.0
-  {dom_cfg_o[27]}            225.0
-  {dom_cfg_o[28]}            230.0
-  {dom_cfg_o[29]}            240.0
-  {dom_cfg_o[30]}            230.0
-  {dom_cfg_o[31]}            220.0
+  {dom_cfg_o[19]}            200.0
+  {dom_cfg_o[20]}            225.0
+  {dom_cfg_o[21]}            235.0
+  {dom_cfg_o[22]}            245.0
+  {dom_cfg_o[23]}            250.0
+  {dom_cfg_o[24]}            265.0
+  {dom_cfg_o[25]}            265.0
+  {dom_cfg_o[26]}            240.0
+  {dom_cfg_o[27]}            250.0
+  {dom_cfg_o[28]}            260.0
+  {dom_cfg_o[29]}            270.0
+  {dom_cfg_o[30]}            285.0
+  {dom_cfg_o[31]}            280.0
   {dom_cfg_o[32]}            220.0
   {dom_cfg_o[33]}            230.0
   {dom_cfg_o[34]}            240.0
-  {dom_cfg_o[35]}            260.0
+  {dom_cfg_o[35]}            245.0
   {dom_cfg_o[36]}            255.0
   {dom_cfg_o[37]}            280.0
-  {dom_cfg_o[38]}            195.0
-  {dom_cfg_o[39]}            205.0
-  {dom_cfg_o[40]}            210.0
-  {dom_cfg_o[41]}            225.0
-  {dom_cfg_o[42]}            225.0
-  {dom_cfg_o[43]}            220.0
-  {dom_cfg_o[44]}            240.0
-  {dom_cfg_o[45]}            220.0
-  {dom_cfg_o[46]}            225.0
-  {dom_cfg_o[47]}            230.0
-  {dom_cfg_o[48]}            240.0
-  {dom_cfg_o[49]}            230.0
-  {dom_cfg_o[50]}            225.0
-  {dom_cfg_o[51]}            230.0
-  {dom_cfg_o[52]}            240.0
+  {dom_cfg_o[38]}            210.0
+  {dom_cfg_o[39]}            220.0
+  {dom_cfg_o[40]}            220.0
+  {dom_cfg_o[41]}            245.0
+  {dom_cfg_o[42]}            245.0
+  {dom_cfg_o[43]}            255.0
+  {dom_cfg_o[44]}            265.0
+  {dom_cfg_o[45]}            250.0
+  {dom_cfg_o[46]}            265.0
+  {dom_cfg_o[47]}            270.0
+  {dom_cfg_o[48]}            280.0
+  {dom_cfg_o[49]}            290.0
+  {dom_cfg_o[50]}            295.0
+  {dom_cfg_o[51]}            225.0
+  {dom_cfg_o[52]}            235.0
   {dom_cfg_o[53]}            250.0
   {dom_cfg_o[54]}            260.0
-  {dom_cfg_o[55]}            260.0
-  {dom_cfg_o[56]}            260.0
-  {dom_cfg_o[57]}            185.0
-  {dom_cfg_o[58]}            195.0
-  {dom_cfg_o[59]}            200.0
-  {dom_cfg_o[60]}            215.0
-  {dom_cfg_o[61]}            220.0
-  {dom_cfg_o[62]}            240.0
-  {dom_cfg_o[63]}            230.0
-  {dom_cfg_o[64]}            215.0
-  {dom_cfg_o[65]}            220.0
-  {dom_cfg_o[66]}            225.0
-  {dom_cfg_o[67]}            230.0
-  {dom_cfg_o[68]}            225.0
-  {dom_cfg_o[69]}            220.0
+  {dom_cfg_o[55]}            255.0
+  {dom_cfg_o[56]}            255.0
+  {dom_cfg_o[57]}            210.0
+  {dom_cfg_o[58]}            210.0
+  {dom_cfg_o[59]}            220.0
+  {dom_cfg_o[60]}            235.0
+  {dom_cfg_o[61]}            240.0
+  {dom_cfg_o[62]}            250.0
+  {dom_cfg_o[63]}            255.0
+  {dom_cfg_o[64]}            250.0
+  {dom_cfg_o[65]}            260.0
+  {dom_cfg_o[66]}            245.0
+  {dom_cfg_o[67]}            250.0
+  {dom_cfg_o[68]}            260.0
+  {dom_cfg_o[69]}            260.0
   {dom_cfg_o[70]}            215.0
   {dom_cfg_o[71]}            225.0
-  {dom_cfg_o[72]}            230.0
-  {dom_cfg_o[73]}            235.0
+  {dom_cfg_o[72]}            225.0
+  {dom_cfg_o[73]}            245.0
   {dom_cfg_o[74]}            230.0
   {dom_cfg_o[75]}            250.0
-  {dom_cfg_o[76]}            670.0
-  {dom_cfg_o[77]}            670.0
-  {dom_cfg_o[78]}            700.0
-  {dom_cfg_o[79]}            725.0
+  {dom_cfg_o[76]}            680.0
+  {dom_cfg_o[77]}            675.0
+  {dom_cfg_o[78]}            705.0
+  {dom_cfg_o[79]}            705.0
   {dom_cfg_o[80]}            675.0
-  {dom_cfg_o[81]}            670.0
-  {dom_cfg_o[82]}            465.0
+  {dom_cfg_o[81]}            675.0
+  {dom_cfg_o[82]}            710.0
   {dom_cfg_o[83]}            705.0
-  {dom_cfg_o[84]}            675.0
-  {dom_cfg_o[85]}            675.0
-  {dom_cfg_o[86]}            705.0
+  {dom_cfg_o[84]}            680.0
+  {dom_cfg_o[85]}            680.0
+  {dom_cfg_o[86]}            730.0
   {dom_cfg_o[87]}            705.0
-  {dom_cfg_o[88]}            490.0
-  {dom_cfg_o[89]}            675.0
-  {dom_cfg_o[90]}            705.0
+  {dom_cfg_o[88]}            680.0
+  {dom_cfg_o[89]}            680.0
+  {dom_cfg_o[90]}            710.0
   {dom_cfg_o[91]}            710.0
-  {dom_cfg_o[92]}            680.0
-  {dom_cfg_o[93]}            675.0
-  {dom_cfg_o[94]}            670.0
-  {dom_cfg_o[95]}            700.0
-  {dom_cfg_o[96]}            475.0
-  {dom_cfg_o[97]}            650.0
-  {dom_cfg_o[98]}            675.0
-  {dom_cfg_o[99]}            670.0
-  {dom_cfg_o[100]}           680.0
-  {dom_cfg_o[101]}           680.0
-  {dom_cfg_o[102]}           710.0
-  {dom_cfg_o[103]}           710.0
+  {dom_cfg_o[92]}            700.0
+  {dom_cfg_o[93]}            700.0
+  {dom_cfg_o[94]}            710.0
+  {dom_cfg_o[95]}            705.0
+  {dom_cfg_o[96]}            680.0
+  {dom_cfg_o[97]}            680.0
+  {dom_cfg_o[98]}            730.0
+  {dom_cfg_o[99]}            705.0
+  {dom_cfg_o[100]}           705.0
+  {dom_cfg_o[101]}           700.0
+  {dom_cfg_o[102]}           735.0
+  {dom_cfg_o[103]}           715.0
   {dom_cfg_o[104]}           680.0
   {dom_cfg_o[105]}           680.0
-  {dom_cfg_o[106]}           705.0
-  {dom_cfg_o[107]}           705.0
-  {dom_cfg_o[108]}           220.0
+  {dom_cfg_o[106]}           710.0
+  {dom_cfg_o[107]}           730.0
+  {dom_cfg_o[108]}           215.0
   {dom_cfg_o[109]}           215.0
   {dom_cfg_o[110]}           225.0
-  {dom_cfg_o[111]}           230.0
-  {dom_cfg_o[112]}           220.0
+  {dom_cfg_o[111]}           215.0
+  {dom_cfg_o[112]}           215.0
   {dom_cfg_o[113]}           215.0
-  {dom_cfg_o[114]}           230.0
+  {dom_cfg_o[114]}           220.0
   {dom_cfg_o[115]}           220.0
-  {dom_cfg_o[116]}           215.0
-  {dom_cfg_o[117]}           220.0
-  {dom_cfg_o[118]}           225.0
-  {dom_cfg_o[119]}           220.0
-  {dom_cfg_o[120]}           225.0
-  {dom_cfg_o[121]}           215.0
-  {dom_cfg_o[122]}           235.0
-  {dom_cfg_o[123]}           220.0
-  {dom_cfg_o[124]}           230.0
-  {dom_cfg_o[125]}           225.0
+  {dom_cfg_o[116]}           205.0
+  {dom_cfg_o[117]}           200.0
+  {dom_cfg_o[118]}           220.0
+  {dom_cfg_o[119]}           205.0
+  {dom_cfg_o[120]}           205.0
+  {dom_cfg_o[121]}           210.0
+  {dom_cfg_o[122]}           210.0
+  {dom_cfg_o[123]}           205.0
+  {dom_cfg_o[124]}           225.0
+  {dom_cfg_o[125]}           235.0
   {dom_cfg_o[126]}           220.0
   {dom_cfg_o[127]}           215.0
-  {dom_cfg_o[128]}           215.0
-  {dom_cfg_o[129]}           210.0
-  {dom_cfg_o[130]}           210.0
-  {dom_cfg_o[131]}           205.0
-  {dom_cfg_o[132]}           205.0
+  {dom_cfg_o[128]}           230.0
+  {dom_cfg_o[129]}           225.0
+  {dom_cfg_o[130]}           220.0
+  {dom_cfg_o[131]}           215.0
+  {dom_cfg_o[132]}           220.0
   {dom_cfg_o[133]}           200.0
   {dom_cfg_o[134]}           210.0
   {dom_cfg_o[135]}           205.0
   {dom_cfg_o[136]}           205.0
   {dom_cfg_o[137]}           200.0
   {dom_cfg_o[138]}           210.0
-  {dom_cfg_o[139]}           200.0
-  {dom_cfg_o[140]}           215.0
-  {dom_cfg_o[141]}           210.0
-  {dom_cfg_o[142]}           220.0
+  {dom_cfg_o[139]}           205.0
+  {dom_cfg_o[140]}           220.0
+  {dom_cfg_o[141]}           215.0
+  {dom_cfg_o[142]}           225.0
   {dom_cfg_o[143]}           215.0
-  {dom_cfg_o[144]}           215.0
-  {dom_cfg_o[145]}           210.0
-  {dom_cfg_o[146]}           220.0
-  {dom_cfg_o[147]}           215.0
+  {dom_cfg_o[144]}           230.0
+  {dom_cfg_o[145]}           215.0
+  {dom_cfg_o[146]}           225.0
+  {dom_cfg_o[147]}           220.0
   {dom_cfg_o[148]}           215.0
   {dom_cfg_o[149]}           215.0
-  {dom_cfg_o[150]}           225.0
-  {dom_cfg_o[151]}           215.0
+  {dom_cfg_o[150]}           230.0
+  {dom_cfg_o[151]}           220.0
   {dom_cfg_o[152]}           215.0
   {dom_cfg_o[153]}           210.0
   {dom_cfg_o[154]}           220.0
   {dom_cfg_o[155]}           215.0
-  {dom_cfg_o[156]}           210.0
-  {dom_cfg_o[157]}           225.0
+  {dom_cfg_o[156]}           225.0
+  {dom_cfg_o[157]}           220.0
   {dom_cfg_o[158]}           225.0
-  {dom_cfg_o[159]}           195.0
-  {dom_cfg_o[160]}           210.0
-  {dom_cfg_o[161]}           200.0
-  {dom_cfg_o[162]}           210.0
-  {dom_cfg_o[163]}           205.0
-  {dom_cfg_o[164]}           220.0
-  {dom_cfg_o[165]}           210.0
-  {dom_cfg_o[166]}           220.0
-  {dom_cfg_o[167]}           215.0
+  {dom_cfg_o[159]}           215.0
+  {dom_cfg_o[160]}           230.0
+  {dom_cfg_o[161]}           225.0
+  {dom_cfg_o[162]}           220.0
+  {dom_cfg_o[163]}           215.0
+  {dom_cfg_o[164]}           230.0
+  {dom_cfg_o[165]}           215.0
+  {dom_cfg_o[166]}           235.0
+  {dom_cfg_o[167]}           220.0
   {dom_cfg_o[168]}           220.0
   {dom_cfg_o[169]}           215.0
   {dom_cfg_o[170]}           225.0
   {dom_cfg_o[171]}           220.0
-  {dom_err_domain_i[0]}      360.0
-  {dom_err_domain_i[1]}      375.0
-  dom_err_valid_i            375.0
-  {err_i[0]}                 600.0
-  {err_i[1]}                 605.0
-  {err_i[2]}                 605.0
-  {err_i[3]}                 605.0
-  {err_i[4]}                 605.0
-  {err_i[5]}                 605.0
-  {err_i[6]}                 605.0
-  {err_i[7]}                 605.0
-  {err_i[8]}                 605.0
-  {err_i[9]}                 605.0
-  {err_i[10]}                605.0
-  {err_i[11]}                605.0
-  {err_i[12]}                605.0
-  {err_i[13]}                605.0
-  {err_i[14]}                605.0
-  {err_i[15]}                605.0
-  {err_i[16]}                605.0
-  {err_i[17]}                605.0
-  {err_i[18]}                605.0
-  {err_i[19]}                605.0
-  {err_i[20]}                605.0
-  {err_i[21]}                605.0
-  {err_i[22]}                605.0
-  {err_i[23]}                605.0
-  {err_i[24]}                605.0
-  {err_i[25]}                605.0
-  {err_i[26]}                605.0
-  {err_i[27]}                605.0
-  {err_i[28]}                605.0
-  {err_i[29]}                605.0
-  {err_i[30]}                605.0
-  {err_i[31]}                605.0
-  {err_i[32]}                605.0
-  {err_i[33]}                605.0
-  {err_i[34]}                605.0
-  {err_i[35]}                605.0
-  {err_i[36]}                605.0
-  {err_i[37]}                605.0
-  {err_i[38]}                605.0
-  {err_i[39]}                600.0
-  {err_i[40]}                605.0
-  {err_i[41]}                605.0
-  {err_i[42]}                605.0
-  {err_i[43]}                605.0
-  {err_i[44]}                605.0
-  {err_i[45]}                605.0
-  {err_i[46]}                605.0
-  {err_i[47]}                605.0
-  {err_i[48]}                605.0
-  {err_i[49]}                605.0
-  {err_i[50]}                605.0
-  {err_i[51]}                605.0
-  {err_i[52]}                605.0
-  {err_i[53]}                605.0
+  {dom_err_domain_i[0]}      355.0
+  {dom_err_domain_i[1]}      330.0
+  dom_err_valid_i            345.0
+  {err_i[0]}                 590.0
+  {err_i[1]}                 590.0
+  {err_i[2]}                 590.0
+  {err_i[3]}                 590.0
+  {err_i[4]}                 590.0
+  {err_i[5]}                 590.0
+  {err_i[6]}                 590.0
+  {err_i[7]}                 590.0
+  {err_i[8]}                 590.0
+  {err_i[9]}                 590.0
+  {err_i[10]}                590.0
+  {err_i[11]}                590.0
+  {err_i[12]}                590.0
+  {err_i[13]}                590.0
+  {err_i[14]}                590.0
+  {err_i[15]}                590.0
+  {err_i[16]}                590.0
+  {err_i[17]}                590.0
+  {err_i[18]}                590.0
+  {err_i[19]}                590.0
+  {err_i[20]}                590.0
+  {err_i[21]}                590.0
+  {err_i[22]}                590.0
+  {err_i[23]}                590.0
+  {err_i[24]}                590.0
+  {err_i[25]}                590.0
+  {err_i[26]}                590.0
+  {err_i[27]}                590.0
+  {err_i[28]}                590.0
+  {err_i[29]}                590.0
+  {err_i[30]}                590.0
+  {err_i[31]}                590.0
+  {err_i[32]}                590.0
+  {err_i[33]}                590.0
+  {err_i[34]}                590.0
+  {err_i[35]}                590.0
+  {err_i[36]}                590.0
+  {err_i[37]}                590.0
+  {err_i[38]}                590.0
+  {err_i[39]}                590.0
+  {err_i[40]}                595.0
+  {err_i[41]}                595.0
+  {err_i[42]}                595.0
+  {err_i[43]}                595.0
+  {err_i[44]}                595.0
+  {err_i[45]}                595.0
+  {err_i[46]}                595.0
+  {err_i[47]}                595.0
+  {err_i[48]}                595.0
+  {err_i[49]}                595.0
+  {err_i[50]}                595.0
+  {err_i[51]}                590.0
+  {err_i[52]}                590.0
+  {err_i[53]}                590.0
   {err_i[54]}                  0.0
   {err_i[55]}                  0.0
   {err_i[56]}                  0.0
   {err_i[57]}                  0.0
   {err_i[58]}                  0.0
-  {err_i[59]}                195.0
-  {err_i[60]}                195.0
-  {err_i[61]}                200.0
-  {err_i[62]}                200.0
-  {err_i[63]}                210.0
-  {err_i[64]}                210.0
-  {err_i[65]}                210.0
-  {err_i[66]}                210.0
+  {err_i[59]}                900.0
+  {err_i[60]}                900.0
+  {err_i[61]}                900.0
+  {err_i[62]}                900.0
+  {err_i[63]}                895.0
+  {err_i[64]}                895.0
+  {err_i[65]}                895.0
+  {err_i[66]}                895.0
   {err_i[67]}                765.0
   {err_i[68]}                765.0
   {err_i[69]}                765.0
@@ -3914,7 +3927,7 @@ dict set asu_budgets asu_csr {
   {err_i[109]}               765.0
   {err_i[110]}               760.0
   {err_i[111]}              1285.0
-  {err_i[112]}               705.0
+  {err_i[112]}               710.0
   {err_i[113]}               710.0
   {err_i[114]}               710.0
   {err_i[115]}               710.0
@@ -3953,7 +3966,7 @@ dict set asu_budgets asu_csr {
   {err_i[148]}               710.0
   {err_i[149]}               710.0
   {err_i[150]}               710.0
-  {err_i[151]}               705.0
+  {err_i[151]}               710.0
   {err_i[152]}                 0.0
   {err_i[153]}                 0.0
   {err_i[154]}                 0.0
@@ -3970,50 +3983,50 @@ dict set asu_budgets asu_csr {
   {err_i[165]}                 0.0
   {err_i[166]}                 0.0
   {err_i[167]}                 0.0
-  {err_i[168]}               940.0
-  {err_i[169]}               945.0
-  {err_i[170]}               945.0
-  {err_i[171]}               940.0
-  {err_i[172]}               940.0
-  {err_i[173]}               940.0
-  {err_i[174]}               940.0
-  {err_i[175]}               945.0
-  {err_i[176]}               945.0
-  {err_i[177]}               945.0
-  {err_i[178]}               945.0
-  {err_i[179]}               955.0
-  {err_i[180]}               955.0
-  {err_i[181]}               955.0
-  {err_i[182]}               955.0
-  {err_i[183]}               910.0
-  {err_i[184]}               910.0
-  {err_i[185]}               910.0
-  {err_i[186]}               905.0
-  {err_i[187]}               910.0
-  {err_i[188]}               905.0
-  {err_i[189]}               905.0
-  {err_i[190]}               905.0
-  {err_i[191]}               905.0
-  {err_i[192]}               905.0
-  {err_i[193]}               905.0
-  {err_i[194]}               905.0
-  {err_i[195]}               905.0
-  {err_i[196]}               905.0
-  {err_i[197]}               905.0
-  {err_i[198]}               905.0
-  {err_i[199]}               905.0
-  {err_i[200]}               905.0
-  {err_i[201]}               905.0
-  {err_i[202]}               915.0
-  {err_i[203]}               905.0
-  {err_i[204]}               910.0
-  {err_i[205]}               905.0
-  {err_i[206]}               910.0
-  {err_i[207]}               905.0
-  {err_i[208]}               945.0
-  {err_i[209]}               945.0
-  {err_i[210]}               945.0
-  {err_i[211]}               945.0
+  {err_i[168]}               890.0
+  {err_i[169]}               895.0
+  {err_i[170]}               900.0
+  {err_i[171]}               775.0
+  {err_i[172]}               890.0
+  {err_i[173]}               890.0
+  {err_i[174]}               890.0
+  {err_i[175]}               900.0
+  {err_i[176]}               900.0
+  {err_i[177]}               900.0
+  {err_i[178]}               900.0
+  {err_i[179]}               895.0
+  {err_i[180]}               895.0
+  {err_i[181]}               895.0
+  {err_i[182]}               895.0
+  {err_i[183]}               845.0
+  {err_i[184]}               845.0
+  {err_i[185]}               845.0
+  {err_i[186]}               845.0
+  {err_i[187]}               845.0
+  {err_i[188]}               850.0
+  {err_i[189]}               850.0
+  {err_i[190]}               850.0
+  {err_i[191]}               850.0
+  {err_i[192]}               850.0
+  {err_i[193]}               850.0
+  {err_i[194]}               850.0
+  {err_i[195]}               850.0
+  {err_i[196]}               850.0
+  {err_i[197]}               850.0
+  {err_i[198]}               850.0
+  {err_i[199]}               850.0
+  {err_i[200]}               850.0
+  {err_i[201]}               850.0
+  {err_i[202]}               850.0
+  {err_i[203]}               850.0
+  {err_i[204]}               850.0
+  {err_i[205]}               850.0
+  {err_i[206]}               850.0
+  {err_i[207]}               845.0
+  {err_i[208]}               900.0
+  {err_i[209]}               900.0
+  {err_i[210]}               900.0
+  {err_i[211]}               895.0
   {err_i[212]}                 0.0
   {err_i[213]}                 0.0
   {err_i[214]}                 0.0
@@ -4021,54 +4034,54 @@ dict set asu_budgets asu_csr {
   {err_i[216]}                 0.0
   {err_i[217]}                 0.0
   {err_i[218]}                 0.0
-  {err_i[219]}               775.0
+  {err_i[219]}               740.0
   {err_i[220]}                 0.0
   {err_i[221]}                 0.0
-  {err_i[222]}               940.0
+  {err_i[222]}               895.0
   {err_i[223]}                 0.0
-  {err_i[224]}               885.0
-  {err_i[225]}               885.0
-  {err_i[226]}               885.0
-  {err_i[227]}               885.0
-  {err_i[228]}               885.0
-  {err_i[229]}               885.0
-  {err_i[230]}               885.0
-  {err_i[231]}               885.0
-  {err_i[232]}               885.0
-  {err_i[233]}               715.0
-  {err_i[234]}               715.0
-  {err_i[235]}               840.0
-  {err_i[236]}               840.0
-  {err_i[237]}               820.0
-  {err_i[238]}               820.0
-  {err_i[239]}               820.0
-  {err_i[240]}               820.0
-  {err_i[241]}               820.0
-  {err_i[242]}               820.0
-  {err_i[243]}               820.0
-  {err_i[244]}               820.0
-  {err_i[245]}               820.0
-  {err_i[246]}               820.0
-  {err_i[247]}               820.0
-  {err_i[248]}               820.0
-  {err_i[249]}               820.0
-  {err_i[250]}               820.0
-  {err_i[251]}               820.0
-  {err_i[252]}               820.0
-  {err_i[253]}               820.0
-  {err_i[254]}               820.0
-  {err_i[255]}               820.0
-  {err_i[256]}               830.0
-  {err_i[257]}               820.0
-  {err_i[258]}               845.0
-  {err_i[259]}               820.0
-  {err_i[260]}               835.0
-  {err_i[261]}               820.0
-  {err_i[262]}               835.0
-  {err_i[263]}               820.0
+  {err_i[224]}               870.0
+  {err_i[225]}               870.0
+  {err_i[226]}               870.0
+  {err_i[227]}               865.0
+  {err_i[228]}               865.0
+  {err_i[229]}               865.0
+  {err_i[230]}               865.0
+  {err_i[231]}               870.0
+  {err_i[232]}               870.0
+  {err_i[233]}               700.0
+  {err_i[234]}               700.0
+  {err_i[235]}               825.0
+  {err_i[236]}               825.0
+  {err_i[237]}               805.0
+  {err_i[238]}               805.0
+  {err_i[239]}               805.0
+  {err_i[240]}               805.0
+  {err_i[241]}               805.0
+  {err_i[242]}               805.0
+  {err_i[243]}               805.0
+  {err_i[244]}               805.0
+  {err_i[245]}               805.0
+  {err_i[246]}               805.0
+  {err_i[247]}               805.0
+  {err_i[248]}               805.0
+  {err_i[249]}               805.0
+  {err_i[250]}               805.0
+  {err_i[251]}               805.0
+  {err_i[252]}               805.0
+  {err_i[253]}               805.0
+  {err_i[254]}               805.0
+  {err_i[255]}               805.0
+  {err_i[256]}               805.0
+  {err_i[257]}               805.0
+  {err_i[258]}               805.0
+  {err_i[259]}               805.0
+  {err_i[260]}               805.0
+  {err_i[261]}               805.0
+  {err_i[262]}               805.0
+  {err_i[263]}               805.0
   {err_i[264]}                 0.0
-  {err_i[265]}               725.0
-  {err_i[266]}               880.0
+  {err_i[265]}               715.0
+  {err_i[266]}               865.0
   {err_i[267]}                 0.0
   {err_i[268]}                 0.0
   {err_i[269]}                 0.0
@@ -4077,232 +4090,251 @@ dict set asu_budgets asu_csr {
   {err_i[272]}                 0.0
   {err_i[273]}                 0.0
   {err_i[274]}                 0.0
-  {err_i[275]}               880.0
+  {err_i[275]}               865.0
   {err_i[276]}                 0.0
   {err_i[277]}                 0.0
-  {err_i[278]}               880.0
+  {err_i[278]}               865.0
   {err_i[279]}                 0.0
-  {err_valid_i[0]}           340.0
-  {err_valid_i[1]}           255.0
-  {err_valid_i[2]}           300.0
-  {err_valid_i[3]}           255.0
-  {err_valid_i[4]}           300.0
-  flush_busy_i               360.0
-  flush_o                    175.0
-  idle_i                    1180.0
-  init_busy_i                375.0
+  {err_valid_i[0]}           260.0
+  {err_valid_i[1]}           260.0
+  {err_valid_i[2]}           495.0
+  {err_valid_i[3]}           340.0
+  {err_valid_i[4]}           375.0
+  flush_busy_i               335.0
+  flush_o                    190.0
+  idle_i                    1205.0
+  init_busy_i                380.0
+  inject_arm_o              1180.0
+  inject_done_i             1200.0
+  {inject_o[0]}             1090.0
+  {inject_o[1]}              860.0
+  {inject_o[2]}              950.0
+  {inject_o[3]}              870.0
+  {inject_o[4]}             1050.0
+  {inject_o[5]}             1050.0
+  {inject_o[6]}              950.0
+  {inject_o[7]}             1015.0
+  {inject_o[8]}             1010.0
+  {inject_o[9]}              855.0
+  {inject_o[10]}             945.0
+  {inject_o[11]}            1010.0
+  {inject_o[12]}            1050.0
+  {inject_o[13]}            1055.0
+  {inject_o[14]}             945.0
+  {inject_o[15]}            1070.0
   irq_error_o               1500.0
   irq_threshold_o           1500.0
-  {link_cfg_write_data_o[0]}   230.0
-  {link_cfg_write_data_o[1]}   220.0
-  {link_cfg_write_data_o[2]}   230.0
-  {link_cfg_write_data_o[3]}   210.0
-  {link_cfg_write_data_o[4]}   170.0
-  {link_cfg_write_data_o[5]}   180.0
-  {link_cfg_write_data_o[6]}   170.0
-  {link_cfg_write_data_o[7]}   185.0
-  {link_cfg_write_data_o[8]}   185.0
-  {link_cfg_write_data_o[9]}   180.0
+  {link_cfg_write_data_o[0]}   235.0
+  {link_cfg_write_data_o[1]}   230.0
+  {link_cfg_write_data_o[2]}   240.0
+  {link_cfg_write_data_o[3]}   235.0
+  {link_cfg_write_data_o[4]}   165.0
+  {link_cfg_write_data_o[5]}   175.0
+  {link_cfg_write_data_o[6]}   160.0
+  {link_cfg_write_data_o[7]}   175.0
+  {link_cfg_write_data_o[8]}   175.0
+  {link_cfg_write_data_o[9]}   165.0
   {link_cfg_write_data_o[10]}   175.0
-  link_cfg_write_done_i      170.0
-  {link_cfg_write_index_o[0]}   170.0
-  {link_cfg_write_index_o[1]}   170.0
-  {link_cfg_write_index_o[2]}   175.0
-  {link_cfg_write_index_o[3]}   185.0
-  {link_cfg_write_keep_o[0]}   205.0
-  {link_cfg_write_keep_o[1]}   275.0
+  link_cfg_write_done_i      980.0
+  {link_cfg_write_index_o[0]}   185.0
+  {link_cfg_write_index_o[1]}   185.0
+  {link_cfg_write_index_o[2]}   170.0
+  {link_cfg_write_index_o[3]}   175.0
+  {link_cfg_write_keep_o[0]}   215.0
+  {link_cfg_write_keep_o[1]}   280.0
   {link_cfg_write_keep_o[2]}   280.0
   {link_cfg_write_keep_o[3]}   295.0
-  {link_cfg_write_keep_o[4]}   170.0
-  {link_cfg_write_keep_o[5]}   230.0
+  {link_cfg_write_keep_o[4]}   165.0
+  {link_cfg_write_keep_o[5]}   205.0
   {link_cfg_write_keep_o[6]}   220.0
-  {link_cfg_write_keep_o[7]}   235.0
+  {link_cfg_write_keep_o[7]}   225.0
   {link_cfg_write_keep_o[8]}   170.0
   {link_cfg_write_keep_o[9]}   220.0
-  {link_cfg_write_keep_o[10]}   235.0
-  link_cfg_write_o           235.0
-  link_cfg_write_refused_i   915.0
-  {link_reg_cfg_i[0]}       1200.0
-  {link_reg_cfg_i[1]}       1200.0
-  {link_reg_cfg_i[2]}       1185.0
-  {link_reg_cfg_i[3]}       1230.0
-  {link_reg_cfg_i[4]}       1095.0
-  {link_reg_cfg_i[5]}       1140.0
-  {link_reg_cfg_i[6]}       1205.0
-  {link_reg_cfg_i[7]}       1085.0
-  {link_reg_cfg_i[8]}       1050.0
-  {link_reg_cfg_i[9]}       1040.0
-  {link_reg_cfg_i[10]}      1110.0
-  {link_reg_index_o[0]}      265.0
-  {link_reg_index_o[1]}      325.0
-  {link_reg_index_o[2]}      350.0
-  {link_reg_index_o[3]}      355.0
-  {link_reg_state_i[0]}     1145.0
-  {link_reg_state_i[1]}     1180.0
-  {link_reg_state_i[2]}     1030.0
-  {link_reg_state_i[3]}     1185.0
-  {link_reg_state_i[4]}     1055.0
-  {link_reg_state_i[5]}     1140.0
-  {link_reg_state_i[6]}     1200.0
-  {link_reg_state_i[7]}     1090.0
-  {link_reg_state_i[8]}     1025.0
-  {link_reg_state_i[9]}     1040.0
-  {link_reg_state_i[10]}    1090.0
-  {link_reg_state_i[11]}    1105.0
-  {link_reg_state_i[12]}    1105.0
-  {mon_use_i[0]}             495.0
-  {mon_use_i[1]}             505.0
-  {mon_use_i[2]}             560.0
-  {mon_use_i[3]}             495.0
+  {link_cfg_write_keep_o[10]}   220.0
+  link_cfg_write_o           225.0
+  link_cfg_write_refused_i   785.0
+  {link_reg_cfg_i[0]}       1105.0
+  {link_reg_cfg_i[1]}       1175.0
+  {link_reg_cfg_i[2]}       1115.0
+  {link_reg_cfg_i[3]}       1210.0
+  {link_reg_cfg_i[4]}       1075.0
+  {link_reg_cfg_i[5]}       1155.0
+  {link_reg_cfg_i[6]}       1070.0
+  {link_reg_cfg_i[7]}       1080.0
+  {link_reg_cfg_i[8]}       1155.0
+  {link_reg_cfg_i[9]}       1105.0
+  {link_reg_cfg_i[10]}      1145.0
+  {link_reg_index_o[0]}      295.0
+  {link_reg_index_o[1]}      355.0
+  {link_reg_index_o[2]}      355.0
+  {link_reg_index_o[3]}      395.0
+  {link_reg_state_i[0]}     1185.0
+  {link_reg_state_i[1]}     1125.0
+  {link_reg_state_i[2]}     1125.0
+  {link_reg_state_i[3]}     1085.0
+  {link_reg_state_i[4]}     1120.0
+  {link_reg_state_i[5]}     1170.0
+  {link_reg_state_i[6]}     1065.0
+  {link_reg_state_i[7]}     1080.0
+  {link_reg_state_i[8]}     1115.0
+  {link_reg_state_i[9]}     1060.0
+  {link_reg_state_i[10]}    1130.0
+  {link_reg_state_i[11]}    1155.0
+  {link_reg_state_i[12]}    1095.0
+  {mon_use_i[0]}             400.0
+  {mon_use_i[1]}             465.0
+  {mon_use_i[2]}             540.0
+  {mon_use_i[3]}             490.0
   {mon_use_i[4]}             510.0
-  {mon_use_i[5]}             445.0
-  {mon_use_i[6]}             495.0
-  {mon_use_i[7]}             475.0
-  {mon_use_i[8]}             545.0
-  {mon_use_i[9]}             450.0
-  {mon_use_i[10]}            505.0
-  {mon_use_i[11]}            410.0
-  {mon_use_i[12]}            500.0
-  {mon_use_i[13]}            485.0
-  {mon_use_i[14]}            555.0
-  {mon_use_i[15]}            505.0
-  {mon_use_i[16]}            510.0
-  {mon_use_i[17]}            395.0
-  {mon_use_i[18]}            505.0
-  {mon_use_i[19]}            540.0
-  {mon_use_i[20]}            535.0
-  {mon_use_i[21]}            500.0
+  {mon_use_i[5]}             450.0
+  {mon_use_i[6]}             435.0
+  {mon_use_i[7]}             490.0
+  {mon_use_i[8]}             530.0
+  {mon_use_i[9]}             510.0
+  {mon_use_i[10]}            510.0
+  {mon_use_i[11]}            440.0
+  {mon_use_i[12]}            430.0
+  {mon_use_i[13]}            495.0
+  {mon_use_i[14]}            530.0
+  {mon_use_i[15]}            465.0
+  {mon_use_i[16]}            520.0
+  {mon_use_i[17]}            290.0
+  {mon_use_i[18]}            515.0
+  {mon_use_i[19]}            520.0
+  {mon_use_i[20]}            540.0
+  {mon_use_i[21]}            505.0
   {mon_use_i[22]}            505.0
-  {mon_use_i[23]}            400.0
-  obj_cmd_done_i             235.0
-  obj_cmd_moved_i            315.0
-  {obj_cmd_o[0]}            1235.0
-  {obj_cmd_o[1]}            1235.0
-  {obj_cmd_o[2]}            1235.0
-  {obj_cmd_o[3]}            1235.0
-  {obj_cmd_o[4]}            1235.0
-  {obj_cmd_o[5]}            1235.0
-  {obj_cmd_o[6]}            1235.0
-  {obj_cmd_o[7]}            1235.0
-  {obj_cmd_o[8]}            1235.0
-  {obj_cmd_o[9]}            1235.0
-  {obj_cmd_o[10]}           1235.0
-  {obj_cmd_o[11]}           1235.0
-  {obj_cmd_o[12]}           1235.0
-  {obj_cmd_o[13]}           1235.0
-  {obj_cmd_o[14]}           1235.0
-  {obj_cmd_o[15]}           1235.0
-  {obj_cmd_o[16]}           1235.0
-  {obj_cmd_o[17]}           1235.0
-  {obj_cmd_o[18]}           1235.0
-  {obj_cmd_o[19]}           1235.0
-  {obj_cmd_o[20]}           1235.0
-  {obj_cmd_o[21]}           1235.0
-  {obj_cmd_o[22]}           1235.0
-  {obj_cmd_o[23]}           1235.0
-  {obj_cmd_o[24]}           1235.0
-  {obj_cmd_o[25]}           1235.0
-  {obj_cmd_o[26]}           1235.0
-  {obj_cmd_o[27]}           1235.0
-  {obj_cmd_o[28]}           1235.0
-  {obj_cmd_o[29]}           1235.0
-  {obj_cmd_o[30]}           1235.0
-  {obj_cmd_o[31]}           1235.0
-  {obj_cmd_o[32]}           1235.0
-  {obj_cmd_o[33]}           1235.0
-  {obj_cmd_o[34]}           1235.0
-  {obj_cmd_o[35]}           1235.0
-  {obj_cmd_o[36]}           1235.0
-  {obj_cmd_o[37]}           1235.0
-  {obj_cmd_o[38]}           1235.0
-  {obj_cmd_o[39]}           1235.0
-  {obj_cmd_o[40]}           1235.0
-  {obj_cmd_o[41]}           1235.0
-  {obj_cmd_o[42]}           1235.0
-  {obj_cmd_o[43]}           1235.0
-  {obj_cmd_o[44]}           1235.0
-  {obj_cmd_o[45]}           1235.0
-  {obj_cmd_o[46]}           1235.0
-  {obj_cmd_o[47]}           1235.0
-  {obj_cmd_o[48]}           1235.0
-  {obj_cmd_o[49]}           1235.0
-  {obj_cmd_o[50]}           1235.0
-  {obj_cmd_o[51]}           1235.0
-  {obj_cmd_o[52]}           1235.0
-  {obj_cmd_o[53]}           1235.0
-  {obj_cmd_o[54]}           1235.0
-  {obj_cmd_o[55]}           1235.0
-  {obj_cmd_o[56]}           1235.0
-  {obj_cmd_o[57]}           1235.0
-  {obj_cmd_o[58]}           1235.0
-  {obj_cmd_o[59]}           1235.0
-  {obj_cmd_o[60]}           1235.0
-  {obj_cmd_o[61]}           1235.0
-  {obj_cmd_o[62]}           1235.0
-  {obj_cmd_o[63]}           1235.0
-  {obj_cmd_o[64]}           1235.0
-  {obj_cmd_o[65]}           1235.0
-  {obj_cmd_o[66]}           1235.0
-  {obj_cmd_o[67]}           1235.0
-  {obj_cmd_o[68]}           1235.0
-  {obj_cmd_o[69]}           1235.0
-  {obj_cmd_o[70]}           1235.0
-  {obj_cmd_o[71]}           1235.0
-  {obj_cmd_o[72]}           1235.0
-  {obj_cmd_o[73]}           1235.0
-  {obj_cmd_o[74]}           1235.0
-  {obj_cmd_o[75]}           1235.0
-  {obj_cmd_o[76]}           1235.0
-  {obj_cmd_o[77]}           1235.0
-  {obj_cmd_o[78]}           1235.0
-  {obj_cmd_o[79]}           1235.0
-  {obj_cmd_o[80]}            815.0
-  {obj_cmd_o[81]}            775.0
-  {obj_cmd_o[82]}            775.0
-  {obj_cmd_o[83]}            775.0
-  {obj_cmd_o[84]}            775.0
-  {obj_cmd_o[85]}            775.0
-  {obj_cmd_o[86]}            775.0
-  {obj_cmd_o[87]}            775.0
-  {obj_cmd_o[88]}            775.0
-  {obj_cmd_o[89]}            775.0
-  {obj_cmd_o[90]}            775.0
-  {obj_cmd_o[91]}            775.0
-  {obj_cmd_o[92]}            775.0
-  {obj_cmd_o[93]}            775.0
-  {obj_cmd_o[94]}            775.0
-  {obj_cmd_o[95]}            775.0
-  {obj_cmd_o[96]}            775.0
-  {obj_cmd_o[97]}            775.0
-  {obj_cmd_o[98]}            775.0
-  {obj_cmd_o[99]}            775.0
-  {obj_cmd_o[100]}           775.0
-  {obj_cmd_o[101]}           775.0
-  {obj_cmd_o[102]}           775.0
-  {obj_cmd_o[103]}           775.0
-  {obj_cmd_o[104]}           775.0
-  {obj_cmd_o[105]}           775.0
-  {obj_cmd_o[106]}           775.0
-  {obj_cmd_o[107]}           775.0
-  {obj_cmd_o[108]}           775.0
-  {obj_cmd_o[109]}           775.0
-  {obj_cmd_o[110]}           775.0
-  {obj_cmd_o[111]}           725.0
-  {obj_cmd_o[112]}          1235.0
-  {obj_cmd_o[113]}          1235.0
-  {obj_cmd_o[114]}          1235.0
-  {obj_cmd_o[115]}           725.0
-  {obj_cmd_o[116]}           725.0
-  {obj_cmd_o[117]}           230.0
-  {obj_cmd_o[118]}           260.0
-  {obj_cmd_o[119]}           245.0
-  {obj_cmd_o[120]}           265.0
-  {obj_cmd_o[121]}           260.0
-  {obj_cmd_o[122]}           245.0
-  {obj_cmd_o[123]}           230.0
-  {obj_cmd_o[124]}           235.0
-  {obj_cmd_o[125]}           465.0
-  obj_cmd_ready_i           1320.0
+  {mon_use_i[23]}            475.0
+  obj_cmd_done_i             260.0
+  obj_cmd_moved_i            370.0
+  {obj_cmd_o[0]}            1495.0
+  {obj_cmd_o[1]}            1495.0
+  {obj_cmd_o[2]}            1495.0
+  {obj_cmd_o[3]}            1495.0
+  {obj_cmd_o[4]}            1495.0
+  {obj_cmd_o[5]}            1495.0
+  {obj_cmd_o[6]}            1495.0
+  {obj_cmd_o[7]}            1490.0
+  {obj_cmd_o[8]}            1490.0
+  {obj_cmd_o[9]}            1490.0
+  {obj_cmd_o[10]}           1490.0
+  {obj_cmd_o[11]}           1490.0
+  {obj_cmd_o[12]}           1490.0
+  {obj_cmd_o[13]}           1490.0
+  {obj_cmd_o[14]}           1490.0
+  {obj_cmd_o[15]}           1490.0
+  {obj_cmd_o[16]}           1490.0
+  {obj_cmd_o[17]}           1490.0
+  {obj_cmd_o[18]}           1490.0
+  {obj_cmd_o[19]}           1490.0
+  {obj_cmd_o[20]}           1490.0
+  {obj_cmd_o[21]}           1490.0
+  {obj_cmd_o[22]}           1490.0
+  {obj_cmd_o[23]}           1490.0
+  {obj_cmd_o[24]}           1490.0
+  {obj_cmd_o[25]}           1490.0
+  {obj_cmd_o[26]}           1490.0
+  {obj_cmd_o[27]}           1490.0
+  {obj_cmd_o[28]}           1490.0
+  {obj_cmd_o[29]}           1490.0
+  {obj_cmd_o[30]}           1490.0
+  {obj_cmd_o[31]}           1490.0
+  {obj_cmd_o[32]}           1490.0
+  {obj_cmd_o[33]}           1490.0
+  {obj_cmd_o[34]}           1490.0
+  {obj_cmd_o[35]}           1490.0
+  {obj_cmd_o[36]}           1490.0
+  {obj_cmd_o[37]}           1490.0
+  {obj_cmd_o[38]}           1490.0
+  {obj_cmd_o[39]}           1490.0
+  {obj_cmd_o[40]}           1490.0
+  {obj_cmd_o[41]}           1490.0
+  {obj_cmd_o[42]}           1490.0
+  {obj_cmd_o[43]}           1490.0
+  {obj_cmd_o[44]}           1490.0
+  {obj_cmd_o[45]}           1490.0
+  {obj_cmd_o[46]}           1490.0
+  {obj_cmd_o[47]}           1490.0
+  {obj_cmd_o[48]}           1490.0
+  {obj_cmd_o[49]}           1490.0
+  {obj_cmd_o[50]}           1490.0
+  {obj_cmd_o[51]}           1490.0
+  {obj_cmd_o[52]}           1490.0
+  {obj_cmd_o[53]}           1490.0
+  {obj_cmd_o[54]}           1490.0
+  {obj_cmd_o[55]}           1490.0
+  {obj_cmd_o[56]}           1490.0
+  {obj_cmd_o[57]}           1545.0
+  {obj_cmd_o[58]}           1545.0
+  {obj_cmd_o[59]}           1545.0
+  {obj_cmd_o[60]}           1545.0
+  {obj_cmd_o[61]}           1545.0
+  {obj_cmd_o[62]}           1545.0
+  {obj_cmd_o[63]}           1545.0
+  {obj_cmd_o[64]}           1545.0
+  {obj_cmd_o[65]}           1545.0
+  {obj_cmd_o[66]}           1545.0
+  {obj_cmd_o[67]}           1545.0
+  {obj_cmd_o[68]}           1545.0
+  {obj_cmd_o[69]}           1545.0
+  {obj_cmd_o[70]}           1545.0
+  {obj_cmd_o[71]}           1545.0
+  {obj_cmd_o[72]}           1545.0
+  {obj_cmd_o[73]}           1545.0
+  {obj_cmd_o[74]}           1545.0
+  {obj_cmd_o[75]}           1545.0
+  {obj_cmd_o[76]}           1545.0
+  {obj_cmd_o[77]}           1545.0
+  {obj_cmd_o[78]}           1545.0
+  {obj_cmd_o[79]}           1545.0
+  {obj_cmd_o[80]}           1270.0
+  {obj_cmd_o[81]}           1345.0
+  {obj_cmd_o[82]}           1345.0
+  {obj_cmd_o[83]}           1345.0
+  {obj_cmd_o[84]}           1345.0
+  {obj_cmd_o[85]}           1345.0
+  {obj_cmd_o[86]}           1345.0
+  {obj_cmd_o[87]}           1345.0
+  {obj_cmd_o[88]}           1345.0
+  {obj_cmd_o[89]}           1345.0
+  {obj_cmd_o[90]}           1345.0
+  {obj_cmd_o[91]}           1345.0
+  {obj_cmd_o[92]}           1345.0
+  {obj_cmd_o[93]}           1345.0
+  {obj_cmd_o[94]}           1345.0
+  {obj_cmd_o[95]}           1345.0
+  {obj_cmd_o[96]}           1345.0
+  {obj_cmd_o[97]}           1345.0
+  {obj_cmd_o[98]}           1345.0
+  {obj_cmd_o[99]}           1345.0
+  {obj_cmd_o[100]}          1345.0
+  {obj_cmd_o[101]}          1345.0
+  {obj_cmd_o[102]}          1345.0
+  {obj_cmd_o[103]}          1345.0
+  {obj_cmd_o[104]}          1345.0
+  {obj_cmd_o[105]}          1345.0
+  {obj_cmd_o[106]}          1345.0
+  {obj_cmd_o[107]}          1345.0
+  {obj_cmd_o[108]}          1345.0
+  {obj_cmd_o[109]}          1345.0
+  {obj_cmd_o[110]}          1345.0
+  {obj_cmd_o[111]}          1345.0
+  {obj_cmd_o[112]}          1545.0
+  {obj_cmd_o[113]}          1545.0
+  {obj_cmd_o[114]}          1545.0
+  {obj_cmd_o[115]}          1345.0
+  {obj_cmd_o[116]}          1345.0
+  {obj_cmd_o[117]}           610.0
+  {obj_cmd_o[118]}           610.0
+  {obj_cmd_o[119]}           610.0
+  {obj_cmd_o[120]}           625.0
+  {obj_cmd_o[121]}           615.0
+  {obj_cmd_o[122]}           615.0
+  {obj_cmd_o[123]}           615.0
+  {obj_cmd_o[124]}           630.0
+  {obj_cmd_o[125]}          1375.0
+  {obj_cmd_o[126]}          1270.0
+  obj_cmd_ready_i           1355.0
   {obj_cmd_state_i[0]}      1120.0
   {obj_cmd_state_i[1]}      1120.0
   {obj_cmd_state_i[2]}      1120.0
@@ -4319,38 +4351,38 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[13]}     1120.0
   {obj_cmd_state_i[14]}     1120.0
   {obj_cmd_state_i[15]}     1120.0
-  {obj_cmd_state_i[16]}      965.0
-  {obj_cmd_state_i[17]}     1070.0
+  {obj_cmd_state_i[16]}      935.0
+  {obj_cmd_state_i[17]}      935.0
   {obj_cmd_state_i[18]}      935.0
   {obj_cmd_state_i[19]}      935.0
-  {obj_cmd_state_i[20]}      985.0
-  {obj_cmd_state_i[21]}      935.0
+  {obj_cmd_state_i[20]}      935.0
+  {obj_cmd_state_i[21]}     1065.0
   {obj_cmd_state_i[22]}      935.0
-  {obj_cmd_state_i[23]}      935.0
-  {obj_cmd_state_i[24]}      935.0
-  {obj_cmd_state_i[25]}      935.0
-  {obj_cmd_state_i[26]}      985.0
-  {obj_cmd_state_i[27]}     1070.0
-  {obj_cmd_state_i[28]}     1070.0
-  {obj_cmd_state_i[29]}      935.0
-  {obj_cmd_state_i[30]}      985.0
-  {obj_cmd_state_i[31]}      985.0
-  {obj_cmd_state_i[32]}      985.0
-  {obj_cmd_state_i[33]}      930.0
+  {obj_cmd_state_i[23]}      855.0
+  {obj_cmd_state_i[24]}      835.0
+  {obj_cmd_state_i[25]}      830.0
+  {obj_cmd_state_i[26]}      835.0
+  {obj_cmd_state_i[27]}      830.0
+  {obj_cmd_state_i[28]}      935.0
+  {obj_cmd_state_i[29]}      955.0
+  {obj_cmd_state_i[30]}      935.0
+  {obj_cmd_state_i[31]}      935.0
+  {obj_cmd_state_i[32]}     1140.0
+  {obj_cmd_state_i[33]}     1140.0
   {obj_cmd_state_i[34]}     1140.0
-  {obj_cmd_state_i[35]}      980.0
-  {obj_cmd_state_i[36]}      965.0
-  {obj_cmd_state_i[37]}      980.0
-  {obj_cmd_state_i[38]}      980.0
-  {obj_cmd_state_i[39]}      980.0
+  {obj_cmd_state_i[35]}     1140.0
+  {obj_cmd_state_i[36]}     1140.0
+  {obj_cmd_state_i[37]}     1140.0
+  {obj_cmd_state_i[38]}     1140.0
+  {obj_cmd_state_i[39]}      965.0
   {obj_cmd_state_i[40]}     1140.0
   {obj_cmd_state_i[41]}     1140.0
-  {obj_cmd_state_i[42]}      965.0
-  {obj_cmd_state_i[43]}      930.0
-  {obj_cmd_state_i[44]}      965.0
+  {obj_cmd_state_i[42]}     1140.0
+  {obj_cmd_state_i[43]}     1140.0
+  {obj_cmd_state_i[44]}     1140.0
   {obj_cmd_state_i[45]}     1140.0
-  {obj_cmd_state_i[46]}      965.0
-  {obj_cmd_state_i[47]}      965.0
+  {obj_cmd_state_i[46]}     1140.0
+  {obj_cmd_state_i[47]}     1140.0
   {obj_cmd_state_i[48]}     1140.0
   {obj_cmd_state_i[49]}     1140.0
   {obj_cmd_state_i[50]}     1140.0
@@ -4362,27 +4394,27 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[56]}     1140.0
   {obj_cmd_state_i[57]}     1140.0
   {obj_cmd_state_i[58]}     1140.0
-  {obj_cmd_state_i[59]}      980.0
-  {obj_cmd_state_i[60]}     1140.0
-  {obj_cmd_state_i[61]}     1140.0
+  {obj_cmd_state_i[59]}      965.0
+  {obj_cmd_state_i[60]}      965.0
+  {obj_cmd_state_i[61]}      965.0
   {obj_cmd_state_i[62]}     1140.0
   {obj_cmd_state_i[63]}     1140.0
-  {obj_cmd_state_i[64]}      985.0
-  {obj_cmd_state_i[65]}      930.0
-  {obj_cmd_state_i[66]}     1140.0
-  {obj_cmd_state_i[67]}      980.0
+  {obj_cmd_state_i[64]}     1140.0
+  {obj_cmd_state_i[65]}     1140.0
+  {obj_cmd_state_i[66]}     1125.0
+  {obj_cmd_state_i[67]}     1140.0
   {obj_cmd_state_i[68]}      965.0
-  {obj_cmd_state_i[69]}      980.0
-  {obj_cmd_state_i[70]}      980.0
-  {obj_cmd_state_i[71]}      980.0
+  {obj_cmd_state_i[69]}     1140.0
+  {obj_cmd_state_i[70]}      965.0
+  {obj_cmd_state_i[71]}      965.0
   {obj_cmd_state_i[72]}     1140.0
   {obj_cmd_state_i[73]}     1140.0
-  {obj_cmd_state_i[74]}      965.0
-  {obj_cmd_state_i[75]}      930.0
-  {obj_cmd_state_i[76]}      965.0
+  {obj_cmd_state_i[74]}     1140.0
+  {obj_cmd_state_i[75]}     1140.0
+  {obj_cmd_state_i[76]}     1140.0
   {obj_cmd_state_i[77]}     1140.0
-  {obj_cmd_state_i[78]}      965.0
-  {obj_cmd_state_i[79]}      965.0
+  {obj_cmd_state_i[78]}     1140.0
+  {obj_cmd_state_i[79]}     1140.0
   {obj_cmd_state_i[80]}     1140.0
   {obj_cmd_state_i[81]}     1140.0
   {obj_cmd_state_i[82]}     1140.0
@@ -4394,27 +4426,27 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[88]}     1140.0
   {obj_cmd_state_i[89]}     1140.0
   {obj_cmd_state_i[90]}     1140.0
-  {obj_cmd_state_i[91]}     1140.0
-  {obj_cmd_state_i[92]}     1140.0
-  {obj_cmd_state_i[93]}     1140.0
+  {obj_cmd_state_i[91]}      965.0
+  {obj_cmd_state_i[92]}      965.0
+  {obj_cmd_state_i[93]}      965.0
   {obj_cmd_state_i[94]}     1140.0
   {obj_cmd_state_i[95]}     1140.0
-  {obj_cmd_state_i[96]}      985.0
-  {obj_cmd_state_i[97]}      930.0
+  {obj_cmd_state_i[96]}     1140.0
+  {obj_cmd_state_i[97]}     1140.0
   {obj_cmd_state_i[98]}     1140.0
-  {obj_cmd_state_i[99]}      980.0
+  {obj_cmd_state_i[99]}     1140.0
   {obj_cmd_state_i[100]}     965.0
-  {obj_cmd_state_i[101]}     980.0
-  {obj_cmd_state_i[102]}     980.0
-  {obj_cmd_state_i[103]}     980.0
+  {obj_cmd_state_i[101]}    1140.0
+  {obj_cmd_state_i[102]}     965.0
+  {obj_cmd_state_i[103]}     965.0
   {obj_cmd_state_i[104]}    1140.0
   {obj_cmd_state_i[105]}    1140.0
-  {obj_cmd_state_i[106]}     965.0
-  {obj_cmd_state_i[107]}     930.0
-  {obj_cmd_state_i[108]}     965.0
+  {obj_cmd_state_i[106]}    1140.0
+  {obj_cmd_state_i[107]}    1140.0
+  {obj_cmd_state_i[108]}    1140.0
   {obj_cmd_state_i[109]}    1140.0
-  {obj_cmd_state_i[110]}     965.0
-  {obj_cmd_state_i[111]}     965.0
+  {obj_cmd_state_i[110]}    1140.0
+  {obj_cmd_state_i[111]}    1140.0
   {obj_cmd_state_i[112]}    1140.0
   {obj_cmd_state_i[113]}    1140.0
   {obj_cmd_state_i[114]}    1140.0
@@ -4426,111 +4458,109 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[120]}    1140.0
   {obj_cmd_state_i[121]}    1140.0
   {obj_cmd_state_i[122]}    1140.0
-  {obj_cmd_state_i[123]}    1140.0
-  {obj_cmd_state_i[124]}    1140.0
-  {obj_cmd_state_i[125]}    1140.0
+  {obj_cmd_state_i[123]}     965.0
+  {obj_cmd_state_i[124]}     965.0
+  {obj_cmd_state_i[125]}     965.0
   {obj_cmd_state_i[126]}    1140.0
   {obj_cmd_state_i[127]}    1140.0
   {obj_cmd_state_i[128]}    1165.0
   {obj_cmd_state_i[129]}    1165.0
-  {obj_cmd_state_i[130]}     590.0
-  {obj_cmd_state_i[131]}     590.0
-  {obj_cmd_state_i[132]}     615.0
+  {obj_cmd_state_i[130]}     520.0
+  {obj_cmd_state_i[131]}     520.0
+  {obj_cmd_state_i[132]}     540.0
   {obj_cmd_state_i[133]}    1165.0
-  {obj_cmd_state_i[134]}    1140.0
-  {obj_cmd_state_i[135]}    1140.0
-  obj_cmd_valid_o            465.0
-  parity_inject_done_i      1070.0
-  parity_inject_o           1200.0
-  {pool_use_i[0]}            485.0
-  {pool_use_i[1]}            445.0
-  {pool_use_i[2]}            480.0
-  {pool_use_i[3]}            465.0
-  {pool_use_i[4]}            440.0
+  {obj_cmd_state_i[134]}    1290.0
+  {obj_cmd_state_i[135]}    1290.0
+  obj_cmd_valid_o            635.0
+  {pool_use_i[0]}            455.0
+  {pool_use_i[1]}            490.0
+  {pool_use_i[2]}            430.0
+  {pool_use_i[3]}            525.0
+  {pool_use_i[4]}            455.0
   {pool_use_i[5]}            450.0
-  {pool_use_i[6]}            425.0
-  {pool_use_i[7]}            405.0
-  {pool_use_i[8]}            450.0
-  {pool_use_i[9]}            485.0
+  {pool_use_i[6]}            385.0
+  {pool_use_i[7]}            415.0
+  {pool_use_i[8]}            540.0
+  {pool_use_i[9]}            460.0
   {pool_use_i[10]}           465.0
-  {pool_use_i[11]}           425.0
-  {pool_use_i[12]}           450.0
-  {pool_use_i[13]}           375.0
-  {pool_use_i[14]}           440.0
-  {pool_use_i[15]}           450.0
-  {pool_use_i[16]}           485.0
-  {pool_use_i[17]}           445.0
-  {pool_use_i[18]}           430.0
+  {pool_use_i[11]}           485.0
+  {pool_use_i[12]}           470.0
+  {pool_use_i[13]}           385.0
+  {pool_use_i[14]}           460.0
+  {pool_use_i[15]}           540.0
+  {pool_use_i[16]}           450.0
+  {pool_use_i[17]}           470.0
+  {pool_use_i[18]}           480.0
   {pool_use_i[19]}           460.0
-  {pool_use_i[20]}           430.0
-  {pool_use_i[21]}           410.0
-  {pool_use_i[22]}           460.0
-  {pool_use_i[23]}           485.0
-  {pool_use_i[24]}           450.0
-  {pool_use_i[25]}           410.0
-  {pool_use_i[26]}           450.0
-  {pool_use_i[27]}           435.0
+  {pool_use_i[20]}           385.0
+  {pool_use_i[21]}           425.0
+  {pool_use_i[22]}           545.0
+  {pool_use_i[23]}           435.0
+  {pool_use_i[24]}           475.0
+  {pool_use_i[25]}           490.0
+  {pool_use_i[26]}           470.0
+  {pool_use_i[27]}           390.0
   rst_ni                     187.6
-  {thresh_domain_i[0]}       260.0
-  {thresh_domain_i[1]}       245.0
-  {thresh_obj_i[0]}          275.0
-  {thresh_obj_i[1]}          265.0
-  {thresh_obj_i[2]}          265.0
-  {thresh_obj_i[3]}          265.0
-  {thresh_obj_i[4]}          260.0
-  {thresh_obj_i[5]}          275.0
-  {thresh_obj_i[6]}          265.0
-  {thresh_obj_i[7]}          260.0
-  thresh_valid_i             195.0
-  tick_o                     210.0
-  {trk_use_i[0]}             510.0
-  {trk_use_i[1]}             510.0
-  {trk_use_i[2]}             510.0
-  {trk_use_i[3]}             510.0
-  {trk_use_i[4]}             495.0
-  {trk_use_i[5]}             475.0
-  {trk_use_i[6]}             490.0
-  {trk_use_i[7]}             475.0
-  {trk_use_i[8]}             495.0
-  {trk_use_i[9]}             500.0
-  {trk_use_i[10]}            475.0
-  {trk_use_i[11]}            430.0
-  {trk_use_i[12]}            535.0
-  {trk_use_i[13]}            515.0
-  {trk_use_i[14]}            465.0
-  {trk_use_i[15]}            545.0
-  {trk_use_i[16]}            535.0
-  {trk_use_i[17]}            515.0
-  {trk_use_i[18]}            570.0
-  {trk_use_i[19]}            555.0
-  {trk_use_i[20]}            445.0
-  {trk_use_i[21]}            530.0
-  {trk_use_i[22]}            520.0
-  {trk_use_i[23]}            460.0
+  {thresh_domain_i[0]}       305.0
+  {thresh_domain_i[1]}       290.0
+  {thresh_obj_i[0]}          295.0
+  {thresh_obj_i[1]}          290.0
+  {thresh_obj_i[2]}          315.0
+  {thresh_obj_i[3]}          295.0
+  {thresh_obj_i[4]}          295.0
+  {thresh_obj_i[5]}          310.0
+  {thresh_obj_i[6]}          305.0
+  {thresh_obj_i[7]}          305.0
+  thresh_valid_i             210.0
+  tick_o                     325.0
+  {trk_use_i[0]}             475.0
+  {trk_use_i[1]}             455.0
+  {trk_use_i[2]}             470.0
+  {trk_use_i[3]}             500.0
+  {trk_use_i[4]}             540.0
+  {trk_use_i[5]}             470.0
+  {trk_use_i[6]}             515.0
+  {trk_use_i[7]}             485.0
+  {trk_use_i[8]}             490.0
+  {trk_use_i[9]}             520.0
+  {trk_use_i[10]}            555.0
+  {trk_use_i[11]}            455.0
+  {trk_use_i[12]}            460.0
+  {trk_use_i[13]}            425.0
+  {trk_use_i[14]}            460.0
+  {trk_use_i[15]}            505.0
+  {trk_use_i[16]}            545.0
+  {trk_use_i[17]}            475.0
+  {trk_use_i[18]}            515.0
+  {trk_use_i[19]}            490.0
+  {trk_use_i[20]}            470.0
+  {trk_use_i[21]}            525.0
+  {trk_use_i[22]}            565.0
+  {trk_use_i[23]}            455.0
 }
 
 dict set asu_budgets asu_sobj {
-  {cfg_i[0]}                 900.0
-  {cfg_i[1]}                 938.0
-  {cfg_i[2]}                 895.0
-  {cfg_i[3]}                 485.0
-  {cfg_i[4]}                 900.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 938.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                938.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                938.0
-  {cfg_i[13]}                955.0
-  {cfg_i[14]}                960.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                245.0
+  {cfg_i[0]}                 990.0
+  {cfg_i[1]}                1015.0
+  {cfg_i[2]}                 880.0
+  {cfg_i[3]}                 995.0
+  {cfg_i[4]}                 795.0
+  {cfg_i[5]}                1045.0
+  {cfg_i[6]}                 975.0
+  {cfg_i[7]}                 815.0
+  {cfg_i[8]}                1190.0
+  {cfg_i[9]}                1190.0
+  {cfg_i[10]}               1210.0
+  {cfg_i[11]}               1190.0
+  {cfg_i[12]}                990.0
+  {cfg_i[13]}                910.0
+  {cfg_i[14]}                995.0
+  {cfg_i[15]}               1050.0
+  {cfg_i[16]}                240.0
   {cfg_i[17]}                270.0
-  {cfg_i[18]}                270.0
-  {cfg_i[19]}                245.0
-  {cfg_i[20]}                280.0
+  {cfg_i[18]}                250.0
+  {cfg_i[19]}                240.0
+  {cfg_i[20]}                285.0
   {cfg_i[21]}                265.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
@@ -4543,71 +4573,71 @@ dict set asu_budgets asu_sobj {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                245.0
-  {cfg_i[34]}                255.0
-  {cfg_i[35]}                255.0
-  {cfg_i[36]}                265.0
-  {cfg_i[37]}                255.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                260.0
+  {cfg_i[33]}                225.0
+  {cfg_i[34]}                240.0
+  {cfg_i[35]}                225.0
+  {cfg_i[36]}                250.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                240.0
+  {cfg_i[39]}                240.0
+  {cfg_i[40]}                250.0
   {cfg_i[41]}                250.0
-  {cfg_i[42]}                255.0
-  {cfg_i[43]}                265.0
-  {cfg_i[44]}                260.0
-  {cfg_i[45]}                255.0
-  {cfg_i[46]}                255.0
-  {cfg_i[47]}                260.0
-  {cfg_i[48]}                255.0
-  {cfg_i[49]}                260.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                255.0
-  {cfg_i[52]}                270.0
-  {cfg_i[53]}                255.0
-  {cfg_i[54]}                275.0
-  {cfg_i[55]}                255.0
-  {cfg_i[56]}                270.0
-  {cfg_i[57]}                255.0
-  {cfg_i[58]}                265.0
-  {cfg_i[59]}                265.0
-  {cfg_i[60]}                265.0
-  {cfg_i[61]}                255.0
+  {cfg_i[42]}                225.0
+  {cfg_i[43]}                255.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                240.0
+  {cfg_i[47]}                230.0
+  {cfg_i[48]}                240.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                240.0
+  {cfg_i[53]}                225.0
+  {cfg_i[54]}                255.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                220.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                240.0
+  {cfg_i[59]}                250.0
+  {cfg_i[60]}                240.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                215.0
-  {cfg_i[69]}                220.0
-  {cfg_i[70]}                210.0
+  {cfg_i[68]}                205.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
   {cfg_i[71]}                215.0
-  {cfg_i[72]}                205.0
+  {cfg_i[72]}                200.0
   {cfg_i[73]}                210.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                220.0
+  {cfg_i[75]}                200.0
+  {cfg_i[76]}                200.0
+  {cfg_i[77]}                215.0
   {cfg_i[78]}                210.0
   {cfg_i[79]}                210.0
-  {cfg_i[80]}                210.0
-  {cfg_i[81]}                195.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                205.0
   {cfg_i[82]}                220.0
-  {cfg_i[83]}                195.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
-  {cfg_i[86]}                220.0
-  {cfg_i[87]}                205.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                220.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                210.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                210.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                200.0
+  {cfg_i[89]}                215.0
   {cfg_i[90]}                220.0
-  {cfg_i[91]}                210.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                210.0
-  {cfg_i[94]}                240.0
-  {cfg_i[95]}                215.0
-  {cfg_i[96]}                245.0
-  {cfg_i[97]}                215.0
+  {cfg_i[91]}                205.0
+  {cfg_i[92]}                220.0
+  {cfg_i[93]}                200.0
+  {cfg_i[94]}                230.0
+  {cfg_i[95]}                225.0
+  {cfg_i[96]}                235.0
+  {cfg_i[97]}                220.0
   {cfg_i[98]}                220.0
   {cfg_i[99]}                235.0
   {cfg_i[100]}               235.0
@@ -4619,168 +4649,169 @@ dict set asu_budgets asu_sobj {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               230.0
-  {cfg_i[109]}               220.0
+  {cfg_i[109]}               240.0
   {cfg_i[110]}               210.0
   {cfg_i[111]}               215.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               230.0
-  {cfg_i[114]}               205.0
+  {cfg_i[112]}               220.0
+  {cfg_i[113]}               215.0
+  {cfg_i[114]}               220.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               215.0
-  {cfg_i[118]}               230.0
-  {cfg_i[119]}               210.0
+  {cfg_i[116]}               220.0
+  {cfg_i[117]}               230.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               235.0
   {cfg_i[120]}               220.0
-  {cfg_i[121]}               215.0
+  {cfg_i[121]}               220.0
   {cfg_i[122]}               220.0
   {cfg_i[123]}               220.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               205.0
-  {cfg_i[126]}               205.0
-  {cfg_i[127]}               205.0
+  {cfg_i[124]}               230.0
+  {cfg_i[125]}               220.0
+  {cfg_i[126]}               230.0
+  {cfg_i[127]}               220.0
   {cfg_i[128]}               205.0
-  {cfg_i[129]}               215.0
-  {cfg_i[130]}               220.0
-  {cfg_i[131]}               205.0
+  {cfg_i[129]}               230.0
+  {cfg_i[130]}               230.0
+  {cfg_i[131]}               220.0
   {cfg_i[132]}               220.0
-  {cfg_i[133]}               205.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               230.0
   {cfg_i[135]}               220.0
-  {cfg_i[136]}               230.0
-  {cfg_i[137]}               220.0
-  {cfg_i[138]}               220.0
+  {cfg_i[136]}               220.0
+  {cfg_i[137]}               215.0
+  {cfg_i[138]}               230.0
   {cfg_i[139]}               235.0
   {cfg_i[140]}               230.0
   {cfg_i[141]}               220.0
-  cmd_done_o                 235.0
-  {cmd_i[0]}                1235.0
-  {cmd_i[1]}                1235.0
-  {cmd_i[2]}                1235.0
-  {cmd_i[3]}                1235.0
-  {cmd_i[4]}                1235.0
-  {cmd_i[5]}                1235.0
-  {cmd_i[6]}                1235.0
-  {cmd_i[7]}                1235.0
-  {cmd_i[8]}                1235.0
-  {cmd_i[9]}                1235.0
-  {cmd_i[10]}               1235.0
-  {cmd_i[11]}               1235.0
-  {cmd_i[12]}               1235.0
-  {cmd_i[13]}               1235.0
-  {cmd_i[14]}               1235.0
-  {cmd_i[15]}               1235.0
-  {cmd_i[16]}               1235.0
-  {cmd_i[17]}               1235.0
-  {cmd_i[18]}               1235.0
-  {cmd_i[19]}               1235.0
-  {cmd_i[20]}               1235.0
-  {cmd_i[21]}               1235.0
-  {cmd_i[22]}               1235.0
-  {cmd_i[23]}               1235.0
-  {cmd_i[24]}               1235.0
-  {cmd_i[25]}               1235.0
-  {cmd_i[26]}               1235.0
-  {cmd_i[27]}               1235.0
-  {cmd_i[28]}               1235.0
-  {cmd_i[29]}               1235.0
-  {cmd_i[30]}               1235.0
-  {cmd_i[31]}               1235.0
-  {cmd_i[32]}               1235.0
-  {cmd_i[33]}               1235.0
-  {cmd_i[34]}               1235.0
-  {cmd_i[35]}               1235.0
-  {cmd_i[36]}               1235.0
-  {cmd_i[37]}               1235.0
-  {cmd_i[38]}               1235.0
-  {cmd_i[39]}               1235.0
-  {cmd_i[40]}               1235.0
-  {cmd_i[41]}               1235.0
-  {cmd_i[42]}               1235.0
-  {cmd_i[43]}               1235.0
-  {cmd_i[44]}               1235.0
-  {cmd_i[45]}               1235.0
-  {cmd_i[46]}               1235.0
-  {cmd_i[47]}               1235.0
-  {cmd_i[48]}               1235.0
-  {cmd_i[49]}               1235.0
-  {cmd_i[50]}               1235.0
-  {cmd_i[51]}               1235.0
-  {cmd_i[52]}               1235.0
-  {cmd_i[53]}               1235.0
-  {cmd_i[54]}               1235.0
-  {cmd_i[55]}               1235.0
-  {cmd_i[56]}               1235.0
-  {cmd_i[57]}               1235.0
-  {cmd_i[58]}               1235.0
-  {cmd_i[59]}               1235.0
-  {cmd_i[60]}               1235.0
-  {cmd_i[61]}               1235.0
-  {cmd_i[62]}               1235.0
-  {cmd_i[63]}               1235.0
-  {cmd_i[64]}               1235.0
-  {cmd_i[65]}               1235.0
-  {cmd_i[66]}               1235.0
-  {cmd_i[67]}               1235.0
-  {cmd_i[68]}               1235.0
-  {cmd_i[69]}               1235.0
-  {cmd_i[70]}               1235.0
-  {cmd_i[71]}               1235.0
-  {cmd_i[72]}               1235.0
-  {cmd_i[73]}               1235.0
-  {cmd_i[74]}               1235.0
-  {cmd_i[75]}               1235.0
-  {cmd_i[76]}               1235.0
-  {cmd_i[77]}               1235.0
-  {cmd_i[78]}               1235.0
-  {cmd_i[79]}               1235.0
-  {cmd_i[80]}                815.0
-  {cmd_i[81]}                775.0
-  {cmd_i[82]}                775.0
-  {cmd_i[83]}                775.0
-  {cmd_i[84]}                775.0
-  {cmd_i[85]}                775.0
-  {cmd_i[86]}                775.0
-  {cmd_i[87]}                775.0
-  {cmd_i[88]}                775.0
-  {cmd_i[89]}                775.0
-  {cmd_i[90]}                775.0
-  {cmd_i[91]}                775.0
-  {cmd_i[92]}                775.0
-  {cmd_i[93]}                775.0
-  {cmd_i[94]}                775.0
-  {cmd_i[95]}                775.0
-  {cmd_i[96]}                775.0
-  {cmd_i[97]}                775.0
-  {cmd_i[98]}                775.0
-  {cmd_i[99]}                775.0
-  {cmd_i[100]}               775.0
-  {cmd_i[101]}               775.0
-  {cmd_i[102]}               775.0
-  {cmd_i[103]}               775.0
-  {cmd_i[104]}               775.0
-  {cmd_i[105]}               775.0
-  {cmd_i[106]}               775.0
-  {cmd_i[107]}               775.0
-  {cmd_i[108]}               775.0
-  {cmd_i[109]}               775.0
-  {cmd_i[110]}               775.0
-  {cmd_i[111]}               725.0
-  {cmd_i[112]}              1235.0
-  {cmd_i[113]}              1235.0
-  {cmd_i[114]}              1235.0
-  {cmd_i[115]}               725.0
-  {cmd_i[116]}               725.0
-  {cmd_i[117]}               230.0
-  {cmd_i[118]}               260.0
-  {cmd_i[119]}               245.0
-  {cmd_i[120]}               265.0
-  {cmd_i[121]}               260.0
-  {cmd_i[122]}               245.0
-  {cmd_i[123]}               230.0
-  {cmd_i[124]}               235.0
-  {cmd_i[125]}               465.0
-  cmd_moved_o                315.0
-  cmd_ready_o               1320.0
+  cmd_done_o                 260.0
+  {cmd_i[0]}                1495.0
+  {cmd_i[1]}                1495.0
+  {cmd_i[2]}                1495.0
+  {cmd_i[3]}                1495.0
+  {cmd_i[4]}                1495.0
+  {cmd_i[5]}                1495.0
+  {cmd_i[6]}                1495.0
+  {cmd_i[7]}                1490.0
+  {cmd_i[8]}                1490.0
+  {cmd_i[9]}                1490.0
+  {cmd_i[10]}               1490.0
+  {cmd_i[11]}               1490.0
+  {cmd_i[12]}               1490.0
+  {cmd_i[13]}               1490.0
+  {cmd_i[14]}               1490.0
+  {cmd_i[15]}               1490.0
+  {cmd_i[16]}               1490.0
+  {cmd_i[17]}               1490.0
+  {cmd_i[18]}               1490.0
+  {cmd_i[19]}               1490.0
+  {cmd_i[20]}               1490.0
+  {cmd_i[21]}               1490.0
+  {cmd_i[22]}               1490.0
+  {cmd_i[23]}               1490.0
+  {cmd_i[24]}               1490.0
+  {cmd_i[25]}               1490.0
+  {cmd_i[26]}               1490.0
+  {cmd_i[27]}               1490.0
+  {cmd_i[28]}               1490.0
+  {cmd_i[29]}               1490.0
+  {cmd_i[30]}               1490.0
+  {cmd_i[31]}               1490.0
+  {cmd_i[32]}               1490.0
+  {cmd_i[33]}               1490.0
+  {cmd_i[34]}               1490.0
+  {cmd_i[35]}               1490.0
+  {cmd_i[36]}               1490.0
+  {cmd_i[37]}               1490.0
+  {cmd_i[38]}               1490.0
+  {cmd_i[39]}               1490.0
+  {cmd_i[40]}               1490.0
+  {cmd_i[41]}               1490.0
+  {cmd_i[42]}               1490.0
+  {cmd_i[43]}               1490.0
+  {cmd_i[44]}               1490.0
+  {cmd_i[45]}               1490.0
+  {cmd_i[46]}               1490.0
+  {cmd_i[47]}               1490.0
+  {cmd_i[48]}               1490.0
+  {cmd_i[49]}               1490.0
+  {cmd_i[50]}               1490.0
+  {cmd_i[51]}               1490.0
+  {cmd_i[52]}               1490.0
+  {cmd_i[53]}               1490.0
+  {cmd_i[54]}               1490.0
+  {cmd_i[55]}               1490.0
+  {cmd_i[56]}               1490.0
+  {cmd_i[57]}               1545.0
+  {cmd_i[58]}               1545.0
+  {cmd_i[59]}               1545.0
+  {cmd_i[60]}               1545.0
+  {cmd_i[61]}               1545.0
+  {cmd_i[62]}               1545.0
+  {cmd_i[63]}               1545.0
+  {cmd_i[64]}               1545.0
+  {cmd_i[65]}               1545.0
+  {cmd_i[66]}               1545.0
+  {cmd_i[67]}               1545.0
+  {cmd_i[68]}               1545.0
+  {cmd_i[69]}               1545.0
+  {cmd_i[70]}               1545.0
+  {cmd_i[71]}               1545.0
+  {cmd_i[72]}               1545.0
+  {cmd_i[73]}               1545.0
+  {cmd_i[74]}               1545.0
+  {cmd_i[75]}               1545.0
+  {cmd_i[76]}               1545.0
+  {cmd_i[77]}               1545.0
+  {cmd_i[78]}               1545.0
+  {cmd_i[79]}               1545.0
+  {cmd_i[80]}               1270.0
+  {cmd_i[81]}               1345.0
+  {cmd_i[82]}               1345.0
+  {cmd_i[83]}               1345.0
+  {cmd_i[84]}               1345.0
+  {cmd_i[85]}               1345.0
+  {cmd_i[86]}               1345.0
+  {cmd_i[87]}               1345.0
+  {cmd_i[88]}               1345.0
+  {cmd_i[89]}               1345.0
+  {cmd_i[90]}               1345.0
+  {cmd_i[91]}               1345.0
+  {cmd_i[92]}               1345.0
+  {cmd_i[93]}               1345.0
+  {cmd_i[94]}               1345.0
+  {cmd_i[95]}               1345.0
+  {cmd_i[96]}               1345.0
+  {cmd_i[97]}               1345.0
+  {cmd_i[98]}               1345.0
+  {cmd_i[99]}               1345.0
+  {cmd_i[100]}              1345.0
+  {cmd_i[101]}              1345.0
+  {cmd_i[102]}              1345.0
+  {cmd_i[103]}              1345.0
+  {cmd_i[104]}              1345.0
+  {cmd_i[105]}              1345.0
+  {cmd_i[106]}              1345.0
+  {cmd_i[107]}              1345.0
+  {cmd_i[108]}              1345.0
+  {cmd_i[109]}              1345.0
+  {cmd_i[110]}              1345.0
+  {cmd_i[111]}              1345.0
+  {cmd_i[112]}              1545.0
+  {cmd_i[113]}              1545.0
+  {cmd_i[114]}              1545.0
+  {cmd_i[115]}              1345.0
+  {cmd_i[116]}              1345.0
+  {cmd_i[117]}               610.0
+  {cmd_i[118]}               610.0
+  {cmd_i[119]}               610.0
+  {cmd_i[120]}               625.0
+  {cmd_i[121]}               615.0
+  {cmd_i[122]}               615.0
+  {cmd_i[123]}               615.0
+  {cmd_i[124]}               630.0
+  {cmd_i[125]}              1375.0
+  {cmd_i[126]}              1270.0
+  cmd_moved_o                370.0
+  cmd_ready_o               1355.0
   {cmd_state_o[0]}          1120.0
   {cmd_state_o[1]}          1120.0
   {cmd_state_o[2]}          1120.0
@@ -4797,38 +4828,38 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[13]}         1120.0
   {cmd_state_o[14]}         1120.0
   {cmd_state_o[15]}         1120.0
-  {cmd_state_o[16]}          965.0
-  {cmd_state_o[17]}         1070.0
+  {cmd_state_o[16]}          935.0
+  {cmd_state_o[17]}          935.0
   {cmd_state_o[18]}          935.0
   {cmd_state_o[19]}          935.0
-  {cmd_state_o[20]}          985.0
-  {cmd_state_o[21]}          935.0
+  {cmd_state_o[20]}          935.0
+  {cmd_state_o[21]}         1065.0
   {cmd_state_o[22]}          935.0
-  {cmd_state_o[23]}          935.0
-  {cmd_state_o[24]}          935.0
-  {cmd_state_o[25]}          935.0
-  {cmd_state_o[26]}          985.0
-  {cmd_state_o[27]}         1070.0
-  {cmd_state_o[28]}         1070.0
-  {cmd_state_o[29]}          935.0
-  {cmd_state_o[30]}          985.0
-  {cmd_state_o[31]}          985.0
-  {cmd_state_o[32]}          985.0
-  {cmd_state_o[33]}          930.0
+  {cmd_state_o[23]}          855.0
+  {cmd_state_o[24]}          835.0
+  {cmd_state_o[25]}          830.0
+  {cmd_state_o[26]}          835.0
+  {cmd_state_o[27]}          830.0
+  {cmd_state_o[28]}          935.0
+  {cmd_state_o[29]}          955.0
+  {cmd_state_o[30]}          935.0
+  {cmd_state_o[31]}          935.0
+  {cmd_state_o[32]}         1140.0
+  {cmd_state_o[33]}         1140.0
   {cmd_state_o[34]}         1140.0
-  {cmd_state_o[35]}          980.0
-  {cmd_state_o[36]}          965.0
-  {cmd_state_o[37]}          980.0
-  {cmd_state_o[38]}          980.0
-  {cmd_state_o[39]}          980.0
+  {cmd_state_o[35]}         1140.0
+  {cmd_state_o[36]}         1140.0
+  {cmd_state_o[37]}         1140.0
+  {cmd_state_o[38]}         1140.0
+  {cmd_state_o[39]}          965.0
   {cmd_state_o[40]}         1140.0
   {cmd_state_o[41]}         1140.0
-  {cmd_state_o[42]}          965.0
-  {cmd_state_o[43]}          930.0
-  {cmd_state_o[44]}          965.0
+  {cmd_state_o[42]}         1140.0
+  {cmd_state_o[43]}         1140.0
+  {cmd_state_o[44]}         1140.0
   {cmd_state_o[45]}         1140.0
-  {cmd_state_o[46]}          965.0
-  {cmd_state_o[47]}          965.0
+  {cmd_state_o[46]}         1140.0
+  {cmd_state_o[47]}         1140.0
   {cmd_state_o[48]}         1140.0
   {cmd_state_o[49]}         1140.0
   {cmd_state_o[50]}         1140.0
@@ -4840,27 +4871,27 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[56]}         1140.0
   {cmd_state_o[57]}         1140.0
   {cmd_state_o[58]}         1140.0
-  {cmd_state_o[59]}          980.0
-  {cmd_state_o[60]}         1140.0
-  {cmd_state_o[61]}         1140.0
+  {cmd_state_o[59]}          965.0
+  {cmd_state_o[60]}          965.0
+  {cmd_state_o[61]}          965.0
   {cmd_state_o[62]}         1140.0
   {cmd_state_o[63]}         1140.0
-  {cmd_state_o[64]}          985.0
-  {cmd_state_o[65]}          930.0
-  {cmd_state_o[66]}         1140.0
-  {cmd_state_o[67]}          980.0
+  {cmd_state_o[64]}         1140.0
+  {cmd_state_o[65]}         1140.0
+  {cmd_state_o[66]}         1125.0
+  {cmd_state_o[67]}         1140.0
   {cmd_state_o[68]}          965.0
-  {cmd_state_o[69]}          980.0
-  {cmd_state_o[70]}          980.0
-  {cmd_state_o[71]}          980.0
+  {cmd_state_o[69]}         1140.0
+  {cmd_state_o[70]}          965.0
+  {cmd_state_o[71]}          965.0
   {cmd_state_o[72]}         1140.0
   {cmd_state_o[73]}         1140.0
-  {cmd_state_o[74]}          965.0
-  {cmd_state_o[75]}          930.0
-  {cmd_state_o[76]}          965.0
+  {cmd_state_o[74]}         1140.0
+  {cmd_state_o[75]}         1140.0
+  {cmd_state_o[76]}         1140.0
   {cmd_state_o[77]}         1140.0
-  {cmd_state_o[78]}          965.0
-  {cmd_state_o[79]}          965.0
+  {cmd_state_o[78]}         1140.0
+  {cmd_state_o[79]}         1140.0
   {cmd_state_o[80]}         1140.0
   {cmd_state_o[81]}         1140.0
   {cmd_state_o[82]}         1140.0
@@ -4872,27 +4903,27 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[88]}         1140.0
   {cmd_state_o[89]}         1140.0
   {cmd_state_o[90]}         1140.0
-  {cmd_state_o[91]}         1140.0
-  {cmd_state_o[92]}         1140.0
-  {cmd_state_o[93]}         1140.0
+  {cmd_state_o[91]}          965.0
+  {cmd_state_o[92]}          965.0
+  {cmd_state_o[93]}          965.0
   {cmd_state_o[94]}         1140.0
   {cmd_state_o[95]}         1140.0
-  {cmd_state_o[96]}          985.0
-  {cmd_state_o[97]}          930.0
+  {cmd_state_o[96]}         1140.0
+  {cmd_state_o[97]}         1140.0
   {cmd_state_o[98]}         1140.0
-  {cmd_state_o[99]}          980.0
+  {cmd_state_o[99]}         1140.0
   {cmd_state_o[100]}         965.0
-  {cmd_state_o[101]}         980.0
-  {cmd_state_o[102]}         980.0
-  {cmd_state_o[103]}         980.0
+  {cmd_state_o[101]}        1140.0
+  {cmd_state_o[102]}         965.0
+  {cmd_state_o[103]}         965.0
   {cmd_state_o[104]}        1140.0
   {cmd_state_o[105]}        1140.0
-  {cmd_state_o[106]}         965.0
-  {cmd_state_o[107]}         930.0
-  {cmd_state_o[108]}         965.0
+  {cmd_state_o[106]}        1140.0
+  {cmd_state_o[107]}        1140.0
+  {cmd_state_o[108]}        1140.0
   {cmd_state_o[109]}        1140.0
-  {cmd_state_o[110]}         965.0
-  {cmd_state_o[111]}         965.0
+  {cmd_state_o[110]}        1140.0
+  {cmd_state_o[111]}        1140.0
   {cmd_state_o[112]}        1140.0
   {cmd_state_o[113]}        1140.0
   {cmd_state_o[114]}        1140.0
@@ -4904,140 +4935,149 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[120]}        1140.0
   {cmd_state_o[121]}        1140.0
   {cmd_state_o[122]}        1140.0
-  {cmd_state_o[123]}        1140.0
-  {cmd_state_o[124]}        1140.0
-  {cmd_state_o[125]}        1140.0
+  {cmd_state_o[123]}         965.0
+  {cmd_state_o[124]}         965.0
+  {cmd_state_o[125]}         965.0
   {cmd_state_o[126]}        1140.0
   {cmd_state_o[127]}        1140.0
   {cmd_state_o[128]}        1165.0
   {cmd_state_o[129]}        1165.0
-  {cmd_state_o[130]}         590.0
-  {cmd_state_o[131]}         590.0
-  {cmd_state_o[132]}         615.0
+  {cmd_state_o[130]}         520.0
+  {cmd_state_o[131]}         520.0
+  {cmd_state_o[132]}         540.0
   {cmd_state_o[133]}        1165.0
-  {cmd_state_o[134]}        1140.0
-  {cmd_state_o[135]}        1140.0
-  cmd_valid_i                465.0
-  {combined_i[0]}           1125.0
-  {combined_i[1]}           1105.0
-  {combined_i[2]}           1080.0
-  {combined_i[3]}           1090.0
-  {combined_i[4]}           1095.0
-  {combined_i[5]}           1105.0
-  {combined_i[6]}           1110.0
-  {combined_i[7]}           1095.0
-  {combined_i[8]}           1225.0
-  {combined_i[9]}           1160.0
-  {combined_i[10]}          1035.0
-  {combined_i[11]}          1095.0
-  {combined_i[12]}          1225.0
-  {combined_i[13]}          1160.0
-  {combined_i[14]}          1115.0
-  {combined_i[15]}          1095.0
-  core_ready_o              1145.0
+  {cmd_state_o[134]}        1290.0
+  {cmd_state_o[135]}        1290.0
+  cmd_valid_i                635.0
+  {combined_i[0]}           1115.0
+  {combined_i[1]}           1160.0
+  {combined_i[2]}           1055.0
+  {combined_i[3]}           1115.0
+  {combined_i[4]}           1115.0
+  {combined_i[5]}           1220.0
+  {combined_i[6]}           1055.0
+  {combined_i[7]}           1115.0
+  {combined_i[8]}           1080.0
+  {combined_i[9]}           1195.0
+  {combined_i[10]}          1055.0
+  {combined_i[11]}          1110.0
+  {combined_i[12]}          1070.0
+  {combined_i[13]}          1200.0
+  {combined_i[14]}          1010.0
+  {combined_i[15]}          1075.0
+  core_ready_o              1220.0
   {core_req_i[0]}           1170.0
   {core_req_i[1]}           1130.0
-  {core_req_i[2]}           1365.0
-  {core_req_i[3]}           1365.0
-  {core_req_i[4]}           1365.0
-  {core_req_i[5]}           1365.0
-  {core_req_i[6]}           1365.0
-  {core_req_i[7]}           1365.0
-  {core_req_i[8]}           1355.0
-  {core_req_i[9]}           1370.0
-  {core_req_i[10]}          1350.0
-  {core_req_i[11]}          1350.0
-  {core_req_i[12]}          1370.0
-  {core_req_i[13]}          1240.0
-  {core_req_i[14]}          1175.0
-  {core_req_i[15]}          1175.0
-  {core_req_i[16]}          1175.0
-  {core_req_i[17]}          1175.0
-  {core_req_i[18]}          1175.0
-  {core_req_i[19]}          1175.0
-  {core_req_i[20]}          1175.0
-  {core_req_i[21]}          1175.0
-  {core_req_i[22]}          1175.0
-  {core_req_i[23]}          1175.0
-  {core_req_i[24]}          1175.0
-  {core_req_i[25]}          1175.0
-  {core_req_i[26]}          1175.0
-  {core_req_i[27]}          1175.0
-  {core_req_i[28]}          1175.0
-  {core_req_i[29]}          1175.0
-  {core_req_i[30]}          1175.0
-  {core_req_i[31]}          1175.0
-  {core_req_i[32]}          1175.0
-  {core_req_i[33]}          1175.0
-  {core_req_i[34]}          1175.0
-  {core_req_i[35]}          1175.0
-  {core_req_i[36]}          1175.0
-  {core_req_i[37]}          1175.0
-  {core_req_i[38]}          1175.0
-  {core_req_i[39]}          1175.0
-  {core_req_i[40]}          1175.0
-  {core_req_i[41]}          1175.0
-  {core_req_i[42]}          1175.0
-  {core_req_i[43]}          1175.0
+  {core_req_i[2]}           1205.0
+  {core_req_i[3]}           1205.0
+  {core_req_i[4]}           1205.0
+  {core_req_i[5]}           1205.0
+  {core_req_i[6]}           1205.0
+  {core_req_i[7]}           1205.0
+  {core_req_i[8]}           1190.0
+  {core_req_i[9]}           1205.0
+  {core_req_i[10]}          1180.0
+  {core_req_i[11]}          1180.0
+  {core_req_i[12]}          1210.0
+  {core_req_i[13]}          1220.0
+  {core_req_i[14]}          1115.0
+  {core_req_i[15]}          1115.0
+  {core_req_i[16]}          1115.0
+  {core_req_i[17]}          1115.0
+  {core_req_i[18]}          1115.0
+  {core_req_i[19]}          1115.0
+  {core_req_i[20]}          1115.0
+  {core_req_i[21]}          1115.0
+  {core_req_i[22]}          1115.0
+  {core_req_i[23]}          1115.0
+  {core_req_i[24]}          1115.0
+  {core_req_i[25]}          1115.0
+  {core_req_i[26]}          1115.0
+  {core_req_i[27]}          1115.0
+  {core_req_i[28]}          1115.0
+  {core_req_i[29]}          1115.0
+  {core_req_i[30]}          1115.0
+  {core_req_i[31]}          1115.0
+  {core_req_i[32]}          1115.0
+  {core_req_i[33]}          1115.0
+  {core_req_i[34]}          1115.0
+  {core_req_i[35]}          1115.0
+  {core_req_i[36]}          1115.0
+  {core_req_i[37]}          1115.0
+  {core_req_i[38]}          1115.0
+  {core_req_i[39]}          1115.0
+  {core_req_i[40]}          1115.0
+  {core_req_i[41]}          1115.0
+  {core_req_i[42]}          1115.0
+  {core_req_i[43]}          1115.0
   {core_req_i[44]}          1130.0
-  {core_req_i[45]}           350.0
-  {core_req_i[46]}           350.0
-  {core_req_i[47]}           345.0
-  {core_req_i[48]}           345.0
-  {core_req_i[49]}           345.0
-  {core_req_i[50]}           345.0
-  {core_req_i[51]}           345.0
-  {core_req_i[52]}           350.0
-  {core_req_i[53]}           975.0
-  {core_req_i[54]}           910.0
-  {core_req_i[55]}           980.0
-  {core_req_i[56]}           970.0
-  {core_req_i[57]}           875.0
-  core_valid_i               910.0
-  dbl_ready_o               1235.0
-  {dbl_req_i[0]}            1270.0
-  {dbl_req_i[1]}            1270.0
-  {dbl_req_i[2]}            1375.0
-  {dbl_req_i[3]}            1280.0
-  {dbl_req_i[4]}            1280.0
-  {dbl_req_i[5]}            1280.0
-  {dbl_req_i[6]}            1280.0
-  {dbl_req_i[7]}            1280.0
-  {dbl_req_i[8]}            1180.0
-  {dbl_req_i[9]}            1180.0
-  {dbl_req_i[10]}           1280.0
-  {dbl_req_i[11]}           1180.0
-  {dbl_req_i[12]}           1280.0
-  {dbl_req_i[13]}           1280.0
-  {dbl_req_i[14]}           1280.0
-  {dbl_req_i[15]}           1280.0
-  {dbl_req_i[16]}           1280.0
-  {dbl_req_i[17]}           1280.0
-  {dbl_req_i[18]}           1280.0
-  {dbl_req_i[19]}           1280.0
-  {dbl_req_i[20]}           1280.0
-  {dbl_req_i[21]}           1280.0
-  {dbl_req_i[22]}           1280.0
-  {dbl_req_i[23]}           1280.0
-  {dbl_req_i[24]}           1280.0
-  {dbl_req_i[25]}           1280.0
-  {dbl_req_i[26]}           1280.0
-  {dbl_req_i[27]}           1280.0
-  {dbl_req_i[28]}           1280.0
-  {dbl_req_i[29]}           1280.0
-  {dbl_req_i[30]}           1280.0
-  {dbl_req_i[31]}           1280.0
-  {dbl_req_i[32]}           1280.0
-  {dbl_req_i[33]}           1270.0
-  {dbl_req_i[34]}            565.0
-  {dbl_req_i[35]}            560.0
-  {dbl_req_i[36]}            560.0
-  {dbl_req_i[37]}            560.0
-  {dbl_req_i[38]}            560.0
-  {dbl_req_i[39]}            560.0
-  {dbl_req_i[40]}            560.0
-  {dbl_req_i[41]}            565.0
-  {dbl_req_i[42]}           1180.0
+  {core_req_i[45]}           330.0
+  {core_req_i[46]}           335.0
+  {core_req_i[47]}           330.0
+  {core_req_i[48]}           325.0
+  {core_req_i[49]}           330.0
+  {core_req_i[50]}           330.0
+  {core_req_i[51]}           325.0
+  {core_req_i[52]}           325.0
+  {core_req_i[53]}           880.0
+  {core_req_i[54]}           905.0
+  {core_req_i[55]}          1050.0
+  {core_req_i[56]}           915.0
+  {core_req_i[57]}           870.0
+  core_valid_i               885.0
+  {corrected_obj_o[0]}       210.0
+  {corrected_obj_o[1]}       205.0
+  {corrected_obj_o[2]}       210.0
+  {corrected_obj_o[3]}       210.0
+  {corrected_obj_o[4]}       235.0
+  {corrected_obj_o[5]}       235.0
+  {corrected_obj_o[6]}       235.0
+  {corrected_obj_o[7]}       235.0
+  corrected_valid_o          325.0
+  dbl_ready_o               1340.0
+  {dbl_req_i[0]}            1205.0
+  {dbl_req_i[1]}            1205.0
+  {dbl_req_i[2]}            1065.0
+  {dbl_req_i[3]}            1205.0
+  {dbl_req_i[4]}            1205.0
+  {dbl_req_i[5]}            1205.0
+  {dbl_req_i[6]}            1205.0
+  {dbl_req_i[7]}            1205.0
+  {dbl_req_i[8]}            1100.0
+  {dbl_req_i[9]}            1100.0
+  {dbl_req_i[10]}           1205.0
+  {dbl_req_i[11]}           1100.0
+  {dbl_req_i[12]}           1205.0
+  {dbl_req_i[13]}           1205.0
+  {dbl_req_i[14]}           1205.0
+  {dbl_req_i[15]}           1205.0
+  {dbl_req_i[16]}           1205.0
+  {dbl_req_i[17]}           1205.0
+  {dbl_req_i[18]}           1205.0
+  {dbl_req_i[19]}           1205.0
+  {dbl_req_i[20]}           1205.0
+  {dbl_req_i[21]}           1205.0
+  {dbl_req_i[22]}           1205.0
+  {dbl_req_i[23]}           1205.0
+  {dbl_req_i[24]}           1205.0
+  {dbl_req_i[25]}           1205.0
+  {dbl_req_i[26]}           1205.0
+  {dbl_req_i[27]}           1205.0
+  {dbl_req_i[28]}           1205.0
+  {dbl_req_i[29]}           1205.0
+  {dbl_req_i[30]}           1205.0
+  {dbl_req_i[31]}           1205.0
+  {dbl_req_i[32]}           1205.0
+  {dbl_req_i[33]}           1205.0
+  {dbl_req_i[34]}            545.0
+  {dbl_req_i[35]}            545.0
+  {dbl_req_i[36]}            540.0
+  {dbl_req_i[37]}            545.0
+  {dbl_req_i[38]}            545.0
+  {dbl_req_i[39]}            540.0
+  {dbl_req_i[40]}            540.0
+  {dbl_req_i[41]}            540.0
+  {dbl_req_i[42]}           1230.0
   {dbl_rsp_o[0]}            1065.0
   {dbl_rsp_o[1]}            1065.0
   {dbl_rsp_o[2]}            1065.0
@@ -5103,194 +5143,194 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[62]}           1050.0
   {dbl_rsp_o[63]}           1050.0
   {dbl_rsp_o[64]}            540.0
-  dbl_rsp_valid_o            335.0
-  dbl_valid_i                275.0
-  {dom_cfg_i[0]}             185.0
-  {dom_cfg_i[1]}             195.0
-  {dom_cfg_i[2]}             205.0
-  {dom_cfg_i[3]}             215.0
-  {dom_cfg_i[4]}             220.0
-  {dom_cfg_i[5]}             230.0
-  {dom_cfg_i[6]}             230.0
-  {dom_cfg_i[7]}             215.0
-  {dom_cfg_i[8]}             220.0
-  {dom_cfg_i[9]}             225.0
-  {dom_cfg_i[10]}            220.0
-  {dom_cfg_i[11]}            225.0
-  {dom_cfg_i[12]}            225.0
+  dbl_rsp_valid_o            305.0
+  dbl_valid_i                295.0
+  {dom_cfg_i[0]}             200.0
+  {dom_cfg_i[1]}             210.0
+  {dom_cfg_i[2]}             235.0
+  {dom_cfg_i[3]}             235.0
+  {dom_cfg_i[4]}             245.0
+  {dom_cfg_i[5]}             255.0
+  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[7]}             240.0
+  {dom_cfg_i[8]}             245.0
+  {dom_cfg_i[9]}             245.0
+  {dom_cfg_i[10]}            250.0
+  {dom_cfg_i[11]}            260.0
+  {dom_cfg_i[12]}            260.0
   {dom_cfg_i[13]}            215.0
   {dom_cfg_i[14]}            225.0
   {dom_cfg_i[15]}            235.0
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            195.0
-  {dom_cfg_i[20]}            205.0
-  {dom_cfg_i[21]}            215.0
-  {dom_cfg_i[22]}            225.0
-  {dom_cfg_i[23]}            225.0
-  {dom_cfg_i[24]}            240.0
-  {dom_cfg_i[25]}            240.0
-  {dom_cfg_i[26]}            215.0
-  {dom_cfg_i[27]}            225.0
-  {dom_cfg_i[28]}            230.0
-  {dom_cfg_i[29]}            240.0
-  {dom_cfg_i[30]}            230.0
-  {dom_cfg_i[31]}            220.0
+  {dom_cfg_i[19]}            200.0
+  {dom_cfg_i[20]}            225.0
+  {dom_cfg_i[21]}            235.0
+  {dom_cfg_i[22]}            245.0
+  {dom_cfg_i[23]}            250.0
+  {dom_cfg_i[24]}            265.0
+  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[26]}            240.0
+  {dom_cfg_i[27]}            250.0
+  {dom_cfg_i[28]}            260.0
+  {dom_cfg_i[29]}            270.0
+  {dom_cfg_i[30]}            285.0
+  {dom_cfg_i[31]}            280.0
   {dom_cfg_i[32]}            220.0
   {dom_cfg_i[33]}            230.0
   {dom_cfg_i[34]}            240.0
-  {dom_cfg_i[35]}            260.0
+  {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            195.0
-  {dom_cfg_i[39]}            205.0
-  {dom_cfg_i[40]}            210.0
-  {dom_cfg_i[41]}            225.0
-  {dom_cfg_i[42]}            225.0
-  {dom_cfg_i[43]}            220.0
-  {dom_cfg_i[44]}            240.0
-  {dom_cfg_i[45]}            220.0
-  {dom_cfg_i[46]}            225.0
-  {dom_cfg_i[47]}            230.0
-  {dom_cfg_i[48]}            240.0
-  {dom_cfg_i[49]}            230.0
-  {dom_cfg_i[50]}            225.0
-  {dom_cfg_i[51]}            230.0
-  {dom_cfg_i[52]}            240.0
+  {dom_cfg_i[38]}            210.0
+  {dom_cfg_i[39]}            220.0
+  {dom_cfg_i[40]}            220.0
+  {dom_cfg_i[41]}            245.0
+  {dom_cfg_i[42]}            245.0
+  {dom_cfg_i[43]}            255.0
+  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[45]}            250.0
+  {dom_cfg_i[46]}            265.0
+  {dom_cfg_i[47]}            270.0
+  {dom_cfg_i[48]}            280.0
+  {dom_cfg_i[49]}            290.0
+  {dom_cfg_i[50]}            295.0
+  {dom_cfg_i[51]}            225.0
+  {dom_cfg_i[52]}            235.0
   {dom_cfg_i[53]}            250.0
   {dom_cfg_i[54]}            260.0
-  {dom_cfg_i[55]}            260.0
-  {dom_cfg_i[56]}            260.0
-  {dom_cfg_i[57]}            185.0
-  {dom_cfg_i[58]}            195.0
-  {dom_cfg_i[59]}            200.0
-  {dom_cfg_i[60]}            215.0
-  {dom_cfg_i[61]}            220.0
-  {dom_cfg_i[62]}            240.0
-  {dom_cfg_i[63]}            230.0
-  {dom_cfg_i[64]}            215.0
-  {dom_cfg_i[65]}            220.0
-  {dom_cfg_i[66]}            225.0
-  {dom_cfg_i[67]}            230.0
-  {dom_cfg_i[68]}            225.0
-  {dom_cfg_i[69]}            220.0
+  {dom_cfg_i[55]}            255.0
+  {dom_cfg_i[56]}            255.0
+  {dom_cfg_i[57]}            210.0
+  {dom_cfg_i[58]}            210.0
+  {dom_cfg_i[59]}            220.0
+  {dom_cfg_i[60]}            235.0
+  {dom_cfg_i[61]}            240.0
+  {dom_cfg_i[62]}            250.0
+  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[64]}            250.0
+  {dom_cfg_i[65]}            260.0
+  {dom_cfg_i[66]}            245.0
+  {dom_cfg_i[67]}            250.0
+  {dom_cfg_i[68]}            260.0
+  {dom_cfg_i[69]}            260.0
   {dom_cfg_i[70]}            215.0
   {dom_cfg_i[71]}            225.0
-  {dom_cfg_i[72]}            230.0
-  {dom_cfg_i[73]}            235.0
+  {dom_cfg_i[72]}            225.0
+  {dom_cfg_i[73]}            245.0
   {dom_cfg_i[74]}            230.0
   {dom_cfg_i[75]}            250.0
-  {dom_cfg_i[76]}            670.0
-  {dom_cfg_i[77]}            670.0
-  {dom_cfg_i[78]}            700.0
-  {dom_cfg_i[79]}            725.0
+  {dom_cfg_i[76]}            680.0
+  {dom_cfg_i[77]}            675.0
+  {dom_cfg_i[78]}            705.0
+  {dom_cfg_i[79]}            705.0
   {dom_cfg_i[80]}            675.0
-  {dom_cfg_i[81]}            670.0
-  {dom_cfg_i[82]}            465.0
+  {dom_cfg_i[81]}            675.0
+  {dom_cfg_i[82]}            710.0
   {dom_cfg_i[83]}            705.0
-  {dom_cfg_i[84]}            675.0
-  {dom_cfg_i[85]}            675.0
-  {dom_cfg_i[86]}            705.0
+  {dom_cfg_i[84]}            680.0
+  {dom_cfg_i[85]}            680.0
+  {dom_cfg_i[86]}            730.0
   {dom_cfg_i[87]}            705.0
-  {dom_cfg_i[88]}            490.0
-  {dom_cfg_i[89]}            675.0
-  {dom_cfg_i[90]}            705.0
+  {dom_cfg_i[88]}            680.0
+  {dom_cfg_i[89]}            680.0
+  {dom_cfg_i[90]}            710.0
   {dom_cfg_i[91]}            710.0
-  {dom_cfg_i[92]}            680.0
-  {dom_cfg_i[93]}            675.0
-  {dom_cfg_i[94]}            670.0
-  {dom_cfg_i[95]}            700.0
-  {dom_cfg_i[96]}            475.0
-  {dom_cfg_i[97]}            650.0
-  {dom_cfg_i[98]}            675.0
-  {dom_cfg_i[99]}            670.0
-  {dom_cfg_i[100]}           680.0
-  {dom_cfg_i[101]}           680.0
-  {dom_cfg_i[102]}           710.0
-  {dom_cfg_i[103]}           710.0
+  {dom_cfg_i[92]}            700.0
+  {dom_cfg_i[93]}            700.0
+  {dom_cfg_i[94]}            710.0
+  {dom_cfg_i[95]}            705.0
+  {dom_cfg_i[96]}            680.0
+  {dom_cfg_i[97]}            680.0
+  {dom_cfg_i[98]}            730.0
+  {dom_cfg_i[99]}            705.0
+  {dom_cfg_i[100]}           705.0
+  {dom_cfg_i[101]}           700.0
+  {dom_cfg_i[102]}           735.0
+  {dom_cfg_i[103]}           715.0
   {dom_cfg_i[104]}           680.0
   {dom_cfg_i[105]}           680.0
-  {dom_cfg_i[106]}           705.0
-  {dom_cfg_i[107]}           705.0
-  {dom_cfg_i[108]}           220.0
+  {dom_cfg_i[106]}           710.0
+  {dom_cfg_i[107]}           730.0
+  {dom_cfg_i[108]}           215.0
   {dom_cfg_i[109]}           215.0
   {dom_cfg_i[110]}           225.0
-  {dom_cfg_i[111]}           230.0
-  {dom_cfg_i[112]}           220.0
+  {dom_cfg_i[111]}           215.0
+  {dom_cfg_i[112]}           215.0
   {dom_cfg_i[113]}           215.0
-  {dom_cfg_i[114]}           230.0
+  {dom_cfg_i[114]}           220.0
   {dom_cfg_i[115]}           220.0
-  {dom_cfg_i[116]}           215.0
-  {dom_cfg_i[117]}           220.0
-  {dom_cfg_i[118]}           225.0
-  {dom_cfg_i[119]}           220.0
-  {dom_cfg_i[120]}           225.0
-  {dom_cfg_i[121]}           215.0
-  {dom_cfg_i[122]}           235.0
-  {dom_cfg_i[123]}           220.0
-  {dom_cfg_i[124]}           230.0
-  {dom_cfg_i[125]}           225.0
+  {dom_cfg_i[116]}           205.0
+  {dom_cfg_i[117]}           200.0
+  {dom_cfg_i[118]}           220.0
+  {dom_cfg_i[119]}           205.0
+  {dom_cfg_i[120]}           205.0
+  {dom_cfg_i[121]}           210.0
+  {dom_cfg_i[122]}           210.0
+  {dom_cfg_i[123]}           205.0
+  {dom_cfg_i[124]}           225.0
+  {dom_cfg_i[125]}           235.0
   {dom_cfg_i[126]}           220.0
   {dom_cfg_i[127]}           215.0
-  {dom_cfg_i[128]}           215.0
-  {dom_cfg_i[129]}           210.0
-  {dom_cfg_i[130]}           210.0
-  {dom_cfg_i[131]}           205.0
-  {dom_cfg_i[132]}           205.0
+  {dom_cfg_i[128]}           230.0
+  {dom_cfg_i[129]}           225.0
+  {dom_cfg_i[130]}           220.0
+  {dom_cfg_i[131]}           215.0
+  {dom_cfg_i[132]}           220.0
   {dom_cfg_i[133]}           200.0
   {dom_cfg_i[134]}           210.0
   {dom_cfg_i[135]}           205.0
   {dom_cfg_i[136]}           205.0
   {dom_cfg_i[137]}           200.0
   {dom_cfg_i[138]}           210.0
-  {dom_cfg_i[139]}           200.0
-  {dom_cfg_i[140]}           215.0
-  {dom_cfg_i[141]}           210.0
-  {dom_cfg_i[142]}           220.0
+  {dom_cfg_i[139]}           205.0
+  {dom_cfg_i[140]}           220.0
+  {dom_cfg_i[141]}           215.0
+  {dom_cfg_i[142]}           225.0
   {dom_cfg_i[143]}           215.0
-  {dom_cfg_i[144]}           215.0
-  {dom_cfg_i[145]}           210.0
-  {dom_cfg_i[146]}           220.0
-  {dom_cfg_i[147]}           215.0
+  {dom_cfg_i[144]}           230.0
+  {dom_cfg_i[145]}           215.0
+  {dom_cfg_i[146]}           225.0
+  {dom_cfg_i[147]}           220.0
   {dom_cfg_i[148]}           215.0
   {dom_cfg_i[149]}           215.0
-  {dom_cfg_i[150]}           225.0
-  {dom_cfg_i[151]}           215.0
+  {dom_cfg_i[150]}           230.0
+  {dom_cfg_i[151]}           220.0
   {dom_cfg_i[152]}           215.0
   {dom_cfg_i[153]}           210.0
   {dom_cfg_i[154]}           220.0
   {dom_cfg_i[155]}           215.0
-  {dom_cfg_i[156]}           210.0
-  {dom_cfg_i[157]}           225.0
+  {dom_cfg_i[156]}           225.0
+  {dom_cfg_i[157]}           220.0
   {dom_cfg_i[158]}           225.0
-  {dom_cfg_i[159]}           195.0
-  {dom_cfg_i[160]}           210.0
-  {dom_cfg_i[161]}           200.0
-  {dom_cfg_i[162]}           210.0
-  {dom_cfg_i[163]}           205.0
-  {dom_cfg_i[164]}           220.0
-  {dom_cfg_i[165]}           210.0
-  {dom_cfg_i[166]}           220.0
-  {dom_cfg_i[167]}           215.0
+  {dom_cfg_i[159]}           215.0
+  {dom_cfg_i[160]}           230.0
+  {dom_cfg_i[161]}           225.0
+  {dom_cfg_i[162]}           220.0
+  {dom_cfg_i[163]}           215.0
+  {dom_cfg_i[164]}           230.0
+  {dom_cfg_i[165]}           215.0
+  {dom_cfg_i[166]}           235.0
+  {dom_cfg_i[167]}           220.0
   {dom_cfg_i[168]}           220.0
   {dom_cfg_i[169]}           215.0
   {dom_cfg_i[170]}           225.0
   {dom_cfg_i[171]}           220.0
-  {dom_err_domain_o[0]}      360.0
-  {dom_err_domain_o[1]}      375.0
-  dom_err_valid_o            375.0
+  {dom_err_domain_o[0]}      355.0
+  {dom_err_domain_o[1]}      330.0
+  dom_err_valid_o            345.0
   {err_o[0]}                   0.0
   {err_o[1]}                   0.0
   {err_o[2]}                   0.0
-  {err_o[3]}                 195.0
-  {err_o[4]}                 195.0
-  {err_o[5]}                 200.0
-  {err_o[6]}                 200.0
-  {err_o[7]}                 210.0
-  {err_o[8]}                 210.0
-  {err_o[9]}                 210.0
-  {err_o[10]}                210.0
+  {err_o[3]}                 900.0
+  {err_o[4]}                 900.0
+  {err_o[5]}                 900.0
+  {err_o[6]}                 900.0
+  {err_o[7]}                 895.0
+  {err_o[8]}                 895.0
+  {err_o[9]}                 895.0
+  {err_o[10]}                895.0
   {err_o[11]}                765.0
   {err_o[12]}                765.0
   {err_o[13]}                765.0
@@ -5336,61 +5376,77 @@ dict set asu_budgets asu_sobj {
   {err_o[53]}                765.0
   {err_o[54]}                760.0
   {err_o[55]}               1285.0
-  err_valid_o                255.0
-  idle_o                     965.0
-  init_busy_o                375.0
-  {link_event_o[0]}          215.0
-  {link_event_o[1]}          260.0
-  {link_event_o[2]}          260.0
-  {link_event_o[3]}          250.0
-  {link_event_o[4]}          255.0
+  err_valid_o                260.0
+  idle_o                    1030.0
+  init_busy_o                380.0
+  inject_arm_i              1180.0
+  inject_done_o             1200.0
+  {inject_i[0]}             1090.0
+  {inject_i[1]}              860.0
+  {inject_i[2]}              950.0
+  {inject_i[3]}              870.0
+  {inject_i[4]}             1050.0
+  {inject_i[5]}             1050.0
+  {inject_i[6]}              950.0
+  {inject_i[7]}             1015.0
+  {inject_i[8]}             1010.0
+  {inject_i[9]}              855.0
+  {inject_i[10]}             945.0
+  {inject_i[11]}            1010.0
+  {inject_i[12]}            1050.0
+  {inject_i[13]}            1055.0
+  {inject_i[14]}             945.0
+  {inject_i[15]}            1070.0
+  {link_event_o[0]}          205.0
+  {link_event_o[1]}          280.0
+  {link_event_o[2]}          275.0
+  {link_event_o[3]}          265.0
+  {link_event_o[4]}          290.0
   {link_event_o[5]}          220.0
-  link_event_valid_o         210.0
+  link_event_valid_o         225.0
   {link_op_i[0]}             345.0
-  {link_op_i[1]}             195.0
-  {link_op_i[2]}             190.0
-  {link_op_i[3]}             195.0
+  {link_op_i[1]}             180.0
+  {link_op_i[2]}             185.0
+  {link_op_i[3]}             185.0
   {link_op_i[4]}             190.0
-  {link_op_i[5]}             185.0
-  link_ready_o              1040.0
-  link_valid_i               265.0
-  parity_inject_done_o      1070.0
-  parity_inject_i           1200.0
-  {pool_use_o[0]}            485.0
-  {pool_use_o[1]}            445.0
-  {pool_use_o[2]}            480.0
-  {pool_use_o[3]}            465.0
-  {pool_use_o[4]}            440.0
+  {link_op_i[5]}             175.0
+  link_ready_o              1150.0
+  link_valid_i               475.0
+  {pool_use_o[0]}            455.0
+  {pool_use_o[1]}            490.0
+  {pool_use_o[2]}            430.0
+  {pool_use_o[3]}            525.0
+  {pool_use_o[4]}            455.0
   {pool_use_o[5]}            450.0
-  {pool_use_o[6]}            425.0
-  {pool_use_o[7]}            405.0
-  {pool_use_o[8]}            450.0
-  {pool_use_o[9]}            485.0
+  {pool_use_o[6]}            385.0
+  {pool_use_o[7]}            415.0
+  {pool_use_o[8]}            540.0
+  {pool_use_o[9]}            460.0
   {pool_use_o[10]}           465.0
-  {pool_use_o[11]}           425.0
-  {pool_use_o[12]}           450.0
-  {pool_use_o[13]}           375.0
-  {pool_use_o[14]}           440.0
-  {pool_use_o[15]}           450.0
-  {pool_use_o[16]}           485.0
-  {pool_use_o[17]}           445.0
-  {pool_use_o[18]}           430.0
+  {pool_use_o[11]}           485.0
+  {pool_use_o[12]}           470.0
+  {pool_use_o[13]}           385.0
+  {pool_use_o[14]}           460.0
+  {pool_use_o[15]}           540.0
+  {pool_use_o[16]}           450.0
+  {pool_use_o[17]}           470.0
+  {pool_use_o[18]}           480.0
   {pool_use_o[19]}           460.0
-  {pool_use_o[20]}           430.0
-  {pool_use_o[21]}           410.0
-  {pool_use_o[22]}           460.0
-  {pool_use_o[23]}           485.0
-  {pool_use_o[24]}           450.0
-  {pool_use_o[25]}           410.0
-  {pool_use_o[26]}           450.0
-  {pool_use_o[27]}           435.0
-  {rsp_o[0]}                1440.0
-  {rsp_o[1]}                1440.0
-  {rsp_o[2]}                1440.0
-  {rsp_o[3]}                1440.0
-  {rsp_o[4]}                1440.0
-  {rsp_o[5]}                1440.0
-  {rsp_o[6]}                1440.0
+  {pool_use_o[20]}           385.0
+  {pool_use_o[21]}           425.0
+  {pool_use_o[22]}           545.0
+  {pool_use_o[23]}           435.0
+  {pool_use_o[24]}           475.0
+  {pool_use_o[25]}           490.0
+  {pool_use_o[26]}           470.0
+  {pool_use_o[27]}           390.0
+  {rsp_o[0]}                1445.0
+  {rsp_o[1]}                1445.0
+  {rsp_o[2]}                1445.0
+  {rsp_o[3]}                1445.0
+  {rsp_o[4]}                1445.0
+  {rsp_o[5]}                1445.0
+  {rsp_o[6]}                1445.0
   {rsp_o[7]}                1440.0
   {rsp_o[8]}                1440.0
   {rsp_o[9]}                1440.0
@@ -5431,11 +5487,11 @@ dict set asu_budgets asu_sobj {
   {rsp_o[44]}               1440.0
   {rsp_o[45]}               1440.0
   {rsp_o[46]}               1440.0
-  {rsp_o[47]}               1500.0
-  {rsp_o[48]}               1500.0
-  {rsp_o[49]}               1500.0
-  {rsp_o[50]}               1500.0
-  {rsp_o[51]}               1500.0
+  {rsp_o[47]}               1490.0
+  {rsp_o[48]}               1490.0
+  {rsp_o[49]}               1490.0
+  {rsp_o[50]}               1490.0
+  {rsp_o[51]}               1490.0
   {rsp_o[52]}                  0.0
   {rsp_o[53]}                  0.0
   {rsp_o[54]}                  0.0
@@ -5446,38 +5502,38 @@ dict set asu_budgets asu_sobj {
   {rsp_o[59]}                  0.0
   {rsp_o[60]}                  0.0
   {rsp_o[61]}                  0.0
-  {rsp_o[62]}               1500.0
-  {rsp_o[63]}               1500.0
-  {rsp_o[64]}               1500.0
-  {rsp_o[65]}               1500.0
-  {rsp_o[66]}               1500.0
-  {rsp_o[67]}               1500.0
-  {rsp_o[68]}               1500.0
-  {rsp_o[69]}               1500.0
-  {rsp_o[70]}               1500.0
-  {rsp_o[71]}               1500.0
-  {rsp_o[72]}               1500.0
-  {rsp_o[73]}               1500.0
-  {rsp_o[74]}               1500.0
-  {rsp_o[75]}               1500.0
-  {rsp_o[76]}               1500.0
-  {rsp_o[77]}               1440.0
-  rsp_ready_i                370.0
-  rsp_valid_o                305.0
+  {rsp_o[62]}               1490.0
+  {rsp_o[63]}               1490.0
+  {rsp_o[64]}               1490.0
+  {rsp_o[65]}               1490.0
+  {rsp_o[66]}               1490.0
+  {rsp_o[67]}               1505.0
+  {rsp_o[68]}               1505.0
+  {rsp_o[69]}               1505.0
+  {rsp_o[70]}               1505.0
+  {rsp_o[71]}               1505.0
+  {rsp_o[72]}               1505.0
+  {rsp_o[73]}               1505.0
+  {rsp_o[74]}               1505.0
+  {rsp_o[75]}               1505.0
+  {rsp_o[76]}               1505.0
+  {rsp_o[77]}               1445.0
+  rsp_ready_i                360.0
+  rsp_valid_o                310.0
   rst_ni                     187.6
-  {thresh_domain_o[0]}       260.0
-  {thresh_domain_o[1]}       245.0
-  {thresh_obj_o[0]}          275.0
-  {thresh_obj_o[1]}          265.0
-  {thresh_obj_o[2]}          265.0
-  {thresh_obj_o[3]}          265.0
-  {thresh_obj_o[4]}          260.0
-  {thresh_obj_o[5]}          275.0
-  {thresh_obj_o[6]}          265.0
-  {thresh_obj_o[7]}          260.0
-  thresh_valid_o             195.0
+  {thresh_domain_o[0]}       305.0
+  {thresh_domain_o[1]}       290.0
+  {thresh_obj_o[0]}          295.0
+  {thresh_obj_o[1]}          290.0
+  {thresh_obj_o[2]}          315.0
+  {thresh_obj_o[3]}          295.0
+  {thresh_obj_o[4]}          295.0
+  {thresh_obj_o[5]}          310.0
+  {thresh_obj_o[6]}          305.0
+  {thresh_obj_o[7]}          305.0
+  thresh_valid_o             210.0
   {wake_o[0]}               1110.0
-  {wake_o[1]}               1110.0
+  {wake_o[1]}               1020.0
   {wake_o[2]}               1110.0
   {wake_o[3]}               1110.0
   {wake_o[4]}               1110.0
@@ -5490,7 +5546,7 @@ dict set asu_budgets asu_sobj {
   {wake_o[11]}                 0.0
   {wake_o[12]}                 0.0
   {wake_o[13]}              1110.0
-  {wake_o[14]}              1045.0
+  {wake_o[14]}              1110.0
   {wake_o[15]}                 0.0
   {wake_o[16]}                 0.0
   {wake_o[17]}                 0.0
@@ -5780,29 +5836,29 @@ dict set asu_budgets asu_dma {
   {axi_w_i[70]}              938.0
   {axi_w_i[71]}              938.0
   {axi_w_i[72]}              938.0
-  axi_w_ready_o             1440.0
+  axi_w_ready_o             1385.0
   axi_w_valid_i              380.0
-  {cfg_i[0]}                 900.0
-  {cfg_i[1]}                 938.0
-  {cfg_i[2]}                 895.0
-  {cfg_i[3]}                 485.0
-  {cfg_i[4]}                 900.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 938.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                938.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                938.0
-  {cfg_i[13]}                955.0
-  {cfg_i[14]}                960.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                245.0
+  {cfg_i[0]}                 990.0
+  {cfg_i[1]}                1015.0
+  {cfg_i[2]}                 880.0
+  {cfg_i[3]}                 995.0
+  {cfg_i[4]}                 795.0
+  {cfg_i[5]}                1045.0
+  {cfg_i[6]}                 975.0
+  {cfg_i[7]}                 815.0
+  {cfg_i[8]}                1190.0
+  {cfg_i[9]}                1190.0
+  {cfg_i[10]}               1210.0
+  {cfg_i[11]}               1190.0
+  {cfg_i[12]}                990.0
+  {cfg_i[13]}                910.0
+  {cfg_i[14]}                995.0
+  {cfg_i[15]}               1050.0
+  {cfg_i[16]}                240.0
   {cfg_i[17]}                270.0
-  {cfg_i[18]}                270.0
-  {cfg_i[19]}                245.0
-  {cfg_i[20]}                280.0
+  {cfg_i[18]}                250.0
+  {cfg_i[19]}                240.0
+  {cfg_i[20]}                285.0
   {cfg_i[21]}                265.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
@@ -5815,71 +5871,71 @@ dict set asu_budgets asu_dma {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                245.0
-  {cfg_i[34]}                255.0
-  {cfg_i[35]}                255.0
-  {cfg_i[36]}                265.0
-  {cfg_i[37]}                255.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                260.0
+  {cfg_i[33]}                225.0
+  {cfg_i[34]}                240.0
+  {cfg_i[35]}                225.0
+  {cfg_i[36]}                250.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                240.0
+  {cfg_i[39]}                240.0
+  {cfg_i[40]}                250.0
   {cfg_i[41]}                250.0
-  {cfg_i[42]}                255.0
-  {cfg_i[43]}                265.0
-  {cfg_i[44]}                260.0
-  {cfg_i[45]}                255.0
-  {cfg_i[46]}                255.0
-  {cfg_i[47]}                260.0
-  {cfg_i[48]}                255.0
-  {cfg_i[49]}                260.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                255.0
-  {cfg_i[52]}                270.0
-  {cfg_i[53]}                255.0
-  {cfg_i[54]}                275.0
-  {cfg_i[55]}                255.0
-  {cfg_i[56]}                270.0
-  {cfg_i[57]}                255.0
-  {cfg_i[58]}                265.0
-  {cfg_i[59]}                265.0
-  {cfg_i[60]}                265.0
-  {cfg_i[61]}                255.0
+  {cfg_i[42]}                225.0
+  {cfg_i[43]}                255.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                240.0
+  {cfg_i[47]}                230.0
+  {cfg_i[48]}                240.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                240.0
+  {cfg_i[53]}                225.0
+  {cfg_i[54]}                255.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                220.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                240.0
+  {cfg_i[59]}                250.0
+  {cfg_i[60]}                240.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                215.0
-  {cfg_i[69]}                220.0
-  {cfg_i[70]}                210.0
+  {cfg_i[68]}                205.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
   {cfg_i[71]}                215.0
-  {cfg_i[72]}                205.0
+  {cfg_i[72]}                200.0
   {cfg_i[73]}                210.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                220.0
+  {cfg_i[75]}                200.0
+  {cfg_i[76]}                200.0
+  {cfg_i[77]}                215.0
   {cfg_i[78]}                210.0
   {cfg_i[79]}                210.0
-  {cfg_i[80]}                210.0
-  {cfg_i[81]}                195.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                205.0
   {cfg_i[82]}                220.0
-  {cfg_i[83]}                195.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
-  {cfg_i[86]}                220.0
-  {cfg_i[87]}                205.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                220.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                210.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                210.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                200.0
+  {cfg_i[89]}                215.0
   {cfg_i[90]}                220.0
-  {cfg_i[91]}                210.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                210.0
-  {cfg_i[94]}                240.0
-  {cfg_i[95]}                215.0
-  {cfg_i[96]}                245.0
-  {cfg_i[97]}                215.0
+  {cfg_i[91]}                205.0
+  {cfg_i[92]}                220.0
+  {cfg_i[93]}                200.0
+  {cfg_i[94]}                230.0
+  {cfg_i[95]}                225.0
+  {cfg_i[96]}                235.0
+  {cfg_i[97]}                220.0
   {cfg_i[98]}                220.0
   {cfg_i[99]}                235.0
   {cfg_i[100]}               235.0
@@ -5891,83 +5947,83 @@ dict set asu_budgets asu_dma {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               230.0
-  {cfg_i[109]}               220.0
+  {cfg_i[109]}               240.0
   {cfg_i[110]}               210.0
   {cfg_i[111]}               215.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               230.0
-  {cfg_i[114]}               205.0
+  {cfg_i[112]}               220.0
+  {cfg_i[113]}               215.0
+  {cfg_i[114]}               220.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               215.0
-  {cfg_i[118]}               230.0
-  {cfg_i[119]}               210.0
+  {cfg_i[116]}               220.0
+  {cfg_i[117]}               230.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               235.0
   {cfg_i[120]}               220.0
-  {cfg_i[121]}               215.0
+  {cfg_i[121]}               220.0
   {cfg_i[122]}               220.0
   {cfg_i[123]}               220.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               205.0
-  {cfg_i[126]}               205.0
-  {cfg_i[127]}               205.0
+  {cfg_i[124]}               230.0
+  {cfg_i[125]}               220.0
+  {cfg_i[126]}               230.0
+  {cfg_i[127]}               220.0
   {cfg_i[128]}               205.0
-  {cfg_i[129]}               215.0
-  {cfg_i[130]}               220.0
-  {cfg_i[131]}               205.0
+  {cfg_i[129]}               230.0
+  {cfg_i[130]}               230.0
+  {cfg_i[131]}               220.0
   {cfg_i[132]}               220.0
-  {cfg_i[133]}               205.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               230.0
   {cfg_i[135]}               220.0
-  {cfg_i[136]}               230.0
-  {cfg_i[137]}               220.0
-  {cfg_i[138]}               220.0
+  {cfg_i[136]}               220.0
+  {cfg_i[137]}               215.0
+  {cfg_i[138]}               230.0
   {cfg_i[139]}               235.0
   {cfg_i[140]}               230.0
   {cfg_i[141]}               220.0
-  dbl_ready_i               1235.0
-  {dbl_req_o[0]}            1270.0
-  {dbl_req_o[1]}            1270.0
-  {dbl_req_o[2]}            1375.0
-  {dbl_req_o[3]}            1280.0
-  {dbl_req_o[4]}            1280.0
-  {dbl_req_o[5]}            1280.0
-  {dbl_req_o[6]}            1280.0
-  {dbl_req_o[7]}            1280.0
-  {dbl_req_o[8]}            1180.0
-  {dbl_req_o[9]}            1180.0
-  {dbl_req_o[10]}           1280.0
-  {dbl_req_o[11]}           1180.0
-  {dbl_req_o[12]}           1280.0
-  {dbl_req_o[13]}           1280.0
-  {dbl_req_o[14]}           1280.0
-  {dbl_req_o[15]}           1280.0
-  {dbl_req_o[16]}           1280.0
-  {dbl_req_o[17]}           1280.0
-  {dbl_req_o[18]}           1280.0
-  {dbl_req_o[19]}           1280.0
-  {dbl_req_o[20]}           1280.0
-  {dbl_req_o[21]}           1280.0
-  {dbl_req_o[22]}           1280.0
-  {dbl_req_o[23]}           1280.0
-  {dbl_req_o[24]}           1280.0
-  {dbl_req_o[25]}           1280.0
-  {dbl_req_o[26]}           1280.0
-  {dbl_req_o[27]}           1280.0
-  {dbl_req_o[28]}           1280.0
-  {dbl_req_o[29]}           1280.0
-  {dbl_req_o[30]}           1280.0
-  {dbl_req_o[31]}           1280.0
-  {dbl_req_o[32]}           1280.0
-  {dbl_req_o[33]}           1270.0
-  {dbl_req_o[34]}            565.0
-  {dbl_req_o[35]}            560.0
-  {dbl_req_o[36]}            560.0
-  {dbl_req_o[37]}            560.0
-  {dbl_req_o[38]}            560.0
-  {dbl_req_o[39]}            560.0
-  {dbl_req_o[40]}            560.0
-  {dbl_req_o[41]}            565.0
-  {dbl_req_o[42]}           1180.0
+  dbl_ready_i               1340.0
+  {dbl_req_o[0]}            1205.0
+  {dbl_req_o[1]}            1205.0
+  {dbl_req_o[2]}            1065.0
+  {dbl_req_o[3]}            1205.0
+  {dbl_req_o[4]}            1205.0
+  {dbl_req_o[5]}            1205.0
+  {dbl_req_o[6]}            1205.0
+  {dbl_req_o[7]}            1205.0
+  {dbl_req_o[8]}            1100.0
+  {dbl_req_o[9]}            1100.0
+  {dbl_req_o[10]}           1205.0
+  {dbl_req_o[11]}           1100.0
+  {dbl_req_o[12]}           1205.0
+  {dbl_req_o[13]}           1205.0
+  {dbl_req_o[14]}           1205.0
+  {dbl_req_o[15]}           1205.0
+  {dbl_req_o[16]}           1205.0
+  {dbl_req_o[17]}           1205.0
+  {dbl_req_o[18]}           1205.0
+  {dbl_req_o[19]}           1205.0
+  {dbl_req_o[20]}           1205.0
+  {dbl_req_o[21]}           1205.0
+  {dbl_req_o[22]}           1205.0
+  {dbl_req_o[23]}           1205.0
+  {dbl_req_o[24]}           1205.0
+  {dbl_req_o[25]}           1205.0
+  {dbl_req_o[26]}           1205.0
+  {dbl_req_o[27]}           1205.0
+  {dbl_req_o[28]}           1205.0
+  {dbl_req_o[29]}           1205.0
+  {dbl_req_o[30]}           1205.0
+  {dbl_req_o[31]}           1205.0
+  {dbl_req_o[32]}           1205.0
+  {dbl_req_o[33]}           1205.0
+  {dbl_req_o[34]}            545.0
+  {dbl_req_o[35]}            545.0
+  {dbl_req_o[36]}            540.0
+  {dbl_req_o[37]}            545.0
+  {dbl_req_o[38]}            545.0
+  {dbl_req_o[39]}            540.0
+  {dbl_req_o[40]}            540.0
+  {dbl_req_o[41]}            540.0
+  {dbl_req_o[42]}           1230.0
   {dbl_rsp_i[0]}            1065.0
   {dbl_rsp_i[1]}            1065.0
   {dbl_rsp_i[2]}            1065.0
@@ -6033,181 +6089,181 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[62]}           1050.0
   {dbl_rsp_i[63]}           1050.0
   {dbl_rsp_i[64]}            540.0
-  dbl_rsp_valid_i            335.0
-  dbl_valid_o                275.0
-  {dom_cfg_i[0]}             185.0
-  {dom_cfg_i[1]}             195.0
-  {dom_cfg_i[2]}             205.0
-  {dom_cfg_i[3]}             215.0
-  {dom_cfg_i[4]}             220.0
-  {dom_cfg_i[5]}             230.0
-  {dom_cfg_i[6]}             230.0
-  {dom_cfg_i[7]}             215.0
-  {dom_cfg_i[8]}             220.0
-  {dom_cfg_i[9]}             225.0
-  {dom_cfg_i[10]}            220.0
-  {dom_cfg_i[11]}            225.0
-  {dom_cfg_i[12]}            225.0
+  dbl_rsp_valid_i            305.0
+  dbl_valid_o                295.0
+  {dom_cfg_i[0]}             200.0
+  {dom_cfg_i[1]}             210.0
+  {dom_cfg_i[2]}             235.0
+  {dom_cfg_i[3]}             235.0
+  {dom_cfg_i[4]}             245.0
+  {dom_cfg_i[5]}             255.0
+  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[7]}             240.0
+  {dom_cfg_i[8]}             245.0
+  {dom_cfg_i[9]}             245.0
+  {dom_cfg_i[10]}            250.0
+  {dom_cfg_i[11]}            260.0
+  {dom_cfg_i[12]}            260.0
   {dom_cfg_i[13]}            215.0
   {dom_cfg_i[14]}            225.0
   {dom_cfg_i[15]}            235.0
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            195.0
-  {dom_cfg_i[20]}            205.0
-  {dom_cfg_i[21]}            215.0
-  {dom_cfg_i[22]}            225.0
-  {dom_cfg_i[23]}            225.0
-  {dom_cfg_i[24]}            240.0
-  {dom_cfg_i[25]}            240.0
-  {dom_cfg_i[26]}            215.0
-  {dom_cfg_i[27]}            225.0
-  {dom_cfg_i[28]}            230.0
-  {dom_cfg_i[29]}            240.0
-  {dom_cfg_i[30]}            230.0
-  {dom_cfg_i[31]}            220.0
+  {dom_cfg_i[19]}            200.0
+  {dom_cfg_i[20]}            225.0
+  {dom_cfg_i[21]}            235.0
+  {dom_cfg_i[22]}            245.0
+  {dom_cfg_i[23]}            250.0
+  {dom_cfg_i[24]}            265.0
+  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[26]}            240.0
+  {dom_cfg_i[27]}            250.0
+  {dom_cfg_i[28]}            260.0
+  {dom_cfg_i[29]}            270.0
+  {dom_cfg_i[30]}            285.0
+  {dom_cfg_i[31]}            280.0
   {dom_cfg_i[32]}            220.0
   {dom_cfg_i[33]}            230.0
   {dom_cfg_i[34]}            240.0
-  {dom_cfg_i[35]}            260.0
+  {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            195.0
-  {dom_cfg_i[39]}            205.0
-  {dom_cfg_i[40]}            210.0
-  {dom_cfg_i[41]}            225.0
-  {dom_cfg_i[42]}            225.0
-  {dom_cfg_i[43]}            220.0
-  {dom_cfg_i[44]}            240.0
-  {dom_cfg_i[45]}            220.0
-  {dom_cfg_i[46]}            225.0
-  {dom_cfg_i[47]}            230.0
-  {dom_cfg_i[48]}            240.0
-  {dom_cfg_i[49]}            230.0
-  {dom_cfg_i[50]}            225.0
-  {dom_cfg_i[51]}            230.0
-  {dom_cfg_i[52]}            240.0
+  {dom_cfg_i[38]}            210.0
+  {dom_cfg_i[39]}            220.0
+  {dom_cfg_i[40]}            220.0
+  {dom_cfg_i[41]}            245.0
+  {dom_cfg_i[42]}            245.0
+  {dom_cfg_i[43]}            255.0
+  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[45]}            250.0
+  {dom_cfg_i[46]}            265.0
+  {dom_cfg_i[47]}            270.0
+  {dom_cfg_i[48]}            280.0
+  {dom_cfg_i[49]}            290.0
+  {dom_cfg_i[50]}            295.0
+  {dom_cfg_i[51]}            225.0
+  {dom_cfg_i[52]}            235.0
   {dom_cfg_i[53]}            250.0
   {dom_cfg_i[54]}            260.0
-  {dom_cfg_i[55]}            260.0
-  {dom_cfg_i[56]}            260.0
-  {dom_cfg_i[57]}            185.0
-  {dom_cfg_i[58]}            195.0
-  {dom_cfg_i[59]}            200.0
-  {dom_cfg_i[60]}            215.0
-  {dom_cfg_i[61]}            220.0
-  {dom_cfg_i[62]}            240.0
-  {dom_cfg_i[63]}            230.0
-  {dom_cfg_i[64]}            215.0
-  {dom_cfg_i[65]}            220.0
-  {dom_cfg_i[66]}            225.0
-  {dom_cfg_i[67]}            230.0
-  {dom_cfg_i[68]}            225.0
-  {dom_cfg_i[69]}            220.0
+  {dom_cfg_i[55]}            255.0
+  {dom_cfg_i[56]}            255.0
+  {dom_cfg_i[57]}            210.0
+  {dom_cfg_i[58]}            210.0
+  {dom_cfg_i[59]}            220.0
+  {dom_cfg_i[60]}            235.0
+  {dom_cfg_i[61]}            240.0
+  {dom_cfg_i[62]}            250.0
+  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[64]}            250.0
+  {dom_cfg_i[65]}            260.0
+  {dom_cfg_i[66]}            245.0
+  {dom_cfg_i[67]}            250.0
+  {dom_cfg_i[68]}            260.0
+  {dom_cfg_i[69]}            260.0
   {dom_cfg_i[70]}            215.0
   {dom_cfg_i[71]}            225.0
-  {dom_cfg_i[72]}            230.0
-  {dom_cfg_i[73]}            235.0
+  {dom_cfg_i[72]}            225.0
+  {dom_cfg_i[73]}            245.0
   {dom_cfg_i[74]}            230.0
   {dom_cfg_i[75]}            250.0
-  {dom_cfg_i[76]}            670.0
-  {dom_cfg_i[77]}            670.0
-  {dom_cfg_i[78]}            700.0
-  {dom_cfg_i[79]}            725.0
+  {dom_cfg_i[76]}            680.0
+  {dom_cfg_i[77]}            675.0
+  {dom_cfg_i[78]}            705.0
+  {dom_cfg_i[79]}            705.0
   {dom_cfg_i[80]}            675.0
-  {dom_cfg_i[81]}            670.0
-  {dom_cfg_i[82]}            465.0
+  {dom_cfg_i[81]}            675.0
+  {dom_cfg_i[82]}            710.0
   {dom_cfg_i[83]}            705.0
-  {dom_cfg_i[84]}            675.0
-  {dom_cfg_i[85]}            675.0
-  {dom_cfg_i[86]}            705.0
+  {dom_cfg_i[84]}            680.0
+  {dom_cfg_i[85]}            680.0
+  {dom_cfg_i[86]}            730.0
   {dom_cfg_i[87]}            705.0
-  {dom_cfg_i[88]}            490.0
-  {dom_cfg_i[89]}            675.0
-  {dom_cfg_i[90]}            705.0
+  {dom_cfg_i[88]}            680.0
+  {dom_cfg_i[89]}            680.0
+  {dom_cfg_i[90]}            710.0
   {dom_cfg_i[91]}            710.0
-  {dom_cfg_i[92]}            680.0
-  {dom_cfg_i[93]}            675.0
-  {dom_cfg_i[94]}            670.0
-  {dom_cfg_i[95]}            700.0
-  {dom_cfg_i[96]}            475.0
-  {dom_cfg_i[97]}            650.0
-  {dom_cfg_i[98]}            675.0
-  {dom_cfg_i[99]}            670.0
-  {dom_cfg_i[100]}           680.0
-  {dom_cfg_i[101]}           680.0
-  {dom_cfg_i[102]}           710.0
-  {dom_cfg_i[103]}           710.0
+  {dom_cfg_i[92]}            700.0
+  {dom_cfg_i[93]}            700.0
+  {dom_cfg_i[94]}            710.0
+  {dom_cfg_i[95]}            705.0
+  {dom_cfg_i[96]}            680.0
+  {dom_cfg_i[97]}            680.0
+  {dom_cfg_i[98]}            730.0
+  {dom_cfg_i[99]}            705.0
+  {dom_cfg_i[100]}           705.0
+  {dom_cfg_i[101]}           700.0
+  {dom_cfg_i[102]}           735.0
+  {dom_cfg_i[103]}           715.0
   {dom_cfg_i[104]}           680.0
   {dom_cfg_i[105]}           680.0
-  {dom_cfg_i[106]}           705.0
-  {dom_cfg_i[107]}           705.0
-  {dom_cfg_i[108]}           220.0
+  {dom_cfg_i[106]}           710.0
+  {dom_cfg_i[107]}           730.0
+  {dom_cfg_i[108]}           215.0
   {dom_cfg_i[109]}           215.0
   {dom_cfg_i[110]}           225.0
-  {dom_cfg_i[111]}           230.0
-  {dom_cfg_i[112]}           220.0
+  {dom_cfg_i[111]}           215.0
+  {dom_cfg_i[112]}           215.0
   {dom_cfg_i[113]}           215.0
-  {dom_cfg_i[114]}           230.0
+  {dom_cfg_i[114]}           220.0
   {dom_cfg_i[115]}           220.0
-  {dom_cfg_i[116]}           215.0
-  {dom_cfg_i[117]}           220.0
-  {dom_cfg_i[118]}           225.0
-  {dom_cfg_i[119]}           220.0
-  {dom_cfg_i[120]}           225.0
-  {dom_cfg_i[121]}           215.0
-  {dom_cfg_i[122]}           235.0
-  {dom_cfg_i[123]}           220.0
-  {dom_cfg_i[124]}           230.0
-  {dom_cfg_i[125]}           225.0
+  {dom_cfg_i[116]}           205.0
+  {dom_cfg_i[117]}           200.0
+  {dom_cfg_i[118]}           220.0
+  {dom_cfg_i[119]}           205.0
+  {dom_cfg_i[120]}           205.0
+  {dom_cfg_i[121]}           210.0
+  {dom_cfg_i[122]}           210.0
+  {dom_cfg_i[123]}           205.0
+  {dom_cfg_i[124]}           225.0
+  {dom_cfg_i[125]}           235.0
   {dom_cfg_i[126]}           220.0
   {dom_cfg_i[127]}           215.0
-  {dom_cfg_i[128]}           215.0
-  {dom_cfg_i[129]}           210.0
-  {dom_cfg_i[130]}           210.0
-  {dom_cfg_i[131]}           205.0
-  {dom_cfg_i[132]}           205.0
+  {dom_cfg_i[128]}           230.0
+  {dom_cfg_i[129]}           225.0
+  {dom_cfg_i[130]}           220.0
+  {dom_cfg_i[131]}           215.0
+  {dom_cfg_i[132]}           220.0
   {dom_cfg_i[133]}           200.0
   {dom_cfg_i[134]}           210.0
   {dom_cfg_i[135]}           205.0
   {dom_cfg_i[136]}           205.0
   {dom_cfg_i[137]}           200.0
   {dom_cfg_i[138]}           210.0
-  {dom_cfg_i[139]}           200.0
-  {dom_cfg_i[140]}           215.0
-  {dom_cfg_i[141]}           210.0
-  {dom_cfg_i[142]}           220.0
+  {dom_cfg_i[139]}           205.0
+  {dom_cfg_i[140]}           220.0
+  {dom_cfg_i[141]}           215.0
+  {dom_cfg_i[142]}           225.0
   {dom_cfg_i[143]}           215.0
-  {dom_cfg_i[144]}           215.0
-  {dom_cfg_i[145]}           210.0
-  {dom_cfg_i[146]}           220.0
-  {dom_cfg_i[147]}           215.0
+  {dom_cfg_i[144]}           230.0
+  {dom_cfg_i[145]}           215.0
+  {dom_cfg_i[146]}           225.0
+  {dom_cfg_i[147]}           220.0
   {dom_cfg_i[148]}           215.0
   {dom_cfg_i[149]}           215.0
-  {dom_cfg_i[150]}           225.0
-  {dom_cfg_i[151]}           215.0
+  {dom_cfg_i[150]}           230.0
+  {dom_cfg_i[151]}           220.0
   {dom_cfg_i[152]}           215.0
   {dom_cfg_i[153]}           210.0
   {dom_cfg_i[154]}           220.0
   {dom_cfg_i[155]}           215.0
-  {dom_cfg_i[156]}           210.0
-  {dom_cfg_i[157]}           225.0
+  {dom_cfg_i[156]}           225.0
+  {dom_cfg_i[157]}           220.0
   {dom_cfg_i[158]}           225.0
-  {dom_cfg_i[159]}           195.0
-  {dom_cfg_i[160]}           210.0
-  {dom_cfg_i[161]}           200.0
-  {dom_cfg_i[162]}           210.0
-  {dom_cfg_i[163]}           205.0
-  {dom_cfg_i[164]}           220.0
-  {dom_cfg_i[165]}           210.0
-  {dom_cfg_i[166]}           220.0
-  {dom_cfg_i[167]}           215.0
+  {dom_cfg_i[159]}           215.0
+  {dom_cfg_i[160]}           230.0
+  {dom_cfg_i[161]}           225.0
+  {dom_cfg_i[162]}           220.0
+  {dom_cfg_i[163]}           215.0
+  {dom_cfg_i[164]}           230.0
+  {dom_cfg_i[165]}           215.0
+  {dom_cfg_i[166]}           235.0
+  {dom_cfg_i[167]}           220.0
   {dom_cfg_i[168]}           220.0
   {dom_cfg_i[169]}           215.0
   {dom_cfg_i[170]}           225.0
   {dom_cfg_i[171]}           220.0
-  {err_o[0]}                 705.0
+  {err_o[0]}                 710.0
   {err_o[1]}                 710.0
   {err_o[2]}                 710.0
   {err_o[3]}                 710.0
@@ -6246,7 +6302,7 @@ dict set asu_budgets asu_dma {
   {err_o[36]}                710.0
   {err_o[37]}                710.0
   {err_o[38]}                710.0
-  {err_o[39]}                705.0
+  {err_o[39]}                710.0
   {err_o[40]}                  0.0
   {err_o[41]}                  0.0
   {err_o[42]}                  0.0
@@ -6263,244 +6319,244 @@ dict set asu_budgets asu_dma {
   {err_o[53]}                  0.0
   {err_o[54]}                  0.0
   {err_o[55]}                  0.0
-  err_valid_o                300.0
-  idle_o                     620.0
-  init_busy_i                375.0
+  err_valid_o                495.0
+  idle_o                     640.0
+  init_busy_i                380.0
   rst_ni                     187.6
 }
 
 dict set asu_budgets asu_mon {
-  {alloc_handle_o[0]}       1430.0
-  {alloc_handle_o[1]}       1430.0
-  {alloc_handle_o[2]}       1430.0
-  {alloc_handle_o[3]}       1430.0
-  {alloc_handle_o[4]}       1405.0
-  {alloc_handle_o[5]}       1300.0
-  {alloc_i[0]}               205.0
-  {alloc_i[1]}               205.0
-  {alloc_i[2]}               675.0
+  {alloc_handle_o[0]}       1395.0
+  {alloc_handle_o[1]}       1380.0
+  {alloc_handle_o[2]}       1380.0
+  {alloc_handle_o[3]}       1380.0
+  {alloc_handle_o[4]}       1355.0
+  {alloc_handle_o[5]}       1055.0
+  {alloc_i[0]}               235.0
+  {alloc_i[1]}               220.0
+  {alloc_i[2]}               680.0
   {alloc_i[3]}               770.0
   {alloc_i[4]}               770.0
   {alloc_i[5]}               770.0
   {alloc_i[6]}               770.0
-  {alloc_i[7]}               675.0
+  {alloc_i[7]}               770.0
   {alloc_i[8]}               770.0
   {alloc_i[9]}               770.0
-  {alloc_i[10]}              675.0
-  {alloc_i[11]}              675.0
-  {alloc_i[12]}              675.0
-  {alloc_i[13]}              675.0
-  {alloc_i[14]}              675.0
-  {alloc_i[15]}              675.0
-  {alloc_i[16]}              215.0
-  {alloc_i[17]}              230.0
-  {alloc_i[18]}              235.0
-  {alloc_i[19]}              250.0
-  {alloc_i[20]}              270.0
+  {alloc_i[10]}              680.0
+  {alloc_i[11]}              680.0
+  {alloc_i[12]}              680.0
+  {alloc_i[13]}              680.0
+  {alloc_i[14]}              680.0
+  {alloc_i[15]}              680.0
+  {alloc_i[16]}              205.0
+  {alloc_i[17]}              220.0
+  {alloc_i[18]}              250.0
+  {alloc_i[19]}              270.0
+  {alloc_i[20]}              240.0
   {alloc_i[21]}              555.0
   {alloc_i[22]}              560.0
-  {alloc_i[23]}              560.0
-  {alloc_i[24]}              485.0
-  {alloc_i[25]}              535.0
-  {alloc_i[26]}              480.0
-  {alloc_i[27]}              490.0
-  {alloc_i[28]}              505.0
-  {alloc_i[29]}              495.0
-  {alloc_i[30]}              525.0
+  {alloc_i[23]}              555.0
+  {alloc_i[24]}              520.0
+  {alloc_i[25]}              545.0
+  {alloc_i[26]}              525.0
+  {alloc_i[27]}              520.0
+  {alloc_i[28]}              535.0
+  {alloc_i[29]}              525.0
+  {alloc_i[30]}              505.0
   {alloc_i[31]}              555.0
-  {alloc_i[32]}              560.0
-  {alloc_i[33]}              565.0
-  {alloc_i[34]}              490.0
-  {alloc_i[35]}              540.0
-  {alloc_i[36]}              480.0
-  {alloc_i[37]}              485.0
-  {alloc_i[38]}              505.0
-  {alloc_i[39]}              495.0
-  {alloc_i[40]}              525.0
+  {alloc_i[32]}              555.0
+  {alloc_i[33]}              555.0
+  {alloc_i[34]}              520.0
+  {alloc_i[35]}              545.0
+  {alloc_i[36]}              525.0
+  {alloc_i[37]}              520.0
+  {alloc_i[38]}              535.0
+  {alloc_i[39]}              525.0
+  {alloc_i[40]}              500.0
   {alloc_i[41]}              540.0
   {alloc_i[42]}              545.0
-  {alloc_i[43]}              545.0
-  {alloc_i[44]}              490.0
-  {alloc_i[45]}              615.0
-  {alloc_i[46]}              530.0
-  {alloc_i[47]}              530.0
-  {alloc_i[48]}              555.0
-  {alloc_i[49]}              545.0
-  {alloc_i[50]}              580.0
+  {alloc_i[43]}              540.0
+  {alloc_i[44]}              525.0
+  {alloc_i[45]}              625.0
+  {alloc_i[46]}              585.0
+  {alloc_i[47]}              580.0
+  {alloc_i[48]}              585.0
+  {alloc_i[49]}              585.0
+  {alloc_i[50]}              545.0
   {alloc_i[51]}              540.0
   {alloc_i[52]}              545.0
-  {alloc_i[53]}              545.0
-  {alloc_i[54]}              485.0
-  alloc_ok_o                1090.0
-  alloc_valid_i              725.0
-  {dom_cfg_i[0]}             185.0
-  {dom_cfg_i[1]}             195.0
-  {dom_cfg_i[2]}             205.0
-  {dom_cfg_i[3]}             215.0
-  {dom_cfg_i[4]}             220.0
-  {dom_cfg_i[5]}             230.0
-  {dom_cfg_i[6]}             230.0
-  {dom_cfg_i[7]}             215.0
-  {dom_cfg_i[8]}             220.0
-  {dom_cfg_i[9]}             225.0
-  {dom_cfg_i[10]}            220.0
-  {dom_cfg_i[11]}            225.0
-  {dom_cfg_i[12]}            225.0
+  {alloc_i[53]}              540.0
+  {alloc_i[54]}              520.0
+  alloc_ok_o                1110.0
+  alloc_valid_i              775.0
+  {dom_cfg_i[0]}             200.0
+  {dom_cfg_i[1]}             210.0
+  {dom_cfg_i[2]}             235.0
+  {dom_cfg_i[3]}             235.0
+  {dom_cfg_i[4]}             245.0
+  {dom_cfg_i[5]}             255.0
+  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[7]}             240.0
+  {dom_cfg_i[8]}             245.0
+  {dom_cfg_i[9]}             245.0
+  {dom_cfg_i[10]}            250.0
+  {dom_cfg_i[11]}            260.0
+  {dom_cfg_i[12]}            260.0
   {dom_cfg_i[13]}            215.0
   {dom_cfg_i[14]}            225.0
   {dom_cfg_i[15]}            235.0
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            195.0
-  {dom_cfg_i[20]}            205.0
-  {dom_cfg_i[21]}            215.0
-  {dom_cfg_i[22]}            225.0
-  {dom_cfg_i[23]}            225.0
-  {dom_cfg_i[24]}            240.0
-  {dom_cfg_i[25]}            240.0
-  {dom_cfg_i[26]}            215.0
-  {dom_cfg_i[27]}            225.0
-  {dom_cfg_i[28]}            230.0
-  {dom_cfg_i[29]}            240.0
-  {dom_cfg_i[30]}            230.0
-  {dom_cfg_i[31]}            220.0
+  {dom_cfg_i[19]}            200.0
+  {dom_cfg_i[20]}            225.0
+  {dom_cfg_i[21]}            235.0
+  {dom_cfg_i[22]}            245.0
+  {dom_cfg_i[23]}            250.0
+  {dom_cfg_i[24]}            265.0
+  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[26]}            240.0
+  {dom_cfg_i[27]}            250.0
+  {dom_cfg_i[28]}            260.0
+  {dom_cfg_i[29]}            270.0
+  {dom_cfg_i[30]}            285.0
+  {dom_cfg_i[31]}            280.0
   {dom_cfg_i[32]}            220.0
   {dom_cfg_i[33]}            230.0
   {dom_cfg_i[34]}            240.0
-  {dom_cfg_i[35]}            260.0
+  {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            195.0
-  {dom_cfg_i[39]}            205.0
-  {dom_cfg_i[40]}            210.0
-  {dom_cfg_i[41]}            225.0
-  {dom_cfg_i[42]}            225.0
-  {dom_cfg_i[43]}            220.0
-  {dom_cfg_i[44]}            240.0
-  {dom_cfg_i[45]}            220.0
-  {dom_cfg_i[46]}            225.0
-  {dom_cfg_i[47]}            230.0
-  {dom_cfg_i[48]}            240.0
-  {dom_cfg_i[49]}            230.0
-  {dom_cfg_i[50]}            225.0
-  {dom_cfg_i[51]}            230.0
-  {dom_cfg_i[52]}            240.0
+  {dom_cfg_i[38]}            210.0
+  {dom_cfg_i[39]}            220.0
+  {dom_cfg_i[40]}            220.0
+  {dom_cfg_i[41]}            245.0
+  {dom_cfg_i[42]}            245.0
+  {dom_cfg_i[43]}            255.0
+  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[45]}            250.0
+  {dom_cfg_i[46]}            265.0
+  {dom_cfg_i[47]}            270.0
+  {dom_cfg_i[48]}            280.0
+  {dom_cfg_i[49]}            290.0
+  {dom_cfg_i[50]}            295.0
+  {dom_cfg_i[51]}            225.0
+  {dom_cfg_i[52]}            235.0
   {dom_cfg_i[53]}            250.0
   {dom_cfg_i[54]}            260.0
-  {dom_cfg_i[55]}            260.0
-  {dom_cfg_i[56]}            260.0
-  {dom_cfg_i[57]}            185.0
-  {dom_cfg_i[58]}            195.0
-  {dom_cfg_i[59]}            200.0
-  {dom_cfg_i[60]}            215.0
-  {dom_cfg_i[61]}            220.0
-  {dom_cfg_i[62]}            240.0
-  {dom_cfg_i[63]}            230.0
-  {dom_cfg_i[64]}            215.0
-  {dom_cfg_i[65]}            220.0
-  {dom_cfg_i[66]}            225.0
-  {dom_cfg_i[67]}            230.0
-  {dom_cfg_i[68]}            225.0
-  {dom_cfg_i[69]}            220.0
+  {dom_cfg_i[55]}            255.0
+  {dom_cfg_i[56]}            255.0
+  {dom_cfg_i[57]}            210.0
+  {dom_cfg_i[58]}            210.0
+  {dom_cfg_i[59]}            220.0
+  {dom_cfg_i[60]}            235.0
+  {dom_cfg_i[61]}            240.0
+  {dom_cfg_i[62]}            250.0
+  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[64]}            250.0
+  {dom_cfg_i[65]}            260.0
+  {dom_cfg_i[66]}            245.0
+  {dom_cfg_i[67]}            250.0
+  {dom_cfg_i[68]}            260.0
+  {dom_cfg_i[69]}            260.0
   {dom_cfg_i[70]}            215.0
   {dom_cfg_i[71]}            225.0
-  {dom_cfg_i[72]}            230.0
-  {dom_cfg_i[73]}            235.0
+  {dom_cfg_i[72]}            225.0
+  {dom_cfg_i[73]}            245.0
   {dom_cfg_i[74]}            230.0
   {dom_cfg_i[75]}            250.0
-  {dom_cfg_i[76]}            670.0
-  {dom_cfg_i[77]}            670.0
-  {dom_cfg_i[78]}            700.0
-  {dom_cfg_i[79]}            725.0
+  {dom_cfg_i[76]}            680.0
+  {dom_cfg_i[77]}            675.0
+  {dom_cfg_i[78]}            705.0
+  {dom_cfg_i[79]}            705.0
   {dom_cfg_i[80]}            675.0
-  {dom_cfg_i[81]}            670.0
-  {dom_cfg_i[82]}            465.0
+  {dom_cfg_i[81]}            675.0
+  {dom_cfg_i[82]}            710.0
   {dom_cfg_i[83]}            705.0
-  {dom_cfg_i[84]}            675.0
-  {dom_cfg_i[85]}            675.0
-  {dom_cfg_i[86]}            705.0
+  {dom_cfg_i[84]}            680.0
+  {dom_cfg_i[85]}            680.0
+  {dom_cfg_i[86]}            730.0
   {dom_cfg_i[87]}            705.0
-  {dom_cfg_i[88]}            490.0
-  {dom_cfg_i[89]}            675.0
-  {dom_cfg_i[90]}            705.0
+  {dom_cfg_i[88]}            680.0
+  {dom_cfg_i[89]}            680.0
+  {dom_cfg_i[90]}            710.0
   {dom_cfg_i[91]}            710.0
-  {dom_cfg_i[92]}            680.0
-  {dom_cfg_i[93]}            675.0
-  {dom_cfg_i[94]}            670.0
-  {dom_cfg_i[95]}            700.0
-  {dom_cfg_i[96]}            475.0
-  {dom_cfg_i[97]}            650.0
-  {dom_cfg_i[98]}            675.0
-  {dom_cfg_i[99]}            670.0
-  {dom_cfg_i[100]}           680.0
-  {dom_cfg_i[101]}           680.0
-  {dom_cfg_i[102]}           710.0
-  {dom_cfg_i[103]}           710.0
+  {dom_cfg_i[92]}            700.0
+  {dom_cfg_i[93]}            700.0
+  {dom_cfg_i[94]}            710.0
+  {dom_cfg_i[95]}            705.0
+  {dom_cfg_i[96]}            680.0
+  {dom_cfg_i[97]}            680.0
+  {dom_cfg_i[98]}            730.0
+  {dom_cfg_i[99]}            705.0
+  {dom_cfg_i[100]}           705.0
+  {dom_cfg_i[101]}           700.0
+  {dom_cfg_i[102]}           735.0
+  {dom_cfg_i[103]}           715.0
   {dom_cfg_i[104]}           680.0
   {dom_cfg_i[105]}           680.0
-  {dom_cfg_i[106]}           705.0
-  {dom_cfg_i[107]}           705.0
-  {dom_cfg_i[108]}           220.0
+  {dom_cfg_i[106]}           710.0
+  {dom_cfg_i[107]}           730.0
+  {dom_cfg_i[108]}           215.0
   {dom_cfg_i[109]}           215.0
   {dom_cfg_i[110]}           225.0
-  {dom_cfg_i[111]}           230.0
-  {dom_cfg_i[112]}           220.0
+  {dom_cfg_i[111]}           215.0
+  {dom_cfg_i[112]}           215.0
   {dom_cfg_i[113]}           215.0
-  {dom_cfg_i[114]}           230.0
+  {dom_cfg_i[114]}           220.0
   {dom_cfg_i[115]}           220.0
-  {dom_cfg_i[116]}           215.0
-  {dom_cfg_i[117]}           220.0
-  {dom_cfg_i[118]}           225.0
-  {dom_cfg_i[119]}           220.0
-  {dom_cfg_i[120]}           225.0
-  {dom_cfg_i[121]}           215.0
-  {dom_cfg_i[122]}           235.0
-  {dom_cfg_i[123]}           220.0
-  {dom_cfg_i[124]}           230.0
-  {dom_cfg_i[125]}           225.0
+  {dom_cfg_i[116]}           205.0
+  {dom_cfg_i[117]}           200.0
+  {dom_cfg_i[118]}           220.0
+  {dom_cfg_i[119]}           205.0
+  {dom_cfg_i[120]}           205.0
+  {dom_cfg_i[121]}           210.0
+  {dom_cfg_i[122]}           210.0
+  {dom_cfg_i[123]}           205.0
+  {dom_cfg_i[124]}           225.0
+  {dom_cfg_i[125]}           235.0
   {dom_cfg_i[126]}           220.0
   {dom_cfg_i[127]}           215.0
-  {dom_cfg_i[128]}           215.0
-  {dom_cfg_i[129]}           210.0
-  {dom_cfg_i[130]}           210.0
-  {dom_cfg_i[131]}           205.0
-  {dom_cfg_i[132]}           205.0
+  {dom_cfg_i[128]}           230.0
+  {dom_cfg_i[129]}           225.0
+  {dom_cfg_i[130]}           220.0
+  {dom_cfg_i[131]}           215.0
+  {dom_cfg_i[132]}           220.0
   {dom_cfg_i[133]}           200.0
   {dom_cfg_i[134]}           210.0
   {dom_cfg_i[135]}           205.0
   {dom_cfg_i[136]}           205.0
   {dom_cfg_i[137]}           200.0
   {dom_cfg_i[138]}           210.0
-  {dom_cfg_i[139]}           200.0
-  {dom_cfg_i[140]}           215.0
-  {dom_cfg_i[141]}           210.0
-  {dom_cfg_i[142]}           220.0
+  {dom_cfg_i[139]}           205.0
+  {dom_cfg_i[140]}           220.0
+  {dom_cfg_i[141]}           215.0
+  {dom_cfg_i[142]}           225.0
   {dom_cfg_i[143]}           215.0
-  {dom_cfg_i[144]}           215.0
-  {dom_cfg_i[145]}           210.0
-  {dom_cfg_i[146]}           220.0
-  {dom_cfg_i[147]}           215.0
+  {dom_cfg_i[144]}           230.0
+  {dom_cfg_i[145]}           215.0
+  {dom_cfg_i[146]}           225.0
+  {dom_cfg_i[147]}           220.0
   {dom_cfg_i[148]}           215.0
   {dom_cfg_i[149]}           215.0
-  {dom_cfg_i[150]}           225.0
-  {dom_cfg_i[151]}           215.0
+  {dom_cfg_i[150]}           230.0
+  {dom_cfg_i[151]}           220.0
   {dom_cfg_i[152]}           215.0
   {dom_cfg_i[153]}           210.0
   {dom_cfg_i[154]}           220.0
   {dom_cfg_i[155]}           215.0
-  {dom_cfg_i[156]}           210.0
-  {dom_cfg_i[157]}           225.0
+  {dom_cfg_i[156]}           225.0
+  {dom_cfg_i[157]}           220.0
   {dom_cfg_i[158]}           225.0
-  {dom_cfg_i[159]}           195.0
-  {dom_cfg_i[160]}           210.0
-  {dom_cfg_i[161]}           200.0
-  {dom_cfg_i[162]}           210.0
-  {dom_cfg_i[163]}           205.0
-  {dom_cfg_i[164]}           220.0
-  {dom_cfg_i[165]}           210.0
-  {dom_cfg_i[166]}           220.0
-  {dom_cfg_i[167]}           215.0
+  {dom_cfg_i[159]}           215.0
+  {dom_cfg_i[160]}           230.0
+  {dom_cfg_i[161]}           225.0
+  {dom_cfg_i[162]}           220.0
+  {dom_cfg_i[163]}           215.0
+  {dom_cfg_i[164]}           230.0
+  {dom_cfg_i[165]}           215.0
+  {dom_cfg_i[166]}           235.0
+  {dom_cfg_i[167]}           220.0
   {dom_cfg_i[168]}           220.0
   {dom_cfg_i[169]}           215.0
   {dom_cfg_i[170]}           225.0
@@ -6508,50 +6564,50 @@ dict set asu_budgets asu_mon {
   home_notice_i              380.0
   home_notice_ready_o       1500.0
   home_notice_valid_i        380.0
-  idle_o                    1005.0
+  idle_o                     985.0
   int_notice_line_i         1570.0
   int_notice_valid_i        1355.0
-  {mon_use_o[0]}             495.0
-  {mon_use_o[1]}             505.0
-  {mon_use_o[2]}             560.0
-  {mon_use_o[3]}             495.0
+  {mon_use_o[0]}             400.0
+  {mon_use_o[1]}             465.0
+  {mon_use_o[2]}             540.0
+  {mon_use_o[3]}             490.0
   {mon_use_o[4]}             510.0
-  {mon_use_o[5]}             445.0
-  {mon_use_o[6]}             495.0
-  {mon_use_o[7]}             475.0
-  {mon_use_o[8]}             545.0
-  {mon_use_o[9]}             450.0
-  {mon_use_o[10]}            505.0
-  {mon_use_o[11]}            410.0
-  {mon_use_o[12]}            500.0
-  {mon_use_o[13]}            485.0
-  {mon_use_o[14]}            555.0
-  {mon_use_o[15]}            505.0
-  {mon_use_o[16]}            510.0
-  {mon_use_o[17]}            395.0
-  {mon_use_o[18]}            505.0
-  {mon_use_o[19]}            540.0
-  {mon_use_o[20]}            535.0
-  {mon_use_o[21]}            500.0
+  {mon_use_o[5]}             450.0
+  {mon_use_o[6]}             435.0
+  {mon_use_o[7]}             490.0
+  {mon_use_o[8]}             530.0
+  {mon_use_o[9]}             510.0
+  {mon_use_o[10]}            510.0
+  {mon_use_o[11]}            440.0
+  {mon_use_o[12]}            430.0
+  {mon_use_o[13]}            495.0
+  {mon_use_o[14]}            530.0
+  {mon_use_o[15]}            465.0
+  {mon_use_o[16]}            520.0
+  {mon_use_o[17]}            290.0
+  {mon_use_o[18]}            515.0
+  {mon_use_o[19]}            520.0
+  {mon_use_o[20]}            540.0
+  {mon_use_o[21]}            505.0
   {mon_use_o[22]}            505.0
-  {mon_use_o[23]}            400.0
-  resolve_equal_i            865.0
+  {mon_use_o[23]}            475.0
+  resolve_equal_i            955.0
   {resolve_handle_i[0]}      210.0
-  {resolve_handle_i[1]}      215.0
+  {resolve_handle_i[1]}      210.0
   {resolve_handle_i[2]}      210.0
-  {resolve_handle_i[3]}      210.0
+  {resolve_handle_i[3]}      215.0
   {resolve_handle_i[4]}      210.0
-  {resolve_handle_i[5]}      230.0
-  resolve_hit_o             1645.0
-  resolve_valid_i            320.0
+  {resolve_handle_i[5]}      225.0
+  resolve_hit_o             1660.0
+  resolve_valid_i            310.0
   {rsp_o[0]}                1110.0
   {rsp_o[1]}                1110.0
   {rsp_o[2]}                1110.0
   {rsp_o[3]}                1110.0
   {rsp_o[4]}                1110.0
   {rsp_o[5]}                1110.0
-  {rsp_o[6]}                 580.0
-  {rsp_o[7]}                 800.0
+  {rsp_o[6]}                 480.0
+  {rsp_o[7]}                 590.0
   {rsp_o[8]}                1110.0
   {rsp_o[9]}                1110.0
   {rsp_o[10]}               1110.0
@@ -6622,34 +6678,34 @@ dict set asu_budgets asu_mon {
   {rsp_o[75]}                  0.0
   {rsp_o[76]}                  0.0
   {rsp_o[77]}                  0.0
-  rsp_ready_i                180.0
-  rsp_valid_o                275.0
+  rsp_ready_i                195.0
+  rsp_valid_o                305.0
   rst_ni                     187.6
-  tick_i                     210.0
+  tick_i                     325.0
 }
 
 dict set asu_budgets asu_link {
-  {cfg_i[0]}                 900.0
-  {cfg_i[1]}                 938.0
-  {cfg_i[2]}                 895.0
-  {cfg_i[3]}                 485.0
-  {cfg_i[4]}                 900.0
-  {cfg_i[5]}                 938.0
-  {cfg_i[6]}                 938.0
-  {cfg_i[7]}                 938.0
-  {cfg_i[8]}                 938.0
-  {cfg_i[9]}                 938.0
-  {cfg_i[10]}                938.0
-  {cfg_i[11]}                938.0
-  {cfg_i[12]}                938.0
-  {cfg_i[13]}                955.0
-  {cfg_i[14]}                960.0
-  {cfg_i[15]}                938.0
-  {cfg_i[16]}                245.0
+  {cfg_i[0]}                 990.0
+  {cfg_i[1]}                1015.0
+  {cfg_i[2]}                 880.0
+  {cfg_i[3]}                 995.0
+  {cfg_i[4]}                 795.0
+  {cfg_i[5]}                1045.0
+  {cfg_i[6]}                 975.0
+  {cfg_i[7]}                 815.0
+  {cfg_i[8]}                1190.0
+  {cfg_i[9]}                1190.0
+  {cfg_i[10]}               1210.0
+  {cfg_i[11]}               1190.0
+  {cfg_i[12]}                990.0
+  {cfg_i[13]}                910.0
+  {cfg_i[14]}                995.0
+  {cfg_i[15]}               1050.0
+  {cfg_i[16]}                240.0
   {cfg_i[17]}                270.0
-  {cfg_i[18]}                270.0
-  {cfg_i[19]}                245.0
-  {cfg_i[20]}                280.0
+  {cfg_i[18]}                250.0
+  {cfg_i[19]}                240.0
+  {cfg_i[20]}                285.0
   {cfg_i[21]}                265.0
   {cfg_i[22]}                  0.0
   {cfg_i[23]}                  0.0
@@ -6662,71 +6718,71 @@ dict set asu_budgets asu_link {
   {cfg_i[30]}                  0.0
   {cfg_i[31]}                  0.0
   {cfg_i[32]}                  0.0
-  {cfg_i[33]}                245.0
-  {cfg_i[34]}                255.0
-  {cfg_i[35]}                255.0
-  {cfg_i[36]}                265.0
-  {cfg_i[37]}                255.0
-  {cfg_i[38]}                245.0
-  {cfg_i[39]}                245.0
-  {cfg_i[40]}                260.0
+  {cfg_i[33]}                225.0
+  {cfg_i[34]}                240.0
+  {cfg_i[35]}                225.0
+  {cfg_i[36]}                250.0
+  {cfg_i[37]}                240.0
+  {cfg_i[38]}                240.0
+  {cfg_i[39]}                240.0
+  {cfg_i[40]}                250.0
   {cfg_i[41]}                250.0
-  {cfg_i[42]}                255.0
-  {cfg_i[43]}                265.0
-  {cfg_i[44]}                260.0
-  {cfg_i[45]}                255.0
-  {cfg_i[46]}                255.0
-  {cfg_i[47]}                260.0
-  {cfg_i[48]}                255.0
-  {cfg_i[49]}                260.0
-  {cfg_i[50]}                235.0
-  {cfg_i[51]}                255.0
-  {cfg_i[52]}                270.0
-  {cfg_i[53]}                255.0
-  {cfg_i[54]}                275.0
-  {cfg_i[55]}                255.0
-  {cfg_i[56]}                270.0
-  {cfg_i[57]}                255.0
-  {cfg_i[58]}                265.0
-  {cfg_i[59]}                265.0
-  {cfg_i[60]}                265.0
-  {cfg_i[61]}                255.0
+  {cfg_i[42]}                225.0
+  {cfg_i[43]}                255.0
+  {cfg_i[44]}                245.0
+  {cfg_i[45]}                240.0
+  {cfg_i[46]}                240.0
+  {cfg_i[47]}                230.0
+  {cfg_i[48]}                240.0
+  {cfg_i[49]}                245.0
+  {cfg_i[50]}                240.0
+  {cfg_i[51]}                240.0
+  {cfg_i[52]}                240.0
+  {cfg_i[53]}                225.0
+  {cfg_i[54]}                255.0
+  {cfg_i[55]}                235.0
+  {cfg_i[56]}                220.0
+  {cfg_i[57]}                235.0
+  {cfg_i[58]}                240.0
+  {cfg_i[59]}                250.0
+  {cfg_i[60]}                240.0
+  {cfg_i[61]}                245.0
   {cfg_i[62]}                  0.0
   {cfg_i[63]}                  0.0
   {cfg_i[64]}                  0.0
   {cfg_i[65]}                  0.0
   {cfg_i[66]}                  0.0
   {cfg_i[67]}                  0.0
-  {cfg_i[68]}                215.0
-  {cfg_i[69]}                220.0
-  {cfg_i[70]}                210.0
+  {cfg_i[68]}                205.0
+  {cfg_i[69]}                215.0
+  {cfg_i[70]}                205.0
   {cfg_i[71]}                215.0
-  {cfg_i[72]}                205.0
+  {cfg_i[72]}                200.0
   {cfg_i[73]}                210.0
   {cfg_i[74]}                205.0
-  {cfg_i[75]}                205.0
-  {cfg_i[76]}                205.0
-  {cfg_i[77]}                220.0
+  {cfg_i[75]}                200.0
+  {cfg_i[76]}                200.0
+  {cfg_i[77]}                215.0
   {cfg_i[78]}                210.0
   {cfg_i[79]}                210.0
-  {cfg_i[80]}                210.0
-  {cfg_i[81]}                195.0
+  {cfg_i[80]}                205.0
+  {cfg_i[81]}                205.0
   {cfg_i[82]}                220.0
-  {cfg_i[83]}                195.0
-  {cfg_i[84]}                220.0
-  {cfg_i[85]}                205.0
-  {cfg_i[86]}                220.0
-  {cfg_i[87]}                205.0
-  {cfg_i[88]}                205.0
-  {cfg_i[89]}                220.0
+  {cfg_i[83]}                205.0
+  {cfg_i[84]}                210.0
+  {cfg_i[85]}                200.0
+  {cfg_i[86]}                210.0
+  {cfg_i[87]}                200.0
+  {cfg_i[88]}                200.0
+  {cfg_i[89]}                215.0
   {cfg_i[90]}                220.0
-  {cfg_i[91]}                210.0
-  {cfg_i[92]}                215.0
-  {cfg_i[93]}                210.0
-  {cfg_i[94]}                240.0
-  {cfg_i[95]}                215.0
-  {cfg_i[96]}                245.0
-  {cfg_i[97]}                215.0
+  {cfg_i[91]}                205.0
+  {cfg_i[92]}                220.0
+  {cfg_i[93]}                200.0
+  {cfg_i[94]}                230.0
+  {cfg_i[95]}                225.0
+  {cfg_i[96]}                235.0
+  {cfg_i[97]}                220.0
   {cfg_i[98]}                220.0
   {cfg_i[99]}                235.0
   {cfg_i[100]}               235.0
@@ -6738,129 +6794,129 @@ dict set asu_budgets asu_link {
   {cfg_i[106]}                 0.0
   {cfg_i[107]}                 0.0
   {cfg_i[108]}               230.0
-  {cfg_i[109]}               220.0
+  {cfg_i[109]}               240.0
   {cfg_i[110]}               210.0
   {cfg_i[111]}               215.0
-  {cfg_i[112]}               205.0
-  {cfg_i[113]}               230.0
-  {cfg_i[114]}               205.0
+  {cfg_i[112]}               220.0
+  {cfg_i[113]}               215.0
+  {cfg_i[114]}               220.0
   {cfg_i[115]}               205.0
-  {cfg_i[116]}               205.0
-  {cfg_i[117]}               215.0
-  {cfg_i[118]}               230.0
-  {cfg_i[119]}               210.0
+  {cfg_i[116]}               220.0
+  {cfg_i[117]}               230.0
+  {cfg_i[118]}               215.0
+  {cfg_i[119]}               235.0
   {cfg_i[120]}               220.0
-  {cfg_i[121]}               215.0
+  {cfg_i[121]}               220.0
   {cfg_i[122]}               220.0
   {cfg_i[123]}               220.0
-  {cfg_i[124]}               205.0
-  {cfg_i[125]}               205.0
-  {cfg_i[126]}               205.0
-  {cfg_i[127]}               205.0
+  {cfg_i[124]}               230.0
+  {cfg_i[125]}               220.0
+  {cfg_i[126]}               230.0
+  {cfg_i[127]}               220.0
   {cfg_i[128]}               205.0
-  {cfg_i[129]}               215.0
-  {cfg_i[130]}               220.0
-  {cfg_i[131]}               205.0
+  {cfg_i[129]}               230.0
+  {cfg_i[130]}               230.0
+  {cfg_i[131]}               220.0
   {cfg_i[132]}               220.0
-  {cfg_i[133]}               205.0
+  {cfg_i[133]}               220.0
   {cfg_i[134]}               230.0
   {cfg_i[135]}               220.0
-  {cfg_i[136]}               230.0
-  {cfg_i[137]}               220.0
-  {cfg_i[138]}               220.0
+  {cfg_i[136]}               220.0
+  {cfg_i[137]}               215.0
+  {cfg_i[138]}               230.0
   {cfg_i[139]}               235.0
   {cfg_i[140]}               230.0
   {cfg_i[141]}               220.0
-  {cfg_write_data_i[0]}      230.0
-  {cfg_write_data_i[1]}      220.0
-  {cfg_write_data_i[2]}      230.0
-  {cfg_write_data_i[3]}      210.0
-  {cfg_write_data_i[4]}      170.0
-  {cfg_write_data_i[5]}      180.0
-  {cfg_write_data_i[6]}      170.0
-  {cfg_write_data_i[7]}      185.0
-  {cfg_write_data_i[8]}      185.0
-  {cfg_write_data_i[9]}      180.0
+  {cfg_write_data_i[0]}      235.0
+  {cfg_write_data_i[1]}      230.0
+  {cfg_write_data_i[2]}      240.0
+  {cfg_write_data_i[3]}      235.0
+  {cfg_write_data_i[4]}      165.0
+  {cfg_write_data_i[5]}      175.0
+  {cfg_write_data_i[6]}      160.0
+  {cfg_write_data_i[7]}      175.0
+  {cfg_write_data_i[8]}      175.0
+  {cfg_write_data_i[9]}      165.0
   {cfg_write_data_i[10]}     175.0
-  cfg_write_done_o           170.0
-  cfg_write_i                235.0
-  {cfg_write_index_i[0]}     170.0
-  {cfg_write_index_i[1]}     170.0
-  {cfg_write_index_i[2]}     175.0
-  {cfg_write_index_i[3]}     185.0
-  {cfg_write_keep_i[0]}      205.0
-  {cfg_write_keep_i[1]}      275.0
+  cfg_write_done_o           980.0
+  cfg_write_i                225.0
+  {cfg_write_index_i[0]}     185.0
+  {cfg_write_index_i[1]}     185.0
+  {cfg_write_index_i[2]}     170.0
+  {cfg_write_index_i[3]}     175.0
+  {cfg_write_keep_i[0]}      215.0
+  {cfg_write_keep_i[1]}      280.0
   {cfg_write_keep_i[2]}      280.0
   {cfg_write_keep_i[3]}      295.0
-  {cfg_write_keep_i[4]}      170.0
-  {cfg_write_keep_i[5]}      230.0
+  {cfg_write_keep_i[4]}      165.0
+  {cfg_write_keep_i[5]}      205.0
   {cfg_write_keep_i[6]}      220.0
-  {cfg_write_keep_i[7]}      235.0
+  {cfg_write_keep_i[7]}      225.0
   {cfg_write_keep_i[8]}      170.0
   {cfg_write_keep_i[9]}      220.0
-  {cfg_write_keep_i[10]}     235.0
-  cfg_write_refused_o        915.0
+  {cfg_write_keep_i[10]}     220.0
+  cfg_write_refused_o        785.0
   cluster_id_i               380.0
-  {combined_o[0]}           1125.0
-  {combined_o[1]}           1105.0
-  {combined_o[2]}           1080.0
-  {combined_o[3]}           1090.0
-  {combined_o[4]}           1095.0
-  {combined_o[5]}           1105.0
-  {combined_o[6]}           1110.0
-  {combined_o[7]}           1095.0
-  {combined_o[8]}           1225.0
-  {combined_o[9]}           1160.0
-  {combined_o[10]}          1035.0
-  {combined_o[11]}          1095.0
-  {combined_o[12]}          1225.0
-  {combined_o[13]}          1160.0
-  {combined_o[14]}          1115.0
-  {combined_o[15]}          1095.0
-  {err_o[0]}                 940.0
-  {err_o[1]}                 945.0
-  {err_o[2]}                 945.0
-  {err_o[3]}                 940.0
-  {err_o[4]}                 940.0
-  {err_o[5]}                 940.0
-  {err_o[6]}                 940.0
-  {err_o[7]}                 945.0
-  {err_o[8]}                 945.0
-  {err_o[9]}                 945.0
-  {err_o[10]}                945.0
-  {err_o[11]}                955.0
-  {err_o[12]}                955.0
-  {err_o[13]}                955.0
-  {err_o[14]}                955.0
-  {err_o[15]}                910.0
-  {err_o[16]}                910.0
-  {err_o[17]}                910.0
-  {err_o[18]}                905.0
-  {err_o[19]}                910.0
-  {err_o[20]}                905.0
-  {err_o[21]}                905.0
-  {err_o[22]}                905.0
-  {err_o[23]}                905.0
-  {err_o[24]}                905.0
-  {err_o[25]}                905.0
-  {err_o[26]}                905.0
-  {err_o[27]}                905.0
-  {err_o[28]}                905.0
-  {err_o[29]}                905.0
-  {err_o[30]}                905.0
-  {err_o[31]}                905.0
-  {err_o[32]}                905.0
-  {err_o[33]}                905.0
-  {err_o[34]}                915.0
-  {err_o[35]}                905.0
-  {err_o[36]}                910.0
-  {err_o[37]}                905.0
-  {err_o[38]}                910.0
-  {err_o[39]}                905.0
-  {err_o[40]}                945.0
-  {err_o[41]}                945.0
-  {err_o[42]}                945.0
-  {err_o[43]}                945.0
+  {combined_o[0]}           1115.0
+  {combined_o[1]}           1160.0
+  {combined_o[2]}           1055.0
+  {combined_o[3]}           1115.0
+  {combined_o[4]}           1115.0
+  {combined_o[5]}           1220.0
+  {combined_o[6]}           1055.0
+  {combined_o[7]}           1115.0
+  {combined_o[8]}           1080.0
+  {combined_o[9]}           1195.0
+  {combined_o[10]}          1055.0
+  {combined_o[11]}          1110.0
+  {combined_o[12]}          1070.0
+  {combined_o[13]}          1200.0
+  {combined_o[14]}          1010.0
+  {combined_o[15]}          1075.0
+  {err_o[0]}                 890.0
+  {err_o[1]}                 895.0
+  {err_o[2]}                 900.0
+  {err_o[3]}                 775.0
+  {err_o[4]}                 890.0
+  {err_o[5]}                 890.0
+  {err_o[6]}                 890.0
+  {err_o[7]}                 900.0
+  {err_o[8]}                 900.0
+  {err_o[9]}                 900.0
+  {err_o[10]}                900.0
+  {err_o[11]}                895.0
+  {err_o[12]}                895.0
+  {err_o[13]}                895.0
+  {err_o[14]}                895.0
+  {err_o[15]}                845.0
+  {err_o[16]}                845.0
+  {err_o[17]}                845.0
+  {err_o[18]}                845.0
+  {err_o[19]}                845.0
+  {err_o[20]}                850.0
+  {err_o[21]}                850.0
+  {err_o[22]}                850.0
+  {err_o[23]}                850.0
+  {err_o[24]}                850.0
+  {err_o[25]}                850.0
+  {err_o[26]}                850.0
+  {err_o[27]}                850.0
+  {err_o[28]}                850.0
+  {err_o[29]}                850.0
+  {err_o[30]}                850.0
+  {err_o[31]}                850.0
+  {err_o[32]}                850.0
+  {err_o[33]}                850.0
+  {err_o[34]}                850.0
+  {err_o[35]}                850.0
+  {err_o[36]}                850.0
+  {err_o[37]}                850.0
+  {err_o[38]}                850.0
+  {err_o[39]}                845.0
+  {err_o[40]}                900.0
+  {err_o[41]}                900.0
+  {err_o[42]}                900.0
+  {err_o[43]}                895.0
   {err_o[44]}                  0.0
   {err_o[45]}                  0.0
   {err_o[46]}                  0.0
@@ -6868,54 +6924,54 @@ dict set asu_budgets asu_link {
   {err_o[48]}                  0.0
   {err_o[49]}                  0.0
   {err_o[50]}                  0.0
-  {err_o[51]}                775.0
+  {err_o[51]}                740.0
   {err_o[52]}                  0.0
   {err_o[53]}                  0.0
-  {err_o[54]}                940.0
+  {err_o[54]}                895.0
   {err_o[55]}                  0.0
-  {err_o[56]}                885.0
-  {err_o[57]}                885.0
-  {err_o[58]}                885.0
-  {err_o[59]}                885.0
-  {err_o[60]}                885.0
-  {err_o[61]}                885.0
-  {err_o[62]}                885.0
-  {err_o[63]}                885.0
-  {err_o[64]}                885.0
-  {err_o[65]}                715.0
-  {err_o[66]}                715.0
-  {err_o[67]}                840.0
-  {err_o[68]}                840.0
-  {err_o[69]}                820.0
-  {err_o[70]}                820.0
-  {err_o[71]}                820.0
-  {err_o[72]}                820.0
-  {err_o[73]}                820.0
-  {err_o[74]}                820.0
-  {err_o[75]}                820.0
-  {err_o[76]}                820.0
-  {err_o[77]}                820.0
-  {err_o[78]}                820.0
-  {err_o[79]}                820.0
-  {err_o[80]}                820.0
-  {err_o[81]}                820.0
-  {err_o[82]}                820.0
-  {err_o[83]}                820.0
-  {err_o[84]}                820.0
-  {err_o[85]}                820.0
-  {err_o[86]}                820.0
-  {err_o[87]}                820.0
-  {err_o[88]}                830.0
-  {err_o[89]}                820.0
-  {err_o[90]}                845.0
-  {err_o[91]}                820.0
-  {err_o[92]}                835.0
-  {err_o[93]}                820.0
-  {err_o[94]}                835.0
-  {err_o[95]}                820.0
+  {err_o[56]}                870.0
+  {err_o[57]}                870.0
+  {err_o[58]}                870.0
+  {err_o[59]}                865.0
+  {err_o[60]}                865.0
+  {err_o[61]}                865.0
+  {err_o[62]}                865.0
+  {err_o[63]}                870.0
+  {err_o[64]}                870.0
+  {err_o[65]}                700.0
+  {err_o[66]}                700.0
+  {err_o[67]}                825.0
+  {err_o[68]}                825.0
+  {err_o[69]}                805.0
+  {err_o[70]}                805.0
+  {err_o[71]}                805.0
+  {err_o[72]}                805.0
+  {err_o[73]}                805.0
+  {err_o[74]}                805.0
+  {err_o[75]}                805.0
+  {err_o[76]}                805.0
+  {err_o[77]}                805.0
+  {err_o[78]}                805.0
+  {err_o[79]}                805.0
+  {err_o[80]}                805.0
+  {err_o[81]}                805.0
+  {err_o[82]}                805.0
+  {err_o[83]}                805.0
+  {err_o[84]}                805.0
+  {err_o[85]}                805.0
+  {err_o[86]}                805.0
+  {err_o[87]}                805.0
+  {err_o[88]}                805.0
+  {err_o[89]}                805.0
+  {err_o[90]}                805.0
+  {err_o[91]}                805.0
+  {err_o[92]}                805.0
+  {err_o[93]}                805.0
+  {err_o[94]}                805.0
+  {err_o[95]}                805.0
   {err_o[96]}                  0.0
-  {err_o[97]}                725.0
-  {err_o[98]}                880.0
+  {err_o[97]}                715.0
+  {err_o[98]}                865.0
   {err_o[99]}                  0.0
   {err_o[100]}                 0.0
   {err_o[101]}                 0.0
@@ -6924,21 +6980,21 @@ dict set asu_budgets asu_link {
   {err_o[104]}                 0.0
   {err_o[105]}                 0.0
   {err_o[106]}                 0.0
-  {err_o[107]}               880.0
+  {err_o[107]}               865.0
   {err_o[108]}                 0.0
   {err_o[109]}                 0.0
-  {err_o[110]}               880.0
+  {err_o[110]}               865.0
   {err_o[111]}                 0.0
-  {err_valid_o[0]}           255.0
-  {err_valid_o[1]}           300.0
-  {event_i[0]}               215.0
-  {event_i[1]}               260.0
-  {event_i[2]}               260.0
-  {event_i[3]}               250.0
-  {event_i[4]}               255.0
+  {err_valid_o[0]}           340.0
+  {err_valid_o[1]}           375.0
+  {event_i[0]}               205.0
+  {event_i[1]}               280.0
+  {event_i[2]}               275.0
+  {event_i[3]}               265.0
+  {event_i[4]}               290.0
   {event_i[5]}               220.0
-  event_valid_i              210.0
-  idle_o                     875.0
+  event_valid_i              225.0
+  idle_o                     915.0
   link_in_i                  380.0
   link_in_ready_o           1500.0
   link_in_valid_i            380.0
@@ -6946,40 +7002,40 @@ dict set asu_budgets asu_link {
   link_out_ready_i           380.0
   link_out_valid_o          1500.0
   {op_o[0]}                  345.0
-  {op_o[1]}                  195.0
-  {op_o[2]}                  190.0
-  {op_o[3]}                  195.0
+  {op_o[1]}                  180.0
+  {op_o[2]}                  185.0
+  {op_o[3]}                  185.0
   {op_o[4]}                  190.0
-  {op_o[5]}                  185.0
-  op_ready_i                1040.0
-  op_valid_o                 265.0
-  {reg_cfg_o[0]}            1200.0
-  {reg_cfg_o[1]}            1200.0
-  {reg_cfg_o[2]}            1185.0
-  {reg_cfg_o[3]}            1230.0
-  {reg_cfg_o[4]}            1095.0
-  {reg_cfg_o[5]}            1140.0
-  {reg_cfg_o[6]}            1205.0
-  {reg_cfg_o[7]}            1085.0
-  {reg_cfg_o[8]}            1050.0
-  {reg_cfg_o[9]}            1040.0
-  {reg_cfg_o[10]}           1110.0
-  {reg_index_i[0]}           265.0
-  {reg_index_i[1]}           325.0
-  {reg_index_i[2]}           350.0
-  {reg_index_i[3]}           355.0
-  {reg_state_o[0]}          1145.0
-  {reg_state_o[1]}          1180.0
-  {reg_state_o[2]}          1030.0
-  {reg_state_o[3]}          1185.0
-  {reg_state_o[4]}          1055.0
-  {reg_state_o[5]}          1140.0
-  {reg_state_o[6]}          1200.0
-  {reg_state_o[7]}          1090.0
-  {reg_state_o[8]}          1025.0
-  {reg_state_o[9]}          1040.0
-  {reg_state_o[10]}         1090.0
-  {reg_state_o[11]}         1105.0
-  {reg_state_o[12]}         1105.0
+  {op_o[5]}                  175.0
+  op_ready_i                1150.0
+  op_valid_o                 475.0
+  {reg_cfg_o[0]}            1105.0
+  {reg_cfg_o[1]}            1175.0
+  {reg_cfg_o[2]}            1115.0
+  {reg_cfg_o[3]}            1210.0
+  {reg_cfg_o[4]}            1075.0
+  {reg_cfg_o[5]}            1155.0
+  {reg_cfg_o[6]}            1070.0
+  {reg_cfg_o[7]}            1080.0
+  {reg_cfg_o[8]}            1155.0
+  {reg_cfg_o[9]}            1105.0
+  {reg_cfg_o[10]}           1145.0
+  {reg_index_i[0]}           295.0
+  {reg_index_i[1]}           355.0
+  {reg_index_i[2]}           355.0
+  {reg_index_i[3]}           395.0
+  {reg_state_o[0]}          1185.0
+  {reg_state_o[1]}          1125.0
+  {reg_state_o[2]}          1125.0
+  {reg_state_o[3]}          1085.0
+  {reg_state_o[4]}          1120.0
+  {reg_state_o[5]}          1170.0
+  {reg_state_o[6]}          1065.0
+  {reg_state_o[7]}          1080.0
+  {reg_state_o[8]}          1115.0
+  {reg_state_o[9]}          1060.0
+  {reg_state_o[10]}         1130.0
+  {reg_state_o[11]}         1155.0
+  {reg_state_o[12]}         1095.0
   rst_ni                     187.6
 }
