@@ -193,19 +193,19 @@ four cycles after the notice.
 Objects and waiters
 -------------------
 
-The object engine keeps one record per object in ``fakeram_256x128`` (mode,
-generation, count, limit, threshold, list head and tail, two parity bits).
-Every operation reads its record and writes it back, and the single port
-alternates read and write slots, so one operation completes every two cycles.
-In the grant cycle the arbiter picks a source and the SRAM read starts. In
-the registered read stage the record comes from the SRAM, or from the write
-stage when the operation ahead wrote the same object (the bypass). Parity is
-checked there, the head waiter's amount and next pointer are read from the
-pool, and the adder operands are chosen (DR-10). The compute stage forms
-``count + inc``, ``count + inc - sub`` and ``limit - count - inc``, each as a
-carry-save layer and one carry-propagate adder, and issues at most one list
-command to the pool. The write stage writes the record and drives the event
-outputs.
+The object engine keeps one record per object in ``fakeram_256x128`` (domain,
+held bit, mode, generation, count, limit, threshold, list head and tail),
+protected by eight check bits of a SECDED code (Record protection below). Every
+operation reads its record and writes it back, and the single port alternates
+read and write slots, so one operation completes every two cycles. In the grant
+cycle the arbiter picks a source and the SRAM read starts. In the registered
+read stage the record comes from the SRAM, or from the write stage when the
+operation ahead wrote the same object (the bypass). The SRAM word is checked
+there, the head waiter's amount and next pointer are read from the pool, and
+the adder operands are chosen (DR-10). The compute stage forms ``count + inc``,
+``count + inc - sub`` and ``limit - count - inc``, each as a carry-save layer
+and one carry-propagate adder, and issues at most one list command to the pool.
+The write stage writes the record and drives the event outputs.
 
 A request is taken from its port at the end of the registered read stage.
 An operation that finds its object still owing a continuation pass is not
@@ -219,9 +219,10 @@ it frees are therefore one operation for the object (R-15).
 A post owes that pass whenever two or more waiters are listed and the count
 plus the amount covers the head, also when the post itself fails past the
 limit or grants the head and leaves too little for the next waiter. Such a
-pass usually finds nothing to do. It must still run, because PARITY_INJECT may
-have spoilt the record that the post wrote, and then the pass has to log
-ERR_PARITY, turn the object off and answer the waiters with ERROR.
+pass usually finds nothing to do. It must still run, because the record that
+the post wrote may be uncorrectable (ECC_INJECT with ARM alone makes it so),
+and then the pass has to log ERR_ECC, turn the object off and answer the
+waiters with ERROR.
 
 The arbiter serves continuation passes first, then doorbells, then core and
 APB operations. After four continuation or doorbell grants in a row while a
@@ -229,8 +230,9 @@ core or APB operation waits, it serves one of those, alternating between
 core and APB (R-14). Room in the core response queue, the segment queue and
 the continuation queue is checked at the grant, counting the operation in the
 compute stage, so nothing stalls inside the pipeline. After reset a sweep
-writes every record as off with good parity, one every two cycles, and the
-readies stay low until it ends (R-13).
+writes every record as an all-zero word, which is an off record and a valid
+codeword, one every two cycles, and the readies stay low until it ends
+(R-13).
 
 The waiter pool holds 64 entries in flops (source, tag, object, amount, next
 pointer, state free, parked, waking or flushed). An append takes the lowest
@@ -244,12 +246,154 @@ pointers from the segment head and stopping at its tail, and frees each entry
 as it loads it. Flushed entries are woken with ERROR, lowest index first, in
 cycles in which no segment waits.
 
-Inside ``asu_sobj`` the arbiter (``asu_sobj_arb``), the decision of the
-registered read stage (``asu_sobj_decode``), the compute stage
-(``asu_sobj_exec``) and the continuation queue with its holds at the grant
-(``asu_sobj_cont``) are modules of their own. ``asu_sobj_check`` is a
-simulation model of the credit, the owed passes and the park order, and is
-left out of synthesis. The waiter pool is ``asu_wait``.
+Inside ``asu_sobj`` the arbiter (``asu_sobj_arb``), the registered read
+stage with its record check and hold register (``asu_sobj_read``), the
+decision of that stage (``asu_sobj_decode``), the compute stage
+(``asu_sobj_exec``), the continuation queue with its holds at the grant
+(``asu_sobj_cont``), the core response queue with the kept completers
+(``asu_sobj_completer``) and the SRAM side with the reset sweep, the encoder
+and the injection (``asu_sobj_ram``) are modules of their own.
+``asu_sobj_check`` is a simulation model of the credit, the owed passes and
+the park order, and is left out of synthesis. The waiter pool is
+``asu_wait``.
+
+Record protection
+~~~~~~~~~~~~~~~~~
+
+Each record is one 128-bit word. Bits 115:0 hold the record's data, bits
+123:116 the eight check bits of a Hsiao SECDED code over those 116 bits, and
+bits 127:124 are written 0 and never checked. The layout and the check matrix
+are given in the interface specification (Record protection). Every column of
+the matrix has an odd weight (3, 5 or 7 for a data bit, 1 for a check bit), so
+two flipped bits always give a syndrome of even weight, which names no bit.
+Each check bit is the XOR of 59 or 60 data bits. The matrix is a constant
+table. ``doc/ecc_matrix.py`` writes it into ``asu_ecc_pkg`` (``EccColumn``),
+into the table that the interface specification includes, and into the case
+file of the codec's unit bench, and ``make lint`` fails when one of the three
+differs from what the script writes. The encoder (``asu_ecc_enc``) and the
+decoder (``asu_ecc_dec``) take the data width as a parameter. The proof-only
+builds of the engine have fewer data bits and use the first columns of the same
+table.
+
+The write stage encodes the record from its own flops. ``asu_sobj_ram``
+forms the word from the 116 data bits of the write-stage record and the
+check bits of ``asu_ecc_enc``, with the unused bits 0, and the sweep after
+reset writes all-zero words, which are codewords. Every operation writes its
+record back, so any operation rewrites its word with fresh check bits, and a
+corrected error is scrubbed by the operation that found it.
+
+The registered read stage (``asu_sobj_read``) runs the decoder on the SRAM
+word beside the decode, as it ran the parity check before. The decoder
+encodes the stored data again, XORs the result with the stored check bits
+and compares the syndrome with every column. The syndrome gives one of three
+outcomes:
+
+* Zero. The decode result goes to the compute stage as it always did.
+* A column of a data bit, or a single check bit. The word is corrected. The
+  read stage does not pass the operation on in that cycle. It loads the
+  corrected data into a 116-bit hold register and keeps the operation, and in
+  the next cycle it decodes the operation again from that register, with the
+  head waiter looked up from the corrected head. The operation then completes
+  exactly as it would have without the error, one cycle later.
+* Anything else. The record is uncorrectable, and the decode chooses the
+  uncorrectable action described below.
+
+The port grants nothing while the read stage holds an operation, so the hold
+costs the held operation one cycle and shifts every later slot by one. For
+example, a doorbell beat granted in cycle g whose record has a flipped count
+bit is checked in g + 1, decoded again from the hold register in g + 2 and
+computed in g + 3, and the next operation, which would have been granted in
+g + 2, is granted in g + 3. The hold register and the bypassed record are
+muxed first, both from flops, so the SRAM data passes one mux level on its
+way into the decode, as before. The two muxes of the record and the head
+have select flops of their own, loaded with the hold and bypass flags, so
+that the hold flag drives only a few gates. In the first synthesis of ECC the
+hold flag drove the whole record and the head lookup, and the buffer chain on
+that net left the read stage 51 ps short of the period. The correction itself (syndrome to bit to
+XOR) feeds only the hold register, and the hold register loads whenever the
+first read cycle of an operation is not a bypass, so its enable comes from
+flops too. A load that no hold follows is harmless, because the register is
+read only in the hold cycle. The decode of a word that will be held sees
+uncorrected data, so the decode's assertions skip that cycle. The second
+head-waiter lookup of the pool, which serves the bypassed record, serves the
+hold register too.
+
+Whether an operation is taken from its port is still decided in its first
+read cycle. A squash (an object that owes a continuation pass, or a core
+operation behind an owed completer's answer) depends on the bypass select
+and on the operation in the write stage, never on the syndrome. The port
+readies are therefore as fast as before, and the hold is only ever entered by
+an operation that has been taken. ``HoldFromSram_A``, ``HoldOneCycle_A`` and
+``OperationsKept_A`` in ``asu_sobj_read`` check that a hold follows only an
+accepted SRAM read, lasts one cycle and neither loses nor doubles an
+operation.
+
+A record taken from the write stage by the bypass is newer than the SRAM
+word and clean by construction, so it is not checked and never held. If the
+hold register loaded the SRAM correction for a bypassed operation, a take
+right behind a post would decode the count from before the post and lose the
+post (DR-26). The injection (below) flips bits only in the word written
+to the SRAM, so the record in the write stage carries it only as a mask.
+``asu_sobj_ram`` classifies that mask as the decoder would classify the
+word when the injection enters the write stage with its operation. Flips of
+unused bits count for nothing, two flips of the same bit cancel, one
+codeword bit is a correction and two distinct codeword bits are
+uncorrectable. A bypassed operation with a corrected class is reported as a
+correction without the extra cycle. With an uncorrectable class it takes the
+uncorrectable path with the domain bits of the mask applied to the record,
+exactly as the SRAM path would keep them (DR-30).
+
+An uncorrectable record takes the path that a parity error took in release
+1.0. A core operation is answered ERROR and a doorbell beat fails its
+burst. The error is logged as ERR_ECC with the operation's source and tag (0
+for a doorbell beat, a command, a scrub and a continuation pass). The record
+is written off with the domain bits as stored, flipped ones included, the
+object's waiters are flushed with ERROR, a kept completer is answered ERROR
+in the same operation (DR-29), and for an object below 16 the write stage
+reports an abort trigger to the link. An OBJ_CMD WRITE decodes
+as a write whatever the class, so it replaces an uncorrectable record
+without an error and reports a move, which clears the object's THRESH_PEND
+bit. The domain compare, the mode checks and everything else of an
+operation see only corrected data.
+
+The patrol scrub lives in the register block. ``asu_csr_ecc`` counts monitor
+ticks while SCRUB.ENABLE is set and makes a scrub pending at every
+INTERVAL-th tick, for the object in SCRUB.NEXT. A scrub that falls due while
+one is pending is dropped, so NEXT never skips an object. The pending scrub
+is offered on the engine's command port whenever no OBJ_CMD holds it, and
+``asu_sobj_arb`` turns it into a scrub operation in the OBJ_CMD's place of
+the rotation. A scrub therefore gets the OBJ_CMD's wait bound under any
+doorbell flood (DR-27). The port stays with the scrub until its done, and
+when a scrub ends with both an OBJ_CMD and a new scrub waiting, the OBJ_CMD
+goes first, so an OBJ_CMD waits behind at most one scrub. In the engine a
+scrub reads the record, makes no mode, limit or domain check and writes the
+record back unchanged, which clears a single error and counts it. An
+uncorrectable record takes the path above and is logged with source and tag
+0. A scrub answers nobody, so scrubbing an off object or another domain's
+object logs nothing (DR-28). It meets the continuation rule and the bypass
+like any other operation.
+
+``asu_csr_ecc`` also holds ECC_INJECT, ECC_COUNT, ECC_LAST and the CORRECTED
+bits of IRQ_STATUS and IRQ_ENABLE, which ``asu_csr`` decodes and routes to
+it (see Configuration registers in the interface specification for the
+fields). It resolves ECC_INJECT into two bit positions of the word, and
+with USE_A and USE_B both 0 these are check bits 0 and 1, so ARM alone gives
+an uncorrectable error where PARITY_INJECT gave a parity error in release
+1.0, at the same offset. ARM clears when the engine reports that the
+injected word was written (``inject_done_o``). The injection enters the
+write stage with the operation that is in the compute stage while ARM is
+set, so it lands on the next record written after the arming write, whatever
+operation writes it. The write stage reports each correction with its object
+(``corrected_valid_o``), and the register block counts it, saturating at
+0xFFFF, keeps the object in ECC_LAST and sets CORRECTED.
+
+The encoder is eight XOR trees of 59 or 60 inputs from the write-stage
+flops, about as deep as the two parity trees it replaced. By our count the
+syndrome adds one XOR level to the old parity check on the SRAM output, and
+the class adds a compare of the 8-bit syndrome with 124 columns. The design
+review put the cost at about 3,000 cells and 200 flops (DR-31). ``make
+synth`` has not been run with ECC yet, so the synthesis and layout figures
+under Budgets and Layout are those of the tree before ECC.
 
 Doorbell port
 -------------
@@ -285,9 +429,8 @@ package.
 A ring of size S keeps count (filled slots) and head (the oldest filled slot)
 and derives tail as (head + count) mod S. S is at most 65,535, so the limit
 word only needs its low half for the size, and we keep head in its high half.
-The third mode bit came from the record's reserved bits, which leaves 114
-data bits. That still fits the 120 bits that an 8-bit SECDED code over a
-128-bit word allows, which ECC in place of parity will need.
+The third mode bit came from the record's reserved bits, so the record stays
+within the data bits of its code (Record protection).
 
 A ring behaves as a credit object whose grants also carry slot indices. The
 decode in the registered read stage treats it as credit for POST, TAKE,
@@ -458,7 +601,7 @@ than in the waiter pool. Its own parked peers may hold the last pool entries
 for the whole remote round trip, and a completer that needed an entry could
 then never complete the barrier (DR-16). The kept completer is answered
 through the engine's response queue, with OK by the release, or with ERROR by
-an abort operation, an OBJ_CMD WRITE or a parity error.
+an abort operation, an OBJ_CMD WRITE or an uncorrectable record.
 
 Link operations enter the arbiter through a port of their own with the
 highest priority, ahead of continuation passes and doorbells. There is at
@@ -473,8 +616,8 @@ with ERROR.
 
 The write stage registers at most one event per operation for the link: a
 completion (barrier index and generation), or an abort trigger for an
-OBJ_CMD WRITE or a parity error on an object below 16. The link ignores a
-trigger for a disabled entry, and events are never back-pressured.
+OBJ_CMD WRITE or an uncorrectable record of an object below 16. The link
+ignores a trigger for a disabled entry, and events are never back-pressured.
 
 Combined-barrier budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,8 +660,8 @@ Where                 What the domain does there
                       quota, charges tracker entries and answers RETRY at the cap
 ``asu_tracker``       keeps the domain per entry and hands it back at retire
 ``asu_dma``           takes the AXI ID's domain when AW or AR is accepted
-``asu_sobj``          compares the operation's domain with the record's in the
-                      registered read stage, beside parity
+``asu_sobj``          compares the operation's domain with the corrected
+                      record's in the registered read stage
 ``asu_wait``          keeps the domain per pool entry and charges pool entries
 ``asu_mon``           keeps the domain per exact monitor and charges monitors
 ``asu_csr``           the OBJ_MODE domain field (in ``asu_csr_obj``), IRQ_STATUS.DOMAIN
@@ -526,9 +669,11 @@ Where                 What the domain does there
 ====================  ===============================================================
 
 The domain of a record uses two of its reserved bits, so the record's data
-grows from 114 to 116 bits and a SECDED code with eight check bits would
-still fit the 128-bit word. A parity error keeps the domain bits as read, so
-the object stays with its owner, turned off.
+grew from 114 to 116 bits, which the code's eight check bits still cover in
+one 128-bit word. An uncorrectable record keeps its domain bits as stored, so
+the object normally stays with its owner, turned off. A flipped domain bit
+among the two flips moves it to another domain, and the manager then assigns
+it again (DR-30).
 
 Each charge is counted where the resource is allocated and returned only when
 the entry is physically free again. A barrier release or a flush marks a
@@ -546,8 +691,8 @@ then fill the tracker, and a full tracker stalls the request channel exactly
 as before domains existed, instead of answering RETRY (DR-24).
 
 Domain errors do not take the first-error record. An aggressor that pokes a
-victim's objects would otherwise hide the victim's own parity error behind
-its domain errors. They go to a saturating count per domain and the
+victim's objects would otherwise hide the victim's own uncorrectable error
+behind its domain errors. They go to a saturating count per domain and the
 IRQ_STATUS.DOMAIN bit instead.
 
 Setting up two domains

@@ -398,6 +398,25 @@ reviewed before its design began, against the requirements and the plan.
        ``dom_core_errors`` and ``dom_move_parked``; register bench tests
        ``domain_move`` and ``threshold_domains``
      - passes
+
+ECC on the object records
+-------------------------
+
+The plan of ECC in place of parity, the fourth feature after Release 1.0,
+was reviewed before its design began, against the requirements and the
+plan. A test marked xfail in its ``tests.list`` is a known issue, listed
+with its reason in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
    * - DR-26
      - A single-flip injection is armed. A post moves object 7 from count 3
        to 4 and writes, and a take on object 7 reads the SRAM in the cycle
@@ -410,9 +429,10 @@ reviewed before its design began, against the requirements and the plan.
        hold register loads from the SRAM only when the bypass is off. A
        bypassed injection is classified from its mask as the decoder would
        classify the word, unused bits counting for nothing.
-     - top tests ``ecc_dr26_bypass`` and ``ecc_positions_bypass``; object
+     - top tests ``ecc_positions_bypass`` and ``ecc_dr26_bypass``; object
        engine unit test ``ecc_bypass``
-     - see Status of the ECC rows below
+     - ``ecc_positions_bypass`` and ``ecc_bypass`` pass;
+       ``ecc_dr26_bypass`` is marked xfail (known issue)
    * - DR-27
      - Sixteen channels post without a break, so the doorbell port asks at
        every slot, and a scrub that takes a slot only when nobody asks never
@@ -421,8 +441,10 @@ reviewed before its design began, against the requirements and the plan.
      - The scrub uses the command port, so it has the OBJ_CMD's place in the
        arbiter's rotation and its bound. An OBJ_CMD waits behind at most one
        scrub.
-     - top tests ``ecc_dr27_scrub_flood`` and ``dom_dr22_long_bursts_scrub``
-     - see Status of the ECC rows below
+     - top tests ``ecc_dr27_scrub_flood`` and ``dom_dr22_long_bursts_scrub``;
+       register bench test ``scrub_port``
+     - ``scrub_port`` passes; both top tests are marked xfail (known
+       issue)
    * - DR-28
      - Software configures 20 objects and enables the scrub. A scrub made as
        a READ would log ERROR on each of the 236 off objects, take the
@@ -431,7 +453,8 @@ reviewed before its design began, against the requirements and the plan.
      - The scrub makes no mode, limit or domain check and reports only its
        ECC outcome.
      - top test ``ecc_dr28_scrub_off``; object engine unit test ``ecc_scrub``
-     - see Status of the ECC rows below
+     - ``ecc_scrub`` passes; ``ecc_dr28_scrub_off`` is marked xfail (known
+       issue)
    * - DR-29
      - A member keeps core B as its completer and has sent ARRIVE. A double
        error is found before the RELEASE, the object goes off and the root's
@@ -440,8 +463,11 @@ reviewed before its design began, against the requirements and the plan.
      - checked
      - The uncorrectable path is the parity path, which answers the kept
        completer with ERROR in the same operation. No change.
-     - top test ``ecc_dr29_kept_completer``
-     - see Status of the ECC rows below
+     - top test ``ecc_dr29_kept_completer``; object engine unit tests
+       ``combined_reconfigure`` (a RELEASE that meets an uncorrectable record
+       with a completer kept) and ``ecc_scrub``
+     - the unit tests pass; ``ecc_dr29_kept_completer`` is marked xfail
+       (known issue, it failed in one run on an earlier tree)
    * - DR-30
      - Object 5 of domain 1 has two flipped bits, one a domain bit. It goes
        off in domain 0, and domain 1 then gets domain errors instead of
@@ -451,19 +477,15 @@ reviewed before its design began, against the requirements and the plan.
      - The stored domain bits are kept as they are, flipped bits included,
        and the bypass applies the injection mask to them. The manager
        reassigns an object after an uncorrectable error.
-     - top test ``ecc_dr30_domain_bits``; object engine unit test
-       ``ecc_bypass``
-     - see Status of the ECC rows below
+     - top tests ``ecc_double_errors`` and ``ecc_dr30_domain_bits``; object
+       engine unit tests ``ecc_bypass`` and ``ecc_sram_double``
+     - ``ecc_double_errors``, ``ecc_bypass`` and ``ecc_sram_double`` pass;
+       ``ecc_dr30_domain_bits`` is marked xfail (known issue)
    * - DR-31
      - The area estimate left out the scrub state, the injection fields, the
        last object and the status bits.
      - low
      - About 200 flops and 3,000 cells, and the hold register keeps only the
        116 data bits.
-     - ``make synth`` of both builds
-     - not yet run on the tree with ECC
-
-Status of the ECC rows: the top-level tests named above are in
-``dv/tb/tests.list``. Their results, and those of the unit tests, are in
-the README under Tests and sign-off checks, where a test that fails is
-listed as a known issue.
+     - ``make synth`` and ``make synth SYNTH_BUILD=reduced``
+     - not run on the tree with ECC (known issue)

@@ -396,7 +396,8 @@ once with ``ERR_RECONFIG`` (source and tag 0) when it found waiters parked.
 
 An uncorrectable error in a record read (see Record protection) fails the
 operation with ERROR (``ERR_ECC``, logged with the operation's source and
-tag, 0 for a doorbell beat, a command, a scrub or a continuation pass), turns
+tag, 0 for a doorbell beat, a command, a scrub, a link operation or a
+continuation pass), turns
 the object off and answers its parked waiters with ERROR. A continuation pass
 is the engine's own work on the waiters a post has freed, so when it meets an
 uncorrectable error the post has been answered already and only the waiters
@@ -595,7 +596,9 @@ parity error appeared before ECC, so software and tests written for parity
 see the same outcome. BIT_A and BIT_B address any bit of the word, so a
 single error can be placed on every codeword bit and on the unused bits.
 Software changes USE_A, USE_B, BIT_A and BIT_B only while ARM is 0 or in
-the write that sets ARM. The outcome is decided when the flipped word is read:
+the write that sets ARM. A write to ECC_INJECT in the cycle in which ARM
+clears takes precedence over the clear, whatever bytes it enables, so ARM
+stays set unless the write clears it. The outcome is decided when the flipped word is read:
 
 =============================================  ===============
 Flipped bits                                   Outcome
@@ -627,7 +630,7 @@ falls due at every INTERVAL-th monitor tick (the tick of TICK_DIV, so the
 scrub stops while TICK_DIV is 0). A due scrub becomes pending (SCRUB.PENDING)
 for the object SCRUB.NEXT. If a scrub is still pending when the next one falls
 due, the later one is dropped and NEXT skips no object. A write to SCRUB
-restarts the count of ticks, and a tick in the cycle of that write is not
+with any byte enabled restarts the count of ticks, and a tick in the cycle of that write is not
 counted. Ticks are counted only while ENABLE is set. A scrub that falls due in
 the cycle in which the engine takes the pending one becomes pending itself.
 Clearing ENABLE makes no new scrub, and a scrub already pending is still
