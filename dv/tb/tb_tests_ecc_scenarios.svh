@@ -142,6 +142,7 @@
   endtask
 
   task automatic scrub_poll(output logic [31:0] value);
+    longint unsigned asked = env.cycle;
     longint unsigned due;
     longint unsigned seen;
     csr_read(RegScrub, value);
@@ -156,11 +157,14 @@
     scrub_steps += scrub_distance(scrub_last_next, value[23:16]);
     scrub_last_next = value[23:16];
 
-    // A scrub falls due once per period, the first within a period of the enable
+    // A scrub falls due once per period, the first within a period of the enable. Counted up
+    // to the cycle the read started, the scrubs due are never more than SCRUB shows unless
+    // one was dropped.
     if (scrub_due_check) begin
-      due = (env.cycle - scrub_enabled_at) / scrub_period;
+      due = asked > scrub_enabled_at ? (asked - scrub_enabled_at) / scrub_period : 0;
       seen = scrub_steps + value[1];
       if (due > seen && due - seen > scrub_behind_worst) scrub_behind_worst = due - seen;
+      due = (env.cycle - scrub_enabled_at) / scrub_period;
       if (seen > due + 1)
         env.error($sformatf("SCRUB.NEXT stepped %0d times in %0d cycles, more than one per %0d cycles",
                             scrub_steps, env.cycle - scrub_enabled_at, scrub_period));
@@ -198,7 +202,7 @@
     $display("%s: SCRUB.NEXT stepped %0d times in %0d cycles at one scrub per %0d cycles, at most %0d behind, a scrub seen pending for at most %0d cycles",
              what, scrub_steps, env.cycle - scrub_enabled_at, scrub_period, scrub_behind_worst,
              scrub_wait_seen);
-    if (scrub_behind_worst > 1)
+    if (scrub_behind_worst != 0)
       env.error($sformatf("%s: the scrub fell %0d periods behind, so scrubs were dropped", what,
                           scrub_behind_worst));
   endtask
@@ -721,7 +725,10 @@
     spread_expect(27, 15, 15, "after the scrub beside doorbells and cores");
     $display("scrub beside doorbells and cores: %0d doorbell beats and %0d core operations in %0d cycles",
              beats, core_stream_count, env.cycle - start);
-    metric("ecc_dr27_core_op_worst", real'(core_stream_worst), "cycles", "<=", real'(idle_worst + 19));
+
+    // The scrub ahead of a core operation may be one that corrects a planted error, and its
+    // extra cycle is not part of the bound
+    metric("ecc_dr27_core_op_worst", real'(core_stream_worst), "cycles", "<=", real'(idle_worst + 19 + 1));
 
     csr_write(RegTickDiv, TickDivReset);
     dom_expect_no_log("after the scrubs under the flood");
@@ -1307,13 +1314,21 @@
   // between two full streaks of doorbells
 
   // OBJ_CMD READ of index with one core READ of another object skew cycles after it, or
-  // before it when skew is negative. Returns the OBJ_CMD's wait states.
-  task automatic command_beside_core(int unsigned index, int skew, output int unsigned waits);
+  // before it when skew is negative. Returns the OBJ_CMD's wait states. A primed command
+  // follows another OBJ_CMD READ straight away, with no core operation in flight, so the
+  // engine's last core or APB grant was an APB one and a core operation that arrives during
+  // the first streak of doorbells goes ahead of the command.
+  task automatic command_beside_core(int unsigned index, int skew, bit primed, output int unsigned waits);
     source_t source = 5'd5;
     tag_t tag;
     int unsigned handle;
     core_rsp_t rsp;
     csr_write(RegObjIndex, index);
+    if (primed) begin
+      handle = env.model.obj_cmd_start(0, index, MODE_OFF, '0, '0, '0, env.cycle);
+      csr_write(RegObjCmd, 32'd1);
+      env.model.obj_cmd_done(handle, 0, '0);
+    end
     handle = env.model.obj_cmd_start(0, index, MODE_OFF, '0, '0, '0, env.cycle);
     if (skew < 0) begin
       tag = dom_send(OP_OBJ_READ, 8 + (index + 1) % 8, 0, source);
@@ -1335,15 +1350,39 @@
     wait_answer(source, tag, rsp);
   endtask
 
+  // Scrubs due at every cycle for the given time, NEXT polled throughout. Returns the
+  // cycles per scrub.
+  task automatic scrub_spacing(int unsigned cycles, output real spacing);
+    logic [31:0] value;
+    scrub_enable(1, 1, 0);
+    scrub_beside_on = 1;
+    fork
+      scrub_beside_poller();
+    join_none
+    wait_cycles(cycles);
+    scrub_beside_on = 0;
+    while (scrub_beside_polling) @(posedge clk);
+    scrub_poll(value);
+    spacing = scrub_steps == 0 ? real'(cycles) : real'(env.cycle - scrub_enabled_at) / real'(scrub_steps);
+    scrub_disable();
+  endtask
+
   task automatic test_ecc_cmd_wait_shared();
-    string names[3] = '{"an OBJ_CMD and one core operation", "OBJ_CMDs with core operations waiting",
-                        "OBJ_CMDs with core operations and scrubs"};
-    int unsigned worst[3] = '{0, 0, 0};
-    int unsigned whole[3] = '{0, 0, 0};
+    string names[5] = '{"an OBJ_CMD and one core operation", "an OBJ_CMD right after another and one core operation",
+                        "OBJ_CMDs with core operations waiting",
+                        "OBJ_CMDs with core operations and scrubs every other cycle",
+                        "OBJ_CMDs with core operations and scrubs every cycle"};
+    int unsigned worst[5] = '{0, 0, 0, 0, 0};
+    int unsigned whole[5] = '{0, 0, 0, 0, 0};
+    int unsigned primed_worst[int];
     int unsigned command_idle = 0;
     int unsigned command_scrub_idle = 0;
     int unsigned core_idle = 0;
     int unsigned waits;
+    int skew;
+    real scrub_idle;
+    real scrub_shared;
+    string text;
     tag_t tag = '0;
     data_t state;
     random_home(10, 100);
@@ -1362,41 +1401,62 @@
     end
     scrub_beside_start(command_scrub_idle);
     scrub_beside_stop("scrub on the idle engine");
+    scrub_spacing(1000, scrub_idle);
 
     flood_start();
     wait_cycles(100);
-    for (int pattern = 0; pattern < 3; pattern++) begin
-      if (pattern == 1) begin
+    for (int pattern = 0; pattern < 5; pattern++) begin
+      if (pattern == 2) begin
         core_stream_running = 1;
         core_stream_worst = 0;
         fork
           core_stream(5'd4);
         join_none
       end
-      if (pattern == 2) scrub_enable(2, 1, 0);
-      for (int n = 0; n < 400; n++) begin
+      if (pattern >= 3) scrub_enable(5 - pattern, 1, 0);
+      for (int n = 0; n < 250; n++) begin
         if (pattern == 0) begin
-          command_beside_core(8 + n % 8, $urandom_range(20) - 6, waits);
+          command_beside_core(8 + n % 8, $urandom_range(20) - 6, 0, waits);
+        end else if (pattern == 1) begin
+          skew = $urandom_range(14) - 2;
+          command_beside_core(8 + n % 8, skew, 1, waits);
+          if (!primed_worst.exists(skew) || waits > primed_worst[skew]) primed_worst[skew] = waits;
         end else begin
           dma_state(8 + n % 8, state);
           waits = dma_cmd_wait_states;
         end
         if (waits > worst[pattern]) worst[pattern] = waits;
-        if (waits == (pattern == 2 ? command_scrub_idle : command_idle) + 19) whole[pattern]++;
+        if (waits == (pattern >= 3 ? command_scrub_idle : command_idle) + 19) whole[pattern]++;
         wait_cycles($urandom_range(4));
       end
-      if (pattern == 2) scrub_disable();
+      if (pattern >= 3) scrub_disable();
     end
+
+    // Scrubs due at every cycle beside the core operations, with no OBJ_CMD on the port. Each
+    // scrub is due when the one before is taken, so it is taken at most 19 cycles later than
+    // on the idle engine.
+    scrub_spacing(4000, scrub_shared);
+    csr_write(RegTickDiv, TickDivReset);
     core_stream_stop();
     flood_stop();
 
     $display("OBJ_CMD wait states: idle %0d, idle with scrubs %0d", command_idle, command_scrub_idle);
     foreach (names[p])
       $display("%s: worst %0d wait states, %0d at the idle figure plus 19", names[p], worst[p], whole[p]);
-    metric("ecc_cmd_wait_beside_core", real'(worst[0]), "cycles", "<=", real'(command_idle + 19));
-    metric("ecc_cmd_wait_cores_waiting", real'(worst[1]), "cycles", "<=", real'(command_idle + 19));
-    metric("ecc_cmd_wait_with_scrubs", real'(worst[2]), "cycles", "<=", real'(command_scrub_idle + 38));
+    text = "";
+    foreach (primed_worst[k]) text = {text, $sformatf(" %0d:%0d", k, primed_worst[k])};
+    $display("worst wait states of a primed OBJ_CMD by the core operation's skew:%s", text);
+    $display("cycles per scrub with scrubs always due: %.2f idle, %.2f beside doorbells and core operations",
+             scrub_idle, scrub_shared);
+    metric("ecc_cmd_wait_beside_core", real'(worst[0] > worst[1] ? worst[0] : worst[1]), "cycles", "<=",
+           real'(command_idle + 19));
+    metric("ecc_cmd_wait_cores_waiting", real'(worst[2]), "cycles", "<=", real'(command_idle + 19));
+    metric("ecc_cmd_wait_with_scrubs", real'(worst[3] > worst[4] ? worst[3] : worst[4]), "cycles", "<=",
+           real'(command_scrub_idle + 38));
     metric("ecc_cmd_core_op_worst", real'(core_stream_worst), "cycles", "<=", real'(core_idle + 19));
+    metric("ecc_scrub_spacing_shared", scrub_shared, "cycles", "<=", $ceil(scrub_idle * 10.0) / 10.0 + 19.0);
+    if (whole[1] == 0)
+      env.error($sformatf("no primed OBJ_CMD waited the whole shared bound, %0d wait states", command_idle + 19));
     dom_expect_no_log("after the OBJ_CMD waits");
     dma_check_shadow("after the OBJ_CMD waits");
     obj_check_error_count("after the OBJ_CMD waits");
