@@ -2071,6 +2071,7 @@ module tb_sobj;
   `SOBJ_TEST(ecc_scrub_squash)
   `SOBJ_TEST(ecc_commands)
   `SOBJ_TEST(ecc_unused)
+  `SOBJ_TEST(ecc_last_place)
   `SOBJ_TEST(ecc_random)
 
   `undef SOBJ_TEST

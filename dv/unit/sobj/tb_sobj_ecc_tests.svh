@@ -385,6 +385,47 @@ task automatic test_ecc_hold_timing();
   expect_corrected("hold timing", 4);
 endtask
 
+// A held core READ fills one place of a stalled response queue. The next
+// core operation is granted into the last place once the READ has left the
+// compute stage, and a third waits until a response leaves.
+task automatic test_ecc_last_place();
+  int accepted;
+
+  set_flow(100, 100, 0, 0, 0);
+  configure(40, MODE_CREDIT, 3, 9);
+  configure(41, MODE_CREDIT, 3, 9);
+  plant(40, one_flip(9));
+
+  @(negedge clk);
+  rsp_ready_pct = 0;
+  cycles(2);
+  clear_logs();
+  core(OP_OBJ_READ, 40);
+  while (!rsp_valid) @(negedge clk);
+  cycles(4);
+
+  // Last place
+  core(OP_OBJ_READ, 41);
+  for (int wait_cycles = 0; wait_cycles < 20 && hs_log.size() < 2; wait_cycles++) begin
+    @(negedge clk);
+  end
+  if (hs_log.size() != 2) fail("core READ not granted into the last place of the response queue");
+
+  // Full queue
+  core(OP_OBJ_TRY_TAKE, 41, 1);
+  cycles(20);
+  accepted = hs_log.size();
+  if (accepted != 2) fail($sformatf("%0d core operations granted into a queue of 2", accepted));
+  if (rsp_log.size() != 0) fail("response taken while the core port is stalled");
+
+  @(negedge clk);
+  rsp_ready_pct = 100;
+  settle();
+  if (rsp_log.size() != 3) fail($sformatf("%0d responses of 3", rsp_log.size()));
+  expect_state("last place", 41, MODE_CREDIT, 2, 0);
+  expect_corrected("last place", 1);
+endtask
+
 // Scrubs of clean, corrected, uncorrectable, off and foreign objects
 task automatic test_ecc_scrub();
   configure(32, MODE_CREDIT, 2, 6, 0, 0, 3);
