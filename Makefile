@@ -96,44 +96,51 @@ $(LINT_TARGETS): lint-%: lint-waivers
 
 # Simulation
 
-# make test and make mutants compile the benches through ccache when it is installed,
-# with the cache in the build folder, so a mutant build compiles only the C++ files
-# that its fault changed. Without ccache they build as before, only slower.
+# make test, make coverage and make mutants compile the benches through ccache when it is
+# installed, with the cache in the build folder, so a mutant build compiles only the C++
+# files that its fault changed. Without ccache they build as before, only slower.
 # Verilator builds the fast and the slow precompiled header with the same command,
 # and GCC writes a different file each time, so every object gets a cache namespace
 # of its own ($@ in Verilator's makefile). With one shared entry the objects built
 # on the other header would always miss.
 CCACHE := $(shell command -v ccache 2>/dev/null)
 
-test mutants: export OBJCACHE = $(if $(CCACHE),env CCACHE_NAMESPACE=$$@ ccache)
-test mutants: export CCACHE_DIR = $(abspath $(BUILD))/ccache
+test coverage mutants: export OBJCACHE = $(if $(CCACHE),env CCACHE_NAMESPACE=$$@ ccache)
+test coverage mutants: export CCACHE_DIR = $(abspath $(BUILD))/ccache
 
 no_cache_note = test -n "$(CCACHE)" || echo "note: ccache not found, benches build without a compiler cache"
+
+# The top and unit benches are built with coverage in make test as well, and each test
+# leaves its data beside its bench's build. make coverage in the same build folder then
+# builds and runs only what changed since. The reduced and four-cluster benches run the
+# same RTL as the top bench, so they are measured only when BENCH names them.
+COVERAGE_BUILD   := $(BUILD)/coverage
+COVERAGE_EXCLUDE := reduced,group
+
+run_tests = python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT) --coverage
 
 test:
 	@$(call need,python3)
 	@$(call need,verilator)
 	@$(no_cache_note)
-	python3 dv/run_tests.py --build $(BUILD) -j $(NPROC) --opt=$(SIM_OPT)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))$(if $(SAVE_TIMES), --save-times)
+	$(run_tests) --coverage-exclude $(COVERAGE_EXCLUDE)$(if $(BENCH), --bench $(BENCH))$(if $(TEST), --test $(TEST))$(if $(SAVE_TIMES), --save-times)
 
-# Coverage of the RTL by every listed test of the top and unit benches. The reduced and
-# four-cluster benches run the same RTL as the top bench, so they are left to make test
-# unless BENCH names them. A failing test is reported by make test, and its data still
-# counts here.
-
-COVERAGE_BUILD   := $(BUILD)/coverage
-COVERAGE_EXCLUDE := reduced,group
-
+# A failing test is reported by make test, and its data still counts here. A test that
+# left no data fails the coverage run, unless it is marked xfail and failed.
 coverage:
 	@$(call need,python3)
 	@$(call need,verilator)
 	@$(call need,verilator_coverage)
-	@status=0; python3 dv/run_tests.py --build $(COVERAGE_BUILD) -j $(NPROC) --opt=$(SIM_OPT) --coverage \
+	@$(no_cache_note)
+	@mkdir -p $(COVERAGE_BUILD)
+	@rm -f $(COVERAGE_BUILD)/data.txt $(COVERAGE_BUILD)/merged.dat
+	@status=0; $(run_tests) --reuse --data-list $(COVERAGE_BUILD)/data.txt \
 	  $(if $(BENCH),--bench $(BENCH),--exclude $(COVERAGE_EXCLUDE))$(if $(TEST), --test $(TEST)) || status=$$?; \
 	  test $$status -eq 0 || echo "coverage: some tests failed, see make test"
-	@data=$$(find $(COVERAGE_BUILD)/data -name '*.dat' | sort); \
-	  test -n "$$data" || { echo "error: no test wrote coverage data" >&2; exit 1; }; \
-	  verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$data
+	@test -s $(COVERAGE_BUILD)/data.txt || { echo "error: no test was run for coverage" >&2; exit 1; }
+	@missing=$$(while read -r data; do test -s "$$data" || echo "$$data"; done < $(COVERAGE_BUILD)/data.txt); \
+	  test -z "$$missing" || { echo "error: no coverage data in" $$missing >&2; exit 1; }
+	@verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$(cat $(COVERAGE_BUILD)/data.txt)
 	@verilator_coverage --annotate $(COVERAGE_BUILD)/annotated --annotate-min 1 \
 	  $(COVERAGE_BUILD)/merged.dat >/dev/null
 	@echo "coverage: annotated sources in $(COVERAGE_BUILD)/annotated"
@@ -354,7 +361,8 @@ mutants:
 	@$(call need,verilator)
 	@$(call need,eqy)
 	@$(no_cache_note)
-	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC)
+	python3 dv/mutants/run.py --work $(BUILD)/mutants -j $(NPROC) --opt=$(SIM_OPT) \
+	  --coverage-exclude $(COVERAGE_EXCLUDE)
 
 # Formal proofs. Every task of every dv/formal/*.sby is one proof, and a proof
 # passes only when SymbiYosys reports PASS before the timeout. At most one proof
