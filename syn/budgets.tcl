@@ -155,13 +155,13 @@ dict set asu_budgets asu_ingress {
   core_req_i                 380.0
   core_req_ready_o          1500.0
   core_req_valid_i           380.0
-  {dom_cfg_i[0]}             200.0
-  {dom_cfg_i[1]}             210.0
-  {dom_cfg_i[2]}             235.0
-  {dom_cfg_i[3]}             235.0
-  {dom_cfg_i[4]}             245.0
-  {dom_cfg_i[5]}             255.0
-  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[0]}             170.0
+  {dom_cfg_i[1]}             180.0
+  {dom_cfg_i[2]}             195.0
+  {dom_cfg_i[3]}             195.0
+  {dom_cfg_i[4]}             200.0
+  {dom_cfg_i[5]}             210.0
+  {dom_cfg_i[6]}             205.0
   {dom_cfg_i[7]}             240.0
   {dom_cfg_i[8]}             245.0
   {dom_cfg_i[9]}             245.0
@@ -174,13 +174,13 @@ dict set asu_budgets asu_ingress {
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            200.0
-  {dom_cfg_i[20]}            225.0
-  {dom_cfg_i[21]}            235.0
-  {dom_cfg_i[22]}            245.0
-  {dom_cfg_i[23]}            250.0
-  {dom_cfg_i[24]}            265.0
-  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[19]}            170.0
+  {dom_cfg_i[20]}            190.0
+  {dom_cfg_i[21]}            195.0
+  {dom_cfg_i[22]}            205.0
+  {dom_cfg_i[23]}            205.0
+  {dom_cfg_i[24]}            220.0
+  {dom_cfg_i[25]}            220.0
   {dom_cfg_i[26]}            240.0
   {dom_cfg_i[27]}            250.0
   {dom_cfg_i[28]}            260.0
@@ -193,13 +193,13 @@ dict set asu_budgets asu_ingress {
   {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            210.0
-  {dom_cfg_i[39]}            220.0
-  {dom_cfg_i[40]}            220.0
-  {dom_cfg_i[41]}            245.0
-  {dom_cfg_i[42]}            245.0
-  {dom_cfg_i[43]}            255.0
-  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[38]}            180.0
+  {dom_cfg_i[39]}            185.0
+  {dom_cfg_i[40]}            185.0
+  {dom_cfg_i[41]}            205.0
+  {dom_cfg_i[42]}            205.0
+  {dom_cfg_i[43]}            210.0
+  {dom_cfg_i[44]}            215.0
   {dom_cfg_i[45]}            250.0
   {dom_cfg_i[46]}            265.0
   {dom_cfg_i[47]}            270.0
@@ -212,13 +212,13 @@ dict set asu_budgets asu_ingress {
   {dom_cfg_i[54]}            260.0
   {dom_cfg_i[55]}            255.0
   {dom_cfg_i[56]}            255.0
-  {dom_cfg_i[57]}            210.0
-  {dom_cfg_i[58]}            210.0
-  {dom_cfg_i[59]}            220.0
-  {dom_cfg_i[60]}            235.0
-  {dom_cfg_i[61]}            240.0
-  {dom_cfg_i[62]}            250.0
-  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[57]}            180.0
+  {dom_cfg_i[58]}            175.0
+  {dom_cfg_i[59]}            185.0
+  {dom_cfg_i[60]}            195.0
+  {dom_cfg_i[61]}            200.0
+  {dom_cfg_i[62]}            205.0
+  {dom_cfg_i[63]}            205.0
   {dom_cfg_i[64]}            250.0
   {dom_cfg_i[65]}            260.0
   {dom_cfg_i[66]}            245.0
@@ -385,7 +385,7 @@ dict set asu_budgets asu_ingress {
   {err_o[55]}                  0.0
   err_valid_o                260.0
   idle_o                     600.0
-  init_busy_i                380.0
+  init_busy_i                370.0
   {rsp_o[0]}                1230.0
   {rsp_o[1]}                1230.0
   {rsp_o[2]}                1230.0
@@ -467,7 +467,7 @@ dict set asu_budgets asu_ingress {
   rsp_ready_i                270.0
   rsp_valid_o                425.0
   rst_ni                     187.6
-  sobj_ready_i              1220.0
+  sobj_ready_i               860.0
   {sobj_req_o[0]}           1170.0
   {sobj_req_o[1]}           1130.0
   {sobj_req_o[2]}           1205.0
@@ -481,7 +481,7 @@ dict set asu_budgets asu_ingress {
   {sobj_req_o[10]}          1180.0
   {sobj_req_o[11]}          1180.0
   {sobj_req_o[12]}          1210.0
-  {sobj_req_o[13]}          1220.0
+  {sobj_req_o[13]}          1115.0
   {sobj_req_o[14]}          1115.0
   {sobj_req_o[15]}          1115.0
   {sobj_req_o[16]}          1115.0
@@ -513,19 +513,19 @@ dict set asu_budgets asu_ingress {
   {sobj_req_o[42]}          1115.0
   {sobj_req_o[43]}          1115.0
   {sobj_req_o[44]}          1130.0
-  {sobj_req_o[45]}           330.0
-  {sobj_req_o[46]}           335.0
+  {sobj_req_o[45]}           325.0
+  {sobj_req_o[46]}           330.0
   {sobj_req_o[47]}           330.0
   {sobj_req_o[48]}           325.0
   {sobj_req_o[49]}           330.0
-  {sobj_req_o[50]}           330.0
+  {sobj_req_o[50]}           335.0
   {sobj_req_o[51]}           325.0
-  {sobj_req_o[52]}           325.0
-  {sobj_req_o[53]}           880.0
-  {sobj_req_o[54]}           905.0
-  {sobj_req_o[55]}          1050.0
-  {sobj_req_o[56]}           915.0
-  {sobj_req_o[57]}           870.0
+  {sobj_req_o[52]}           330.0
+  {sobj_req_o[53]}          1125.0
+  {sobj_req_o[54]}          1100.0
+  {sobj_req_o[55]}           995.0
+  {sobj_req_o[56]}           925.0
+  {sobj_req_o[57]}           895.0
   sobj_valid_o               885.0
   {src_release_source_i[0]}   340.0
   {src_release_source_i[1]}   345.0
@@ -3271,13 +3271,13 @@ dict set asu_budgets asu_resp {
   mon_valid_i                305.0
   rst_ni                     187.6
   sobj_ready_o               360.0
-  {sobj_rsp_i[0]}           1445.0
-  {sobj_rsp_i[1]}           1445.0
-  {sobj_rsp_i[2]}           1445.0
-  {sobj_rsp_i[3]}           1445.0
-  {sobj_rsp_i[4]}           1445.0
-  {sobj_rsp_i[5]}           1445.0
-  {sobj_rsp_i[6]}           1445.0
+  {sobj_rsp_i[0]}           1440.0
+  {sobj_rsp_i[1]}           1440.0
+  {sobj_rsp_i[2]}           1440.0
+  {sobj_rsp_i[3]}           1440.0
+  {sobj_rsp_i[4]}           1440.0
+  {sobj_rsp_i[5]}           1440.0
+  {sobj_rsp_i[6]}           1440.0
   {sobj_rsp_i[7]}           1440.0
   {sobj_rsp_i[8]}           1440.0
   {sobj_rsp_i[9]}           1440.0
@@ -3318,11 +3318,11 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[44]}          1440.0
   {sobj_rsp_i[45]}          1440.0
   {sobj_rsp_i[46]}          1440.0
-  {sobj_rsp_i[47]}          1490.0
-  {sobj_rsp_i[48]}          1490.0
-  {sobj_rsp_i[49]}          1490.0
-  {sobj_rsp_i[50]}          1490.0
-  {sobj_rsp_i[51]}          1490.0
+  {sobj_rsp_i[47]}          1500.0
+  {sobj_rsp_i[48]}          1500.0
+  {sobj_rsp_i[49]}          1500.0
+  {sobj_rsp_i[50]}          1500.0
+  {sobj_rsp_i[51]}          1500.0
   {sobj_rsp_i[52]}             0.0
   {sobj_rsp_i[53]}             0.0
   {sobj_rsp_i[54]}             0.0
@@ -3333,26 +3333,26 @@ dict set asu_budgets asu_resp {
   {sobj_rsp_i[59]}             0.0
   {sobj_rsp_i[60]}             0.0
   {sobj_rsp_i[61]}             0.0
-  {sobj_rsp_i[62]}          1490.0
-  {sobj_rsp_i[63]}          1490.0
-  {sobj_rsp_i[64]}          1490.0
-  {sobj_rsp_i[65]}          1490.0
-  {sobj_rsp_i[66]}          1490.0
-  {sobj_rsp_i[67]}          1505.0
-  {sobj_rsp_i[68]}          1505.0
-  {sobj_rsp_i[69]}          1505.0
-  {sobj_rsp_i[70]}          1505.0
-  {sobj_rsp_i[71]}          1505.0
-  {sobj_rsp_i[72]}          1505.0
-  {sobj_rsp_i[73]}          1505.0
-  {sobj_rsp_i[74]}          1505.0
-  {sobj_rsp_i[75]}          1505.0
-  {sobj_rsp_i[76]}          1505.0
-  {sobj_rsp_i[77]}          1445.0
+  {sobj_rsp_i[62]}          1500.0
+  {sobj_rsp_i[63]}          1500.0
+  {sobj_rsp_i[64]}          1500.0
+  {sobj_rsp_i[65]}          1500.0
+  {sobj_rsp_i[66]}          1500.0
+  {sobj_rsp_i[67]}          1500.0
+  {sobj_rsp_i[68]}          1500.0
+  {sobj_rsp_i[69]}          1500.0
+  {sobj_rsp_i[70]}          1500.0
+  {sobj_rsp_i[71]}          1500.0
+  {sobj_rsp_i[72]}          1500.0
+  {sobj_rsp_i[73]}          1500.0
+  {sobj_rsp_i[74]}          1500.0
+  {sobj_rsp_i[75]}          1500.0
+  {sobj_rsp_i[76]}          1500.0
+  {sobj_rsp_i[77]}          1440.0
   sobj_valid_i               310.0
-  wake_ready_o               215.0
+  wake_ready_o               220.0
   {wake_rsp_i[0]}           1110.0
-  {wake_rsp_i[1]}           1020.0
+  {wake_rsp_i[1]}           1110.0
   {wake_rsp_i[2]}           1110.0
   {wake_rsp_i[3]}           1110.0
   {wake_rsp_i[4]}           1110.0
@@ -3429,7 +3429,7 @@ dict set asu_budgets asu_resp {
   {wake_rsp_i[75]}          1110.0
   {wake_rsp_i[76]}          1110.0
   {wake_rsp_i[77]}          1110.0
-  wake_valid_i               450.0
+  wake_valid_i               465.0
 }
 
 dict set asu_budgets asu_csr {
@@ -3640,13 +3640,13 @@ dict set asu_budgets asu_csr {
   {corrected_obj_i[6]}       235.0
   {corrected_obj_i[7]}       235.0
   corrected_valid_i          325.0
-  {dom_cfg_o[0]}             200.0
-  {dom_cfg_o[1]}             210.0
-  {dom_cfg_o[2]}             235.0
-  {dom_cfg_o[3]}             235.0
-  {dom_cfg_o[4]}             245.0
-  {dom_cfg_o[5]}             255.0
-  {dom_cfg_o[6]}             255.0
+  {dom_cfg_o[0]}             170.0
+  {dom_cfg_o[1]}             180.0
+  {dom_cfg_o[2]}             195.0
+  {dom_cfg_o[3]}             195.0
+  {dom_cfg_o[4]}             200.0
+  {dom_cfg_o[5]}             210.0
+  {dom_cfg_o[6]}             205.0
   {dom_cfg_o[7]}             240.0
   {dom_cfg_o[8]}             245.0
   {dom_cfg_o[9]}             245.0
@@ -3659,13 +3659,13 @@ dict set asu_budgets asu_csr {
   {dom_cfg_o[16]}            245.0
   {dom_cfg_o[17]}            255.0
   {dom_cfg_o[18]}            265.0
-  {dom_cfg_o[19]}            200.0
-  {dom_cfg_o[20]}            225.0
-  {dom_cfg_o[21]}            235.0
-  {dom_cfg_o[22]}            245.0
-  {dom_cfg_o[23]}            250.0
-  {dom_cfg_o[24]}            265.0
-  {dom_cfg_o[25]}            265.0
+  {dom_cfg_o[19]}            170.0
+  {dom_cfg_o[20]}            190.0
+  {dom_cfg_o[21]}            195.0
+  {dom_cfg_o[22]}            205.0
+  {dom_cfg_o[23]}            205.0
+  {dom_cfg_o[24]}            220.0
+  {dom_cfg_o[25]}            220.0
   {dom_cfg_o[26]}            240.0
   {dom_cfg_o[27]}            250.0
   {dom_cfg_o[28]}            260.0
@@ -3678,13 +3678,13 @@ dict set asu_budgets asu_csr {
   {dom_cfg_o[35]}            245.0
   {dom_cfg_o[36]}            255.0
   {dom_cfg_o[37]}            280.0
-  {dom_cfg_o[38]}            210.0
-  {dom_cfg_o[39]}            220.0
-  {dom_cfg_o[40]}            220.0
-  {dom_cfg_o[41]}            245.0
-  {dom_cfg_o[42]}            245.0
-  {dom_cfg_o[43]}            255.0
-  {dom_cfg_o[44]}            265.0
+  {dom_cfg_o[38]}            180.0
+  {dom_cfg_o[39]}            185.0
+  {dom_cfg_o[40]}            185.0
+  {dom_cfg_o[41]}            205.0
+  {dom_cfg_o[42]}            205.0
+  {dom_cfg_o[43]}            210.0
+  {dom_cfg_o[44]}            215.0
   {dom_cfg_o[45]}            250.0
   {dom_cfg_o[46]}            265.0
   {dom_cfg_o[47]}            270.0
@@ -3697,13 +3697,13 @@ dict set asu_budgets asu_csr {
   {dom_cfg_o[54]}            260.0
   {dom_cfg_o[55]}            255.0
   {dom_cfg_o[56]}            255.0
-  {dom_cfg_o[57]}            210.0
-  {dom_cfg_o[58]}            210.0
-  {dom_cfg_o[59]}            220.0
-  {dom_cfg_o[60]}            235.0
-  {dom_cfg_o[61]}            240.0
-  {dom_cfg_o[62]}            250.0
-  {dom_cfg_o[63]}            255.0
+  {dom_cfg_o[57]}            180.0
+  {dom_cfg_o[58]}            175.0
+  {dom_cfg_o[59]}            185.0
+  {dom_cfg_o[60]}            195.0
+  {dom_cfg_o[61]}            200.0
+  {dom_cfg_o[62]}            205.0
+  {dom_cfg_o[63]}            205.0
   {dom_cfg_o[64]}            250.0
   {dom_cfg_o[65]}            260.0
   {dom_cfg_o[66]}            245.0
@@ -4103,10 +4103,10 @@ dict set asu_budgets asu_csr {
   flush_busy_i               335.0
   flush_o                    190.0
   idle_i                    1205.0
-  init_busy_i                380.0
+  init_busy_i                370.0
   inject_arm_o              1180.0
   inject_done_i             1200.0
-  {inject_o[0]}             1090.0
+  {inject_o[0]}             1095.0
   {inject_o[1]}              860.0
   {inject_o[2]}              950.0
   {inject_o[3]}              870.0
@@ -4207,134 +4207,134 @@ dict set asu_budgets asu_csr {
   {mon_use_i[23]}            475.0
   obj_cmd_done_i             260.0
   obj_cmd_moved_i            370.0
-  {obj_cmd_o[0]}            1495.0
-  {obj_cmd_o[1]}            1495.0
-  {obj_cmd_o[2]}            1495.0
-  {obj_cmd_o[3]}            1495.0
-  {obj_cmd_o[4]}            1495.0
-  {obj_cmd_o[5]}            1495.0
-  {obj_cmd_o[6]}            1495.0
-  {obj_cmd_o[7]}            1490.0
-  {obj_cmd_o[8]}            1490.0
-  {obj_cmd_o[9]}            1490.0
-  {obj_cmd_o[10]}           1490.0
-  {obj_cmd_o[11]}           1490.0
-  {obj_cmd_o[12]}           1490.0
-  {obj_cmd_o[13]}           1490.0
-  {obj_cmd_o[14]}           1490.0
-  {obj_cmd_o[15]}           1490.0
-  {obj_cmd_o[16]}           1490.0
-  {obj_cmd_o[17]}           1490.0
-  {obj_cmd_o[18]}           1490.0
-  {obj_cmd_o[19]}           1490.0
-  {obj_cmd_o[20]}           1490.0
-  {obj_cmd_o[21]}           1490.0
-  {obj_cmd_o[22]}           1490.0
-  {obj_cmd_o[23]}           1490.0
-  {obj_cmd_o[24]}           1490.0
-  {obj_cmd_o[25]}           1490.0
-  {obj_cmd_o[26]}           1490.0
-  {obj_cmd_o[27]}           1490.0
-  {obj_cmd_o[28]}           1490.0
-  {obj_cmd_o[29]}           1490.0
-  {obj_cmd_o[30]}           1490.0
-  {obj_cmd_o[31]}           1490.0
-  {obj_cmd_o[32]}           1490.0
-  {obj_cmd_o[33]}           1490.0
-  {obj_cmd_o[34]}           1490.0
-  {obj_cmd_o[35]}           1490.0
-  {obj_cmd_o[36]}           1490.0
-  {obj_cmd_o[37]}           1490.0
-  {obj_cmd_o[38]}           1490.0
-  {obj_cmd_o[39]}           1490.0
-  {obj_cmd_o[40]}           1490.0
-  {obj_cmd_o[41]}           1490.0
-  {obj_cmd_o[42]}           1490.0
-  {obj_cmd_o[43]}           1490.0
-  {obj_cmd_o[44]}           1490.0
-  {obj_cmd_o[45]}           1490.0
-  {obj_cmd_o[46]}           1490.0
-  {obj_cmd_o[47]}           1490.0
-  {obj_cmd_o[48]}           1490.0
-  {obj_cmd_o[49]}           1490.0
-  {obj_cmd_o[50]}           1490.0
-  {obj_cmd_o[51]}           1490.0
-  {obj_cmd_o[52]}           1490.0
-  {obj_cmd_o[53]}           1490.0
-  {obj_cmd_o[54]}           1490.0
-  {obj_cmd_o[55]}           1490.0
-  {obj_cmd_o[56]}           1490.0
-  {obj_cmd_o[57]}           1545.0
-  {obj_cmd_o[58]}           1545.0
-  {obj_cmd_o[59]}           1545.0
-  {obj_cmd_o[60]}           1545.0
-  {obj_cmd_o[61]}           1545.0
-  {obj_cmd_o[62]}           1545.0
-  {obj_cmd_o[63]}           1545.0
-  {obj_cmd_o[64]}           1545.0
-  {obj_cmd_o[65]}           1545.0
-  {obj_cmd_o[66]}           1545.0
-  {obj_cmd_o[67]}           1545.0
-  {obj_cmd_o[68]}           1545.0
-  {obj_cmd_o[69]}           1545.0
-  {obj_cmd_o[70]}           1545.0
-  {obj_cmd_o[71]}           1545.0
-  {obj_cmd_o[72]}           1545.0
-  {obj_cmd_o[73]}           1545.0
-  {obj_cmd_o[74]}           1545.0
-  {obj_cmd_o[75]}           1545.0
-  {obj_cmd_o[76]}           1545.0
-  {obj_cmd_o[77]}           1545.0
-  {obj_cmd_o[78]}           1545.0
-  {obj_cmd_o[79]}           1545.0
-  {obj_cmd_o[80]}           1270.0
-  {obj_cmd_o[81]}           1345.0
-  {obj_cmd_o[82]}           1345.0
-  {obj_cmd_o[83]}           1345.0
-  {obj_cmd_o[84]}           1345.0
-  {obj_cmd_o[85]}           1345.0
-  {obj_cmd_o[86]}           1345.0
-  {obj_cmd_o[87]}           1345.0
-  {obj_cmd_o[88]}           1345.0
-  {obj_cmd_o[89]}           1345.0
-  {obj_cmd_o[90]}           1345.0
-  {obj_cmd_o[91]}           1345.0
-  {obj_cmd_o[92]}           1345.0
-  {obj_cmd_o[93]}           1345.0
-  {obj_cmd_o[94]}           1345.0
-  {obj_cmd_o[95]}           1345.0
-  {obj_cmd_o[96]}           1345.0
-  {obj_cmd_o[97]}           1345.0
-  {obj_cmd_o[98]}           1345.0
-  {obj_cmd_o[99]}           1345.0
-  {obj_cmd_o[100]}          1345.0
-  {obj_cmd_o[101]}          1345.0
-  {obj_cmd_o[102]}          1345.0
-  {obj_cmd_o[103]}          1345.0
-  {obj_cmd_o[104]}          1345.0
-  {obj_cmd_o[105]}          1345.0
-  {obj_cmd_o[106]}          1345.0
-  {obj_cmd_o[107]}          1345.0
-  {obj_cmd_o[108]}          1345.0
-  {obj_cmd_o[109]}          1345.0
-  {obj_cmd_o[110]}          1345.0
-  {obj_cmd_o[111]}          1345.0
-  {obj_cmd_o[112]}          1545.0
-  {obj_cmd_o[113]}          1545.0
-  {obj_cmd_o[114]}          1545.0
-  {obj_cmd_o[115]}          1345.0
-  {obj_cmd_o[116]}          1345.0
+  {obj_cmd_o[0]}            1600.0
+  {obj_cmd_o[1]}            1600.0
+  {obj_cmd_o[2]}            1600.0
+  {obj_cmd_o[3]}            1600.0
+  {obj_cmd_o[4]}            1600.0
+  {obj_cmd_o[5]}            1600.0
+  {obj_cmd_o[6]}            1600.0
+  {obj_cmd_o[7]}            1600.0
+  {obj_cmd_o[8]}            1600.0
+  {obj_cmd_o[9]}            1600.0
+  {obj_cmd_o[10]}           1600.0
+  {obj_cmd_o[11]}           1600.0
+  {obj_cmd_o[12]}           1600.0
+  {obj_cmd_o[13]}           1600.0
+  {obj_cmd_o[14]}           1600.0
+  {obj_cmd_o[15]}           1600.0
+  {obj_cmd_o[16]}           1600.0
+  {obj_cmd_o[17]}           1600.0
+  {obj_cmd_o[18]}           1600.0
+  {obj_cmd_o[19]}           1600.0
+  {obj_cmd_o[20]}           1600.0
+  {obj_cmd_o[21]}           1600.0
+  {obj_cmd_o[22]}           1600.0
+  {obj_cmd_o[23]}           1600.0
+  {obj_cmd_o[24]}           1600.0
+  {obj_cmd_o[25]}           1600.0
+  {obj_cmd_o[26]}           1600.0
+  {obj_cmd_o[27]}           1600.0
+  {obj_cmd_o[28]}           1600.0
+  {obj_cmd_o[29]}           1600.0
+  {obj_cmd_o[30]}           1600.0
+  {obj_cmd_o[31]}           1600.0
+  {obj_cmd_o[32]}           1600.0
+  {obj_cmd_o[33]}           1600.0
+  {obj_cmd_o[34]}           1600.0
+  {obj_cmd_o[35]}           1600.0
+  {obj_cmd_o[36]}           1600.0
+  {obj_cmd_o[37]}           1600.0
+  {obj_cmd_o[38]}           1600.0
+  {obj_cmd_o[39]}           1600.0
+  {obj_cmd_o[40]}           1600.0
+  {obj_cmd_o[41]}           1600.0
+  {obj_cmd_o[42]}           1600.0
+  {obj_cmd_o[43]}           1600.0
+  {obj_cmd_o[44]}           1600.0
+  {obj_cmd_o[45]}           1600.0
+  {obj_cmd_o[46]}           1600.0
+  {obj_cmd_o[47]}           1600.0
+  {obj_cmd_o[48]}           1600.0
+  {obj_cmd_o[49]}           1600.0
+  {obj_cmd_o[50]}           1600.0
+  {obj_cmd_o[51]}           1600.0
+  {obj_cmd_o[52]}           1600.0
+  {obj_cmd_o[53]}           1600.0
+  {obj_cmd_o[54]}           1600.0
+  {obj_cmd_o[55]}           1600.0
+  {obj_cmd_o[56]}           1600.0
+  {obj_cmd_o[57]}           1640.0
+  {obj_cmd_o[58]}           1640.0
+  {obj_cmd_o[59]}           1640.0
+  {obj_cmd_o[60]}           1640.0
+  {obj_cmd_o[61]}           1640.0
+  {obj_cmd_o[62]}           1640.0
+  {obj_cmd_o[63]}           1640.0
+  {obj_cmd_o[64]}           1640.0
+  {obj_cmd_o[65]}           1640.0
+  {obj_cmd_o[66]}           1640.0
+  {obj_cmd_o[67]}           1640.0
+  {obj_cmd_o[68]}           1640.0
+  {obj_cmd_o[69]}           1640.0
+  {obj_cmd_o[70]}           1640.0
+  {obj_cmd_o[71]}           1640.0
+  {obj_cmd_o[72]}           1640.0
+  {obj_cmd_o[73]}           1640.0
+  {obj_cmd_o[74]}           1640.0
+  {obj_cmd_o[75]}           1640.0
+  {obj_cmd_o[76]}           1640.0
+  {obj_cmd_o[77]}           1640.0
+  {obj_cmd_o[78]}           1640.0
+  {obj_cmd_o[79]}           1640.0
+  {obj_cmd_o[80]}           1220.0
+  {obj_cmd_o[81]}           1290.0
+  {obj_cmd_o[82]}           1290.0
+  {obj_cmd_o[83]}           1290.0
+  {obj_cmd_o[84]}           1290.0
+  {obj_cmd_o[85]}           1290.0
+  {obj_cmd_o[86]}           1290.0
+  {obj_cmd_o[87]}           1290.0
+  {obj_cmd_o[88]}           1290.0
+  {obj_cmd_o[89]}           1290.0
+  {obj_cmd_o[90]}           1290.0
+  {obj_cmd_o[91]}           1290.0
+  {obj_cmd_o[92]}           1290.0
+  {obj_cmd_o[93]}           1290.0
+  {obj_cmd_o[94]}           1290.0
+  {obj_cmd_o[95]}           1290.0
+  {obj_cmd_o[96]}           1290.0
+  {obj_cmd_o[97]}           1290.0
+  {obj_cmd_o[98]}           1290.0
+  {obj_cmd_o[99]}           1290.0
+  {obj_cmd_o[100]}          1290.0
+  {obj_cmd_o[101]}          1290.0
+  {obj_cmd_o[102]}          1290.0
+  {obj_cmd_o[103]}          1290.0
+  {obj_cmd_o[104]}          1290.0
+  {obj_cmd_o[105]}          1290.0
+  {obj_cmd_o[106]}          1290.0
+  {obj_cmd_o[107]}          1290.0
+  {obj_cmd_o[108]}          1290.0
+  {obj_cmd_o[109]}          1290.0
+  {obj_cmd_o[110]}          1290.0
+  {obj_cmd_o[111]}          1290.0
+  {obj_cmd_o[112]}          1640.0
+  {obj_cmd_o[113]}          1640.0
+  {obj_cmd_o[114]}          1640.0
+  {obj_cmd_o[115]}          1290.0
+  {obj_cmd_o[116]}          1290.0
   {obj_cmd_o[117]}           610.0
   {obj_cmd_o[118]}           610.0
   {obj_cmd_o[119]}           610.0
-  {obj_cmd_o[120]}           625.0
+  {obj_cmd_o[120]}           620.0
   {obj_cmd_o[121]}           615.0
   {obj_cmd_o[122]}           615.0
   {obj_cmd_o[123]}           615.0
-  {obj_cmd_o[124]}           630.0
-  {obj_cmd_o[125]}          1375.0
-  {obj_cmd_o[126]}          1270.0
-  obj_cmd_ready_i           1355.0
+  {obj_cmd_o[124]}           610.0
+  {obj_cmd_o[125]}          1180.0
+  {obj_cmd_o[126]}          1105.0
+  obj_cmd_ready_i           1035.0
   {obj_cmd_state_i[0]}      1120.0
   {obj_cmd_state_i[1]}      1120.0
   {obj_cmd_state_i[2]}      1120.0
@@ -4471,35 +4471,35 @@ dict set asu_budgets asu_csr {
   {obj_cmd_state_i[133]}    1165.0
   {obj_cmd_state_i[134]}    1290.0
   {obj_cmd_state_i[135]}    1290.0
-  obj_cmd_valid_o            635.0
-  {pool_use_i[0]}            455.0
-  {pool_use_i[1]}            490.0
+  obj_cmd_valid_o            630.0
+  {pool_use_i[0]}            505.0
+  {pool_use_i[1]}            530.0
   {pool_use_i[2]}            430.0
-  {pool_use_i[3]}            525.0
-  {pool_use_i[4]}            455.0
-  {pool_use_i[5]}            450.0
-  {pool_use_i[6]}            385.0
-  {pool_use_i[7]}            415.0
-  {pool_use_i[8]}            540.0
-  {pool_use_i[9]}            460.0
-  {pool_use_i[10]}           465.0
-  {pool_use_i[11]}           485.0
-  {pool_use_i[12]}           470.0
+  {pool_use_i[3]}            520.0
+  {pool_use_i[4]}            470.0
+  {pool_use_i[5]}            465.0
+  {pool_use_i[6]}            400.0
+  {pool_use_i[7]}            440.0
+  {pool_use_i[8]}            500.0
+  {pool_use_i[9]}            450.0
+  {pool_use_i[10]}           470.0
+  {pool_use_i[11]}           465.0
+  {pool_use_i[12]}           465.0
   {pool_use_i[13]}           385.0
   {pool_use_i[14]}           460.0
-  {pool_use_i[15]}           540.0
-  {pool_use_i[16]}           450.0
-  {pool_use_i[17]}           470.0
+  {pool_use_i[15]}           515.0
+  {pool_use_i[16]}           465.0
+  {pool_use_i[17]}           505.0
   {pool_use_i[18]}           480.0
-  {pool_use_i[19]}           460.0
+  {pool_use_i[19]}           470.0
   {pool_use_i[20]}           385.0
-  {pool_use_i[21]}           425.0
-  {pool_use_i[22]}           545.0
-  {pool_use_i[23]}           435.0
-  {pool_use_i[24]}           475.0
-  {pool_use_i[25]}           490.0
+  {pool_use_i[21]}           485.0
+  {pool_use_i[22]}           580.0
+  {pool_use_i[23]}           460.0
+  {pool_use_i[24]}           450.0
+  {pool_use_i[25]}           465.0
   {pool_use_i[26]}           470.0
-  {pool_use_i[27]}           390.0
+  {pool_use_i[27]}           430.0
   rst_ni                     187.6
   {thresh_domain_i[0]}       305.0
   {thresh_domain_i[1]}       290.0
@@ -4683,135 +4683,135 @@ dict set asu_budgets asu_sobj {
   {cfg_i[140]}               230.0
   {cfg_i[141]}               220.0
   cmd_done_o                 260.0
-  {cmd_i[0]}                1495.0
-  {cmd_i[1]}                1495.0
-  {cmd_i[2]}                1495.0
-  {cmd_i[3]}                1495.0
-  {cmd_i[4]}                1495.0
-  {cmd_i[5]}                1495.0
-  {cmd_i[6]}                1495.0
-  {cmd_i[7]}                1490.0
-  {cmd_i[8]}                1490.0
-  {cmd_i[9]}                1490.0
-  {cmd_i[10]}               1490.0
-  {cmd_i[11]}               1490.0
-  {cmd_i[12]}               1490.0
-  {cmd_i[13]}               1490.0
-  {cmd_i[14]}               1490.0
-  {cmd_i[15]}               1490.0
-  {cmd_i[16]}               1490.0
-  {cmd_i[17]}               1490.0
-  {cmd_i[18]}               1490.0
-  {cmd_i[19]}               1490.0
-  {cmd_i[20]}               1490.0
-  {cmd_i[21]}               1490.0
-  {cmd_i[22]}               1490.0
-  {cmd_i[23]}               1490.0
-  {cmd_i[24]}               1490.0
-  {cmd_i[25]}               1490.0
-  {cmd_i[26]}               1490.0
-  {cmd_i[27]}               1490.0
-  {cmd_i[28]}               1490.0
-  {cmd_i[29]}               1490.0
-  {cmd_i[30]}               1490.0
-  {cmd_i[31]}               1490.0
-  {cmd_i[32]}               1490.0
-  {cmd_i[33]}               1490.0
-  {cmd_i[34]}               1490.0
-  {cmd_i[35]}               1490.0
-  {cmd_i[36]}               1490.0
-  {cmd_i[37]}               1490.0
-  {cmd_i[38]}               1490.0
-  {cmd_i[39]}               1490.0
-  {cmd_i[40]}               1490.0
-  {cmd_i[41]}               1490.0
-  {cmd_i[42]}               1490.0
-  {cmd_i[43]}               1490.0
-  {cmd_i[44]}               1490.0
-  {cmd_i[45]}               1490.0
-  {cmd_i[46]}               1490.0
-  {cmd_i[47]}               1490.0
-  {cmd_i[48]}               1490.0
-  {cmd_i[49]}               1490.0
-  {cmd_i[50]}               1490.0
-  {cmd_i[51]}               1490.0
-  {cmd_i[52]}               1490.0
-  {cmd_i[53]}               1490.0
-  {cmd_i[54]}               1490.0
-  {cmd_i[55]}               1490.0
-  {cmd_i[56]}               1490.0
-  {cmd_i[57]}               1545.0
-  {cmd_i[58]}               1545.0
-  {cmd_i[59]}               1545.0
-  {cmd_i[60]}               1545.0
-  {cmd_i[61]}               1545.0
-  {cmd_i[62]}               1545.0
-  {cmd_i[63]}               1545.0
-  {cmd_i[64]}               1545.0
-  {cmd_i[65]}               1545.0
-  {cmd_i[66]}               1545.0
-  {cmd_i[67]}               1545.0
-  {cmd_i[68]}               1545.0
-  {cmd_i[69]}               1545.0
-  {cmd_i[70]}               1545.0
-  {cmd_i[71]}               1545.0
-  {cmd_i[72]}               1545.0
-  {cmd_i[73]}               1545.0
-  {cmd_i[74]}               1545.0
-  {cmd_i[75]}               1545.0
-  {cmd_i[76]}               1545.0
-  {cmd_i[77]}               1545.0
-  {cmd_i[78]}               1545.0
-  {cmd_i[79]}               1545.0
-  {cmd_i[80]}               1270.0
-  {cmd_i[81]}               1345.0
-  {cmd_i[82]}               1345.0
-  {cmd_i[83]}               1345.0
-  {cmd_i[84]}               1345.0
-  {cmd_i[85]}               1345.0
-  {cmd_i[86]}               1345.0
-  {cmd_i[87]}               1345.0
-  {cmd_i[88]}               1345.0
-  {cmd_i[89]}               1345.0
-  {cmd_i[90]}               1345.0
-  {cmd_i[91]}               1345.0
-  {cmd_i[92]}               1345.0
-  {cmd_i[93]}               1345.0
-  {cmd_i[94]}               1345.0
-  {cmd_i[95]}               1345.0
-  {cmd_i[96]}               1345.0
-  {cmd_i[97]}               1345.0
-  {cmd_i[98]}               1345.0
-  {cmd_i[99]}               1345.0
-  {cmd_i[100]}              1345.0
-  {cmd_i[101]}              1345.0
-  {cmd_i[102]}              1345.0
-  {cmd_i[103]}              1345.0
-  {cmd_i[104]}              1345.0
-  {cmd_i[105]}              1345.0
-  {cmd_i[106]}              1345.0
-  {cmd_i[107]}              1345.0
-  {cmd_i[108]}              1345.0
-  {cmd_i[109]}              1345.0
-  {cmd_i[110]}              1345.0
-  {cmd_i[111]}              1345.0
-  {cmd_i[112]}              1545.0
-  {cmd_i[113]}              1545.0
-  {cmd_i[114]}              1545.0
-  {cmd_i[115]}              1345.0
-  {cmd_i[116]}              1345.0
+  {cmd_i[0]}                1600.0
+  {cmd_i[1]}                1600.0
+  {cmd_i[2]}                1600.0
+  {cmd_i[3]}                1600.0
+  {cmd_i[4]}                1600.0
+  {cmd_i[5]}                1600.0
+  {cmd_i[6]}                1600.0
+  {cmd_i[7]}                1600.0
+  {cmd_i[8]}                1600.0
+  {cmd_i[9]}                1600.0
+  {cmd_i[10]}               1600.0
+  {cmd_i[11]}               1600.0
+  {cmd_i[12]}               1600.0
+  {cmd_i[13]}               1600.0
+  {cmd_i[14]}               1600.0
+  {cmd_i[15]}               1600.0
+  {cmd_i[16]}               1600.0
+  {cmd_i[17]}               1600.0
+  {cmd_i[18]}               1600.0
+  {cmd_i[19]}               1600.0
+  {cmd_i[20]}               1600.0
+  {cmd_i[21]}               1600.0
+  {cmd_i[22]}               1600.0
+  {cmd_i[23]}               1600.0
+  {cmd_i[24]}               1600.0
+  {cmd_i[25]}               1600.0
+  {cmd_i[26]}               1600.0
+  {cmd_i[27]}               1600.0
+  {cmd_i[28]}               1600.0
+  {cmd_i[29]}               1600.0
+  {cmd_i[30]}               1600.0
+  {cmd_i[31]}               1600.0
+  {cmd_i[32]}               1600.0
+  {cmd_i[33]}               1600.0
+  {cmd_i[34]}               1600.0
+  {cmd_i[35]}               1600.0
+  {cmd_i[36]}               1600.0
+  {cmd_i[37]}               1600.0
+  {cmd_i[38]}               1600.0
+  {cmd_i[39]}               1600.0
+  {cmd_i[40]}               1600.0
+  {cmd_i[41]}               1600.0
+  {cmd_i[42]}               1600.0
+  {cmd_i[43]}               1600.0
+  {cmd_i[44]}               1600.0
+  {cmd_i[45]}               1600.0
+  {cmd_i[46]}               1600.0
+  {cmd_i[47]}               1600.0
+  {cmd_i[48]}               1600.0
+  {cmd_i[49]}               1600.0
+  {cmd_i[50]}               1600.0
+  {cmd_i[51]}               1600.0
+  {cmd_i[52]}               1600.0
+  {cmd_i[53]}               1600.0
+  {cmd_i[54]}               1600.0
+  {cmd_i[55]}               1600.0
+  {cmd_i[56]}               1600.0
+  {cmd_i[57]}               1640.0
+  {cmd_i[58]}               1640.0
+  {cmd_i[59]}               1640.0
+  {cmd_i[60]}               1640.0
+  {cmd_i[61]}               1640.0
+  {cmd_i[62]}               1640.0
+  {cmd_i[63]}               1640.0
+  {cmd_i[64]}               1640.0
+  {cmd_i[65]}               1640.0
+  {cmd_i[66]}               1640.0
+  {cmd_i[67]}               1640.0
+  {cmd_i[68]}               1640.0
+  {cmd_i[69]}               1640.0
+  {cmd_i[70]}               1640.0
+  {cmd_i[71]}               1640.0
+  {cmd_i[72]}               1640.0
+  {cmd_i[73]}               1640.0
+  {cmd_i[74]}               1640.0
+  {cmd_i[75]}               1640.0
+  {cmd_i[76]}               1640.0
+  {cmd_i[77]}               1640.0
+  {cmd_i[78]}               1640.0
+  {cmd_i[79]}               1640.0
+  {cmd_i[80]}               1220.0
+  {cmd_i[81]}               1290.0
+  {cmd_i[82]}               1290.0
+  {cmd_i[83]}               1290.0
+  {cmd_i[84]}               1290.0
+  {cmd_i[85]}               1290.0
+  {cmd_i[86]}               1290.0
+  {cmd_i[87]}               1290.0
+  {cmd_i[88]}               1290.0
+  {cmd_i[89]}               1290.0
+  {cmd_i[90]}               1290.0
+  {cmd_i[91]}               1290.0
+  {cmd_i[92]}               1290.0
+  {cmd_i[93]}               1290.0
+  {cmd_i[94]}               1290.0
+  {cmd_i[95]}               1290.0
+  {cmd_i[96]}               1290.0
+  {cmd_i[97]}               1290.0
+  {cmd_i[98]}               1290.0
+  {cmd_i[99]}               1290.0
+  {cmd_i[100]}              1290.0
+  {cmd_i[101]}              1290.0
+  {cmd_i[102]}              1290.0
+  {cmd_i[103]}              1290.0
+  {cmd_i[104]}              1290.0
+  {cmd_i[105]}              1290.0
+  {cmd_i[106]}              1290.0
+  {cmd_i[107]}              1290.0
+  {cmd_i[108]}              1290.0
+  {cmd_i[109]}              1290.0
+  {cmd_i[110]}              1290.0
+  {cmd_i[111]}              1290.0
+  {cmd_i[112]}              1640.0
+  {cmd_i[113]}              1640.0
+  {cmd_i[114]}              1640.0
+  {cmd_i[115]}              1290.0
+  {cmd_i[116]}              1290.0
   {cmd_i[117]}               610.0
   {cmd_i[118]}               610.0
   {cmd_i[119]}               610.0
-  {cmd_i[120]}               625.0
+  {cmd_i[120]}               620.0
   {cmd_i[121]}               615.0
   {cmd_i[122]}               615.0
   {cmd_i[123]}               615.0
-  {cmd_i[124]}               630.0
-  {cmd_i[125]}              1375.0
-  {cmd_i[126]}              1270.0
+  {cmd_i[124]}               610.0
+  {cmd_i[125]}              1180.0
+  {cmd_i[126]}              1105.0
   cmd_moved_o                370.0
-  cmd_ready_o               1355.0
+  cmd_ready_o               1035.0
   {cmd_state_o[0]}          1120.0
   {cmd_state_o[1]}          1120.0
   {cmd_state_o[2]}          1120.0
@@ -4948,7 +4948,7 @@ dict set asu_budgets asu_sobj {
   {cmd_state_o[133]}        1165.0
   {cmd_state_o[134]}        1290.0
   {cmd_state_o[135]}        1290.0
-  cmd_valid_i                635.0
+  cmd_valid_i                630.0
   {combined_i[0]}           1115.0
   {combined_i[1]}           1160.0
   {combined_i[2]}           1055.0
@@ -4965,7 +4965,7 @@ dict set asu_budgets asu_sobj {
   {combined_i[13]}          1200.0
   {combined_i[14]}          1010.0
   {combined_i[15]}          1075.0
-  core_ready_o              1220.0
+  core_ready_o               860.0
   {core_req_i[0]}           1170.0
   {core_req_i[1]}           1130.0
   {core_req_i[2]}           1205.0
@@ -4979,7 +4979,7 @@ dict set asu_budgets asu_sobj {
   {core_req_i[10]}          1180.0
   {core_req_i[11]}          1180.0
   {core_req_i[12]}          1210.0
-  {core_req_i[13]}          1220.0
+  {core_req_i[13]}          1115.0
   {core_req_i[14]}          1115.0
   {core_req_i[15]}          1115.0
   {core_req_i[16]}          1115.0
@@ -5011,19 +5011,19 @@ dict set asu_budgets asu_sobj {
   {core_req_i[42]}          1115.0
   {core_req_i[43]}          1115.0
   {core_req_i[44]}          1130.0
-  {core_req_i[45]}           330.0
-  {core_req_i[46]}           335.0
+  {core_req_i[45]}           325.0
+  {core_req_i[46]}           330.0
   {core_req_i[47]}           330.0
   {core_req_i[48]}           325.0
   {core_req_i[49]}           330.0
-  {core_req_i[50]}           330.0
+  {core_req_i[50]}           335.0
   {core_req_i[51]}           325.0
-  {core_req_i[52]}           325.0
-  {core_req_i[53]}           880.0
-  {core_req_i[54]}           905.0
-  {core_req_i[55]}          1050.0
-  {core_req_i[56]}           915.0
-  {core_req_i[57]}           870.0
+  {core_req_i[52]}           330.0
+  {core_req_i[53]}          1125.0
+  {core_req_i[54]}          1100.0
+  {core_req_i[55]}           995.0
+  {core_req_i[56]}           925.0
+  {core_req_i[57]}           895.0
   core_valid_i               885.0
   {corrected_obj_o[0]}       210.0
   {corrected_obj_o[1]}       205.0
@@ -5034,77 +5034,77 @@ dict set asu_budgets asu_sobj {
   {corrected_obj_o[6]}       235.0
   {corrected_obj_o[7]}       235.0
   corrected_valid_o          325.0
-  dbl_ready_o               1340.0
-  {dbl_req_i[0]}            1205.0
-  {dbl_req_i[1]}            1205.0
-  {dbl_req_i[2]}            1065.0
-  {dbl_req_i[3]}            1205.0
-  {dbl_req_i[4]}            1205.0
-  {dbl_req_i[5]}            1205.0
-  {dbl_req_i[6]}            1205.0
-  {dbl_req_i[7]}            1205.0
-  {dbl_req_i[8]}            1100.0
-  {dbl_req_i[9]}            1100.0
-  {dbl_req_i[10]}           1205.0
-  {dbl_req_i[11]}           1100.0
-  {dbl_req_i[12]}           1205.0
-  {dbl_req_i[13]}           1205.0
-  {dbl_req_i[14]}           1205.0
-  {dbl_req_i[15]}           1205.0
-  {dbl_req_i[16]}           1205.0
-  {dbl_req_i[17]}           1205.0
-  {dbl_req_i[18]}           1205.0
-  {dbl_req_i[19]}           1205.0
-  {dbl_req_i[20]}           1205.0
-  {dbl_req_i[21]}           1205.0
-  {dbl_req_i[22]}           1205.0
-  {dbl_req_i[23]}           1205.0
-  {dbl_req_i[24]}           1205.0
-  {dbl_req_i[25]}           1205.0
-  {dbl_req_i[26]}           1205.0
-  {dbl_req_i[27]}           1205.0
-  {dbl_req_i[28]}           1205.0
-  {dbl_req_i[29]}           1205.0
-  {dbl_req_i[30]}           1205.0
-  {dbl_req_i[31]}           1205.0
-  {dbl_req_i[32]}           1205.0
-  {dbl_req_i[33]}           1205.0
+  dbl_ready_o               1150.0
+  {dbl_req_i[0]}            1260.0
+  {dbl_req_i[1]}            1260.0
+  {dbl_req_i[2]}            1100.0
+  {dbl_req_i[3]}            1260.0
+  {dbl_req_i[4]}            1260.0
+  {dbl_req_i[5]}            1260.0
+  {dbl_req_i[6]}            1260.0
+  {dbl_req_i[7]}            1260.0
+  {dbl_req_i[8]}            1160.0
+  {dbl_req_i[9]}            1160.0
+  {dbl_req_i[10]}           1260.0
+  {dbl_req_i[11]}           1160.0
+  {dbl_req_i[12]}           1260.0
+  {dbl_req_i[13]}           1260.0
+  {dbl_req_i[14]}           1260.0
+  {dbl_req_i[15]}           1260.0
+  {dbl_req_i[16]}           1260.0
+  {dbl_req_i[17]}           1260.0
+  {dbl_req_i[18]}           1260.0
+  {dbl_req_i[19]}           1260.0
+  {dbl_req_i[20]}           1260.0
+  {dbl_req_i[21]}           1260.0
+  {dbl_req_i[22]}           1260.0
+  {dbl_req_i[23]}           1260.0
+  {dbl_req_i[24]}           1260.0
+  {dbl_req_i[25]}           1260.0
+  {dbl_req_i[26]}           1260.0
+  {dbl_req_i[27]}           1260.0
+  {dbl_req_i[28]}           1260.0
+  {dbl_req_i[29]}           1260.0
+  {dbl_req_i[30]}           1260.0
+  {dbl_req_i[31]}           1260.0
+  {dbl_req_i[32]}           1260.0
+  {dbl_req_i[33]}           1260.0
   {dbl_req_i[34]}            545.0
-  {dbl_req_i[35]}            545.0
+  {dbl_req_i[35]}            540.0
   {dbl_req_i[36]}            540.0
-  {dbl_req_i[37]}            545.0
-  {dbl_req_i[38]}            545.0
+  {dbl_req_i[37]}            550.0
+  {dbl_req_i[38]}            540.0
   {dbl_req_i[39]}            540.0
-  {dbl_req_i[40]}            540.0
+  {dbl_req_i[40]}            550.0
   {dbl_req_i[41]}            540.0
-  {dbl_req_i[42]}           1230.0
-  {dbl_rsp_o[0]}            1065.0
-  {dbl_rsp_o[1]}            1065.0
-  {dbl_rsp_o[2]}            1065.0
-  {dbl_rsp_o[3]}            1065.0
-  {dbl_rsp_o[4]}            1065.0
-  {dbl_rsp_o[5]}            1065.0
-  {dbl_rsp_o[6]}            1065.0
-  {dbl_rsp_o[7]}            1065.0
-  {dbl_rsp_o[8]}            1065.0
-  {dbl_rsp_o[9]}            1065.0
-  {dbl_rsp_o[10]}           1065.0
-  {dbl_rsp_o[11]}           1065.0
-  {dbl_rsp_o[12]}           1065.0
-  {dbl_rsp_o[13]}           1065.0
-  {dbl_rsp_o[14]}           1065.0
-  {dbl_rsp_o[15]}           1065.0
-  {dbl_rsp_o[16]}           1065.0
-  {dbl_rsp_o[17]}           1065.0
-  {dbl_rsp_o[18]}           1065.0
-  {dbl_rsp_o[19]}           1065.0
-  {dbl_rsp_o[20]}           1065.0
-  {dbl_rsp_o[21]}           1065.0
-  {dbl_rsp_o[22]}           1065.0
-  {dbl_rsp_o[23]}           1065.0
-  {dbl_rsp_o[24]}           1065.0
-  {dbl_rsp_o[25]}           1065.0
-  {dbl_rsp_o[26]}           1065.0
+  {dbl_req_i[42]}           1105.0
+  {dbl_rsp_o[0]}            1070.0
+  {dbl_rsp_o[1]}            1070.0
+  {dbl_rsp_o[2]}            1070.0
+  {dbl_rsp_o[3]}            1070.0
+  {dbl_rsp_o[4]}            1070.0
+  {dbl_rsp_o[5]}            1070.0
+  {dbl_rsp_o[6]}            1070.0
+  {dbl_rsp_o[7]}            1070.0
+  {dbl_rsp_o[8]}            1070.0
+  {dbl_rsp_o[9]}            1070.0
+  {dbl_rsp_o[10]}           1070.0
+  {dbl_rsp_o[11]}           1070.0
+  {dbl_rsp_o[12]}           1070.0
+  {dbl_rsp_o[13]}           1070.0
+  {dbl_rsp_o[14]}           1070.0
+  {dbl_rsp_o[15]}           1070.0
+  {dbl_rsp_o[16]}           1070.0
+  {dbl_rsp_o[17]}           1070.0
+  {dbl_rsp_o[18]}           1070.0
+  {dbl_rsp_o[19]}           1070.0
+  {dbl_rsp_o[20]}           1070.0
+  {dbl_rsp_o[21]}           1070.0
+  {dbl_rsp_o[22]}           1070.0
+  {dbl_rsp_o[23]}           1070.0
+  {dbl_rsp_o[24]}           1070.0
+  {dbl_rsp_o[25]}           1070.0
+  {dbl_rsp_o[26]}           1070.0
   {dbl_rsp_o[27]}           1065.0
   {dbl_rsp_o[28]}           1065.0
   {dbl_rsp_o[29]}           1065.0
@@ -5126,32 +5126,32 @@ dict set asu_budgets asu_sobj {
   {dbl_rsp_o[45]}              0.0
   {dbl_rsp_o[46]}              0.0
   {dbl_rsp_o[47]}              0.0
-  {dbl_rsp_o[48]}           1050.0
-  {dbl_rsp_o[49]}           1050.0
-  {dbl_rsp_o[50]}           1050.0
-  {dbl_rsp_o[51]}           1050.0
-  {dbl_rsp_o[52]}           1050.0
-  {dbl_rsp_o[53]}           1050.0
-  {dbl_rsp_o[54]}           1050.0
-  {dbl_rsp_o[55]}           1050.0
-  {dbl_rsp_o[56]}           1050.0
-  {dbl_rsp_o[57]}           1050.0
-  {dbl_rsp_o[58]}           1050.0
-  {dbl_rsp_o[59]}           1050.0
-  {dbl_rsp_o[60]}           1050.0
-  {dbl_rsp_o[61]}           1050.0
-  {dbl_rsp_o[62]}           1050.0
-  {dbl_rsp_o[63]}           1050.0
-  {dbl_rsp_o[64]}            540.0
-  dbl_rsp_valid_o            305.0
+  {dbl_rsp_o[48]}           1065.0
+  {dbl_rsp_o[49]}           1065.0
+  {dbl_rsp_o[50]}           1065.0
+  {dbl_rsp_o[51]}           1065.0
+  {dbl_rsp_o[52]}           1065.0
+  {dbl_rsp_o[53]}           1065.0
+  {dbl_rsp_o[54]}           1065.0
+  {dbl_rsp_o[55]}           1065.0
+  {dbl_rsp_o[56]}           1065.0
+  {dbl_rsp_o[57]}           1065.0
+  {dbl_rsp_o[58]}           1065.0
+  {dbl_rsp_o[59]}           1065.0
+  {dbl_rsp_o[60]}           1065.0
+  {dbl_rsp_o[61]}           1065.0
+  {dbl_rsp_o[62]}           1065.0
+  {dbl_rsp_o[63]}           1065.0
+  {dbl_rsp_o[64]}            665.0
+  dbl_rsp_valid_o            345.0
   dbl_valid_i                295.0
-  {dom_cfg_i[0]}             200.0
-  {dom_cfg_i[1]}             210.0
-  {dom_cfg_i[2]}             235.0
-  {dom_cfg_i[3]}             235.0
-  {dom_cfg_i[4]}             245.0
-  {dom_cfg_i[5]}             255.0
-  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[0]}             170.0
+  {dom_cfg_i[1]}             180.0
+  {dom_cfg_i[2]}             195.0
+  {dom_cfg_i[3]}             195.0
+  {dom_cfg_i[4]}             200.0
+  {dom_cfg_i[5]}             210.0
+  {dom_cfg_i[6]}             205.0
   {dom_cfg_i[7]}             240.0
   {dom_cfg_i[8]}             245.0
   {dom_cfg_i[9]}             245.0
@@ -5164,13 +5164,13 @@ dict set asu_budgets asu_sobj {
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            200.0
-  {dom_cfg_i[20]}            225.0
-  {dom_cfg_i[21]}            235.0
-  {dom_cfg_i[22]}            245.0
-  {dom_cfg_i[23]}            250.0
-  {dom_cfg_i[24]}            265.0
-  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[19]}            170.0
+  {dom_cfg_i[20]}            190.0
+  {dom_cfg_i[21]}            195.0
+  {dom_cfg_i[22]}            205.0
+  {dom_cfg_i[23]}            205.0
+  {dom_cfg_i[24]}            220.0
+  {dom_cfg_i[25]}            220.0
   {dom_cfg_i[26]}            240.0
   {dom_cfg_i[27]}            250.0
   {dom_cfg_i[28]}            260.0
@@ -5183,13 +5183,13 @@ dict set asu_budgets asu_sobj {
   {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            210.0
-  {dom_cfg_i[39]}            220.0
-  {dom_cfg_i[40]}            220.0
-  {dom_cfg_i[41]}            245.0
-  {dom_cfg_i[42]}            245.0
-  {dom_cfg_i[43]}            255.0
-  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[38]}            180.0
+  {dom_cfg_i[39]}            185.0
+  {dom_cfg_i[40]}            185.0
+  {dom_cfg_i[41]}            205.0
+  {dom_cfg_i[42]}            205.0
+  {dom_cfg_i[43]}            210.0
+  {dom_cfg_i[44]}            215.0
   {dom_cfg_i[45]}            250.0
   {dom_cfg_i[46]}            265.0
   {dom_cfg_i[47]}            270.0
@@ -5202,13 +5202,13 @@ dict set asu_budgets asu_sobj {
   {dom_cfg_i[54]}            260.0
   {dom_cfg_i[55]}            255.0
   {dom_cfg_i[56]}            255.0
-  {dom_cfg_i[57]}            210.0
-  {dom_cfg_i[58]}            210.0
-  {dom_cfg_i[59]}            220.0
-  {dom_cfg_i[60]}            235.0
-  {dom_cfg_i[61]}            240.0
-  {dom_cfg_i[62]}            250.0
-  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[57]}            180.0
+  {dom_cfg_i[58]}            175.0
+  {dom_cfg_i[59]}            185.0
+  {dom_cfg_i[60]}            195.0
+  {dom_cfg_i[61]}            200.0
+  {dom_cfg_i[62]}            205.0
+  {dom_cfg_i[63]}            205.0
   {dom_cfg_i[64]}            250.0
   {dom_cfg_i[65]}            260.0
   {dom_cfg_i[66]}            245.0
@@ -5378,10 +5378,10 @@ dict set asu_budgets asu_sobj {
   {err_o[55]}               1285.0
   err_valid_o                260.0
   idle_o                    1030.0
-  init_busy_o                380.0
+  init_busy_o                370.0
   inject_arm_i              1180.0
   inject_done_o             1200.0
-  {inject_i[0]}             1090.0
+  {inject_i[0]}             1095.0
   {inject_i[1]}              860.0
   {inject_i[2]}              950.0
   {inject_i[3]}              870.0
@@ -5410,43 +5410,43 @@ dict set asu_budgets asu_sobj {
   {link_op_i[3]}             185.0
   {link_op_i[4]}             190.0
   {link_op_i[5]}             175.0
-  link_ready_o              1150.0
+  link_ready_o               800.0
   link_valid_i               475.0
-  {pool_use_o[0]}            455.0
-  {pool_use_o[1]}            490.0
+  {pool_use_o[0]}            505.0
+  {pool_use_o[1]}            530.0
   {pool_use_o[2]}            430.0
-  {pool_use_o[3]}            525.0
-  {pool_use_o[4]}            455.0
-  {pool_use_o[5]}            450.0
-  {pool_use_o[6]}            385.0
-  {pool_use_o[7]}            415.0
-  {pool_use_o[8]}            540.0
-  {pool_use_o[9]}            460.0
-  {pool_use_o[10]}           465.0
-  {pool_use_o[11]}           485.0
-  {pool_use_o[12]}           470.0
+  {pool_use_o[3]}            520.0
+  {pool_use_o[4]}            470.0
+  {pool_use_o[5]}            465.0
+  {pool_use_o[6]}            400.0
+  {pool_use_o[7]}            440.0
+  {pool_use_o[8]}            500.0
+  {pool_use_o[9]}            450.0
+  {pool_use_o[10]}           470.0
+  {pool_use_o[11]}           465.0
+  {pool_use_o[12]}           465.0
   {pool_use_o[13]}           385.0
   {pool_use_o[14]}           460.0
-  {pool_use_o[15]}           540.0
-  {pool_use_o[16]}           450.0
-  {pool_use_o[17]}           470.0
+  {pool_use_o[15]}           515.0
+  {pool_use_o[16]}           465.0
+  {pool_use_o[17]}           505.0
   {pool_use_o[18]}           480.0
-  {pool_use_o[19]}           460.0
+  {pool_use_o[19]}           470.0
   {pool_use_o[20]}           385.0
-  {pool_use_o[21]}           425.0
-  {pool_use_o[22]}           545.0
-  {pool_use_o[23]}           435.0
-  {pool_use_o[24]}           475.0
-  {pool_use_o[25]}           490.0
+  {pool_use_o[21]}           485.0
+  {pool_use_o[22]}           580.0
+  {pool_use_o[23]}           460.0
+  {pool_use_o[24]}           450.0
+  {pool_use_o[25]}           465.0
   {pool_use_o[26]}           470.0
-  {pool_use_o[27]}           390.0
-  {rsp_o[0]}                1445.0
-  {rsp_o[1]}                1445.0
-  {rsp_o[2]}                1445.0
-  {rsp_o[3]}                1445.0
-  {rsp_o[4]}                1445.0
-  {rsp_o[5]}                1445.0
-  {rsp_o[6]}                1445.0
+  {pool_use_o[27]}           430.0
+  {rsp_o[0]}                1440.0
+  {rsp_o[1]}                1440.0
+  {rsp_o[2]}                1440.0
+  {rsp_o[3]}                1440.0
+  {rsp_o[4]}                1440.0
+  {rsp_o[5]}                1440.0
+  {rsp_o[6]}                1440.0
   {rsp_o[7]}                1440.0
   {rsp_o[8]}                1440.0
   {rsp_o[9]}                1440.0
@@ -5487,11 +5487,11 @@ dict set asu_budgets asu_sobj {
   {rsp_o[44]}               1440.0
   {rsp_o[45]}               1440.0
   {rsp_o[46]}               1440.0
-  {rsp_o[47]}               1490.0
-  {rsp_o[48]}               1490.0
-  {rsp_o[49]}               1490.0
-  {rsp_o[50]}               1490.0
-  {rsp_o[51]}               1490.0
+  {rsp_o[47]}               1500.0
+  {rsp_o[48]}               1500.0
+  {rsp_o[49]}               1500.0
+  {rsp_o[50]}               1500.0
+  {rsp_o[51]}               1500.0
   {rsp_o[52]}                  0.0
   {rsp_o[53]}                  0.0
   {rsp_o[54]}                  0.0
@@ -5502,22 +5502,22 @@ dict set asu_budgets asu_sobj {
   {rsp_o[59]}                  0.0
   {rsp_o[60]}                  0.0
   {rsp_o[61]}                  0.0
-  {rsp_o[62]}               1490.0
-  {rsp_o[63]}               1490.0
-  {rsp_o[64]}               1490.0
-  {rsp_o[65]}               1490.0
-  {rsp_o[66]}               1490.0
-  {rsp_o[67]}               1505.0
-  {rsp_o[68]}               1505.0
-  {rsp_o[69]}               1505.0
-  {rsp_o[70]}               1505.0
-  {rsp_o[71]}               1505.0
-  {rsp_o[72]}               1505.0
-  {rsp_o[73]}               1505.0
-  {rsp_o[74]}               1505.0
-  {rsp_o[75]}               1505.0
-  {rsp_o[76]}               1505.0
-  {rsp_o[77]}               1445.0
+  {rsp_o[62]}               1500.0
+  {rsp_o[63]}               1500.0
+  {rsp_o[64]}               1500.0
+  {rsp_o[65]}               1500.0
+  {rsp_o[66]}               1500.0
+  {rsp_o[67]}               1500.0
+  {rsp_o[68]}               1500.0
+  {rsp_o[69]}               1500.0
+  {rsp_o[70]}               1500.0
+  {rsp_o[71]}               1500.0
+  {rsp_o[72]}               1500.0
+  {rsp_o[73]}               1500.0
+  {rsp_o[74]}               1500.0
+  {rsp_o[75]}               1500.0
+  {rsp_o[76]}               1500.0
+  {rsp_o[77]}               1440.0
   rsp_ready_i                360.0
   rsp_valid_o                310.0
   rst_ni                     187.6
@@ -5533,7 +5533,7 @@ dict set asu_budgets asu_sobj {
   {thresh_obj_o[7]}          305.0
   thresh_valid_o             210.0
   {wake_o[0]}               1110.0
-  {wake_o[1]}               1020.0
+  {wake_o[1]}               1110.0
   {wake_o[2]}               1110.0
   {wake_o[3]}               1110.0
   {wake_o[4]}               1110.0
@@ -5610,8 +5610,8 @@ dict set asu_budgets asu_sobj {
   {wake_o[75]}              1110.0
   {wake_o[76]}              1110.0
   {wake_o[77]}              1110.0
-  wake_ready_i               215.0
-  wake_valid_o               450.0
+  wake_ready_i               220.0
+  wake_valid_o               465.0
 }
 
 dict set asu_budgets asu_dma {
@@ -5762,7 +5762,7 @@ dict set asu_budgets asu_dma {
   axi_b_valid_o             1500.0
   axi_r_o                   1500.0
   axi_r_ready_i              380.0
-  axi_r_valid_o             1445.0
+  axi_r_valid_o             1440.0
   {axi_w_i[0]}               938.0
   {axi_w_i[1]}               380.0
   {axi_w_i[2]}               380.0
@@ -5836,7 +5836,7 @@ dict set asu_budgets asu_dma {
   {axi_w_i[70]}              938.0
   {axi_w_i[71]}              938.0
   {axi_w_i[72]}              938.0
-  axi_w_ready_o             1385.0
+  axi_w_ready_o             1475.0
   axi_w_valid_i              380.0
   {cfg_i[0]}                 990.0
   {cfg_i[1]}                1015.0
@@ -5980,77 +5980,77 @@ dict set asu_budgets asu_dma {
   {cfg_i[139]}               235.0
   {cfg_i[140]}               230.0
   {cfg_i[141]}               220.0
-  dbl_ready_i               1340.0
-  {dbl_req_o[0]}            1205.0
-  {dbl_req_o[1]}            1205.0
-  {dbl_req_o[2]}            1065.0
-  {dbl_req_o[3]}            1205.0
-  {dbl_req_o[4]}            1205.0
-  {dbl_req_o[5]}            1205.0
-  {dbl_req_o[6]}            1205.0
-  {dbl_req_o[7]}            1205.0
-  {dbl_req_o[8]}            1100.0
-  {dbl_req_o[9]}            1100.0
-  {dbl_req_o[10]}           1205.0
-  {dbl_req_o[11]}           1100.0
-  {dbl_req_o[12]}           1205.0
-  {dbl_req_o[13]}           1205.0
-  {dbl_req_o[14]}           1205.0
-  {dbl_req_o[15]}           1205.0
-  {dbl_req_o[16]}           1205.0
-  {dbl_req_o[17]}           1205.0
-  {dbl_req_o[18]}           1205.0
-  {dbl_req_o[19]}           1205.0
-  {dbl_req_o[20]}           1205.0
-  {dbl_req_o[21]}           1205.0
-  {dbl_req_o[22]}           1205.0
-  {dbl_req_o[23]}           1205.0
-  {dbl_req_o[24]}           1205.0
-  {dbl_req_o[25]}           1205.0
-  {dbl_req_o[26]}           1205.0
-  {dbl_req_o[27]}           1205.0
-  {dbl_req_o[28]}           1205.0
-  {dbl_req_o[29]}           1205.0
-  {dbl_req_o[30]}           1205.0
-  {dbl_req_o[31]}           1205.0
-  {dbl_req_o[32]}           1205.0
-  {dbl_req_o[33]}           1205.0
+  dbl_ready_i               1150.0
+  {dbl_req_o[0]}            1260.0
+  {dbl_req_o[1]}            1260.0
+  {dbl_req_o[2]}            1100.0
+  {dbl_req_o[3]}            1260.0
+  {dbl_req_o[4]}            1260.0
+  {dbl_req_o[5]}            1260.0
+  {dbl_req_o[6]}            1260.0
+  {dbl_req_o[7]}            1260.0
+  {dbl_req_o[8]}            1160.0
+  {dbl_req_o[9]}            1160.0
+  {dbl_req_o[10]}           1260.0
+  {dbl_req_o[11]}           1160.0
+  {dbl_req_o[12]}           1260.0
+  {dbl_req_o[13]}           1260.0
+  {dbl_req_o[14]}           1260.0
+  {dbl_req_o[15]}           1260.0
+  {dbl_req_o[16]}           1260.0
+  {dbl_req_o[17]}           1260.0
+  {dbl_req_o[18]}           1260.0
+  {dbl_req_o[19]}           1260.0
+  {dbl_req_o[20]}           1260.0
+  {dbl_req_o[21]}           1260.0
+  {dbl_req_o[22]}           1260.0
+  {dbl_req_o[23]}           1260.0
+  {dbl_req_o[24]}           1260.0
+  {dbl_req_o[25]}           1260.0
+  {dbl_req_o[26]}           1260.0
+  {dbl_req_o[27]}           1260.0
+  {dbl_req_o[28]}           1260.0
+  {dbl_req_o[29]}           1260.0
+  {dbl_req_o[30]}           1260.0
+  {dbl_req_o[31]}           1260.0
+  {dbl_req_o[32]}           1260.0
+  {dbl_req_o[33]}           1260.0
   {dbl_req_o[34]}            545.0
-  {dbl_req_o[35]}            545.0
+  {dbl_req_o[35]}            540.0
   {dbl_req_o[36]}            540.0
-  {dbl_req_o[37]}            545.0
-  {dbl_req_o[38]}            545.0
+  {dbl_req_o[37]}            550.0
+  {dbl_req_o[38]}            540.0
   {dbl_req_o[39]}            540.0
-  {dbl_req_o[40]}            540.0
+  {dbl_req_o[40]}            550.0
   {dbl_req_o[41]}            540.0
-  {dbl_req_o[42]}           1230.0
-  {dbl_rsp_i[0]}            1065.0
-  {dbl_rsp_i[1]}            1065.0
-  {dbl_rsp_i[2]}            1065.0
-  {dbl_rsp_i[3]}            1065.0
-  {dbl_rsp_i[4]}            1065.0
-  {dbl_rsp_i[5]}            1065.0
-  {dbl_rsp_i[6]}            1065.0
-  {dbl_rsp_i[7]}            1065.0
-  {dbl_rsp_i[8]}            1065.0
-  {dbl_rsp_i[9]}            1065.0
-  {dbl_rsp_i[10]}           1065.0
-  {dbl_rsp_i[11]}           1065.0
-  {dbl_rsp_i[12]}           1065.0
-  {dbl_rsp_i[13]}           1065.0
-  {dbl_rsp_i[14]}           1065.0
-  {dbl_rsp_i[15]}           1065.0
-  {dbl_rsp_i[16]}           1065.0
-  {dbl_rsp_i[17]}           1065.0
-  {dbl_rsp_i[18]}           1065.0
-  {dbl_rsp_i[19]}           1065.0
-  {dbl_rsp_i[20]}           1065.0
-  {dbl_rsp_i[21]}           1065.0
-  {dbl_rsp_i[22]}           1065.0
-  {dbl_rsp_i[23]}           1065.0
-  {dbl_rsp_i[24]}           1065.0
-  {dbl_rsp_i[25]}           1065.0
-  {dbl_rsp_i[26]}           1065.0
+  {dbl_req_o[42]}           1105.0
+  {dbl_rsp_i[0]}            1070.0
+  {dbl_rsp_i[1]}            1070.0
+  {dbl_rsp_i[2]}            1070.0
+  {dbl_rsp_i[3]}            1070.0
+  {dbl_rsp_i[4]}            1070.0
+  {dbl_rsp_i[5]}            1070.0
+  {dbl_rsp_i[6]}            1070.0
+  {dbl_rsp_i[7]}            1070.0
+  {dbl_rsp_i[8]}            1070.0
+  {dbl_rsp_i[9]}            1070.0
+  {dbl_rsp_i[10]}           1070.0
+  {dbl_rsp_i[11]}           1070.0
+  {dbl_rsp_i[12]}           1070.0
+  {dbl_rsp_i[13]}           1070.0
+  {dbl_rsp_i[14]}           1070.0
+  {dbl_rsp_i[15]}           1070.0
+  {dbl_rsp_i[16]}           1070.0
+  {dbl_rsp_i[17]}           1070.0
+  {dbl_rsp_i[18]}           1070.0
+  {dbl_rsp_i[19]}           1070.0
+  {dbl_rsp_i[20]}           1070.0
+  {dbl_rsp_i[21]}           1070.0
+  {dbl_rsp_i[22]}           1070.0
+  {dbl_rsp_i[23]}           1070.0
+  {dbl_rsp_i[24]}           1070.0
+  {dbl_rsp_i[25]}           1070.0
+  {dbl_rsp_i[26]}           1070.0
   {dbl_rsp_i[27]}           1065.0
   {dbl_rsp_i[28]}           1065.0
   {dbl_rsp_i[29]}           1065.0
@@ -6072,32 +6072,32 @@ dict set asu_budgets asu_dma {
   {dbl_rsp_i[45]}              0.0
   {dbl_rsp_i[46]}              0.0
   {dbl_rsp_i[47]}              0.0
-  {dbl_rsp_i[48]}           1050.0
-  {dbl_rsp_i[49]}           1050.0
-  {dbl_rsp_i[50]}           1050.0
-  {dbl_rsp_i[51]}           1050.0
-  {dbl_rsp_i[52]}           1050.0
-  {dbl_rsp_i[53]}           1050.0
-  {dbl_rsp_i[54]}           1050.0
-  {dbl_rsp_i[55]}           1050.0
-  {dbl_rsp_i[56]}           1050.0
-  {dbl_rsp_i[57]}           1050.0
-  {dbl_rsp_i[58]}           1050.0
-  {dbl_rsp_i[59]}           1050.0
-  {dbl_rsp_i[60]}           1050.0
-  {dbl_rsp_i[61]}           1050.0
-  {dbl_rsp_i[62]}           1050.0
-  {dbl_rsp_i[63]}           1050.0
-  {dbl_rsp_i[64]}            540.0
-  dbl_rsp_valid_i            305.0
+  {dbl_rsp_i[48]}           1065.0
+  {dbl_rsp_i[49]}           1065.0
+  {dbl_rsp_i[50]}           1065.0
+  {dbl_rsp_i[51]}           1065.0
+  {dbl_rsp_i[52]}           1065.0
+  {dbl_rsp_i[53]}           1065.0
+  {dbl_rsp_i[54]}           1065.0
+  {dbl_rsp_i[55]}           1065.0
+  {dbl_rsp_i[56]}           1065.0
+  {dbl_rsp_i[57]}           1065.0
+  {dbl_rsp_i[58]}           1065.0
+  {dbl_rsp_i[59]}           1065.0
+  {dbl_rsp_i[60]}           1065.0
+  {dbl_rsp_i[61]}           1065.0
+  {dbl_rsp_i[62]}           1065.0
+  {dbl_rsp_i[63]}           1065.0
+  {dbl_rsp_i[64]}            665.0
+  dbl_rsp_valid_i            345.0
   dbl_valid_o                295.0
-  {dom_cfg_i[0]}             200.0
-  {dom_cfg_i[1]}             210.0
-  {dom_cfg_i[2]}             235.0
-  {dom_cfg_i[3]}             235.0
-  {dom_cfg_i[4]}             245.0
-  {dom_cfg_i[5]}             255.0
-  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[0]}             170.0
+  {dom_cfg_i[1]}             180.0
+  {dom_cfg_i[2]}             195.0
+  {dom_cfg_i[3]}             195.0
+  {dom_cfg_i[4]}             200.0
+  {dom_cfg_i[5]}             210.0
+  {dom_cfg_i[6]}             205.0
   {dom_cfg_i[7]}             240.0
   {dom_cfg_i[8]}             245.0
   {dom_cfg_i[9]}             245.0
@@ -6110,13 +6110,13 @@ dict set asu_budgets asu_dma {
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            200.0
-  {dom_cfg_i[20]}            225.0
-  {dom_cfg_i[21]}            235.0
-  {dom_cfg_i[22]}            245.0
-  {dom_cfg_i[23]}            250.0
-  {dom_cfg_i[24]}            265.0
-  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[19]}            170.0
+  {dom_cfg_i[20]}            190.0
+  {dom_cfg_i[21]}            195.0
+  {dom_cfg_i[22]}            205.0
+  {dom_cfg_i[23]}            205.0
+  {dom_cfg_i[24]}            220.0
+  {dom_cfg_i[25]}            220.0
   {dom_cfg_i[26]}            240.0
   {dom_cfg_i[27]}            250.0
   {dom_cfg_i[28]}            260.0
@@ -6129,13 +6129,13 @@ dict set asu_budgets asu_dma {
   {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            210.0
-  {dom_cfg_i[39]}            220.0
-  {dom_cfg_i[40]}            220.0
-  {dom_cfg_i[41]}            245.0
-  {dom_cfg_i[42]}            245.0
-  {dom_cfg_i[43]}            255.0
-  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[38]}            180.0
+  {dom_cfg_i[39]}            185.0
+  {dom_cfg_i[40]}            185.0
+  {dom_cfg_i[41]}            205.0
+  {dom_cfg_i[42]}            205.0
+  {dom_cfg_i[43]}            210.0
+  {dom_cfg_i[44]}            215.0
   {dom_cfg_i[45]}            250.0
   {dom_cfg_i[46]}            265.0
   {dom_cfg_i[47]}            270.0
@@ -6148,13 +6148,13 @@ dict set asu_budgets asu_dma {
   {dom_cfg_i[54]}            260.0
   {dom_cfg_i[55]}            255.0
   {dom_cfg_i[56]}            255.0
-  {dom_cfg_i[57]}            210.0
-  {dom_cfg_i[58]}            210.0
-  {dom_cfg_i[59]}            220.0
-  {dom_cfg_i[60]}            235.0
-  {dom_cfg_i[61]}            240.0
-  {dom_cfg_i[62]}            250.0
-  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[57]}            180.0
+  {dom_cfg_i[58]}            175.0
+  {dom_cfg_i[59]}            185.0
+  {dom_cfg_i[60]}            195.0
+  {dom_cfg_i[61]}            200.0
+  {dom_cfg_i[62]}            205.0
+  {dom_cfg_i[63]}            205.0
   {dom_cfg_i[64]}            250.0
   {dom_cfg_i[65]}            260.0
   {dom_cfg_i[66]}            245.0
@@ -6321,7 +6321,7 @@ dict set asu_budgets asu_dma {
   {err_o[55]}                  0.0
   err_valid_o                495.0
   idle_o                     640.0
-  init_busy_i                380.0
+  init_busy_i                370.0
   rst_ni                     187.6
 }
 
@@ -6389,13 +6389,13 @@ dict set asu_budgets asu_mon {
   {alloc_i[54]}              520.0
   alloc_ok_o                1110.0
   alloc_valid_i              775.0
-  {dom_cfg_i[0]}             200.0
-  {dom_cfg_i[1]}             210.0
-  {dom_cfg_i[2]}             235.0
-  {dom_cfg_i[3]}             235.0
-  {dom_cfg_i[4]}             245.0
-  {dom_cfg_i[5]}             255.0
-  {dom_cfg_i[6]}             255.0
+  {dom_cfg_i[0]}             170.0
+  {dom_cfg_i[1]}             180.0
+  {dom_cfg_i[2]}             195.0
+  {dom_cfg_i[3]}             195.0
+  {dom_cfg_i[4]}             200.0
+  {dom_cfg_i[5]}             210.0
+  {dom_cfg_i[6]}             205.0
   {dom_cfg_i[7]}             240.0
   {dom_cfg_i[8]}             245.0
   {dom_cfg_i[9]}             245.0
@@ -6408,13 +6408,13 @@ dict set asu_budgets asu_mon {
   {dom_cfg_i[16]}            245.0
   {dom_cfg_i[17]}            255.0
   {dom_cfg_i[18]}            265.0
-  {dom_cfg_i[19]}            200.0
-  {dom_cfg_i[20]}            225.0
-  {dom_cfg_i[21]}            235.0
-  {dom_cfg_i[22]}            245.0
-  {dom_cfg_i[23]}            250.0
-  {dom_cfg_i[24]}            265.0
-  {dom_cfg_i[25]}            265.0
+  {dom_cfg_i[19]}            170.0
+  {dom_cfg_i[20]}            190.0
+  {dom_cfg_i[21]}            195.0
+  {dom_cfg_i[22]}            205.0
+  {dom_cfg_i[23]}            205.0
+  {dom_cfg_i[24]}            220.0
+  {dom_cfg_i[25]}            220.0
   {dom_cfg_i[26]}            240.0
   {dom_cfg_i[27]}            250.0
   {dom_cfg_i[28]}            260.0
@@ -6427,13 +6427,13 @@ dict set asu_budgets asu_mon {
   {dom_cfg_i[35]}            245.0
   {dom_cfg_i[36]}            255.0
   {dom_cfg_i[37]}            280.0
-  {dom_cfg_i[38]}            210.0
-  {dom_cfg_i[39]}            220.0
-  {dom_cfg_i[40]}            220.0
-  {dom_cfg_i[41]}            245.0
-  {dom_cfg_i[42]}            245.0
-  {dom_cfg_i[43]}            255.0
-  {dom_cfg_i[44]}            265.0
+  {dom_cfg_i[38]}            180.0
+  {dom_cfg_i[39]}            185.0
+  {dom_cfg_i[40]}            185.0
+  {dom_cfg_i[41]}            205.0
+  {dom_cfg_i[42]}            205.0
+  {dom_cfg_i[43]}            210.0
+  {dom_cfg_i[44]}            215.0
   {dom_cfg_i[45]}            250.0
   {dom_cfg_i[46]}            265.0
   {dom_cfg_i[47]}            270.0
@@ -6446,13 +6446,13 @@ dict set asu_budgets asu_mon {
   {dom_cfg_i[54]}            260.0
   {dom_cfg_i[55]}            255.0
   {dom_cfg_i[56]}            255.0
-  {dom_cfg_i[57]}            210.0
-  {dom_cfg_i[58]}            210.0
-  {dom_cfg_i[59]}            220.0
-  {dom_cfg_i[60]}            235.0
-  {dom_cfg_i[61]}            240.0
-  {dom_cfg_i[62]}            250.0
-  {dom_cfg_i[63]}            255.0
+  {dom_cfg_i[57]}            180.0
+  {dom_cfg_i[58]}            175.0
+  {dom_cfg_i[59]}            185.0
+  {dom_cfg_i[60]}            195.0
+  {dom_cfg_i[61]}            200.0
+  {dom_cfg_i[62]}            205.0
+  {dom_cfg_i[63]}            205.0
   {dom_cfg_i[64]}            250.0
   {dom_cfg_i[65]}            260.0
   {dom_cfg_i[66]}            245.0
@@ -7007,7 +7007,7 @@ dict set asu_budgets asu_link {
   {op_o[3]}                  185.0
   {op_o[4]}                  190.0
   {op_o[5]}                  175.0
-  op_ready_i                1150.0
+  op_ready_i                 800.0
   op_valid_o                 475.0
   {reg_cfg_o[0]}            1105.0
   {reg_cfg_o[1]}            1175.0
