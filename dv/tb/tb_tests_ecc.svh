@@ -892,27 +892,80 @@
     flush_and_check();
   endtask
 
-  // ECC_COUNT counting up to a budget of corrections (+ecc_arms=N, 512 by default). Every
-  // injection needs an APB write and about nine cycles, and 65,535 of them take many minutes
-  // at the top level, so the checks at saturation run only with a budget that reaches it.
-  // Doorbell bursts post 0 to one object without a gap while we arm ECC_INJECT and wait for
-  // ARM to clear before the next write, so every ARM is taken by one beat's write and
-  // corrected by the next beat.
+  // ECC_COUNT up to a budget of corrections (+ecc_arms=N, 512 by default), and on into
+  // saturation when the budget passes 65,535. Doorbell bursts post 0 to one object without a
+  // gap, so the engine writes its record every two cycles and the next beat reads it back
+  // by the bypass. We write ECC_INJECT back to back at the same pace and never poll it in
+  // between, because a poll per arm made the saturating run take tens of minutes. Each arm
+  // is taken by the record write that falls between it and the next write, and a write in
+  // the cycle in which ARM clears wins over the clear.
+  function automatic int unsigned ecc_saturation_next_check(int unsigned done, int unsigned budget);
+    int unsigned next = (done / 8192 + 1) * 8192;
+    int unsigned marks[4] = '{256, 32'hfffe, 32'hffff, budget};
+    foreach (marks[i]) if (marks[i] > done && marks[i] < next) next = marks[i];
+    return next;
+  endfunction
+
+  task automatic ecc_saturation_take_results(ref int unsigned tickets[$]);
+    logic [31:0] unused;
+    logic slverr;
+    while (tickets.size() != 0 && u_apb.take_result(tickets[0], unused, slverr)) begin
+      if (slverr) env.error($sformatf("ECC_INJECT write %0d answered PSLVERR", tickets[0]));
+      void'(tickets.pop_front());
+    end
+  endtask
+
+  // Writes of ECC_INJECT back to back, the first issued on an edge of the given parity, so
+  // that every write ends on that parity
+  task automatic ecc_saturation_arm(int unsigned writes, bit parity, inout int unsigned arms);
+    int unsigned tickets[$];
+    logic [31:0] value;
+    @(posedge clk);
+    if (env.cycle % 2 != parity) @(posedge clk);
+    repeat (writes) begin
+      while (u_apb.commands.size() >= 2) @(posedge clk);
+      value = ecc_single(arms % EccCodeBits);
+      tickets.push_back(u_apb.issue(1'b1, RegEccInject, value, 4'hf));
+      env.model.ecc_arm_unknown(value);
+      arms++;
+      ecc_saturation_take_results(tickets);
+    end
+    while (tickets.size() != 0) begin
+      @(posedge clk);
+      ecc_saturation_take_results(tickets);
+    end
+  endtask
+
+  // The last arm is read back by the beat after its write, so the count is final a few
+  // cycles after ARM has cleared
+  task automatic ecc_saturation_count(int unsigned arms, output logic [31:0] count);
+    logic [31:0] inject;
+    int unsigned polls = 0;
+    do begin
+      csr_read(RegEccInject, inject);
+      polls++;
+    end while (inject[0] && polls < 20);
+    if (inject[0]) env.error($sformatf("ECC_INJECT.ARM still set during the doorbell stream (write %0d)", arms));
+    wait_cycles(8);
+    csr_read(RegEccCount, count);
+  endtask
+
   task automatic test_ecc_count_saturation();
     int unsigned index = 40;
     int unsigned other = 41;
     int unsigned budget = 512;
     int unsigned arms = 0;
-    logic [31:0] value;
-    logic [31:0] count = '0;
-    logic [31:0] previous = '0;
-    logic [31:0] inject;
+    int unsigned corrections = 0;
+    int unsigned next;
+    int unsigned taken[2];
+    int unsigned target;
+    bit parity;
+    logic [31:0] count;
     logic [AxiDataWidth-1:0] data[$];
     logic [AxiStrbWidth-1:0] strobes[$];
     dma_burst bursts[$];
     bit streaming = 1;
     longint unsigned start;
-    int unsigned polls;
     obj_start();
     if ($value$plusargs("ecc_arms=%d", budget)) $display("ECC injection budget %0d", budget);
     dma_configure(index, MODE_CREDIT, '0, 32'd1);
@@ -921,7 +974,6 @@
       data.push_back({$urandom, 32'd0});
       strobes.push_back('1);
     end
-    start = env.cycle;
 
     fork
       while (streaming) begin
@@ -936,46 +988,60 @@
       end
       begin
         wait_cycles(40);
-        while (arms < budget) begin
-          value = ecc_single(arms % EccCodeBits);
-          csr_write(RegEccInject, value);
-          env.model.ecc_arm_unknown(value);
-          arms++;
-          polls = 0;
-          do begin
-            csr_read(RegEccInject, inject);
-            polls++;
-          end while (inject[0] && polls < 20);
-          if (inject[0]) env.error($sformatf("ECC_INJECT.ARM still set during the doorbell stream (injection %0d)", arms));
-          if (arms % 1024 == 0 || arms + 2 >= budget) begin
-            csr_read(RegEccCount, count);
-            if (count[31:16] != '0 || count < previous || count > arms || (arms < 32'hffff && count + 2 < arms))
-              env.error($sformatf("ECC_COUNT %08h after %0d injections, %0d before", count, arms, previous));
-            previous = count;
-          end
+        start = env.cycle;
+
+        // Back to back on the wrong cycle parity, every second write lands while ARM is still
+        // set from the one before, outside the cycle in which it clears, and is lost. A pair
+        // of writes on each parity finds the one that keeps them all, and the stream holds
+        // that phase because it never stalls.
+        for (int p = 0; p < 2; p++) begin
+          ecc_saturation_arm(2, p, arms);
+          ecc_saturation_count(arms, count);
+          taken[p] = count - corrections;
+          if (taken[p] < 1 || taken[p] > 2)
+            env.error($sformatf("ECC_COUNT %08h after two more writes of ECC_INJECT, %0d before", count, corrections));
+          corrections = count;
         end
+        parity = taken[0] == 2 ? 0 : 1;
+        $display("back-to-back writes of ECC_INJECT on cycle parity 0 and 1: %0d and %0d corrections",
+                 taken[0], taken[1]);
+        if (taken[parity] != 2) env.error("no cycle parity keeps two writes of ECC_INJECT back to back");
+
+        // Runs up to each check
+        while (corrections < budget) begin
+          next = ecc_saturation_next_check(corrections, budget);
+          ecc_saturation_arm(next - corrections, parity, arms);
+          corrections = next;
+          ecc_saturation_count(arms, count);
+          if (count != (corrections > 32'hffff ? 32'hffff : corrections))
+            env.error($sformatf("ECC_COUNT %08h after %0d corrections during the doorbell stream", count,
+                                corrections));
+        end
+        $display("%0d corrections from %0d writes of ECC_INJECT in %0d cycles", corrections, arms,
+                 env.cycle - start);
         streaming = 0;
       end
     join
     dma_wait_idle();
 
-    // Two READs take and correct what the last beats left
     ecc_expect(OP_OBJ_READ, index, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 0), "READ after the stream");
-    ecc_expect(OP_OBJ_READ, index, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 0), "second READ after the stream");
     ecc_expect_disarmed("after the stream");
     csr_read(RegEccCount, count);
-    $display("ECC_COUNT %0d after %0d injections in %0d cycles", count, arms, env.cycle - start);
-    if (count != (arms > 32'hffff ? 32'hffff : arms))
-      env.error($sformatf("ECC_COUNT %08h after %0d single errors, each corrected once", count, arms));
+    if (count != (corrections > 32'hffff ? 32'hffff : corrections))
+      env.error($sformatf("ECC_COUNT %08h after %0d corrections", count, corrections));
     csr_expect(RegEccLast, index, '1, "(ECC_LAST after the stream)");
 
-    // At saturation further corrections leave the count and move ECC_LAST
-    if (arms >= 32'hffff) begin
-      for (int n = 0; n < 3; n++) begin
-        ecc_plant(other, ecc_single(ecc_position(n % 2)), obj_read_value(MODE_CREDIT, 0, 0, 1));
-        ecc_expect(OP_OBJ_READ, other, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 1), "READ corrected at saturation");
+    // At saturation a correction still moves ECC_LAST and sets CORRECTED
+    if (corrections > 32'hffff) begin
+      for (int n = 0; n < 4; n++) begin
+        target = n % 2 == 0 ? other : index;
+        ecc_clear_status();
+        csr_expect(RegIrqStatus, 32'h0, 32'h8, "(CORRECTED cleared at saturation)");
+        ecc_plant(target, ecc_single(ecc_position(n % 2)), obj_read_value(MODE_CREDIT, 0, 0, target == other));
+        ecc_expect(OP_OBJ_READ, target, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, target == other),
+                   "READ corrected at saturation");
         csr_expect(RegEccCount, 32'hffff, '1, "(ECC_COUNT saturated)");
-        csr_expect(RegEccLast, other, '1, "(ECC_LAST at saturation)");
+        csr_expect(RegEccLast, target, '1, "(ECC_LAST at saturation)");
         csr_expect(RegIrqStatus, 32'h8, 32'h8, "(CORRECTED at saturation)");
       end
     end else begin
@@ -990,6 +1056,9 @@
     ecc_plant(index, ecc_single(ecc_position(0)), obj_read_value(MODE_CREDIT, 0, 0, 0));
     ecc_expect(OP_OBJ_READ, index, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 0), "READ corrected after the clear");
     csr_expect(RegEccCount, 32'h1, '1, "(ECC_COUNT after the clear and one correction)");
+    ecc_plant(other, ecc_single(ecc_position(1)), obj_read_value(MODE_CREDIT, 0, 0, 1));
+    ecc_expect(OP_OBJ_READ, other, 0, ST_OK, obj_read_value(MODE_CREDIT, 0, 0, 1), "second READ corrected after the clear");
+    csr_expect(RegEccCount, 32'h2, '1, "(ECC_COUNT after the clear and two corrections)");
     ecc_check_registers("at the end");
     obj_check_error_count("at the end");
     flush_and_check();
