@@ -53,13 +53,17 @@ Bench structure
    * - ``tb_model_domain.svh``
      - Source and AXI ID maps, caps, bounds of each domain's use and domain
        errors, and the DOMAIN and THRESHOLD flags in the reference model.
+   * - ``tb_model_ecc.svh``
+     - Outcomes of ECC_INJECT, the corrections counted and the CORRECTED
+       flag in the reference model (see Record protection).
    * - ``tb_top.sv``
      - The design, the models, port monitors, the tag and reset checks, the
        watchdog and the helper tasks of the tests.
    * - ``tb_tests.svh``, ``tb_tests_obj.svh``, ``tb_tests_dma.svh``,
        ``tb_tests_mon.svh``, ``tb_tests_link.svh``, ``tb_tests_ring.svh``,
        ``tb_tests_ring_cases.svh``, ``tb_tests_domain.svh``,
-       ``tb_tests_partition.svh``
+       ``tb_tests_partition.svh``, ``tb_tests_ecc.svh``,
+       ``tb_tests_ecc_perf.svh``, ``tb_tests_ecc_scenarios.svh``
      - The tests, included into ``tb_top``.
 
 Core models and the request channel
@@ -252,8 +256,8 @@ purpose.
 Running the tests
 -----------------
 
-``make test`` builds the bench once and runs every line of
-``dv/tb/tests.list``. One test can be run by hand from the build folder::
+``make test`` builds each bench once and runs every line of its
+``tests.list``. One test can be run by hand from the build folder::
 
     build/top/obj/Vtb_top +test=amo_random +seed=7 +verilator+seed+7 +verilator+rand+reset+2
 
@@ -265,17 +269,68 @@ At the end each test prints its cover counts (``COVER <name> <count>``), a
 summary of the responses and the home's traffic, and ``TEST PASSED`` or
 ``TEST FAILED``.
 
-The C++ compiles of ``make test`` and ``make mutants`` go through ccache when
-it is installed, with the cache in ``build/ccache``. CI installs it. Both
-targets have Verilator group the generated C++ files the same way
-(``--output-groups 4``), whatever their job counts, so a mutant build takes
-every object that its fault left unchanged from the cache that ``make test``
-filled and compiles only the rest. Verilator numbers its temporaries across
-the whole model, so a fault that changes how many it needs also changes the
-model's header, and that bench is compiled in full. The cache serves an
-object only for an exact match of the compiler's input and options, so it
-changes the build time and no result. Without ccache the benches build as
-before, only slower, and both targets print a note.
+The top testbench and the unit benches are built with line and cover-point
+coverage in ``make test`` too, so a run by hand also writes ``coverage.dat``
+into the current folder (``+verilator+coverage+file+<file>`` names another).
+Each test of these benches leaves its data in
+``build/<bench>/data/<test>.<seed>.dat``. After ``make test``, ``make
+coverage`` in the same build folder takes these builds and data and only
+merges and checks them. On an empty build folder it builds and runs
+everything itself.
+
+A build or a data file is reused only while it provably belongs to the same
+sources. When a bench has built, the runner writes ``build/<bench>/stamp``,
+a SHA-256 hash over the Verilator and make commands without their job
+counts, the g++ version and the contents of every file that the build read.
+These are the files in Verilator's dependency list (``V<top>__ver.d``, which
+holds the sources, the nested file lists and ``verilator_bin`` itself), the
+files of the bench folder except ``tests.list``, and ``sw/``. The next run
+hashes the same again. On a match it prints ``kept the build of <bench>,
+same command and inputs``, and otherwise it builds the bench again and
+deletes the data of the old build. A build during which one of its files
+changed gets no stamp, so the next run builds it again.
+
+Beside each data file a ``.run`` record holds the build's hash, a hash of
+``dv/tests`` (the files that tests read at run time), the test's name,
+seed, plusargs and xfail mark, and its result. ``make coverage`` takes a test's data and
+result only when its record matches, runs the test again otherwise, and
+prints how many results it kept. It merges exactly the data files of the
+tests now listed, so a test removed from a list no longer counts, and it
+fails when a listed test left no data, for example because an assertion
+stopped it or it ran past its timeout. A test marked xfail that failed
+without data is left out with a note. The data of a failed test still
+counts, and both targets report the failure.
+
+The C++ compiles of ``make test``, ``make coverage`` and ``make mutants`` go
+through ccache when it is installed, with the cache in ``build/ccache``. CI
+installs it. Every build has Verilator group the generated C++ the same way
+(``--output-groups 16``), whatever its job count, and a mutant build uses
+the Verilator command of ``make test``, with coverage where ``make test`` has
+it. A mutant build therefore takes every object that its fault left
+unchanged from the cache that ``make test`` filled, and compiles only the
+rest. Verilator numbers its temporaries across the whole model, so a fault
+that changes how many it needs also changes the model's header, and that
+bench is compiled in full. The cache serves an object only for an exact
+match of the compiler's input and options, so it changes the build time and
+no result. Without ccache the benches build as before, only slower, and the
+three targets print a note.
+
+For example, with the cache of ``make test`` a mutant of the register bench
+took 14 to 16 s of CPU time, build and test, and one of the top bench
+(``top:dma_bursts``) 121 s, of which Verilator took 104 s. Each fault changes
+the RTL that Verilator reads, so every mutant is verilated on its own.
+``make mutants`` prints the wall and CPU seconds of each mutant and keeps the
+logs of its copy in ``build/mutants/<id>``, but not its build.
+
+The benches are compiled without C++ optimization (``SIM_OPT=-O0``), because
+g++ takes very long to optimize the large coroutines of a timing testbench.
+At ``-O1`` three of the four groups of the top bench's C++ took over 400 s of
+CPU time each, and the fourth, which holds the largest coroutine, had not
+finished after 45 minutes. Verilator runs with ``-fno-gate``, because its
+gate optimization took 87 of the 94 CPU seconds that the register bench took
+to verilate, and every build and mutant of that bench paid them. Verilator
+notes that this may cause ordering problems, which concern clocks derived
+through logic. Every bench has one clock, toggled by an ``always`` block.
 
 ``make test`` builds every bench and runs every line of each ``tests.list``.
 The lists hold these runs:
@@ -303,26 +358,35 @@ marked xfail. The other 498 passed in the last whole ``make test``, whose
 record is in the README. Where this document quotes a figure of this
 tree, it names the test and the make target that printed it.
 
-The four-cluster bench takes longest to build and has the longest tests, and
-the runner gives the top-level benches (``top``, ``reduced`` and ``group``)
-the cores first. They start building first, with half the jobs each, while the
-unit benches build beside them at nice 10 with one job each. A bench that
-builds alone gets every job. A test starts only on a job that the top-level
-builds leave free. As each bench is built its tests join one queue, which runs
-the longest first by the seconds in ``dv/test_times.txt`` (10 s for a test
-that has no row there). Once the four-cluster bench is built, its ``frame``
-test is the next to start. ``make test SAVE_TIMES=1`` writes the times of its
-run into that table and keeps the rows it did not run. The table sets only the
+The runner shares the cores that ``nproc`` reports among builds and tests. A
+build holds half of them for a top-level bench (``top``, ``reduced`` and
+``group``) and one for a unit bench, or all of them when it is the only
+build, and a test holds one. Work starts by the longest chain that it begins:
+a test by its seconds in ``dv/test_times.txt`` (10 s for a test that has no
+row there), a build by its own seconds (120 s without a row) plus those of
+its bench's longest test. The four-cluster bench takes longest to build and
+has the longest tests, so it builds first, and its ``frame`` test starts as
+soon as it is built. ``make test SAVE_TIMES=1`` writes the times of its run
+into that table and keeps the rows it did not run. The table sets only the
 order, and a stale time costs wall time, never a result.
 
-Every build also waits until its peak compile memory fits within 20 GB beside
-the builds already running, which leaves room for the tests on a 24 GB
-machine. The runner counts the peak of a bench's largest compile at ``-O0``
-once per job: 1.8 GB for the four-cluster bench, 1.3 GB for the top and
-reduced benches, 1.5 GB for the ingress bench and 1 GB for the other unit
-benches. Coverage counters make the top bench's largest compile grow to
-2.3 GB, and ``make coverage`` counts 1.8 times these figures. The figures are
-the largest peaks seen for single generated files, rounded up.
+A build starts only when its peak compile memory fits. The runner counts a
+build's largest compile at ``-O0`` and 1 GB for each of its other jobs. The
+largest compile is taken as 3.5 GB for the top, reduced and four-cluster
+benches, 2.5 GB for the register bench, 2 GB for the ingress bench and 1 GB
+for the others. The largest seen were 2.5 GB, for the top bench with
+coverage and the reduced bench without, and the kernel once ended a compile
+of the reduced bench at 3.3 GB while a synthesis run held most of the
+memory. The builds running together must fit within 20 GB, which leaves room
+for the tests on a 24 GB machine. The machine's free memory
+(``MemAvailable``) must also hold the new build beside what the builds
+started in the last minute may still take, so a build waits while a layout
+holds the memory. A build that does not fit runs with fewer jobs or waits,
+and one that has waited 15 minutes with no other build of ours running
+starts anyway. ``make mutants`` counts its builds, two jobs each, the same
+way. The runner starts the C++ make itself after Verilator has ended,
+because Verilator holds the memory of its model (1.2 GB for the top bench)
+for as long as a make that it started runs.
 
 The link unit bench runs each clock cycle of its model and checks in one
 process of its own, and ``step()`` only hands the cycle over to it. Because
@@ -546,7 +610,11 @@ Test plan
        returns the object, and an arm on a line of its own waits until a
        home notice wakes it. A READ of an object moved to domain 1 then
        fails with a domain error, and a TAKE is refused at a pool cap of 0.
-       About 1,700 cycles.
+       Last, a single flip at a random codeword bit is corrected under a
+       TRY_TAKE (ECC_COUNT, ECC_LAST and CORRECTED checked), and ECC_INJECT
+       with ARM alone makes a record uncorrectable, so a READ and the TAKE
+       parked on it get ERROR. About 1,700 cycles without the record
+       errors.
      - gate-level sign-off
      - ``response_ok_<op>_<size>`` for all 20
    * - ``dr2_recall_before``
@@ -976,16 +1044,19 @@ ERR_RECONFIG when every serialization agrees that the command found
 waiters. A reset drops every serialization and every open request, so an
 answer to a request from before the reset fails as unexpected.
 
-PARITY_INJECT is followed per object. A test that arms it while only one
-object has work for the engine calls ``obj_arm_parity``, and the next
-operation the model applies to that object writes the bad record. A post to
-a credit object or a ring, from a core or a doorbell, is followed by a
-continuation pass whenever two or more waiters were parked and the count
-plus the amount covered the head's amount, also when the post fails past its
-limit. The pass meets the bad record, turns the object off, logs ERR_PARITY
-with source and tag 0 and flushes the waiters still parked. For a post that
-succeeded the first waiter has been granted by then. Without a bad record the
-pass after a refused post changes nothing.
+ECC_INJECT is followed per object (see Record protection for the model of
+its outcomes). The tests of release 1.0 that spoilt a record with
+PARITY_INJECT now write ECC_INJECT with ARM alone, which makes the next
+record written uncorrectable. A test that arms it while only one object has
+work for the engine calls ``obj_arm_parity``, and the next operation the
+model applies to that object writes the bad record. A post to a credit
+object or a ring, from a core or a doorbell, is followed by a continuation
+pass whenever two or more waiters were parked and the count plus the amount
+covered the head's amount, also when the post fails past its limit. The
+pass meets the bad record, turns the object off, logs ERR_ECC with source
+and tag 0 and flushes the waiters still parked. For a post that succeeded
+the first waiter has been granted by then. Without a bad record the pass
+after a refused post changes nothing.
 
 The doorbell side of the bench calls the model once per beat that reaches
 the engine.
@@ -1109,11 +1180,11 @@ keep moving, and a drain that reconfigures objects until nothing is parked.
      - reconfiguration corner case
      - ``obj_reconfigure_under_traffic`` 3
    * - ``obj_parity_parked``
-     - PARITY_INJECT met by a core READ (ERR_PARITY with its source and tag,
-       waiters flushed, object off), by OBJ_CMD READ (zeros, source and tag
-       0), replaced by OBJ_CMD WRITE without an error, and carried by the
-       record of an OBJ_CMD WRITE.
-     - parity
+     - ECC_INJECT with ARM alone (an uncorrectable error) met by a core READ
+       (ERR_ECC with its source and tag, waiters flushed, object off), by
+       OBJ_CMD READ (zeros, source and tag 0), replaced by OBJ_CMD WRITE
+       without an error, and carried by the record of an OBJ_CMD WRITE.
+     - uncorrectable record
      -
    * - ``obj_threshold_irq``
      - THRESH_PEND for credit, flag and barrier crossings, only upward,
@@ -1174,42 +1245,42 @@ keep moving, and a drain that reconfigures objects until nothing is parked.
      - configuration registers
      -
    * - ``obj_parity_continuation``
-     - PARITY_INJECT is armed, then four takes of 1 parked by four cores get
-       a post of 4 from a fifth core or from one doorbell beat. The post
-       answers OK with count 0 (B OKAY for the beat), the first take wakes
-       OK, the other three get ERROR, ERR_PARITY is logged once with source
-       and tag 0, and the object reads back off. Two more rounds park a take
-       of 4 second and post 1, so the pass after the first grant finds the
-       next take short and still meets the bad record.
-     - parity
+     - ECC_INJECT with ARM alone is armed, then four takes of 1 parked by
+       four cores get a post of 4 from a fifth core or from one doorbell
+       beat. The post answers OK with count 0 (B OKAY for the beat), the
+       first take wakes OK, the other three get ERROR, ERR_ECC is logged
+       once with source and tag 0, and the object reads back off. Two more
+       rounds park a take of 4 second and post 1, so the pass after the
+       first grant finds the next take short and still meets the bad record.
+     - uncorrectable record
      -
    * - ``obj_parity_failed_post``
      - Ten rounds per seed on a fresh credit object. Two to six takes (one
        in the first two rounds) park with the head short of the count, then
        a post from a core or one doorbell beat fails past the limit. Without
-       PARITY_INJECT the takes stay parked and the object is unchanged. With
-       it armed the post is ERROR (SLVERR), every take gets ERROR, ERR_INFO
-       keeps the post's ERR_OBJ_LIMIT or ERR_DOORBELL, ERR_COUNT is 2 with
-       the pass's ERR_PARITY, and the object reads back off. With one take
-       no pass runs, the take stays parked and the next READ meets the bad
-       record with its own source and tag. Seeds 257, 263 and 269.
-     - parity
+       an injection the takes stay parked and the object is unchanged. With
+       ECC_INJECT armed (ARM alone) the post is ERROR (SLVERR), every take
+       gets ERROR, ERR_INFO keeps the post's ERR_OBJ_LIMIT or ERR_DOORBELL,
+       ERR_COUNT is 2 with the pass's ERR_ECC, and the object reads back
+       off. With one take no pass runs, the take stays parked and the next
+       READ meets the bad record with its own source and tag. Seeds 257,
+       263 and 269.
+     - uncorrectable record
      -
    * - ``obj_parity_chain_lost``
      - A doorbell run posts 1 to three objects and then to X, where two or
-       three takes are parked, and PARITY_INJECT is armed for the write of
-       the post to X. The post fails past the limit (7, and 2^32 - 2 to check
-       that the sum does not wrap) or grants the head and leaves the next
-       take short. Either way the pass that follows must meet the bad
-       record: every take not granted gets ERROR, ERR_PARITY is logged with
-       source and tag 0, X reads back off and the other objects keep good
-       records. In six of the twelve rounds a core READ of the first object
-       waits through the run, so it takes the slot after the fourth doorbell
-       and the pass must wait. The test first finds, at the ports, the send
-       time at which the READ sees only the first post of the run, and with
-       no takes parked the arm time at which only X gets the bad record.
-       Seeds 281 and 283.
-     - parity, R-14
+       three takes are parked, and ECC_INJECT with ARM alone is armed for the
+       write of the post to X. The post fails past the limit (7, and 2^32 - 2
+       to check that the sum does not wrap) or grants the head and leaves the
+       next take short. Either way the pass that follows must meet the bad
+       record. Every take not granted gets ERROR, ERR_ECC is logged with source
+       and tag 0, X reads back off and the other objects keep good records. In
+       six of the twelve rounds a core READ of the first object waits through
+       the run, so it takes the slot after the fourth doorbell and the pass
+       must wait. The test first finds, at the ports, the send time at which
+       the READ sees only the first post of the run, and with no takes parked
+       the arm time at which only X gets the bad record. Seeds 281 and 283.
+     - uncorrectable record, R-14
      - ``obj_chain_streak`` 6
 
 Ring tests
@@ -1317,12 +1388,13 @@ every answer against it as well as against the model.
      - reconfiguration corner case
    * - ``ring_parity``
      - 641
-     - Three rings with takes of 2 and 3 parked and PARITY_INJECT armed for a
-       post's write. The bad record is met by a core TAKE, a doorbell post
-       and an OBJ_CMD READ in turn. Both takes get ERROR, ERR_PARITY is
-       logged once with the source and tag of the operation that met it (0
-       for the doorbell post and the command), and the ring reads back off.
-     - parity
+     - Three rings with takes of 2 and 3 parked and ECC_INJECT with ARM
+       alone (an uncorrectable error) armed for a post's write. The bad
+       record is met by a core TAKE, a doorbell post and an OBJ_CMD READ in
+       turn. Both takes get ERROR, ERR_ECC is logged once with the source
+       and tag of the operation that met it (0 for the doorbell post and the
+       command), and the ring reads back off.
+     - uncorrectable record
    * - ``ring_doorbell_burst``
      - 643
      - One INCR burst posts 2 to each of four rings with takes parked, and
@@ -1413,8 +1485,8 @@ These assertions run in every simulation.
      - a grant moves the head on by its amount modulo the size
    * - ``RingHeadMoved_A``, ``RingGrantAboveSize_A``
      - ``asu_sobj_exec``
-     - size and head change only on a grant of at most the size, a write, a
-       parity error or a link abort
+     - size and head change only on a grant of at most the size, a write, an
+       uncorrectable record or a link abort
    * - ``RingGenerationSet_A``, ``SlotOutsideRing_A``
      - ``asu_sobj_exec``
      - a ring's generation stays 0, and only a ring pop carries a slot
@@ -1531,24 +1603,25 @@ Object engine unit bench
 
 The unit bench of ``asu_sobj`` (``tb_sobj`` in ``dv/unit/sobj``) drives the
 engine's core, doorbell and command ports and checks every response, wake,
-doorbell result, command result, error event, threshold pulse and parity
-injection pulse against its own model of objects and waiters. The model and
-the tests were written from the interface specification (Sync objects,
-Doorbell port, Configuration registers, Reset) and the engine's port list,
-without the RTL of the engine or the waiter pool.
+doorbell result, command result, error event, threshold pulse, injection pulse
+and corrected-error report against its own model of objects and waiters. The
+model and the tests were written from the interface specification (Sync
+objects, Doorbell port, Configuration registers, Reset) and the engine's port
+list, without the RTL of the engine or the waiter pool.
 
-The model holds every object's mode, generation, count, limit, threshold,
-head (for a ring) and parked list, and a flag for a record that was written
-with bad parity. It takes an operation in the cycle the engine accepts it and
-turns it into the expected outputs at once: the core response by source and
-tag, the wakes of the object, the doorbell result, the command state, the log
-entries and the threshold pulses. On a ring the response and the wake carry
-the slot that the model's head gives. The order between ports on one object is free, so the bench
-gives an object to one port at a time. An object is claimed by a port when a
-request for it is presented and stays claimed until every request of that
-port on it has an output. A parked core operation has none, so it counts as
-done when a later core operation on the same object answers (a READ serves as
-a fence) or when the engine is idle. Within one port the acceptance order is
+The model holds every object's mode, generation, count, limit, threshold, head
+(for a ring) and parked list, and flags for a record that was written with a
+single or an uncorrectable error, with the domain bits an uncorrectable one
+keeps. It takes an operation in the cycle the engine accepts it and turns it
+into the expected outputs at once: the core response by source and tag, the
+wakes of the object, the doorbell result, the command state, the log entries
+and the threshold pulses. On a ring the response and the wake carry the slot
+that the model's head gives. The order between ports on one object is free, so
+the bench gives an object to one port at a time. An object is claimed by a port
+when a request for it is presented and stays claimed until every request of
+that port on it has an output. A parked core operation has none, so it counts
+as done when a later core operation on the same object answers (a READ serves
+as a fence) or when the engine is idle. Within one port the acceptance order is
 the engine's order for one object, so the model sees the operations in the
 order the engine serves them. Only ``port_race`` and ``squash`` let two ports
 meet on one object, and there the model takes them in acceptance order and
@@ -1560,13 +1633,15 @@ The outputs are checked as follows.
   among the operations not yet answered, and each response must match its
   expectation in status and data.
 * OK wakes of one object must leave in list order. ERROR wakes of a flush
-  (reconfiguration or parity) may leave in any order.
+  (reconfiguration or uncorrectable record) may leave in any order.
 * Doorbell results come one per accepted beat, in acceptance order. Data is
   checked for read beats that did not fail.
 * A command done must carry the state read or written.
 * Log entries are matched as a set on code, source, tag and address. A
-  doorbell beat that meets a parity error must log ERR_PARITY once and
+  doorbell beat that meets an uncorrectable record must log ERR_ECC once and
   nothing else.
+* Corrected-error reports must name an object on which the model expects a
+  correction, one report for each.
 * Threshold pulses are counted per object.
 * A response or wake must stay valid and unchanged until it is taken, and
   ``idle_o`` must be low while one is queued.
@@ -1585,8 +1660,13 @@ exact, the random traffic holds at most 56 operations that may park and are
 not yet answered, so the 64-entry pool never fills there. The full pool is
 tested on its own.
 
-Every operation writes its record back, so the model puts an armed parity
-injection on the object of the next operation it takes, of any kind.
+Every operation writes its record back, so the model puts an armed
+injection on the object of the next operation it takes, of any kind. It
+classifies the injection by the codeword bits it flips, as the specification
+does (Record protection), and needs no check matrix. The next operation on
+that object counts a single error as a correction and meets two as an
+uncorrectable record, whether it reads the word from the SRAM or takes it by
+the bypass.
 
 The RAM model takes the plusarg ``+fakeram_random``, which fills the macro
 with random data at time 0, so the reset sweep starts from whatever a
@@ -1674,13 +1754,15 @@ powered-up macro holds.
      - corner case
    * - ``flush_order``
      - 1
-     - Reconfiguration and parity flushes of a list whose order differs from
-       the pool order answer every waiter.
+     - Flushes by reconfiguration and by an uncorrectable record (ARM alone)
+       of a list whose order differs from the pool order answer every
+       waiter.
      -
    * - ``flush_behind_walk``
      - 1
-     - A parity flush on one object while a barrier release of seven waiters
-       on another is still being walked, 0 to 5 cycles apart.
+     - A flush by an uncorrectable record on one object while a barrier
+       release of seven waiters on another is still being walked, 0 to 5
+       cycles apart.
      -
    * - ``squash``
      - 1
@@ -1705,25 +1787,26 @@ powered-up macro holds.
        next slot and the pass goes to the queue. The post fails past the
        limit (count 3, limit 10, takes of 4 and 4, post of 8) or grants the
        head and leaves no credit (count 0, takes of 4, 4 and 1, post of 4).
-       Without PARITY_INJECT the pass changes nothing. With it armed for the
-       post's write, the pass logs ERR_PARITY with source and tag 0, turns
-       the object off and answers every waiter it has not granted with
-       ERROR.
+       Without an injection the pass changes nothing. With ARM alone armed
+       for the post's write, the pass meets an uncorrectable record, logs
+       ERR_ECC with source and tag 0, turns the object off and answers every
+       waiter it has not granted with ERROR.
      - R-15
    * - ``parity_pass_segments``
      - 1
-     - A core post that fails past the limit in the same way, with
-       PARITY_INJECT armed, while the wake path is closed and four posts that
+     - A core post that fails past the limit in the same way, with ARM alone
+       armed, while the wake path is closed and four posts that
        each release one take leave one place in the segment queue. The pass
        misses its slot for want of segment room and waits in the queue until
        that place is free again.
      - R-15
    * - ``parity_parked``
      - 1
-     - Bad parity injected on the record of the next operation, then met by
-       a core operation with waiters parked, by a doorbell beat and by a
-       command READ. A READ, a refused POST and a doorbell read take the
-       injection too, and a WRITE replaces a bad record without an error.
+     - An uncorrectable error (ARM alone) injected on the record of the next
+       operation, then met by a core operation with waiters parked, by a
+       doorbell beat and by a command READ. A READ, a refused POST and a
+       doorbell read take the injection too, and a WRITE replaces a bad
+       record without an error.
      -
    * - ``thresholds``
      - 1
@@ -1810,9 +1893,10 @@ powered-up macro holds.
      -
    * - ``ring_parity``
      - 1
-     - PARITY_INJECT on a ring with takes parked, the bad record met by a
-       core READ, by the continuation pass of a post and by a doorbell read.
-       Every parked take gets ERROR and the ring ends off.
+     - An uncorrectable error (ARM alone) on a ring with takes parked, the
+       bad record met by a core READ, by the continuation pass of a post and
+       by a doorbell read. Every parked take gets ERROR and the ring ends
+       off.
      -
    * - ``ring_mode_change``
      - 1
@@ -1870,12 +1954,13 @@ operation granted ahead of it between two full streaks of doorbells. Its
 cover point ``CmdWaitShared_C`` is excluded from coverage for that reason,
 and ``CmdWaitBound_A`` checks the bound in every simulation.
 
-``dv/unit/sobj/tests.list`` holds 75 runs: those of release 1.0, the ring
-tests, the combined-barrier tests under Combined barriers and the domain
-tests under Software domains. All the tests of release 1.0 except
-``parity_pass_streak`` and ``parity_pass_segments`` also passed on the
-reduced build (compiled with ``ASU_REDUCED``). Those two, the ring tests and
-the domain tests have not been run there. Not covered here: races between
+``dv/unit/sobj/tests.list`` holds 87 runs: those of release 1.0, the ring
+tests, the combined-barrier tests under Combined barriers, the domain tests
+under Software domains and the ECC tests under Record protection. All the
+tests of release 1.0 except ``parity_pass_streak`` and
+``parity_pass_segments`` also passed on the reduced build (compiled with
+``ASU_REDUCED``). Those two, the ring tests, the domain tests and the ECC
+tests have not been run there. Not covered here: races between
 ports on one object other than those of ``port_race`` (the claims keep the
 ports apart in the random traffic) and RETRY for a full pool under random
 traffic.
@@ -1893,7 +1978,7 @@ generation and waiter bits of the last READ across mode writes and WRITEs),
 and that refused commands answer PSLVERR and send nothing. The stub reports
 a random head and tail for objects of every mode, so the block must load
 OBJ_RING as 0 after a READ of anything but a ring. It also checks the
-THRESH_PEND bits (a set wins over a clear in the same cycle), PARITY_INJECT.ARM
+THRESH_PEND bits (a set wins over a clear in the same cycle), ECC_INJECT.ARM
 (a write wins over the engine's clear), STATUS.INIT_BUSY, and ``tick_o`` in
 every cycle: the first pulse comes TICK_DIV cycles after reset or after a
 TICK_DIV write, then one every TICK_DIV cycles, and none for 0.
@@ -1924,7 +2009,8 @@ an allocation and both releases of one source in one cycle.
        clear in one cycle, the interrupt and its enable.
    * - ``csr parity``
      - 1
-     - ARM cleared by the engine, a write in the same cycle wins.
+     - ECC_INJECT with ARM alone drives the injection, ARM is cleared by the
+       engine, and a write in the same cycle wins.
    * - ``csr tick``
      - 1
      - Dividers 1 to 300, 0, and rewrites that restart the count.
@@ -2144,9 +2230,9 @@ build and, built by hand with ``ASU_REDUCED``, on the reduced build.
      - DR-4, R-15
    * - ``dma_parity``
      - 233
-     - A doorbell post writes a record with bad parity. The next doorbell
-       read or post fails, the parked take is answered ERROR, ERR_PARITY is
-       logged once and the object reads off.
+     - A doorbell post writes an uncorrectable record (ECC_INJECT with ARM
+       alone). The next doorbell read or post fails, the parked take is
+       answered ERROR, ERR_ECC is logged once and the object reads off.
      -
    * - ``dma_long_bursts``
      - 239
@@ -2615,10 +2701,11 @@ index, epoch and, in the random test, the groups are drawn from the seed.
      - DR-15
    * - ``link_abort_trigger``
      - 479 (2)
-     - OBJ_CMD WRITE and a parity error on an enabled combined object, at a
-       member and at the root, with arrivals parked. Every arrival gets
-       ERROR, ABORT goes to the root or to every member, and ERR_RECONFIG or
-       ERR_PARITY is logged beside ERR_ABORT, and LINK_STATE keeps OWED_ABORT
+     - OBJ_CMD WRITE and an uncorrectable record (ECC_INJECT with ARM
+       alone) on an enabled combined object, at a member and at the root,
+       with arrivals parked. Every arrival gets ERROR, ABORT goes to the root
+       or to every member, and ERR_RECONFIG or ERR_ECC is logged beside
+       ERR_ABORT, and LINK_STATE keeps OWED_ABORT
        after the ABORTs have left. An owed ARRIVE behind a message held in
        the link output is replaced by the ABORT, and STATUS.IDLE is low until
        both have left.
@@ -2732,9 +2819,10 @@ index, epoch and, in the random test, the groups are drawn from the seed.
      - DR-15
    * - ``link_cfg_abort_parity``
      - 619 (2), 643 (0)
-     - The same race with a parity error as the abort, met by a core READ
-       of the barrier, and the write from 2 cycles before the READ to 12
-       cycles after it. The abort must land both before and after the write.
+     - The same race with an uncorrectable record (ARM alone) as the abort, met
+       by a core READ of the barrier, and the write from 2 cycles before the
+       READ to 12 cycles after it. The abort must land both before and after
+       the write.
      - DR-15
    * - ``link_cfg_abort_received``
      - 631 (0), 647 (2)
@@ -2962,13 +3050,13 @@ with the same settle time and timeout slack for the arms.
    * - ``abort_cmd_member``, ``abort_cmd_root``, ``abort_parity_member``,
        ``abort_parity_root``
      - 17, 19, 23, 29
-     - Arrivals parked in every cluster and one member's ARRIVE counted at
-       the root, then OBJ_CMD WRITE or a parity error at a member or at the
-       root. Every parked arrival in every cluster gets ERROR, exactly the
-       expected ABORT messages pass, every entry ends disabled, every object
-       but the one OBJ_CMD rewrote is off, and ERR_ABORT is logged in every
-       cluster. The barrier
-       works again after a reconfiguration.
+     - Arrivals parked in every cluster and one member's ARRIVE counted at the
+       root, then OBJ_CMD WRITE or an uncorrectable record (ECC_INJECT with ARM
+       alone) at a member or at the root. Every parked arrival in every cluster
+       gets ERROR, exactly the expected ABORT messages pass, every entry ends
+       disabled, every object but the one OBJ_CMD rewrote is off, and ERR_ABORT
+       is logged in every cluster. The barrier works again after a
+       reconfiguration.
      - DR-15
    * - ``abort_cfg_race_cmd``
      - 47
@@ -3146,15 +3234,15 @@ member gives its release operation valid 3 cycles later.
 Object engine and register block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The object engine bench drives the combined mask and the link operation
-port as ``asu_link`` would and checks every link event. Its model holds the
-held bit and the kept completer of objects 0 to 15. An arrival on a combined
-barrier counts up to the limit, where the list is held, the completion is
-expected as an event and a completing core arrival is kept. A RELEASE
-operation of the held generation releases the list, answers the completer
-through the response queue and completes the next generation at once if the
-count is at the limit. An ABORT, a rewrite or a parity error answers the
-completer with ERROR. A held record stays combined whatever the mask says.
+The object engine bench drives the combined mask and the link operation port as
+``asu_link`` would and checks every link event. Its model holds the held bit
+and the kept completer of objects 0 to 15. An arrival on a combined barrier
+counts up to the limit, where the list is held, the completion is expected as
+an event and a completing core arrival is kept. A RELEASE operation of the held
+generation releases the list, answers the completer through the response queue
+and completes the next generation at once if the count is at the limit. An
+ABORT, a rewrite or an uncorrectable record answers the completer with ERROR. A
+held record stays combined whatever the mask says.
 
 .. list-table::
    :header-rows: 1
@@ -3199,14 +3287,15 @@ completer with ERROR. A held record stays combined whatever the mask says.
      - DR-15
    * - ``combined_reconfigure``
      - 1
-     - OBJ_CMD WRITE and a parity error met by a core operation, a doorbell,
-       a command read and a RELEASE, each with a completer kept, answer it
-       ERROR and report the abort trigger.
+     - OBJ_CMD WRITE and an uncorrectable record (ARM alone) met by a core
+       operation, a doorbell, a command read and a RELEASE, each with a
+       completer kept, answer it ERROR and report the abort trigger.
      - DR-15
    * - ``combined_walk_flush``
      - 1
      - In eight rounds a RELEASE detaches eight arrivals with the wake path
-       closed, and a rewrite or a parity flush follows 0 to 7 cycles later.
+       closed, and a rewrite or a flush by an uncorrectable record follows
+       0 to 7 cycles later.
        Every arrival is woken once, OK.
      - DR-17
    * - ``combined_answer_owed``
@@ -3310,7 +3399,8 @@ checked by the link unit bench (``write_merge``, ``state_kept``) and the
 included (a dropped message with its reason in TAG and its bits in
 ERR_ADDR_LO, an abort and a held refusal), and ``header`` checks the values
 of ``sw/asu_regs.h`` against the package. ``dv/unit/csr/tests.list`` holds
-38 runs, the domain tests under Software domains among them.
+48 runs, the domain tests under Software domains and the ECC tests under
+Record protection among them.
 
 Cover points of the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3386,16 +3476,18 @@ requires to be hit like every other.
      - ``asu_sobj_exec``
      - a RELEASE operation that detaches a list, and one that completes the
        next generation at once
-   * - ``AbortWithList_C``, ``ReconfigureKept_C``, ``ParityKept_C``
+   * - ``AbortWithList_C``, ``ReconfigureKept_C``,
+       ``UncorrectableKept_C``
      - ``asu_sobj_exec``
-     - an ABORT operation with a list and a completer, and a rewrite and a
-       parity error with a completer kept
-   * - ``AnswerWaits_C``, ``AnswerBesideCore_C``,
-       ``CoreSquashedForAnswer_C``
+     - an ABORT operation with a list and a completer, and a rewrite and an
+       uncorrectable record with a completer kept
+   * - ``AnswerWaits_C``, ``AnswerBesideCore_C``
+     - ``asu_sobj_completer``
+     - a completer's answer waiting for a response place, and one pushed
+       beside a core operation
+   * - ``CoreSquashedForAnswer_C``
      - ``asu_sobj``
-     - a completer's answer waiting for a response place, pushed beside a
-       core operation, and a core operation turned back because an answer
-       became owed
+     - a core operation turned back because an answer became owed
    * - ``LinkHeldByPass_C``
      - ``asu_sobj``
      - a link operation held while its object has a continuation pass queued
@@ -3442,8 +3534,8 @@ Review cases
      - ``link-epoch``, ``link.m`` with a reconfiguration while a message is
        in flight (``EPOCH_CHECK``)
    * - DR-15
-     - ``link_abort_trigger`` (OBJ_CMD WRITE and parity error, at a member
-       and at the root), ``link_abort``, ``link_abort_race``, and the
+     - ``link_abort_trigger`` (OBJ_CMD WRITE and uncorrectable record, at a
+       member and at the root), ``link_abort``, ``link_abort_race``, and the
        ``link_cfg_abort_*`` tests of an abort meeting a LINK_CFG write
      - ``abort_cmd_member``, ``abort_cmd_root``, ``abort_parity_member``,
        ``abort_parity_root``, ``abort_cfg_race_cmd``,
@@ -3501,7 +3593,9 @@ maps, caps, counters and domain errors of each unit against their own
 models. Five proofs cover the domain state of the waiter pool, the monitor
 unit, the object engine, the ingress and the tracker. The top testbench
 drives the maps and caps through APB and checks the whole block against the
-reference model, with 22 runs on the full build and six on the reduced one.
+reference model, with 24 runs on the full build and six on the reduced one.
+Two more, ``dom_partition_ecc`` and ``dom_dr22_long_bursts_scrub``, add
+single errors or the scrub and are listed under Record protection.
 
 Domains in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3513,8 +3607,8 @@ its AXI ID at acceptance. An object operation of another domain must be
 answered ERROR, a write beat fails its burst with SLVERR and a read beat
 answers SLVERR with data 0. The object record stays as it was, the error
 counts in DOMAIN_VIOLATION of the domain that made it and sets the DOMAIN
-bit, and ERR_INFO and ERR_COUNT never see it. An operation that meets a
-parity error is logged as a parity error whatever its domain.
+bit, and ERR_INFO and ERR_COUNT never see it. An operation that meets an
+uncorrectable record is logged with ERR_ECC whatever its domain.
 
 The block gives a charge back when the entry is freed, which can be before
 the answer leaves, so the model keeps for each domain an upper bound of what
@@ -3615,11 +3709,11 @@ the error log checked against the model.
        move without waiters keeps the rest as it was.
    * - ``dom_parity``
      - 761
-     - A parity error on an object of domain 1, met by its owner and by
-       another domain. It is logged as a parity error, flushes the owner's
-       waiters, turns the object off in its own domain and counts no domain
-       error. DR-25: domain errors before and after it leave the first-error
-       record to the parity error.
+     - An uncorrectable record (ECC_INJECT with ARM alone) on an object of
+       domain 1, met by its owner and by another domain. It is logged as
+       ERR_ECC, flushes the owner's waiters, turns the object off in its own
+       domain and counts no domain error. DR-25: domain errors before and
+       after it leave the first-error record to the ERR_ECC.
    * - ``dom_threshold_lines``
      - 769
      - Each domain crosses a threshold of its own object, which sets
@@ -3783,10 +3877,10 @@ Unit tests
        changing anything or being logged.
    * - ``sobj domain_precedence``
      - 1
-     - Parity before domain, domain before an off object, and domain before
-       the checks of the mode. A foreign operation, doorbell read or
-       command READ that meets a parity error turns the object off in its
-       own domain.
+     - An uncorrectable record before domain, domain before an off object,
+       and domain before the checks of the mode. A foreign operation,
+       doorbell read or command READ that meets an uncorrectable record turns
+       the object off in its own domain.
    * - ``sobj domain_move``
      - 1
      - A WRITE that moves an object with waiters flushes them and reports
@@ -3884,6 +3978,517 @@ Test                What it shows
 Each test also checks at its end that its main cases happened. All 12 runs
 of ``dv/unit/mon/tests.list`` passed in ``make test BENCH=mon``.
 
+Record protection
+-----------------
+
+ECC on the object records is checked at four levels. The encoder and decoder
+are taken alone by a table-driven unit bench and by proofs at the full
+width. The object engine's unit bench and the register block bench check the
+engine's hold, bypass and scrub and the new registers against their own
+models. The ``sobj`` proofs allow a single flipped bit at every record write.
+The top testbench injects errors through ECC_INJECT and checks the whole
+block against the reference model, which knows the outcomes of the code but
+not its matrix.
+
+Codec unit bench
+~~~~~~~~~~~~~~~~
+
+``tb_ecc`` in ``dv/unit/ecc`` drives ``asu_ecc_enc`` and ``asu_ecc_dec`` with
+one encode and one decode per cycle. It reads the check matrix from
+``dv/tests/cases/ecc_matrix.txt``, which ``doc/ecc_matrix.py`` writes beside
+the RTL package, and before it judges the design it checks that the table
+is a SECDED matrix: the check columns are the unit vectors, every data
+column has an odd weight of at least 3, and no two columns are equal. The
+expected check bits and syndromes are computed from that table, bit by bit.
+The all-zero record must encode to the all-zero word. ``CodewordClean_A``,
+``SingleCorrected_A`` and ``DoubleUncorrectable_A`` check every decode.
+
+================  =====  ==============================================================
+Test              Seeds  What it shows
+================  =====  ==============================================================
+``ecc_singles``   1, 2   300 records (all zeros, all ones, two bits set, runs and random
+                         values), each decoded clean and with each of the 128 word bits
+                         flipped in turn. A codeword bit is corrected with the data
+                         given back, and an unused bit is no error.
+``ecc_pairs``     1, 2   Every pair of the 128 word bits once, each on a fresh record,
+                         then 5,000 random pairs of each kind (data and data, data and
+                         check, check and check). Two codeword bits are uncorrectable, a
+                         codeword bit beside an unused one is corrected, and two unused
+                         bits are no error.
+``ecc_random``    1, 2   20,000 words with zero to three flips anywhere in the word. Up
+                         to two codeword flips must give the promised outcome. Three may
+                         alias a single flip, which must then be corrected as that flip,
+                         and 20 triples whose syndrome names no bit must be
+                         uncorrectable.
+================  =====  ==============================================================
+
+ECC in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_model_ecc.svh`` extends the object part of the model. The model never
+reads ECC_INJECT. A test that writes it while only one object has work for
+the engine tells the model which object's record is written next
+(``ecc_arm``), or that the flips are already in a record (``ecc_mark``). The
+model classifies the value only by how many codeword bits it flips
+(``ecc_inject_class`` in ``tb_pkg``): flips of unused bits alone, or one bit
+flipped twice, are nothing, one codeword bit is a correction, and two
+distinct codeword bits are uncorrectable. It needs no check matrix. Each
+serialization of the object keeps the class of its stored record, and the
+next operation that reads the record, from the SRAM or by the bypass, counts
+a correction and goes on as without it, or takes the uncorrectable path with
+the flipped domain bits applied to the stored domain.
+
+ECC_COUNT, ECC_LAST and IRQ_STATUS.CORRECTED are compared once every
+operation sent has reached the engine (``ecc_mismatch``). The count must lie
+between the corrections that every serialization has made and those that
+some may still make, ECC_LAST must name an object that gave one, and
+CORRECTED must match. For a single flip on a record that the test cannot
+name, such as the random flips of the scenarios, the count may be one higher
+and ECC_LAST any object (``ecc_arm_unknown``). A patrol scrub is an operation
+on the OBJ_CMD port that loads nothing (``ecc_scrub_start`` and
+``ecc_scrub_done``). The model does not know the extra cycle of a
+correction, so the tests that check it count cycles themselves.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The tests are in ``tb_tests_ecc.svh`` (directed), ``tb_tests_ecc_perf.svh``
+(rate and wake latency) and ``tb_tests_ecc_scenarios.svh`` (the review
+cases, the scrub under load and the scenarios with random single errors).
+Most plant an error by arming ECC_INJECT and sending a READ, whose write
+takes the flips, so the next operation on the object reads them from the
+SRAM. The tests of release 1.0 that used PARITY_INJECT now write ECC_INJECT
+with ARM alone and are described with their features above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 50 16
+
+   * - Test
+     - Seeds
+     - What it shows
+     - Review row or case
+   * - ``ecc_positions``
+     - 901
+     - Four objects (credit, ring, a barrier in generation 1 and a flag), each
+       with two requests parked, so that the list bits and the head and tail
+       indices are live. A single flip at each of the 128 word bits in turn
+       is met by a READ from the SRAM. Every READ gives the clean value, the
+       READ that meets a codeword flip takes exactly one cycle more than a
+       clean READ and one that meets an unused bit none, and the record reads
+       back unchanged. ECC_COUNT, ECC_LAST and CORRECTED are checked after
+       each flip, and ECC_COUNT is 124 at the end.
+     - corrected record
+   * - ``ecc_positions_bypass``
+     - 907, 911
+     - 26 fixed positions (field edges, domain, check and unused bits) and
+       six random ones, each taken by the bypass. Two READs back to back,
+       the DR-26 sequence on a ring of 5 (a POST of 1 writes the flipped
+       record and a TAKE of 3 right behind it must see the post's count),
+       and at every fourth position two doorbell posts of one FIXED burst
+       and two read beats. A bypassed pair takes as many cycles as a clean
+       one.
+     - DR-26
+   * - ``ecc_every_operation``
+     - 919, 929
+     - A single flip before every kind of operation: a TAKE that parks and
+       the POST that frees it, a POST that frees three takes, the same with
+       the flip in the post's own write so that its continuation pass meets
+       it, TRY_TAKE granted and refused, WAIT that parks, SET, WAIT on a set
+       flag, CLEAR, an arrival that releases two, ring TAKE and POST across
+       the wrap, READ, doorbell write and read, and OBJ_CMD READ and WRITE
+       with a take parked. Every result is as without the flip, and each
+       correction is counted once.
+     - corrected record
+   * - ``ecc_domain_bits``
+     - 937
+     - A single flip of each domain bit of an object of domain 1, met by the
+       owner (corrected, no domain error), by the domain that the flipped
+       bits name and by domain 2 (corrected, then refused as foreign), and by
+       doorbell posts of an AXI ID of the owner and of domain 0.
+       DOMAIN_VIOLATION counts only the foreign operations, and nothing is
+       logged.
+     - corrected record, domains
+   * - ``ecc_two_corrections``
+     - 941
+     - Two objects corrected back to back in both orders (ECC_LAST names the
+       later one), and one object corrected twice in a row, from the SRAM and
+       with the second operation on the bypass.
+     - corrected record
+   * - ``ecc_double_errors``
+     - 947, 953
+     - Each pair kind (data and data, data and check, check and check)
+       before each of 13 operations (TAKE, POST, TRY_TAKE, READ, WAIT, SET,
+       ARRIVE, ring TAKE, doorbell write and read, OBJ_CMD READ and WRITE,
+       continuation pass) with two or three requests parked. The operation
+       gets ERROR with ERR_ECC and its source and tag (0 for a doorbell
+       beat, a command and a pass), the waiters are flushed and the object
+       is off. OBJ_CMD WRITE replaces the record, logs ERR_RECONFIG for the
+       waiters and clears THRESH_PEND. Each kind also on the bypass, flips
+       that are no double error (a codeword bit with an unused one, one bit
+       twice, two unused bits) on both paths, and a domain bit with another
+       bit, which leaves the object off in the domain that the stored bits
+       name.
+     - uncorrectable record, DR-30
+   * - ``ecc_count_saturation``
+     - 967
+     - Doorbell beats post 0 to one object without a gap while 512
+       injections are armed one after another, each taken by one beat's
+       write and corrected by the next. ECC_COUNT must read exactly 512, and
+       after a clear one more correction counts 1. The checks at saturation
+       run only with ``+ecc_arms=65535`` or more, which the list does not
+       give.
+     - reporting
+   * - ``ecc_clear_in_correction_cycle``
+     - 971
+     - A clearing write of ECC_COUNT and of IRQ_STATUS.CORRECTED swept over
+       24 offsets around a correction, whose cycle the test takes from
+       ``irq_error_o``. The write must fall before, in and after that cycle
+       at least once, and a correction in the cycle of the clear counts
+       after it.
+     - reporting
+   * - ``ecc_first_cycle``
+     - 977
+     - Each ECC register written in the first cycle after a reset.
+       ECC_INJECT stays armed through the sweep and the first OBJ_CMD WRITE
+       takes it, ECC_COUNT clears, ECC_LAST refuses the write, SCRUB with an
+       INTERVAL of 1 walks the off records and logs nothing, and
+       IRQ_ENABLE.CORRECTED drives ``irq_error_o``.
+     - first cycle after reset
+   * - ``perf_ecc_rate``
+     - 857
+     - Eight cores post once to each of the 256 credit objects, first clean,
+       then with a single error planted in every record, then again. Nothing
+       takes the bypass. ECC_COUNT grows by 256 in the second run and not in
+       the third. Metric ``ecc_clean_cycles_per_op`` at most 2.0.
+     - rate
+   * - ``ecc_wake_latency``
+     - 859
+     - A parked take freed by a core post and by a doorbell post, clean and
+       through a corrected record, with the flip on the list bit, the head,
+       the tail, the count, the limit, the threshold, the mode, a domain
+       bit, check bits and random bits. Metrics
+       ``ecc_post_to_wake_cycles`` and ``ecc_doorbell_to_wake_cycles`` at
+       most 10.
+     - wake latency
+   * - ``ecc_dr26_bypass``
+     - 1009, 1013 (xfail)
+     - The case of DR-26 on object 7 (a post of 1 at count 3 writes a single
+       flip and a take right behind it takes the record by the bypass), then
+       13 kinds of mask (a data bit, a domain bit, a check bit, a codeword
+       bit with an unused one, unused bits alone, one bit twice, the three
+       pair kinds and ARM alone) on both paths. Both paths give the same
+       answers, the bypass takes no extra cycle and the SRAM path one for a
+       correction.
+     - DR-26
+   * - ``ecc_dr27_scrub_flood``
+     - 1019 (xfail)
+     - Sixteen channels post without a break while single flips wait in 15
+       objects of every domain, some of them off. With a scrub every 16
+       cycles, and then with a core operation stream beside it and a scrub
+       every 28 cycles, no scrub is dropped, every planted error is found
+       once and no earlier than the scrub can reach it, and the core
+       operations wait at most 19 cycles more than on an idle engine.
+     - DR-27
+   * - ``ecc_dr28_scrub_off``
+     - 1021 (xfail)
+     - Twenty objects in every domain and mode, the others off, with
+       waiters parked. Single and double errors are planted in off records,
+       in records of every domain and in parked ones, and two scrub passes
+       run. ERR_COUNT counts only the four doubles (source and tag 0), no
+       domain error is counted, the singles are corrected, and the double
+       under a parked take flushes it while the other waiters are served as
+       before.
+     - DR-28
+   * - ``ecc_dr29_kept_completer``
+     - 1031 (cluster 2), 1033 (cluster 0), xfail
+     - A member keeps its completer and has sent ARRIVE. A double error is
+       found by a core READ, by the RELEASE, by the scrub and by a doorbell
+       arrival. The completer and the parked arrivals get ERROR once, ABORT
+       goes to the root, ERR_ECC is logged, the root's ABORT is ignored and
+       a late RELEASE is dropped. The same at the root.
+     - DR-29
+   * - ``ecc_dr30_domain_bits``
+     - 1039 (xfail)
+     - Each domain bit flipped with a data bit, a check bit or the other
+       domain bit, read from the SRAM on one object and by the bypass on
+       another. Both give the same answers, stored domain and violation
+       counts. A single domain flip is corrected with no domain error.
+     - DR-30
+   * - ``ecc_link_release_single``
+     - 1049 (cluster 1), 1051 (cluster 3), xfail
+     - Eight generations of a combined barrier at a member, with a single
+       flip in the completer's record, in a READ's record or right before
+       the RELEASE. Each release completes as without it, and its first wake
+       comes at most one cycle later than clean (metric
+       ``ecc_release_wake_with_single_error``). The same at the root.
+     - corrected record, combined barriers
+   * - ``frame_scenario_ecc``, ``ring_frame_ecc``, ``dom_partition_ecc``
+     - 1061, 1063; 1069; 1087, all xfail
+     - The frame, ring frame and partitioned scenarios with single flips at
+       random codeword bits armed one after another while they run. Every
+       check of the scenario must pass. At the end every record is read by
+       OBJ_CMD READ, ECC_COUNT must equal the flips taken (at least 10), each
+       correction of that sweep must name its object in ECC_LAST, and no
+       ERR_ECC may be logged.
+     - scenarios
+   * - ``dom_dr22_long_bursts_scrub``
+     - 1091 (xfail)
+     - ``dom_dr22_long_bursts`` with a scrub due at every tick. Core
+       operations wait at most 19 cycles more than on an idle engine, and an
+       OBJ_CMD at most 38 more, one scrub ahead of it included.
+     - DR-22, DR-27
+   * - ``ecc_cmd_wait_shared``
+     - 1093 (xfail)
+     - OBJ_CMDs beside core operations behind a doorbell flood, without and
+       with scrubs, to make an OBJ_CMD wait the whole shared bound (cover
+       point ``CmdWaitShared_C``). The waits must stay within the bound.
+     - R-14, DR-27
+
+The fifteen runs marked xfail in ``dv/tb/tests.list`` are known issues. They
+have not completed a run on this tree, and ``ecc_dr29_kept_completer``
+failed in one run on an earlier tree (README, Known issues). The other
+thirteen ECC runs of the list and ``gls_smoke`` passed in ``make test
+BENCH=top`` with those tests named, and their figures are given in the
+README under Measured results.
+
+Unit tests
+~~~~~~~~~~
+
+The object engine bench drives the injection port as ``asu_csr_ecc`` would
+(ARM, two bit positions and their enables) and checks every corrected-error
+report. Its model is described under Object engine unit bench. The register
+block bench drives the engine's injection done and corrected-error inputs
+and checks the command port shared with the scrub. Every run of the codec,
+object engine and register lists (6, 86 and 48) passed in ``make test
+BENCH=ecc,sobj,csr`` on this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 50 16
+
+   * - Test
+     - Seeds
+     - What it shows
+     - Review row
+   * - ``sobj ecc_sram_single``
+     - 1
+     - Single flips at 25 positions across every field, read from the SRAM
+       by a post that frees two takes, a take and a try-take, a doorbell
+       set with a wait parked, a doorbell arrival that releases, a ring take
+       and OBJ_CMD READ and WRITE. Each is corrected and reported once on its
+       object, a codeword bit beside an unused bit is a single error, and
+       nothing is logged.
+     -
+   * - ``sobj ecc_sram_double``
+     - 1
+     - Eight pairs of every kind, domain bits among them, with two takes
+       parked, met by a core post, a doorbell write, a doorbell read and a
+       command READ. The object goes off in the domain bits as stored, all 16
+       waiters are flushed and nothing is reported as corrected. Two flips
+       of one bit cancel.
+     - DR-30
+   * - ``sobj ecc_bypass``
+     - 1
+     - The case of DR-26 on object 7 (a post at count 3 writes a flip of bit
+       64 and a take right behind it sees count 4, with the handshakes two
+       cycles apart and no later answer). Single flips at seven positions, a
+       single flip beside an unused bit and unused bits alone, all on the
+       bypass. Double errors with a domain bit keep the flipped bit on the
+       bypass as from the SRAM, and a check-bit pair on the bypass turns a
+       flag off. At least 12 operations must take the bypass.
+     - DR-26, DR-30
+   * - ``sobj ecc_hold_timing``
+     - 1
+     - Four doorbell reads back to back on four objects, the second with a
+       corrected word, are taken 2, 3 and 2 cycles apart instead of 2, 2
+       and 2, and only the held beat is answered a cycle late. A core READ,
+       an OBJ_CMD READ and a scrub are each answered one cycle later than
+       clean.
+     -
+   * - ``sobj ecc_scrub``
+     - 1
+     - Scrubs of a clean, an off, a corrected (counted once, then clean) and
+       an uncorrectable record with two takes parked (flushed, object off),
+       of another domain's object with a wait parked, of a combined barrier
+       with a kept completer (answered, abort reported), and a scrub that
+       carries an armed injection. Only the two uncorrectable records log.
+     - DR-28, DR-29
+   * - ``sobj ecc_scrub_squash``
+     - 1
+     - A scrub offered 0 to 5 cycles after a doorbell post that owes
+       continuation passes is squashed and offered again, and the post's
+       takes all complete first.
+     - R-15
+   * - ``sobj ecc_commands``
+     - 1
+     - OBJ_CMD WRITE replaces an uncorrectable record with and without
+       waiters, OBJ_CMD READ of an uncorrectable barrier loads the off state,
+       and a WRITE over a corrected domain flip moves the object or keeps it
+       by the corrected domain.
+     -
+   * - ``sobj ecc_unused``
+     - 1
+     - Flips of each unused bit and of pairs of them, met from the SRAM, by a
+       doorbell read, by a scrub and by the bypass. Nothing is corrected or
+       logged.
+     -
+   * - ``sobj ecc_last_place``
+     - 1
+     - With core responses stalled, a corrected core READ leaves one place in
+       the response queue. A second READ offered after the first has left the
+       compute stage must be granted into that place, and a TRY_TAKE behind
+       it must wait until the queue drains.
+     -
+   * - ``sobj ecc_random``
+     - 1 to 3
+     - Four rounds of random traffic on all ports with scrubs, rings in the
+       last two, and an injection armed at one handshake in ten: mostly one
+       codeword bit, otherwise a bit beside an unused one, an unused bit
+       alone or two random codeword bits. At least 20 corrections are
+       required.
+     -
+   * - ``csr ecc_regs``
+     - 1
+     - ECC_INJECT fields by byte, SCRUB's ENABLE and INTERVAL read back while
+       PENDING and NEXT take no write, ECC_COUNT cleared only by a write with
+       a byte enabled, ECC_LAST read only with PSLVERR on a write, and no
+       correction in the error log.
+     -
+   * - ``csr ecc_inject``
+     - 1
+     - ARM alone flips check bits 0 and 1. BIT_A and BIT_B do nothing until
+       their USE bit is set, one bit through either field, two bits, and one
+       bit twice. ARM clears at the done and the fields stay, and a write in
+       the cycle of the done wins.
+     -
+   * - ``csr ecc_first_cycle``
+     - 1
+     - Each ECC register written in the first cycle after a reset, SCRUB
+       enabled at once (the first scrub comes at the first tick), and a reset
+       with one scrub pending and one in service, which leaves nothing
+       behind.
+     - first cycle after reset
+   * - ``csr ecc_count``
+     - 1
+     - Count and last object, two objects back to back, a correction in the
+       cycle of the clearing write counted after it, and saturation at
+       0xFFFF with one correction per cycle.
+     -
+   * - ``csr ecc_irq``
+     - 1
+     - CORRECTED drives ``irq_error_o`` only with its enable, clears by a
+       write of 1 with byte 0 enabled and stays set for a correction in the
+       cycle of the clear. ERROR, DOMAIN and CORRECTED each set only their
+       own bit, and the line is the OR of the enabled ones.
+     -
+   * - ``csr scrub_cadence``
+     - 1
+     - One scrub every INTERVAL ticks, INTERVAL 0 acting as 1, none with
+       TICK_DIV 0 or ENABLE 0, the count restarted by a write with a byte
+       enabled and not by one without, the tick of the write's own cycle not
+       counted, and a changed TICK_DIV.
+     -
+   * - ``csr scrub_pending``
+     - 1
+     - With the engine taking nothing one scrub stays pending and later ones
+       are dropped without moving NEXT. Clearing ENABLE keeps the pending one,
+       and with a slow engine no scrub is doubled or skipped.
+     -
+   * - ``csr scrub_next``
+     - 1
+     - NEXT walks every object, wraps from the last to 0 and goes back to 0
+       at a reset.
+     -
+   * - ``csr scrub_port``
+     - 1, 2
+     - Scrubs that fall due during a slow OBJ_CMD wait for its done, an
+       OBJ_CMD written while a scrub is in service waits for the scrub's
+       done, and one written while a scrub is offered follows it and goes
+       ahead of the scrubs that fall due meanwhile. Then random commands
+       beside scrubs of random cadence against the model.
+     - DR-27
+
+Proofs
+~~~~~~
+
+The ``ecc`` proofs take the codec alone at 116 data bits and prove without a
+bound that a codeword decodes clean with a zero syndrome and its own data,
+that the all-zero record has check bits 0 (``ecc-clean``), that one flip of
+any of the 124 codeword bits is corrected (``ecc-single``), and that two
+distinct flips are uncorrectable, split by pair kind (``ecc-data_data``,
+``ecc-data_check``, ``ecc-check_check``). Every ``sobj`` proof lets the
+record written in any cycle carry one flip of the lowest count bit, which
+the atomic model sees in the answers, so every SRAM read may be held, and
+each proof checks the hold as well as its own properties. The hold is first
+reached at cycle 10 (``sobj-cover``). No proof makes a record uncorrectable
+or sends a scrub. The depths and the reasons are in ``dv/formal/README.rst``.
+
+Cover points of the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+ECC renamed the parity cover points (see Coverage) and added these, which
+``make coverage`` requires like every other. In ``make test`` of the object
+engine and register benches on this tree every one of them was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Point
+     - Module
+     - Event
+   * - ``Hold_C``, ``HoldCore_C``, ``HoldDoorbell_C``
+     - ``asu_sobj_read``
+     - a hold, and one of a core operation and of a doorbell beat
+   * - ``BypassCorrected_C``, ``BypassUncorrectable_C``
+     - ``asu_sobj_read``
+     - a bypassed operation taken with a corrected and with an uncorrectable
+       injection
+   * - ``BypassAfterHold_C``
+     - ``asu_sobj_read``
+     - an operation that takes the record of a held operation by the bypass
+   * - ``InjectUnused_C``
+     - ``asu_sobj_ram``
+     - an injection that flips only unused bits
+   * - ``ScrubClean_C``, ``ScrubCorrected_C``, ``ScrubUncorrectable_C``
+     - ``asu_sobj``
+     - a scrub of a clean, a corrected and an uncorrectable record
+   * - ``CommandWriteCorrected_C``, ``CommandWriteUncorrectable_C``
+     - ``asu_sobj``
+     - an OBJ_CMD WRITE over a corrected and over an uncorrectable record
+   * - ``ScrubDropped_C``, ``ScrubDueAtTake_C``, ``ScrubTakenAndDone_C``
+     - ``asu_csr_ecc``
+     - a scrub dropped while one is pending, one falling due as the engine
+       takes the last, and one taken and done in the same cycle
+   * - ``CommandBehindScrub_C``, ``ScrubBehindCommand_C``
+     - ``asu_csr_ecc``
+     - an OBJ_CMD waiting behind a scrub, and a scrub behind an OBJ_CMD
+   * - ``CountClearAndCorrection_C``, ``CorrectedClearAndSet_C``,
+       ``CountSaturated_C``
+     - ``asu_csr_ecc``
+     - a correction in the cycle of an ECC_COUNT clear and of a CORRECTED
+       clear, and one at saturation
+
+What the ECC checks leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ECC_COUNT saturating is checked by ``csr ecc_count`` only. The top-level
+  ``ecc_count_saturation`` counts 512 corrections exactly.
+* Whether a doorbell beat took the bypass cannot be seen at the AXI port, so
+  the doorbell pairs of ``ecc_positions_bypass`` check results only. The
+  bypass itself is checked by ``sobj ecc_bypass``.
+* Three or more flips reach only the codec bench. ECC_INJECT flips at most two
+  bits, so the engine never meets a word that aliases a single error.
+* The codec of the proof-only builds, which have fewer data bits, is not
+  proved. The ``sobj`` proofs flip one fixed bit and leave uncorrectable
+  records and the scrub to the unit bench and the top testbench.
+* The codec bench takes its matrix from a file that the same script writes
+  beside the RTL package. It checks that the table is a SECDED matrix and
+  that the RTL follows it, but a change of the script that kept a SECDED
+  matrix would pass.
+* No ECC test has been run on the reduced build.
+
 Gate-level simulation
 ---------------------
 
@@ -3919,8 +4524,13 @@ its wrap, takes from it and reads it, parks two takes that a three-beat FIXED
 doorbell burst wakes, reads the object back through AXI, and arms a monitor
 on a line of its own that a home notice wakes. It then reads an object of
 another domain, which fails and counts a domain error, and parks a take at a
-pool cap of 0, which gets RETRY. The test ends with a flush and the final
-memory comparison, and it requires every AMO and CAS at both sizes.
+pool cap of 0, which gets RETRY. Last it plants a single flip, which a
+TRY_TAKE meets and which is counted, and an uncorrectable record, which
+fails a READ and the take parked on it. The test ends with a flush and the
+final memory comparison, and it requires every AMO and CAS at both sizes.
+The record errors were added with ECC, and that version of ``gls_smoke`` has
+passed at RTL level only, because ``make synth`` and ``make gls`` have not
+been run with ECC.
 
 ``gls_smoke`` leaves the cluster link idle, so ``link_member`` passes
 combined barriers through the link ports of the netlist. The instance is
@@ -3978,14 +4588,15 @@ as the RTL. The Verilator build takes about 8 minutes with 4 jobs (17 on a
 loaded machine), and 16 minutes with ``GLS_JOBS=2`` on a machine busy with
 three layout runs.
 
-``make gls`` on the netlist of this tree's ``make synth`` passed:
+``make gls`` on the netlist of ``make synth`` of the tree before ECC
+passed:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 50 15
 
    * - Check
-     - Result on this tree's netlist
+     - Result on the netlist of the tree before ECC
      - Make target
    * - ``gls_smoke`` seed 331 on the netlist, Verilator
      - pass (491 responses with one domain error and one RETRY at a pool
@@ -4037,16 +4648,21 @@ of branches. The link unit test ``root_abort_owed`` was added for
 ``AbortReplacesOwed_C``, which the other unit, link and top-level tests left
 unhit there.
 
-This tree has 201 ``ASU_COVER`` points in the files of ``rtl/asu_top.f``.
-Two of them are excluded with their reasons in ``dv/coverage/exclusions.txt``
-(``PendingFull_C`` of ``asu_dma`` and ``CmdWaitShared_C`` of
-``asu_sobj_check``), so ``make coverage`` requires the other 199 to be hit.
-The one whole ``make coverage`` of this tree was made before
-``dom_monitor_cap_lowered`` and ``dom_tracker_two_domains`` were added, and
-it failed because ``CapBelowUse_C`` and ``TrackerTwoDomains_C`` were never
-hit. Those two tests reach both points (``make coverage BENCH=top``). A whole
-run with them has not been made, and the README gives the runs that were. The reduced and four-cluster benches were not run
-with coverage.
+The tree before ECC had 201 ``ASU_COVER`` points in the files of
+``rtl/asu_top.f``. The first whole ``make coverage`` of that tree was made
+before ``dom_monitor_cap_lowered`` and ``dom_tracker_two_domains`` were
+added, and it failed because ``CapBelowUse_C`` and ``TrackerTwoDomains_C``
+were never hit. Those two tests reach both points (``make coverage
+BENCH=top``), and the README gives the later runs. ECC renamed the parity
+points (``ParityError_C``, ``ParityInDomain_C``, ``ParityKept_C`` and
+``ParityWriteAndDone_C`` became ``Uncorrectable_C``,
+``UncorrectableInDomain_C``, ``UncorrectableKept_C`` and
+``InjectWriteAndDone_C``) and added 20 (see Record protection), so this tree
+has 221. Two of them are excluded with their reasons in
+``dv/coverage/exclusions.txt`` (``PendingFull_C`` of ``asu_dma`` and
+``CmdWaitShared_C`` of ``asu_sobj_check``), so ``make coverage`` requires
+the other 219 to be hit. ``make coverage`` has not been run with ECC. The
+reduced and four-cluster benches were not run with coverage.
 
 Formal proofs
 -------------
@@ -4092,14 +4708,21 @@ TIMEOUT exactly at the deadline tick. The object engine is proved with its
 waiter pool at two objects, four waiters and 4-bit counts to depths 15 to 20:
 grants never exceed the initial count plus the posts, a post past the limit is
 refused, waiters are answered in park order and each once, and R-15 and R-16
-hold against an atomic model of the objects. With rings of one to three
+hold against an atomic model of the objects. Every record written back may
+carry a single flipped bit, so every read from the SRAM may be held for a
+correction, and each of these proofs also shows that a hold follows only an
+operation taken from the SRAM, lasts one cycle and neither loses nor doubles
+an operation. With rings of one to three
 slots reachable, ``sobj-ring`` shows to depth 17 that a ring record is
 written back with its count at or below its size and its head below it, and
 that every ring answer and OK wake carries the slot of the atomic model, so
 slots go out in grant order, contiguous and none twice. On barrier objects
 with link operations, every core operation is answered at most once, and once
 a rewrite or a link abort of its object has been taken after it, it is
-answered before the engine is idle (to depth 20). The cluster link is proved
+answered before the engine is idle (to depth 20). The record code's encoder
+and decoder are proved without a bound at the full width of 116 data bits:
+a codeword decodes clean, one flipped codeword bit is corrected and two are
+uncorrectable. The cluster link is proved
 without a bound at two table entries and at the shipped 16: the link input
 stays ready out of reset, a root releases only what every member and its own
 object completed in the current epoch, nothing from another epoch is counted,
@@ -4107,10 +4730,11 @@ and owed messages and operations leave once and in turn. The proofs of
 software domains are described under Software domains.
 
 Apart from the response flow, the FIFO, the tracker's issue bound, the ingress
-quota, the cluster link and the domain proofs ``tracker-domain`` and
-``ingress-domain``, these proofs are bounded, because deeper runs did
-not finish in the time CI allows. ``make formal`` runs one proof per core at a
-time, longest first by the times in ``dv/formal/times.txt``.
+quota, the cluster link, the record code and the domain proofs
+``tracker-domain`` and ``ingress-domain``, these proofs are bounded, because
+deeper runs did not finish in the time CI allows. ``make formal`` runs one
+proof per core at a time, longest first by the times in
+``dv/formal/times.txt``.
 
 The top has no proof of its own. The proofs shrink their units with
 proof-only sizes (the ``ASU_FORMAL_*`` defines of ``asu_pkg``), and a build of

@@ -120,7 +120,7 @@ Verilog 13 for the gate-level reset check and the OpenROAD flow in
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
 | `make test` | builds every testbench and runs every test of `dv/tb/tests.list`, `dv/reduced/tests.list` (the top testbench on the reduced build), `dv/group/tests.list` (four instances on one link fabric) and `dv/unit/*/tests.list` |
-| `make coverage` | runs every test of the top testbench and the unit benches with line and cover-point coverage and checks the figures (`BENCH=` names other benches) |
+| `make coverage` | checks line and cover-point coverage of every test of the top testbench and the unit benches, taking the builds and data of `make test` in the same build folder while they match its sources and lists (`BENCH=` names other benches) |
 | `make mutants` | runs the mutant table of `dv/mutants/` |
 | `make synth` | ASAP7 synthesis, area per unit and setup slack at 533 MHz (`SYNTH_BUILD=reduced` for the reduced build) |
 | `make budgets` | writes the port budgets of the layout pieces, `syn/budgets.tcl`, from the netlist of `make synth` |
@@ -130,16 +130,24 @@ Verilog 13 for the gate-level reset check and the OpenROAD flow in
 | `make model` | rumur runs the two home-port protocol models and the cluster link model |
 
 CI runs `bash .ci/run`, which installs what is missing and runs `make lint
-elab formal test coverage mutants`. `make test` and `make mutants` compile
-the benches through ccache when it is installed, with the cache in
+elab formal test coverage mutants`, and prints the load average as each step
+starts and the seconds of each step. `make test` builds the top testbench and the
+unit benches with coverage and keeps each test's data, so `make coverage`
+after it builds and runs only what changed in between and then merges and
+checks the data. A build or a test's data is reused only while a hash of its
+command, compiler and every file it read still matches, and the runner says
+what it kept. `make test`, `make coverage` and `make mutants` compile the
+benches through ccache when it is installed, with the cache in
 `build/ccache`, so a mutant build compiles only the C++ files that its fault
-changed. `make test BENCH=top TEST=amo_random` runs one bench or test. The four-cluster bench is `dv/group` (`BENCH=group`).
+changed. `make test BENCH=top TEST=amo_random` runs one bench or test. The
+four-cluster bench is `dv/group` (`BENCH=group`).
 
-`make test` and `make coverage` build the top-level benches first and run the
-tests of every built bench longest first, by the seconds in
-`dv/test_times.txt`, which `make test SAVE_TIMES=1` writes from its own run.
-A build starts only while the compile memory of the builds running stays
-within 20 GB (see Running the tests in `doc/verification.rst`).
+`make test` and `make coverage` share the cores that `nproc` reports among
+builds and tests and start the longest chain of work first, by the seconds
+in `dv/test_times.txt`, which `make test SAVE_TIMES=1` writes from its own
+run. A build starts only while the compile memory of the builds running
+stays within 20 GB and the machine has that much memory available (see
+Running the tests in `doc/verification.rst`).
 
 The RTL file list is `rtl/asu_top.f`. The RAM wrapper instantiates the ASAP7
 macro `fakeram_256x128`, whose simulation model is in `dv/models/`. The define
