@@ -404,8 +404,7 @@ ECC on the object records
 
 The plan of ECC in place of parity, the fourth feature after Release 1.0,
 was reviewed before its design began, against the requirements and the
-plan. A test marked xfail in its ``tests.list`` is a known issue, listed
-with its reason in the README.
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -431,8 +430,7 @@ with its reason in the README.
        classify the word, unused bits counting for nothing.
      - top tests ``ecc_positions_bypass`` and ``ecc_dr26_bypass``; object
        engine unit test ``ecc_bypass``
-     - ``ecc_positions_bypass`` and ``ecc_bypass`` pass;
-       ``ecc_dr26_bypass`` is marked xfail (known issue)
+     - passes
    * - DR-27
      - Sixteen channels post without a break, so the doorbell port asks at
        every slot, and a scrub that takes a slot only when nobody asks never
@@ -443,8 +441,7 @@ with its reason in the README.
        scrub.
      - top tests ``ecc_dr27_scrub_flood`` and ``dom_dr22_long_bursts_scrub``;
        register bench test ``scrub_port``
-     - ``scrub_port`` passes; both top tests are marked xfail (known
-       issue)
+     - passes
    * - DR-28
      - Software configures 20 objects and enables the scrub. A scrub made as
        a READ would log ERROR on each of the 236 off objects, take the
@@ -453,8 +450,7 @@ with its reason in the README.
      - The scrub makes no mode, limit or domain check and reports only its
        ECC outcome.
      - top test ``ecc_dr28_scrub_off``; object engine unit test ``ecc_scrub``
-     - ``ecc_scrub`` passes; ``ecc_dr28_scrub_off`` is marked xfail (known
-       issue)
+     - passes
    * - DR-29
      - A member keeps core B as its completer and has sent ARRIVE. A double
        error is found before the RELEASE, the object goes off and the root's
@@ -466,8 +462,7 @@ with its reason in the README.
      - top test ``ecc_dr29_kept_completer``; object engine unit tests
        ``combined_reconfigure`` (a RELEASE that meets an uncorrectable record
        with a completer kept) and ``ecc_scrub``
-     - the unit tests pass; ``ecc_dr29_kept_completer`` is marked xfail
-       (known issue, it failed in one run on an earlier tree)
+     - passes
    * - DR-30
      - Object 5 of domain 1 has two flipped bits, one a domain bit. It goes
        off in domain 0, and domain 1 then gets domain errors instead of
@@ -479,8 +474,7 @@ with its reason in the README.
        reassigns an object after an uncorrectable error.
      - top tests ``ecc_double_errors`` and ``ecc_dr30_domain_bits``; object
        engine unit tests ``ecc_bypass`` and ``ecc_sram_double``
-     - ``ecc_double_errors``, ``ecc_bypass`` and ``ecc_sram_double`` pass;
-       ``ecc_dr30_domain_bits`` is marked xfail (known issue)
+     - passes
    * - DR-31
      - The area estimate left out the scrub state, the injection fields, the
        last object and the status bits.
@@ -488,4 +482,5 @@ with its reason in the README.
      - About 200 flops and 3,000 cells, and the hold register keeps only the
        116 data bits.
      - ``make synth`` and ``make synth SYNTH_BUILD=reduced``
-     - not run on the tree with ECC (known issue)
+     - 21,596 um2 and 160,723 cells for the full instance, 1,626 um2 and
+       12,115 cells in ``asu_sobj`` (README, Measured results)

@@ -338,7 +338,7 @@ The lists hold these runs:
 ==========  ===========================  ====
 Bench       List                         Runs
 ==========  ===========================  ====
-top         ``dv/tb/tests.list``         197
+top         ``dv/tb/tests.list``         227
 reduced     ``dv/reduced/tests.list``    43
 group       ``dv/group/tests.list``      16
 tracker     ``dv/unit/tracker``          35
@@ -346,16 +346,16 @@ own         ``dv/unit/own``              23
 alu         ``dv/unit/alu``              8
 resp        ``dv/unit/resp``             5
 ingress     ``dv/unit/ingress``          20
-csr         ``dv/unit/csr``              38
-sobj        ``dv/unit/sobj``             75
+csr         ``dv/unit/csr``              48
+sobj        ``dv/unit/sobj``             87
+ecc         ``dv/unit/ecc``              6
 link        ``dv/unit/link``             27
 mon         ``dv/unit/mon``              12
-all                                      499
+all                                      557
 ==========  ===========================  ====
 
 One run, ``hot_lines_fair`` of the tracker bench, is a known failure and is
-marked xfail. The other 498 passed in the last whole ``make test``, whose
-record is in the README. Where this document quotes a figure of this
+marked xfail. The README gives the record of the last whole ``make test``. Where this document quotes a figure of this
 tree, it names the test and the make target that printed it.
 
 The runner shares the cores that ``nproc`` reports among builds and tests. A
@@ -1949,10 +1949,11 @@ wake_latency           sobj_wake_latency_doorbell             cycles  <= 6    3
 ring_wake_order        sobj_ring_wake_spacing                 cycles  <= 2    2
 =====================  =====================================  ======  ======  ======
 
-No test has yet made a command wait the whole 19 cycles, which needs a core
-operation granted ahead of it between two full streaks of doorbells. Its
-cover point ``CmdWaitShared_C`` is excluded from coverage for that reason,
-and ``CmdWaitBound_A`` checks the bound in every simulation.
+No unit test makes a command wait the whole 19 cycles, which needs a core
+operation granted ahead of it between two full streaks of doorbells. The
+top-level test ``ecc_cmd_wait_shared`` reaches it (cover point
+``CmdWaitShared_C``), and ``CmdWaitBound_A`` checks the bound in every
+simulation.
 
 ``dv/unit/sobj/tests.list`` holds 87 runs: those of release 1.0, the ring
 tests, the combined-barrier tests under Combined barriers, the domain tests
@@ -4131,13 +4132,18 @@ with ARM alone and are described with their features above.
        name.
      - uncorrectable record, DR-30
    * - ``ecc_count_saturation``
-     - 967
-     - Doorbell beats post 0 to one object without a gap while 512
-       injections are armed one after another, each taken by one beat's
-       write and corrected by the next. ECC_COUNT must read exactly 512, and
-       after a clear one more correction counts 1. The checks at saturation
-       run only with ``+ecc_arms=65535`` or more, which the list does not
-       give.
+     - 967, 969 (``+ecc_arms=65540``)
+     - Doorbell beats post 0 to one object without a gap while ECC_INJECT is
+       written back to back, one write every two cycles, each injection taken
+       by one beat's write and corrected by the next. A write that lands
+       while ARM is still set is lost, so the test first sends one pair of
+       writes on each cycle parity and keeps the parity on which both count.
+       ECC_COUNT must equal the corrections exactly at 256, every 8,192,
+       0xFFFE and the end (512 corrections for seed 967, 65,540 for seed
+       969, which saturates). At saturation four more corrections on two
+       objects leave 0xFFFF, set IRQ_STATUS.CORRECTED again after it was
+       cleared and move ECC_LAST. After a clear two corrections count 1 and
+       2.
      - reporting
    * - ``ecc_clear_in_correction_cycle``
      - 971
@@ -4172,7 +4178,7 @@ with ARM alone and are described with their features above.
        most 10.
      - wake latency
    * - ``ecc_dr26_bypass``
-     - 1009, 1013 (xfail)
+     - 1009, 1013
      - The case of DR-26 on object 7 (a post of 1 at count 3 writes a single
        flip and a take right behind it takes the record by the bypass), then
        13 kinds of mask (a data bit, a domain bit, a check bit, a codeword
@@ -4182,7 +4188,7 @@ with ARM alone and are described with their features above.
        correction.
      - DR-26
    * - ``ecc_dr27_scrub_flood``
-     - 1019 (xfail)
+     - 1019
      - Sixteen channels post without a break while single flips wait in 15
        objects of every domain, some of them off. With a scrub every 16
        cycles, and then with a core operation stream beside it and a scrub
@@ -4191,7 +4197,7 @@ with ARM alone and are described with their features above.
        operations wait at most 19 cycles more than on an idle engine.
      - DR-27
    * - ``ecc_dr28_scrub_off``
-     - 1021 (xfail)
+     - 1021
      - Twenty objects in every domain and mode, the others off, with
        waiters parked. Single and double errors are planted in off records,
        in records of every domain and in parked ones, and two scrub passes
@@ -4201,7 +4207,7 @@ with ARM alone and are described with their features above.
        before.
      - DR-28
    * - ``ecc_dr29_kept_completer``
-     - 1031 (cluster 2), 1033 (cluster 0), xfail
+     - 1031 (cluster 2), 1033 (cluster 0)
      - A member keeps its completer and has sent ARRIVE. A double error is
        found by a core READ, by the RELEASE, by the scrub and by a doorbell
        arrival. The completer and the parked arrivals get ERROR once, ABORT
@@ -4209,14 +4215,14 @@ with ARM alone and are described with their features above.
        a late RELEASE is dropped. The same at the root.
      - DR-29
    * - ``ecc_dr30_domain_bits``
-     - 1039 (xfail)
+     - 1039
      - Each domain bit flipped with a data bit, a check bit or the other
        domain bit, read from the SRAM on one object and by the bypass on
        another. Both give the same answers, stored domain and violation
        counts. A single domain flip is corrected with no domain error.
      - DR-30
    * - ``ecc_link_release_single``
-     - 1049 (cluster 1), 1051 (cluster 3), xfail
+     - 1049 (cluster 1), 1051 (cluster 3)
      - Eight generations of a combined barrier at a member, with a single
        flip in the completer's record, in a READ's record or right before
        the RELEASE. Each release completes as without it, and its first wake
@@ -4224,7 +4230,7 @@ with ARM alone and are described with their features above.
        ``ecc_release_wake_with_single_error``). The same at the root.
      - corrected record, combined barriers
    * - ``frame_scenario_ecc``, ``ring_frame_ecc``, ``dom_partition_ecc``
-     - 1061, 1063; 1069; 1087, all xfail
+     - 1061, 1063; 1069; 1087
      - The frame, ring frame and partitioned scenarios with single flips at
        random codeword bits armed one after another while they run. Every
        check of the scenario must pass. At the end every record is read by
@@ -4233,24 +4239,30 @@ with ARM alone and are described with their features above.
        ERR_ECC may be logged.
      - scenarios
    * - ``dom_dr22_long_bursts_scrub``
-     - 1091 (xfail)
+     - 1091
      - ``dom_dr22_long_bursts`` with a scrub due at every tick. Core
        operations wait at most 19 cycles more than on an idle engine, and an
        OBJ_CMD at most 38 more, one scrub ahead of it included.
      - DR-22, DR-27
    * - ``ecc_cmd_wait_shared``
-     - 1093 (xfail)
-     - OBJ_CMDs beside core operations behind a doorbell flood, without and
-       with scrubs, to make an OBJ_CMD wait the whole shared bound (cover
-       point ``CmdWaitShared_C``). The waits must stay within the bound.
+     - 1093
+     - OBJ_CMDs beside core operations behind a doorbell flood, without
+       scrubs, with scrubs due every other cycle and every cycle, and primed
+       (an OBJ_CMD READ issued right after another, with one core READ at a
+       skew of -2 to 12 cycles). The waits must stay within the bound, and a
+       primed command must wait the whole shared bound at least once (cover
+       point ``CmdWaitShared_C``). A last phase with scrubs due every cycle
+       and no OBJ_CMD measures the scrub spacing beside the core operations,
+       which must stay within the idle spacing plus 19 cycles (metric
+       ``ecc_scrub_spacing_shared``).
      - R-14, DR-27
 
-The fifteen runs marked xfail in ``dv/tb/tests.list`` are known issues. They
-have not completed a run on this tree, and ``ecc_dr29_kept_completer``
-failed in one run on an earlier tree (README, Known issues). The other
-thirteen ECC runs of the list and ``gls_smoke`` passed in ``make test
-BENCH=top`` with those tests named, and their figures are given in the
-README under Measured results.
+Every ECC run of the list passed in ``make test BENCH=top`` with those tests
+named, and the design-review and scenario runs also passed with two to four
+further seeds each. In ``ecc_dr27_scrub_flood`` a core operation may wait one
+cycle more than 19 beyond an idle engine when the scrub ahead of it meets a
+planted error, because the specified bound does not count a correction's
+cycle (Record protection, Patrol scrub).
 
 Unit tests
 ~~~~~~~~~~
@@ -4658,11 +4670,10 @@ points (``ParityError_C``, ``ParityInDomain_C``, ``ParityKept_C`` and
 ``ParityWriteAndDone_C`` became ``Uncorrectable_C``,
 ``UncorrectableInDomain_C``, ``UncorrectableKept_C`` and
 ``InjectWriteAndDone_C``) and added 20 (see Record protection), so this tree
-has 221. Two of them are excluded with their reasons in
-``dv/coverage/exclusions.txt`` (``PendingFull_C`` of ``asu_dma`` and
-``CmdWaitShared_C`` of ``asu_sobj_check``), so ``make coverage`` requires
-the other 219 to be hit. ``make coverage`` has not been run with ECC. The
-reduced and four-cluster benches were not run with coverage.
+has 221. One of them, ``PendingFull_C`` of ``asu_dma``, is excluded with its
+reason in ``dv/coverage/exclusions.txt``, so ``make coverage`` requires the
+other 220 to be hit. The reduced and four-cluster benches are not run with
+coverage.
 
 Formal proofs
 -------------

@@ -48,11 +48,13 @@ own, and the new registers in `asu_csr_ecc`.
 
 ECC is specified (`doc/interface.rst`, Record protection), built in the
 object engine and the register block, and checked by the encoder and decoder
-unit bench and proofs, the object engine's unit bench and the register
-bench. The top-level ECC tests, the synthesis, layout and gate-level runs
-and a new mutant draw are listed with their state under Known issues. Those
-runs were not made on this tree, so the synthesis, layout and gate-level
-figures below are those of the tree before ECC.
+unit bench and proofs, the object engine's proofs with an injection at every
+write, the unit benches of the object engine and the registers, the
+top-level ECC tests (every codeword bit, every kind of operation, the
+design-review cases DR-26 to DR-31, the scrub under load and the scenarios
+with random single errors) and new mutant rows. Synthesis, layout and the
+gate-level runs of this tree are given below, with what did not close under
+Known issues.
 
 This tree also shares one one-hot mux, one priority pick and one round-robin
 pick among the tracker, the monitor unit and the link, registers the LINK_CFG
@@ -173,10 +175,10 @@ keeps the same macro.
 | combined barrier, completing core request or doorbell beat accepted at the block's ports to ARRIVE valid | none set | 5 | `make test` (link_budgets) |
 | operations on distinct objects, each meeting a planted single error, 256 posts from eight cores | none set (error-free rate one operation every 2 cycles) | 3.000 cycles per operation with a correction each, 2.000 clean, between the 10th and 90th percent of responses | `make test` (perf_ecc_rate) |
 | wake latency, post whose record needs a correction to the parked take's response | at most 10 cycles | 7 (core post), 8 (doorbell beat), one more than clean | `make test` (ecc_wake_latency) |
-| standard-cell area, full instance | at most 40,000 um2 plus the macro | 21,270 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
-| cells, full instance | none set | 158,040 | `make synth` |
-| cells, reduced build (64 objects, 8 monitors) | none set | 142,692, 19,117 um2 | `make synth SYNTH_BUILD=reduced` |
-| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +292 ps full, +271 ps reduced | `make synth` |
+| standard-cell area, full instance | at most 40,000 um2 plus the macro | 21,596 um2 and one fakeram_256x128 (1,376 um2) | `make synth` |
+| cells, full instance | none set | 160,723 | `make synth` |
+| cells, reduced build (64 objects, 8 monitors) | none set | 144,879, 19,419 um2 | `make synth SYNTH_BUILD=reduced` |
+| worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +190.6 ps full, +172.0 ps reduced | `make synth` |
 | layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | every piece laid out on this tree. Nine meet every check, and `asu_csr` misses setup at WC by 9.1 ps (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, a domain error and a pool cap refusal among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
@@ -186,32 +188,31 @@ The latencies are counted from the cycle of the
 accepting handshake to the cycle before the response is seen valid. The
 synthesis figures are before placement, with ideal clocks and an unbuffered
 reset tree. The units keep their hierarchy in synthesis. The first
-`make synth SYNTH_BUILD=reduced` of this tree missed setup by 11.7 ps on the
-path that a LINK_CFG write takes from the link table's read port through the
-merge of its bytes back into the table. The read port selected its entry
-through a chain of compares, and it now selects through an indexed mux, which
-left the slack above. The units whose RTL did not change (`asu_own`,
-`asu_alu`, `asu_resp`) come out a few hundred cells apart from one synthesis
-of a tree to the next. `make synth` of the tree with the registered LINK_CFG
-answer but without domains gave 20,398 um2, 151,489 cells and +350 ps.
-`syn/budgets.tcl` was written by `make budgets` from the netlist of this
-tree.
+`make synth` with ECC missed setup by 51.4 ps in the object engine's read
+stage, where the hold flag selected the whole record and the head-waiter
+lookup and synthesis built a chain of 15 buffers on it. The record and head
+muxes now take their selects from flops of their own, which left the slack
+above, and the worst path is still that one, from the new select flop
+through the head lookup into the decision. The units whose RTL did not
+change come out a few hundred cells apart from one synthesis of a tree to
+the next. `syn/budgets.tcl` was written by `make budgets` from the netlist
+of this tree.
 
 Standard cells per unit, full instance (`make synth`):
 
 | Unit | Cells | Area (um2) |
 |---|---|---|
 | asu_tracker | 33,763 | 4,755 |
-| asu_mon | 29,375 | 4,023 |
-| asu_wait | 27,322 | 3,592 |
-| asu_own | 15,117 | 2,043 |
-| asu_csr | 12,103 | 1,573 |
-| asu_sobj | 10,049 | 1,370 |
+| asu_mon | 29,318 | 4,020 |
+| asu_wait | 27,317 | 3,593 |
+| asu_own | 15,304 | 2,049 |
+| asu_csr | 12,723 | 1,645 |
+| asu_sobj | 12,115 | 1,627 |
 | asu_resp | 9,125 | 1,290 |
-| asu_link | 9,059 | 1,023 |
+| asu_link | 8,903 | 1,016 |
 | asu_alu | 4,409 | 543 |
 | asu_ingress | 4,064 | 544 |
-| asu_dma | 3,646 | 513 |
+| asu_dma | 3,674 | 515 |
 
 ### Tests and sign-off checks
 
@@ -373,23 +374,13 @@ a signal half the period, and the budgets were generated again.
   before ECC. `gls_smoke` now plants a corrected and an uncorrectable error
   and passes at RTL level. No mutant rows have been drawn on the ECC lines
   yet.
-- The top-level ECC tests of the design-review cases, the scrub under load
-  and the scenarios with random single errors (`ecc_dr26_bypass`,
-  `ecc_dr27_scrub_flood`, `ecc_dr28_scrub_off`, `ecc_dr29_kept_completer`,
-  `ecc_dr30_domain_bits`, `ecc_link_release_single`, `frame_scenario_ecc`,
-  `ring_frame_ecc`, `dom_partition_ecc`, `dom_dr22_long_bursts_scrub` and
-  `ecc_cmd_wait_shared`) have not completed a run on the final tree, and
-  `ecc_dr29_kept_completer` failed in one run on an earlier one. They are
-  marked xfail until they are run and any failure is traced. The directed
-  ECC tests (`ecc_positions`, `ecc_positions_bypass`, `ecc_every_operation`,
-  `ecc_domain_bits`, `ecc_two_corrections`, `ecc_double_errors`,
-  `ecc_count_saturation`, `ecc_clear_in_correction_cycle`, `ecc_first_cycle`),
-  the 1.0 parity tests, `perf_ecc_rate`, `ecc_wake_latency` and `gls_smoke`
-  passed on a tree with this ECC RTL. The exclusion of `CmdWaitShared_C`
-  stays until `ecc_cmd_wait_shared` is shown to reach it.
-- ECC_COUNT saturating at 0xFFFF is checked by the register bench only. At
-  the top level `ecc_count_saturation` counts 512 corrections exactly, and
-  65,535 corrections would take about 16 minutes of simulation.
+- The saturating run of `ecc_count_saturation` (seed 969, 65,540
+  corrections) is the longest run of the top bench, about 180 s on a loaded
+  machine. It writes ECC_INJECT every two cycles, which only works on the
+  cycle parity where no write lands while ARM is still set, so it first
+  tries both parities with the block's own count. It also assumes that the
+  doorbell stream never stalls, and a stall would show only as a count
+  mismatch.
 - Whether a second doorbell beat took the bypass cannot be seen at the AXI
   port, so the doorbell pairs of `ecc_positions_bypass` check results only.
 - The object engine's proofs now allow an injection at every record write,
@@ -431,15 +422,15 @@ a signal half the period, and the budgets were generated again.
   overflow slot, so random traffic accepts a wake by another line of the
   same hash for every arm. Only `mon_hash_collision` checks that an exact
   monitor ignores a colliding line.
-- The full instance has 158,040 cells after synthesis, more than twice the
+- The full instance has 160,723 cells after synthesis, more than twice the
   early estimate of about 60,000. The tracker, the monitor unit and the
-  waiter pool are the largest units. The area is 53 % of the target.
+  waiter pool are the largest units. The area is 54 % of the target.
 - Our simulation model of `fakeram_256x128` returns X as read data after a
   write cycle, which is stricter than the macro promises.
 - A post whose follow-up pass loses its slot for want of segment room is
   reached only by the object engine's unit bench (`parity_pass_segments`).
-  The `asu_sobj` proofs keep PARITY_INJECT off, and without it such a pass
-  finds nothing to do, so the proofs cannot see a lost pass.
+  The `asu_sobj` proofs never make a record uncorrectable, and without that
+  such a pass finds nothing to do, so the proofs cannot see a lost pass.
 - That the AXI readies stay low until the object sweep has ended is checked
   by `dma_reset_mid_burst` and one assertion in `asu_dma`, not in every test.
 - Two counts are kept beside what they repeat, for timing, each with its
@@ -471,10 +462,6 @@ a signal half the period, and the budgets were generated again.
 - The partitioned scenario `dom_partition` runs 4 to 6 frames per seed, not
   8 to 12, to keep each seed near a minute. Its three seeds passed in the
   `.ci/run` above, in 31 to 43 s each.
-- The cover point `CmdWaitShared_C` (an OBJ_CMD that waits the whole bound
-  shared with a core operation behind doorbells) is excluded from coverage
-  because no test reaches it. The unit test `domain_flood` reaches 18 of its
-  19 cycles, and `CmdWaitBound_A` checks the bound in every test.
 - A pool entry's charge returns when the walker turns the entry into its wake,
   one cycle before the response block takes the wake, so while the response
   channel is held a domain can hold its pool cap in entries plus one wake in
@@ -493,7 +480,8 @@ a signal half the period, and the budgets were generated again.
   moved out) and `asu_mon.sv` (609).
 - The domain proofs run at small sizes. `wait-domain` (depth 14, 4 pool
   entries), `mon-domain` (depth 12, 4 monitors) and `sobj-domain` (depth 20,
-  parity injection off, every cap at the whole pool) are bounded, and
+  a single-bit injection allowed at every write, every cap at the whole
+  pool) are bounded, and
   `ingress-domain` (two sources) and `tracker-domain` (four entries) are
   unbounded.
   Lowering a cap below use with a full 32-entry tracker is checked in
