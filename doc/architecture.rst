@@ -392,8 +392,8 @@ flops, about as deep as the two parity trees it replaced. By our count the
 syndrome adds one XOR level to the old parity check on the SRAM output, and
 the class adds a compare of the 8-bit syndrome with 124 columns. The design
 review put the cost at about 3,000 cells and 200 flops (DR-31). ``make
-synth`` has not been run with ECC yet, so the synthesis and layout figures
-under Budgets and Layout are those of the tree before ECC.
+synth`` of the ECC tree gave 160,723 cells, 2,683 more than the tree before
+it, and ``asu_sobj`` grew from 10,049 to 12,115 cells.
 
 Doorbell port
 -------------
@@ -734,13 +734,13 @@ cycles with a 24-cycle home    24-cycle home, ACQUIRE the cycle after the miss
 wake within 10 cycles          six cycles from a core post and seven from a
                                doorbell beat to the wake at the port, six
                                from a notice (``make test``)
-area under 40,000 um2          21,270 um2 of standard cells and one
+area under 40,000 um2          21,596 um2 of standard cells and one
                                fakeram_256x128 of 1,376 um2 in the full
                                instance (``make synth``)
 533 MHz                        one 32-bit add per stage, registered SRAM
-                               output, registered CAM compares, +292 ps of
-                               WC setup slack after synthesis in the full
-                               instance (``make synth``) and +271 ps in the
+                               output, registered CAM compares, +190.6 ps
+                               of WC setup slack after synthesis in the full
+                               instance (``make synth``) and +172.0 ps in the
                                reduced build (``make synth
                                SYNTH_BUILD=reduced``)
 =============================  ===============================================
@@ -748,8 +748,8 @@ area under 40,000 um2          21,270 um2 of standard cells and one
 Layout
 ------
 
-The full instance synthesizes to 158,040 cells (``make synth``) and the
-reduced build of 64 objects and 8 monitors to 142,692 cells and 19,117 um2
+The full instance synthesizes to 160,723 cells (``make synth``) and the
+reduced build of 64 objects and 8 monitors to 144,879 cells and 19,419 um2
 (``make synth SYNTH_BUILD=reduced``). The two are close because the tracker,
 the waiter pool and the filter keep their sizes in both. Both are far above
 the 40,000 cells up to which the specification has ``make pnr`` take a whole

@@ -216,50 +216,51 @@ Standard cells per unit, full instance (`make synth`):
 
 ### Tests and sign-off checks
 
-The step times and the results table below are those of the tree before ECC.
-On this tree the unit benches of the codec (6 runs), the object engine (86),
-the registers (48) and the cluster link (27), the four-cluster bench (16),
-the link tests, the 1.0 parity tests and the directed ECC tests of the top
-bench, and the proofs of the codec, the object engine and the link were run
-by parts, each passing, but no `.ci/run`
-was made (Known issues).
-
-A `.ci/run` on a clean clone with an empty HOME, of this tree before its
-last document changes, passed every step in 1,517 s on an otherwise idle
-machine with eight cores:
+A `.ci/run` on a clean clone of this tree with an empty HOME, restricted to
+two cores (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2 and
+every step sizes its jobs to that), passed every step in 4,798 s (80
+minutes), while layouts ran on the other six cores:
 
 | Step | Seconds |
 |---|---|
-| `make lint` | 24 |
-| `make elab` | 7 |
-| `make formal` | 173 |
-| `make test` | 498 |
-| `make coverage` | 361 |
-| `make mutants` | 454 |
+| `make lint` | 29 |
+| `make elab` | 9 |
+| `make formal` | 864 |
+| `make test` | 2,489 |
+| `make coverage` | 5 |
+| `make mutants` | 1,402 |
 
-An earlier `.ci/run` of this tree, before the monitor unit bench and the
-top-level tests `dom_remap_axi_in_flight` and `dom_dr22_long_bursts` were
-added, took 2,703 s beside a layout and a gate-level build (`make test`
-1,017 s). The time of `make test` on an idle machine grew from 431 s on the
-tree before domains with the domain tests of the top testbench, whose
-largest generated C++ file grew from 2.3 MB to 10.9 MB.
+The clone was taken just before the saturating run of
+`ecc_count_saturation` (seed 969) joined the list. That run took 338 s on
+the loaded machine and adds about a third of that to the two-core wall time,
+because the other core keeps running tests beside it. `make coverage` takes
+the builds and the data of `make test` and only merges and checks them.
+Each mutant build takes the objects that its fault left unchanged from the
+compiler cache that `make test` filled.
+
+On eight cores `.ci/run` of this tree has not been timed on an idle machine.
+The last clean-clone run of the tree before these changes took 2,472 s
+there (`make test` 655 s, `make coverage` 537 s, `make mutants` 1,015 s).
+From the CPU times of the two-core run, about 1,850 s for the test builds
+and 4,700 s for the tests, the estimate for eight idle cores is 20 to 25
+minutes (Known issues).
 
 Results of this tree:
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 197 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 38, object engine 75, cluster link 27 and monitors 12) | 498 pass and 1 known issue (below) | `make test` |
-| formal proofs | 60 of 60 pass, depths in `dv/formal/README.rst` | `make formal` |
-| mutants, one-line faults in the table of `dv/mutants/` | 60 rows, none surviving and none waived: 54 killed, and M04, M26, M38, M42, M64 and M68 proved equivalent by eqy | `make mutants` |
-| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.8 % of lines and 98.2 % of branches): 99.8 % of lines, 99.7 % of branches, 199 of 199 cover points hit, and two cover points excluded with their reasons in `dv/coverage/exclusions.txt`. `make coverage` runs the top testbench and the unit benches (439 runs). The reduced and four-cluster benches were not run with coverage | `make coverage` |
+| unit and top-level tests (top bench 227 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 48, object engine 87, ECC codec 6, cluster link 27 and monitors 12) | 555 pass and 1 known issue (below) in the two-core run above. The saturating run of `ecc_count_saturation`, listed after it, passed in `make test BENCH=top` with the ECC tests named | `make test` |
+| formal proofs | 65 of 65 pass, depths in `dv/formal/README.rst` | `make formal` |
+| mutants, one-line faults in the table of `dv/mutants/` | 67 rows, none surviving and none waived: 61 killed, and M04, M26, M38, M64, M68 and M77 proved equivalent by eqy | `make mutants` |
+| line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.7 % of lines and 98.1 % of branches): 99.8 % of lines, 99.8 % of branches, 220 of 220 cover points hit, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` takes the top testbench and the unit benches (498 runs). The reduced and four-cluster benches are not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
-| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states, on the tree before domains (domains change no message of the home port or the link) | `make model` |
-| gate-level simulation of the full instance's netlist | `gls_smoke` and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
+| protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states, on the tree before domains (domains and ECC change no message of the home port or the link) | `make model` |
+| gate-level simulation of the full instance's netlist | the reset check passes, every one of the 20 control outputs known after reset from X; `gls_smoke` and `link_member` have not run on this tree's netlist (Known issues) | `make gls` |
 
 ### Layout
 
-The full instance has 158,040 cells after `make synth`, and the reduced build
-142,692. Both are far above the 40,000 cells up to which the specification has
+The full instance has 160,723 cells after `make synth`, and the reduced build
+144,879. Both are far above the 40,000 cells up to which the specification has
 `make pnr` take a whole instance, and above what the flow routes here in a few
 hours. So `make pnr` lays the block out unit by unit, at the shipped sizes of
 the full build, from the one `syn/config.mk` and the one
@@ -269,58 +270,78 @@ port budgets (`syn/budgets.tcl`, written by `make budgets` from the netlist of
 units meet, so the assembled block fits the period when every piece does.
 `doc/architecture.rst` (Layout) gives the rule.
 
-The rows below are the layout of this tree, timed against the budget file
-that `make budgets` wrote from this tree's `make synth`. Each row is one
+The rows below are the layouts of this tree. Each row is one
 `make pnr UNIT=<piece>` from scratch, with the sign-off figures that
 `make pnr-report` (`syn/pnr_report.py`) reads from the routed piece.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| asu_sobj | 32,515 | 4,761 | 52 % | 32,666 / 0 | 0 | +24.7 / 0.0 | +79.8 / 0.0 | +119.2 / 0.0 | +24.4 / 0.0 | 113 | met |
-| asu_csr | 13,992 | 1,742 | 55 % | 14,506 / 0 | 0 | -9.1 / -9.1 | +39.0 / 0.0 | +28.7 / 0.0 | +20.6 / 0.0 | 66 | setup missed at WC |
-| asu_link | 9,407 | 1,063 | 53 % | 9,467 / 0 | 0 | +10.8 / 0.0 | +46.7 / 0.0 | +109.4 / 0.0 | +22.5 / 0.0 | 34 | met |
+| asu_sobj | 34,124 | 4,948 | 52 % | 34,294 / 0 | 0 | +32.0 / 0.0 | +76.3 / 0.0 | +128.1 / 0.0 | +34.7 / 0.0 | 172 | met |
+| asu_csr | 14,354 | 1,782 | 55 % | 14,873 / 0 | 0 | +15.8 / 0.0 | +33.1 / 0.0 | +94.9 / 0.0 | +19.4 / 0.0 | 48 | met |
+| asu_link | 9,647 | 1,090 | 53 % | 9,705 / 0 | 0 | +35.9 / 0.0 | +45.1 / 0.0 | +111.1 / 0.0 | +21.5 / 0.0 | 35 | met |
+| asu_ingress | 4,890 | 606 | 56 % | 5,216 / 0 | 0 | +96.4 / 0.0 | +39.0 / 0.0 | +184.1 / 0.0 | +18.6 / 0.0 | 18 | met |
+| asu_dma | 4,035 | 548 | 55 % | 4,289 / 0 | 0 | +135.5 / 0.0 | +39.5 / 0.0 | +223.4 / 0.0 | +19.9 / 0.0 | 14 | met |
+| asu_tracker | 33,872 | 4,948 | 52 % | 33,927 / 0 | 0 | +13.3 / 0.0 | +39.7 / 0.0 | +86.8 / 0.0 | +24.0 / 0.0 | 130 | met |
+
+`asu_tracker` and `asu_sobj` were laid out against the budget file of the
+first synthesis of ECC, before the read stage's record and head muxes got
+their own select flops, and the other pieces against this tree's budget
+file. The tracker's 571 port budgets are the same in both files. `asu_sobj` met every check against that
+file (WC setup +40.9 ps) and, checked again with `make pnr-report
+UNIT=sobj` against this tree's budget file, also against this one. Its row
+gives the second check.
+
+The first layout of `asu_link`, against the budgets of that first
+synthesis, missed setup at WC by 48.3 ps (TNS -890.2 ps) from `op_ready_i`
+into the link's error log. That synthesis took 1,150 ps for the engine's
+ready of a link operation, behind the long buffer chain on the hold flag,
+and left the link 726 ps. With the select flops the engine takes 800 ps, and
+the row above met every check.
+
+`asu_csr` now meets every check. The LINK_CFG request leaves the register
+block from a flop, so the feedthrough from `link_cfg_write_done_i` to
+`link_cfg_write_o` that missed by 9.1 ps in the tree before ECC is gone. The
+register block has 14,354 cells here with the ECC registers.
+
+The tracker needed 130 minutes here, against 49 in the tree before ECC,
+because it ran beside two other layouts, bench builds and a `.ci/run` at a
+load average of 20 to 36. The detailed route of `asu_sobj` was stopped
+(SIGSTOP) for the 40 minutes in which the tracker finished its own, so that
+the two routes never held memory at the same time, and its flow time
+includes that pause.
+
+The ASAP7 slow corner is WC and the fast one BC. Cells and area count
+standard cells without fill and tap cells. The flow times were taken with two
+to four layouts, a `.ci/run` restricted to two cores and other builds side by
+side on eight cores.
+
+`make gls` on the netlist of this tree's `make synth` passed the reset check
+in Icarus: all 20 control outputs of the netlist were known in reset and for
+200 idle cycles after it. The netlist build of the testbench for `gls_smoke`
+and `link_member` was killed by the kernel for memory beside three layouts,
+so those two tests have not run on this netlist (Known issues). On the
+netlist of the tree before ECC both passed, and the build took 8.5 minutes
+and about 10 GB of memory with `GLS_JOBS=2`.
+
+### Layout of the tree before ECC
+
+`asu_mon`, `asu_own`, `asu_resp` and `asu_alu` were not laid out again on
+this tree. Their rows below are those of the tree before ECC (software
+domains), against that tree's budget file. The RTL of `asu_own`, `asu_resp`
+and `asu_alu` has not changed since, and `asu_mon` changed only where it now
+uses the shared one-hot mux and round-robin pick. Their port budgets did
+change with the synthesis of this tree: against the budget file of the tree
+before ECC, 70 of the 885 budgets of `asu_alu` are up to 20 ps tighter or
+90 ps looser, 163 of 796 of `asu_own` up to 70 ps tighter, 21 of 411 of
+`asu_resp` up to 210 ps tighter and 209 of 356 of `asu_mon` up to 245 ps
+tighter.
+
+| Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
+|---|---|---|---|---|---|---|---|---|---|---|---|
 | asu_alu | 5,419 | 629 | 58 % | 6,110 / 0 | 0 | +41.1 / 0.0 | +36.7 / 0.0 | +111.2 / 0.0 | +17.4 / 0.0 | 15 | met |
-| asu_ingress | 4,887 | 607 | 56 % | 5,213 / 0 | 0 | +84.2 / 0.0 | +40.1 / 0.0 | +181.1 / 0.0 | +18.8 / 0.0 | 9 | met |
-| asu_dma | 4,048 | 549 | 55 % | 4,303 / 0 | 0 | +109.3 / 0.0 | +42.9 / 0.0 | +199.9 / 0.0 | +20.7 / 0.0 | 9 | met |
-| asu_tracker | 33,680 | 4,928 | 52 % | 33,743 / 0 | 0 | +22.9 / 0.0 | +41.2 / 0.0 | +97.5 / 0.0 | +28.0 / 0.0 | 49 | met |
 | asu_mon | 29,917 | 4,143 | 52 % | 29,866 / 0 | 0 | +57.8 / 0.0 | +27.2 / 0.0 | +180.4 / 0.0 | +17.3 / 0.0 | 32 | met |
 | asu_own | 16,119 | 2,198 | 52 % | 16,249 / 0 | 0 | +36.8 / 0.0 | +49.4 / 0.0 | +121.1 / 0.0 | +25.6 / 0.0 | 24 | met |
 | asu_resp | 9,356 | 1,356 | 53 % | 9,666 / 0 | 0 | +41.3 / 0.0 | +47.9 / 0.0 | +116.0 / 0.0 | +21.7 / 0.0 | 12 | met |
-
-The first detailed route of `asu_mon` was ended by the kernel's
-out-of-memory killer beside the simulation builds of a `.ci/run`. The flow
-was resumed from its global route with only small unit-bench builds beside
-it, and its row gives the sum of the flow's stage times without the lost
-route. The tracker ran beside `asu_own` and `asu_resp` only and needed
-13.2 GB at its peak in detailed routing, so two pieces of its size cannot
-route side by side on a machine with 24 GB.
-
-`asu_sobj` now meets every check in one run from scratch with the 30 ps
-setup margin that `syn/config.mk` asks of its repair. In the ring-object tree
-it had needed a second run from the first run's clock tree.
-
-`asu_csr` misses setup at WC by 9.1 ps on the path from
-`link_cfg_write_done_i` to `link_cfg_write_o`, where the register block
-withdraws its LINK_CFG request in the cycle that the link's registered answer
-arrives. The budget file leaves that feedthrough a window of 65 ps, and the
-input buffer, one NOR gate and the output buffer take 74 ps. The register
-block has 13,992 cells here, against 6,819 in the ring-object tree. This is the third layout of `asu_csr` after the
-LINK_CFG merge. The first missed by 93.9 ps on the write path, which the RTL
-then moved into the link entries, and the second by 14.1 ps on the link's
-refusal answer into PSLVERR, which the registered answer removed. The miss is
-in the known issues.
-
-The ASAP7 slow corner is WC and the fast one BC. Cells and area count
-standard cells without fill and tap cells. The flow times were taken with one
-to three layouts and simulation builds side by side on eight cores.
-
-`make gls` on the netlist of this tree's `make synth` passed. All 20
-control outputs of the netlist were known in reset and for 200 idle cycles
-after it. `gls_smoke` passed with 491 responses (one domain error and one
-RETRY at a pool cap of 0 among them), 242 grants and releases and one arm
-woken by a notice, and `link_member` passed with cluster id 2 and 35
-responses through the link ports. The netlist build of the testbench took
-8.5 minutes and about 10 GB of memory with `GLS_JOBS=2`.
 
 ### Layout of Release 1.0
 
@@ -367,13 +388,16 @@ a signal half the period, and the budgets were generated again.
 
 ## Known issues
 
-- ECC closure is not done on this tree. `make synth` of both builds, `make
-  budgets`, `make pnr` of `asu_sobj` (from scratch) and `asu_csr`, `make
-  pnr-report` of the other pieces and `make gls` were not run, so the area,
-  slack, layout and gate-level figures in this README are those of the tree
-  before ECC. `gls_smoke` now plants a corrected and an uncorrectable error
-  and passes at RTL level. No mutant rows have been drawn on the ECC lines
-  yet.
+- `asu_mon`, `asu_own`, `asu_resp` and `asu_alu` were not laid out again
+  against this tree's budgets (Layout gives their rows of the tree before
+  ECC and how their budgets changed). The layout of `asu_mon` was stopped
+  for memory beside the object engine's detailed route, and a second run did
+  not finish in time.
+- `make gls` on this tree's netlist passed its reset check, but the
+  Verilator build of the testbench on the netlist was killed for memory
+  beside the layouts. `gls_smoke`, which now plants a corrected and an
+  uncorrectable error, and `link_member` have passed on this tree at RTL
+  level only.
 - The saturating run of `ecc_count_saturation` (seed 969, 65,540
   corrections) is the longest run of the top bench, about 180 s on a loaded
   machine. It writes ECC_INJECT every two cycles, which only works on the
@@ -381,6 +405,17 @@ a signal half the period, and the budgets were generated again.
   tries both parities with the block's own count. It also assumes that the
   doorbell stream never stalls, and a stall would show only as a count
   mismatch.
+- The codec's unit bench reads its check matrix from a case file that
+  `doc/ecc_matrix.py` writes together with the RTL table, so a wrong column
+  would be wrong in both. The codec proofs do not depend on the table: they
+  show for the table as built that every single flip is corrected and every
+  double flip is uncorrectable.
+- `make feedthrough` still lists 53 port pairs of combinational paths through
+  the layout pieces. Each that stays is named with its reason in
+  `doc/architecture.rst` (Paths through a piece). Four more could be removed
+  at the cost of a cycle each: the tracker's free output after a done, the
+  home agent's flush busy, the ingress sweep flag and the response block's
+  ready into the quota release.
 - Whether a second doorbell beat took the bypass cannot be seen at the AXI
   port, so the doorbell pairs of `ecc_positions_bypass` check results only.
 - The object engine's proofs now allow an injection at every record write,
@@ -391,13 +426,10 @@ a signal half the period, and the budgets were generated again.
   simulation). The codec proofs cover every position of the code.
 - In the first cycle of a held operation the decode sees the uncorrected
   record, so the decode's own assertions skip that cycle.
-- The CI time on a small machine has not been brought down, and `.ci/run`
-  has not been run restricted to two cores.
-- The layout of `asu_tracker` against the budgets of this tree was stopped
-  twice, once killed for memory during detailed routing beside bench
-  builds. `asu_csr`, `asu_link` and `asu_mon` were not laid out again either,
-  so the `asu_csr` miss below is removed in the RTL but not yet confirmed by
-  `make pnr`.
+- `.ci/run` of this tree has not been timed on eight idle cores. The
+  two-core run took 80 minutes, within the 90 that a two-core machine
+  allows, and the eight-core estimate from its CPU times is 20 to 25
+  minutes. The specification aims at 30.
 - The doorbell port's cover point `PendingFull_C` (four doorbells at the
   object engine at once) is excluded from coverage. Behind the real engine at
   most three can be out, because the engine accepts one operation every two
@@ -445,17 +477,12 @@ a signal half the period, and the budgets were generated again.
   (`link_drops`, `link_epoch`).
 - `sobj-kept` checks that an answer comes at most once and before idle, not
   its value.
-- `make pnr` of `asu_csr` misses setup at WC by 9.1 ps on the feedthrough
-  from `link_cfg_write_done_i` to `link_cfg_write_o`, in its third layout
-  after the LINK_CFG merge (the first missed by 93.9 ps and the second by
-  14.1 ps, and the RTL removed both of those paths). Every other check is
-  met. Closing it needs the request withdrawn from a flop, which changes the
-  LINK_CFG handshake between the register block and the link.
 - The port budget rule (`syn/budget.tcl`) reserves nothing for the input and
   output buffers that the flow places at the ports of a piece, so a piece
   that closes a path a few gates after an input, or passes a signal through a
-  few gates, gets a window that layout can miss. This caused the `asu_csr`
-  misses above and the 41.2 ps miss of an `asu_own` layout against the budgets
+  few gates, gets a window that layout can miss. This caused the
+  misses of three earlier `asu_csr` layouts (93.9, 14.1 and 9.1 ps) and the
+  41.2 ps miss of an `asu_own` layout against the budgets
   of the tree with the registered LINK_CFG answer (`flush_i` to
   `flush_busy_o`). A floor per crossing in the
   rule would need every piece checked again.
