@@ -145,13 +145,13 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        pieces at both corners and ``make gls`` passed ``gls_smoke`` and the
        reset check on the full netlist. ``make synth`` runs both builds of
        this tree. With this tree's budgets, ``make pnr`` met every check on
-       ``asu_sobj``, ``asu_link``, ``asu_alu``, ``asu_ingress``,
-       ``asu_dma``, ``asu_tracker``, ``asu_mon``, ``asu_own`` and
-       ``asu_resp``, and ``asu_csr`` misses setup at WC by 9.1 ps on the
-       feedthrough from ``link_cfg_write_done_i`` to ``link_cfg_write_o``
-       (a known issue). ``make gls`` passed on this tree's netlist:
-       ``gls_smoke``, ``link_member`` and the reset check with all 20
-       control outputs known.
+       ``asu_sobj``, ``asu_csr``, ``asu_link``, ``asu_ingress``,
+       ``asu_dma`` and ``asu_tracker``. ``asu_mon``, ``asu_own``,
+       ``asu_resp`` and ``asu_alu`` met every check in the tree before ECC
+       and were not laid out again (a known issue). ``make gls`` passed the
+       reset check on this tree's netlist with all 20 control outputs
+       known, and ``gls_smoke`` and ``link_member`` have not run on it (a
+       known issue).
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.
