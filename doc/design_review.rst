@@ -148,10 +148,10 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        ``asu_sobj``, ``asu_csr``, ``asu_link``, ``asu_ingress``,
        ``asu_dma`` and ``asu_tracker``. ``asu_mon``, ``asu_own``,
        ``asu_resp`` and ``asu_alu`` met every check in the tree before ECC
-       and were not laid out again (a known issue). ``make gls`` passed the
-       reset check on this tree's netlist with all 20 control outputs
-       known, and ``gls_smoke`` and ``link_member`` have not run on it (a
-       known issue).
+       and were not laid out again (a known issue). ``make gls`` passed on
+       this tree's netlist: ``gls_smoke`` with a corrected and an
+       uncorrectable error, ``link_member`` and the reset check with all 20
+       control outputs known.
    * - R-13
      - Object records survive reset while the waiter pool is cleared. A
        stale record pops a pool entry that now belongs to another object.

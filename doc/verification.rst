@@ -4600,13 +4600,14 @@ as the RTL. The Verilator build takes about 8 minutes with 4 jobs (17 on a
 loaded machine), and 16 minutes with ``GLS_JOBS=2`` on a machine busy with
 three layout runs.
 
-On the netlist of this tree's ``make synth`` the reset check passed with
-every one of the 20 control outputs known in reset and in all 200 idle
-cycles. The netlist build of the testbench was killed for memory beside
-three layouts, so ``gls_smoke`` (which plants a corrected and an
-uncorrectable error since ECC) and ``link_member`` have not run on it.
-``make gls`` on the netlist of ``make synth`` of the tree before ECC
-passed:
+On the netlist of this tree's ``make synth``, ``make gls`` passed. The
+reset check found every one of the 20 control outputs known in reset and in
+all 200 idle cycles, ``gls_smoke`` passed with 499 responses, among them a
+TRY_TAKE through a record corrected from a planted single error and the
+READ and the parked TAKE that met an uncorrectable record, and
+``link_member`` passed with 35 responses through the link ports. ``make
+gls`` on the netlist of ``make synth`` of the tree before ECC passed as
+well:
 
 .. list-table::
    :header-rows: 1

@@ -255,7 +255,7 @@ Results of this tree:
 | line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.7 % of lines and 98.1 % of branches): 99.8 % of lines, 99.8 % of branches, 220 of 220 cover points hit, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` takes the top testbench and the unit benches (498 runs). The reduced and four-cluster benches are not run with coverage | `make coverage` |
 | lint and elaboration, full and reduced build | clean | `make lint`, `make elab` |
 | protocol models | no error: home_msg 1,817,532 states, home_pipe 133,267 states, link 4,549,714 states, on the tree before domains (domains and ECC change no message of the home port or the link) | `make model` |
-| gate-level simulation of the full instance's netlist | the reset check passes, every one of the 20 control outputs known after reset from X; `gls_smoke` and `link_member` have not run on this tree's netlist (Known issues) | `make gls` |
+| gate-level simulation of the full instance's netlist | `gls_smoke` (with a corrected and an uncorrectable error) and `link_member` pass, every one of the 20 control outputs known after reset from X (Layout) | `make gls` |
 
 ### Layout
 
@@ -315,13 +315,17 @@ standard cells without fill and tap cells. The flow times were taken with two
 to four layouts, a `.ci/run` restricted to two cores and other builds side by
 side on eight cores.
 
-`make gls` on the netlist of this tree's `make synth` passed the reset check
-in Icarus: all 20 control outputs of the netlist were known in reset and for
-200 idle cycles after it. The netlist build of the testbench for `gls_smoke`
-and `link_member` was killed by the kernel for memory beside three layouts,
-so those two tests have not run on this netlist (Known issues). On the
-netlist of the tree before ECC both passed, and the build took 8.5 minutes
-and about 10 GB of memory with `GLS_JOBS=2`.
+`make gls` on the netlist of this tree's `make synth` passed. All 20 control
+outputs of the netlist were known in reset and for 200 idle cycles after it.
+`gls_smoke` passed with 499 responses (495 OK, one RETRY at a pool cap of 0
+and three ERROR: a domain error, a READ that met an uncorrectable record and
+the TAKE parked on that object), 242 grants and releases and one arm woken by a
+notice, after a planted single error was corrected with ECC_COUNT reading 1
+and ECC_LAST naming its object. `link_member` passed with cluster id 2 and
+35 responses through the link ports. The first netlist build of the
+testbench was killed by the kernel for memory beside three layouts. The
+second, with `GLS_JOBS=1`, took 15 minutes beside two layouts and needed
+6.4 GB for its largest compile.
 
 ### Layout of the tree before ECC
 
@@ -393,11 +397,6 @@ a signal half the period, and the budgets were generated again.
   ECC and how their budgets changed). The layout of `asu_mon` was stopped
   for memory beside the object engine's detailed route, and a second run did
   not finish in time.
-- `make gls` on this tree's netlist passed its reset check, but the
-  Verilator build of the testbench on the netlist was killed for memory
-  beside the layouts. `gls_smoke`, which now plants a corrected and an
-  uncorrectable error, and `link_member` have passed on this tree at RTL
-  level only.
 - The saturating run of `ecc_count_saturation` (seed 969, 65,540
   corrections) is the longest run of the top bench, about 180 s on a loaded
   machine. It writes ECC_INJECT every two cycles, which only works on the
