@@ -282,6 +282,7 @@ The rows below are the layouts of this tree. Each row is one
 | asu_ingress | 4,890 | 606 | 56 % | 5,216 / 0 | 0 | +96.4 / 0.0 | +39.0 / 0.0 | +184.1 / 0.0 | +18.6 / 0.0 | 18 | met |
 | asu_dma | 4,035 | 548 | 55 % | 4,289 / 0 | 0 | +135.5 / 0.0 | +39.5 / 0.0 | +223.4 / 0.0 | +19.9 / 0.0 | 14 | met |
 | asu_tracker | 33,872 | 4,948 | 52 % | 33,927 / 0 | 0 | +13.3 / 0.0 | +39.7 / 0.0 | +86.8 / 0.0 | +24.0 / 0.0 | 130 | met |
+| asu_resp | 9,295 | 1,352 | 53 % | 9,606 / 0 | 0 | +61.3 / 0.0 | +44.4 / 0.0 | +133.9 / 0.0 | +19.0 / 0.0 | 21 | met |
 
 `asu_tracker` and `asu_sobj` were laid out against the budget file of the
 first synthesis of ECC, before the read stage's record and head muxes got
@@ -329,23 +330,21 @@ second, with `GLS_JOBS=1`, took 15 minutes beside two layouts and needed
 
 ### Layout of the tree before ECC
 
-`asu_mon`, `asu_own`, `asu_resp` and `asu_alu` were not laid out again on
-this tree. Their rows below are those of the tree before ECC (software
-domains), against that tree's budget file. The RTL of `asu_own`, `asu_resp`
-and `asu_alu` has not changed since, and `asu_mon` changed only where it now
-uses the shared one-hot mux and round-robin pick. Their port budgets did
-change with the synthesis of this tree: against the budget file of the tree
-before ECC, 70 of the 885 budgets of `asu_alu` are up to 20 ps tighter or
-90 ps looser, 163 of 796 of `asu_own` up to 70 ps tighter, 21 of 411 of
-`asu_resp` up to 210 ps tighter and 209 of 356 of `asu_mon` up to 245 ps
-tighter.
+`asu_mon`, `asu_own` and `asu_alu` were not laid out again on this tree.
+Their rows below are those of the tree before ECC (software domains),
+against that tree's budget file. The RTL of `asu_own` and `asu_alu` has not
+changed since, and `asu_mon` changed only where it now uses the shared
+one-hot mux and round-robin pick. Their port budgets did change with the
+synthesis of this tree: against the budget file of the tree before ECC, 70
+of the 885 budgets of `asu_alu` are up to 20 ps tighter or 90 ps looser,
+163 of 796 of `asu_own` up to 70 ps tighter and 209 of 356 of `asu_mon` up
+to 245 ps tighter.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | asu_alu | 5,419 | 629 | 58 % | 6,110 / 0 | 0 | +41.1 / 0.0 | +36.7 / 0.0 | +111.2 / 0.0 | +17.4 / 0.0 | 15 | met |
 | asu_mon | 29,917 | 4,143 | 52 % | 29,866 / 0 | 0 | +57.8 / 0.0 | +27.2 / 0.0 | +180.4 / 0.0 | +17.3 / 0.0 | 32 | met |
 | asu_own | 16,119 | 2,198 | 52 % | 16,249 / 0 | 0 | +36.8 / 0.0 | +49.4 / 0.0 | +121.1 / 0.0 | +25.6 / 0.0 | 24 | met |
-| asu_resp | 9,356 | 1,356 | 53 % | 9,666 / 0 | 0 | +41.3 / 0.0 | +47.9 / 0.0 | +116.0 / 0.0 | +21.7 / 0.0 | 12 | met |
 
 ### Layout of Release 1.0
 
@@ -392,8 +391,8 @@ a signal half the period, and the budgets were generated again.
 
 ## Known issues
 
-- `asu_mon`, `asu_own`, `asu_resp` and `asu_alu` were not laid out again
-  against this tree's budgets (Layout gives their rows of the tree before
+- `asu_mon`, `asu_own` and `asu_alu` were not laid out again against this
+  tree's budgets (Layout gives their rows of the tree before
   ECC and how their budgets changed). The layout of `asu_mon` was stopped
   for memory beside the object engine's detailed route, and a second run did
   not finish in time.
