@@ -146,8 +146,8 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        reset check on the full netlist. ``make synth`` runs both builds of
        this tree. With this tree's budgets, ``make pnr`` met every check on
        ``asu_sobj``, ``asu_csr``, ``asu_link``, ``asu_ingress``,
-       ``asu_dma``, ``asu_resp`` and ``asu_tracker``. ``asu_mon``,
-       ``asu_own`` and ``asu_alu`` met every check in the tree before ECC
+       ``asu_dma``, ``asu_resp``, ``asu_alu`` and ``asu_tracker``.
+       ``asu_mon`` and ``asu_own`` met every check in the tree before ECC
        and were not laid out again (a known issue). ``make gls`` passed on
        this tree's netlist: ``gls_smoke`` with a corrected and an
        uncorrectable error, ``link_member`` and the reset check with all 20

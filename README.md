@@ -179,7 +179,7 @@ keeps the same macro.
 | cells, full instance | none set | 160,723 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 144,879, 19,419 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +190.6 ps full, +172.0 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | every piece laid out on this tree. Nine meet every check, and `asu_csr` misses setup at WC by 9.1 ps (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | eight of the ten pieces laid out on this tree, every one meeting every check; `asu_mon` and `asu_own` met them on the tree before ECC and were not laid out again (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, a domain error and a pool cap refusal among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
 | the same waits at the block's ports behind 256-beat doorbell reads of another domain, beyond the same test's idle-engine figures | 9 cycles alone, 19 with both waiting | 4 (core operation alone), 10 (core beside an OBJ_CMD), 5 (OBJ_CMD wait states) | `make test BENCH=top TEST=dom_dr22_long_bursts` |
@@ -282,6 +282,7 @@ The rows below are the layouts of this tree. Each row is one
 | asu_ingress | 4,890 | 606 | 56 % | 5,216 / 0 | 0 | +96.4 / 0.0 | +39.0 / 0.0 | +184.1 / 0.0 | +18.6 / 0.0 | 18 | met |
 | asu_dma | 4,035 | 548 | 55 % | 4,289 / 0 | 0 | +135.5 / 0.0 | +39.5 / 0.0 | +223.4 / 0.0 | +19.9 / 0.0 | 14 | met |
 | asu_tracker | 33,872 | 4,948 | 52 % | 33,927 / 0 | 0 | +13.3 / 0.0 | +39.7 / 0.0 | +86.8 / 0.0 | +24.0 / 0.0 | 130 | met |
+| asu_alu | 5,385 | 626 | 57 % | 6,075 / 0 | 0 | +57.9 / 0.0 | +30.8 / 0.0 | +115.4 / 0.0 | +19.4 / 0.0 | 12 | met |
 | asu_resp | 9,295 | 1,352 | 53 % | 9,606 / 0 | 0 | +61.3 / 0.0 | +44.4 / 0.0 | +133.9 / 0.0 | +19.0 / 0.0 | 21 | met |
 
 `asu_tracker` and `asu_sobj` were laid out against the budget file of the
@@ -330,19 +331,17 @@ second, with `GLS_JOBS=1`, took 15 minutes beside two layouts and needed
 
 ### Layout of the tree before ECC
 
-`asu_mon`, `asu_own` and `asu_alu` were not laid out again on this tree.
-Their rows below are those of the tree before ECC (software domains),
-against that tree's budget file. The RTL of `asu_own` and `asu_alu` has not
-changed since, and `asu_mon` changed only where it now uses the shared
-one-hot mux and round-robin pick. Their port budgets did change with the
-synthesis of this tree: against the budget file of the tree before ECC, 70
-of the 885 budgets of `asu_alu` are up to 20 ps tighter or 90 ps looser,
-163 of 796 of `asu_own` up to 70 ps tighter and 209 of 356 of `asu_mon` up
+`asu_mon` and `asu_own` were not laid out again on this tree. Their rows
+below are those of the tree before ECC (software domains), against that
+tree's budget file. The RTL of `asu_own` has not changed since, and
+`asu_mon` changed only where it now uses the shared one-hot mux and
+round-robin pick. Their port budgets did change with the synthesis of this
+tree: against the budget file of the tree before ECC, 163 of the 796
+budgets of `asu_own` are up to 70 ps tighter and 209 of 356 of `asu_mon` up
 to 245 ps tighter.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| asu_alu | 5,419 | 629 | 58 % | 6,110 / 0 | 0 | +41.1 / 0.0 | +36.7 / 0.0 | +111.2 / 0.0 | +17.4 / 0.0 | 15 | met |
 | asu_mon | 29,917 | 4,143 | 52 % | 29,866 / 0 | 0 | +57.8 / 0.0 | +27.2 / 0.0 | +180.4 / 0.0 | +17.3 / 0.0 | 32 | met |
 | asu_own | 16,119 | 2,198 | 52 % | 16,249 / 0 | 0 | +36.8 / 0.0 | +49.4 / 0.0 | +121.1 / 0.0 | +25.6 / 0.0 | 24 | met |
 
@@ -391,8 +390,8 @@ a signal half the period, and the budgets were generated again.
 
 ## Known issues
 
-- `asu_mon`, `asu_own` and `asu_alu` were not laid out again against this
-  tree's budgets (Layout gives their rows of the tree before
+- `asu_mon` and `asu_own` were not laid out again against this tree's
+  budgets (Layout gives their rows of the tree before
   ECC and how their budgets changed). The layout of `asu_mon` was stopped
   for memory beside the object engine's detailed route, and a second run did
   not finish in time.
