@@ -60,6 +60,9 @@ This tree also shares one one-hot mux, one priority pick and one round-robin
 pick among the tracker, the monitor unit and the link, registers the LINK_CFG
 request of the register block so that it leaves from a flop, and adds `make
 feedthrough`, which lists the combinational paths through each layout piece.
+`make test` now builds each bench once for both the tests and `make
+coverage`, and the mutant builds take their unchanged objects from the
+compiler cache, so the whole `.ci/run` fits in 80 minutes on two cores.
 
 ## Features
 
