@@ -16,6 +16,10 @@ CORNER = re.compile(
     r"^signoff corner (\w+) setup_ws (-?[0-9.]+) setup_tns (-?[0-9.]+) "
     r"hold_ws (-?[0-9.]+) hold_tns (-?[0-9.]+) endpoints (\d+)$"
 )
+TOP_PORTS = re.compile(
+    r"^signoff top_ports (\w+) outputs (\d+) timed (\d+) hold_ws (-?[0-9.]+|none) "
+    r"inputs (\d+) timed (\d+) hold_ws (-?[0-9.]+|none)$"
+)
 MACRO = re.compile(r"^signoff macro (\S+)$")
 DONE = re.compile(r"^signoff done$")
 VIOLATION = re.compile(r"^\s*violation type:", re.IGNORECASE)
@@ -45,7 +49,7 @@ def main():
     lines = [line.strip() for line in signoff.read_text().splitlines()]
     for line in lines:
         if line.startswith("signoff ") and not any(
-            pattern.match(line) for pattern in (CELLS, AREA, NETS, CORNER, MACRO, DONE)
+            pattern.match(line) for pattern in (CELLS, AREA, NETS, CORNER, TOP_PORTS, MACRO, DONE)
         ):
             fail(f"cannot parse '{line}' in {signoff}")
     one(lines, DONE, "'signoff done'", signoff)
@@ -60,9 +64,18 @@ def main():
         match = CORNER.match(line)
         if match:
             corners[match[1]] = [float(value) for value in match.groups()[1:5]]
+    top_ports = {}
+    for line in lines:
+        match = TOP_PORTS.match(line)
+        if match:
+            if match[1] in top_ports:
+                fail(f"two asu_top port lines of corner {match[1]} in {signoff}")
+            top_ports[match[1]] = match.groups()[1:]
     for corner in CORNERS:
         if corner not in corners:
             fail(f"no timing of corner {corner} in {signoff}")
+        if corner not in top_ports:
+            fail(f"no hold at the asu_top ports of corner {corner} in {signoff}")
 
     # Router violations, from its report and its metrics
     reports = work / "reports" / "asap7" / design / "base"
@@ -98,6 +111,17 @@ def main():
               f"hold_ws_ps {hold_ws:.1f} hold_tns_ps {hold_tns:.1f}")
         checks[f"setup met at {corner}"] = setup_ws >= 0
         checks[f"hold met at {corner}"] = hold_ws >= 0
+    # A port of asu_top without a hold path is a constant of the piece
+    for corner in CORNERS:
+        outputs, outputs_timed, outputs_ws, inputs, inputs_timed, inputs_ws = top_ports[corner]
+        print(f"{corner} asu_top_outputs {outputs} timed {outputs_timed} hold_ws_ps {outputs_ws} "
+              f"asu_top_inputs {inputs} timed {inputs_timed} hold_ws_ps {inputs_ws}")
+        for kind, count, timed, worst in (("outputs", outputs, outputs_timed, outputs_ws),
+                                          ("inputs", inputs, inputs_timed, inputs_ws)):
+            if int(count) == 0:
+                continue
+            checks[f"hold timed at asu_top {kind} at {corner}"] = int(timed) > 0
+            checks[f"hold met at asu_top {kind} at {corner}"] = worst != "none" and float(worst) >= 0
     for name, met in checks.items():
         print(f"{'PASS' if met else 'FAIL'} {name}")
     return 0 if all(checks.values()) else 1

@@ -79,4 +79,50 @@ foreach corner $::env(CORNERS) {
   puts [format "signoff corner %s setup_ws %.1f setup_tns %.1f hold_ws %.1f hold_tns %.1f endpoints %d" \
     $corner $setup_worst $setup_total $hold_worst $hold_total $setup_paths]
 }
+# Hold at the ports of the piece that are ports of asu_top, where the outputs
+# keep the boundary rule's 50 ps
+source $::env(ASU_BUDGETS)
+set design $::env(DESIGN_NAME)
+if { ![info exists asu_top_ports] || ![dict exists $asu_top_ports $design] } {
+  error "$::env(ASU_BUDGETS) does not list which ports of $design are ports of asu_top"
+}
+set top_inputs {}
+set top_outputs {}
+foreach port [dict get $asu_top_ports $design] {
+  foreach pin [get_ports $port] {
+    if { [get_property $pin direction] eq "input" } {
+      lappend top_inputs $pin
+    } else {
+      lappend top_outputs $pin
+    }
+  }
+}
+
+# Ports, ports with a hold path and the worst hold slack of those paths
+proc port_hold { corner direction ports } {
+  set timed 0
+  set worst none
+  foreach port $ports {
+    set path [lindex [find_timing_paths -scenes $corner -path_delay min -$direction $port] 0]
+    if { $path eq "" } {
+      continue
+    }
+    incr timed
+    set slack [get_property $path slack]
+    if { $worst eq "none" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  if { $worst ne "none" } {
+    set worst [format %.1f $worst]
+  }
+  return [list [llength $ports] $timed $worst]
+}
+
+foreach corner $::env(CORNERS) {
+  lassign [port_hold $corner to $top_outputs] outputs outputs_timed outputs_ws
+  lassign [port_hold $corner from $top_inputs] inputs inputs_timed inputs_ws
+  puts [format "signoff top_ports %s outputs %d timed %d hold_ws %s inputs %d timed %d hold_ws %s" \
+    $corner $outputs $outputs_timed $outputs_ws $inputs $inputs_timed $inputs_ws]
+}
 puts "signoff done"
