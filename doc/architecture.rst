@@ -148,7 +148,8 @@ Each producer has its own short response queue in ``asu_resp``. The ALU's
 queue has ``AluRspDepth`` (12) places, and the tracker keeps a credit counter
 for it. A head takes its credit before it looks up its line, so an ACQUIRE is
 never sent for an operation that could not complete. Responses leave in the
-order in which they became ready.
+order in which they entered these queues, and an answer that waits in ingress
+for a place counts its age only from its entry.
 
 Monitor arms
 ------------

@@ -675,16 +675,20 @@ Check matrix
 Responses
 ~~~~~~~~~
 
-Responses leave in the order in which they became ready inside the block.
-Within one line this is the arrival order of atomics and arms. Wakes of the
-waiters of one object leave in list order. Nothing else is ordered. In
-particular the answer to an object operation and a wake of the same object
-may leave in either order while the response channel is stalled, even when
-the operation ran in the engine before the wake's release, because answers
-and wakes wait in queues of their own. The block
-holds reserved space for every response it has committed to, so a stalled
-response channel never loses one. It backs up into the request channel and
-the doorbell port instead.
+The atomics and arms of one line that pass decode are answered in their
+arrival order, apart from an arm that is armed, whose answer is its wake. The
+OK wakes of the waiters of one object leave in list order. Nothing else is
+ordered. In particular the answer to an object operation and a wake of the
+same object may leave in either order while the response channel is stalled,
+even when the operation ran in the engine before the wake's release, because
+answers and wakes wait in queues of their own. A refusal decided at decode
+(RETRY or ERROR) waits in ingress for a place in its queue and can leave
+after answers decided later. For example, with the response channel stalled,
+an atomic refused with RETRY for its source's quota can leave after the OK of
+an atomic that the same source sent to another line three cycles later. The
+block holds reserved space for every response it has committed to, so a
+stalled response channel never loses one. It backs up into the request
+channel and the doorbell port instead.
 
 The response channel never depends on the request channel: a core must be
 able to take responses while its requests are not accepted.
@@ -692,10 +696,11 @@ able to take responses while its requests are not accepted.
 Home port
 ---------
 
-The ASU acts toward the home as a caching agent that may hold up to
-``NumOwnedLines`` lines exclusively. It stores only one 8-byte word of each
-line it holds. The rest of the line stays at the home, and the home must
-merge the returned word into the line.
+The ASU acts toward the home as a caching agent that holds lines exclusively
+in ``NumOwnedLines`` slots (see Ownership in the ASU for how many the home can
+see granted). It stores only one 8-byte word of each line it holds. The rest
+of the line stays at the home, and the home must merge the returned word into
+the line.
 
 Messages
 ~~~~~~~~
@@ -757,9 +762,10 @@ these rules, which both sides must keep.
   recall's RECALL_ACK, and it recalls only lines it has granted to the ASU
   and not yet received back. Every RECALL gets exactly one RECALL_ACK. The
   home keeps the recall open until the ack arrives, even after it has
-  accepted a RELEASE of the line. The ASU queues at most
-  ``NumOwnedLines`` plus its release queue depth stale acks, which covers
-  every recall such a home can have open.
+  accepted a RELEASE of the line. The ASU queues up to
+  ``NumOwnedLines + 5`` (13) stale acks, one for every line the home can see
+  granted (Ownership in the ASU), which covers every recall such a home can
+  have open.
 * The home expects a RECALL_ACK without data exactly when it accepted a
   RELEASE of the line in or after the cycle in which it sent the RECALL. A
   RECALL that reaches a slot in the cycle the ASU gives the slot up (a
@@ -790,6 +796,16 @@ RELEASE. An atomic on another word of a held line releases the line with its
 word and acquires it again for the new word. A flush (CTRL.FLUSH) releases
 every held line. None of these orders is visible to the cores, apart from the
 home's serial order of core stores and ASU epochs.
+
+A line counts against ``NumOwnedLines`` until its RELEASE or RECALL_ACK with
+data is queued. The release queue has four entries ahead of the release
+channel's output register, so the home can see up to ``NumOwnedLines + 5``
+(13) lines granted to the ASU and not yet given back. An ACQUIRE can reuse the
+id of a slot whose RELEASE the home has not yet accepted. For example, with
+eight lines held and the release channel held low, four evictions each queue
+a RELEASE and send an ACQUIRE with the evicted line's slot id, and once these
+are granted the home has 12 lines out to the ASU. A fifth eviction fills the
+queue and makes 13.
 
 The serial order of one word is therefore: the atomics of one ownership epoch
 of the ASU (from a GRANT to the RELEASE or RECALL_ACK with data) apply in
@@ -1441,7 +1457,8 @@ Configuration registers
 The APB4 port has a 12-bit byte address and 32-bit registers. Offsets are the
 ``Reg*`` constants of ``asu_pkg`` and the defines of ``sw/asu_regs.h``. A write
 changes only the bytes whose PSTRB bit is set. PPROT is ignored. PREADY is
-high in the access phase of every transfer, except an OBJ_CMD write, which is
+high in the access phase of every transfer whose setup phase comes after the
+internal reset is released (see Reset), except an OBJ_CMD write, which is
 held until the object engine has done it, and an access to LINK_CFG or
 LINK_STATE, which has wait states (below). An unmapped offset reads 0 and
 answers PSLVERR, and so does a write to a read-only register.
@@ -1543,9 +1560,10 @@ applies to requests decoded after the write, and ERR_ADDR of an object error
 is then built from the OBJ_BASE current when the error is logged.
 
 ERR_INFO holds the first error logged since VALID was last cleared, and
-ERR_ADDR its request address. Every logged error increments ERR_COUNT and sets
-IRQ_STATUS.ERROR. When several units log in one cycle, each error counts and
-the capture takes one of them.
+ERR_ADDR its request address. Clearing VALID leaves CODE, SOURCE, TAG and
+ERR_ADDR as they were until the next capture. Every logged error increments
+ERR_COUNT and sets IRQ_STATUS.ERROR. When several units log in one cycle,
+each error counts and the capture takes one of them.
 
 An OBJ_CMD WRITE answers PSLVERR and changes nothing when the mode is credit
 or barrier with a limit of 0, credit with a count above the limit, barrier
@@ -1717,9 +1735,13 @@ reset at the second rising clock edge after ``rst_ni`` rises, and
 those ports can therefore happen at the fourth rising edge, and
 ``home_rsp_ready_o``, ``home_notice_ready_o`` and ``link_in_ready_o`` are high
 in every cycle from then on. The AXI readies stay low until the object sweep
-has ended (STATUS.INIT_BUSY), and PREADY answers an APB access only. A request
-presented from the first cycle after ``rst_ni`` rises is accepted at the
-fourth edge and answered normally. ``link_out_valid_o`` stays low until a
+has ended (STATUS.INIT_BUSY), and PREADY answers an APB access only. PREADY
+stays low until the internal reset is released and can first be high just
+after the third edge, so the first APB access ends at the fourth rising edge
+at the earliest. An access whose setup phase is the first cycle after
+``rst_ni`` rises therefore has two wait states and takes effect normally. A
+request presented from the first cycle after ``rst_ni`` rises is accepted at
+the fourth edge and answered normally. ``link_out_valid_o`` stays low until a
 message is owed, which needs an enabled link entry. In simulation, ``rst_ni`` must fall once
 (or the clock must run) before the outputs are meaningful, because an
 asynchronous reset that is low from time zero has no edge to act on.
@@ -1761,7 +1783,9 @@ takes on one ring                                  slots in grant order, contigu
                                                    handed out once per lap
 an arm and a notice for its line                   a notice in or after the cycle the arm reads
                                                    its value wakes it (at once or later)
-responses                                          order in which they became ready
+responses                                          arrival order per line after decode, list order
+                                                   for the OK wakes of one object, otherwise free
+                                                   (see Responses)
 AXI B and R                                        AW order and AR order
 an ARRIVE and the root's own completion of one     both count, and when they complete the mask the
 combined barrier in one cycle                      release follows

@@ -91,7 +91,8 @@ compiler cache, so the whole `.ci/run` fits in 80 minutes on two cores.
 - Wait on address: 32 exact monitors, one overflow slot per source behind a
   1,024-bit hashed filter, and 8-bit timeouts on a shared tick.
 - Per-source quota with RETRY, decode and object errors with an error log and
-  an interrupt, and responses in the order they became ready.
+  an interrupt, and responses in arrival order per line and OK wakes in list
+  order per object.
 - Software domains: a manager puts every request source, AXI ID and object
   into one of four domains. Core and doorbell operations on an object of
   another domain fail without changing it and are counted per domain, each
