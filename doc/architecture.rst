@@ -820,8 +820,20 @@ straight from its flop and the link ignores it in the answer cycle (Link
 table), which leaves the APB timing as it was.
 
 For hold, every unit assumes that its inputs may change right at the clock
-edge and promises nothing more of its outputs, so the minimum input and
-output delays are zero.
+edge and promises the same of its outputs, so the minimum input and output
+delays between units are zero. The ports of ``asu_top`` follow the boundary
+rule of the cluster instead. The blocks around the ASU change their outputs
+no earlier than 50 ps after the edge, and they count on the ASU for the same
+50 ps, so ``asu_top`` has a minimum input delay of 50 ps and a minimum output
+delay of -50 ps, which fails any output that changes earlier. A piece output
+that is an output of ``asu_top`` takes the same -50 ps, and the flow adds the
+hold buffers it needs in that piece (a valid flop of ``asu_resp`` driving
+``core_rsp_valid_o``, say). A piece input that is an input of ``asu_top``
+keeps the stricter zero. In a piece these delays count from the clock at its
+first register, as all its port delays do (below), so the edge of the boundary
+rule is the edge as the ASU's flops see it. ``make budgets`` lists these ports
+per unit in ``syn/budgets.tcl`` beside the boundary times, and
+``make pnr-report`` gives the worst hold slack at them at each corner.
 
 Pieces are timed with propagated clocks, and a clock edge reaches the flops
 of a small piece about 75 ps after the clock port at the fast corner and
@@ -831,8 +843,12 @@ block the unit at the other end hangs on the same tree, so it launches and
 captures with about that latency too. Counted from the clock port instead,
 every input of the first trial run needed the whole tree latency in hold
 buffers, and the flow gave up. The rule assumes that the assembled tree
-reaches every unit with the latency its piece saw, within the skew of one
-piece.
+reaches every unit with about the same latency, within the skew of one
+piece. Note that hold between two pieces has no margin for more. The driving
+piece promises only that its output changes after the edge at its own first
+register, and the receiving piece assumes the edge at its own, so a receiving
+unit whose flops see the edge later than the driver's loses that difference
+from its hold slack.
 
 The flow repairs setup and hold on its estimate of the wires after global
 routing, which the extracted wires of the routed piece miss by a few ps. We

@@ -43,7 +43,9 @@ if { $design eq "asu_top" } {
 # For hold, a unit assumes its inputs may change right at the clock edge and
 # promises the same of its outputs, except at the ports of asu_top, where it
 # keeps the boundary rule's 50 ps. The piece inputs that are inputs of
-# asu_top keep the stricter zero.
+# asu_top keep the stricter zero. Both count from the piece's clock
+# reference below, so the edge of the boundary rule is the edge as the ASU's
+# flops see it.
 #
 # The port delays count from the clock at the piece's first register rather
 # than from the clock port. In the assembled block the unit at the other end

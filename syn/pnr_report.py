@@ -111,17 +111,20 @@ def main():
               f"hold_ws_ps {hold_ws:.1f} hold_tns_ps {hold_tns:.1f}")
         checks[f"setup met at {corner}"] = setup_ws >= 0
         checks[f"hold met at {corner}"] = hold_ws >= 0
-    # A port of asu_top without a hold path is a constant of the piece
+    # Every output of asu_top has a hold path. An input bit that the piece
+    # leaves unused has none.
     for corner in CORNERS:
         outputs, outputs_timed, outputs_ws, inputs, inputs_timed, inputs_ws = top_ports[corner]
         print(f"{corner} asu_top_outputs {outputs} timed {outputs_timed} hold_ws_ps {outputs_ws} "
               f"asu_top_inputs {inputs} timed {inputs_timed} hold_ws_ps {inputs_ws}")
-        for kind, count, timed, worst in (("outputs", outputs, outputs_timed, outputs_ws),
-                                          ("inputs", inputs, inputs_timed, inputs_ws)):
-            if int(count) == 0:
-                continue
-            checks[f"hold timed at asu_top {kind} at {corner}"] = int(timed) > 0
-            checks[f"hold met at asu_top {kind} at {corner}"] = worst != "none" and float(worst) >= 0
+        if int(outputs) > 0:
+            checks[f"hold timed at every asu_top output at {corner}"] = outputs_timed == outputs
+            checks[f"hold met at asu_top outputs at {corner}"] = (
+                outputs_ws != "none" and float(outputs_ws) >= 0)
+        if int(inputs) > 0:
+            checks[f"hold timed at asu_top inputs at {corner}"] = int(inputs_timed) > 0
+            checks[f"hold met at asu_top inputs at {corner}"] = (
+                inputs_ws != "none" and float(inputs_ws) >= 0)
     for name, met in checks.items():
         print(f"{'PASS' if met else 'FAIL'} {name}")
     return 0 if all(checks.values()) else 1

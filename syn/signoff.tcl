@@ -103,7 +103,7 @@ proc port_hold { corner direction ports } {
   set timed 0
   set worst none
   foreach port $ports {
-    set path [lindex [find_timing_paths -scenes $corner -path_delay min -$direction $port] 0]
+    set path [lindex [find_timing_paths -scenes $corner -path_delay min -$direction $port -sort_by_slack] 0]
     if { $path eq "" } {
       continue
     }
