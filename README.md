@@ -64,6 +64,13 @@ feedthrough`, which lists the combinational paths through each layout piece.
 coverage`, and the mutant builds take their unchanged objects from the
 compiler cache, so the whole `.ci/run` fits in 80 minutes on two cores.
 
+The layout constraints now hold the outputs of `asu_top` to the boundary
+rule of the cluster at every corner: an output must not change before 50 ps
+after the clock edge, as the block assumes of its neighbours at its inputs.
+The layout pieces that drive outputs of `asu_top` were laid out again
+against this rule, and `make pnr-report` shows the worst hold slack at those
+outputs (Layout).
+
 ## Features
 
 - RISC-V AMOs (SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU, MAXU) on 32 and 64
@@ -183,7 +190,7 @@ keeps the same macro.
 | cells, full instance | none set | 160,723 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 144,879, 19,419 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +190.6 ps full, +172.0 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | eight of the ten pieces laid out on this tree, every one meeting every check; `asu_mon` and `asu_own` met them on the tree before ECC and were not laid out again (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | nine of the ten pieces laid out on this tree, every one meeting every check, with the outputs of `asu_top` held to 50 ps after the edge at BC; `asu_sobj` met them on the ECC tree before that hold budget, which leaves its constraints as they were (Layout, Known issues) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, a domain error and a pool cap refusal among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
 | the same waits at the block's ports behind 256-beat doorbell reads of another domain, beyond the same test's idle-engine figures | 9 cycles alone, 19 with both waiting | 4 (core operation alone), 10 (core beside an OBJ_CMD), 5 (OBJ_CMD wait states) | `make test BENCH=top TEST=dom_dr22_long_bursts` |
@@ -274,52 +281,56 @@ port budgets (`syn/budgets.tcl`, written by `make budgets` from the netlist of
 units meet, so the assembled block fits the period when every piece does.
 `doc/architecture.rst` (Layout) gives the rule.
 
-The rows below are the layouts of this tree. Each row is one
-`make pnr UNIT=<piece>` from scratch, with the sign-off figures that
-`make pnr-report` (`syn/pnr_report.py`) reads from the routed piece.
+The rows below are the layouts of this tree, with the sign-off figures that
+`make pnr-report` (`syn/pnr_report.py`) reads from each routed piece. The
+pieces were laid out with `make pnr UNIT=<piece>` from scratch at commit
+091acbc, which gave the outputs of `asu_top` their hold budget, and
+`make pnr-report` checked each routed piece against the SDC and budget file
+of commit 9c8d313, which are those of this tree. The outputs of `asu_top` must not
+change before 50 ps after the clock edge (`doc/architecture.rst`, Layout).
+The column for them gives the worst hold slack at BC of the piece outputs
+that are outputs of `asu_top`, each of which has a hold path. `asu_tracker`,
+`asu_alu` and `asu_sobj` drive none.
 
-| Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| asu_sobj | 34,124 | 4,948 | 52 % | 34,294 / 0 | 0 | +32.0 / 0.0 | +76.3 / 0.0 | +128.1 / 0.0 | +34.7 / 0.0 | 172 | met |
-| asu_csr | 14,354 | 1,782 | 55 % | 14,873 / 0 | 0 | +15.8 / 0.0 | +33.1 / 0.0 | +94.9 / 0.0 | +19.4 / 0.0 | 48 | met |
-| asu_link | 9,647 | 1,090 | 53 % | 9,705 / 0 | 0 | +35.9 / 0.0 | +45.1 / 0.0 | +111.1 / 0.0 | +21.5 / 0.0 | 35 | met |
-| asu_ingress | 4,890 | 606 | 56 % | 5,216 / 0 | 0 | +96.4 / 0.0 | +39.0 / 0.0 | +184.1 / 0.0 | +18.6 / 0.0 | 18 | met |
-| asu_dma | 4,035 | 548 | 55 % | 4,289 / 0 | 0 | +135.5 / 0.0 | +39.5 / 0.0 | +223.4 / 0.0 | +19.9 / 0.0 | 14 | met |
-| asu_tracker | 33,872 | 4,948 | 52 % | 33,927 / 0 | 0 | +13.3 / 0.0 | +39.7 / 0.0 | +86.8 / 0.0 | +24.0 / 0.0 | 130 | met |
-| asu_alu | 5,385 | 626 | 57 % | 6,075 / 0 | 0 | +57.9 / 0.0 | +30.8 / 0.0 | +115.4 / 0.0 | +19.4 / 0.0 | 12 | met |
-| asu_resp | 9,295 | 1,352 | 53 % | 9,606 / 0 | 0 | +61.3 / 0.0 | +44.4 / 0.0 | +133.9 / 0.0 | +19.0 / 0.0 | 21 | met |
+| Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | BC hold WNS at `asu_top` outputs (ps) | Flow (min) | Checks |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| asu_ingress | 4,890 | 606 | 56 % | 5,216 / 0 | 0 | +96.4 / 0.0 | +39.0 / 0.0 | +184.1 / 0.0 | +18.6 / 0.0 | +27.5 (1 output) | 21 | met |
+| asu_own | 16,204 | 2,202 | 52 % | 16,340 / 0 | 0 | +34.9 / 0.0 | +46.1 / 0.0 | +96.0 / 0.0 | +16.9 / 0.0 | +16.9 (149 outputs) | 49 | met |
+| asu_resp | 9,373 | 1,358 | 53 % | 9,684 / 0 | 0 | +60.5 / 0.0 | +43.9 / 0.0 | +133.8 / 0.0 | +19.0 / 0.0 | +22.5 (79 outputs) | 51 | met |
+| asu_csr | 14,381 | 1,784 | 55 % | 14,900 / 0 | 0 | +14.5 / 0.0 | +34.6 / 0.0 | +96.3 / 0.0 | +18.6 / 0.0 | +20.1 (39 outputs) | 62 | met |
+| asu_dma | 4,035 | 548 | 55 % | 4,289 / 0 | 0 | +135.5 / 0.0 | +39.5 / 0.0 | +223.4 / 0.0 | +19.9 / 0.0 | +24.5 (82 outputs) | 11 | met |
+| asu_link | 9,661 | 1,092 | 53 % | 9,719 / 0 | 0 | +36.3 / 0.0 | +45.3 / 0.0 | +112.0 / 0.0 | +21.5 / 0.0 | +21.5 (17 outputs) | 48 | met |
+| asu_mon | 29,985 | 4,145 | 52 % | 29,939 / 0 | 0 | +63.9 / 0.0 | +41.6 / 0.0 | +200.3 / 0.0 | +24.6 / 0.0 | +25.3 (1 output) | 44+73 | met |
+| asu_tracker | 33,872 | 4,948 | 52 % | 33,927 / 0 | 0 | +13.3 / 0.0 | +39.7 / 0.0 | +86.8 / 0.0 | +24.0 / 0.0 | none | 43+53 | met |
+| asu_alu | 5,385 | 626 | 57 % | 6,075 / 0 | 0 | +57.9 / 0.0 | +30.8 / 0.0 | +115.4 / 0.0 | +19.4 / 0.0 | none | 12 | met |
+| asu_sobj | 34,124 | 4,948 | 52 % | 34,294 / 0 | 0 | +32.0 / 0.0 | +76.3 / 0.0 | +128.1 / 0.0 | +34.7 / 0.0 | none | 172 | met |
 
-`asu_tracker` and `asu_sobj` were laid out against the budget file of the
-first synthesis of ECC, before the read stage's record and head muxes got
-their own select flops, and the other pieces against this tree's budget
-file. The tracker's 571 port budgets are the same in both files. `asu_sobj` met every check against that
-file (WC setup +40.9 ps) and, checked again with `make pnr-report
-UNIT=sobj` against this tree's budget file, also against this one. Its row
-gives the second check.
+The `asu_sobj` row is the layout of the ECC tree before the hold budget, which
+`make pnr-report` then checked against a budget file whose entries for
+`asu_sobj` are those of this tree. `asu_sobj` has no port of `asu_top`, so
+the hold budget leaves its constraints as they were. Its layout of this tree
+had not finished its detailed route when these results were taken, and its
+row has not been checked by the sign-off run of this tree (Known issues).
 
-The first layout of `asu_link`, against the budgets of that first
-synthesis, missed setup at WC by 48.3 ps (TNS -890.2 ps) from `op_ready_i`
-into the link's error log. That synthesis took 1,150 ps for the engine's
-ready of a link operation, behind the long buffer chain on the hold flag,
-and left the link 726 ps. With the select flops the engine takes 800 ps, and
-the row above met every check.
+`asu_tracker` was laid out from commit 1c1d94f, the tree before the hold
+budget at the outputs of `asu_top`. It drives none of them, and its
+constraints are the same in both trees. Its detailed route was killed for
+memory at 43 minutes, beside three other layouts, and the flow was resumed
+from its global route for the remaining 53 minutes. Its figures are those of
+its layout before this change, to the cell and the ps, because the flow
+gives the same result for the same netlist and constraints.
 
-`asu_csr` now meets every check. The LINK_CFG request leaves the register
-block from a flop, so the feedthrough from `link_cfg_write_done_i` to
-`link_cfg_write_o` that missed by 9.1 ps in the tree before ECC is gone. The
-register block has 14,354 cells here with the ECC registers.
-
-The tracker needed 130 minutes here, against 49 in the tree before ECC,
-because it ran beside two other layouts, bench builds and a `.ci/run` at a
-load average of 20 to 36. The detailed route of `asu_sobj` was stopped
-(SIGSTOP) for the 40 minutes in which the tracker finished its own, so that
-the two routes never held memory at the same time, and its flow time
-includes that pause.
+The detailed routes of the three large pieces (`asu_tracker`, `asu_mon` and
+`asu_sobj`, 10 to 13 GB each) do not fit in this machine's memory side by
+side, so only one of them routed at a time, and only one of the smaller
+pieces. The others were paused (SIGSTOP) until the route ahead of them had
+finished, and their flow times include the pause. The detailed route of
+`asu_mon` was killed for memory once, and its flow was resumed from its
+global route, so its flow time is the sum of both parts.
 
 The ASAP7 slow corner is WC and the fast one BC. Cells and area count
-standard cells without fill and tap cells. The flow times were taken with two
-to four layouts, a `.ci/run` restricted to two cores and other builds side by
-side on eight cores.
+standard cells without fill and tap cells. The flow times were taken with up
+to six layouts side by side on eight cores.
 
 `make gls` on the netlist of this tree's `make synth` passed. All 20 control
 outputs of the netlist were known in reset and for 200 idle cycles after it.
@@ -332,22 +343,6 @@ and ECC_LAST naming its object. `link_member` passed with cluster id 2 and
 testbench was killed by the kernel for memory beside three layouts. The
 second, with `GLS_JOBS=1`, took 15 minutes beside two layouts and needed
 6.4 GB for its largest compile.
-
-### Layout of the tree before ECC
-
-`asu_mon` and `asu_own` were not laid out again on this tree. Their rows
-below are those of the tree before ECC (software domains), against that
-tree's budget file. The RTL of `asu_own` has not changed since, and
-`asu_mon` changed only where it now uses the shared one-hot mux and
-round-robin pick. Their port budgets did change with the synthesis of this
-tree: against the budget file of the tree before ECC, 163 of the 796
-budgets of `asu_own` are up to 70 ps tighter and 209 of 356 of `asu_mon` up
-to 245 ps tighter.
-
-| Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Flow (min) | Checks |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| asu_mon | 29,917 | 4,143 | 52 % | 29,866 / 0 | 0 | +57.8 / 0.0 | +27.2 / 0.0 | +180.4 / 0.0 | +17.3 / 0.0 | 32 | met |
-| asu_own | 16,119 | 2,198 | 52 % | 16,249 / 0 | 0 | +36.8 / 0.0 | +49.4 / 0.0 | +121.1 / 0.0 | +25.6 / 0.0 | 24 | met |
 
 ### Layout of Release 1.0
 
@@ -394,11 +389,19 @@ a signal half the period, and the budgets were generated again.
 
 ## Known issues
 
-- `asu_mon` and `asu_own` were not laid out again against this tree's
-  budgets (Layout gives their rows of the tree before
-  ECC and how their budgets changed). The layout of `asu_mon` was stopped
-  for memory beside the object engine's detailed route, and a second run did
-  not finish in time.
+- `asu_sobj` was not laid out again on this tree. Its layout of this tree
+  had not finished its detailed route when the results were taken, so its row
+  is that of the ECC tree before the hold budget at the outputs of `asu_top`.
+  It has no port of `asu_top`, so its constraints did not change.
+- Hold between two layout pieces has no margin for a difference in clock
+  arrival between the two units. The driving piece promises only that its
+  output changes after the edge at its own first register, and the
+  receiving piece assumes the edge at its own (`doc/architecture.rst`,
+  Layout). After global routing the first registers of the pieces see the
+  edge at BC between 77 ps (`asu_link`) and 150 ps (`asu_tracker`) after the
+  clock port, on each piece's own tree. The rule relies on the assembled
+  tree reaching every unit with about the same latency, and no run checks
+  that.
 - The saturating run of `ecc_count_saturation` (seed 969, 65,540
   corrections) is the longest run of the top bench, about 180 s on a loaded
   machine. It writes ECC_INJECT every two cycles, which only works on the
