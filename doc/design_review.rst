@@ -134,7 +134,7 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        has no 64-deep 128-bit macro.
      - recorded
      - The reduced build keeps fakeram_256x128 with its top address bits
-       tied. Because it still has 126,542 cells at Release 1.0 and 142,692
+       tied. Because it still has 126,542 cells at Release 1.0 and 144,879
        in this tree (``make synth SYNTH_BUILD=reduced``), ``make pnr`` lays
        out the full build unit by unit instead, with port budgets derived
        from synthesis, and the README states each piece's cells and run
@@ -144,11 +144,10 @@ area risk. Recorded means a reading of the requirements rather than a fault.
      - passed at Release 1.0, where ``make pnr`` met every check on all nine
        pieces at both corners and ``make gls`` passed ``gls_smoke`` and the
        reset check on the full netlist. ``make synth`` runs both builds of
-       this tree. With this tree's budgets, ``make pnr`` met every check on
-       ``asu_sobj``, ``asu_csr``, ``asu_link``, ``asu_ingress``,
-       ``asu_dma``, ``asu_resp``, ``asu_alu`` and ``asu_tracker``.
-       ``asu_mon`` and ``asu_own`` met every check in the tree before ECC
-       and were not laid out again (a known issue). ``make gls`` passed on
+       this tree. With this tree's budgets and the hold budget at the
+       outputs of ``asu_top``, ``make pnr`` met every check on every piece
+       but ``asu_sobj``, whose row is an older layout that met every check
+       against this tree's budgets (a known issue). ``make gls`` passed on
        this tree's netlist: ``gls_smoke`` with a corrected and an
        uncorrectable error, ``link_member`` and the reset check with all 20
        control outputs known.

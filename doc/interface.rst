@@ -676,7 +676,7 @@ Responses
 ~~~~~~~~~
 
 The atomics and arms of one line that pass decode are answered in their
-arrival order, apart from an arm that is armed, whose answer is its wake. The
+arrival order, apart from an arm that waits, whose answer is its wake. The
 OK wakes of the waiters of one object leave in list order. Nothing else is
 ordered. In particular the answer to an object operation and a wake of the
 same object may leave in either order while the response channel is stalled,

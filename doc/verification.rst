@@ -4762,6 +4762,9 @@ block.
 Not covered yet
 ---------------
 
+* An APB access whose setup phase is the first cycle after ``rst_ni`` rises,
+  which ends at the fourth edge with two wait states, is not run.
+  ``reset_first_cycle`` starts its APB read at the third edge.
 * A continuation pass that misses its slot for want of segment room is
   reached only by the unit test ``parity_pass_segments``, not by a top-level
   test or a proof. Losing the slot to a core READ after four doorbells in a

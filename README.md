@@ -64,12 +64,12 @@ feedthrough`, which lists the combinational paths through each layout piece.
 coverage`, and the mutant builds take their unchanged objects from the
 compiler cache, so the whole `.ci/run` fits in 80 minutes on two cores.
 
-The layout constraints now hold the outputs of `asu_top` to the boundary
-rule of the cluster at every corner: an output must not change before 50 ps
+The layout constraints now hold the outputs of `asu_top` to the cluster's
+boundary rule at every corner, so an output must not change before 50 ps
 after the clock edge, as the block assumes of its neighbours at its inputs.
-The layout pieces that drive outputs of `asu_top` were laid out again
-against this rule, and `make pnr-report` shows the worst hold slack at those
-outputs (Layout).
+The pieces that drive outputs of `asu_top` were laid out again against this
+rule, and `make pnr-report` shows the worst hold slack at those outputs
+(Layout).
 
 ## Features
 
@@ -190,8 +190,8 @@ keeps the same macro.
 | cells, full instance | none set | 160,723 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 144,879, 19,419 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +190.6 ps full, +172.0 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | nine of the ten pieces laid out on this tree, every one meeting every check, with the outputs of `asu_top` held to 50 ps after the edge at BC; `asu_sobj` met them on the ECC tree before that hold budget, which leaves its constraints as they were (Layout, Known issues) | `make pnr`, `make pnr-report` |
-| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (491 responses, a domain error and a pool cap refusal among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | nine of the ten pieces laid out with this tree's RTL and constraints, every one meeting every check, the outputs of `asu_top` included. `asu_sobj`, which has no port of `asu_top`, is an older layout that met every check against this tree's budgets (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (499 responses, a corrected and an uncorrectable record among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
 | the same waits at the block's ports behind 256-beat doorbell reads of another domain, beyond the same test's idle-engine figures | 9 cycles alone, 19 with both waiting | 4 (core operation alone), 10 (core beside an OBJ_CMD), 5 (OBJ_CMD wait states) | `make test BENCH=top TEST=dom_dr22_long_bursts` |
 
@@ -282,15 +282,14 @@ units meet, so the assembled block fits the period when every piece does.
 `doc/architecture.rst` (Layout) gives the rule.
 
 The rows below are the layouts of this tree, with the sign-off figures that
-`make pnr-report` (`syn/pnr_report.py`) reads from each routed piece. The
-pieces were laid out with `make pnr UNIT=<piece>` from scratch at commit
-091acbc, which gave the outputs of `asu_top` their hold budget, and
-`make pnr-report` checked each routed piece against the SDC and budget file
-of commit 9c8d313, which are those of this tree. The outputs of `asu_top` must not
-change before 50 ps after the clock edge (`doc/architecture.rst`, Layout).
-The column for them gives the worst hold slack at BC of the piece outputs
-that are outputs of `asu_top`, each of which has a hold path. `asu_tracker`,
-`asu_alu` and `asu_sobj` drive none.
+`make pnr-report` (`syn/pnr_report.py`) reads from each routed piece. Eight
+pieces were laid out with `make pnr UNIT=<piece>` at commit 091acbc, and
+`asu_tracker` at commit 1c1d94f, whose RTL and constraints for the tracker
+are the same. `make pnr-report` checked each routed piece against the SDC
+and budget file of commit 9c8d313, which are those of this tree. The column
+for the outputs of `asu_top` gives the worst hold slack at BC of the piece
+outputs that are outputs of `asu_top`, each of which has a hold path.
+`asu_tracker`, `asu_alu` and `asu_sobj` drive none.
 
 | Piece | Cells | Area (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | BC hold WNS at `asu_top` outputs (ps) | Flow (min) | Checks |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -305,32 +304,20 @@ that are outputs of `asu_top`, each of which has a hold path. `asu_tracker`,
 | asu_alu | 5,385 | 626 | 57 % | 6,075 / 0 | 0 | +57.9 / 0.0 | +30.8 / 0.0 | +115.4 / 0.0 | +19.4 / 0.0 | none | 12 | met |
 | asu_sobj | 34,124 | 4,948 | 52 % | 34,294 / 0 | 0 | +32.0 / 0.0 | +76.3 / 0.0 | +128.1 / 0.0 | +34.7 / 0.0 | none | 172 | met |
 
-The `asu_sobj` row is the layout of the ECC tree before the hold budget, which
-`make pnr-report` then checked against a budget file whose entries for
-`asu_sobj` are those of this tree. `asu_sobj` has no port of `asu_top`, so
-the hold budget leaves its constraints as they were. Its layout of this tree
-had not finished its detailed route when these results were taken, and its
-row has not been checked by the sign-off run of this tree (Known issues).
+The `asu_sobj` row was laid out against the budget file of the first
+synthesis of ECC and checked again with `make pnr-report` against this
+tree's budgets, where it met every check. The hold budget does not touch it,
+because it has no port of `asu_top`. Its layout of this tree had not
+finished its detailed route when these results were taken.
 
-`asu_tracker` was laid out from commit 1c1d94f, the tree before the hold
-budget at the outputs of `asu_top`. It drives none of them, and its
-constraints are the same in both trees. Its detailed route was killed for
-memory at 43 minutes, beside three other layouts, and the flow was resumed
-from its global route for the remaining 53 minutes. Its figures are those of
-its layout before this change, to the cell and the ps, because the flow
-gives the same result for the same netlist and constraints.
-
-The detailed routes of the three large pieces (`asu_tracker`, `asu_mon` and
-`asu_sobj`, 10 to 13 GB each) do not fit in this machine's memory side by
-side, so only one of them routed at a time, and only one of the smaller
-pieces. The others were paused (SIGSTOP) until the route ahead of them had
-finished, and their flow times include the pause. The detailed route of
-`asu_mon` was killed for memory once, and its flow was resumed from its
-global route, so its flow time is the sum of both parts.
+The detailed routes of `asu_tracker` and `asu_mon` were each killed for
+memory beside other layouts and resumed from global route, and their flow
+time is the sum of both parts. After that the large routes ran one at a
+time, and the flow times include the pauses.
 
 The ASAP7 slow corner is WC and the fast one BC. Cells and area count
-standard cells without fill and tap cells. The flow times were taken with up
-to six layouts side by side on eight cores.
+standard cells without fill and tap cells. Up to five layouts shared eight
+cores.
 
 `make gls` on the netlist of this tree's `make synth` passed. All 20 control
 outputs of the netlist were known in reset and for 200 idle cycles after it.
@@ -389,19 +376,14 @@ a signal half the period, and the budgets were generated again.
 
 ## Known issues
 
-- `asu_sobj` was not laid out again on this tree. Its layout of this tree
-  had not finished its detailed route when the results were taken, so its row
-  is that of the ECC tree before the hold budget at the outputs of `asu_top`.
-  It has no port of `asu_top`, so its constraints did not change.
+- `asu_sobj` has not been laid out with this tree's constraints. Its layout
+  had not finished its detailed route when the results were taken, so its
+  row is the older layout checked against this tree's budgets.
 - Hold between two layout pieces has no margin for a difference in clock
-  arrival between the two units. The driving piece promises only that its
-  output changes after the edge at its own first register, and the
-  receiving piece assumes the edge at its own (`doc/architecture.rst`,
-  Layout). After global routing the first registers of the pieces see the
-  edge at BC between 77 ps (`asu_link`) and 150 ps (`asu_tracker`) after the
-  clock port, on each piece's own tree. The rule relies on the assembled
-  tree reaching every unit with about the same latency, and no run checks
-  that.
+  arrival between units (`doc/architecture.rst`, Layout). On their own trees
+  the pieces' first registers see the edge at BC between 77 ps (`asu_link`)
+  and 150 ps (`asu_tracker`) after the clock port, after global routing, and
+  no run checks the assembled tree.
 - The saturating run of `ecc_count_saturation` (seed 969, 65,540
   corrections) is the longest run of the top bench, about 180 s on a loaded
   machine. It writes ECC_INJECT every two cycles, which only works on the
