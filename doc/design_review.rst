@@ -145,9 +145,8 @@ area risk. Recorded means a reading of the requirements rather than a fault.
        pieces at both corners and ``make gls`` passed ``gls_smoke`` and the
        reset check on the full netlist. ``make synth`` runs both builds of
        this tree. With this tree's budgets and the hold budget at the
-       outputs of ``asu_top``, ``make pnr`` met every check on every piece
-       but ``asu_sobj``, whose row is an older layout that met every check
-       against this tree's budgets (a known issue). ``make gls`` passed on
+       outputs of ``asu_top``, ``make pnr`` met every check on all ten
+       pieces at both corners. ``make gls`` passed on
        this tree's netlist: ``gls_smoke`` with a corrected and an
        uncorrectable error, ``link_member`` and the reset check with all 20
        control outputs known.

@@ -190,7 +190,7 @@ keeps the same macro.
 | cells, full instance | none set | 160,723 | `make synth` |
 | cells, reduced build (64 objects, 8 monitors) | none set | 144,879, 19,419 um2 | `make synth SYNTH_BUILD=reduced` |
 | worst setup slack at 533 MHz, slow corner, after synthesis | 0 ps or more | +190.6 ps full, +172.0 ps reduced | `make synth` |
-| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | nine of the ten pieces laid out with this tree's RTL and constraints, every one meeting every check, the outputs of `asu_top` included. `asu_sobj`, which has no port of `asu_top`, is an older layout that met every check against this tree's budgets (Layout, Known issues) | `make pnr`, `make pnr-report` |
+| layout of every piece at 533 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | all ten pieces laid out with this tree's RTL and constraints, every one meeting every check, the hold of the outputs of `asu_top` included (Layout) | `make pnr`, `make pnr-report` |
 | gate-level simulation of the full instance's netlist | one top-level test passes, every control output known after reset from X | `gls_smoke` (499 responses, a corrected and an uncorrectable record among them) and `link_member` pass, all 20 control outputs known after reset from X | `make gls` |
 | longest wait of a core operation or OBJ_CMD at the object engine behind a doorbell flood of another domain, beyond an idle engine | 9 cycles alone, 19 with both waiting (specified bound) | 9 alone, 15 (core beside an OBJ_CMD) and 18 (OBJ_CMD beside a core operation) | `make test BENCH=sobj` (domain_flood) |
 | the same waits at the block's ports behind 256-beat doorbell reads of another domain, beyond the same test's idle-engine figures | 9 cycles alone, 19 with both waiting | 4 (core operation alone), 10 (core beside an OBJ_CMD), 5 (OBJ_CMD wait states) | `make test BENCH=top TEST=dom_dr22_long_bursts` |
@@ -283,7 +283,8 @@ units meet, so the assembled block fits the period when every piece does.
 
 The rows below are the layouts of this tree, with the sign-off figures that
 `make pnr-report` (`syn/pnr_report.py`) reads from each routed piece. Eight
-pieces were laid out with `make pnr UNIT=<piece>` at commit 091acbc, and
+pieces were laid out with `make pnr UNIT=<piece>` at commit 091acbc,
+`asu_sobj` at commit 4cff6ef, which differs from it only in documents, and
 `asu_tracker` at commit 1c1d94f, whose RTL and constraints for the tracker
 are the same. `make pnr-report` checked each routed piece against the SDC
 and budget file of commit 9c8d313, which are those of this tree. The column
@@ -302,13 +303,7 @@ outputs that are outputs of `asu_top`, each of which has a hold path.
 | asu_mon | 29,985 | 4,145 | 52 % | 29,939 / 0 | 0 | +63.9 / 0.0 | +41.6 / 0.0 | +200.3 / 0.0 | +24.6 / 0.0 | +25.3 (1 output) | 44+73 | met |
 | asu_tracker | 33,872 | 4,948 | 52 % | 33,927 / 0 | 0 | +13.3 / 0.0 | +39.7 / 0.0 | +86.8 / 0.0 | +24.0 / 0.0 | none | 43+53 | met |
 | asu_alu | 5,385 | 626 | 57 % | 6,075 / 0 | 0 | +57.9 / 0.0 | +30.8 / 0.0 | +115.4 / 0.0 | +19.4 / 0.0 | none | 12 | met |
-| asu_sobj | 34,124 | 4,948 | 52 % | 34,294 / 0 | 0 | +32.0 / 0.0 | +76.3 / 0.0 | +128.1 / 0.0 | +34.7 / 0.0 | none | 172 | met |
-
-The `asu_sobj` row was laid out against the budget file of the first
-synthesis of ECC and checked again with `make pnr-report` against this
-tree's budgets, where it met every check. The hold budget does not touch it,
-because it has no port of `asu_top`. Its layout of this tree had not
-finished its detailed route when these results were taken.
+| asu_sobj | 34,131 | 4,946 | 52 % | 34,298 / 0 | 0 | +34.2 / 0.0 | +74.5 / 0.0 | +125.1 / 0.0 | +31.2 / 0.0 | none | 119 | met |
 
 The detailed routes of `asu_tracker` and `asu_mon` were each killed for
 memory beside other layouts and resumed from global route, and their flow
@@ -376,9 +371,6 @@ a signal half the period, and the budgets were generated again.
 
 ## Known issues
 
-- `asu_sobj` has not been laid out with this tree's constraints. Its layout
-  had not finished its detailed route when the results were taken, so its
-  row is the older layout checked against this tree's budgets.
 - Hold between two layout pieces has no margin for a difference in clock
   arrival between units (`doc/architecture.rst`, Layout). On their own trees
   the pieces' first registers see the edge at BC between 77 ps (`asu_link`)
