@@ -67,9 +67,8 @@ compiler cache, so the whole `.ci/run` fits in 80 minutes on two cores.
 The layout constraints now hold the outputs of `asu_top` to the cluster's
 boundary rule at every corner, so an output must not change before 50 ps
 after the clock edge, as the block assumes of its neighbours at its inputs.
-The pieces that drive outputs of `asu_top` were laid out again against this
-rule, and `make pnr-report` shows the worst hold slack at those outputs
-(Layout).
+Every layout piece was laid out again with this rule, and `make pnr-report`
+shows the worst hold slack at those outputs (Layout).
 
 ## Features
 
