@@ -226,40 +226,31 @@ Standard cells per unit, full instance (`make synth`):
 
 ### Tests and sign-off checks
 
-A `.ci/run` on a clean clone of this tree with an empty HOME, restricted to
-two cores (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2 and
-every step sizes its jobs to that), passed every step in 4,798 s (80
-minutes), while layouts ran on the other six cores:
+A `.ci/run` on a clean clone of this tree (commit 6c91858, whose later
+commits change only this README) with an empty HOME, on eight otherwise idle
+cores, passed every step in 1,508 s (25 minutes):
 
 | Step | Seconds |
 |---|---|
-| `make lint` | 29 |
+| `make lint` | 26 |
 | `make elab` | 9 |
-| `make formal` | 864 |
-| `make test` | 2,489 |
+| `make formal` | 237 |
+| `make test` | 752 |
 | `make coverage` | 5 |
-| `make mutants` | 1,402 |
+| `make mutants` | 475 |
 
-The clone was taken just before the saturating run of
-`ecc_count_saturation` (seed 969) joined the list. That run took 338 s on
-the loaded machine and adds about a third of that to the two-core wall time,
-because the other core keeps running tests beside it. `make coverage` takes
-the builds and the data of `make test` and only merges and checks them.
-Each mutant build takes the objects that its fault left unchanged from the
-compiler cache that `make test` filled.
-
-On eight cores `.ci/run` of this tree has not been timed on an idle machine.
-The last clean-clone run of the tree before these changes took 2,472 s
-there (`make test` 655 s, `make coverage` 537 s, `make mutants` 1,015 s).
-From the CPU times of the two-core run, about 1,850 s for the test builds
-and 4,700 s for the tests, the estimate for eight idle cores is 20 to 25
-minutes (Known issues).
+`make coverage` takes the builds and the data of `make test` and only merges
+and checks them. Each mutant build takes the objects that its fault left
+unchanged from the compiler cache that `make test` filled. Restricted to two
+cores (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2), a run of
+this tree before the saturating run of `ecc_count_saturation` joined the list
+took 4,798 s beside layouts on the other six cores.
 
 Results of this tree:
 
 | Check | Result | Make target |
 |---|---|---|
-| unit and top-level tests (top bench 227 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 48, object engine 87, ECC codec 6, cluster link 27 and monitors 12) | 555 pass and 1 known issue (below) in the two-core run above. The saturating run of `ecc_count_saturation`, listed after it, passed in `make test BENCH=top` with the ECC tests named | `make test` |
+| unit and top-level tests (top bench 227 runs on the full build and 43 on the reduced build, four-cluster bench 16, unit benches of tracker 35, home agent 23, ALU 8, responses 5, ingress 20, registers 48, object engine 87, ECC codec 6, cluster link 27 and monitors 12) | 556 pass and 1 known issue (below) in the run above | `make test` |
 | formal proofs | 65 of 65 pass, depths in `dv/formal/README.rst` | `make formal` |
 | mutants, one-line faults in the table of `dv/mutants/` | 67 rows, none surviving and none waived: 61 killed, and M04, M26, M38, M64, M68 and M77 proved equivalent by eqy | `make mutants` |
 | line and branch coverage, every `ASU_COVER` point | at least 90 % in every file (the lowest, `asu_tracker`, 98.7 % of lines and 98.1 % of branches): 99.8 % of lines, 99.8 % of branches, 220 of 220 cover points hit, and one cover point excluded with its reason in `dv/coverage/exclusions.txt`. `make coverage` takes the top testbench and the unit benches (498 runs). The reduced and four-cluster benches are not run with coverage | `make coverage` |
@@ -403,10 +394,6 @@ a signal half the period, and the budgets were generated again.
   simulation). The codec proofs cover every position of the code.
 - In the first cycle of a held operation the decode sees the uncorrected
   record, so the decode's own assertions skip that cycle.
-- `.ci/run` of this tree has not been timed on eight idle cores. The
-  two-core run took 80 minutes, within the 90 that a two-core machine
-  allows, and the eight-core estimate from its CPU times is 20 to 25
-  minutes. The specification aims at 30.
 - The doorbell port's cover point `PendingFull_C` (four doorbells at the
   object engine at once) is excluded from coverage. Behind the real engine at
   most three can be out, because the engine accepts one operation every two
